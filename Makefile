@@ -1,0 +1,80 @@
+# ============================================================================
+# Makefile : lint, test, elab, mutants, synth and pnr
+# ============================================================================
+
+SHELL        := /bin/bash
+BUILD        ?= build
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+JOBS         ?= $(shell nproc)
+VENV         := $(BUILD)/venv
+PYTHON       := $(VENV)/bin/python
+TOP          := svk_demod_top
+DESIGN_F     := rtl/svk_demod.f
+CHECKERS_F   := rtl/svk_checkers.f
+
+# Simulation flags shared by every Verilator testbench
+SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+SIM_RUN_ARGS := +verilator+rand+reset+2
+
+# Parameter corners checked by lint: NUM_CARRIERS INPUT_WIDTH SOFT_WIDTH
+LINT_BUILDS  := 16_14_4 1_12_3 16_16_5
+
+TESTS        :=
+
+.PHONY: all ci lint test elab mutants synth pnr venv clean
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Python environment for reference models
+# ----------------------------------------------------------------------------
+venv: $(VENV)/.done
+$(VENV)/.done: scripts/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r scripts/requirements.txt
+	touch $@
+
+# ----------------------------------------------------------------------------
+# Unit and top-level tests, one make fragment each
+# ----------------------------------------------------------------------------
+include $(sort $(wildcard dv/*/*.mk))
+
+test: venv
+	BUILD=$(BUILD) scripts/run_tests.sh $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  set -- $${b//_/ }; \
+	  echo "lint: verilator NUM_CARRIERS=$$1 INPUT_WIDTH=$$2 SOFT_WIDTH=$$3"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(DESIGN_F) -f $(CHECKERS_F) \
+	    rtl/lint/verilator_waivers.vlt \
+	    -GNUM_CARRIERS=$$1 -GINPUT_WIDTH=$$2 -GSOFT_WIDTH=$$3; \
+	  echo "lint: slang NUM_CARRIERS=$$1 INPUT_WIDTH=$$2 SOFT_WIDTH=$$3"; \
+	  $(SLANG) -q --top $(TOP) -f $(DESIGN_F) -f $(CHECKERS_F) -Werror \
+	    -GNUM_CARRIERS=$$1 -GINPUT_WIDTH=$$2 -GSOFT_WIDTH=$$3; \
+	done
+	@echo "lint: clean"
+
+# ----------------------------------------------------------------------------
+# Elaboration checks in Yosys
+# ----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# ----------------------------------------------------------------------------
+# Mutation runs
+# ----------------------------------------------------------------------------
+mutants: venv
+	BUILD=$(BUILD) scripts/mutants.sh run
+
+ci: lint test elab mutants
+
+clean:
+	rm -rf $(BUILD)

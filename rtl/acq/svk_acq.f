@@ -1,0 +1,1 @@
+rtl/acq/svk_acq.sv

@@ -1,0 +1,1 @@
+rtl/carrier/svk_carrier.sv

@@ -1,0 +1,72 @@
+// ============================================================================
+// svk_fifo.sv : flop-based valid/ready FIFO
+// ============================================================================
+
+module svk_fifo #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 4,
+  localparam int unsigned LEVEL_BITS = $clog2(DEPTH + 1),
+  localparam int unsigned POINTER_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic                  flush,
+
+  input  logic                  push_valid,
+  output logic                  push_ready,
+  input  logic [WIDTH-1:0]      push_data,
+
+  output logic                  pop_valid,
+  input  logic                  pop_ready,
+  output logic [WIDTH-1:0]      pop_data,
+
+  output logic [LEVEL_BITS-1:0] level
+);
+
+  logic [WIDTH-1:0]        storage [DEPTH];
+  logic [POINTER_BITS-1:0] write_pointer;
+  logic [POINTER_BITS-1:0] read_pointer;
+  logic                    push_fire;
+  logic                    pop_fire;
+
+  assign push_ready = (level != LEVEL_BITS'(DEPTH));
+  assign pop_valid  = (level != '0);
+  assign push_fire  = push_valid & push_ready;
+  assign pop_fire   = pop_valid & pop_ready;
+  assign pop_data   = storage[read_pointer];
+
+  function automatic logic [POINTER_BITS-1:0] next_pointer(input logic [POINTER_BITS-1:0] pointer);
+    return (pointer == POINTER_BITS'(DEPTH - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
+  // Pointers and level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      level         <= '0;
+    end else if (flush) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      level         <= '0;
+    end else begin
+      if (push_fire) begin
+        write_pointer <= next_pointer(write_pointer);
+      end
+      if (pop_fire) begin
+        read_pointer <= next_pointer(read_pointer);
+      end
+      if (push_fire != pop_fire) begin
+        level <= push_fire ? level + 1'b1 : level - 1'b1;
+      end
+    end
+  end
+
+  // Storage, data path only
+  always_ff @(posedge clk) begin
+    if (push_fire) begin
+      storage[write_pointer] <= push_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/engine/svk_filter_engine.sv

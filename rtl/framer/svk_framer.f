@@ -1,0 +1,1 @@
+rtl/framer/svk_framer.sv

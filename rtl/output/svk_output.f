@@ -1,0 +1,1 @@
+rtl/output/svk_output.sv

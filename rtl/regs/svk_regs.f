@@ -1,0 +1,1 @@
+rtl/regs/svk_regs.sv

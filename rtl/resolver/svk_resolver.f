@@ -1,0 +1,1 @@
+rtl/resolver/svk_resolver.sv

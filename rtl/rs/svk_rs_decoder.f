@@ -1,0 +1,1 @@
+rtl/rs/svk_rs_decoder.sv

@@ -1,0 +1,1 @@
+rtl/timing/svk_timing.sv

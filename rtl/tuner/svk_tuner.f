@@ -1,0 +1,1 @@
+rtl/tuner/svk_tuner.sv

@@ -1,0 +1,1 @@
+rtl/viterbi/svk_viterbi.sv
