@@ -1,0 +1,1 @@
+# bound checkers of this area
