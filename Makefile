@@ -72,7 +72,7 @@ elab:
 # Mutation runs
 # ----------------------------------------------------------------------------
 mutants: venv
-	BUILD=$(BUILD) scripts/mutants.sh run
+	python3 scripts/mutants.py run
 
 ci: lint test elab mutants
 

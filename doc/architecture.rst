@@ -1,0 +1,103 @@
+=============================
+Sivakasi-DEMOD microarchitecture
+=============================
+
+.. sectnum::
+
+.. contents::
+   :depth: 2
+
+Chain
+-----
+
+The tuner runs one channel per carrier at the input rate. Every unit after it
+is shared: it holds one context per carrier and processes items that carry
+their carrier number and epoch. The units are listed below in signal order,
+with the highest item rate that each must accept.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Items per clock, all carriers
+   * - svk_tuner
+     - NCOs, complex mixers, five-stage CIC decimators, gain normalization
+     - 1 input sample
+   * - svk_filter_engine
+     - Halfbands, droop compensator and matched filter on 96 multipliers
+     - 2 input samples
+   * - svk_timing
+     - Farrow interpolator, Gardner detector, PI loop, interval controller
+     - 1 matched-filter sample
+   * - svk_acq
+     - Nonlinearity, 1,024-point FFT, accumulation, peak search
+     - symbols of one carrier at a time
+   * - svk_carrier
+     - AGC, derotator, Costas loop, lock, MER and noise, soft quantizer
+     - 0.24 symbols
+   * - svk_resolver
+     - Syndrome weights per map and puncturing phase, selection
+     - 0.48 code bits
+   * - svk_viterbi
+     - Depuncturing, 64-state ACS, traceback
+     - 0.42 trellis steps
+   * - svk_framer
+     - Sync search, descrambler, deinterleaver
+     - 0.42 bits
+   * - svk_rs_decoder
+     - Syndromes, Berlekamp-Massey, Chien search, Forney
+     - 0.053 bytes
+   * - svk_output
+     - Packet buffers, packet arbiter, AXI4-Stream
+     - 1 byte
+   * - svk_regs
+     - APB4 registers, shadow parameters, restart, status, counters
+     - APB
+
+Streams and contexts
+--------------------
+
+Every stream between units is valid/ready, except the tuner outputs and the
+Reed-Solomon decoder output, which cannot stall and carry a valid only. Each
+item carries a tag of the carrier number and a 2-bit epoch. The register file
+increments a carrier's epoch at every restart and pulses a restart line for
+that carrier. A unit then invalidates the carrier's context word by word,
+drops the carrier's stored items, discards arriving items with a stale epoch
+and writes a context back only for items of the current epoch. Each unit
+reports per carrier when it holds no item of an old epoch, and the register
+file shows the carrier busy until every unit has reported. Contexts that
+exceed 4,096 bits are kept in RAM behind the wrappers, with a valid flop per
+carrier and word, so nothing depends on RAM contents after reset.
+
+Memories
+--------
+
+Every memory sits behind ``svk_ram_1r1w`` or ``svk_ram_1rw``. In simulation the
+wrappers are behavioural and start with unknown contents. For synthesis an
+array over 4,096 bits is tiled onto the ASAP7 platform macros and a smaller one
+stays in flops.
+
+.. include:: architecture/memories.rst
+
+.. include:: architecture/regs.rst
+
+.. include:: architecture/tuner.rst
+
+.. include:: architecture/engine.rst
+
+.. include:: architecture/timing.rst
+
+.. include:: architecture/acq.rst
+
+.. include:: architecture/carrier.rst
+
+.. include:: architecture/resolver.rst
+
+.. include:: architecture/viterbi.rst
+
+.. include:: architecture/framer.rst
+
+.. include:: architecture/rs.rst
+
+.. include:: architecture/output.rst

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# ============================================================================
+"""draw: pick lines with shuf and a fault for each, append rows to the table.
+run: apply each enabled row to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/table.tsv"
+ENABLED = ROOT / "dv/mutants/enabled_units.txt"
+UNIT_TESTS = ROOT / "dv/mutants/unit_tests.txt"
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order from a per-line start point
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r">=", ">"),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"\bif \(", "if (!"),
+    (r"'0;", "'1;"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|enable|count|pointer|epoch|restart|lock|busy|idle|"
+    r"full|empty|first|last|flush|if \(|case|start|done")
+
+
+def read_rows():
+    rows = []
+    if TABLE.exists():
+        for text in TABLE.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                continue
+            rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def candidate_lines(unit_dirs):
+    lines = []
+    for directory in unit_dirs:
+        for path in sorted((ROOT / "rtl" / directory).glob("*.sv")):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                stripped = text.strip()
+                if not stripped or stripped.startswith("//"):
+                    continue
+                if not ("<=" in stripped or "=" in stripped or stripped.startswith("if (")):
+                    continue
+                if re.match(r"(localparam|parameter|typedef|input|output|logic)\b", stripped):
+                    continue
+                lines.append((directory, path.relative_to(ROOT).as_posix(), number, text))
+    return lines
+
+
+def mutate(text, seed):
+    for step in range(len(OPERATORS)):
+        pattern, replacement = OPERATORS[(seed + step) % len(OPERATORS)]
+        code, _, comment = text.partition("//")
+        if re.search(pattern, code):
+            new_code = re.sub(pattern, replacement, code, count=1)
+            return new_code + ("//" + comment if comment else "")
+    return None
+
+
+def shuffled(items, count, salt):
+    """Draw with shuf from a fixed random source, so the draw can be repeated."""
+    source = ROOT / "dv/mutants/random_source"
+    numbered = "\n".join(str(index) for index in range(len(items)))
+    result = subprocess.run(
+        ["shuf", f"--random-source={source}", "-n", str(count)],
+        input=numbered + "\n", capture_output=True, text=True, check=True)
+    return [items[int(index)] for index in result.stdout.split()]
+
+
+def draw(arguments):
+    rows = read_rows()
+    taken = {(row["file"], row["line"]) for row in rows}
+    lines = [line for line in candidate_lines(arguments.units) if (line[1], str(line[2])) not in taken]
+    control = [line for line in lines if CONTROL_WORDS.search(line[3])]
+    datapath = [line for line in lines if not CONTROL_WORDS.search(line[3])]
+    half = arguments.count // 2
+    picked = [("control", line) for line in shuffled(control, half, "control")]
+    picked += [("data", line) for line in shuffled(datapath, arguments.count - half, "data")]
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    tests = dict(line.split() for line in UNIT_TESTS.read_text().splitlines()
+                 if line.strip() and not line.startswith("#"))
+    with TABLE.open("a") as table:
+        for kind, (unit, path, number, text) in picked:
+            new = mutate(text, number)
+            if new is None:
+                continue
+            fields = [str(next_id), unit, kind, path, str(number), text.strip(), new.strip(),
+                      tests.get(unit, "none"), "-"]
+            table.write("\t".join(fields) + "\n")
+            next_id += 1
+
+
+def run_one(row, build):
+    work = build / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = work / row["file"]
+    source = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(source) or source[index].strip() != row["old"]:
+        return row, "line gone"
+    source[index] = source[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(source))
+    venv = (ROOT / "build/venv").resolve()
+    command = ["make", "--no-print-directory", f"test-{row['test']}", f"VENV={venv}",
+               "BUILD=build", "JOBS=2"]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=900)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    if "TEST PASSED" in output and result.returncode == 0:
+        return row, "survived"
+    if re.search(r"%Error(?!.*Assert)|error:", output) and "TEST FAILED" not in output \
+            and "Assertion failed" not in output and "watchdog" not in output.lower():
+        return row, "build error"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "killed"
+
+
+def run(arguments):
+    enabled = {line.strip() for line in ENABLED.read_text().splitlines()
+               if line.strip() and not line.startswith("#")}
+    rows = [row for row in read_rows() if row["unit"] in enabled]
+    if not rows:
+        print("mutants: 0 rows enabled (no unit listed in dv/mutants/enabled_units.txt)")
+        return 0
+    build = ROOT / "build/mutants"
+    build.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.parallel) as pool:
+        for row, verdict in pool.map(lambda row: run_one(row, build), rows):
+            waived = row["waiver"] != "-"
+            ok = verdict == "killed" or (verdict == "survived" and waived)
+            failures += 0 if ok else 1
+            note = f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""
+            print(f"mutant {row['id']:>3} {row['unit']:<9} {row['file']}:{row['line']} "
+                  f"{verdict}{note}")
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("units", nargs="+")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--parallel", type=int, default=4)
+    arguments = parser.parse_args()
+    return draw(arguments) if arguments.command == "draw" else run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
