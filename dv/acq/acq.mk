@@ -1,0 +1,26 @@
+# ============================================================================
+# acq.mk : svk_acq unit tests
+# ============================================================================
+
+ACQ_SOURCES := -f rtl/common/svk_common.f -f rtl/acq/svk_acq.f \
+               -f rtl/checkers/svk_acq_checkers.f dv/acq/tb_acq.sv
+
+# $(1) test name, $(2) case
+define acq_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): venv
+	mkdir -p $(BUILD)/$(1)
+	$(PYTHON) dv/acq/acq_test.py generate $(BUILD)/$(1) --case $(2)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_acq $(ACQ_SOURCES) \
+	  -Mdir $(BUILD)/$(1)/obj -o tb_acq >$(BUILD)/$(1)/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED build"; exit 1; }
+	$(BUILD)/$(1)/obj/tb_acq $(SIM_RUN_ARGS) +stimulus=$(BUILD)/$(1)/stimulus.txt \
+	  +results=$(BUILD)/$(1)/results.txt | tee $(BUILD)/$(1)/sim.log
+	$(PYTHON) dv/acq/acq_test.py check $(BUILD)/$(1)
+endef
+
+$(eval $(call acq_test,acq_target,target))
+$(eval $(call acq_test,acq_sweep,sweep))
+$(eval $(call acq_test,acq_control,control))
+$(eval $(call acq_test,acq_random,random))
