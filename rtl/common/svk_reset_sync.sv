@@ -10,7 +10,11 @@ module svk_reset_sync #(
   output logic rst_sync_n
 );
 
+  // The last stage drives the asynchronous resets of the block while the chain
+  // itself shifts as data, which is the purpose of this cell.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Asserted asynchronously, released on the clock
   always_ff @(posedge clk or negedge rst_async_n) begin

@@ -170,7 +170,9 @@ module svk_demod_top
   // Register file
   // ==========================================================================
   svk_regs #(
-    .NUM_CARRIERS(NUM_CARRIERS)
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .INPUT_WIDTH (INPUT_WIDTH),
+    .SOFT_WIDTH  (SOFT_WIDTH)
   ) u_regs (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
