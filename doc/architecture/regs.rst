@@ -1,0 +1,163 @@
+Register file microarchitecture
+-------------------------------
+
+svk_regs is built from five modules. The top module holds the APB control,
+the active parameter sets, the carrier state and the norm-check arbiter.
+svk_regs_shadow holds the shadow sets with their register packing,
+svk_regs_rule_check runs the rate rules, svk_regs_ratio_table is the constant
+table T(R), and svk_regs_events holds the event status, the counters and the
+interrupt. Constants of the map sit in svk_regs_pkg.
+
+1. APB path
+~~~~~~~~~~~
+
+The transfer is decoded combinationally from the APB inputs in the first
+clock of the access phase. The decode, the read multiplexer and the refusal
+checks are registered in that clock, and PREADY is driven from a flop in the
+next one, which gives the single wait state. The write itself is held in flops
+(target, carrier, word, data) and applied at the completing edge. Because the
+refusal is decided one clock before the write lands, every refusal condition
+must be stable for that clock. It is, because only APB moves a carrier from
+stopped to STARTING, and APB is busy with the transfer.
+
+The three states of the transfer control are listed below.
+
+.. list-table:: APB states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - APB_IDLE
+     - Waits for the first access clock, decodes and registers the response
+   * - APB_CHECK
+     - A START is in the rule check, PREADY low until the check is done
+   * - APB_RESPOND
+     - PREADY high, the write is applied at the end of this clock
+
+2. Rule check
+~~~~~~~~~~~~~
+
+The check walks the carriers, one per clock, through a five-stage pipeline:
+operand select (shadow of the started carrier, active set of the others,
+masked by enable or STARTING), table lookup, lane and matched-filter sums
+with two partial products of W x 1/D, the product sum, and the symbol-rate
+sum. The 24 x 23 product is split at bit 12 of 1/D so that each stage holds a
+24 x 12 multiply or one wide add. The verdict is taken from the accumulators
+in the clock after the last carrier leaves the pipeline, which gives
+NUM_CARRIERS + 6 wait states in all.
+
+The table sizes are given below.
+
+.. list-table:: Rule check widths
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - Fraction bits
+   * - T(R)
+     - 20
+     - 20
+   * - Lane sum
+     - 24
+     - 20
+   * - 1/D
+     - 23
+     - 23
+   * - Matched-filter sum
+     - 28
+     - 23
+   * - W x 1/D
+     - 47
+     - 46
+   * - Rate sum
+     - 52
+     - 46 (compared as W/(2D) at 47)
+
+3. Carrier state
+~~~~~~~~~~~~~~~~
+
+Each carrier has enable, epoch, STARTING, a norm-pending flag, a norm-passed
+flag and RESTART_BUSY with a two-bit hold counter. A restart fires from a
+committed START or STOP (R1) or from norm-passed with RESTART_BUSY low (R2).
+The restart flop, the state and the active set are all written at the same
+edge, so the units see them together. The acquisition request is the R2
+marker delayed by one more flop.
+
+The norm arbiter keeps one outstanding request with a 16-bit timer and picks
+the lowest pending carrier when it is free. An answer is matched against the
+outstanding carrier number only.
+
+4. Storage
+~~~~~~~~~~
+
+All state is in flops. The largest arrays are the shadow and active sets
+(NUM_CARRIERS x 297 bits each) and the ten counter arrays of NUM_CARRIERS x
+32 bits, each a separate array of 512 bits in the default build. Counters
+update from a 33-bit sum of the old value (or 0 on a clear) and the increment,
+and saturate on its carry.
+
+5. Verification
+~~~~~~~~~~~~~~~
+
+The unit tests replay operation lists that a Python model, written from the
+register chapter, also executes clock by clock. The model reads the register
+layout from the tables of the chapter and predicts every APB completion
+(clock, read data, PSLVERR, wait states), restart (clock, enable, epoch and
+the whole active set), norm request, acquisition request, coefficient write
+and interrupt edge. The testbench logs the same events from the design, and
+the two logs must match line for line. The bound checker runs in every test.
+
+The tests are listed below, with the scenarios each one runs.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - NUM_CARRIERS
+     - Scenarios
+   * - regs_header
+     - (none)
+     - Header against the register tables, event and bank tables, wait
+       states, rule 4 limit and svk_carrier_config_t
+   * - regs_unit
+     - 16
+     - map, rules, table, equal, busy, events, reset, random
+   * - regs_small
+     - 3
+     - map, busy, events, reset, random
+   * - regs_single
+     - 1
+     - map, busy, events, reset, random
+
+The scenarios cover the following.
+
+* map: reset value of every register of every carrier at the header's
+  address, read-back of every RW field, refused writes to RO registers,
+  unmapped addresses, partial strobes, every illegal field value, coefficient
+  window edges.
+* rules: the lane at exactly Fs accepted and then overloaded by a restart of
+  c2 (refused, c2 keeps running), D = 2, the matched filter at exactly 1, two
+  and three carriers of 40 Msym/s, three R = 3 carriers, norm pass and fail,
+  commands and coefficient writes during STARTING, R2 held by RESTART_BUSY,
+  requests of two carriers in order, an answer in the request clock, an
+  answer in the last clock Q + 65,535 (taken) and the timeout seen in clock
+  Q + 65,536.
+* table: for every R from 2 to 64, the largest accepted W and W + 1 at the
+  rule 4 limit, which checks every entry of T(R).
+* equal: a set whose rule 4 sum equals the limit exactly (accepted) and one
+  W step above it (refused).
+* busy: RESTART_BUSY held by a busy unit, idle ignored in the two clocks
+  after the restart, commands refused while busy, epoch wrap.
+* events: every counter and event, corrected counts, saturation (counters
+  preset through the hierarchy), clear and W1C in the clock of an event,
+  interrupt enables, live status.
+* reset: an access in the first clock after reset release, a write and a
+  START cut by reset at several clocks, reset of a running carrier.
+* random: 700 operations over six carriers with random norm answers, idle
+  reports, events and commands, on a fixed seed.
+
+Line coverage of the unit's RTL over the regs_unit scenarios (Verilator
+line coverage) is complete except for the default branch of the ratio table,
+which no legal ratio reaches. Rule 2 cannot
+decide a START with legal timing steps, so a fault in its comparison is not
+observable at the ports.

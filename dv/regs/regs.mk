@@ -1,0 +1,35 @@
+# ============================================================================
+# regs.mk : svk_regs unit tests
+# ============================================================================
+
+TESTS += regs_header regs_unit regs_small regs_single
+
+REGS_TB_FILES := -f rtl/common/svk_common.f -f rtl/regs/svk_regs.f \
+                 -f rtl/checkers/svk_regs_checkers.f dv/regs/tb_regs.sv
+REGS_PY       := PYTHONPATH=dv/regs $(PYTHON)
+REGS_COMMA    := ,
+
+# $(1) test name, $(2) scenarios, $(3) NUM_CARRIERS, $(4) seed
+define regs_sim_test
+.PHONY: test-$(1)
+test-$(1): venv
+	rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
+	$(REGS_PY) dv/regs/regs_test.py gen $(BUILD)/$(1) $(2) $(3) $(4)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_regs -GNUM_CARRIERS=$(3) \
+	  --Mdir $(BUILD)/$(1)/obj $(REGS_TB_FILES) -o tb_regs > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED build"; exit 1; }
+	$(BUILD)/$(1)/obj/tb_regs $(SIM_RUN_ARGS) +verilator+seed+$(4) \
+	  +ops=$(BUILD)/$(1)/ops.txt +log=$(BUILD)/$(1)/sim.log | tee $(BUILD)/$(1)/run.log
+	grep -q "^SIMULATION DONE" $(BUILD)/$(1)/run.log || { echo "TEST FAILED simulation"; exit 1; }
+	! grep -q "Assertion failed\|%Error" $(BUILD)/$(1)/run.log || { echo "TEST FAILED assertion"; exit 1; }
+	$(REGS_PY) dv/regs/regs_test.py check $(BUILD)/$(1)
+	@echo "TEST PASSED $(1)"
+endef
+
+$(eval $(call regs_sim_test,regs_unit,map$(REGS_COMMA)rules$(REGS_COMMA)table$(REGS_COMMA)equal$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random,16,1))
+$(eval $(call regs_sim_test,regs_small,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random,3,7))
+$(eval $(call regs_sim_test,regs_single,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random,1,11))
+
+.PHONY: test-regs_header
+test-regs_header: venv
+	$(REGS_PY) dv/regs/regs_header_check.py

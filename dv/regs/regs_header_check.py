@@ -1,0 +1,106 @@
+# ============================================================================
+# regs_header_check.py : header, register table and package agree
+# ============================================================================
+"""Compares sw/svk_regs.h with the register tables and reports every mismatch."""
+
+import re
+import sys
+
+import regs_map
+
+
+def main():
+    global_regs, carrier_regs = regs_map.load_doc()
+    header = regs_map.load_header()
+    errors = []
+
+    def expect(name, value):
+        if name not in header:
+            errors.append(f"{name} missing from header")
+        elif header[name] != value:
+            errors.append(f"{name} = {header[name]:#x}, table gives {value:#x}")
+
+    params = {"NUM_CARRIERS": 16, "INPUT_WIDTH": 14, "SOFT_WIDTH": 4}
+    for registers in (global_regs, carrier_regs):
+        for register in registers.values():
+            expect(f"SVK_{register.name}", register.offset)
+            reset = regs_map.register_reset(register, params)
+            if f"SVK_{register.name}_RESET" in header and reset is not None:
+                expect(f"SVK_{register.name}_RESET", reset)
+            if register.name in ("EVENT_STATUS", "EVENT_ENABLE", "COUNTER_CLEAR"):
+                continue
+            if register.name.endswith("_COUNT"):
+                continue
+            for f in register.fields:
+                expect(f"SVK_{register.name}_{f.name}_SHIFT", f.lsb)
+                expect(f"SVK_{register.name}_{f.name}_MASK", f.mask)
+
+    # Event bits come from the event table
+    text = open(regs_map.DOC_PATH).read()
+    events = regs_map.parse_list_table(text, "Events and counters")
+    for bit, name, _source, _increment in events:
+        expect(f"SVK_EVENT_{name}_SHIFT", int(bit))
+    expect("SVK_EVENT_ALL_MASK", (1 << len(events)) - 1)
+    expect("SVK_COUNTER_CLEAR_ALL_MASK",
+           (1 << sum(1 for e in events if e[3] != "none")) - 1)
+    expect("SVK_COUNTER_NUMBER", sum(1 for e in events if e[3] != "none"))
+
+    # Counters are consecutive words in event order
+    counters = sorted((r for r in carrier_regs.values() if r.name.endswith("_COUNT")),
+                      key=lambda r: r.offset)
+    for index, register in enumerate(counters):
+        if not register.fields[0].description.startswith(f"Counter {index},"):
+            errors.append(f"{register.name} is not counter {index}")
+        expect(f"SVK_{register.name}", header["SVK_COUNTER_FIRST"] + 4 * index)
+
+    # Address map constants stated in the map section
+    expect("SVK_CARRIER_BASE", 0x1000)
+    expect("SVK_CARRIER_STRIDE", 0x100)
+    expect("SVK_COEF_BASE", 0x8000)
+    expect("SVK_COEF_CARRIER_STRIDE", 0x800)
+    expect("SVK_COEF_BANK_STRIDE", 0x100)
+    banks = regs_map.parse_list_table(text, "Coefficient banks")
+    for bank, name, index in banks:
+        macro = {"HB1": "HALFBAND1", "HB2": "HALFBAND2", "HB3": "HALFBAND3",
+                 "Compensator": "COMPENSATOR", "Matched filter": "MATCHED"}[name]
+        expect(f"SVK_COEF_BANK_{macro}", int(bank))
+        top = int(index.split()[-1])
+        expect("SVK_COEF_MATCHED_SLOTS" if macro == "MATCHED" else "SVK_COEF_PREFILTER_SLOTS",
+               top + 1)
+
+    # Wait states
+    waits = regs_map.parse_list_table(text, "Wait states")
+    expect("SVK_WAIT_STATES", int(waits[0][1]))
+    m = re.match(r"NUM_CARRIERS \+ (\d+)", waits[1][1])
+    if not m or header["SVK_START_WAIT_STATES_BASE"] != int(m.group(1)):
+        errors.append("START wait states differ between table and header")
+
+    # Rule limit
+    m = re.search(r"= (0x[0-9A-F]+)", text[text.index("aggregate symbol rate"):])
+    limit = (2 ** 47 * 8000) // 33333
+    if not m or int(m.group(1), 16) != limit:
+        errors.append("rule 4 limit in the table is not floor(2^47 x 80 / 333.33)")
+
+    # Every shadow field names a field of svk_carrier_config_t
+    package = open("rtl/common/svk_pkg.sv").read()
+    struct = package[package.index("typedef struct packed {\n    // tuner"):]
+    struct = struct[:struct.index("} svk_carrier_config_t")]
+    struct_fields = re.findall(r"\s(\w+);", struct)
+    shadow = [f.description.split()[0].rstrip(",") for r in carrier_regs.values() if r.offset >= 0x80
+              for f in r.fields]
+    if sorted(shadow) != sorted(struct_fields):
+        errors.append(f"shadow fields {sorted(set(struct_fields) ^ set(shadow))} differ "
+                      "from svk_carrier_config_t")
+
+    for line in errors:
+        print("header check:", line)
+    if errors:
+        print(f"TEST FAILED {len(errors)} mismatches between header and register table")
+        return 1
+    print(f"header check: {len(global_regs) + len(carrier_regs)} registers compared")
+    print("TEST PASSED regs_header")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,671 @@
+# ============================================================================
+# regs_test.py : svk_regs scenarios, expected log and comparison
+# ============================================================================
+"""gen <dir> <scenario> <carriers> <seed>: writes ops.txt and expected.log.
+check <dir>: compares sim.log with expected.log."""
+
+import random
+import sys
+from fractions import Fraction
+
+import regs_map
+from regs_model import RegsModel, exact_loads
+
+HEADER = regs_map.load_header()
+FS = Fraction(1000, 3)        # MHz
+
+
+def step_for(rate_msym, ratio, halfbands):
+    """W = 2 Rs D / Fs in U1.23, rounded to nearest."""
+    d = ratio << halfbands
+    return int(round(Fraction(2) * Fraction(rate_msym) * d / FS * (1 << 23)))
+
+
+class Ops:
+    """Writes operations for the testbench and runs them on the model."""
+
+    def __init__(self, carriers):
+        self.n = carriers
+        self.model = RegsModel(carriers)
+        self.lines = []
+        self.checks = 0
+
+    def reset(self, clocks=4):
+        self.lines.append(f"RESET {clocks}")
+        self.model.op_reset(clocks)
+
+    def write(self, address, data, strobe=0xF, pulses=()):
+        text = " ".join(f"{p[0]} {' '.join(str(v) for v in (list(p[1:]) + [0] * 4)[:4])}"
+                        for p in pulses)
+        self.lines.append(f"W {address:x} {data & 0xFFFFFFFF:x} {strobe:x} {len(pulses)} {text}")
+        self.checks += 1
+        return self.model.op_apb(True, address, data & 0xFFFFFFFF, strobe,
+                                 [(p[0],) + tuple((list(p[1:]) + [0] * 3)[:3]) for p in pulses])
+
+    def read(self, address):
+        self.lines.append(f"R {address:x} 0")
+        self.checks += 1
+        return self.model.op_apb(False, address, 0, 0)
+
+    def wait(self, clocks):
+        self.lines.append(f"WAIT {clocks}")
+        self.model.op_wait(clocks)
+
+    def pulse(self, *pulses):
+        text = " ".join(f"{p[0]} {' '.join(str(v) for v in (list(p[1:]) + [0] * 4)[:4])}"
+                        for p in pulses)
+        self.lines.append(f"P {len(pulses)} {text}")
+        self.model.op_pulse([(p[0],) + tuple((list(p[1:]) + [0] * 3)[:3]) for p in pulses])
+
+    def level(self, name, a, b=0, c=0):
+        self.lines.append(f"L {name} {a} {b} {c}")
+        self.model.op_level(name, a, b, c)
+
+    def abort(self, address, data, access_clocks, reset_clocks=3):
+        self.lines.append(f"ABORT {address:x} {data:x} {access_clocks} {reset_clocks}")
+        self.model.op_abort(True, address, data, access_clocks)
+
+    def reset_read(self, address, clocks=3):
+        self.lines.append(f"RESETREAD {clocks} {address:x}")
+        self.model.op_reset_read(address)
+
+    def force(self, counter, carrier, value):
+        self.lines.append(f"FORCE {counter} {carrier} {value:x}")
+        self.model.op_force(counter, carrier, value)
+
+
+def carrier_address(carrier, offset):
+    return HEADER["SVK_CARRIER_BASE"] + carrier * HEADER["SVK_CARRIER_STRIDE"] + offset
+
+
+def coef_address(carrier, bank, index):
+    return (HEADER["SVK_COEF_BASE"] + carrier * HEADER["SVK_COEF_CARRIER_STRIDE"] +
+            bank * HEADER["SVK_COEF_BANK_STRIDE"] + index * 4)
+
+
+def program(ops, carrier, ratio, halfbands, step):
+    ops.write(carrier_address(carrier, HEADER["SVK_DECIMATION"]),
+              ratio | (halfbands << HEADER["SVK_DECIMATION_HALFBAND_COUNT_SHIFT"]))
+    ops.write(carrier_address(carrier, HEADER["SVK_TIMING_STEP"]), step)
+
+
+def command(ops, carrier, value):
+    return ops.write(carrier_address(carrier, HEADER["SVK_CONTROL"]), value)
+
+
+def expect(condition, message):
+    if not condition:
+        raise AssertionError(f"scenario expectation: {message}")
+
+
+def start_and_answer(ops, carrier, error=0, settle=12):
+    """START, answer the norm request, let the carrier come up."""
+    decision = command(ops, carrier, HEADER["SVK_COMMAND_START"])
+    if decision["error"]:
+        return decision
+    ops.wait(3)
+    ops.pulse(("no", carrier, error))
+    ops.wait(settle)
+    return decision
+
+
+# ----------------------------------------------------------------------------
+# Scenarios
+# ----------------------------------------------------------------------------
+def scenario_map(ops, rng):
+    """Reset values at the header's addresses, access types, refused accesses."""
+    ops.reset()
+    global_regs, carrier_regs = regs_map.load_doc()
+    for register in global_regs.values():
+        ops.read(HEADER[f"SVK_{register.name}"])
+    for carrier in range(ops.n):
+        for register in carrier_regs.values():
+            ops.read(carrier_address(carrier, HEADER[f"SVK_{register.name}"]))
+    # reset values from the table, compared in the model log as well
+    for register in list(global_regs.values()) + list(carrier_regs.values()):
+        reset = regs_map.register_reset(register, ops.model.params)
+        if reset is None:
+            continue
+        base = 0 if register in global_regs.values() else carrier_address(0, 0)
+        decision = ops.model.apb_decide(False, base + register.offset, 0, 0)
+        expect(decision["read"] == reset, f"model reset of {register.name}")
+
+    # RW fields: random legal values read back, reserved bits ignored
+    for carrier in sorted({0, ops.n - 1, ops.n // 2}):
+        for register in carrier_regs.values():
+            if register.access() != "RW" or register.name == "EVENT_ENABLE":
+                continue
+            value = rng.getrandbits(32)
+            if register.name == "DECIMATION":
+                value = (value & ~0x7F) | rng.randint(2, 64)
+            if register.name == "TIMING_STEP":
+                value = (value & ~0xFFFFFF) | rng.randint(0x400000, 0x800000)
+            if register.name == "MODE":
+                value = (value & ~0x73) | rng.randint(0, 2) | (rng.randint(0, 4) << 4)
+            if register.name == "ACQUISITION":
+                value = (value & ~0x1F) | rng.randint(1, 16)
+            if register.name == "TIMING_STEP_RECIP":
+                value = (value & ~0x3FFFF) | rng.randint(0x10000, 0x20000)
+            if register.name == "AGC":
+                value = (value & ~0xFFFF) | rng.randint(1, 0x7FFF)
+            address = carrier_address(carrier, register.offset)
+            ops.write(address, value)
+            ops.read(address)
+        # RO registers refuse writes and keep their value
+        for register in carrier_regs.values():
+            if register.access() == "RO":
+                ops.write(carrier_address(carrier, register.offset), rng.getrandbits(32))
+        ops.write(carrier_address(carrier, HEADER["SVK_EVENT_ENABLE"]), 0xFFFFFFFF)
+        ops.read(carrier_address(carrier, HEADER["SVK_EVENT_ENABLE"]))
+        ops.write(carrier_address(carrier, HEADER["SVK_COUNTER_CLEAR"]), 0x3FF)
+        ops.read(carrier_address(carrier, HEADER["SVK_COUNTER_CLEAR"]))
+    for register in global_regs.values():
+        ops.write(HEADER[f"SVK_{register.name}"], rng.getrandbits(32))
+
+    # unmapped addresses, read and write
+    unmapped = [0x001C, 0x0020, 0x0100, 0x0FFC, 0x001C | 0x0003,
+                carrier_address(0, 0x01C), carrier_address(0, 0x02C), carrier_address(0, 0x03C),
+                carrier_address(0, 0x068), carrier_address(0, 0x07C), carrier_address(0, 0x0B8),
+                carrier_address(0, 0x0FC), 0x2000, 0x7FFC,
+                coef_address(0, 0, 7), coef_address(0, 3, 7), coef_address(0, 4, 33),
+                coef_address(0, 5, 0), coef_address(0, 7, 63)]
+    if ops.n < 16:
+        unmapped += [carrier_address(ops.n, 0x004), coef_address(ops.n, 4, 0),
+                     carrier_address(15, 0x080)]
+    for address in unmapped:
+        ops.read(address)
+        ops.write(address, rng.getrandbits(32))
+
+    # partial strobes, illegal values
+    address = carrier_address(0, HEADER["SVK_NCO_WORD"])
+    for strobe in (0x0, 0x1, 0x3, 0x7, 0xE, 0x8):
+        ops.write(address, rng.getrandbits(32), strobe)
+    ops.read(address)
+    ops.write(coef_address(0, 4, 0), 0x1234, 0x3)
+    for ratio in (0, 1, 65, 127):
+        ops.write(carrier_address(0, HEADER["SVK_DECIMATION"]), ratio)
+    for step in (0, 0x3FFFFF, 0x800001, 0xFFFFFF):
+        ops.write(carrier_address(0, HEADER["SVK_TIMING_STEP"]), step)
+    ops.write(carrier_address(0, HEADER["SVK_MODE"]), 3)
+    for rate in (5, 6, 7):
+        ops.write(carrier_address(0, HEADER["SVK_MODE"]), 1 | (rate << 4))
+    for frames in (0, 17, 31):
+        ops.write(carrier_address(0, HEADER["SVK_ACQUISITION"]), frames)
+    for recip in (0, 0xFFFF, 0x10000, 0x20000, 0x20001, 0x3FFFF):
+        ops.write(carrier_address(0, HEADER["SVK_TIMING_STEP_RECIP"]), recip)
+    for reference in (0, 1, 0x7FFF, 0x8000, 0xFFFF):
+        ops.write(carrier_address(0, HEADER["SVK_AGC"]), reference | 0x50000)
+    ops.write(carrier_address(0, HEADER["SVK_CONTROL"]), 3)
+    ops.write(carrier_address(0, HEADER["SVK_CONTROL"]), 0)
+    ops.write(carrier_address(0, HEADER["SVK_CONTROL"]), HEADER["SVK_COMMAND_STOP"])
+    for register in ("DECIMATION", "TIMING_STEP", "MODE", "ACQUISITION", "TIMING_STEP_RECIP",
+                     "AGC"):
+        ops.read(carrier_address(0, HEADER[f"SVK_{register}"]))
+
+    # coefficient windows of a stopped carrier, every bank edge
+    for carrier in sorted({0, ops.n - 1}):
+        for bank, slots in ((0, 7), (1, 7), (2, 7), (3, 7), (4, 33)):
+            for index in (0, slots - 1):
+                ops.write(coef_address(carrier, bank, index), rng.getrandbits(32))
+                ops.read(coef_address(carrier, bank, index))
+
+
+def scenario_rules(ops, rng):
+    """Rate-rule boundaries and the start handshake."""
+    ops.reset()
+    n = ops.n
+    expect(n >= 5, "rules scenario needs five carriers")
+    w = lambda rate, r, h: step_for(rate, r, h)
+
+    # lane 0 at exactly Fs: c0 R=2 h=1, c2 R=4 h=1, c4 R=4 h=2
+    for carrier, ratio, halfbands in ((0, 2, 1), (2, 4, 1), (4, 4, 2)):
+        step = 0x600000
+        program(ops, carrier, ratio, halfbands, step)
+        decision = start_and_answer(ops, carrier)
+        expect(not decision["error"], f"c{carrier} start at the lane boundary")
+    lanes, matched, _ = exact_loads([(0, 2, 1, 0), (2, 4, 1, 0), (4, 4, 2, 0)])
+    expect(lanes[0] == 1, "lane 0 exactly full")
+    for carrier in (0, 2, 4):
+        ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
+
+    # c2 restarted as R=2 h=2 overloads lane 0 and is refused, c2 keeps running
+    program(ops, 2, 2, 2, 0x600000)
+    decision = command(ops, 2, HEADER["SVK_COMMAND_START"])
+    expect(decision["error"] == 1, "lane overload refused")
+    ops.read(carrier_address(2, HEADER["SVK_STATUS"]))
+
+    # D = 2 refused, the carrier stays stopped
+    program(ops, 1, 2, 0, 0x600000)
+    decision = command(ops, 1, HEADER["SVK_COMMAND_START"])
+    expect(decision["error"] == 1, "D = 2 refused")
+    ops.read(carrier_address(1, HEADER["SVK_STATUS"]))
+
+    # stop everything, wait for the purge
+    for carrier in (0, 2, 4):
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+    ops.read(HEADER["SVK_ENABLE_STATUS"])
+
+    # matched filter exactly full with W = 0.5: accepted by rules 1 to 3, refused by rule 4,
+    # because with W at least 0.5 rule 4 always binds before rule 2
+    for carrier in range(4):
+        program(ops, carrier, 4, 0, 0x400000)
+    for carrier in range(3):
+        expect(not start_and_answer(ops, carrier)["error"], "three D = 4 carriers at s = 4")
+    decision = command(ops, 3, HEADER["SVK_COMMAND_START"])
+    expect(decision["error"] == 1 and ops.model.last_rule == "rate", "fourth D = 4 carrier")
+    for carrier in range(3):
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+
+    # aggregate: two 40 Msym/s carriers accepted, the third refused on rule 4
+    for carrier in range(3):
+        program(ops, carrier, 4, 0, w(40, 4, 0))
+    for carrier in range(2):
+        decision = start_and_answer(ops, carrier)
+        expect(not decision["error"], "two 40 Msym/s carriers")
+    decision = command(ops, 2, HEADER["SVK_COMMAND_START"])
+    expect(decision["error"] == 1 and ops.model.last_rule == "rate", "three 40 Msym/s refused")
+    members = [(c, 4, 0, w(40, 4, 0)) for c in range(3)]
+    expect(exact_loads(members)[2] > Fraction(24, 100), "exact aggregate over 80 Msym/s")
+    # restart of a running carrier at the same rate is accepted (its old set is replaced)
+    decision = start_and_answer(ops, 1)
+    expect(not decision["error"], "restart at unchanged rate")
+    for carrier in range(2):
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+
+    # 3 x R=3 on one lane is exactly 1 and refused because T(3) rounds up
+    for carrier, ratio in ((0, 3), (2, 3)):
+        program(ops, carrier, ratio, 2, 0x500000)
+        expect(not start_and_answer(ops, carrier)["error"], "R=3 pair")
+    program(ops, 4, 3, 2, 0x500000)
+    expect(command(ops, 4, HEADER["SVK_COMMAND_START"])["error"] == 1, "three thirds refused")
+    for carrier in (0, 2):
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+
+    # norm failure: carrier stays stopped, NORM_ERROR and its event
+    ops.write(carrier_address(3, HEADER["SVK_EVENT_ENABLE"]), 1 << HEADER["SVK_EVENT_NORM_ERROR_SHIFT"])
+    program(ops, 3, 8, 1, 0x700000)
+    start_and_answer(ops, 3, error=1)
+    ops.read(carrier_address(3, HEADER["SVK_STATUS"]))
+    ops.read(carrier_address(3, HEADER["SVK_EVENT_STATUS"]))
+    ops.read(HEADER["SVK_IRQ_STATUS"])
+    ops.write(carrier_address(3, HEADER["SVK_EVENT_STATUS"]), 0xFFF)
+    ops.wait(3)
+
+    # STARTING: second commands refused, coefficient write refused, shadow write allowed
+    decision = command(ops, 3, HEADER["SVK_COMMAND_START"])
+    expect(not decision["error"], "start after norm error")
+    ops.read(carrier_address(3, HEADER["SVK_STATUS"]))
+    command(ops, 3, HEADER["SVK_COMMAND_START"])
+    command(ops, 3, HEADER["SVK_COMMAND_STOP"])
+    ops.write(coef_address(3, 4, 5), 0x2FFFF)
+    ops.write(carrier_address(3, HEADER["SVK_NCO_WORD"]), 0x12345678)
+    # answers for another carrier are ignored
+    ops.pulse(("no", 5, 0))
+    ops.wait(5)
+    ops.read(carrier_address(3, HEADER["SVK_STATUS"]))
+    # pass answer while RESTART_BUSY is still held by a busy unit: R2 waits
+    ops.level("idle", ((1 << n) - 1) & ~(1 << 3))
+    ops.pulse(("no", 3, 0))
+    ops.wait(10)
+    ops.read(carrier_address(3, HEADER["SVK_STATUS"]))
+    ops.level("idle", (1 << n) - 1)
+    ops.wait(10)
+    ops.read(carrier_address(3, HEADER["SVK_STATUS"]))
+    ops.write(coef_address(3, 0, 0), 0x1)
+    # shadow write lands on the next restart
+    command(ops, 3, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(5)
+
+    # norm requests of several carriers are served one at a time, lowest first
+    program(ops, 5 % n, 16, 0, 0x600000)
+    program(ops, 4, 16, 0, 0x600000)
+    command(ops, 5 % n, HEADER["SVK_COMMAND_START"])
+    command(ops, 4, HEADER["SVK_COMMAND_START"])
+    ops.wait(4)
+    ops.pulse(("no", 5 % n, 0))
+    ops.wait(3)
+    ops.pulse(("no", 4, 0))
+    ops.wait(12)
+    ops.read(HEADER["SVK_ENABLE_STATUS"])
+
+    # answer in the same clock as the request, then timeout with no answer
+    command(ops, 4, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+    command(ops, 4, HEADER["SVK_COMMAND_START"])
+    ops.wait(1)
+    ops.pulse(("no", 4, 0))
+    ops.wait(10)
+    ops.read(carrier_address(4, HEADER["SVK_STATUS"]))
+    command(ops, 4, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+    # request clock Q = completion + 2, answers taken up to Q + 65,535
+    for answer_offset, read_offset in ((65535, None), (None, 65536)):
+        command(ops, 4, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(6)
+        expect(not command(ops, 4, HEADER["SVK_COMMAND_START"])["error"], "timeout start")
+        request = ops.model.t + 1
+        if answer_offset is not None:
+            ops.wait(request + answer_offset - ops.model.t)
+            ops.pulse(("no", 4, 0))
+            ops.wait(8)
+            ops.read(carrier_address(4, HEADER["SVK_STATUS"]))
+        else:
+            ops.wait(request + read_offset - ops.model.t - 1)
+            ops.read(carrier_address(4, HEADER["SVK_STATUS"]))
+            ops.wait(4)
+            ops.pulse(("no", 4, 0))
+            ops.wait(4)
+            ops.read(carrier_address(4, HEADER["SVK_STATUS"]))
+
+
+def scenario_table(ops, rng):
+    """Every entry of T(R) at the rule 4 boundary: W accepted, W + 1 refused."""
+    from regs_model import rule_check
+    ops.reset()
+    w1 = step_for(40, 4, 0)
+    program(ops, 1, 4, 0, w1)
+    expect(not start_and_answer(ops, 1)["error"], "table reference carrier 1")
+    for ratio in range(2, 65):
+        halfbands = rng.choice([h for h in range(4) if (ratio << h) >= 8])
+        d = ratio << halfbands
+        target = Fraction(3, 4)
+        w3 = int((Fraction(24, 100) - Fraction(w1, 1 << 26) - target / (2 * d)) * 8 * (1 << 23))
+        program(ops, 3, 4, 0, w3)
+        expect(not start_and_answer(ops, 3)["error"], f"table reference carrier 3 at R={ratio}")
+
+        def passes(step):
+            members = [(1, 4, 0, w1), (3, 4, 0, w3), (0, ratio, halfbands, step)]
+            return rule_check(members, lambda c: c % 2)[0]
+
+        low, high = 0x400000, 0x800000
+        expect(passes(low) and not passes(high), f"boundary inside the W range at R={ratio}")
+        while high - low > 1:
+            middle = (low + high) // 2
+            low, high = (middle, high) if passes(middle) else (low, middle)
+        program(ops, 0, ratio, halfbands, high)
+        expect(command(ops, 0, HEADER["SVK_COMMAND_START"])["error"] == 1, f"W + 1 at R={ratio}")
+        program(ops, 0, ratio, halfbands, low)
+        expect(not start_and_answer(ops, 0, settle=4)["error"], f"W at R={ratio}")
+        command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+        command(ops, 3, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(4)
+
+
+def scenario_rate_equal(ops, rng):
+    """A set whose rule 4 sum equals the limit exactly is accepted."""
+    from regs_model import RATE_LIMIT, ratio_table
+    ops.reset()
+    reference = ratio_table(4) << 3
+    term = ratio_table(7)
+    modulus = reference
+    step0 = (RATE_LIMIT * pow(term, -1, modulus)) % modulus
+    while step0 < 0x400000:
+        step0 += modulus
+    rest = (RATE_LIMIT - step0 * term) // reference
+    step1 = rest // 2
+    step3 = rest - step1
+    expect(step0 * term + (step1 + step3) * reference == RATE_LIMIT, "exact rule 4 sum")
+    expect(all(0x400000 <= w <= 0x800000 for w in (step0, step1, step3)), "legal steps")
+    program(ops, 1, 4, 0, step1)
+    program(ops, 3, 4, 0, step3)
+    program(ops, 0, 7, 3, step0 + 1)
+    for carrier in (1, 3):
+        expect(not start_and_answer(ops, carrier)["error"], "reference carriers")
+    expect(command(ops, 0, HEADER["SVK_COMMAND_START"])["error"] == 1, "one over the limit")
+    program(ops, 0, 7, 3, step0)
+    expect(not start_and_answer(ops, 0)["error"], "sum equal to the limit")
+    ops.read(HEADER["SVK_ENABLE_STATUS"])
+
+
+def scenario_busy(ops, rng):
+    """RESTART_BUSY held until idle, commands refused while busy, epochs."""
+    ops.reset()
+    n = ops.n
+    all_idle = (1 << n) - 1
+    program(ops, 0, 8, 0, 0x600000)
+    start_and_answer(ops, 0)
+    # a unit keeps items of carrier 0: stop, then busy until idle returns
+    ops.level("idle", all_idle & ~1)
+    command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    for _ in range(3):
+        ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    expect(command(ops, 0, HEADER["SVK_COMMAND_START"])["error"] == 1, "start while busy")
+    ops.read(HEADER["SVK_BUSY_STATUS"])
+    ops.level("idle", all_idle)
+    ops.wait(1)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    # idle pulse shorter than the hold is ignored, a later one clears
+    ops.level("idle", all_idle & ~1)
+    start_and_answer(ops, 0, settle=0)
+    ops.level("idle", all_idle)
+    ops.level("idle", all_idle & ~1)
+    ops.wait(20)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    expect(command(ops, 0, HEADER["SVK_COMMAND_STOP"])["error"] == 1, "stop while busy")
+    ops.level("idle", all_idle)
+    ops.wait(2)
+    ops.level("idle", all_idle & ~1)
+    ops.wait(4)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    ops.level("idle", all_idle)
+    # idle ignored in the restart clock and the next one, read in clock P + 2
+    start_and_answer(ops, 0, settle=8)
+    command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(1)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    start_and_answer(ops, 0, settle=8)
+    command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(2)
+    ops.level("idle", all_idle & ~1)
+    ops.wait(3)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    ops.level("idle", all_idle)
+    ops.wait(4)
+    # epochs wrap through many restarts
+    for _ in range(5):
+        start_and_answer(ops, 0, settle=6)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    # stop of a stopped carrier does nothing
+    command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(6)
+    command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+
+
+def scenario_events(ops, rng):
+    """Counters, saturation, clear, interrupts and collisions."""
+    ops.reset()
+    n = ops.n
+    last = n - 1
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_ENABLE"]), 1 << HEADER["SVK_EVENT_OVERRUN_SHIFT"])
+    for name in ("ov", "ll", "sl", "rt", "ps", "sy", "un", "de", "dr"):
+        ops.pulse((name, 1 | (1 << last)))
+    ops.pulse(("co", 0, 7))
+    ops.pulse(("co", last, 15))
+    ops.pulse(("co", last, 0))
+    ops.pulse(("ov", 1), ("co", 0, 3), ("aq", last, 1500, 0xCAFEF00D))
+    ops.pulse(("aq", 0, 0x3FF, 0x12345678))
+    for carrier in sorted({0, last}):
+        for offset in range(0x40, 0x68, 4):
+            ops.read(carrier_address(carrier, offset))
+        for register in ("EVENT_STATUS", "ACQ_BIN", "ACQ_FREQUENCY", "STATUS"):
+            ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    for register in ("IRQ_STATUS", "EVENT_PENDING"):
+        ops.read(HEADER[f"SVK_{register}"])
+    # W1C of some bits
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), 0x00F)
+    ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))
+    # clear and event in the same clock, W1C and event in the same clock
+    ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), 0x3FF,
+              pulses=[("ov", 1), ("co", 0, 5)])
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), 0xFFF, pulses=[("ll", 1)])
+    for offset in range(0x40, 0x68, 4):
+        ops.read(carrier_address(0, offset))
+    ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))
+    # saturation
+    ops.force(0, 0, 0xFFFFFFFE)
+    ops.force(6, last, 0xFFFFFFF0)
+    ops.pulse(("ov", 1), ("co", last, 15))
+    ops.pulse(("ov", 1), ("co", last, 15))
+    ops.pulse(("ov", 1))
+    ops.read(carrier_address(0, HEADER["SVK_OVERRUN_COUNT"]))
+    ops.read(carrier_address(last, HEADER["SVK_CORRECTED_BYTE_COUNT"]))
+    ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 6)
+    ops.read(carrier_address(last, HEADER["SVK_CORRECTED_BYTE_COUNT"]))
+    # irq follows enables
+    ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), 0x800)
+    ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), 0x000)
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_ENABLE"]), 0)
+    ops.wait(3)
+    # live status
+    ops.level("lock", 1 | (1 << last))
+    ops.level("rlock", 1 << last)
+    ops.level("flock", 1)
+    ops.level("abusy", 1, last)
+    ops.level("hyp", last, 19)
+    ops.level("mer", last, 0x89ABCDEF, 0x01234567)
+    ops.level("noise", 0, 0xBEEF)
+    for carrier in sorted({0, last}):
+        for register in ("STATUS", "MER_ERROR", "MER_SIGNAL", "NOISE"):
+            ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    # acquisition result and a restart: ACQ_DONE cleared by the restart
+    program(ops, last, 8, 0, 0x600000)
+    start_and_answer(ops, last)
+    ops.pulse(("aq", last, 5, 77))
+    ops.read(carrier_address(last, HEADER["SVK_STATUS"]))
+
+
+def scenario_reset(ops, rng):
+    """Access in the first clock after reset, reset in mid-access."""
+    ops.reset()
+    ops.reset_read(HEADER["SVK_ID"])
+    ops.reset_read(carrier_address(0, HEADER["SVK_DECIMATION"]))
+    ops.write(carrier_address(0, HEADER["SVK_NCO_WORD"]), 0xA5A5A5A5)
+    ops.abort(carrier_address(0, HEADER["SVK_NCO_WORD"]), 0x11111111, 1)
+    ops.read(carrier_address(0, HEADER["SVK_NCO_WORD"]))
+    ops.abort(carrier_address(0, HEADER["SVK_NCO_WORD"]), 0x22222222, 0)
+    ops.read(carrier_address(0, HEADER["SVK_NCO_WORD"]))
+    # START cut at its last wait state, and in the middle
+    for access in (ops.n + 6, 3):
+        ops.abort(carrier_address(1 % ops.n, HEADER["SVK_CONTROL"]), 1, access)
+        ops.read(carrier_address(1 % ops.n, HEADER["SVK_STATUS"]))
+        ops.read(HEADER["SVK_ENABLE_STATUS"])
+    # running carrier, then reset: carrier stopped with epoch 0
+    program(ops, 0, 4, 1, 0x700000)
+    start_and_answer(ops, 0)
+    ops.pulse(("ov", 1))
+    ops.reset(2)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
+    ops.read(carrier_address(0, HEADER["SVK_OVERRUN_COUNT"]))
+
+
+def scenario_random(ops, rng):
+    """Random traffic over a few carriers with random unit behaviour."""
+    ops.reset()
+    n = ops.n
+    carriers = list(range(min(n, 6)))
+    all_idle = (1 << n) - 1
+    idle = all_idle
+    for _ in range(700):
+        choice = rng.random()
+        c = rng.choice(carriers)
+        if choice < 0.15:
+            ratio = rng.choice([2, 3, 4, 5, 8, 12, 16, 33, 64])
+            program(ops, c, ratio, rng.randint(0, 3), rng.randint(0x400000, 0x800000))
+        elif choice < 0.30:
+            command(ops, c, rng.choice([1, 1, 2, 0, 3]))
+        elif choice < 0.40:
+            if ops.model.outstanding is not None and rng.random() < 0.8:
+                c = ops.model.outstanding[0]
+            ops.pulse(("no", c, int(rng.random() < 0.25)))
+        elif choice < 0.50:
+            idle = all_idle & ~(rng.getrandbits(len(carriers))) if rng.random() < 0.5 else all_idle
+            ops.level("idle", idle)
+        elif choice < 0.65:
+            names = rng.sample(["ov", "ll", "sl", "rt", "ps", "sy", "un", "de", "dr"], 3)
+            pulses = [(name, rng.getrandbits(len(carriers))) for name in names]
+            if rng.random() < 0.5:
+                pulses.append(("co", c, rng.randint(0, 15)))
+            if rng.random() < 0.2:
+                pulses.append(("aq", c, rng.getrandbits(11), rng.getrandbits(32)))
+            ops.pulse(*pulses)
+        elif choice < 0.75:
+            ops.write(coef_address(c, rng.randint(0, 4), rng.randint(0, 6)), rng.getrandbits(32))
+        elif choice < 0.85:
+            offset = rng.choice([0x04, 0x08, 0x0C, 0x20, 0x40, 0x58, 0x64, 0x84, 0x8C])
+            ops.read(carrier_address(c, offset))
+        elif choice < 0.92:
+            register = rng.choice(["EVENT_STATUS", "EVENT_ENABLE", "COUNTER_CLEAR"])
+            ops.write(carrier_address(c, HEADER[f"SVK_{register}"]), rng.getrandbits(12),
+                      pulses=[("ov", 1 << c)] if rng.random() < 0.3 else [])
+        else:
+            ops.wait(rng.randint(1, 20))
+    ops.level("idle", all_idle)
+    ops.wait(30)
+    for c in carriers:
+        for offset in (0x04, 0x20, 0x40, 0x44, 0x58, 0x84, 0x8C):
+            ops.read(carrier_address(c, offset))
+
+
+SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
+             "equal": scenario_rate_equal, "busy": scenario_busy,
+             "events": scenario_events, "reset": scenario_reset, "random": scenario_random}
+
+
+def generate(directory, names, carriers, seed):
+    ops = Ops(carriers)
+    rng = random.Random(seed)
+    for name in names.split(","):
+        SCENARIOS[name](ops, rng)
+    with open(f"{directory}/ops.txt", "w") as f:
+        f.write("\n".join(ops.lines) + "\n")
+    with open(f"{directory}/expected.log", "w") as f:
+        f.write("\n".join(ops.model.log) + "\n")
+    print(f"regs_test: {len(ops.lines)} operations, {len(ops.model.log)} expected log lines")
+
+
+def split_segments(lines):
+    """Log lines grouped per reset segment and sorted within a clock."""
+    segments = [[]]
+    for line in lines:
+        if line == "RELEASE":
+            segments.append([])
+        elif line and not line.startswith("END"):
+            parts = line.split()
+            segments[-1].append((int(parts[1]), line))
+    return [sorted(s) for s in segments]
+
+
+def check(directory):
+    expected = split_segments(open(f"{directory}/expected.log").read().splitlines())
+    actual = split_segments(open(f"{directory}/sim.log").read().splitlines())
+    errors = 0
+    if len(expected) != len(actual):
+        print(f"regs_test: {len(actual)} reset segments, expected {len(expected)}")
+        errors += 1
+    lines = 0
+    for index, (want, got) in enumerate(zip(expected, actual)):
+        for position in range(max(len(want), len(got))):
+            w = want[position][1] if position < len(want) else "(none)"
+            g = got[position][1] if position < len(got) else "(none)"
+            lines += 1
+            if w != g:
+                errors += 1
+                if errors <= 12:
+                    print(f"regs_test: segment {index}\n  expected {w}\n  got      {g}")
+    if errors:
+        print(f"TEST FAILED {errors} log mismatches")
+        return 1
+    print(f"regs_test: {lines} log lines match")
+    return 0
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "gen":
+        generate(sys.argv[2], sys.argv[3], int(sys.argv[4]), int(sys.argv[5]))
+    else:
+        sys.exit(check(sys.argv[2]))

@@ -1,0 +1,146 @@
+// ============================================================================
+// svk_regs_pkg.sv : register map constants of svk_regs
+// ============================================================================
+
+package svk_regs_pkg;
+
+  import svk_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Identification
+  // --------------------------------------------------------------------------
+  localparam logic [31:0] BLOCK_ID = 32'h5356_4B44;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+
+  // --------------------------------------------------------------------------
+  // Address map
+  // --------------------------------------------------------------------------
+  localparam int unsigned OFFSET_BITS = 6;
+
+  typedef enum logic [2:0] {
+    GLOBAL_ID            = 3'd0,
+    GLOBAL_VERSION       = 3'd1,
+    GLOBAL_BUILD         = 3'd2,
+    GLOBAL_IRQ_STATUS    = 3'd3,
+    GLOBAL_EVENT_PENDING = 3'd4,
+    GLOBAL_ENABLE_STATUS = 3'd5,
+    GLOBAL_BUSY_STATUS   = 3'd6
+  } svk_regs_global_e;
+
+  // carrier block word offsets
+  localparam logic [OFFSET_BITS-1:0] WORD_CONTROL = 6'h00;
+  localparam logic [OFFSET_BITS-1:0] WORD_STATUS = 6'h01;
+  localparam logic [OFFSET_BITS-1:0] WORD_ACQ_BIN = 6'h02;
+  localparam logic [OFFSET_BITS-1:0] WORD_ACQ_FREQUENCY = 6'h03;
+  localparam logic [OFFSET_BITS-1:0] WORD_MER_ERROR = 6'h04;
+  localparam logic [OFFSET_BITS-1:0] WORD_MER_SIGNAL = 6'h05;
+  localparam logic [OFFSET_BITS-1:0] WORD_NOISE = 6'h06;
+  localparam logic [OFFSET_BITS-1:0] WORD_EVENT_STATUS = 6'h08;
+  localparam logic [OFFSET_BITS-1:0] WORD_EVENT_ENABLE = 6'h09;
+  localparam logic [OFFSET_BITS-1:0] WORD_COUNTER_CLEAR = 6'h0A;
+  localparam logic [OFFSET_BITS-1:0] WORD_COUNTER_FIRST = 6'h10;
+  localparam logic [OFFSET_BITS-1:0] WORD_NCO_WORD = 6'h20;
+  localparam logic [OFFSET_BITS-1:0] WORD_DECIMATION = 6'h21;
+  localparam logic [OFFSET_BITS-1:0] WORD_OUTPUT_GAIN = 6'h22;
+  localparam logic [OFFSET_BITS-1:0] WORD_TIMING_STEP = 6'h23;
+  localparam logic [OFFSET_BITS-1:0] WORD_TIMING_STEP_RECIP = 6'h24;
+  localparam logic [OFFSET_BITS-1:0] WORD_TIMING_GAIN = 6'h25;
+  localparam logic [OFFSET_BITS-1:0] WORD_MODE = 6'h26;
+  localparam logic [OFFSET_BITS-1:0] WORD_CARRIER_GAIN = 6'h27;
+  localparam logic [OFFSET_BITS-1:0] WORD_AGC = 6'h28;
+  localparam logic [OFFSET_BITS-1:0] WORD_LOCK = 6'h29;
+  localparam logic [OFFSET_BITS-1:0] WORD_ACQUISITION = 6'h2A;
+  localparam logic [OFFSET_BITS-1:0] WORD_RESOLVER = 6'h2B;
+  localparam logic [OFFSET_BITS-1:0] WORD_RESOLVER_TIMEOUT = 6'h2C;
+  localparam logic [OFFSET_BITS-1:0] WORD_FRAMER = 6'h2D;
+
+  // --------------------------------------------------------------------------
+  // Commands
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    COMMAND_NONE    = 2'd0,
+    COMMAND_START   = 2'd1,
+    COMMAND_STOP    = 2'd2,
+    COMMAND_ILLEGAL = 2'd3
+  } svk_regs_command_e;
+
+  // --------------------------------------------------------------------------
+  // Events and counters
+  // --------------------------------------------------------------------------
+  localparam int unsigned EVENT_COUNT = 12;
+  localparam int unsigned COUNTER_COUNT = 10;
+
+  localparam int unsigned EVENT_OVERRUN = 0;
+  localparam int unsigned EVENT_LOCK_LOSS = 1;
+  localparam int unsigned EVENT_CYCLE_SLIP = 2;
+  localparam int unsigned EVENT_RESOLVER_TIMEOUT = 3;
+  localparam int unsigned EVENT_POLARITY_SLIP = 4;
+  localparam int unsigned EVENT_SYNC_LOSS = 5;
+  localparam int unsigned EVENT_CORRECTED = 6;
+  localparam int unsigned EVENT_UNCORRECTABLE = 7;
+  localparam int unsigned EVENT_DELIVERED = 8;
+  localparam int unsigned EVENT_DROPPED = 9;
+  localparam int unsigned EVENT_NORM_ERROR = 10;
+  localparam int unsigned EVENT_ACQ_DONE = 11;
+
+  localparam int unsigned INCREMENT_BITS = 4;
+
+  // --------------------------------------------------------------------------
+  // Start sequence and rate rules
+  // --------------------------------------------------------------------------
+  localparam int unsigned RECIPROCAL_BITS = 20;
+  localparam int unsigned LANE_SUM_BITS = 24;
+  localparam int unsigned DECIMATION_BITS = 23;
+  localparam int unsigned MATCHED_SUM_BITS = 28;
+  localparam int unsigned PRODUCT_BITS = 47;
+  localparam int unsigned RATE_SUM_BITS = 52;
+  localparam int unsigned NORM_TIMER_BITS = 16;
+  localparam int unsigned BUSY_HOLD_BITS = 2;
+  localparam logic [BUSY_HOLD_BITS-1:0] BUSY_HOLD_CLOCKS = 2'd2;
+
+  localparam logic [LANE_SUM_BITS-1:0] LANE_LIMIT = LANE_SUM_BITS'(1 << 20);
+  localparam logic [MATCHED_SUM_BITS-1:0] MATCHED_LIMIT = MATCHED_SUM_BITS'(1 << 23);
+  // floor(2^47 x 80 / 333.33)
+  localparam logic [RATE_SUM_BITS-1:0] RATE_LIMIT = RATE_SUM_BITS'(48'h1EB8_660D_8844);
+
+  localparam logic [TIMING_STEP_WIDTH-1:0] TIMING_STEP_MIN = 24'h40_0000;
+  localparam logic [TIMING_STEP_WIDTH-1:0] TIMING_STEP_MAX = 24'h80_0000;
+  localparam logic [TIMING_RECIP_WIDTH-1:0] TIMING_RECIP_MIN = 18'h1_0000;
+  localparam logic [TIMING_RECIP_WIDTH-1:0] TIMING_RECIP_MAX = 18'h2_0000;
+  localparam logic [15:0] AGC_REFERENCE_MIN = 16'h0001;
+  localparam logic [15:0] AGC_REFERENCE_MAX = 16'h7FFF;
+
+  // --------------------------------------------------------------------------
+  // Shadow reset values
+  // --------------------------------------------------------------------------
+  localparam svk_carrier_config_t CONFIG_RESET = '{
+      nco_word: 32'h0000_0000,
+      cic_ratio: 7'd4,
+      halfband_count: 2'd0,
+      output_gain: 18'h1_0000,
+      timing_step: 24'h80_0000,
+      timing_step_recip: 18'h1_0000,
+      timing_kp: 16'h0000,
+      timing_ki: 16'h0000,
+      modulation: MOD_QPSK,
+      carrier_kp: 16'h0000,
+      carrier_ki: 16'h0000,
+      agc_reference: 16'h4000,
+      agc_shift: 5'd8,
+      lock_threshold: 16'h4000,
+      lock_window_log2: 4'd8,
+      mer_window_log2: 4'd10,
+      acq_frames: 5'd4,
+      acq_settle: 16'h0400,
+      code_rate: RATE_1_2,
+      resolver_window_log2: 4'd8,
+      resolver_margin: 8'h08,
+      resolver_threshold: 8'h20,
+      resolver_timeout: 16'h1000,
+      framer_hits: 4'd3,
+      framer_misses: 4'd3,
+      framer_map_timeout: 16'h1000,
+      drop_uncorrectable: 1'b0
+  };
+
+endpackage
