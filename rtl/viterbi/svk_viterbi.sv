@@ -1,33 +1,279 @@
 // ============================================================================
-// svk_viterbi.sv : interface skeleton, body not built yet
+// svk_viterbi.sv : block-shared Viterbi decoder
 // ============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// verilator lint_off UNUSEDPARAM
 module svk_viterbi
   import svk_pkg::*;
+  import svk_viterbi_pkg::*;
 #(
-  parameter int unsigned NUM_CARRIERS = 16,
-  parameter int unsigned SOFT_WIDTH = 4
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SOFT_WIDTH   = 4
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
-  input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
-  input  logic                [NUM_CARRIERS-1:0] regs_restart,
-  input  logic                                   resolver_viterbi_valid,
-  output logic                                   resolver_viterbi_ready,
-  input  svk_code_bit_item_t                     resolver_viterbi_item,
-  output logic                                   viterbi_framer_valid,
-  input  logic                                   viterbi_framer_ready,
-  output svk_bit_item_t                          viterbi_framer_item,
-  output logic                [NUM_CARRIERS-1:0] viterbi_regs_idle
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input  logic                [NUM_CARRIERS-1:0] regs_restart,
+    input  logic                                   resolver_viterbi_valid,
+    output logic                                   resolver_viterbi_ready,
+    input  svk_code_bit_item_t                     resolver_viterbi_item,
+    output logic                                   viterbi_framer_valid,
+    input  logic                                   viterbi_framer_ready,
+    output svk_bit_item_t                          viterbi_framer_item,
+    output logic                [NUM_CARRIERS-1:0] viterbi_regs_idle
 );
 
-  // Skeleton until the unit is built: outputs idle.
-  assign resolver_viterbi_ready = '0;
-  assign viterbi_framer_valid = '0;
-  assign viterbi_framer_item = '0;
-  assign viterbi_regs_idle = '1;
+  localparam int unsigned STEP_WIDTH = 2 * SOFT_WIDTH + 3;
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam int unsigned WRITTEN_BITS = RING_BITS + 1;
+
+  // ==========================================================================
+  // Internal connections
+  // ==========================================================================
+  logic       [      NUM_CARRIERS-1:0]                   input_schedule_eligible;
+  logic       [        INPUT_BITS-1:0]                   input_acs_base;
+  logic                                                  acs_input_read;
+  logic       [CARRIER_INDEX_BITS-1:0]                   acs_input_carrier;
+  logic       [        INPUT_BITS-1:0]                   acs_input_address;
+  logic       [        STEP_WIDTH-1:0]                   input_acs_step;
+  logic       [      NUM_CARRIERS-1:0]                   input_regs_idle;
+
+  logic                                                  acs_schedule_busy;
+  logic       [CARRIER_INDEX_BITS-1:0]                   acs_schedule_carrier;
+  svk_epoch_t                                            acs_schedule_epoch;
+  logic                                                  acs_schedule_done;
+  logic       [        STATE_BITS-1:0]                   acs_schedule_best_state;
+  logic                                                  acs_ring_write;
+  logic       [CARRIER_INDEX_BITS-1:0]                   acs_ring_carrier;
+  logic       [         RING_BITS-1:0]                   acs_ring_slot;
+  logic       [              STATES:0]                   acs_ring_decisions;
+
+  logic                                                  traceback_schedule_accept;
+  logic                                                  traceback_schedule_busy;
+  logic       [CARRIER_INDEX_BITS-1:0]                   traceback_schedule_carrier;
+  logic       [      NUM_CARRIERS-1:0]                   traceback_regs_idle;
+
+  logic                                                  schedule_issue;
+  logic       [CARRIER_INDEX_BITS-1:0]                   schedule_carrier;
+
+  // ==========================================================================
+  // Per-carrier block context
+  // ==========================================================================
+  logic       [      NUM_CARRIERS-1:0][   RING_BITS-1:0] ring_base;
+  logic       [      NUM_CARRIERS-1:0][WRITTEN_BITS-1:0] written_steps;
+  logic       [      NUM_CARRIERS-1:0]                   released;
+  logic       [      NUM_CARRIERS-1:0]                   metrics_valid;
+
+  logic                                                  block_current;
+  logic       [      WRITTEN_BITS-1:0]                   block_written;
+  logic                                                  block_traceback;
+
+  assign block_current   = acs_schedule_done && regs_state[acs_schedule_carrier].enable &&
+                           (regs_state[acs_schedule_carrier].epoch == acs_schedule_epoch);
+  assign block_written   = (written_steps[acs_schedule_carrier] >= WRITTEN_BITS'(RING_STEPS - BLOCK_STEPS)) ?
+                           WRITTEN_BITS'(RING_STEPS) :
+                           written_steps[acs_schedule_carrier] + WRITTEN_BITS'(BLOCK_STEPS);
+  assign block_traceback = block_current && (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS));
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_context
+    logic done_here;
+
+    assign done_here = block_current && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_base[c]     <= '0;
+        written_steps[c] <= '0;
+        released[c]      <= 1'b0;
+        metrics_valid[c] <= 1'b0;
+      end else if (regs_restart[c]) begin
+        ring_base[c]     <= '0;
+        written_steps[c] <= '0;
+        released[c]      <= 1'b0;
+        metrics_valid[c] <= 1'b0;
+      end else if (done_here) begin
+        ring_base[c]     <= ring_base[c] + RING_BITS'(BLOCK_STEPS);
+        written_steps[c] <= block_written;
+        released[c]      <= released[c] || block_traceback;
+        metrics_valid[c] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Traceback job, one waiting
+  // ==========================================================================
+  logic                                job_valid;
+  logic       [CARRIER_INDEX_BITS-1:0] job_carrier;
+  svk_epoch_t                          job_epoch;
+  logic       [         RING_BITS-1:0] job_end_slot;
+  logic                                job_first;
+  logic       [        STATE_BITS-1:0] job_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid <= 1'b0;
+    end else if (block_traceback) begin
+      job_valid <= 1'b1;
+    end else if (traceback_schedule_accept) begin
+      job_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_traceback) begin
+      job_carrier  <= acs_schedule_carrier;
+      job_epoch    <= acs_schedule_epoch;
+      job_end_slot <= ring_base[acs_schedule_carrier] + RING_BITS'(BLOCK_STEPS - 1);
+      job_first    <= !released[acs_schedule_carrier];
+      job_state    <= acs_schedule_best_state;
+    end
+  end
+
+  // ==========================================================================
+  // Block scheduler, round robin
+  // ==========================================================================
+  logic [      NUM_CARRIERS-1:0] request;
+  logic [      NUM_CARRIERS-1:0] request_after;
+  logic [CARRIER_INDEX_BITS-1:0] pointer;
+  logic                          request_found;
+  logic [CARRIER_INDEX_BITS-1:0] request_first;
+  logic                          after_found;
+  logic [CARRIER_INDEX_BITS-1:0] after_first;
+
+  // A carrier waits while its own traceback runs, because its next block
+  // would overwrite ring slots that the traceback has not read yet.
+  always_comb begin
+    request = input_schedule_eligible;
+    if (traceback_schedule_busy) begin
+      request[traceback_schedule_carrier] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      request_after[c] = request[c] && (c > int'(pointer));
+    end
+  end
+
+  always_comb begin
+    request_found = 1'b0;
+    request_first = '0;
+    after_found   = 1'b0;
+    after_first   = '0;
+    for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
+      if (request[c]) begin
+        request_found = 1'b1;
+        request_first = CARRIER_INDEX_BITS'(c);
+      end
+      if (request_after[c]) begin
+        after_found = 1'b1;
+        after_first = CARRIER_INDEX_BITS'(c);
+      end
+    end
+  end
+
+  assign schedule_issue   = request_found && !acs_schedule_busy && !job_valid;
+  assign schedule_carrier = after_found ? after_first : request_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer <= '0;
+    end else if (schedule_issue) begin
+      pointer <= schedule_carrier;
+    end
+  end
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  svk_viterbi_input #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_input (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_config            (regs_config),
+      .regs_state             (regs_state),
+      .regs_restart           (regs_restart),
+      .resolver_viterbi_valid (resolver_viterbi_valid),
+      .resolver_viterbi_ready (resolver_viterbi_ready),
+      .resolver_viterbi_item  (resolver_viterbi_item),
+      .input_schedule_eligible(input_schedule_eligible),
+      .schedule_input_issue   (schedule_issue),
+      .schedule_input_carrier (schedule_carrier),
+      .input_acs_base         (input_acs_base),
+      .acs_input_read         (acs_input_read),
+      .acs_input_carrier      (acs_input_carrier),
+      .acs_input_address      (acs_input_address),
+      .input_acs_step         (input_acs_step),
+      .input_regs_idle        (input_regs_idle)
+  );
+
+  svk_viterbi_acs #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_acs (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_state                (regs_state),
+      .schedule_acs_issue        (schedule_issue),
+      .schedule_acs_carrier      (schedule_carrier),
+      .schedule_acs_input_base   (input_acs_base),
+      .schedule_acs_ring_base    (ring_base[schedule_carrier]),
+      .schedule_acs_metrics_valid(metrics_valid[schedule_carrier]),
+      .acs_schedule_busy         (acs_schedule_busy),
+      .acs_schedule_carrier      (acs_schedule_carrier),
+      .acs_schedule_epoch        (acs_schedule_epoch),
+      .acs_input_read            (acs_input_read),
+      .acs_input_carrier         (acs_input_carrier),
+      .acs_input_address         (acs_input_address),
+      .input_acs_step            (input_acs_step),
+      .acs_ring_write            (acs_ring_write),
+      .acs_ring_carrier          (acs_ring_carrier),
+      .acs_ring_slot             (acs_ring_slot),
+      .acs_ring_decisions        (acs_ring_decisions),
+      .acs_schedule_done         (acs_schedule_done),
+      .acs_schedule_best_state   (acs_schedule_best_state)
+  );
+
+  svk_viterbi_traceback #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_traceback (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_state                 (regs_state),
+      .acs_ring_write             (acs_ring_write),
+      .acs_ring_carrier           (acs_ring_carrier),
+      .acs_ring_slot              (acs_ring_slot),
+      .acs_ring_decisions         (acs_ring_decisions),
+      .schedule_traceback_valid   (job_valid),
+      .traceback_schedule_accept  (traceback_schedule_accept),
+      .schedule_traceback_carrier (job_carrier),
+      .schedule_traceback_epoch   (job_epoch),
+      .schedule_traceback_end_slot(job_end_slot),
+      .schedule_traceback_first   (job_first),
+      .schedule_traceback_state   (job_state),
+      .traceback_schedule_busy    (traceback_schedule_busy),
+      .traceback_schedule_carrier (traceback_schedule_carrier),
+      .viterbi_framer_valid       (viterbi_framer_valid),
+      .viterbi_framer_ready       (viterbi_framer_ready),
+      .viterbi_framer_item        (viterbi_framer_item),
+      .traceback_regs_idle        (traceback_regs_idle)
+  );
+
+  // ==========================================================================
+  // Idle per carrier
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
+    logic block_old;
+    logic job_old;
+
+    assign block_old = acs_schedule_busy && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c)) &&
+                       (acs_schedule_epoch != regs_state[c].epoch);
+    assign job_old   = job_valid && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
+                       (job_epoch != regs_state[c].epoch);
+    assign viterbi_regs_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old;
+  end
 
 endmodule

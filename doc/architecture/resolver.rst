@@ -1,0 +1,62 @@
+Ambiguity and node-sync resolver
+--------------------------------
+
+The resolver splits each symbol into code bits and runs them through a
+four-stage pipeline at one code bit per clock. All stages advance together and
+stop while the output register is stalled. The per-carrier state of a stage is
+read and written by that stage alone, so consecutive code bits of one carrier
+need no forwarding between stages.
+
+1. Pipeline
+~~~~~~~~~~~
+
+The table gives the work of each stage.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - symbol register
+     - holds one symbol for one clock per code bit
+   * - s0
+     - hard bit into the direct and swapped 50-bit histories, the check mask of
+       the rate, two syndromes and the rail-parity constant, the phase that
+       completes at this bit, window position, count word read
+   * - s1
+     - count word update and write, best map of the word
+   * - s2
+     - running best hypothesis over the L words swept after a window boundary
+   * - s3
+     - current weight, window decision, flip, timeout, map and position of the
+       code bit, output register
+
+The direct history holds the hard bits in the order (I, Q) and the swapped
+history in the order (Q, I). Maps 1 and 3 differ from maps 2 and 0 by an
+inverted second bit, and because every check has even weight this adds the
+same constant (the parity of the even taps) to the syndrome whatever the
+alignment. The constant is 1 at every rate except 5/6, where it is 0 and the
+pairs tie.
+
+2. Window counts
+~~~~~~~~~~~~~~~~
+
+Counts live in one svk_ram_1r1w word per carrier and phase, four 15-bit
+counts wide (NUM_CARRIERS x 8 words of 60 bits). Every code bit completes
+exactly one phase, so every code bit reads and writes one word. Each of the
+first L code bits after a window boundary reaches a different phase. That bit
+reads the word's counts for the window just closed, restarts the word with its
+own syndromes and offers the word's best map to the sweep. The L-th bit holds
+the best over all words, so the decision needs no second pass over the RAM.
+
+A word written by the bit in s1 is never the word read by the bit in s0. Two
+bits of one carrier touch the same word only L code bits apart, and the bit
+between them is always in the pipeline between them. A valid flop per
+carrier and word, cleared at restart, makes an unwritten word read as zero.
+
+3. Storage
+~~~~~~~~~~
+
+Per carrier the flops hold the code bit count, the position in the period,
+two 50-bit histories, the sweep best, the hypothesis, lock, current weight,
+timeout count and the pending toggle and flip, about 200 bits.

@@ -1,0 +1,112 @@
+Viterbi decoder
+---------------
+
+The decoder has four parts: step assembly with the per-carrier input buffers,
+a block scheduler, the trellis array with its path-metric context, and the
+traceback with the release banks. One block of 128 steps of one carrier runs
+in the array while the traceback of the previous block reads the decision
+ring.
+
+1. Memories
+~~~~~~~~~~~
+
+All storage above 4,096 bits goes through svk_ram_1r1w. The table gives the
+default-build sizes (16 carriers, S = 4).
+
+.. list-table:: Memories
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Bits
+     - Use
+   * - Input buffer
+     - NUM_CARRIERS x 1,024 steps x (2S + 3)
+     - 180,224
+     - steps {toggle, X present, X, Y present, Y}, carrier-major
+   * - Path metrics
+     - NUM_CARRIERS x (64 x W)
+     - 9,216
+     - read at block issue, written after the last step
+   * - Decision ring
+     - NUM_CARRIERS x 256 x 65
+     - 266,240
+     - 64 decisions and the step toggle per step
+   * - Release banks
+     - 2 x 256 x 2
+     - 1,024
+     - decoded bit and toggle, written newest first
+
+Per-carrier pointers, levels, ring base, written-step count (saturating at
+256), release flag and path-metric valid flag sit in flops.
+
+2. Pipeline
+~~~~~~~~~~~
+
+Step assembly registers one step per clock into the input buffer. A block
+issue reads the carrier's path-metric word and starts 128 consecutive buffer
+reads. The array pipeline is:
+
+.. list-table:: Array pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read
+     - input buffer read, step j of the block
+   * - s1
+     - costs and the four branch metrics, registered. For the first step the
+       path-metric word (or zero when its valid flag is clear) is loaded into
+       the metric register, so the RAM output never feeds the array
+   * - s2
+     - 64 add-compare-select cells (two W-bit adds, one W-bit subtract, a mux)
+   * - s3
+     - decision word written to the ring
+   * - tree
+     - best state in three registered stages of two compare levels each
+
+A cell's path is a register, one add, one subtract and a select, about two
+9-bit carry chains, which fits the 3.0 ns clock with room. The array is busy
+for 134 clocks per block. The traceback accepts a job when it is idle and a
+release bank is free, reads one ring word per clock and updates the state in
+the clock after each read (a 64-to-1 select and a shift). The drain reads the
+banks in step order into a two-entry output queue, counting reads in flight
+against the queue space.
+
+3. Hazards
+~~~~~~~~~~
+
+The table lists the hazards of the shared structures and how each is
+avoided.
+
+.. list-table:: Hazards
+   :header-rows: 1
+
+   * - Hazard
+     - Handling
+   * - A block of carrier c overwrites ring slots that c's own traceback has
+       not read yet
+     - the scheduler skips the carrier whose traceback is running
+   * - A block reads its path metrics before the previous block of the same
+       carrier has written them
+     - the next issue waits until the best-state tree is done, four clocks
+       after the write
+   * - A buffer write overtakes a block's reads after the level drops at issue
+     - writes trail the reads by at least one clock, one step per clock each
+   * - Traceback reads ring entries that were never written (random RAM
+       contents)
+     - a traceback is started only once 224 steps exist, and the first one
+       reads exactly the 256 written steps
+   * - An old-epoch block or traceback revalidates context
+     - write-back and job creation require the block's epoch to be current,
+       and the release drain drops banks whose epoch is stale
+   * - More than one traceback job waiting
+     - the scheduler issues only when no job waits
+
+4. Scheduling
+~~~~~~~~~~~~~
+
+A carrier requests a block when it is enabled, not restarting, holds at least
+128 steps and is not in traceback. A round-robin arbiter with a pointer at the
+last served carrier picks among the requests when the array is idle and no
+traceback job waits.

@@ -1,0 +1,264 @@
+Ambiguity and node-sync resolver
+--------------------------------
+
+svk_resolver turns each carrier's soft symbols into a serial stream of soft
+code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
+the puncturing phase by counting hard-decision syndrome weights for every
+hypothesis over a window of code bits, locks on the lightest one, and watches
+the weight of the hypothesis in use to detect cycle slips. The 180 degree
+ambiguity is left to the framer. The unit holds one context per carrier and
+processes symbols of all carriers interleaved.
+
+1. Configuration
+~~~~~~~~~~~~~~~~
+
+The unit reads the fields below from the carrier's active parameter set.
+
+.. list-table:: Fields read
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Range
+   * - modulation
+     - BPSK (one code bit per symbol), QPSK or OQPSK (two)
+     - 0 to 2
+   * - code_rate
+     - puncturing period L = 2, 3, 4, 6, 8 code bits for 1/2, 2/3, 3/4, 5/6, 7/8
+     - 0 to 4
+   * - resolver_window_log2
+     - window of 2^w code bits; values below 3 act as 3
+     - 3 to 15
+   * - resolver_threshold
+     - weight above which a hypothesis is not valid, in syndrome ones per 256 code bits
+     - 0 to 255
+   * - resolver_margin
+     - lead that a better hypothesis needs before a locked carrier switches, same unit
+     - 0 to 255
+   * - resolver_timeout
+     - symbols without lock before a timeout event; 0 disables the timeout
+     - 0 to 65535
+
+2. Code bits
+~~~~~~~~~~~~
+
+Code bits are counted per carrier from n = 0 at the carrier's restart. A BPSK
+symbol gives one code bit and a QPSK or OQPSK symbol gives two, the first
+before the second. Every symbol that the unit accepts with the current epoch
+counts, whether the carrier is locked or not. The hard decision of a soft value
+v is 1 when v is negative. Inverting a soft value means v becomes -v - 1
+(bitwise complement), which negates the level (v + 1/2).
+
+The four maps take a symbol (I, Q) to its code bits (first, second) as the
+table shows. Map 1 undoes a rotation of the received constellation by +90
+degrees. Each map also covers its own 180 degree rotation, which inverts both
+code bits.
+
+.. list-table:: Maps
+   :header-rows: 1
+
+   * - Map
+     - Name
+     - QPSK and OQPSK (first, second)
+     - BPSK
+   * - 0
+     - identity
+     - (I, Q)
+     - I
+   * - 1
+     - rotate 90
+     - (Q, -I)
+     - Q
+   * - 2
+     - swap
+     - (Q, I)
+     - Q
+   * - 3
+     - swap then rotate 90
+     - (I, -Q)
+     - I
+
+For BPSK, maps 3 and 2 repeat maps 0 and 1, so only maps 0 and 1 are
+searched.
+
+The phase p of a hypothesis is a code bit offset in 0 to L - 1, and code bit n
+has position (n + p) mod L in the serial puncturing order of the framing. BPSK
+and OQPSK search every phase (2, 3, 4, 6, 8 phases). An OQPSK carrier locked
+at plus or minus 90 degrees pairs the Q bit of one symbol with the I bit of the
+next, so it needs the odd phases. QPSK searches the even phases only when L is
+even, which gives 1, 3, 2, 3, 4 phases for rates 1/2 to 7/8. The hypothesis
+number is map x 8 + p, and it is reported in that form.
+
+3. Check equations
+~~~~~~~~~~~~~~~~~~
+
+Each punctured code has one parity check per puncturing period. Under
+hypothesis (m, p) the syndrome bit is formed at every code bit n whose
+position (n + p) mod L equals 1, as the XOR of the hard bits of the mapped
+stream at n - i for every tap i of the rate. The taps below are the shortest
+checks that every codeword satisfies. Every check has even weight, so a
+180 degree rotation leaves every syndrome unchanged.
+
+.. list-table:: Check taps (i = code bits before the current one)
+   :header-rows: 1
+
+   * - Rate
+     - Span
+     - Taps
+   * - 1/2
+     - 14
+     - 0 1 2 4 5 6 7 11 12 13
+   * - 2/3
+     - 20
+     - 0 1 2 5 7 8 10 12 16 17 18 19
+   * - 3/4
+     - 26
+     - 0 1 2 3 4 7 9 12 13 15 16 18 20 21 22 23 24 25
+   * - 5/6
+     - 38
+     - 0 1 2 3 4 5 6 14 15 16 17 18 19 20 23 26 27 28 30 32 34 35 36 37
+   * - 7/8
+     - 50
+     - 0 1 2 3 4 5 6 13 15 16 18 20 21 22 23 24 28 29 30 31 35 37 39 40 41 42
+       43 45 46 47 48 49
+
+A syndrome bit counts only for n of 49 or more, when the 50-bit history holds
+code bits of the current epoch.
+
+4. Window weights
+~~~~~~~~~~~~~~~~~
+
+The window is 2^w code bits long and slides by its whole length: window k
+covers code bits k x 2^w to (k + 1) x 2^w - 1. The weight C(m, p) of a
+hypothesis in a window is the number of syndrome ones formed at code bits
+inside it. All hypotheses are weighed over the same code bits. Counts are
+exact (15 bits, no saturation).
+
+Weights are compared with the 8-bit fields through the scaling below, where
+T is resolver_threshold and M is resolver_margin.
+
+* A hypothesis is valid when C x 256 <= T x 2^w.
+* The best hypothesis is the candidate with the lowest C. Ties go to the lower
+  hypothesis number.
+* The best one leads the current one when C_current > C_best and
+  (C_current - C_best) x 256 > M x 2^w.
+
+The weights of window k are evaluated at code bit (k + 1) x 2^w + L - 1, for
+k of 0 or more. The rules below apply at that bit, in order.
+
+.. list-table:: Window decision
+   :header-rows: 1
+
+   * - State
+     - Condition
+     - Action
+   * - unlocked
+     - best valid
+     - lock on the best hypothesis
+   * - locked
+     - current hypothesis not valid
+     - slip event, then switch to the best hypothesis if it is valid,
+       otherwise unlock
+   * - locked
+     - best leads current
+     - switch to the best hypothesis, no event
+   * - any
+     - otherwise
+     - no change
+
+A decision takes effect from the code bit after the one at which it is made.
+After a restart the carrier is unlocked with hypothesis 0.
+
+A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
+7/8, and one hard-decision error adds 4 to 5 ones under the right one. The
+threshold must therefore be set per rate, and the window long enough that a
+few errors in one window stay below it.
+
+5. Output
+~~~~~~~~~
+
+While the carrier is locked, every code bit leaves on resolver_viterbi as one
+svk_code_bit_item_t. A bit is sent when the carrier was locked before the bit's
+own decision, and it is mapped with the hypothesis held before that decision.
+
+.. list-table:: Code bit item
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - tag
+     - carrier and epoch of the symbol
+   * - value
+     - the mapped soft value of SOFT_WIDTH bits, sign-extended
+   * - position
+     - (n + p) mod L, 0 to L - 1
+   * - polarity_toggle
+     - 1 on the first code bit sent after a map change that inverts the decoded
+       stream
+
+Maps are defined modulo 180 degrees, so a re-resolution can leave the decoded
+stream inverted. The unit cannot observe the direction of a slip. It takes
+every map change as a +90 degree rotation of the received constellation and
+sets polarity_toggle for the changes from map 1 to map 0 and from map 2 to map
+3. Other changes, the first lock after a restart and a flip (section 6) set
+no toggle. The framer inverts its polarity when it sees the toggle and does
+not count that as a 180 degree slip. A -90 degree slip therefore reaches the
+framer with the opposite polarity and is counted there once more.
+
+6. Rate 5/6 pairs
+~~~~~~~~~~~~~~~~~
+
+At rate 5/6 the input 1, 1, 0, 1, 0 repeated encodes to X1 Y1 Y2 X3 Y4 X5 =
+0 1 0 1 0 1, so inverting every second code bit adds a codeword. For QPSK and
+OQPSK this inverts the Q rail, and map 0 has exactly the same syndromes as map
+3 at the same phase, as has map 1 with map 2. The window search then picks the
+lower map of the pair. A pulse on framer_resolver_flip[c] (the framer has
+hunted for its programmed time) is consumed by carrier c's next code bit. If at
+that bit the carrier is locked at rate 5/6 with QPSK or OQPSK and the window
+decision does not change the hypothesis, the map is replaced by the other map
+of its pair (0 and 3, 1 and 2) at the same phase and kept. The next windows tie
+the two maps and do not switch back, because a tie never leads by more than the
+margin. In every other case the pulse is dropped.
+
+7. Events and status
+~~~~~~~~~~~~~~~~~~~~
+
+The outputs to svk_regs and svk_acq are listed below. Events are one-clock
+pulses in the clock after the code bit that raises them.
+
+.. list-table:: Status and events
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - resolver_regs_lock[c]
+     - carrier locked
+   * - resolver_regs_hypothesis[c]
+     - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
+   * - resolver_regs_slip[c]
+     - cycle slip: the locked hypothesis failed the threshold
+   * - resolver_regs_timeout[c]
+     - resolver_timeout symbols passed without lock
+   * - resolver_acq_request[c]
+     - equal to resolver_regs_timeout[c]
+
+The timeout counter counts symbols while the carrier is unlocked and restarts
+from zero at every timeout, at every lock and at a restart. The event is raised
+by the first code bit of the symbol that brings the count to resolver_timeout,
+so timeouts come every resolver_timeout symbols while no hypothesis is valid.
+
+8. Flow control, restart and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+carrier_resolver_ready is high when the symbol register is empty, and a symbol
+stays there for one clock per code bit, so the unit takes a QPSK symbol every
+three clocks and a BPSK symbol every two. Code bits advance through the unit
+only while resolver_viterbi is not stalled.
+
+On a restart of carrier c the unit clears c's code bit count, weights, lock,
+hypothesis, timeout and pending flip. Symbols and code bits of c whose epoch
+differs from the current one, or of a disabled carrier, are dropped, and so is
+a symbol of c that arrives in the clock of its restart. A stale code bit that
+already sits in the output register stays there until resolver_viterbi
+accepts it. resolver_regs_idle[c] is high when no symbol or code bit of c with
+an old epoch is held.

@@ -1,0 +1,109 @@
+# ============================================================================
+# check_resolver.py : Resolver test log against the plan
+# ============================================================================
+
+import argparse
+import json
+import sys
+from collections import defaultdict
+
+import resolver_model as rm
+
+TAIL_BITS = 800
+# polarity implied by a map change, taking a slip as +90 degrees
+TOGGLE = {(1, 0): 1, (2, 3): 1}
+
+
+def expected_bits(case, m, phase):
+    length = rm.LENGTH[case["rate"]]
+    out = []
+    for i, q in case["symbols"]:
+        a, b = rm.MAPS[m](i, q)
+        out.extend([a] if case["mod"] == "BPSK" else [a, b])
+    return [(v, (n + phase) % length) for n, v in enumerate(out)]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--log", required=True)
+    args = parser.parse_args()
+    with open(args.plan) as f:
+        cases = json.load(f)
+    state = {}
+    emitted = defaultdict(list)
+    events = defaultdict(lambda: defaultdict(int))
+    tb_errors = None
+    with open(args.log) as f:
+        for line in f:
+            w = line.split()
+            if not w:
+                continue
+            if w[0] == "STATE":
+                state[(int(w[1]), int(w[2]))] = tuple(int(x) for x in w[3:6])
+            elif w[0] == "EMIT":
+                emitted[(int(w[1]), int(w[2]))].append(tuple(int(x) for x in w[3:6]))
+            elif w[0] in ("SLIP", "TIMEOUT", "FLIP"):
+                events[(int(w[1]), int(w[2]))][w[0]] += 1
+            elif w[0] == "END":
+                tb_errors = int(w[1])
+    failures = []
+    if tb_errors is None:
+        failures.append("log incomplete")
+    elif tb_errors:
+        failures.append("%d testbench errors" % tb_errors)
+    counts = defaultdict(int)
+    for case in cases:
+        key = (case["carrier"], case["generation"])
+        name = "%s %s %s offset %d %s (carrier %d generation %d)" % (
+            case["kind"], case["mod"], case["rate"], case["offset"], "+".join(case["transform"]), *key)
+        if key not in state:
+            failures.append(name + ": no final state")
+            continue
+        lock, m, phase = state[key]
+        ev = events[key]
+        got = emitted[key]
+        if case["kind"] == "timeout":
+            want = (len(case["symbols"])) // 300
+            if lock or got or ev["TIMEOUT"] != want:
+                failures.append(name + ": lock %d, %d bits, %d timeouts, want %d" % (lock, len(got), ev["TIMEOUT"], want))
+            counts["timeout"] += 1
+            continue
+        allowed = [case["map"]]
+        if case["kind"] == "sweep" and case["rate"] == "5/6" and case["mod"] != "BPSK":
+            allowed.append(3 - case["map"])
+        if not lock or m not in allowed or phase != case["phase"]:
+            failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
+                            % (lock, m, phase, allowed, case["phase"]))
+            continue
+        want_slips = 1 if case["kind"] == "slip" else 0
+        if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
+            failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
+        want_toggles = TOGGLE.get((case["map_before"], case["map"]), 0) if case["kind"] == "slip" else 0
+        toggles = sum(t for _, _, t in got)
+        if toggles != want_toggles:
+            failures.append(name + ": %d polarity toggles, want %d" % (toggles, want_toggles))
+        reference = expected_bits(case, m, phase)
+        if len(got) < TAIL_BITS:
+            failures.append(name + ": only %d code bits" % len(got))
+            continue
+        # the restart that ends a case drops the code bits still in the pipeline
+        tail = [(v, p) for v, p, _ in got[-TAIL_BITS:]]
+        best = TAIL_BITS
+        for dropped in range(8):
+            window = reference[len(reference) - dropped - TAIL_BITS:len(reference) - dropped]
+            best = min(best, sum(1 for a, b in zip(tail, window) if a != b))
+        if best:
+            failures.append(name + ": %d of the last %d code bits differ" % (best, TAIL_BITS))
+        counts[case["kind"]] += 1
+    for f in failures[:20]:
+        print(f)
+    summary = ", ".join("%d %s" % (n, k) for k, n in sorted(counts.items()))
+    if failures:
+        print("TEST FAILED %d faults (%s passed)" % (len(failures), summary))
+        sys.exit(1)
+    print("TEST PASSED %s cases" % summary)
+
+
+if __name__ == "__main__":
+    main()

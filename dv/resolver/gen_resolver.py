@@ -1,0 +1,161 @@
+# ============================================================================
+# gen_resolver.py : Resolver test stimulus and plan
+# ============================================================================
+
+import argparse
+import json
+
+import numpy as np
+
+import resolver_model as rm
+
+WINDOW_LOG2 = 9
+# rate 1/2 also runs on short windows, which scale the limits down
+SHORT_WINDOW_LOG2 = 6
+# about 40 percent of the weight of a wrong hypothesis, per 256 code bits
+THRESHOLD = {"1/2": 24, "2/3": 16, "3/4": 12, "5/6": 8, "7/8": 6}
+MARGIN = 4
+SIGMA = 0.25
+CASE_BITS = 5 * (1 << WINDOW_LOG2)
+TIMEOUT_SYMBOLS = 300
+NO_TIMEOUT = 60000
+
+
+def compose(names):
+    fs = [rm.transform(n) for n in names]
+
+    def apply(i, q):
+        for f in fs:
+            i, q = f(i, q)
+        return i, q
+    return apply
+
+
+def symbols(rng, mod, rate, offset, n_bits, transforms, switch_symbol=None, soft_width=4):
+    """Received symbols: code bits from 'offset' on, paired, then transformed.
+    transforms[0] applies before switch_symbol, transforms[1] after it."""
+    step = 2.0 / (1 << (soft_width - 1))
+    values, _, _ = rm.code_stream(rng, rate, n_bits + offset + 16, SIGMA, step, soft_width)
+    stream = values[offset:offset + n_bits]
+    out = []
+    if mod == "BPSK":
+        noise = rm.vm.quantize(SIGMA * rng.standard_normal(len(stream)), step, soft_width)
+        pairs = [(int(stream[k]), int(noise[k])) for k in range(len(stream))]
+    else:
+        pairs = [(int(stream[2 * k]), int(stream[2 * k + 1])) for k in range(len(stream) // 2)]
+    for k, (i, q) in enumerate(pairs):
+        g = transforms[1] if (switch_symbol is not None and k >= switch_symbol) else transforms[0]
+        out.append(g(i, q))
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--carriers", type=int, default=16)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--soft-width", type=int, default=4)
+    parser.add_argument("--window-log2", type=int, default=WINDOW_LOG2)
+    parser.add_argument("--stimulus", required=True)
+    parser.add_argument("--plan", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    cases = []
+
+    # every rate, map and phase
+    for mod in ["QPSK", "OQPSK", "BPSK"]:
+        for rate in rm.RATES:
+            length = rm.LENGTH[rate]
+            offsets = [2 * j for j in range(rm.QPSK_PHASES[rate])] if mod == "QPSK" else list(range(length))
+            names = ["I", "RS", "R2S", "R3"] if mod != "BPSK" else ["R2", "R"]
+            for offset in offsets:
+                for name in names:
+                    # a random member of the transform's 180 degree class
+                    if mod != "BPSK" and rng.integers(0, 2):
+                        name = {"I": "R2", "RS": "R3S", "R2S": "S", "R3": "R"}[name]
+                    cases.append({"kind": "sweep", "mod": mod, "rate": rate, "offset": offset,
+                                  "transform": [name]})
+
+    # 90 degree slips in both directions
+    for rate, name, turn in [("1/2", "I", "R"), ("3/4", "S", "R3"), ("7/8", "R", "R"), ("2/3", "RS", "R3")]:
+        cases.append({"kind": "slip", "mod": "QPSK", "rate": rate, "offset": 0,
+                      "transform": [name], "turn": turn})
+
+    # 5/6 pairs resolved by the framer's flip, and a flip ignored at 3/4
+    flip_cases = [("QPSK", "5/6", 2, "S"), ("OQPSK", "5/6", 3, None), ("QPSK", "3/4", 2, "S")]
+    for mod, rate, offset, name in flip_cases:
+        if name is None:
+            name = [n for n in ["I", "R", "S", "R3S", "RS"] if rm.expected_map(n, False) == 3][0]
+        cases.append({"kind": "flip", "mod": mod, "rate": rate, "offset": offset, "transform": [name]})
+
+    # no code at all: timeouts and acquisition requests
+    cases.append({"kind": "timeout", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
+
+    # carriers run their cases one after the other, restarted between cases
+    per_carrier = [[] for _ in range(args.carriers)]
+    for k, case in enumerate(cases):
+        per_carrier[k % args.carriers].append(case)
+
+    streams = []
+    for c in range(args.carriers):
+        lines = []
+        for g, case in enumerate(per_carrier[c]):
+            mod, rate = case["mod"], case["rate"]
+            bpsk = mod == "BPSK"
+            case["carrier"] = c
+            case["generation"] = g
+            timeout = TIMEOUT_SYMBOLS if case["kind"] == "timeout" else NO_TIMEOUT
+            window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
+            case["window_log2"] = window
+            lines.append("2 %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
+                                                      window, THRESHOLD[rate], MARGIN, timeout))
+            bits_per_symbol = 1 if bpsk else 2
+            g0 = compose(case["transform"])
+            if case["kind"] == "slip":
+                n_bits = 2 * CASE_BITS
+                switch = (n_bits // 2 + 200) // bits_per_symbol
+                g1 = compose(case["transform"] + [case["turn"]])
+                syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
+                case["switch_symbol"] = switch
+                case["map_before"] = rm.expected_map(case["transform"][0], bpsk)
+                # the map after the slip undoes both transforms
+                probe = (3, -6)
+                out = g1(*probe)
+                after = [m for m, f in enumerate(rm.MAPS)
+                         if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))]
+                case["map"] = after[0]
+            elif case["kind"] == "timeout":
+                n_bits = 4000
+                values = rm.vm.quantize(1.0 - 2.0 * rng.integers(0, 2, n_bits) +
+                                        SIGMA * rng.standard_normal(n_bits),
+                                        2.0 / (1 << (args.soft_width - 1)), args.soft_width)
+                syms = [(int(values[2 * k]), int(values[2 * k + 1])) for k in range(n_bits // 2)]
+                case["map"] = None
+            else:
+                n_bits = CASE_BITS if case["kind"] == "sweep" else 2 * CASE_BITS
+                syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0], None, args.soft_width)
+                case["map"] = rm.expected_map(case["transform"][0], bpsk)
+            case["phase"] = case["offset"] % rm.LENGTH[rate]
+            case["symbols"] = syms
+            for k, (i, q) in enumerate(syms):
+                if case["kind"] == "flip" and k == len(syms) // 2:
+                    lines.append("3 %d 0 0 0 0 0 0" % c)
+                lines.append("1 %d %d %d 0 0 0 0" % (c, i, q))
+        streams.append(lines)
+
+    # interleave the carriers at random
+    with open(args.stimulus, "w") as f:
+        cursor = [0] * args.carriers
+        live = [c for c in range(args.carriers) if streams[c]]
+        while live:
+            c = live[rng.integers(0, len(live))]
+            f.write(streams[c][cursor[c]] + "\n")
+            cursor[c] += 1
+            if cursor[c] == len(streams[c]):
+                live.remove(c)
+    with open(args.plan, "w") as f:
+        json.dump(cases, f)
+    print("generated %d cases on %d carriers" % (len(cases), args.carriers))
+
+
+if __name__ == "__main__":
+    main()

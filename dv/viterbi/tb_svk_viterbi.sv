@@ -1,0 +1,327 @@
+// ============================================================================
+// tb_svk_viterbi.sv : Viterbi decoder unit testbench
+// ============================================================================
+
+module tb_svk_viterbi;
+  import svk_pkg::*;
+
+  parameter int unsigned NUM_CARRIERS = 16;
+  parameter int unsigned SOFT_WIDTH = 4;
+
+  localparam int unsigned MAX_GENERATIONS = 16;
+
+  logic                                   clk;
+  logic                                   rst_n;
+  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config;
+  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state;
+  logic                [NUM_CARRIERS-1:0] regs_restart;
+  logic                                   resolver_viterbi_valid;
+  logic                                   resolver_viterbi_ready;
+  svk_code_bit_item_t                     resolver_viterbi_item;
+  logic                                   viterbi_framer_valid;
+  logic                                   viterbi_framer_ready;
+  svk_bit_item_t                          viterbi_framer_item;
+  logic                [NUM_CARRIERS-1:0] viterbi_regs_idle;
+
+  svk_viterbi #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_config           (regs_config),
+      .regs_state            (regs_state),
+      .regs_restart          (regs_restart),
+      .resolver_viterbi_valid(resolver_viterbi_valid),
+      .resolver_viterbi_ready(resolver_viterbi_ready),
+      .resolver_viterbi_item (resolver_viterbi_item),
+      .viterbi_framer_valid  (viterbi_framer_valid),
+      .viterbi_framer_ready  (viterbi_framer_ready),
+      .viterbi_framer_item   (viterbi_framer_item),
+      .viterbi_regs_idle     (viterbi_regs_idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Expected bits per carrier and generation
+  // ==========================================================================
+  logic   [1:0] expected      [NUM_CARRIERS] [MAX_GENERATIONS] [$];
+  int           generation    [NUM_CARRIERS];
+  int           delivered     [NUM_CARRIERS] [MAX_GENERATIONS];
+  int           errors;
+  int           checked;
+  longint       cycle;
+  longint       max_cycles;
+  int           ready_percent;
+  int           valid_percent;
+  int           seed;
+  logic         stimulus_done;
+  int           error_report;
+  bit           count_only;
+  int           bit_errors    [NUM_CARRIERS];
+
+  initial begin
+    string path;
+    int    fd;
+    int    c;
+    int    g;
+    int    b;
+    int    t;
+    if (!$value$plusargs("expected=%s", path)) $fatal(1, "no +expected");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%d %d %d %d", c, g, b, t
+    ) == 4) begin
+      expected[c][g].push_back({t[0], b[0]});
+    end
+    $fclose(fd);
+  end
+
+  // ==========================================================================
+  // Stimulus, loaded whole and replayed by a clocked driver
+  // ==========================================================================
+  // kind 0 configures and starts a carrier, 1 is a code bit, 2 restarts
+  int stimulus_kind[$];
+  int stimulus_carrier[$];
+  int stimulus_position[$];
+  int stimulus_value[$];
+  int stimulus_toggle[$];
+  int stimulus_index;
+
+  initial begin
+    string path;
+    int    fd;
+    int    kind;
+    int    c;
+    int    position;
+    int    value;
+    int    toggle;
+
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("valid_percent=%d", valid_percent)) valid_percent = 100;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // count_only measures bit errors against the encoder input instead of failing on them
+    count_only = $test$plusargs("count_only");
+    void'($urandom(seed));
+    errors       = 0;
+    checked      = 0;
+    error_report = 0;
+    for (int k = 0; k < NUM_CARRIERS; k++) begin
+      generation[k] = 0;
+      bit_errors[k] = 0;
+      for (int m = 0; m < MAX_GENERATIONS; m++) delivered[k][m] = 0;
+    end
+    regs_config = '0;
+    regs_state  = '0;
+    if (!$value$plusargs("stimulus=%s", path)) $fatal(1, "no +stimulus");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%d %d %d %d %d", kind, c, position, value, toggle
+    ) == 5) begin
+      if (kind == 0) begin
+        regs_config[c].code_rate = svk_code_rate_e'(position);
+        regs_state[c].enable     = 1'b1;
+      end else begin
+        stimulus_kind.push_back(kind);
+        stimulus_carrier.push_back(c);
+        stimulus_position.push_back(position);
+        stimulus_value.push_back(value);
+        stimulus_toggle.push_back(toggle);
+      end
+    end
+    $fclose(fd);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  assign stimulus_done = (stimulus_index >= stimulus_kind.size()) && !resolver_viterbi_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stimulus_index         <= 0;
+      resolver_viterbi_valid <= 1'b0;
+      regs_restart           <= '0;
+    end else begin
+      regs_restart <= '0;
+      if (!resolver_viterbi_valid || resolver_viterbi_ready) begin
+        resolver_viterbi_valid <= 1'b0;
+        if (stimulus_index < stimulus_kind.size() && (($urandom % 100) < valid_percent)) begin
+          int c;
+          c = stimulus_carrier[stimulus_index];
+          stimulus_index <= stimulus_index + 1;
+          if (stimulus_kind[stimulus_index] == 2) begin
+            regs_restart[c]     <= 1'b1;
+            regs_state[c].epoch <= regs_state[c].epoch + 1'b1;
+            generation[c]       <= generation[c] + 1;
+          end else begin
+            resolver_viterbi_valid <= 1'b1;
+            resolver_viterbi_item <= '0;
+            resolver_viterbi_item.tag.carrier <= svk_carrier_t'(c);
+            resolver_viterbi_item.tag.epoch <= regs_state[c].epoch;
+            resolver_viterbi_item.value <= MAX_SOFT_WIDTH'(stimulus_value[stimulus_index]);
+            resolver_viterbi_item.position <= PUNCTURE_POS_BITS'(stimulus_position[stimulus_index]);
+            resolver_viterbi_item.polarity_toggle <= stimulus_toggle[stimulus_index][0];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sink with random back-pressure and scoreboard
+  // ==========================================================================
+  // Random back-pressure, and an optional long stall that fills the input buffers
+  longint stall_start;
+  longint stall_cycles;
+  longint full_cycles;
+
+  initial begin
+    if (!$value$plusargs("stall_start=%d", stall_start)) stall_start = 0;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 0;
+    full_cycles = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cycle >= stall_start && cycle < stall_start + stall_cycles) begin
+      viterbi_framer_ready <= 1'b0;
+    end else begin
+      viterbi_framer_ready <= (($urandom % 100) < ready_percent);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && resolver_viterbi_valid && !resolver_viterbi_ready) full_cycles++;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && viterbi_framer_valid && viterbi_framer_ready) begin
+      int c;
+      int age;
+      int g;
+      logic [1:0] got;
+      c   = int'(viterbi_framer_item.tag.carrier);
+      age = int'(2'(regs_state[c].epoch - viterbi_framer_item.tag.epoch));
+      g   = generation[c] - age;
+      got = {viterbi_framer_item.polarity_toggle, viterbi_framer_item.data};
+      if (count_only && c < NUM_CARRIERS && g == 0 && expected[c][g].size() == 0) begin
+        // bits past the measured range
+      end else if (c >= NUM_CARRIERS || g < 0 || expected[c][g].size() == 0) begin
+        errors++;
+        if (error_report < 10) $display("unexpected bit: carrier %0d generation %0d", c, g);
+        error_report++;
+      end else begin
+        logic [1:0] want;
+        want = expected[c][g].pop_front();
+        if (count_only) begin
+          bit_errors[c] += int'(want[0] != got[0]);
+        end else if (want !== got) begin
+          errors++;
+          if (error_report < 10) begin
+            $display("mismatch carrier %0d generation %0d bit %0d: got %b want %b", c, g,
+                     delivered[c][g], got, want);
+          end
+          error_report++;
+        end
+        delivered[c][g]++;
+        checked++;
+      end
+    end
+  end
+
+  initial cycle = 0;
+
+  // ==========================================================================
+  // Decoding rate over the busy span of the trellis array
+  // ==========================================================================
+  longint first_issue;
+  longint last_done;
+  longint blocks;
+  int     min_rate_milli;
+
+  initial begin
+    first_issue = -1;
+    last_done   = 0;
+    blocks      = 0;
+    if (!$value$plusargs("min_rate_milli=%d", min_rate_milli)) min_rate_milli = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.schedule_issue) begin
+      if (first_issue < 0) first_issue = cycle;
+      blocks++;
+    end
+    if (rst_n && dut.acs_schedule_done) last_done = cycle;
+  end
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+  initial begin
+    bit pending;
+    wait (stimulus_done);
+    forever begin
+      @(posedge clk);
+      pending = 1'b0;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (expected[c][generation[c]].size() != 0) pending = 1'b1;
+      end
+      if (!pending || cycle > max_cycles) break;
+    end
+    repeat (2000) @(posedge clk);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int g = 0; g < generation[c]; g++) begin
+        $display("carrier %0d generation %0d: %0d bits before its restart, %0d purged", c, g,
+                 delivered[c][g], expected[c][g].size());
+      end
+      if (expected[c][generation[c]].size() != 0) begin
+        errors++;
+        $display("carrier %0d: %0d expected bits never delivered", c,
+                 expected[c][generation[c]].size());
+      end
+      if (!viterbi_regs_idle[c]) begin
+        errors++;
+        $display("carrier %0d: idle low at the end", c);
+      end
+    end
+    if (cycle > max_cycles) $display("watchdog at cycle %0d", cycle);
+    if (count_only) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (delivered[c][0] != 0)
+          $display("BER carrier %0d errors %0d bits %0d", c, bit_errors[c], delivered[c][0]);
+      end
+    end
+    if (checked == 0) errors++;
+    if (stall_cycles > 0) begin
+      $display("input held off by a full buffer for %0d cycles", full_cycles);
+      if (full_cycles == 0) begin
+        errors++;
+        $display("the stall never filled an input buffer");
+      end
+    end
+    if (min_rate_milli > 0) begin
+      longint rate_milli;
+      rate_milli = (blocks * 128 * 1000) / (last_done - first_issue + 1);
+      $display("decoding rate %0d.%03d steps per clock over %0d blocks", rate_milli / 1000,
+               rate_milli % 1000, blocks);
+      if (rate_milli < min_rate_milli) begin
+        errors++;
+        $display("decoding rate below %0d.%03d", min_rate_milli / 1000, min_rate_milli % 1000);
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED %0d bits checked in %0d cycles", checked, cycle);
+    end else begin
+      $display("TEST FAILED %0d errors, %0d bits checked", errors, checked);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

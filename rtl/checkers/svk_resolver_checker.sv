@@ -1,0 +1,117 @@
+// ============================================================================
+// svk_resolver_checker.sv : resolver handshake and state invariants
+// ============================================================================
+
+module svk_resolver_checker
+  import svk_pkg::*;
+  import svk_resolver_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input svk_carrier_config_t [      NUM_CARRIERS-1:0]      regs_config,
+    input svk_carrier_state_t  [      NUM_CARRIERS-1:0]      regs_state,
+    input logic                                              carrier_resolver_valid,
+    input logic                                              carrier_resolver_ready,
+    input svk_soft_item_t                                    carrier_resolver_item,
+    input logic                                              resolver_viterbi_valid,
+    input logic                                              resolver_viterbi_ready,
+    input svk_code_bit_item_t                                resolver_viterbi_item,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_acq_request,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_regs_lock,
+    input logic                [      NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_regs_slip,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_regs_timeout,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_regs_idle,
+    input logic                                              count_read,
+    input logic                [CARRIER_INDEX_BITS-1:0]      count_read_carrier,
+    input logic                [        PHASE_BITS-1:0]      count_read_phase,
+    input logic                                              count_write,
+    input logic                [CARRIER_INDEX_BITS-1:0]      count_write_carrier,
+    input logic                [        PHASE_BITS-1:0]      count_write_phase
+);
+
+  // Streams hold while stalled
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && !resolver_viterbi_ready |=> resolver_viterbi_valid && $stable(
+      resolver_viterbi_item
+  ))
+  else $error("resolver_viterbi item changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    carrier_resolver_valid && !carrier_resolver_ready |=> carrier_resolver_valid && $stable(
+      carrier_resolver_item
+  ))
+  else $error("carrier_resolver item changed while stalled");
+
+  // Events and requests travel together
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_acq_request == resolver_regs_timeout)
+  else $error("acquisition request without a timeout");
+
+  // Code bit positions of the current epoch stay inside the period of the rate
+  logic [CARRIER_INDEX_BITS-1:0] output_carrier;
+  logic                          output_current;
+
+  assign output_carrier = CARRIER_INDEX_BITS'(resolver_viterbi_item.tag.carrier);
+  assign output_current = resolver_viterbi_item.tag.epoch == regs_state[output_carrier].epoch;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && output_current |->
+      (4'(resolver_viterbi_item.position) < period_length(
+      regs_config[output_carrier].code_rate
+  )))
+  else $error("code bit position outside the puncturing period");
+
+  // A count word is never read in the clock that writes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_read && count_write |->
+      {count_read_carrier, count_read_phase} != {count_write_carrier, count_write_phase})
+  else $error("count word read while it is written");
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    // Timeouts only while unlocked, events one clock long
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_timeout[c] |-> !resolver_regs_lock[c])
+    else $error("timeout on a locked carrier %0d", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_slip[c] |=> !resolver_regs_slip[c])
+    else $error("slip event of carrier %0d longer than a clock", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {resolver_regs_lock[c], resolver_regs_hypothesis[c], resolver_regs_idle[c]}
+    ))
+    else $error("status of carrier %0d unknown", c);
+  end
+
+endmodule
+
+bind svk_resolver svk_resolver_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .regs_config             (regs_config),
+    .regs_state              (regs_state),
+    .carrier_resolver_valid  (carrier_resolver_valid),
+    .carrier_resolver_ready  (carrier_resolver_ready),
+    .carrier_resolver_item   (carrier_resolver_item),
+    .resolver_viterbi_valid  (resolver_viterbi_valid),
+    .resolver_viterbi_ready  (resolver_viterbi_ready),
+    .resolver_viterbi_item   (resolver_viterbi_item),
+    .resolver_acq_request    (resolver_acq_request),
+    .resolver_regs_lock      (resolver_regs_lock),
+    .resolver_regs_hypothesis(resolver_regs_hypothesis),
+    .resolver_regs_slip      (resolver_regs_slip),
+    .resolver_regs_timeout   (resolver_regs_timeout),
+    .resolver_regs_idle      (resolver_regs_idle),
+    .count_read              (front_count_read),
+    .count_read_carrier      (front_count_carrier),
+    .count_read_phase        (front_count_phase),
+    .count_write             (select_count_write),
+    .count_write_carrier     (select_count_carrier),
+    .count_write_phase       (select_count_phase)
+);

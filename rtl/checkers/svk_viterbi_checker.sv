@@ -1,0 +1,105 @@
+// ============================================================================
+// svk_viterbi_checker.sv : Viterbi decoder handshake and block invariants
+// ============================================================================
+
+module svk_viterbi_checker
+  import svk_pkg::*;
+  import svk_viterbi_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+) (
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input logic                                                              resolver_viterbi_valid,
+    input logic                                                              resolver_viterbi_ready,
+    input svk_code_bit_item_t                                                resolver_viterbi_item,
+    input logic                                                              viterbi_framer_valid,
+    input logic                                                              viterbi_framer_ready,
+    input svk_bit_item_t                                                     viterbi_framer_item,
+    input logic                                                              schedule_issue,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       schedule_carrier,
+    input logic                                                              acs_busy,
+    input logic                                                              job_valid,
+    input logic                                                              traceback_accept,
+    input logic                                                              traceback_busy,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       traceback_carrier,
+    input logic               [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
+    input logic               [      NUM_CARRIERS-1:0][         RING_BITS:0] written_steps,
+    input logic               [      NUM_CARRIERS-1:0]                       viterbi_regs_idle
+);
+
+  // Output stream holds while stalled
+  assert property (@(posedge clk) disable iff (!rst_n)
+    viterbi_framer_valid && !viterbi_framer_ready |=> viterbi_framer_valid && $stable(
+      viterbi_framer_item
+  ))
+  else $error("viterbi_framer item changed while stalled");
+
+  // Upstream obeys the same rule
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && !resolver_viterbi_ready |=> resolver_viterbi_valid && $stable(
+      resolver_viterbi_item
+  ))
+  else $error("resolver_viterbi item changed while stalled");
+
+  // Ready falls only for a current item whose carrier's buffer is full
+  logic [CARRIER_INDEX_BITS-1:0] item_carrier;
+
+  assign item_carrier = CARRIER_INDEX_BITS'(resolver_viterbi_item.tag.carrier);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && !resolver_viterbi_ready |->
+      input_level[item_carrier] == INPUT_LEVEL_BITS'(INPUT_STEPS))
+  else $error("resolver_viterbi stalled below a full buffer");
+
+  // One block in the array and one traceback job waiting at most
+  assert property (@(posedge clk) disable iff (!rst_n) schedule_issue |-> !acs_busy && !job_valid)
+  else $error("block issued over a busy array");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    traceback_accept |-> job_valid && !traceback_busy)
+  else $error("traceback job accepted while busy");
+
+  // A carrier never writes its ring while its own traceback reads it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    schedule_issue && traceback_busy |-> schedule_carrier != traceback_carrier)
+  else $error("block issued for the carrier in traceback");
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    assert property (@(posedge clk) disable iff (!rst_n)
+      input_level[c] <= INPUT_LEVEL_BITS'(INPUT_STEPS))
+    else $error("input buffer of carrier %0d over capacity", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      written_steps[c] <= (RING_BITS + 1)'(RING_STEPS))
+    else $error("written-step count of carrier %0d past the ring", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(viterbi_regs_idle[c]))
+    else $error("idle of carrier %0d unknown", c);
+  end
+
+endmodule
+
+bind svk_viterbi svk_viterbi_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .resolver_viterbi_valid(resolver_viterbi_valid),
+    .resolver_viterbi_ready(resolver_viterbi_ready),
+    .resolver_viterbi_item (resolver_viterbi_item),
+    .viterbi_framer_valid  (viterbi_framer_valid),
+    .viterbi_framer_ready  (viterbi_framer_ready),
+    .viterbi_framer_item   (viterbi_framer_item),
+    .schedule_issue        (schedule_issue),
+    .schedule_carrier      (schedule_carrier),
+    .acs_busy              (acs_schedule_busy),
+    .job_valid             (job_valid),
+    .traceback_accept      (traceback_schedule_accept),
+    .traceback_busy        (traceback_schedule_busy),
+    .traceback_carrier     (traceback_schedule_carrier),
+    .input_level           (u_input.level),
+    .written_steps         (written_steps),
+    .viterbi_regs_idle     (viterbi_regs_idle)
+);

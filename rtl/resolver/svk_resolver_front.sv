@@ -1,0 +1,212 @@
+// ============================================================================
+// svk_resolver_front.sv : code bit split, hard histories and syndromes
+// ============================================================================
+
+module svk_resolver_front
+  import svk_pkg::*;
+  import svk_resolver_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SOFT_WIDTH = 4,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input logic                [NUM_CARRIERS-1:0] regs_restart,
+
+    input  logic           carrier_resolver_valid,
+    output logic           carrier_resolver_ready,
+    input  svk_soft_item_t carrier_resolver_item,
+
+    input  logic                                       pipeline_advance,
+    output logic                                       front_count_read,
+    output logic              [CARRIER_INDEX_BITS-1:0] front_count_carrier,
+    output logic              [        PHASE_BITS-1:0] front_count_phase,
+    output svk_resolver_bit_t                          front_select_bit_s1,
+
+    output logic [NUM_CARRIERS-1:0] front_regs_idle
+);
+
+  // ==========================================================================
+  // Symbol register, one code bit leaves per clock
+  // ==========================================================================
+  logic                                    item_valid;
+  svk_soft_item_t                          item;
+  logic                                    item_second;
+  logic           [CARRIER_INDEX_BITS-1:0] item_carrier;
+  logic                                    item_current;
+  logic                                    item_bpsk;
+  logic                                    item_last_bit;
+  logic                                    bit_fire;
+
+  assign item_carrier = CARRIER_INDEX_BITS'(item.tag.carrier);
+  assign item_current  = regs_state[item_carrier].enable && !regs_restart[item_carrier] &&
+                         (regs_state[item_carrier].epoch == item.tag.epoch);
+  assign item_bpsk = (regs_config[item_carrier].modulation == MOD_BPSK);
+  assign item_last_bit = item_bpsk || item_second;
+  assign bit_fire = item_valid && item_current && pipeline_advance;
+
+  assign carrier_resolver_ready = !item_valid;
+
+  // Stale symbols leave without a code bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_valid  <= 1'b0;
+      item_second <= 1'b0;
+    end else if (!item_valid) begin
+      item_valid  <= carrier_resolver_valid;
+      item_second <= 1'b0;
+    end else if (!item_current || (bit_fire && item_last_bit)) begin
+      item_valid <= 1'b0;
+    end else if (bit_fire) begin
+      item_second <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!item_valid && carrier_resolver_valid) begin
+      item <= carrier_resolver_item;
+    end
+  end
+
+  // ==========================================================================
+  // Per-carrier bit position and hard histories
+  // ==========================================================================
+  logic           [  NUM_CARRIERS-1:0][BIT_COUNT_BITS-1:0] bit_count;
+  logic           [  NUM_CARRIERS-1:0][    PHASE_BITS-1:0] position_base;
+  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_direct;
+  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_swapped;
+  logic           [  NUM_CARRIERS-1:0]                     history_full;
+  logic           [  NUM_CARRIERS-1:0]                     window_complete;
+
+  svk_code_rate_e                                          rate;
+  logic           [   LENGTH_BITS-1:0]                     length;
+  logic           [               3:0]                     window_log2;
+  logic           [BIT_COUNT_BITS-1:0]                     window_mask;
+  logic           [BIT_COUNT_BITS-1:0]                     window_position;
+  logic           [    PHASE_BITS-1:0]                     position;
+  logic           [    PHASE_BITS-1:0]                     position_next;
+  logic           [    PHASE_BITS-1:0]                     phase;
+  logic                                                    sign_i;
+  logic                                                    sign_q;
+  logic                                                    direct_bit;
+  logic                                                    swapped_bit;
+  logic           [    CHECK_SPAN-1:0]                     direct_next;
+  logic           [    CHECK_SPAN-1:0]                     swapped_next;
+  logic           [    CHECK_SPAN-1:0]                     mask;
+  logic                                                    rail_parity;
+  logic                                                    syndrome_direct;
+  logic                                                    syndrome_swapped;
+  logic           [          MAPS-1:0]                     syndrome;
+
+  assign rate = regs_config[item_carrier].code_rate;
+  assign length = period_length(rate);
+  assign window_log2 = (regs_config[item_carrier].resolver_window_log2 < 4'(MIN_WINDOW_LOG2)) ?
+                       4'(MIN_WINDOW_LOG2) : regs_config[item_carrier].resolver_window_log2;
+  assign window_mask = BIT_COUNT_BITS'((16'd1 << window_log2) - 16'd1);
+  assign window_position = bit_count[item_carrier] & window_mask;
+  assign position = position_base[item_carrier];
+  assign position_next = (LENGTH_BITS'(position) == length - 1'b1) ? '0 : position + 1'b1;
+
+  // The check ends on position 1, so phase p completes a period where (n + p) mod L = 1
+  assign phase = (position <= PHASE_BITS'(CHECK_END)) ? PHASE_BITS'(CHECK_END) - position :
+                 PHASE_BITS'(length + LENGTH_BITS'(CHECK_END) - LENGTH_BITS'(position));
+
+  // BPSK keeps I in the direct history and Q in the swapped one
+  assign sign_i = item.soft_i[SOFT_WIDTH-1];
+  assign sign_q = item.soft_q[SOFT_WIDTH-1];
+  assign direct_bit = item_second ? sign_q : sign_i;
+  assign swapped_bit = item_second ? sign_i : sign_q;
+  assign direct_next = {history_direct[item_carrier][CHECK_SPAN-2:0], direct_bit};
+  assign swapped_next = {history_swapped[item_carrier][CHECK_SPAN-2:0], swapped_bit};
+
+  assign mask = check_mask(rate);
+  assign rail_parity = !item_bpsk && check_rail_parity(rate);
+  assign syndrome_direct = ^(direct_next & mask);
+  assign syndrome_swapped = ^(swapped_next & mask);
+  assign syndrome[MAP_IDENTITY] = syndrome_direct;
+  assign syndrome[MAP_ROTATE] = syndrome_swapped ^ rail_parity;
+  assign syndrome[MAP_SWAP] = syndrome_swapped;
+  assign syndrome[MAP_SWAP_ROTATE] = syndrome_direct ^ rail_parity;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic fire_here;
+
+    assign fire_here = bit_fire && (item_carrier == CARRIER_INDEX_BITS'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bit_count[c]       <= '0;
+        position_base[c]   <= '0;
+        history_full[c]    <= 1'b0;
+        window_complete[c] <= 1'b0;
+      end else if (regs_restart[c]) begin
+        bit_count[c]       <= '0;
+        position_base[c]   <= '0;
+        history_full[c]    <= 1'b0;
+        window_complete[c] <= 1'b0;
+      end else if (fire_here) begin
+        bit_count[c]     <= bit_count[c] + 1'b1;
+        position_base[c] <= position_next;
+        if (bit_count[c] >= BIT_COUNT_BITS'(CHECK_SPAN - 2)) begin
+          history_full[c] <= 1'b1;
+        end
+        if (window_position == window_mask) begin
+          window_complete[c] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fire_here) begin
+        history_direct[c]  <= direct_next;
+        history_swapped[c] <= swapped_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Count word read and the bit into the select stages
+  // ==========================================================================
+  svk_resolver_bit_t bit_s0;
+
+  always_comb begin
+    bit_s0 = '0;
+    bit_s0.valid = bit_fire;
+    bit_s0.carrier = item.tag.carrier;
+    bit_s0.epoch = item.tag.epoch;
+    bit_s0.phase = phase;
+    bit_s0.syndrome = syndrome;
+    bit_s0.counted = history_full[item_carrier];
+    bit_s0.sweep = (window_position < BIT_COUNT_BITS'(length));
+    bit_s0.sweep_first = (window_position == '0);
+    bit_s0.sweep_last = (window_position == BIT_COUNT_BITS'(length - 1'b1));
+    bit_s0.decide        = window_complete[item_carrier] &&
+                           (window_position == BIT_COUNT_BITS'(length - 1'b1));
+    bit_s0.symbol_first = !item_second;
+    bit_s0.second = item_second;
+    bit_s0.position_base = position;
+    bit_s0.soft_i = item.soft_i;
+    bit_s0.soft_q = item.soft_q;
+  end
+
+  assign front_count_read    = bit_fire;
+  assign front_count_carrier = item_carrier;
+  assign front_count_phase   = phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_select_bit_s1 <= '0;
+    end else if (pipeline_advance) begin
+      front_select_bit_s1 <= bit_s0;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
+    assign front_regs_idle[c] = !(item_valid && (item_carrier == CARRIER_INDEX_BITS'(c)) &&
+                                  (item.tag.epoch != regs_state[c].epoch));
+  end
+
+endmodule

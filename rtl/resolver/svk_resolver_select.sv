@@ -1,0 +1,485 @@
+// ============================================================================
+// svk_resolver_select.sv : window weights, selection and code bit output
+// ============================================================================
+
+module svk_resolver_select
+  import svk_pkg::*;
+  import svk_resolver_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input logic                [NUM_CARRIERS-1:0] regs_restart,
+    input logic                [NUM_CARRIERS-1:0] framer_resolver_flip,
+
+    output logic                                       select_advance,
+    input  svk_resolver_bit_t                          front_select_bit_s1,
+    input  logic              [   MAPS*COUNT_BITS-1:0] count_select_word,
+    output logic                                       select_count_write,
+    output logic              [CARRIER_INDEX_BITS-1:0] select_count_carrier,
+    output logic              [        PHASE_BITS-1:0] select_count_phase,
+    output logic              [   MAPS*COUNT_BITS-1:0] select_count_word,
+
+    output logic               resolver_viterbi_valid,
+    input  logic               resolver_viterbi_ready,
+    output svk_code_bit_item_t resolver_viterbi_item,
+
+    output logic [NUM_CARRIERS-1:0]      resolver_acq_request,
+    output logic [NUM_CARRIERS-1:0]      resolver_regs_lock,
+    output logic [NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
+    output logic [NUM_CARRIERS-1:0]      resolver_regs_slip,
+    output logic [NUM_CARRIERS-1:0]      resolver_regs_timeout,
+    output logic [NUM_CARRIERS-1:0]      select_regs_idle
+);
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  typedef struct packed {
+    logic            found;
+    count_t          count;
+    svk_hypothesis_t hypothesis;
+  } candidate_t;
+
+  function automatic candidate_t better(input candidate_t base, input candidate_t challenger);
+    if (!challenger.found) begin
+      return base;
+    end else if (!base.found || (challenger.count < base.count) ||
+                 ((challenger.count == base.count) && (challenger.hypothesis < base.hypothesis))) begin
+      return challenger;
+    end
+    return base;
+  endfunction
+
+  function automatic logic is_current(input svk_carrier_state_t state, input logic restart,
+                                      input svk_epoch_t epoch);
+    return state.enable && !restart && (state.epoch == epoch);
+  endfunction
+
+  logic advance;
+  logic output_valid;
+
+  assign advance        = !output_valid || resolver_viterbi_ready;
+  assign select_advance = advance;
+
+  // ==========================================================================
+  // Stage 1: count update and best map of the word
+  // ==========================================================================
+  svk_resolver_bit_t                                      bit_s1;
+  logic              [CARRIER_INDEX_BITS-1:0]             carrier_s1;
+  logic                                                   current_s1;
+  logic              [      NUM_CARRIERS-1:0][PHASES-1:0] word_valid;
+  count_t            [              MAPS-1:0]             count_old_s1;
+  count_t            [              MAPS-1:0]             count_new_s1;
+  logic              [              MAPS-1:0]             map_allowed_s1;
+  logic                                                   phase_allowed_s1;
+  candidate_t                                             word_best_s1;
+  svk_modulation_e                                        modulation_s1;
+  logic                                                   length_odd_s1;
+
+  assign bit_s1 = front_select_bit_s1;
+  assign carrier_s1 = CARRIER_INDEX_BITS'(bit_s1.carrier);
+  assign current_s1 = bit_s1.valid && is_current(
+      regs_state[carrier_s1], regs_restart[carrier_s1], bit_s1.epoch
+  );
+  assign modulation_s1 = regs_config[carrier_s1].modulation;
+  assign length_odd_s1 = (regs_config[carrier_s1].code_rate == RATE_2_3);
+
+  // BPSK maps 2 and 3 repeat maps 1 and 0. QPSK pairs bits on even offsets only.
+  assign map_allowed_s1 = (modulation_s1 == MOD_BPSK) ? 4'b0011 : 4'b1111;
+  assign phase_allowed_s1 = (modulation_s1 != MOD_QPSK) || length_odd_s1 || !bit_s1.phase[0];
+
+  always_comb begin
+    word_best_s1 = '0;
+    for (int m = 0; m < MAPS; m++) begin
+      count_old_s1[m] = word_valid[carrier_s1][bit_s1.phase] ? count_select_word[m*COUNT_BITS+:COUNT_BITS] : '0;
+      count_new_s1[m] = (bit_s1.sweep ? '0 : count_old_s1[m]) +
+                        COUNT_BITS'(bit_s1.counted && bit_s1.syndrome[m]);
+    end
+    for (int m = MAPS - 1; m >= 0; m--) begin
+      if (map_allowed_s1[m] && phase_allowed_s1 &&
+          (!word_best_s1.found || (count_old_s1[m] <= word_best_s1.count))) begin
+        word_best_s1.found            = 1'b1;
+        word_best_s1.count            = count_old_s1[m];
+        word_best_s1.hypothesis.map   = svk_resolver_map_e'(m);
+        word_best_s1.hypothesis.phase = bit_s1.phase;
+      end
+    end
+  end
+
+  assign select_count_write   = advance && current_s1;
+  assign select_count_carrier = carrier_s1;
+  assign select_count_phase   = bit_s1.phase;
+  assign select_count_word    = count_new_s1;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_word_valid
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        word_valid[c] <= '0;
+      end else if (regs_restart[c]) begin
+        word_valid[c] <= '0;
+      end else if (select_count_write && (carrier_s1 == CARRIER_INDEX_BITS'(c))) begin
+        word_valid[c][bit_s1.phase] <= 1'b1;
+      end
+    end
+  end
+
+  svk_resolver_bit_t            bit_s2;
+  count_t            [MAPS-1:0] count_old_s2;
+  candidate_t                   word_best_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_s2 <= '0;
+    end else if (advance) begin
+      bit_s2       <= bit_s1;
+      bit_s2.valid <= current_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      count_old_s2 <= count_old_s1;
+      word_best_s2 <= word_best_s1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: best hypothesis over the sweep
+  // ==========================================================================
+  logic       [CARRIER_INDEX_BITS-1:0] carrier_s2;
+  logic                                current_s2;
+  candidate_t [      NUM_CARRIERS-1:0] sweep_best;
+  candidate_t                          sweep_best_next;
+
+  assign carrier_s2 = CARRIER_INDEX_BITS'(bit_s2.carrier);
+  assign current_s2 = bit_s2.valid && is_current(
+      regs_state[carrier_s2], regs_restart[carrier_s2], bit_s2.epoch
+  );
+  assign sweep_best_next = better(bit_s2.sweep_first ? '0 : sweep_best[carrier_s2], word_best_s2);
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_sweep
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_best[c] <= '0;
+      end else if (regs_restart[c]) begin
+        sweep_best[c] <= '0;
+      end else if (advance && current_s2 && bit_s2.sweep && (carrier_s2 == CARRIER_INDEX_BITS'(c))) begin
+        sweep_best[c] <= sweep_best_next;
+      end
+    end
+  end
+
+  // Weight limits. count x 256 > field x 2^w is count > field x 2^(w-8),
+  // which for w below 8 becomes count > floor(field / 2^(8-w)).
+  logic   [3:0] window_log2_s2;
+  count_t       threshold_limit_s2;
+  count_t       margin_limit_s2;
+
+  assign window_log2_s2 = (regs_config[carrier_s2].resolver_window_log2 < 4'(MIN_WINDOW_LOG2)) ?
+      4'(MIN_WINDOW_LOG2) : regs_config[carrier_s2].resolver_window_log2;
+
+  always_comb begin
+    if (window_log2_s2 >= 4'd8) begin
+      threshold_limit_s2 = COUNT_BITS'(regs_config[carrier_s2].resolver_threshold) << (window_log2_s2 - 4'd8);
+      margin_limit_s2    = COUNT_BITS'(regs_config[carrier_s2].resolver_margin) << (window_log2_s2 - 4'd8);
+    end else begin
+      threshold_limit_s2 = COUNT_BITS'(regs_config[carrier_s2].resolver_threshold) >> (4'd8 - window_log2_s2);
+      margin_limit_s2    = COUNT_BITS'(regs_config[carrier_s2].resolver_margin) >> (4'd8 - window_log2_s2);
+    end
+  end
+
+  // The last stage reads only some fields of the bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  svk_resolver_bit_t            bit_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_t            [MAPS-1:0] count_old_s3;
+  count_t                       threshold_limit_s3;
+  count_t                       margin_limit_s3;
+  candidate_t                   final_best_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_s3 <= '0;
+    end else if (advance) begin
+      bit_s3       <= bit_s2;
+      bit_s3.valid <= current_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      count_old_s3       <= count_old_s2;
+      final_best_s3      <= sweep_best_next;
+      threshold_limit_s3 <= threshold_limit_s2;
+      margin_limit_s3    <= margin_limit_s2;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: decision, flip, timeout and the mapped code bit
+  // ==========================================================================
+  logic            [CARRIER_INDEX_BITS-1:0]                   carrier_s3;
+  logic                                                       current_s3;
+  svk_code_rate_e                                             rate_s3;
+  logic            [      TIMEOUT_BITS-1:0]                   timeout_limit_s3;
+  logic                                                       bpsk_s3;
+  logic            [      NUM_CARRIERS-1:0]                   locked;
+  logic            [      NUM_CARRIERS-1:0]                   ever_locked;
+  svk_hypothesis_t [      NUM_CARRIERS-1:0]                   hypothesis;
+  count_t          [      NUM_CARRIERS-1:0]                   current_count;
+  logic            [      NUM_CARRIERS-1:0][TIMEOUT_BITS-1:0] timeout_count;
+  logic            [      NUM_CARRIERS-1:0]                   toggle_pending;
+  logic            [      NUM_CARRIERS-1:0]                   flip_pending;
+
+  assign carrier_s3 = CARRIER_INDEX_BITS'(bit_s3.carrier);
+  assign current_s3 = bit_s3.valid && is_current(
+      regs_state[carrier_s3], regs_restart[carrier_s3], bit_s3.epoch
+  );
+  assign rate_s3 = regs_config[carrier_s3].code_rate;
+  assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
+  assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
+
+  svk_hypothesis_t                    hypothesis_s3;
+  logic                               locked_s3;
+  logic                               current_here;
+  count_t                             current_value;
+  logic                               over_threshold;
+  logic                               best_valid;
+  logic                               best_leads;
+  count_t                             lead_count;
+  logic                               decide_s3;
+  logic                               take_best;
+  logic                               lose_lock;
+  logic                               slip_s3;
+  logic                               flip_s3;
+  svk_hypothesis_t                    hypothesis_next;
+  logic                               locked_next;
+  logic                               toggle_s3;
+  logic            [TIMEOUT_BITS-1:0] timeout_next;
+  logic                               timeout_s3;
+
+  assign hypothesis_s3 = hypothesis[carrier_s3];
+  assign locked_s3 = locked[carrier_s3];
+  assign current_here = bit_s3.sweep && (bit_s3.phase == hypothesis_s3.phase);
+  assign current_value = current_here ? count_old_s3[hypothesis_s3.map] : current_count[carrier_s3];
+
+  assign lead_count = current_value - final_best_s3.count;
+
+  assign decide_s3 = current_s3 && bit_s3.decide;
+  assign over_threshold = current_value > threshold_limit_s3;
+  assign best_valid = final_best_s3.found && (final_best_s3.count <= threshold_limit_s3);
+  assign best_leads     = final_best_s3.found && (current_value > final_best_s3.count) &&
+                          (lead_count > margin_limit_s3);
+
+  always_comb begin
+    take_best = 1'b0;
+    lose_lock = 1'b0;
+    slip_s3   = 1'b0;
+    if (decide_s3) begin
+      if (locked_s3 && over_threshold) begin
+        slip_s3   = 1'b1;
+        take_best = best_valid;
+        lose_lock = !best_valid;
+      end else if (locked_s3) begin
+        take_best = best_leads;
+      end else begin
+        take_best = best_valid;
+      end
+    end
+  end
+
+  // At 5/6 a map and its pair with Q inverted give the same syndromes, so the
+  // framer's flip request is the only way to leave the wrong one of a pair.
+  assign flip_s3 = current_s3 && flip_pending[carrier_s3] && !take_best && !lose_lock && locked_s3 &&
+                   (rate_s3 == RATE_5_6) && !bpsk_s3;
+
+  always_comb begin
+    hypothesis_next = hypothesis_s3;
+    if (take_best) begin
+      hypothesis_next = final_best_s3.hypothesis;
+    end else if (flip_s3) begin
+      hypothesis_next.map = svk_resolver_map_e'(~hypothesis_s3.map);
+    end
+  end
+
+  assign locked_next = (locked_s3 || take_best) && !lose_lock;
+
+  // Polarity implied by a map change, taking a slip as a +90 degree rotation
+  always_comb begin
+    toggle_s3 = 1'b0;
+    if (take_best && ever_locked[carrier_s3]) begin
+      unique case ({
+        hypothesis_s3.map, hypothesis_next.map
+      })
+        {MAP_ROTATE, MAP_IDENTITY} :  toggle_s3 = 1'b1;
+        {MAP_SWAP, MAP_SWAP_ROTATE} : toggle_s3 = 1'b1;
+        default:                      toggle_s3 = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    timeout_next = timeout_count[carrier_s3];
+    timeout_s3   = 1'b0;
+    if (locked_next) begin
+      timeout_next = '0;
+    end else if (bit_s3.symbol_first) begin
+      timeout_next = timeout_count[carrier_s3] + 1'b1;
+      if ((timeout_limit_s3 != '0) && (timeout_next == timeout_limit_s3)) begin
+        timeout_s3   = 1'b1;
+        timeout_next = '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic here;
+
+    assign here = advance && current_s3 && (carrier_s3 == CARRIER_INDEX_BITS'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        locked[c]         <= 1'b0;
+        ever_locked[c]    <= 1'b0;
+        hypothesis[c]     <= '0;
+        current_count[c]  <= '0;
+        timeout_count[c]  <= '0;
+        toggle_pending[c] <= 1'b0;
+      end else if (regs_restart[c]) begin
+        locked[c]         <= 1'b0;
+        ever_locked[c]    <= 1'b0;
+        hypothesis[c]     <= '0;
+        current_count[c]  <= '0;
+        timeout_count[c]  <= '0;
+        toggle_pending[c] <= 1'b0;
+      end else if (here) begin
+        locked[c]        <= locked_next;
+        ever_locked[c]   <= ever_locked[c] || locked_next;
+        hypothesis[c]    <= hypothesis_next;
+        timeout_count[c] <= timeout_next;
+        if (current_here) begin
+          current_count[c] <= count_old_s3[hypothesis_s3.map];
+        end
+        if (toggle_s3) begin
+          toggle_pending[c] <= 1'b1;
+        end else if (locked_s3) begin
+          toggle_pending[c] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flip_pending[c] <= 1'b0;
+      end else if (regs_restart[c]) begin
+        flip_pending[c] <= 1'b0;
+      end else if (framer_resolver_flip[c]) begin
+        flip_pending[c] <= 1'b1;
+      end else if (here) begin
+        flip_pending[c] <= 1'b0;
+      end
+    end
+  end
+
+  // Events, one clock each
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolver_regs_slip    <= '0;
+      resolver_regs_timeout <= '0;
+    end else begin
+      resolver_regs_slip    <= '0;
+      resolver_regs_timeout <= '0;
+      if (advance && current_s3) begin
+        resolver_regs_slip[carrier_s3]    <= slip_s3;
+        resolver_regs_timeout[carrier_s3] <= timeout_s3;
+      end
+    end
+  end
+
+  assign resolver_acq_request = resolver_regs_timeout;
+  assign resolver_regs_lock   = locked;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_status
+    assign resolver_regs_hypothesis[c] = hypothesis[c];
+  end
+
+  // ==========================================================================
+  // Mapped code bit, emitted under the hypothesis held before this bit
+  // ==========================================================================
+  logic signed        [MAX_SOFT_WIDTH-1:0] value_s3;
+  logic                                    invert_s3;
+  logic               [   LENGTH_BITS-1:0] position_sum;
+  logic               [   LENGTH_BITS-1:0] length_s3;
+  logic               [    PHASE_BITS-1:0] position_s3;
+  svk_code_bit_item_t                      output_item;
+
+  always_comb begin
+    logic take_q;
+    take_q    = 1'b0;
+    invert_s3 = 1'b0;
+    if (bpsk_s3 || !bit_s3.second) begin
+      take_q = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP);
+    end else begin
+      take_q    = (hypothesis_s3.map == MAP_IDENTITY) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
+      invert_s3 = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
+    end
+    value_s3 = take_q ? bit_s3.soft_q : bit_s3.soft_i;
+    if (invert_s3) begin
+      value_s3 = ~value_s3;
+    end
+  end
+
+  assign length_s3 = period_length(rate_s3);
+  assign position_sum = LENGTH_BITS'(bit_s3.position_base) + LENGTH_BITS'(hypothesis_s3.phase);
+  assign position_s3  = PHASE_BITS'((position_sum >= length_s3) ? position_sum - length_s3 : position_sum);
+
+  always_comb begin
+    output_item                 = '0;
+    output_item.tag.carrier     = bit_s3.carrier;
+    output_item.tag.epoch       = bit_s3.epoch;
+    output_item.value           = value_s3;
+    output_item.position        = position_s3;
+    output_item.polarity_toggle = toggle_pending[carrier_s3];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_valid <= 1'b0;
+    end else if (advance) begin
+      output_valid <= current_s3 && locked_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      resolver_viterbi_item <= output_item;
+    end
+  end
+
+  assign resolver_viterbi_valid = output_valid;
+
+  // ==========================================================================
+  // Idle per carrier
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
+    logic old_s1;
+    logic old_s2;
+    logic old_s3;
+    logic old_output;
+
+    assign old_s1 = bit_s1.valid && (bit_s1.carrier == svk_carrier_t'(c)) &&
+                    (bit_s1.epoch != regs_state[c].epoch);
+    assign old_s2 = bit_s2.valid && (bit_s2.carrier == svk_carrier_t'(c)) &&
+                    (bit_s2.epoch != regs_state[c].epoch);
+    assign old_s3 = bit_s3.valid && (bit_s3.carrier == svk_carrier_t'(c)) &&
+                    (bit_s3.epoch != regs_state[c].epoch);
+    assign old_output = output_valid && (resolver_viterbi_item.tag.carrier == svk_carrier_t'(c)) &&
+                        (resolver_viterbi_item.tag.epoch != regs_state[c].epoch);
+    assign select_regs_idle[c] = !(old_s1 || old_s2 || old_s3 || old_output);
+  end
+
+endmodule

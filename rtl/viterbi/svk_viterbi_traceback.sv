@@ -1,0 +1,302 @@
+// ============================================================================
+// svk_viterbi_traceback.sv : decision ring, traceback and bit release
+// ============================================================================
+
+module svk_viterbi_traceback
+  import svk_pkg::*;
+  import svk_viterbi_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
+    localparam int unsigned RING_ADDRESS_BITS = $clog2(NUM_CARRIERS * RING_STEPS)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+
+    // decision writes
+    input logic                          acs_ring_write,
+    input logic [CARRIER_INDEX_BITS-1:0] acs_ring_carrier,
+    input logic [         RING_BITS-1:0] acs_ring_slot,
+    input logic [              STATES:0] acs_ring_decisions,
+
+    // traceback job
+    input  logic                                schedule_traceback_valid,
+    output logic                                traceback_schedule_accept,
+    input  logic       [CARRIER_INDEX_BITS-1:0] schedule_traceback_carrier,
+    input  svk_epoch_t                          schedule_traceback_epoch,
+    input  logic       [         RING_BITS-1:0] schedule_traceback_end_slot,
+    input  logic                                schedule_traceback_first,
+    input  logic       [        STATE_BITS-1:0] schedule_traceback_state,
+    output logic                                traceback_schedule_busy,
+    output logic       [CARRIER_INDEX_BITS-1:0] traceback_schedule_carrier,
+
+    // decoded bits
+    output logic          viterbi_framer_valid,
+    input  logic          viterbi_framer_ready,
+    output svk_bit_item_t viterbi_framer_item,
+
+    output logic [NUM_CARRIERS-1:0] traceback_regs_idle
+);
+
+  // ==========================================================================
+  // Decision ring, carrier-major
+  // ==========================================================================
+  logic                          ring_read;
+  logic [         RING_BITS-1:0] ring_read_slot;
+  logic [              STATES:0] ring_word;
+  logic [CARRIER_INDEX_BITS-1:0] job_carrier;
+
+  svk_ram_1r1w #(
+      .DEPTH (NUM_CARRIERS * RING_STEPS),
+      .WIDTH (STATES + 1),
+      .BYPASS(1'b0)
+  ) u_ring (
+      .clk          (clk),
+      .write_enable (acs_ring_write),
+      .write_address(RING_ADDRESS_BITS'({acs_ring_carrier, acs_ring_slot})),
+      .write_data   (acs_ring_decisions),
+      .read_enable  (ring_read),
+      .read_address (RING_ADDRESS_BITS'({job_carrier, ring_read_slot})),
+      .read_data    (ring_word)
+  );
+
+  // ==========================================================================
+  // Release banks
+  // ==========================================================================
+  logic       [RELEASE_BANKS-1:0]                         bank_full;
+  logic       [RELEASE_BANKS-1:0][        TRACE_BITS-1:0] bank_count;
+  logic       [RELEASE_BANKS-1:0][CARRIER_INDEX_BITS-1:0] bank_carrier;
+  svk_epoch_t [RELEASE_BANKS-1:0]                         bank_epoch;
+  logic       [RELEASE_BANKS-1:0]                         bank_stale;
+  logic                                                   fill_bank;
+  logic                                                   drain_bank;
+
+  for (genvar b = 0; b < RELEASE_BANKS; b++) begin : g_bank_stale
+    assign bank_stale[b] = !regs_state[bank_carrier[b]].enable ||
+                           (regs_state[bank_carrier[b]].epoch != bank_epoch[b]);
+  end
+
+  // ==========================================================================
+  // Traceback
+  // ==========================================================================
+  logic                                busy;
+  svk_epoch_t                          job_epoch;
+  logic       [         RING_BITS-1:0] job_end_slot;
+  logic                                job_first;
+  logic       [        TRACE_BITS-1:0] job_length;
+  logic       [        TRACE_BITS-1:0] job_release;
+  logic                                read_active;
+  logic       [        TRACE_BITS-1:0] read_index;
+  logic                                read_last;
+  logic                                trace_valid;
+  logic       [        TRACE_BITS-1:0] trace_index;
+  logic                                trace_last;
+  logic       [        STATE_BITS-1:0] trace_state;
+  logic                                release_write;
+  logic       [RELEASE_INDEX_BITS-1:0] release_index;
+  logic                                job_accept;
+
+  assign job_length  = job_first ? TRACE_BITS'(RING_STEPS) : TRACE_BITS'(BLOCK_STEPS + TRACEBACK_STEPS);
+  assign job_release = job_first ? TRACE_BITS'(FIRST_RELEASE) : TRACE_BITS'(LATER_RELEASE);
+  assign read_last = (read_index == job_length - 1'b1);
+  assign trace_last = (trace_index == job_length - 1'b1);
+  assign job_accept = schedule_traceback_valid && !busy && !bank_full[fill_bank];
+
+  assign traceback_schedule_accept = job_accept;
+  assign traceback_schedule_busy = busy;
+  assign traceback_schedule_carrier = job_carrier;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy        <= 1'b0;
+      read_active <= 1'b0;
+      trace_valid <= 1'b0;
+    end else begin
+      if (job_accept) begin
+        busy <= 1'b1;
+      end else if (trace_valid && trace_last) begin
+        busy <= 1'b0;
+      end
+      if (job_accept) begin
+        read_active <= 1'b1;
+      end else if (read_last) begin
+        read_active <= 1'b0;
+      end
+      trace_valid <= read_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      job_carrier  <= schedule_traceback_carrier;
+      job_epoch    <= schedule_traceback_epoch;
+      job_end_slot <= schedule_traceback_end_slot;
+      job_first    <= schedule_traceback_first;
+      read_index   <= '0;
+    end else if (read_active) begin
+      read_index <= read_index + 1'b1;
+    end
+    if (read_active) begin
+      trace_index <= read_index;
+    end
+  end
+
+  assign ring_read      = read_active;
+  assign ring_read_slot = job_end_slot - RING_BITS'(read_index);
+
+  // Newest step first. The decoded bit is the newest bit of the state.
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      trace_state <= schedule_traceback_state;
+    end else if (trace_valid) begin
+      trace_state <= {trace_state[STATE_BITS-2:0], ring_word[{1'b0, trace_state}]};
+    end
+  end
+
+  logic                                   drain_read;
+  logic          [RELEASE_INDEX_BITS-1:0] drain_index;
+  logic          [                   1:0] drain_data;
+  logic                                   drain_last;
+  logic                                   drain_skip;
+  logic                                   drain_space;
+  logic                                   fetch_valid;
+  logic          [CARRIER_INDEX_BITS-1:0] fetch_carrier;
+  svk_epoch_t                             fetch_epoch;
+  logic                                   fetch_stale;
+  logic                                   push;
+  svk_bit_item_t                          push_item;
+  logic          [                   1:0] queue_valid;
+  svk_bit_item_t                          queue_item      [2];
+  logic                                   pop;
+  logic          [                   1:0] queue_occupancy;
+
+  assign release_write = trace_valid && (trace_index >= job_length - job_release);
+  assign release_index = RELEASE_INDEX_BITS'(job_length - 1'b1 - trace_index);
+
+  svk_ram_1r1w #(
+      .DEPTH (RELEASE_BANKS * RING_STEPS),
+      .WIDTH (2),
+      .BYPASS(1'b0)
+  ) u_release (
+      .clk          (clk),
+      .write_enable (release_write),
+      .write_address({fill_bank, release_index}),
+      .write_data   ({ring_word[STATES], trace_state[STATE_BITS-1]}),
+      .read_enable  (drain_read),
+      .read_address ({drain_bank, drain_index}),
+      .read_data    (drain_data)
+  );
+
+  // ==========================================================================
+  // Drain in step order into a two-entry output queue
+  // ==========================================================================
+
+  assign pop             = queue_valid[0] && viterbi_framer_ready;
+  assign queue_occupancy = 2'(queue_valid[0]) + 2'(queue_valid[1]) + 2'(fetch_valid) - 2'(pop);
+  assign drain_space     = (queue_occupancy < 2'd2);
+  assign drain_last      = (TRACE_BITS'(drain_index) == bank_count[drain_bank] - 1'b1);
+  assign drain_skip      = bank_full[drain_bank] && bank_stale[drain_bank];
+  assign drain_read      = bank_full[drain_bank] && !bank_stale[drain_bank] && drain_space;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_full   <= '0;
+      fill_bank   <= 1'b0;
+      drain_bank  <= 1'b0;
+      drain_index <= '0;
+      fetch_valid <= 1'b0;
+    end else begin
+      if (trace_valid && trace_last) begin
+        bank_full[fill_bank] <= 1'b1;
+        fill_bank            <= !fill_bank;
+      end
+      if (drain_skip || (drain_read && drain_last)) begin
+        bank_full[drain_bank] <= 1'b0;
+        drain_bank            <= !drain_bank;
+        drain_index           <= '0;
+      end else if (drain_read) begin
+        drain_index <= drain_index + 1'b1;
+      end
+      fetch_valid <= drain_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trace_valid && trace_last) begin
+      bank_count[fill_bank]   <= job_release;
+      bank_carrier[fill_bank] <= job_carrier;
+      bank_epoch[fill_bank]   <= job_epoch;
+    end
+    if (drain_read) begin
+      fetch_carrier <= bank_carrier[drain_bank];
+      fetch_epoch   <= bank_epoch[drain_bank];
+    end
+  end
+
+  assign fetch_stale = !regs_state[fetch_carrier].enable || (regs_state[fetch_carrier].epoch != fetch_epoch);
+  assign push = fetch_valid && !fetch_stale;
+
+  always_comb begin
+    push_item                 = '0;
+    push_item.tag.carrier     = svk_carrier_t'(fetch_carrier);
+    push_item.tag.epoch       = fetch_epoch;
+    push_item.data            = drain_data[0];
+    push_item.polarity_toggle = drain_data[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid <= '0;
+    end else if (pop) begin
+      queue_valid[0] <= queue_valid[1] || push;
+      queue_valid[1] <= queue_valid[1] && push;
+    end else if (push) begin
+      queue_valid[0] <= 1'b1;
+      queue_valid[1] <= queue_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      queue_item[0] <= queue_valid[1] ? queue_item[1] : push_item;
+      if (push) begin
+        queue_item[1] <= push_item;
+      end
+    end else if (push) begin
+      if (queue_valid[0]) begin
+        queue_item[1] <= push_item;
+      end else begin
+        queue_item[0] <= push_item;
+      end
+    end
+  end
+
+  assign viterbi_framer_valid = queue_valid[0];
+  assign viterbi_framer_item  = queue_item[0];
+
+  // ==========================================================================
+  // Idle per carrier
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
+    logic job_old;
+    logic bank_old;
+    logic fetch_old;
+    logic queue_old;
+
+    assign job_old   = busy && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
+                       (job_epoch != regs_state[c].epoch);
+    assign bank_old  = (bank_full[0] && (bank_carrier[0] == CARRIER_INDEX_BITS'(c)) &&
+                        (bank_epoch[0] != regs_state[c].epoch)) ||
+                       (bank_full[1] && (bank_carrier[1] == CARRIER_INDEX_BITS'(c)) &&
+                        (bank_epoch[1] != regs_state[c].epoch));
+    assign fetch_old = fetch_valid && (fetch_carrier == CARRIER_INDEX_BITS'(c)) &&
+                       (fetch_epoch != regs_state[c].epoch);
+    assign queue_old = (queue_valid[0] && (queue_item[0].tag.carrier == svk_carrier_t'(c)) &&
+                        (queue_item[0].tag.epoch != regs_state[c].epoch)) ||
+                       (queue_valid[1] && (queue_item[1].tag.carrier == svk_carrier_t'(c)) &&
+                        (queue_item[1].tag.epoch != regs_state[c].epoch));
+    assign traceback_regs_idle[c] = !(job_old || bank_old || fetch_old || queue_old);
+  end
+
+endmodule
