@@ -1,1 +1,1 @@
-# bound checkers of this area
+rtl/checkers/svk_framer_checker.sv

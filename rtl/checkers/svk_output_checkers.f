@@ -1,1 +1,1 @@
-# bound checkers of this area
+rtl/checkers/svk_output_checker.sv

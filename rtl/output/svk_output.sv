@@ -1,41 +1,360 @@
 // ============================================================================
-// svk_output.sv : interface skeleton, body not built yet
+// svk_output.sv : per-carrier packet buffers and AXI4-Stream master
 // ============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// verilator lint_off UNUSEDPARAM
 module svk_output
   import svk_pkg::*;
 #(
-  parameter int unsigned NUM_CARRIERS = 16
+    parameter int unsigned NUM_CARRIERS = 16
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
-  input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
-  input  logic                [NUM_CARRIERS-1:0] regs_restart,
-  input  logic                                   rs_output_valid,
-  input  svk_packet_byte_t                       rs_output_item,
-  output logic                                   axis_tvalid,
-  input  logic                                   axis_tready,
-  output logic                [7:0]              axis_tdata,
-  output logic                                   axis_tlast,
-  output logic                [CARRIER_BITS-1:0] axis_tid,
-  output logic                                   axis_tuser,
-  input  logic                [NUM_CARRIERS-1:0] axis_carrier_ready,
-  output logic                [NUM_CARRIERS-1:0] output_regs_delivered,
-  output logic                [NUM_CARRIERS-1:0] output_regs_dropped,
-  output logic                [NUM_CARRIERS-1:0] output_regs_idle
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input  logic                [NUM_CARRIERS-1:0] regs_restart,
+    input  logic                                   rs_output_valid,
+    input  svk_packet_byte_t                       rs_output_item,
+    output logic                                   axis_tvalid,
+    input  logic                                   axis_tready,
+    output logic                [             7:0] axis_tdata,
+    output logic                                   axis_tlast,
+    output logic                [CARRIER_BITS-1:0] axis_tid,
+    output logic                                   axis_tuser,
+    input  logic                [NUM_CARRIERS-1:0] axis_carrier_ready,
+    output logic                [NUM_CARRIERS-1:0] output_regs_delivered,
+    output logic                [NUM_CARRIERS-1:0] output_regs_dropped,
+    output logic                [NUM_CARRIERS-1:0] output_regs_idle
 );
 
-  // Skeleton until the unit is built: outputs idle.
-  assign axis_tvalid = '0;
-  assign axis_tdata = '0;
-  assign axis_tlast = '0;
-  assign axis_tid = '0;
-  assign axis_tuser = '0;
-  assign output_regs_delivered = '0;
-  assign output_regs_dropped = '0;
-  assign output_regs_idle = '1;
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam int unsigned PACKET_SLOTS = 2;
+  localparam int unsigned SLOT_BITS = $clog2(PACKET_SLOTS);
+  localparam int unsigned COUNT_BITS = $clog2(PACKET_SLOTS + 1);
+  localparam int unsigned INDEX_BITS = $clog2(PACKET_BYTES);
+  localparam int unsigned BUFFER_DEPTH = NUM_CARRIERS * PACKET_SLOTS * PACKET_BYTES;
+  localparam int unsigned BUFFER_ADDRESS_BITS = $clog2(BUFFER_DEPTH);
+  localparam int unsigned LAST_INDEX = PACKET_BYTES - 1;
+  localparam int unsigned STREAM_DEPTH = 3;
+  localparam int unsigned STREAM_LEVEL_BITS = $clog2(STREAM_DEPTH + 1);
+
+  typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
+  typedef logic [SLOT_BITS-1:0] slot_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [INDEX_BITS-1:0] byte_index_t;
+
+  typedef struct packed {
+    logic [7:0]              data;
+    logic                    last;
+    logic [CARRIER_BITS-1:0] id;
+    logic                    user;
+  } svk_output_beat_t;
+
+  function automatic logic [BUFFER_ADDRESS_BITS-1:0] buffer_address(
+      input carrier_index_t carrier, input slot_t slot, input byte_index_t index);
+    return BUFFER_ADDRESS_BITS'(({carrier, slot} * PACKET_BYTES) + index);
+  endfunction
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+  logic             valid_in;
+  svk_packet_byte_t item_in;
+  carrier_index_t   carrier_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_in <= 1'b0;
+    end else begin
+      valid_in <= rs_output_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rs_output_valid) begin
+      item_in <= rs_output_item;
+    end
+  end
+
+  assign carrier_in = item_in.tag.carrier[CARRIER_INDEX_BITS-1:0];
+
+  // ==========================================================================
+  // Per-carrier slot bookkeeping
+  // ==========================================================================
+  logic        [NUM_CARRIERS-1:0]                   write_active;
+  slot_t       [NUM_CARRIERS-1:0]                   write_slot;
+  byte_index_t [NUM_CARRIERS-1:0]                   write_index;
+  slot_t       [NUM_CARRIERS-1:0]                   head_slot;
+  slot_t       [NUM_CARRIERS-1:0]                   tail_slot;
+  count_t      [NUM_CARRIERS-1:0]                   used_slots;
+  count_t      [NUM_CARRIERS-1:0]                   complete_slots;
+  logic        [NUM_CARRIERS-1:0][PACKET_SLOTS-1:0] slot_uncorrectable;
+
+  logic                                             input_current;
+  logic                                             input_discarded;
+  logic                                             input_first;
+  logic                                             input_continue;
+  logic                                             input_new_slot;
+  logic                                             input_drop_full;
+  logic                                             input_write;
+  logic                                             input_complete;
+  slot_t                                            input_slot;
+  byte_index_t                                      input_index;
+
+  assign input_current   = valid_in && regs_state[carrier_in].enable &&
+                           (regs_state[carrier_in].epoch == item_in.tag.epoch) &&
+                           !regs_restart[carrier_in];
+  assign input_discarded = item_in.uncorrectable && regs_config[carrier_in].drop_uncorrectable;
+  assign input_first = input_current && item_in.first && !input_discarded;
+  assign input_continue = input_current && !item_in.first && write_active[carrier_in];
+
+  // A packet that restarts over a truncated one keeps the truncated one's slot
+  assign input_new_slot  = input_first && !write_active[carrier_in] &&
+                           (used_slots[carrier_in] != COUNT_BITS'(PACKET_SLOTS));
+  assign input_drop_full = input_first && !write_active[carrier_in] &&
+                           (used_slots[carrier_in] == COUNT_BITS'(PACKET_SLOTS));
+  assign input_write     = input_new_slot || (input_first && write_active[carrier_in]) ||
+                           input_continue;
+  assign input_slot = write_active[carrier_in] ? write_slot[carrier_in] : tail_slot[carrier_in];
+  assign input_index = item_in.first ? '0 : write_index[carrier_in] + 1'b1;
+  assign input_complete = input_write && item_in.last && (input_index == INDEX_BITS'(LAST_INDEX));
+
+  // ==========================================================================
+  // Packet buffer
+  // ==========================================================================
+  logic                           buffer_read;
+  logic [BUFFER_ADDRESS_BITS-1:0] buffer_read_address;
+  logic [                    7:0] buffer_read_data;
+
+  svk_ram_1r1w #(
+      .DEPTH (BUFFER_DEPTH),
+      .WIDTH (8),
+      .BYPASS(1'b0)
+  ) u_packet_buffer (
+      .clk          (clk),
+      .write_enable (input_write),
+      .write_address(buffer_address(carrier_in, input_slot, input_index)),
+      .write_data   (item_in.data),
+      .read_enable  (buffer_read),
+      .read_address (buffer_read_address),
+      .read_data    (buffer_read_data)
+  );
+
+  // ==========================================================================
+  // Arbiter and read issue
+  // ==========================================================================
+  logic                                     bus_active;
+  carrier_index_t                           bus_carrier;
+  slot_t                                    bus_slot;
+  svk_epoch_t                               bus_epoch;
+  logic                                     bus_uncorrectable;
+  byte_index_t                              read_index;
+  logic                                     reads_done;
+  logic                                     read_inflight;
+  logic                                     read_last_inflight;
+  carrier_index_t                           last_grant;
+
+  logic             [     NUM_CARRIERS-1:0] candidates;
+  logic                                     grant_valid;
+  carrier_index_t                           grant_carrier;
+  logic                                     send_start;
+  logic                                     send_end;
+
+  // Read credits keep the stream buffer from overflowing, which the checker watches
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     stream_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     stream_pop_valid;
+  svk_output_beat_t                         stream_push_beat;
+  svk_output_beat_t                         stream_pop_beat;
+  logic             [STREAM_LEVEL_BITS-1:0] stream_level;
+
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      candidates[carrier] = (complete_slots[carrier] != '0) && axis_carrier_ready[carrier] &&
+                            regs_state[carrier].enable && !regs_restart[carrier];
+    end
+  end
+
+  // Round robin, starting after the last carrier granted
+  always_comb begin
+    grant_valid   = 1'b0;
+    grant_carrier = '0;
+    for (int offset = NUM_CARRIERS; offset >= 1; offset--) begin
+      int unsigned candidate;
+      candidate = int'(last_grant) + offset;
+      if (candidate >= NUM_CARRIERS) begin
+        candidate = candidate - NUM_CARRIERS;
+      end
+      if (candidates[candidate]) begin
+        grant_valid   = 1'b1;
+        grant_carrier = carrier_index_t'(candidate);
+      end
+    end
+  end
+
+  assign send_start = !bus_active && grant_valid;
+  assign send_end = axis_tvalid && axis_tready && axis_tlast;
+  assign buffer_read = bus_active && !reads_done &&
+                       ((STREAM_LEVEL_BITS + 1)'(stream_level) + read_inflight <
+                        (STREAM_LEVEL_BITS + 1)'(STREAM_DEPTH));
+  assign buffer_read_address = buffer_address(bus_carrier, bus_slot, read_index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_active    <= 1'b0;
+      reads_done    <= 1'b0;
+      read_inflight <= 1'b0;
+      last_grant    <= '0;
+    end else begin
+      read_inflight <= buffer_read;
+      if (send_start) begin
+        bus_active <= 1'b1;
+        reads_done <= 1'b0;
+        last_grant <= grant_carrier;
+      end else if (send_end) begin
+        bus_active <= 1'b0;
+      end
+      if (buffer_read && read_index == INDEX_BITS'(LAST_INDEX)) begin
+        reads_done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_start) begin
+      bus_carrier       <= grant_carrier;
+      bus_slot          <= head_slot[grant_carrier];
+      bus_epoch         <= regs_state[grant_carrier].epoch;
+      bus_uncorrectable <= slot_uncorrectable[grant_carrier][head_slot[grant_carrier]];
+      read_index        <= '0;
+    end else if (buffer_read) begin
+      read_index <= read_index + 1'b1;
+    end
+    if (buffer_read) begin
+      read_last_inflight <= (read_index == INDEX_BITS'(LAST_INDEX));
+    end
+  end
+
+  // ==========================================================================
+  // Slot state update
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_active   <= '0;
+      head_slot      <= '0;
+      tail_slot      <= '0;
+      used_slots     <= '0;
+      complete_slots <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        logic   here;
+        logic   starts;
+        logic   ends;
+        count_t used_next;
+        count_t complete_next;
+        here          = (carrier_in == carrier_index_t'(carrier));
+        starts        = send_start && (grant_carrier == carrier_index_t'(carrier));
+        ends          = send_end && (bus_carrier == carrier_index_t'(carrier));
+        used_next     = used_slots[carrier];
+        complete_next = complete_slots[carrier];
+        if (here && input_new_slot) begin
+          used_next = used_next + 1'b1;
+          tail_slot[carrier] <= tail_slot[carrier] + 1'b1;
+        end
+        if (ends) begin
+          used_next = used_next - 1'b1;
+        end
+        if (here && input_complete) begin
+          complete_next = complete_next + 1'b1;
+        end
+        if (starts) begin
+          complete_next = complete_next - 1'b1;
+          head_slot[carrier] <= head_slot[carrier] + 1'b1;
+        end
+        if (here && input_write) begin
+          write_active[carrier] <= !input_complete;
+        end
+
+        // Restart keeps only the packet on the bus
+        if (regs_restart[carrier]) begin
+          write_active[carrier] <= 1'b0;
+          tail_slot[carrier]    <= head_slot[carrier];
+          complete_next = '0;
+          used_next             = (bus_active && bus_carrier == carrier_index_t'(carrier) &&
+                                   !ends) ? COUNT_BITS'(1) : '0;
+        end
+        used_slots[carrier]     <= used_next;
+        complete_slots[carrier] <= complete_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (input_write) begin
+      write_slot[carrier_in]  <= input_slot;
+      write_index[carrier_in] <= input_index;
+    end
+    if (input_write && item_in.first) begin
+      slot_uncorrectable[carrier_in][input_slot] <= item_in.uncorrectable;
+    end
+  end
+
+  // ==========================================================================
+  // Stream buffer and AXI4-Stream
+  // ==========================================================================
+  always_comb begin
+    stream_push_beat.data = buffer_read_data;
+    stream_push_beat.last = read_last_inflight;
+    stream_push_beat.id   = CARRIER_BITS'(bus_carrier);
+    stream_push_beat.user = bus_uncorrectable;
+  end
+
+  svk_fifo #(
+      .WIDTH($bits(svk_output_beat_t)),
+      .DEPTH(STREAM_DEPTH)
+  ) u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(read_inflight),
+      .push_ready(stream_push_ready),
+      .push_data (stream_push_beat),
+      .pop_valid (stream_pop_valid),
+      .pop_ready (axis_tready),
+      .pop_data  (stream_pop_beat),
+      .level     (stream_level)
+  );
+
+  assign axis_tvalid = stream_pop_valid;
+  assign axis_tdata  = stream_pop_beat.data;
+  assign axis_tlast  = stream_pop_beat.last;
+  assign axis_tid    = stream_pop_beat.id;
+  assign axis_tuser  = stream_pop_beat.user;
+
+  // ==========================================================================
+  // Events and idle
+  // ==========================================================================
+  always_comb begin
+    output_regs_delivered = '0;
+    output_regs_dropped   = '0;
+    output_regs_idle      = '1;
+    if (send_end) begin
+      output_regs_delivered[bus_carrier] = 1'b1;
+    end
+    if (input_drop_full) begin
+      output_regs_dropped[carrier_in] = 1'b1;
+    end
+    if (bus_active && bus_epoch != regs_state[bus_carrier].epoch) begin
+      output_regs_idle[bus_carrier] = 1'b0;
+    end
+    if (valid_in && item_in.tag.epoch != regs_state[carrier_in].epoch) begin
+      output_regs_idle[carrier_in] = 1'b0;
+    end
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (regs_restart[carrier] && (write_active[carrier] || complete_slots[carrier] != '0)) begin
+        output_regs_idle[carrier] = 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -1,37 +1,371 @@
 // ============================================================================
-// svk_rs_decoder.sv : interface skeleton, body not built yet
+// svk_rs_decoder.sv : RS(204,188) decoder shared by all carriers
 // ============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// verilator lint_off UNUSEDPARAM
 module svk_rs_decoder
   import svk_pkg::*;
+  import svk_rs_pkg::*;
 #(
-  parameter int unsigned NUM_CARRIERS = 16
+    parameter int unsigned NUM_CARRIERS = 16
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
-  input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
-  input  logic                [NUM_CARRIERS-1:0] regs_restart,
-  input  logic                                   framer_rs_valid,
-  output logic                                   framer_rs_ready,
-  input  svk_byte_item_t                         framer_rs_item,
-  output logic                                   rs_output_valid,
-  output svk_packet_byte_t                       rs_output_item,
-  output logic                                   rs_regs_corrected_valid,
-  output svk_count_event_t                       rs_regs_corrected,
-  output logic                [NUM_CARRIERS-1:0] rs_regs_uncorrectable,
-  output logic                [NUM_CARRIERS-1:0] rs_regs_idle
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The decoder has no per-carrier parameter
+    input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input  logic                [NUM_CARRIERS-1:0] regs_restart,
+    input  logic                                   framer_rs_valid,
+    output logic                                   framer_rs_ready,
+    input  svk_byte_item_t                         framer_rs_item,
+    output logic                                   rs_output_valid,
+    output svk_packet_byte_t                       rs_output_item,
+    output logic                                   rs_regs_corrected_valid,
+    output svk_count_event_t                       rs_regs_corrected,
+    output logic                [NUM_CARRIERS-1:0] rs_regs_uncorrectable,
+    output logic                [NUM_CARRIERS-1:0] rs_regs_idle
 );
 
-  // Skeleton until the unit is built: outputs idle.
-  assign framer_rs_ready = '0;
-  assign rs_output_valid = '0;
-  assign rs_output_item = '0;
-  assign rs_regs_corrected_valid = '0;
-  assign rs_regs_corrected = '0;
-  assign rs_regs_uncorrectable = '0;
-  assign rs_regs_idle = '1;
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam int unsigned SLOT_COUNT = HALVES * NUM_CARRIERS;
+  localparam int unsigned SLOT_BITS = $clog2(SLOT_COUNT);
+  localparam int unsigned BUFFER_DEPTH = SLOT_COUNT * CODEWORD_BYTES;
+  localparam int unsigned BUFFER_ADDRESS_BITS = $clog2(BUFFER_DEPTH);
+  localparam int unsigned LAST_INDEX = CODEWORD_BYTES - 1;
+
+  typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
+
+  // Carrier numbers above the build's count never occur
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic carrier_index_t carrier_index(input svk_carrier_t carrier);
+    return carrier[CARRIER_INDEX_BITS-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SLOT_BITS-1:0] slot_of(input carrier_index_t carrier, input logic half);
+    return SLOT_BITS'({carrier, half});
+  endfunction
+
+  function automatic svk_rs_syndromes_t syndrome_roots();
+    svk_rs_syndromes_t roots;
+    for (int unsigned root = 0; root < PARITY_BYTES; root++) begin
+      roots[root] = gf_alpha_power(root);
+    end
+    return roots;
+  endfunction
+
+  localparam svk_rs_syndromes_t SYNDROME_ROOTS = syndrome_roots();
+
+  // ==========================================================================
+  // Input acceptance and per-carrier receive control
+  // ==========================================================================
+  carrier_index_t                                  input_carrier;
+  logic                                            input_current;
+  logic                                            input_needs_half;
+  logic                                            input_blocked;
+  logic                                            input_accept;
+  logic                                            input_take;
+  logic                                            input_half;
+  svk_rs_position_t                                input_index;
+
+  logic             [NUM_CARRIERS-1:0]             receive_active;
+  logic             [NUM_CARRIERS-1:0]             receive_half;
+  svk_rs_position_t [NUM_CARRIERS-1:0]             receive_index;
+  logic             [NUM_CARRIERS-1:0][HALVES-1:0] half_busy;
+
+  logic                                            release_valid;
+  svk_rs_job_t                                     release_job;
+
+  assign input_carrier = carrier_index(framer_rs_item.tag.carrier);
+  assign input_current    = regs_state[input_carrier].enable &&
+                            (regs_state[input_carrier].epoch == framer_rs_item.tag.epoch) &&
+                            !regs_restart[input_carrier];
+  assign input_needs_half = framer_rs_item.first && !receive_active[input_carrier];
+
+  // Stall only a new codeword of a carrier whose two buffers are both taken
+  assign input_blocked = input_current && input_needs_half && (&half_busy[input_carrier]);
+  assign framer_rs_ready = !(framer_rs_valid && input_blocked);
+  assign input_accept = framer_rs_valid && framer_rs_ready;
+  assign input_take       = input_accept && input_current &&
+                            (framer_rs_item.first || receive_active[input_carrier]);
+
+  always_comb begin
+    if (!input_needs_half) begin
+      input_half = receive_half[input_carrier];
+    end else begin
+      input_half = half_busy[input_carrier][0];
+    end
+    input_index = framer_rs_item.first ? '0 : receive_index[input_carrier] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      receive_active <= '0;
+      half_busy      <= '0;
+    end else begin
+      if (release_valid) begin
+        half_busy[carrier_index(release_job.tag.carrier)][release_job.half] <= 1'b0;
+      end
+      if (input_take) begin
+        receive_active[input_carrier] <= (input_index != POSITION_BITS'(LAST_INDEX));
+        half_busy[input_carrier][input_half] <= 1'b1;
+      end
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (regs_restart[carrier]) begin
+          receive_active[carrier] <= 1'b0;
+          half_busy[carrier]      <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (input_take) begin
+      receive_half[input_carrier]  <= input_half;
+      receive_index[input_carrier] <= input_index;
+    end
+  end
+
+  // ==========================================================================
+  // Stage A: syndromes and codeword buffer write
+  // ==========================================================================
+  logic                                 valid_a;
+  svk_tag_t                             tag_a;
+  logic                                 half_a;
+  svk_rs_position_t                     index_a;
+  logic              [             7:0] data_a;
+  logic                                 first_a;
+  logic                                 live_a;
+  logic                                 last_a;
+  carrier_index_t                       carrier_a;
+
+  svk_rs_syndromes_t [NUM_CARRIERS-1:0] syndromes;
+  svk_rs_syndromes_t                    syndromes_next_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_a <= 1'b0;
+    end else begin
+      valid_a <= input_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (input_take) begin
+      tag_a   <= framer_rs_item.tag;
+      half_a  <= input_half;
+      index_a <= input_index;
+      data_a  <= framer_rs_item.data;
+      first_a <= framer_rs_item.first;
+    end
+  end
+
+  assign carrier_a = carrier_index(tag_a.carrier);
+  assign live_a    = valid_a && !regs_restart[carrier_a];
+  assign last_a    = live_a && (index_a == POSITION_BITS'(LAST_INDEX));
+
+  // Horner step per syndrome, byte 0 is the highest power
+  always_comb begin
+    for (int root = 0; root < PARITY_BYTES; root++) begin
+      if (first_a) begin
+        syndromes_next_a[root] = data_a;
+      end else begin
+        syndromes_next_a[root] = gf_multiply(syndromes[carrier_a][root], SYNDROME_ROOTS[root]) ^
+            data_a;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (live_a) begin
+      syndromes[carrier_a] <= syndromes_next_a;
+    end
+  end
+
+  logic                           buffer_write;
+  logic [BUFFER_ADDRESS_BITS-1:0] buffer_write_address;
+  logic                           buffer_read;
+  logic [BUFFER_ADDRESS_BITS-1:0] buffer_read_address;
+  logic [                    7:0] buffer_read_data;
+
+  assign buffer_write = live_a;
+  assign buffer_write_address = BUFFER_ADDRESS_BITS'(({carrier_a, half_a} * CODEWORD_BYTES) +
+                                                     index_a);
+
+  svk_ram_1r1w #(
+      .DEPTH (BUFFER_DEPTH),
+      .WIDTH (8),
+      .BYPASS(1'b0)
+  ) u_codeword_buffer (
+      .clk          (clk),
+      .write_enable (buffer_write),
+      .write_address(buffer_write_address),
+      .write_data   (data_a),
+      .read_enable  (buffer_read),
+      .read_address (buffer_read_address),
+      .read_data    (buffer_read_data)
+  );
+
+  // Final syndromes per buffer half
+  logic                              syndrome_read;
+  logic              [SLOT_BITS-1:0] syndrome_read_address;
+  svk_rs_syndromes_t                 syndrome_read_data;
+
+  svk_ram_1r1w #(
+      .DEPTH (SLOT_COUNT),
+      .WIDTH ($bits(svk_rs_syndromes_t)),
+      .BYPASS(1'b0)
+  ) u_syndrome_store (
+      .clk          (clk),
+      .write_enable (last_a),
+      .write_address(slot_of(carrier_a, half_a)),
+      .write_data   (syndromes_next_a),
+      .read_enable  (syndrome_read),
+      .read_address (syndrome_read_address),
+      .read_data    (syndrome_read_data)
+  );
+
+  // ==========================================================================
+  // Codeword queue
+  // ==========================================================================
+  svk_rs_job_t                  push_job;
+  logic                         queue_valid;
+  logic                         queue_ready;
+  svk_rs_job_t                  queue_job;
+  logic        [SLOT_COUNT-1:0] queue_entry_valid;
+  svk_rs_job_t [SLOT_COUNT-1:0] queue_entry_job;
+
+  assign push_job.tag  = tag_a;
+  assign push_job.half = half_a;
+
+  svk_rs_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .DEPTH       (SLOT_COUNT)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .purge      (regs_restart),
+      .push_valid (last_a),
+      .push_job   (push_job),
+      .pop_valid  (queue_valid),
+      .pop_ready  (queue_ready),
+      .pop_job    (queue_job),
+      .entry_valid(queue_entry_valid),
+      .entry_job  (queue_entry_job)
+  );
+
+  assign syndrome_read         = queue_valid && queue_ready;
+  assign syndrome_read_address = slot_of(carrier_index(queue_job.tag.carrier), queue_job.half);
+
+  // ==========================================================================
+  // Decoding chain
+  // ==========================================================================
+  logic                                      berlekamp_valid;
+  logic                                      berlekamp_ready;
+  svk_rs_job_t                               berlekamp_job;
+  svk_rs_locator_t                           berlekamp_locator;
+  svk_rs_evaluator_t                         berlekamp_evaluator;
+  logic                    [LENGTH_BITS-1:0] berlekamp_length;
+
+  logic                                      chien_valid;
+  logic                                      chien_ready;
+  svk_rs_job_t                               chien_job;
+  logic                                      chien_uncorrectable;
+  logic                    [ COUNT_BITS-1:0] chien_count;
+  svk_rs_correction_list_t                   chien_corrections;
+  logic                                      chien_busy;
+
+  logic                                      emit_busy;
+  svk_tag_t                                  emit_tag;
+
+  svk_rs_berlekamp #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_berlekamp (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_restart             (regs_restart),
+      .queue_berlekamp_valid    (queue_valid),
+      .queue_berlekamp_ready    (queue_ready),
+      .queue_berlekamp_job      (queue_job),
+      .syndrome_berlekamp_data  (syndrome_read_data),
+      .berlekamp_chien_valid    (berlekamp_valid),
+      .berlekamp_chien_ready    (berlekamp_ready),
+      .berlekamp_chien_job      (berlekamp_job),
+      .berlekamp_chien_locator  (berlekamp_locator),
+      .berlekamp_chien_evaluator(berlekamp_evaluator),
+      .berlekamp_chien_length   (berlekamp_length)
+  );
+
+  svk_rs_chien #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_chien (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_restart             (regs_restart),
+      .berlekamp_chien_valid    (berlekamp_valid),
+      .berlekamp_chien_ready    (berlekamp_ready),
+      .berlekamp_chien_job      (berlekamp_job),
+      .berlekamp_chien_locator  (berlekamp_locator),
+      .berlekamp_chien_evaluator(berlekamp_evaluator),
+      .berlekamp_chien_length   (berlekamp_length),
+      .chien_emit_valid         (chien_valid),
+      .chien_emit_ready         (chien_ready),
+      .chien_emit_job           (chien_job),
+      .chien_emit_uncorrectable (chien_uncorrectable),
+      .chien_emit_count         (chien_count),
+      .chien_emit_corrections   (chien_corrections),
+      .chien_busy               (chien_busy)
+  );
+
+  svk_rs_emit #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_emit (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_restart            (regs_restart),
+      .chien_emit_valid        (chien_valid),
+      .chien_emit_ready        (chien_ready),
+      .chien_emit_job          (chien_job),
+      .chien_emit_uncorrectable(chien_uncorrectable),
+      .chien_emit_count        (chien_count),
+      .chien_emit_corrections  (chien_corrections),
+      .emit_buffer_read        (buffer_read),
+      .emit_buffer_address     (buffer_read_address),
+      .buffer_emit_data        (buffer_read_data),
+      .emit_release_valid      (release_valid),
+      .emit_release_job        (release_job),
+      .rs_output_valid         (rs_output_valid),
+      .rs_output_item          (rs_output_item),
+      .rs_regs_corrected_valid (rs_regs_corrected_valid),
+      .rs_regs_corrected       (rs_regs_corrected),
+      .rs_regs_uncorrectable   (rs_regs_uncorrectable),
+      .emit_busy               (emit_busy),
+      .emit_tag                (emit_tag)
+  );
+
+  // ==========================================================================
+  // Idle per carrier: no stored item of an earlier epoch
+  // ==========================================================================
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      logic stale;
+      stale = valid_a && (carrier_a == carrier_index_t'(carrier)) &&
+              (tag_a.epoch != regs_state[carrier].epoch);
+      stale = stale || (receive_active[carrier] && regs_restart[carrier]);
+      for (int entry = 0; entry < SLOT_COUNT; entry++) begin
+        stale = stale || (queue_entry_valid[entry] && carrier_index(
+                          queue_entry_job[entry].tag.carrier) == carrier_index_t'(carrier) &&
+                          queue_entry_job[entry].tag.epoch != regs_state[carrier].epoch);
+      end
+      stale = stale || (!queue_ready && carrier_index(berlekamp_job.tag.carrier) == carrier_index_t
+                        '(carrier) && berlekamp_job.tag.epoch != regs_state[carrier].epoch);
+      stale = stale || (chien_busy && carrier_index(chien_job.tag.carrier) == carrier_index_t
+                        '(carrier) && chien_job.tag.epoch != regs_state[carrier].epoch);
+      stale = stale || (emit_busy && carrier_index(emit_tag.carrier) == carrier_index_t'(carrier) &&
+                        emit_tag.epoch != regs_state[carrier].epoch);
+      rs_regs_idle[carrier] = !stale;
+    end
+  end
 
 endmodule

@@ -1,0 +1,173 @@
+Framer
+------
+
+svk_framer takes the decoded bits of every carrier, finds the sync bytes,
+removes the 180 degree ambiguity, descrambles and deinterleaves, and sends the
+204 bytes of each codeword to the RS decoder. Every carrier has its own sync
+state, scrambler and deinterleaver, and the carriers share one pipeline. The
+framing that the unit inverts is given in the framing chapter.
+
+1. Configuration
+~~~~~~~~~~~~~~~~
+
+The unit reads three fields of the carrier's active parameter set, as the
+table lists.
+
+.. list-table:: Parameters read
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - framer_hits
+     - 1 to 15, 0 acts as 1
+     - Sync hits in a row, the first detection included, that give lock
+   * - framer_misses
+     - 1 to 15, 0 acts as 1
+     - Misses in a row that lose lock
+   * - framer_map_timeout
+     - 0 to 65,535, 0 disables
+     - Bits out of lock, in units of 1,632 bits, after which the map flip
+       request is raised
+
+2. Bit input
+~~~~~~~~~~~~
+
+Each item on ``viterbi_framer`` carries one decoded bit of one carrier, in
+stream order. The unit keeps a polarity flag per carrier, cleared at restart,
+and XORs every bit with it before any other use. When an item has
+``polarity_toggle`` set, the flag is inverted first, so the announced
+inversion applies to that bit and every later bit. ``viterbi_framer_ready``
+is low only while the byte queue inside the unit is full, which happens when
+``framer_rs_ready`` has been low for some time. Items of a disabled carrier
+and items whose epoch differs from the carrier's current epoch are accepted
+and discarded.
+
+3. Sync search and flywheel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search works on the polarity-corrected bits and their last eight values
+(the window, oldest bit as MSB). Its states are HUNT, VERIFY and LOCK, and a
+carrier starts in HUNT after reset and after every restart.
+
+In HUNT every bit is a candidate position. When the window equals 0x47 or 0xB8
+the carrier enters VERIFY with one hit (LOCK directly if framer_hits is 1).
+From then on the sync position is every 1,632nd bit after that candidate, and
+the window at each sync position is classified.
+
+.. list-table:: Classification of the window at a sync position
+   :header-rows: 1
+
+   * - Group phase known
+     - Window
+     - Result
+   * - no
+     - 0x47 or 0xB8
+     - hit
+   * - no
+     - other
+     - miss
+   * - yes
+     - expected value (0xB8 at group slot 0, 0x47 at slots 1 to 7)
+     - hit
+   * - yes
+     - complement of the expected value
+     - slip
+   * - yes
+     - other
+     - miss
+
+In VERIFY a hit or a slip adds one to the hit count, and the carrier enters
+LOCK when the count reaches framer_hits. A miss returns the carrier to HUNT, which
+resumes with the next bit. In LOCK a hit or a slip clears the miss count and a
+miss adds one to it. When the count reaches framer_misses the carrier returns
+to HUNT and ``framer_regs_sync_loss[c]`` pulses. ``framer_regs_lock[c]`` is
+high in LOCK.
+
+4. Polarity and group phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Polarity and group phase are found again after every HUNT exit. Two
+consecutive sync positions that are both hits with the same value can only
+hold the majority value of a group, so they fix the polarity. If that value is
+0xB8 the polarity flag is inverted at the second of them. Once the polarity is
+known, the first sync position whose window is 0xB8 is taken as group slot 0,
+and the slot then advances by one per sync position, modulo 8. The group
+phase is confirmed by the next sync position that is a hit. If that position
+is a slip instead, the supposed group start was a majority sync after an
+unannounced inversion, so the group phase is dropped and searched again, and
+any delivery started at it is abandoned (it has delivered nothing yet).
+
+A slip means that the stream inverted without an announcement. The polarity
+flag is inverted at that sync position, and ``framer_regs_polarity_slip[c]``
+pulses if the carrier is in LOCK. Bits between the inversion and its
+detection are delivered inverted. An inversion announced with
+``polarity_toggle`` is corrected from the flagged bit on, so the next sync
+position is a hit and nothing is counted.
+
+5. Descrambling and deinterleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Delivery starts at the first sync position in LOCK that is group slot 0 and
+stops at sync loss or restart. From the start, every byte of the carrier
+(eight bits from the sync position on) is descrambled as the framing chapter
+describes, with the scrambler loaded at each group slot 0 and sync bytes left
+in clear, and is deinterleaved with branch j delaying by 17 (11 - j) branch
+periods. Sync positions are branch 0.
+
+The deinterleaver restarts empty at each delivery start. The 2,244 bytes
+that leave it during the first 11 codeword periods contain cells that were
+never written, so those codewords are not delivered. If delivery starts at
+the sync byte of transmitted codeword n, the first codeword delivered is
+codeword n, at the end of its 11th period after the start, and the transmitted
+codewords n + 1, n + 2 and so on follow with no gap. A sync loss can cut a
+codeword short. The RS decoder discards such a codeword when the next byte
+with ``first`` set arrives.
+
+6. Output
+~~~~~~~~~
+
+Each item on ``framer_rs`` carries one byte of a deinterleaved codeword in
+order, with ``first`` set on byte 0. Byte 0 is the sync byte as received after
+polarity correction (0x47, or 0xB8 for the first packet of a group). A sync
+byte that was classified as a slip is delivered complemented, so it shows the
+expected value. A sync byte that was a miss is delivered as received.
+
+7. Map flip request
+~~~~~~~~~~~~~~~~~~~
+
+While the carrier is in HUNT or VERIFY, the unit counts its accepted bits.
+Each time the count reaches framer_map_timeout x 1,632, ``framer_resolver_flip[c]``
+pulses and the count starts again from zero. The count is cleared when the
+carrier enters LOCK and at restart. A framer_map_timeout of 0 disables the
+request. The request is raised at every code rate.
+
+8. Events
+~~~~~~~~~
+
+Events pulse for one clock, two clocks after the clock in which the unit
+accepts the bit that causes them, or later if that bit completes a byte while
+the byte queue is full. At most one carrier has an event in a clock.
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Output
+     - Cause
+   * - ``framer_regs_sync_loss[c]``
+     - LOCK left after framer_misses misses in a row
+   * - ``framer_regs_polarity_slip[c]``
+     - Slip at a sync position in LOCK
+   * - ``framer_resolver_flip[c]``
+     - Map timeout reached out of lock
+
+9. Restart
+~~~~~~~~~~
+
+A reset clears every carrier as a restart does and empties the queues. A
+restart of carrier c returns its search to HUNT, clears its polarity flag,
+counters and map timeout count, and stops its delivery. Items of c that
+carry an earlier epoch are discarded wherever they are, except the bytes
+already in the two-entry output buffer, which leave under the handshake and
+are discarded by the RS decoder. ``framer_regs_idle[c]`` is low while such an
+item is held.

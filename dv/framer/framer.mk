@@ -1,0 +1,31 @@
+# Framer unit tests
+
+TESTS += framer_sync
+
+FRAMER_BUILD := $(BUILD)/framer_sync
+
+test-framer_sync: venv
+	mkdir -p $(FRAMER_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --seed 5 --codewords 72 \
+	  --stimulus $(FRAMER_BUILD)/stimulus.txt --expected $(FRAMER_BUILD)/expected.txt
+	$(VERILATOR) $(SIM_FLAGS) --top-module svk_framer_tb -Mdir $(FRAMER_BUILD)/obj \
+	  -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
+	  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv -o svk_framer_tb
+	cd $(FRAMER_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_BUILD)/expected.txt --results $(FRAMER_BUILD)/results.txt
+
+TESTS += framer_reset
+
+FRAMER_RESET_BUILD := $(BUILD)/framer_reset
+
+test-framer_reset: venv
+	mkdir -p $(FRAMER_RESET_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --scenario reset --seed 9 --codewords 90 \
+	  --stimulus $(FRAMER_RESET_BUILD)/stimulus.txt --expected $(FRAMER_RESET_BUILD)/expected.txt
+	$(VERILATOR) $(SIM_FLAGS) --top-module svk_framer_tb -Mdir $(FRAMER_RESET_BUILD)/obj \
+	  -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
+	  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv -o svk_framer_tb
+	cd $(FRAMER_RESET_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_RESET_BUILD)/expected.txt --results $(FRAMER_RESET_BUILD)/results.txt

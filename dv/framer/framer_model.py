@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Transmitter model, stimulus and result check for the framer unit test."""
+import argparse
+import random
+
+import reedsolo
+
+PACKET = 188
+CODEWORD = 204
+BRANCHES = 12
+CELL = 17
+FILL = BRANCHES - 1
+GROUP = 8
+SEED = [1, 0, 0, 1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 0, 0]  # r1 .. r15
+
+CODEC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2)
+
+
+class Transmitter:
+    """Packets in groups of eight, RS, convolutional interleaver, scrambler."""
+
+    def __init__(self, rng, identical):
+        self.rng = rng
+        self.identical = identical
+        self.payload = bytes(rng.randrange(256) for _ in range(PACKET - 1))
+        self.branches = [[0] * (CELL * j) for j in range(BRANCHES)]
+        self.register = list(SEED)
+        self.count = 0
+        self.position = 0
+        self.codewords = []
+
+    def codeword(self):
+        sync = 0xB8 if self.count % 8 == 0 else 0x47
+        if self.identical:
+            body = self.payload
+        else:
+            body = bytes([self.count & 0xFF, (self.count >> 8) & 0xFF]) + bytes(
+                self.rng.randrange(256) for _ in range(PACKET - 3))
+        packet = bytes([sync]) + body
+        word = bytes(CODEC.encode(bytes(255 - CODEWORD) + packet))[255 - CODEWORD:]
+        self.count += 1
+        self.codewords.append(word)
+        return word
+
+    def scramble_step(self):
+        out = self.register[13] ^ self.register[14]
+        self.register = [out] + self.register[:14]
+        return out
+
+    def bytes_out(self, word):
+        sent = []
+        for index, value in enumerate(word):
+            branch = self.position % BRANCHES
+            self.position += 1
+            cells = self.branches[branch]
+            if cells:
+                cells.append(value)
+                value = cells.pop(0)
+            if index == 0:
+                # Interleaved sync positions carry this codeword's own sync byte
+                if value == 0xB8:
+                    self.register = list(SEED)
+                else:
+                    for _ in range(8):
+                        self.scramble_step()
+                sent.append(value)
+            else:
+                mask = 0
+                for _ in range(8):
+                    mask = (mask << 1) | self.scramble_step()
+                sent.append(value ^ mask)
+        return sent
+
+    def bits(self, codewords):
+        out = []
+        for _ in range(codewords):
+            for value in self.bytes_out(self.codeword()):
+                out.extend((value >> (7 - bit)) & 1 for bit in range(8))
+        return out
+
+
+def generate_reset(args):
+    """Two carriers locked and delivering when the whole unit is reset."""
+    rng = random.Random(args.seed)
+    carriers = {}
+    notes = []
+    for carrier in range(2):
+        tx = Transmitter(rng, identical=False)
+        bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + tx.bits(args.codewords)
+        if carrier == 1:
+            bits = [b ^ 1 for b in bits]
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        notes.append((carrier, tx.codewords))
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    reset_at = len(schedule) * 2 // 5
+    with open(args.stimulus, "w") as handle:
+        for carrier in carriers:
+            handle.write(f"C {carrier} 3 3 0\n")
+        for number, (carrier, kind, epoch, value, toggle) in enumerate(schedule):
+            if number == reset_at:
+                handle.write("Z 0 0 0 0\n")
+            handle.write(f"{kind} {carrier} {epoch} {value} {toggle}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        handle.write("# scenario 1\n")
+
+
+def generate(args):
+    if args.scenario == "reset":
+        generate_reset(args)
+        return
+    rng = random.Random(args.seed)
+    carriers = {}
+    config = {}
+    notes = []
+
+    def stream(items, epoch, bits, toggles=()):
+        toggle_set = set(toggles)
+        for index, value in enumerate(bits):
+            items.append(("B", epoch, value, int(index in toggle_set)))
+
+    # Carrier 0: random payload, an announced inversion part way through
+    tx = Transmitter(rng, identical=False)
+    bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + tx.bits(args.codewords)
+    flip_at = len(bits) - 20 * 8 * CODEWORD - 37
+    bits = bits[:flip_at] + [b ^ 1 for b in bits[flip_at:]]
+    items = []
+    stream(items, 0, bits, toggles=[flip_at])
+    carriers[0] = items
+    config[0] = (3, 3, 0)
+    notes.append(("X", 0, 0, tx.codewords))
+
+    # Carrier 1: identical packets, inverted from the start, one unannounced slip
+    tx = Transmitter(rng, identical=True)
+    bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + tx.bits(args.codewords)
+    bits = [b ^ 1 for b in bits]
+    slip_at = len(bits) - 25 * 8 * CODEWORD + 203
+    bits = bits[:slip_at] + [b ^ 1 for b in bits[slip_at:]]
+    items = []
+    stream(items, 0, bits)
+    carriers[1] = items
+    config[1] = (3, 3, 0)
+    notes.append(("X", 1, 0, tx.codewords))
+
+    # Carrier 2: three sync bytes in a row destroyed, so the flywheel lets go
+    tx = Transmitter(rng, identical=False)
+    lead = rng.randrange(900, 1600)
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    first_bad = 30
+    for codeword in range(first_bad, first_bad + 3):
+        start = lead + codeword * 8 * CODEWORD
+        for bit in range(8):
+            if bit % 3 == 0:
+                bits[start + bit] ^= 1
+    items = []
+    stream(items, 0, bits)
+    carriers[2] = items
+    config[2] = (3, 3, 0)
+    notes.append(("X", 2, 0, tx.codewords))
+
+    # Carrier 3: noise with the map timeout set, a restart into a real stream,
+    # and a second restart while that stream is locked and delivering
+    noise = [rng.randrange(2) for _ in range(args.noise_bits)]
+    tx = Transmitter(rng, identical=False)
+    bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + tx.bits(args.codewords)
+    second = Transmitter(rng, identical=False)
+    second_bits = [rng.randrange(2) for _ in range(333)] + second.bits(args.codewords // 2 + 12)
+    items = []
+    stream(items, 0, noise)
+    items.append(("R", 1, 0, 0))
+    stream(items, 1, bits[:len(bits) - 20 * 8 * CODEWORD + 77])
+    items.append(("R", 2, 0, 0))
+    stream(items, 2, second_bits)
+    carriers[3] = items
+    config[3] = (4, 3, 2)
+    notes.append(("X", 3, 1, tx.codewords[:args.codewords - 20]))
+    notes.append(("X", 3, 2, second.codewords))
+
+    # Carrier 4: joins mid-group and inverts unannounced after its polarity is
+    # known but before its group phase is, so the next two syncs look like
+    # group starts. Lock comes at codeword 5 and the inversion is counted at 7.
+    tx = Transmitter(rng, identical=False)
+    every = tx.bits(args.codewords)
+    begin = 3 * 8 * CODEWORD - 5
+    invert_at = 5 * 8 * CODEWORD + 800 - begin
+    bits = every[begin:]
+    bits = bits[:invert_at] + [b ^ 1 for b in bits[invert_at:]]
+    items = []
+    stream(items, 0, bits)
+    carriers[4] = items
+    config[4] = (3, 3, 0)
+    notes.append(("X", 4, 0, tx.codewords))
+
+    # Carrier 5: twelve hits for lock, and an unannounced inversion while the
+    # group phase is known but the carrier still verifies, which is not counted
+    tx = Transmitter(rng, identical=False)
+    bits = tx.bits(args.codewords)
+    invert_at = 9 * 8 * CODEWORD + 600
+    bits = bits[:invert_at] + [b ^ 1 for b in bits[invert_at:]]
+    items = []
+    stream(items, 0, bits)
+    carriers[5] = items
+    config[5] = (12, 3, 0)
+    notes.append(("X", 5, 0, tx.codewords))
+
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+
+    with open(args.stimulus, "w") as handle:
+        for carrier in sorted(config):
+            hits, misses, timeout = config[carrier]
+            handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, kind, epoch, value, toggle in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {toggle}\n")
+    with open(args.expected, "w") as handle:
+        for _, carrier, epoch, words in notes:
+            for word in words:
+                handle.write(f"{carrier} {epoch} {word.hex()}\n")
+        handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}\n")
+
+
+def check(args):
+    expected = {}
+    meta = {}
+    with open(args.expected) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                fields = line.split()
+                meta = {fields[i]: int(fields[i + 1]) for i in range(1, len(fields), 2)}
+                continue
+            carrier, epoch, word = line.split()
+            expected.setdefault((int(carrier), int(epoch)), []).append(bytes.fromhex(word))
+    delivered = {}
+    events = {}
+    current_epoch = {}
+    slip_marks = []
+    resets = 0
+    stale_after_restart = 0
+    with open(args.results) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "D":
+                key = (int(fields[1]), int(fields[2]))
+                first, value = int(fields[3]), int(fields[4], 16)
+                if key[0] in current_epoch and key[1] != current_epoch[key[0]]:
+                    # The output buffer may still hold bytes of the old epoch
+                    stale_after_restart += 1
+                    continue
+                words = delivered.setdefault(key, [])
+                if first:
+                    words.append(bytearray())
+                if not words:
+                    fail(f"carrier {key[0]} byte before any first flag")
+                words[-1].append(value)
+            elif fields[0] == "E":
+                events[int(fields[1])] = [int(x) for x in fields[2:]]
+            elif fields[0] == "R":
+                current_epoch[int(fields[1])] = int(fields[2])
+            elif fields[0] == "Z":
+                # A reset cuts the codeword in delivery short
+                for words in delivered.values():
+                    if words and len(words[-1]) != CODEWORD:
+                        words.pop()
+                resets += 1
+            elif fields[0] == "S":
+                carrier = int(fields[1])
+                started = sum(len(v) for k, v in delivered.items() if k[0] == carrier)
+                slip_marks.append((carrier, started))
+
+    def tolerate(carrier, number):
+        # Codewords that hold bytes sent between an unannounced slip and its detection
+        return any(carrier == c and n - 2 <= number <= n + FILL + 1 for c, n in slip_marks)
+
+    def segments(key):
+        """Delivered codewords in runs of consecutive transmitted codewords."""
+        words = delivered.get(key, [])
+        reference = expected[key]
+        runs = 0
+        index = None
+        checked = 0
+        for number, word in enumerate(words):
+            if len(word) != CODEWORD and number != len(words) - 1:
+                fail(f"carrier {key[0]} codeword {number} has {len(word)} bytes")
+            if len(word) != CODEWORD:
+                continue
+            if index is not None and index < len(reference) and word == reference[index]:
+                index += 1
+                checked += 1
+                continue
+            if index is not None and tolerate(key[0], number):
+                index += 1
+                continue
+            # A new run starts after a fresh lock. Delivery cannot start before
+            # the first group start after the stream begins, which also settles
+            # the choice among equal codewords of an identical payload.
+            matches = [k for k in range(GROUP, len(reference)) if reference[k] == word]
+            if not matches or (index is not None and matches[-1] < index):
+                fail(f"carrier {key[0]} codeword {number} matches no transmitted codeword")
+            later = [k for k in matches if index is None or k >= index]
+            index = later[0] + 1
+            runs += 1
+            checked += 1
+        return runs, checked, index
+
+    report = []
+    if "scenario" in meta:
+        if resets != 1:
+            fail("the reset never happened")
+        for carrier in (0, 1):
+            runs, checked, last = segments((carrier, 0))
+            total = len(expected[(carrier, 0)])
+            if runs != 2 or checked < 30 or last is None or last < total - FILL - 1:
+                fail(f"carrier {carrier} runs {runs}, codewords {checked}, last {last}")
+            if events.get(carrier, [0, 0, 0])[:3] != [0, 0, 0]:
+                fail(f"carrier {carrier} events {events.get(carrier)}")
+            report.append(f"c{carrier}:{checked}")
+        print("TEST PASSED framer reset: codewords checked " + " ".join(report))
+        return
+    flips_expected = meta["noise"] // (8 * CODEWORD * meta["timeout"])
+    # Carrier, epoch, runs allowed, least codewords compared
+    cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
+             (4, 0, 1, 40), (5, 0, 1, 40)]
+    for carrier, epoch, runs_allowed, least in cases:
+        runs, checked, last = segments((carrier, epoch))
+        if runs == 0 or runs > runs_allowed:
+            fail(f"carrier {carrier} delivered {runs} runs, expected 1 to {runs_allowed}")
+        total = len(expected[(carrier, epoch)])
+        # With identical packets a codeword's number is known only modulo 8,
+        # so that carrier is held to the count of codewords instead
+        ended = last is not None and (carrier == 1 or last >= total - FILL - 1)
+        if checked < least or not ended:
+            fail(f"carrier {carrier} delivered {checked} of {total} codewords, last {last}")
+        report.append(f"c{carrier}e{epoch}:{checked}")
+    # Event totals per carrier: losses, slips, flips
+    for carrier, wanted in ((0, [0, 0, 0]), (1, [0, 1, 0]), (2, [1, 0, 0]),
+                            (3, [0, 0, flips_expected]), (4, [0, 1, 0]),
+                            (5, [0, 0, 0])):
+        got = events.get(carrier, [0, 0, 0, 0])[:3]
+        if got != wanted:
+            fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")
+    if (3, 0) in delivered:
+        fail("carrier 3 delivered noise")
+    if stale_after_restart > 3:
+        fail(f"{stale_after_restart} bytes of an old epoch after a restart")
+    print("TEST PASSED framer: codewords checked " + " ".join(report))
+
+
+def fail(reason):
+    print(f"TEST FAILED {reason}")
+    raise SystemExit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["generate", "check"])
+    parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--codewords", type=int, default=72)
+    parser.add_argument("--noise-bits", type=int, default=30000)
+    parser.add_argument("--scenario", choices=["main", "reset"], default="main")
+    parser.add_argument("--stimulus")
+    parser.add_argument("--expected")
+    parser.add_argument("--results")
+    args = parser.parse_args()
+    if args.mode == "generate":
+        generate(args)
+    else:
+        check(args)
+
+
+if __name__ == "__main__":
+    main()
