@@ -13,6 +13,7 @@ PYTHON       := $(VENV)/bin/python
 TOP          := svk_demod_top
 DESIGN_F     := rtl/svk_demod.f
 CHECKERS_F   := rtl/svk_checkers.f
+MACROS_F     := rtl/common/asap7/svk_asap7_macros.f
 
 # Simulation flags shared by every Verilator testbench
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -58,6 +59,10 @@ lint:
 	  $(SLANG) -q --top $(TOP) -f $(DESIGN_F) -f $(CHECKERS_F) -Werror \
 	    -GNUM_CARRIERS=$$1 -GINPUT_WIDTH=$$2 -GSOFT_WIDTH=$$3; \
 	done
+	@echo "lint: verilator and slang, ASAP7 macro view of the RAM wrappers, default build"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -DSVK_ASAP7_MACROS -f $(DESIGN_F) \
+	  -f $(MACROS_F) rtl/lint/verilator_waivers.vlt
+	$(SLANG) -q --top $(TOP) -DSVK_ASAP7_MACROS -f $(DESIGN_F) -f $(MACROS_F) -Werror
 	@echo "lint: clean"
 
 # ----------------------------------------------------------------------------
@@ -78,3 +83,19 @@ ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis of the full build and layout of the reduced build (outside CI)
+# ----------------------------------------------------------------------------
+FLOW_HOME    ?= /opt/orfs/flow
+SVK_FILES    = $(abspath $(shell scripts/expand_filelist.sh $(DESIGN_F)))
+FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               SVK_ROOT=$(CURDIR) SVK_FILES="$(SVK_FILES)" NUM_CORES=$(JOBS)
+
+synth:
+	mkdir -p $(BUILD)/synth
+	$(MAKE) -C $(BUILD)/synth $(FLOW_ARGS) SVK_CARRIERS=16 synth-report
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr $(FLOW_ARGS) SVK_CARRIERS=2

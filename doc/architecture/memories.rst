@@ -1,0 +1,293 @@
+Memories
+--------
+
+Every RAM of the block is an instance of one of two wrappers,
+``svk_ram_1r1w`` (one read port and one write port) and ``svk_ram_1rw`` (one
+port). Each wrapper has two views. The behavioural view is the default and is
+what simulation, lint and the elaboration check read. The synthesis scripts
+define ``SVK_ASAP7_MACROS``, which maps every array of more than 4,096 bits
+onto ASAP7 macros. Arrays of 4,096 bits or less are flops in both views. The
+two views behave identically at the wrapper ports, including the
+read-during-write bypass.
+
+1. Wrapper behaviour
+~~~~~~~~~~~~~~~~~~~~
+
+The table gives the port behaviour that both views share. Contents are
+undefined after power-up and reset, and no wrapper clears itself.
+
+.. list-table:: Wrapper behaviour
+   :header-rows: 1
+
+   * - Wrapper
+     - Read
+     - Same address written and read in one clock
+   * - ``svk_ram_1r1w``
+     - ``read_data`` one clock after ``read_enable``, held until the next read
+     - Old word when BYPASS = 0, the word being written when BYPASS = 1
+   * - ``svk_ram_1rw``
+     - ``read_data`` one clock after ``enable`` with ``write_enable`` low,
+       held through write and idle clocks
+     - Not possible (one access per clock)
+
+Addresses must be below DEPTH. In the macro view an address past DEPTH can
+reach the padding rows of the last macro, so the bound checkers assert the
+range on every access.
+
+2. Macro mapping
+~~~~~~~~~~~~~~~~
+
+An array of DEPTH x WIDTH bits, or each part of a split array (below), is
+tiled with ROWS by COLUMNS macros of one type (D words of W bits). Rows are
+selected by the upper address bits, every row of a column receives the same
+slice of the write data, and unused bits of the last column are never written
+or read. A read enables only the addressed
+row, and the row number is registered with the read so that the output
+multiplexer follows the macro read latency of one clock.
+
+A 1R1W array whose words are narrow is also folded: FOLD words (a power of two
+up to 64) share one macro word, the low FOLD_BITS address bits select the lane
+and the register-file write mask writes that lane alone. Every lane carries
+the write data, and the lane number is registered with the read like the row.
+Single-port macros have no write mask, so 1RW arrays are never folded. With
+the fold, ROWS = ceil(ceil(DEPTH / FOLD) / D) and
+COLUMNS = ceil(WIDTH x FOLD / W).
+
+The width can also be split in two parts: whole columns of one macro type
+for the lower bits, and the remaining upper bits as a second array with its
+own type and fold. Both parts share the address and the read register timing.
+
+The type, fold and split are chosen at elaboration. ``svk_ram_1r1w`` uses the
+1R1W register-file macros and ``svk_ram_1rw`` the single-port macros. For each
+part the wrapper picks, among the types of its class and the folds that fit one
+macro word, the least total footprint,
+ROWS x COLUMNS x (x + 4 um) x (y + 4 um), where x by y is the macro outline in
+its LEF file and 2 um is the placement halo on each side. A tie goes to the
+choice with fewer macros, then to the earlier type in the table below and the
+smaller fold. A split is used only when its two parts together have a smaller
+footprint (or, at equal footprint, fewer macros) than the best single choice,
+and the first split type in table order wins a tie. The footprint counts the
+halo because many small macros cost more floor than their cell area suggests.
+
+.. list-table:: Macros and footprints
+   :header-rows: 1
+
+   * - Class
+     - Macro
+     - Words x bits
+     - Outline (um)
+     - Footprint (um^2)
+   * - 1R1W
+     - ``fakeregfile_128x64``
+     - 128 x 64
+     - 8.36 x 33.60
+     - 464.7
+   * - 1R1W
+     - ``fakeregfile_64x64``
+     - 64 x 64
+     - 8.36 x 28.00
+     - 395.5
+   * - 1R1W
+     - ``fakeregfile_32x46``
+     - 32 x 46
+     - 6.08 x 16.80
+     - 209.7
+   * - 1RW
+     - ``fakeram7_128x64``
+     - 128 x 64
+     - 16.72 x 21.60
+     - 530.4
+   * - 1RW
+     - ``fakeram7_2048x39``
+     - 2,048 x 39
+     - 20.33 x 166.60
+     - 4,150.7
+   * - 1RW
+     - ``fakeram7_256x256``
+     - 256 x 256
+     - 33.25 x 84.00
+     - 3,278.0
+   * - 1RW
+     - ``fakeram7_256x32``
+     - 256 x 32
+     - 8.36 x 42.00
+     - 568.6
+   * - 1RW
+     - ``fakeram7_256x34``
+     - 256 x 34
+     - 8.93 x 42.00
+     - 594.8
+   * - 1RW
+     - ``fakeram7_64x21``
+     - 64 x 21
+     - 5.51 x 11.20
+     - 144.6
+   * - 1RW
+     - ``fakeram7_64x25``
+     - 64 x 25
+     - 13.11 x 6.00
+     - 171.1
+   * - 1RW
+     - ``fakeram7_64x256``
+     - 64 x 256
+     - 33.25 x 46.80
+     - 1,892.3
+   * - 1RW
+     - ``fakeram7_64x28``
+     - 64 x 28
+     - 14.63 x 6.00
+     - 186.3
+   * - 1RW
+     - ``fakeram_256x128``
+     - 256 x 128
+     - 16.72 x 84.00
+     - 1,823.4
+   * - 1RW
+     - ``fakeram_256x64``
+     - 256 x 64
+     - 16.72 x 42.00
+     - 953.1
+   * - 1RW
+     - ``fakeram_32x46``
+     - 32 x 46
+     - 6.08 x 11.20
+     - 153.2
+   * - 1RW
+     - ``fakeram_512x8``
+     - 512 x 8
+     - 4.18 x 42.00
+     - 376.3
+   * - 1RW
+     - ``fakeram_64x20``
+     - 64 x 20
+     - 5.32 x 11.20
+     - 141.7
+   * - 1RW
+     - ``fakeram_64x22``
+     - 64 x 22
+     - 5.89 x 11.20
+     - 150.3
+
+The table below applies the rule to the arrays of more than 4,096 bits in the
+default build.
+
+.. list-table:: Mappings of the default build
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Fold
+     - Macros
+   * - Matched-filter windows
+     - 16 x 2,304
+     - 1
+     - 1 x 51 ``fakeregfile_32x46``
+   * - Prefilter windows, per lane
+     - 32 x 900
+     - 1
+     - 1 x 20 ``fakeregfile_32x46``
+   * - Acquisition frame buffer
+     - 1,024 x 64
+     - 1
+     - 8 x 1 ``fakeregfile_128x64``
+   * - Acquisition accumulator
+     - 1,024 x 36
+     - 1
+     - 8 x 1 ``fakeregfile_128x64``
+   * - FFT delay lines
+     - 512, 256 and 128 x 36
+     - 1
+     - 4, 2 and 1 ``fakeregfile_128x64``
+   * - Resolver counts
+     - 128 x 60
+     - 1
+     - 1 ``fakeregfile_128x64``
+   * - Viterbi path metrics
+     - 16 x 576
+     - 1
+     - 1 x 13 ``fakeregfile_32x46``
+   * - Viterbi input buffer
+     - 16,384 x 11
+     - 4
+     - 32 x 1 ``fakeregfile_128x64``
+   * - Viterbi decision ring
+     - 4,096 x 65
+     - 1 and 64
+     - 32 x 1 ``fakeregfile_128x64`` for 64 bits, 1 ``fakeregfile_64x64``
+       for the last bit
+   * - Deinterleaver
+     - 17,952 x 8
+     - 1
+     - 36 x 1 ``fakeram_512x8``
+   * - RS codeword buffers
+     - 6,528 x 8
+     - 8
+     - 7 x 1 ``fakeregfile_128x64``
+   * - Output packet buffers
+     - 6,016 x 8
+     - 8
+     - 6 x 1 ``fakeregfile_128x64``
+
+No macro is wider than 256 bits, and no 1R1W macro wider than 64, so the wide
+and shallow windows need many narrow macros with half their words unused.
+Folding a wide word over several macro rows would need more than one clock per
+access, so the wrappers do not do it. The default build uses 242 macros.
+
+3. Macro ports and models
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The liberty files give the pins and the read timing. The single-port macros
+have ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in`` and ``rd_out``, and
+the register files have ``rclk``, ``wclk``, ``ren_in``, ``wen_in``,
+``raddr_in``, ``waddr_in``, ``wdata_in``, ``wmask_in`` and ``rdata_out``.
+``rd_out`` and ``rdata_out`` are timed from the rising clock edge, so a read
+returns its word one clock after the address. The wrapper ties both register
+file clocks to ``clk`` and drives ``wmask_in`` with the lane mask of the fold
+(every data bit without a fold).
+
+The simulation models in rtl/common/asap7 (file list
+rtl/common/asap7/svk_asap7_macros.f) make three assumptions that the liberty
+files do not settle. Enables and mask bits are active high. The read port of
+a single-port macro keeps its value through write and idle clocks. A register
+file read in the clock of a write to the same word returns the old word, as
+the behavioural view does for BYPASS = 0. These files are read only by
+simulation and are not part of rtl/svk_demod.f.
+
+4. Bypass
+~~~~~~~~~
+
+The read-during-write bypass of ``svk_ram_1r1w`` sits outside both views. When
+BYPASS = 1 and a read and a write of the same address meet in one clock, the
+wrapper registers the write data and selects it at the read port, so the
+macro's own answer for that read is never used.
+
+5. FIFO
+~~~~~~~
+
+``svk_fifo`` is a flop FIFO with a combinational output from its storage. It
+must stay within 4,096 bits, since it has no macro view. ``flush`` empties it
+at the end of the clock and discards a push in the same clock. A pop accepted
+in a flush clock delivers the head item as usual.
+
+6. Verification
+~~~~~~~~~~~~~~~
+
+The bound checker of ``svk_fifo`` asserts the level bounds, the ready and
+valid flags against the level, no accepted push when full and no pop when
+empty, the level update, the flush and a stable head while the consumer
+stalls. The RAM checkers assert the address range. The table lists the tests.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``common_fifo``
+     - Depths 1, 2, 5 and 8 under random push, pop and flush with a queue
+       scoreboard, resets in mid-traffic, random initial state
+   * - ``common_ram``
+     - Twelve shapes of both wrappers, ten of them over 4,096 bits, with
+       folded and split mappings and non-power-of-two depths. Random traffic with
+       same-address read and write, read data checked every clock against a
+       model in each view, the read traces of the two views compared and the
+       chosen tiling checked against the rule above

@@ -1,0 +1,128 @@
+// ============================================================================
+// svk_tuner_channel.sv : one tuner channel, NCO, mixer and CIC
+// ============================================================================
+
+module svk_tuner_channel
+  import svk_pkg::*;
+#(
+    parameter int unsigned DATA_WIDTH = 16
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  logic                              adc_valid,
+    input  logic        [    PHASE_WIDTH-1:0] nco_word,
+    input  logic        [CIC_RATIO_WIDTH-1:0] cic_ratio,
+    input  logic signed [     DATA_WIDTH-1:0] data_i_s7,
+    input  logic signed [     DATA_WIDTH-1:0] data_q_s7,
+    output logic                              output_valid,
+    output svk_sample_t                       output_sample
+);
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  localparam int unsigned NCO_WIDTH = 18;
+  localparam int unsigned MIXER_WIDTH = 18;
+  localparam int unsigned PRODUCT_WIDTH = DATA_WIDTH + NCO_WIDTH;
+  localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int unsigned MIXER_SHIFT = DATA_WIDTH;
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+  // A sample in the clock of a restart or while disabled is not taken
+  logic valid_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= adc_valid & ~clear;
+    end
+  end
+
+  // ==========================================================================
+  // NCO
+  // ==========================================================================
+  logic                        valid_s7;
+  logic signed [NCO_WIDTH-1:0] sine_s7;
+  logic signed [NCO_WIDTH-1:0] cosine_s7;
+
+  svk_tuner_nco #(
+      .NCO_WIDTH(NCO_WIDTH)
+  ) u_nco (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .valid_s1 (valid_s1),
+      .nco_word (nco_word),
+      .valid_s7 (valid_s7),
+      .sine_s7  (sine_s7),
+      .cosine_s7(cosine_s7)
+  );
+
+  // ==========================================================================
+  // Mixer: multiply by exp(-j phase)
+  // ==========================================================================
+  logic                            valid_s8;
+  logic                            valid_s9;
+  logic signed [PRODUCT_WIDTH-1:0] i_cosine_s8;
+  logic signed [PRODUCT_WIDTH-1:0] q_sine_s8;
+  logic signed [PRODUCT_WIDTH-1:0] q_cosine_s8;
+  logic signed [PRODUCT_WIDTH-1:0] i_sine_s8;
+  logic signed [  MIXER_WIDTH-1:0] sum_i_s8;
+  logic signed [  MIXER_WIDTH-1:0] sum_q_s8;
+  logic signed [  MIXER_WIDTH-1:0] mixed_i_s9;
+  logic signed [  MIXER_WIDTH-1:0] mixed_q_s9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7 & ~clear;
+      valid_s9 <= valid_s8 & ~clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      i_cosine_s8 <= data_i_s7 * cosine_s7;
+      q_sine_s8   <= data_q_s7 * sine_s7;
+      q_cosine_s8 <= data_q_s7 * cosine_s7;
+      i_sine_s8   <= data_i_s7 * sine_s7;
+    end
+  end
+
+  // |sum| stays below 2^32.5, so the rounded value always fits 18 bits
+  assign sum_i_s8 = MIXER_WIDTH'((SUM_WIDTH'(i_cosine_s8) + SUM_WIDTH'(q_sine_s8)
+                  + SUM_WIDTH'(1 << (MIXER_SHIFT - 1))) >>> MIXER_SHIFT);
+  assign sum_q_s8 = MIXER_WIDTH'((SUM_WIDTH'(q_cosine_s8) - SUM_WIDTH'(i_sine_s8)
+                  + SUM_WIDTH'(1 << (MIXER_SHIFT - 1))) >>> MIXER_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      mixed_i_s9 <= sum_i_s8;
+      mixed_q_s9 <= sum_q_s8;
+    end
+  end
+
+  // ==========================================================================
+  // CIC decimator
+  // ==========================================================================
+  svk_tuner_cic #(
+      .MIXER_WIDTH(MIXER_WIDTH)
+  ) u_cic (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .cic_ratio    (cic_ratio),
+      .valid_s9     (valid_s9),
+      .mixed_i_s9   (mixed_i_s9),
+      .mixed_q_s9   (mixed_q_s9),
+      .output_valid (output_valid),
+      .output_sample(output_sample)
+  );
+
+endmodule
