@@ -1,0 +1,263 @@
+Filter engine microarchitecture
+-------------------------------
+
+The engine is built from per-carrier input FIFOs, two prefilter lanes, one
+matched-filter lane with the output gain, a norm sequencer and an idle counter.
+Every structure holds the contexts of all carriers. Carrier c uses prefilter
+lane c mod 2 at local index c / 2. A job reads its window and coefficients from
+1R1W RAM and runs through a fixed-latency pipeline that never stalls, because
+back-pressure is handled with credits at issue. The lanes contain 14, 14 and
+66 multipliers, and the output gain 2 more.
+
+1. Modules
+~~~~~~~~~~
+
+The table lists the modules of rtl/engine.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - svk_filter_engine
+     - Top level, field slicing, coefficient write decode, lane wiring
+   * - svk_engine_input
+     - Pair holding register, input FIFO, overrun pulse (one per carrier)
+   * - svk_engine_prefilter_lane
+     - Job scheduler, stage buffers, credits, matched-filter queue
+   * - svk_engine_prefilter_datapath
+     - Window and coefficient RAMs, read-modify-write, 14 multipliers, trees
+   * - svk_engine_matched_lane
+     - Lane arbiter, output credits, output queue, stale drop
+   * - svk_engine_matched_datapath
+     - Window and coefficient RAMs, 66 multipliers, trees, 2 gain multipliers
+   * - svk_engine_adder_tree
+     - Pipelined adder tree, one level per clock
+   * - svk_engine_norm
+     - Pending bits and the measurement sequencer
+   * - svk_engine_idle
+     - Per-carrier counts of held and stale items
+
+2. Prefilter lane
+~~~~~~~~~~~~~~~~~
+
+Each carrier of a lane has an input FIFO of HB1 pairs (or single samples when
+h = 0) and three stage buffers of four samples, which hold the inputs of HB2,
+HB3 and the compensator. A stage k job of carrier c is eligible when its inputs
+are present (a FIFO entry, two buffered samples for a halfband, one for the
+compensator) and its destination has room for the result. The destination is
+the next enabled stage's buffer, or the lane's matched-filter queue for the
+compensator. Room is counted as the stored samples plus the results of that
+stage still in the pipeline, so a result never finds its buffer full.
+
+Each carrier offers its latest eligible stage, which drains its chain first. A
+round-robin pointer chooses among the carriers of the lane. A norm job from the
+sequencer takes a slot that no carrier claims, or the next slot once the
+sequencer flags it urgent. The datapath pipeline is given below.
+
+.. list-table:: Prefilter pipeline
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - 0
+     - Schedule, pop inputs, read window and coefficient RAMs
+   * - 1
+     - Zero an invalid window, shift in one or two samples, write back, pre-add
+   * - 2
+     - 14 multiplies of 19 x 18 bits, centre term as a shift
+   * - 3 to 5
+     - Adder tree, 8 terms to 1, 37 bits
+   * - 6
+     - Round and saturate, push to a stage buffer or the matched-filter queue
+
+The window RAM holds one 900-bit word (25 samples of I and Q) per carrier and
+stage. A halfband job appends two samples to the 25 stored ones and computes
+on all 27. A compensator job appends one and computes on the newest 13. Both
+write back the newest 25. The compensator word therefore uses only its upper
+12 samples.
+
+3. Matched-filter lane
+~~~~~~~~~~~~~~~~~~~~~~
+
+Compensator results wait in a 16-entry queue per prefilter lane. The arbiter
+takes one head per clock and alternates between the lanes. A head whose
+carrier is disabled or restarted is popped and dropped without using a slot of
+the pipeline. A live head is issued only if the output queue has room for it,
+counting the jobs in flight. A norm job takes a clock in which neither queue
+has a head to pop, or the next clock once it is urgent.
+
+.. list-table:: Matched-filter pipeline
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - 0
+     - Arbitrate, read window and coefficient RAMs
+   * - 1
+     - Zero an invalid window, shift in one sample, write back, pre-add
+   * - 2
+     - 66 multiplies of 19 x 18 bits
+   * - 3 to 8
+     - Adder tree, 33 terms to 1, 37 bits
+   * - 9
+     - Round and saturate to 18 bits, norm compare
+   * - 10
+     - Output gain, 2 multiplies of 18 x 18 bits
+   * - 11
+     - Round and saturate to 16 bits, push to the output queue
+
+The output queue has 16 entries. Its head is offered to svk_timing. A head that
+has gone stale before it is offered is popped and dropped. Once offered it is
+held until accepted, to keep the stream rule.
+
+4. Memories
+~~~~~~~~~~~
+
+Every memory is an svk_ram_1r1w instance. The sizes in the table are for the
+default build of 16 carriers.
+
+.. list-table:: Memories
+   :header-rows: 1
+
+   * - Memory
+     - Instances
+     - Words x bits
+     - Bypass
+   * - Prefilter windows
+     - 1 per lane
+     - 32 x 900
+     - yes
+   * - Prefilter coefficients
+     - 7 per lane, one per slot
+     - 32 x 18
+     - no
+   * - Matched-filter windows
+     - 1
+     - 16 x 2,304
+     - yes
+   * - Matched-filter coefficients
+     - 33, one per slot
+     - 16 x 18
+     - no
+
+Coefficients sit in one RAM per slot because the wrapper has no write mask and
+svk_regs writes one coefficient at a time. The input FIFOs (8 x 74 bits), the
+matched-filter and output queues (16 x 42 and 16 x 38 bits) and the stage
+buffers (8 carriers x 3 x 4 x 36 bits per lane) are flop arrays of at most
+3,456 bits each.
+
+5. Window hazards
+~~~~~~~~~~~~~~~~~
+
+A job reads its window in clock 0 and writes it back in clock 1. A job of the
+same carrier and stage issued in clock 1 reads the same word while it is
+written, and the wrapper's bypass returns the new word. Each word has a valid
+flop that a restart clears and a write-back sets. The valid bit is sampled at
+issue, together with a forward of the write-back in progress, so a job that
+follows the first write of a word sees it as valid. A word read as invalid
+gives an all-zero window.
+
+A write-back happens only when the job's epoch matches the carrier's current
+epoch and the carrier is enabled, so a job issued before a restart cannot
+revalidate or overwrite the new context. Stage buffers and input FIFOs are
+cleared in the restart clock, and no job of the restarting carrier issues in
+that clock.
+
+6. Credits and capacity
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists each credit loop and the latency that its depth covers.
+
+.. list-table:: Credit loops
+   :header-rows: 1
+
+   * - Queue
+     - Depth
+     - Counted against
+     - Round trip
+   * - Stage buffer
+     - 4 samples
+     - stored plus in-flight results of the feeding stage
+     - 8 clocks, against one result per 4 clocks at most on average
+   * - Matched-filter queue
+     - 16
+     - stored plus compensator jobs in flight on the lane
+     - about 8 clocks at up to one job per clock
+   * - Output queue
+     - 16
+     - stored plus matched-filter jobs in flight
+     - 12 clocks at one job per clock
+
+In-flight counts are not cleared by a restart. Stale jobs keep their credit
+until they retire, which takes at most 12 clocks.
+
+7. Norm sequencer and idle counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer holds one pending bit per carrier and serves the lowest pending
+carrier. It offers the h + 1 prefilter norm jobs in stage order and the
+matched-filter norm job at the same time, and each lane accepts one when it has
+a free slot. After 1,024 clocks the sequencer raises its urgent flag, and the
+lanes then accept the remaining jobs in consecutive clocks. A lane running at
+exactly one job per clock has no free slot in steady state, and a slot taken
+from it is never returned, so the input FIFOs keep up to h + 1 more entries of
+backlog after such a measurement. The wait makes this rare, because svk_regs
+measures a carrier while it is stopped, and the stopped carrier's share of the
+lane is then free. A norm job replaces each
+pre-added pair by plus or minus 2 and each single centre sample by plus or
+minus 1, taking the sign of the slot's coefficient, so the accumulator holds
+the L1 norm. The halfband centre term gives 2^16. Each job compares its sum
+with its stage limit, and the sequencer answers when all h + 2 results are in.
+
+svk_engine_idle counts, per carrier, the items held between prefilter issue and
+the point where they land in a stage buffer, are dropped or are accepted by
+svk_timing. A restart copies the count into a stale count, which every later
+departure with an old epoch decrements. ``engine_regs_idle[c]`` is high while
+the stale count is zero. This relies on svk_regs not restarting a carrier again
+before it reports idle.
+
+8. Verification status
+~~~~~~~~~~~~~~~~~~~~~~
+
+Three unit tests (``make test-engine_filters``, ``test-engine_control`` and
+``test-engine_small``) compare every output with a fixed-point model written
+from the interface chapter, on filters designed with SciPy. The model itself is
+checked against ``scipy.signal.lfilter`` and decimation to within two LSB at
+every halfband count. The scenarios and the figures they reported are listed
+below.
+
+.. list-table:: Scenarios
+   :header-rows: 1
+
+   * - Scenario
+     - Content
+     - Reported figure
+   * - halfband_sweep
+     - h = 0 to 3 on one lane at one job per clock, 11 to 65 taps
+     - input FIFO peak 2 of 8
+   * - full_load, sixteen
+     - both lanes at one job per clock, matched filter at up to 0.96
+     - input FIFO peak 3 of 8
+   * - stalls, cold_burst
+     - random stalls of ``engine_timing_ready``, ready held low at start
+     - back-to-back jobs on a word after its first write
+   * - saturation
+     - full-scale input and gains near 2
+     - both saturation points clip
+   * - restart, restart_running, reset
+     - restarts with and without a stop, reset in traffic
+     - idle low for at most 11 clocks
+   * - overflow
+     - lane 0 at 1.5 jobs per clock
+     - overruns on lane 0 only
+   * - norm, norm_full, small_norm
+     - pass, fail and limit-edge sets, full lanes
+     - answer latency 13, and 1,034 when urgent
+   * - small_lanes
+     - three-carrier build
+     - none
+
+All runs start from random flop and RAM contents, with the bound checkers
+active. The design has not been synthesized, so the timing of the scheduler
+and of the window read-modify-write stage at 333 MHz is not measured.
