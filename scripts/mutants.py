@@ -78,7 +78,7 @@ def mutate(text, seed):
     return None
 
 
-def shuffled(items, count, salt):
+def shuffled(items, count):
     """Draw with shuf from a fixed random source, so the draw can be repeated."""
     source = ROOT / "dv/mutants/random_source"
     numbered = "\n".join(str(index) for index in range(len(items)))
@@ -95,18 +95,21 @@ def draw(arguments):
     control = [line for line in lines if CONTROL_WORDS.search(line[3])]
     datapath = [line for line in lines if not CONTROL_WORDS.search(line[3])]
     half = arguments.count // 2
-    picked = [("control", line) for line in shuffled(control, half, "control")]
-    picked += [("data", line) for line in shuffled(datapath, arguments.count - half, "data")]
+    picked = [("control", line) for line in shuffled(control, half)]
+    picked += [("data", line) for line in shuffled(datapath, arguments.count - half)]
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
-    tests = dict(line.split() for line in UNIT_TESTS.read_text().splitlines()
-                 if line.strip() and not line.startswith("#"))
+    tests = {}
+    for line in UNIT_TESTS.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            unit, kind, test = line.split()
+            tests[(unit, kind)] = test
     with TABLE.open("a") as table:
         for kind, (unit, path, number, text) in picked:
             new = mutate(text, number)
             if new is None:
                 continue
             fields = [str(next_id), unit, kind, path, str(number), text.strip(), new.strip(),
-                      tests.get(unit, "none"), "-"]
+                      tests.get((unit, kind), "none"), "-"]
             table.write("\t".join(fields) + "\n")
             next_id += 1
 

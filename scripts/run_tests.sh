@@ -1,35 +1,48 @@
 #!/usr/bin/env bash
-# Runs each named test target, records pass or fail, honours the known-failure list.
+# Runs the named test targets side by side, records pass or fail, honours the known-failure list.
 set -u
-known_list=dv/known_failures.txt
-log_dir=${BUILD:-build}/logs
+export BUILD=${BUILD:-build}
+export log_dir=$BUILD/logs
+export known_list=dv/known_failures.txt
 mkdir -p "$log_dir"
+
+run_one() {
+  local name=$1 start result
+  start=$(date +%s)
+  if timeout "${TEST_TIMEOUT:-1200}" make --no-print-directory "test-$name" JOBS=2 \
+       >"$log_dir/$name.log" 2>&1 && grep -q "^TEST PASSED" "$log_dir/$name.log"; then
+    result=PASS
+  elif grep -q "^$name " "$known_list"; then
+    result=KNOWN
+  else
+    result=FAIL
+  fi
+  echo "$result $(( $(date +%s) - start ))" >"$log_dir/$name.result"
+}
+export -f run_one
+
+# The venv is shared by every test, so it is made once before they start.
+make --no-print-directory venv >/dev/null
+rm -f "$log_dir"/*.result
+printf '%s\n' "$@" | xargs -P "${TEST_PARALLEL:-4}" -I{} bash -c 'run_one {}'
+
 passed=0
 failed=0
-unexpected=0
+known=0
 for name in "$@"; do
-  log="$log_dir/$name.log"
-  start=$(date +%s)
-  if timeout "${TEST_TIMEOUT:-1200}" make --no-print-directory "test-$name" >"$log" 2>&1 \
-     && grep -q "^TEST PASSED" "$log"; then
-    result=PASS
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    if grep -q "^$name " "$known_list" 2>/dev/null; then
-      result="FAIL (known issue)"
-    else
-      result=FAIL
-      unexpected=$((unexpected + 1))
-      tail -n 30 "$log" | sed "s/^/  $name: /"
-    fi
-  fi
-  printf '%-40s %-20s %4ds\n' "$name" "$result" $(( $(date +%s) - start ))
+  read -r result seconds <"$log_dir/$name.result" || { result=FAIL; seconds=0; }
+  case $result in
+    PASS) passed=$((passed + 1)); label=PASS ;;
+    KNOWN) failed=$((failed + 1)); known=$((known + 1)); label="FAIL (known issue)" ;;
+    *) failed=$((failed + 1)); label=FAIL
+       tail -n 20 "$log_dir/$name.log" | sed "s/^/  $name: /" ;;
+  esac
+  printf '%-40s %-20s %4ds\n' "$name" "$label" "$seconds"
 done
 if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"
   exit 1
 fi
-echo "$((failed - unexpected)) failing tests are listed known issues"
+echo "$known of the failing tests are listed known issues in $known_list"
 echo "$passed passed, $failed failed"
-[ "$unexpected" -eq 0 ]
+[ $((failed - known)) -eq 0 ]

@@ -1,3 +1,4 @@
+rtl/acq/svk_acq_table_pkg.sv
 rtl/acq/svk_acq_pkg.sv
 rtl/acq/svk_acq_power.sv
 rtl/acq/svk_acq_butterfly.sv
