@@ -1,51 +1,763 @@
 // ============================================================================
-// svk_carrier.sv : interface skeleton, body not built yet
+// svk_carrier.sv : AGC, Costas loop, lock, MER and soft quantizer
 // ============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// verilator lint_off UNUSEDPARAM
 module svk_carrier
   import svk_pkg::*;
 #(
-  parameter int unsigned NUM_CARRIERS = 16,
-  parameter int unsigned SOFT_WIDTH = 4
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SOFT_WIDTH   = 4
 ) (
-  input  logic                                             clk,
-  input  logic                                             rst_n,
-  input  svk_carrier_config_t     [NUM_CARRIERS-1:0]       regs_config,
-  input  svk_carrier_state_t      [NUM_CARRIERS-1:0]       regs_state,
-  input  logic                    [NUM_CARRIERS-1:0]       regs_restart,
-  input  logic                                             timing_carrier_valid,
-  output logic                                             timing_carrier_ready,
-  input  svk_interp_item_t                                 timing_carrier_item,
-  input  logic                                             acq_carrier_valid,
-  input  svk_preload_item_t                                acq_carrier_item,
-  output logic                                             carrier_timing_error_valid,
-  output svk_timing_error_item_t                           carrier_timing_error_item,
-  output logic                                             carrier_resolver_valid,
-  input  logic                                             carrier_resolver_ready,
-  output svk_soft_item_t                                   carrier_resolver_item,
-  output logic                    [NUM_CARRIERS-1:0]       carrier_acq_request,
-  output logic                    [NUM_CARRIERS-1:0]       carrier_regs_lock,
-  output logic                    [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
-  output logic                    [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
-  output logic                    [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
-  output logic                    [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
-  output logic                    [NUM_CARRIERS-1:0]       carrier_regs_idle
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  svk_carrier_config_t    [NUM_CARRIERS-1:0]       regs_config,
+    input  svk_carrier_state_t     [NUM_CARRIERS-1:0]       regs_state,
+    input  logic                   [NUM_CARRIERS-1:0]       regs_restart,
+    input  logic                                            timing_carrier_valid,
+    output logic                                            timing_carrier_ready,
+    input  svk_interp_item_t                                timing_carrier_item,
+    input  logic                                            acq_carrier_valid,
+    input  svk_preload_item_t                               acq_carrier_item,
+    output logic                                            carrier_timing_error_valid,
+    output svk_timing_error_item_t                          carrier_timing_error_item,
+    output logic                                            carrier_resolver_valid,
+    input  logic                                            carrier_resolver_ready,
+    output svk_soft_item_t                                  carrier_resolver_item,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_acq_request,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
+    output logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
+    output logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
+    output logic                   [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_idle
 );
 
-  // Skeleton until the unit is built: outputs idle.
-  assign timing_carrier_ready = '0;
-  assign carrier_timing_error_valid = '0;
-  assign carrier_timing_error_item = '0;
-  assign carrier_resolver_valid = '0;
-  assign carrier_resolver_item = '0;
-  assign carrier_acq_request = '0;
-  assign carrier_regs_lock = '0;
-  assign carrier_regs_lock_lost = '0;
-  assign carrier_regs_mer_error = '0;
-  assign carrier_regs_mer_signal = '0;
-  assign carrier_regs_noise = '0;
-  assign carrier_regs_idle = '1;
+  // ==========================================================================
+  // Constants and types
+  // ==========================================================================
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned OUTPUT_BITS = 3;
+  localparam int unsigned LEVEL_BITS = 4;
+  localparam int unsigned GAIN_BITS = 24;
+  localparam int unsigned SUM_BITS = 32;
+  localparam int unsigned COUNT_BITS = 16;
+  localparam logic [GAIN_BITS-1:0] GAIN_ONE = GAIN_BITS'(1 << 20);
+
+  typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
+  typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
+  typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
+
+  // Loop state read at issue
+  typedef struct packed {
+    logic [PHASE_WIDTH-1:0] phase;
+    logic [PHASE_WIDTH-1:0] frequency;
+    logic [GAIN_BITS-1:0]   gain;
+    logic                   held;
+  } front_context_t;
+
+  // Estimator state read two clocks later
+  typedef struct packed {
+    logic signed [SUM_BITS-1:0] lock_sum;
+    logic [COUNT_BITS-1:0]      lock_count;
+    logic [SUM_BITS-1:0]        error_sum;
+    logic [SUM_BITS-1:0]        signal_sum;
+    logic [SUM_BITS-1:0]        noise_sum;
+    logic [COUNT_BITS-1:0]      mer_count;
+    logic                       primed;
+    svk_symbol_t                previous_on_time;
+    rail_t                      previous_mid_q;
+  } back_context_t;
+
+  localparam front_context_t FRONT_INITIAL = '{
+      phase: '0,
+      frequency: '0,
+      gain: GAIN_ONE,
+      held: 1'b1
+  };
+
+  typedef struct packed {
+    logic     valid;
+    svk_tag_t tag;
+    logic     preload;
+  } control_t;
+
+  // Builds with fewer carriers ignore the upper tag bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t carrier_index(input svk_carrier_t carrier);
+    return index_t'(carrier);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_stale(input svk_tag_t tag,
+                                    input svk_carrier_state_t [NUM_CARRIERS-1:0] state);
+    return !state[carrier_index(tag.carrier)].enable ||
+        (state[carrier_index(tag.carrier)].epoch != tag.epoch);
+  endfunction
+
+  function automatic rail_t saturate_rail(input logic signed [35:0] value);
+    if (value > 36'sd32767) begin
+      return 16'sh7fff;
+    end
+    if (value < -36'sd32768) begin
+      return 16'sh8000;
+    end
+    return value[SYMBOL_WIDTH-1:0];
+  endfunction
+
+  function automatic logic [SUM_BITS-1:0] add_saturate(input logic [SUM_BITS-1:0] sum,
+                                                       input logic [SUM_BITS-1:0] term);
+    logic [SUM_BITS:0] total;
+    total = {1'b0, sum} + {1'b0, term};
+    return total[SUM_BITS] ? '1 : total[SUM_BITS-1:0];
+  endfunction
+
+  function automatic wide_rail_t magnitude(input rail_t value);
+    return value[SYMBOL_WIDTH-1] ? -wide_rail_t'(value) : wide_rail_t'(value);
+  endfunction
+
+  // ==========================================================================
+  // Preload and per-carrier flops
+  // ==========================================================================
+  logic   [NUM_CARRIERS-1:0]                  preload_pending_q;
+  logic   [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] preload_frequency_q;
+  logic   [NUM_CARRIERS-1:0]                  context_valid_q;
+  logic   [NUM_CARRIERS-1:0]                  busy_q;
+  logic                                       preload_ok;
+  index_t                                     preload_carrier;
+
+  assign preload_carrier = carrier_index(acq_carrier_item.tag.carrier);
+  assign preload_ok      = acq_carrier_valid && !is_stale(acq_carrier_item.tag, regs_state);
+
+  // ==========================================================================
+  // C0: issue
+  // ==========================================================================
+  index_t                    carrier_c0;
+  logic                      stale_c0;
+  logic                      retire_hit_c0;
+  logic                      credit_ok_c0;
+  logic                      issue_c0;
+  logic     [LEVEL_BITS-1:0] output_level;
+  logic     [LEVEL_BITS-1:0] inflight_items;
+  control_t [           6:1] control;
+  logic                      context_write_c6;
+
+  assign carrier_c0 = carrier_index(timing_carrier_item.tag.carrier);
+  assign stale_c0 = is_stale(timing_carrier_item.tag, regs_state);
+  assign retire_hit_c0 = control[6].valid && (carrier_index(control[6].tag.carrier) == carrier_c0);
+  assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
+
+  // One symbol of a carrier in flight; the next may issue while the last retires
+  assign timing_carrier_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0);
+  assign issue_c0             = timing_carrier_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
+                                credit_ok_c0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q            <= '0;
+      preload_pending_q <= '0;
+    end else begin
+      if (control[6].valid) begin
+        busy_q[carrier_index(control[6].tag.carrier)] <= 1'b0;
+      end
+      if (issue_c0) begin
+        busy_q[carrier_c0]            <= 1'b1;
+        preload_pending_q[carrier_c0] <= 1'b0;
+      end
+      if (preload_ok) begin
+        preload_pending_q[preload_carrier] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          preload_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (preload_ok) begin
+      preload_frequency_q[preload_carrier] <= acq_carrier_item.frequency;
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline control
+  // ==========================================================================
+  logic        [PHASE_WIDTH-1:0] preload_frequency_c1;
+  logic                          front_valid_c1;
+  logic                          back_valid_c3;
+  svk_symbol_t                   mid_c1;
+  svk_symbol_t                   on_time_c1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control <= '0;
+    end else begin
+      control[1].valid   <= issue_c0;
+      control[1].tag     <= timing_carrier_item.tag;
+      control[1].preload <= preload_pending_q[carrier_c0];
+      for (int stage = 2; stage <= 6; stage++) begin
+        control[stage] <= control[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    preload_frequency_c1 <= preload_frequency_q[carrier_c0];
+    front_valid_c1       <= !regs_restart[carrier_c0] &&
+                            (context_valid_q[carrier_c0] || (context_write_c6 && retire_hit_c0));
+    mid_c1 <= timing_carrier_item.mid;
+    on_time_c1 <= timing_carrier_item.on_time;
+  end
+
+  // ==========================================================================
+  // Context RAMs, written together at retire
+  // ==========================================================================
+  front_context_t front_read_c1;
+  front_context_t front_next_c6;
+  back_context_t  back_read_c3;
+  back_context_t  back_next_c6;
+
+  svk_ram_1r1w #(
+      .DEPTH (NUM_CARRIERS),
+      .WIDTH ($bits(front_context_t)),
+      .BYPASS(1'b1)
+  ) u_front_ram (
+      .clk          (clk),
+      .write_enable (context_write_c6),
+      .write_address(carrier_index(control[6].tag.carrier)),
+      .write_data   (front_next_c6),
+      .read_enable  (issue_c0),
+      .read_address (carrier_c0),
+      .read_data    (front_read_c1)
+  );
+
+  svk_ram_1r1w #(
+      .DEPTH (NUM_CARRIERS),
+      .WIDTH ($bits(back_context_t)),
+      .BYPASS(1'b1)
+  ) u_back_ram (
+      .clk          (clk),
+      .write_enable (context_write_c6),
+      .write_address(carrier_index(control[6].tag.carrier)),
+      .write_data   (back_next_c6),
+      .read_enable  (control[2].valid),
+      .read_address (carrier_index(control[2].tag.carrier)),
+      .read_data    (back_read_c3)
+  );
+
+  assign context_write_c6 = control[6].valid && !is_stale(control[6].tag, regs_state);
+
+  always_ff @(posedge clk) begin
+    back_valid_c3 <= !regs_restart[carrier_index(control[2].tag.carrier)] &&
+        (context_valid_q[carrier_index(control[2].tag.carrier)] ||
+         (context_write_c6 && (control[6].tag.carrier == control[2].tag.carrier)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_valid_q <= '0;
+    end else begin
+      if (context_write_c6) begin
+        context_valid_q[carrier_index(control[6].tag.carrier)] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          context_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // C1: AGC and NCO phases
+  // ==========================================================================
+  front_context_t        front_c1;
+  svk_symbol_t           on_time_c3;
+  svk_symbol_t           mid_c3;
+  logic           [15:0] gain_c1;
+  svk_symbol_t           on_agc_c1;
+  svk_symbol_t           mid_agc_c1;
+  logic           [ 9:0] mid_index_c1;
+
+  always_comb begin
+    front_c1 = front_valid_c1 ? front_read_c1 : FRONT_INITIAL;
+    if (control[1].preload) begin
+      front_c1.frequency = preload_frequency_c1;
+      front_c1.held      = 1'b0;
+    end
+  end
+
+  assign gain_c1 = front_c1.gain[GAIN_BITS-1-:16];
+  assign on_agc_c1.i = saturate_rail((36'($signed({1'b0, gain_c1})) * 36'(on_time_c1.i)) >>> 12);
+  assign on_agc_c1.q = saturate_rail((36'($signed({1'b0, gain_c1})) * 36'(on_time_c1.q)) >>> 12);
+  assign mid_agc_c1.i = saturate_rail((36'($signed({1'b0, gain_c1})) * 36'(mid_c1.i)) >>> 12);
+  assign mid_agc_c1.q = saturate_rail((36'($signed({1'b0, gain_c1})) * 36'(mid_c1.q)) >>> 12);
+  // Mid interpolant is half a symbol earlier; only the table index is needed
+  assign mid_index_c1 = 10'((front_c1.phase - PHASE_WIDTH'($signed(
+      front_c1.frequency
+  ) >>> 1)) >> 22);
+
+  svk_carrier_rotator u_on_time_rotator (
+      .clk           (clk),
+      .phase_index_c1(front_c1.phase[PHASE_WIDTH-1-:10]),
+      .point_c1      (on_agc_c1),
+      .point_c3      (on_time_c3)
+  );
+
+  svk_carrier_rotator u_mid_rotator (
+      .clk           (clk),
+      .phase_index_c1(mid_index_c1),
+      .point_c1      (mid_agc_c1),
+      .point_c3      (mid_c3)
+  );
+
+  front_context_t front_c2;
+  front_context_t front_c3;
+  front_context_t front_c4;
+  front_context_t front_c5;
+
+  always_ff @(posedge clk) begin
+    front_c2 <= front_c1;
+    front_c3 <= front_c2;
+    front_c4 <= front_c3;
+    front_c5 <= front_c4;
+  end
+
+  // ==========================================================================
+  // C3: decisions and error terms
+  // ==========================================================================
+  back_context_t                      back_c3;
+  svk_modulation_e                    modulation_c3;
+  logic            [            15:0] reference_c3;
+  logic                               decide_c3;
+  rail_t                              decision_i_c3;
+  rail_t                              decision_q_c3;
+  wide_rail_t                         abs_i_c3;
+  wide_rail_t                         abs_q_c3;
+  wide_rail_t                         ideal_i_c3;
+  wide_rail_t                         ideal_q_c3;
+  logic signed     [SYMBOL_WIDTH+1:0] costas_c3;
+  logic signed     [SYMBOL_WIDTH+1:0] metric_c3;
+
+  assign modulation_c3 = regs_config[carrier_index(control[3].tag.carrier)].modulation;
+  assign reference_c3  = regs_config[carrier_index(control[3].tag.carrier)].agc_reference;
+
+  always_comb begin
+    back_c3 = back_valid_c3 ? back_read_c3 : '0;
+    if (control[3].preload) begin
+      back_c3.lock_sum   = '0;
+      back_c3.lock_count = '0;
+    end
+  end
+
+  // OQPSK pairs I of the previous on-time point with Q of this mid point
+  always_comb begin
+    if (modulation_c3 == MOD_OQPSK) begin
+      decide_c3     = back_c3.primed;
+      decision_i_c3 = back_c3.previous_on_time.i;
+      decision_q_c3 = mid_c3.q;
+    end else begin
+      decide_c3     = 1'b1;
+      decision_i_c3 = on_time_c3.i;
+      decision_q_c3 = on_time_c3.q;
+    end
+  end
+
+  assign abs_i_c3 = magnitude(decision_i_c3);
+  assign abs_q_c3 = magnitude(decision_q_c3);
+  assign ideal_i_c3 = decision_i_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
+                                                       wide_rail_t'({1'b0, reference_c3});
+  assign ideal_q_c3 = (modulation_c3 == MOD_BPSK) ? '0 :
+                      decision_q_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
+                                                      wide_rail_t'({1'b0, reference_c3});
+
+  // Hard-decision Costas error and lock metric
+  always_comb begin
+    logic signed [SYMBOL_WIDTH+1:0] q_term;
+    logic signed [SYMBOL_WIDTH+1:0] i_term;
+    logic signed [SYMBOL_WIDTH+1:0] smaller;
+    logic signed [SYMBOL_WIDTH+1:0] larger;
+    q_term = decision_i_c3[SYMBOL_WIDTH-1] ? -(SYMBOL_WIDTH + 2)'(decision_q_c3) : (SYMBOL_WIDTH + 2)'(decision_q_c3);
+    i_term = decision_q_c3[SYMBOL_WIDTH-1] ? -(SYMBOL_WIDTH + 2)'(decision_i_c3) : (SYMBOL_WIDTH + 2)'(decision_i_c3);
+    smaller = (abs_i_c3 < abs_q_c3) ? (SYMBOL_WIDTH + 2)'(abs_i_c3) : (SYMBOL_WIDTH + 2)'(abs_q_c3);
+    larger = (abs_i_c3 < abs_q_c3) ? (SYMBOL_WIDTH + 2)'(abs_q_c3) : (SYMBOL_WIDTH + 2)'(abs_i_c3);
+    if (modulation_c3 == MOD_BPSK) begin
+      costas_c3 = q_term;
+      metric_c3 = (SYMBOL_WIDTH + 2)'(abs_i_c3) - (SYMBOL_WIDTH + 2)'(abs_q_c3);
+    end else begin
+      costas_c3 = q_term - i_term;
+      metric_c3 = (smaller <<< 1) - larger;
+    end
+  end
+
+  // C3 to C4 registers
+  logic                             decide_c4;
+  rail_t                            costas_c4;
+  wide_rail_t                       amplitude_c4;
+  logic signed   [SYMBOL_WIDTH+1:0] metric_c4;
+  logic signed   [SYMBOL_WIDTH+1:0] error_i_c4;
+  logic signed   [SYMBOL_WIDTH+1:0] error_q_c4;
+  wide_rail_t                       ideal_i_c4;
+  wide_rail_t                       ideal_q_c4;
+  rail_t                            decision_i_c4;
+  rail_t                            decision_q_c4;
+  back_context_t                    back_c4;
+  svk_symbol_t                      on_time_c4;
+  rail_t                            mid_q_c4;
+  rail_t                            mid_i_c4;
+  logic signed   [  SYMBOL_WIDTH:0] detector_i_c4;
+  logic signed   [  SYMBOL_WIDTH:0] detector_q_c4;
+
+  always_ff @(posedge clk) begin
+    decide_c4 <= decide_c3;
+    costas_c4 <= saturate_rail(36'(costas_c3));
+    amplitude_c4  <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((abs_i_c3 + abs_q_c3) >>> 1);
+    metric_c4 <= metric_c3;
+    error_i_c4 <= (SYMBOL_WIDTH + 2)'(decision_i_c3) - (SYMBOL_WIDTH + 2)'(ideal_i_c3);
+    error_q_c4 <= (SYMBOL_WIDTH + 2)'(decision_q_c3) - (SYMBOL_WIDTH + 2)'(ideal_q_c3);
+    ideal_i_c4 <= ideal_i_c3;
+    ideal_q_c4 <= ideal_q_c3;
+    decision_i_c4 <= decision_i_c3;
+    decision_q_c4 <= decision_q_c3;
+    back_c4 <= back_c3;
+    on_time_c4 <= on_time_c3;
+    mid_q_c4 <= mid_c3.q;
+    mid_i_c4 <= mid_c3.i;
+    detector_i_c4 <= (SYMBOL_WIDTH + 1)'(back_c3.previous_on_time.i) - (SYMBOL_WIDTH + 1)'(on_time_c3.i);
+    detector_q_c4 <= (SYMBOL_WIDTH + 1)'(back_c3.previous_mid_q) - (SYMBOL_WIDTH + 1)'(mid_c3.q);
+  end
+
+  // ==========================================================================
+  // C4: products
+  // ==========================================================================
+  typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
+  typedef logic signed [2*SYMBOL_WIDTH+2:0] detector_t;
+  logic          [           GAIN_WIDTH-1:0] kp_c4;
+  logic          [           GAIN_WIDTH-1:0] ki_c4;
+  logic signed   [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c5;
+  logic signed   [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c5;
+  logic          [       2*SYMBOL_WIDTH+3:0] error_power_c5;
+  logic          [       2*SYMBOL_WIDTH+3:0] signal_power_c5;
+  logic          [         SYMBOL_WIDTH+2:0] error_magnitude_c5;
+  logic signed   [       2*SYMBOL_WIDTH+2:0] detector_c5;
+  logic                                      decide_c5;
+  wide_rail_t                                amplitude_c5;
+  logic signed   [         SYMBOL_WIDTH+1:0] metric_c5;
+  rail_t                                     decision_i_c5;
+  rail_t                                     decision_q_c5;
+  back_context_t                             back_c5;
+  svk_symbol_t                               on_time_c5;
+  rail_t                                     mid_q_c5;
+
+  assign kp_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_kp;
+  assign ki_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_ki;
+
+  always_ff @(posedge clk) begin
+    proportional_c5 <= $signed({1'b0, kp_c4}) * costas_c4;
+    integral_c5 <= $signed({1'b0, ki_c4}) * costas_c4;
+    error_power_c5     <= (2 * SYMBOL_WIDTH + 4)'(power_t'(error_i_c4) * power_t'(error_i_c4) +
+                                                 power_t'(error_q_c4) * power_t'(error_q_c4));
+    signal_power_c5    <= (2 * SYMBOL_WIDTH + 4)'(power_t'(ideal_i_c4) * power_t'(ideal_i_c4) +
+                                                 power_t'(ideal_q_c4) * power_t'(ideal_q_c4));
+    error_magnitude_c5 <= (SYMBOL_WIDTH + 3)'(error_i_c4[SYMBOL_WIDTH+1] ? -error_i_c4 : error_i_c4) +
+                          (SYMBOL_WIDTH + 3)'(error_q_c4[SYMBOL_WIDTH+1] ? -error_q_c4 : error_q_c4);
+    detector_c5        <= detector_t'(mid_i_c4) * detector_t'(detector_i_c4) +
+                          detector_t'(back_c4.previous_on_time.q) * detector_t'(detector_q_c4);
+    decide_c5 <= decide_c4;
+    amplitude_c5 <= amplitude_c4;
+    metric_c5 <= metric_c4;
+    decision_i_c5 <= decision_i_c4;
+    decision_q_c5 <= decision_q_c4;
+    back_c5 <= back_c4;
+    on_time_c5 <= on_time_c4;
+    mid_q_c5 <= mid_q_c4;
+  end
+
+  // ==========================================================================
+  // C5: loop, AGC, estimators
+  // ==========================================================================
+  svk_modulation_e                 modulation_c5;
+  logic            [         15:0] reference_c5;
+  logic            [          4:0] agc_shift_c5;
+  logic            [         15:0] lock_threshold_c5;
+  logic            [          3:0] lock_window_c5;
+  logic            [          3:0] mer_window_c5;
+  index_t                          carrier_c5;
+  logic                            stale_c5;
+  logic                            loop_closed_c5;
+  front_context_t                  front_next_c5;
+  back_context_t                   back_next_c5;
+  logic                            mer_end_c5;
+  logic                            lock_end_c5;
+  logic signed     [ SUM_BITS-1:0] lock_sum_c5;
+  logic signed     [ SUM_BITS-1:0] lock_mean_c5;
+  logic                            locked_now_c5;
+  logic                            locked_next_c5;
+  logic                            lock_lost_c5;
+  logic            [ SUM_BITS-1:0] error_sum_c5;
+  logic            [ SUM_BITS-1:0] signal_sum_c5;
+  logic            [ SUM_BITS-1:0] noise_sum_c5;
+  logic            [         15:0] noise_c5;
+  logic signed     [GAIN_BITS+1:0] gain_sum_c5;
+
+  assign carrier_c5 = carrier_index(control[5].tag.carrier);
+  assign modulation_c5 = regs_config[carrier_c5].modulation;
+  assign reference_c5 = regs_config[carrier_c5].agc_reference;
+  assign agc_shift_c5 = regs_config[carrier_c5].agc_shift;
+  assign lock_threshold_c5 = regs_config[carrier_c5].lock_threshold;
+  assign lock_window_c5 = regs_config[carrier_c5].lock_window_log2;
+  assign mer_window_c5 = regs_config[carrier_c5].mer_window_log2;
+  assign stale_c5 = is_stale(control[5].tag, regs_state);
+  assign loop_closed_c5 = decide_c5 && !front_c5.held;
+  assign locked_now_c5 = carrier_regs_lock[carrier_c5] && !control[5].preload;
+
+  // NCO and AGC
+  assign gain_sum_c5 = $signed(
+      {2'b00, front_c5.gain}
+  ) + (GAIN_BITS + 2)'(((GAIN_BITS + 2)'($signed(
+      {1'b0, reference_c5}
+  )) - (GAIN_BITS + 2)'(amplitude_c5)) <<< 5 >>> agc_shift_c5);
+
+  always_comb begin
+    front_next_c5 = front_c5;
+    front_next_c5.phase = front_c5.phase + front_c5.frequency;
+    if (loop_closed_c5) begin
+      front_next_c5.frequency = front_c5.frequency + PHASE_WIDTH'(integral_c5 >>> 5);
+      front_next_c5.phase     = front_c5.phase + front_next_c5.frequency + PHASE_WIDTH'(proportional_c5 <<< 1);
+    end
+    if (decide_c5) begin
+      if (gain_sum_c5 < 0) begin
+        front_next_c5.gain = '0;
+      end else if (gain_sum_c5 > $signed((GAIN_BITS + 2)'({GAIN_BITS{1'b1}}))) begin
+        front_next_c5.gain = '1;
+      end else begin
+        front_next_c5.gain = gain_sum_c5[GAIN_BITS-1:0];
+      end
+    end
+    if (lock_lost_c5) begin
+      front_next_c5.held = 1'b1;
+    end
+  end
+
+  // MER window
+  assign error_sum_c5 = add_saturate(back_c5.error_sum, SUM_BITS'(error_power_c5 >> 16));
+  assign signal_sum_c5 = add_saturate(back_c5.signal_sum, SUM_BITS'(signal_power_c5 >> 16));
+  assign noise_sum_c5 = add_saturate(back_c5.noise_sum, SUM_BITS'(error_magnitude_c5));
+  assign mer_end_c5    = decide_c5 && ((back_c5.mer_count + 1'b1) == (COUNT_BITS'(1) << mer_window_c5));
+  always_comb begin
+    logic [SUM_BITS-1:0] noise_mean;
+    noise_mean = noise_sum_c5 >> ({1'b0, mer_window_c5} + 5'd1);
+    noise_c5   = (noise_mean > SUM_BITS'(16'hffff)) ? 16'hffff : noise_mean[15:0];
+  end
+
+  // Lock window
+  assign lock_sum_c5 = back_c5.lock_sum + SUM_BITS'(metric_c5);
+  assign lock_end_c5  = loop_closed_c5 &&
+                        ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window_c5));
+  assign lock_mean_c5 = lock_sum_c5 >>> lock_window_c5;
+  always_comb begin
+    locked_next_c5 = locked_now_c5;
+    lock_lost_c5   = 1'b0;
+    if (lock_end_c5) begin
+      if (locked_now_c5 && (lock_mean_c5 < $signed(SUM_BITS'(lock_threshold_c5 >> 1)))) begin
+        locked_next_c5 = 1'b0;
+        lock_lost_c5   = 1'b1;
+      end else if (!locked_now_c5 && (lock_mean_c5 >= $signed(SUM_BITS'(lock_threshold_c5)))) begin
+        locked_next_c5 = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    back_next_c5                  = back_c5;
+    back_next_c5.primed           = 1'b1;
+    back_next_c5.previous_on_time = on_time_c5;
+    back_next_c5.previous_mid_q   = mid_q_c5;
+    if (decide_c5) begin
+      back_next_c5.error_sum  = mer_end_c5 ? '0 : error_sum_c5;
+      back_next_c5.signal_sum = mer_end_c5 ? '0 : signal_sum_c5;
+      back_next_c5.noise_sum  = mer_end_c5 ? '0 : noise_sum_c5;
+      back_next_c5.mer_count  = mer_end_c5 ? '0 : back_c5.mer_count + 1'b1;
+    end
+    if (loop_closed_c5) begin
+      back_next_c5.lock_sum   = lock_end_c5 ? '0 : lock_sum_c5;
+      back_next_c5.lock_count = lock_end_c5 ? '0 : back_c5.lock_count + 1'b1;
+    end
+  end
+
+  // Status outputs and events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_regs_lock       <= '0;
+      carrier_regs_lock_lost  <= '0;
+      carrier_acq_request     <= '0;
+      carrier_regs_mer_error  <= '0;
+      carrier_regs_mer_signal <= '0;
+      carrier_regs_noise      <= '0;
+    end else begin
+      carrier_regs_lock_lost <= '0;
+      carrier_acq_request    <= '0;
+      if (control[5].valid && !stale_c5) begin
+        carrier_regs_lock[carrier_c5] <= locked_next_c5;
+        if (lock_lost_c5) begin
+          carrier_regs_lock_lost[carrier_c5] <= 1'b1;
+          carrier_acq_request[carrier_c5]    <= 1'b1;
+        end
+        if (mer_end_c5) begin
+          carrier_regs_mer_error[carrier_c5]  <= error_sum_c5;
+          carrier_regs_mer_signal[carrier_c5] <= signal_sum_c5;
+          carrier_regs_noise[carrier_c5]      <= noise_c5;
+        end
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          carrier_regs_lock[c]       <= 1'b0;
+          carrier_regs_mer_error[c]  <= '0;
+          carrier_regs_mer_signal[c] <= '0;
+          carrier_regs_noise[c]      <= '0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // C6: retire, timing error, soft scaling
+  // ==========================================================================
+  logic        decide_c6;
+  logic        mer_end_c6;
+  logic [15:0] noise_c6;
+
+  always_ff @(posedge clk) begin
+    front_next_c6 <= front_next_c5;
+    back_next_c6  <= back_next_c5;
+    decide_c6     <= decide_c5;
+    mer_end_c6    <= mer_end_c5;
+    noise_c6      <= noise_c5;
+  end
+
+  // Timing error for OQPSK carriers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_timing_error_valid <= 1'b0;
+    end else begin
+      carrier_timing_error_valid <= control[5].valid && !stale_c5 && (modulation_c5 == MOD_OQPSK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    carrier_timing_error_item.tag   <= control[5].tag;
+    carrier_timing_error_item.error <= saturate_rail(36'(detector_c5 >>> 15));
+  end
+
+  // Soft decisions
+  svk_soft_item_t                    soft_item_c6;
+  logic                              push_c6;
+  logic                              bpsk_c6;
+  logic           [NUM_CARRIERS-1:0] soft_stale;
+
+  assign bpsk_c6 = regs_config[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
+  assign soft_item_c6.tag = control[6].tag;
+
+  svk_carrier_soft #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_state   (regs_state),
+      .regs_restart (regs_restart),
+      .carrier_c5   (control[5].tag.carrier),
+      .decision_i_c5(decision_i_c5),
+      .decision_q_c5(decision_q_c5),
+      .bpsk_c6      (bpsk_c6),
+      .soft_i_c6    (soft_item_c6.soft_i),
+      .soft_q_c6    (soft_item_c6.soft_q),
+      .window_end_c6(context_write_c6 && mer_end_c6),
+      .tag_c6       (control[6].tag),
+      .noise_c6     (noise_c6),
+      .stale_pending(soft_stale)
+  );
+
+  assign push_c6 = control[6].valid && decide_c6 && !is_stale(control[6].tag, regs_state);
+
+  // ==========================================================================
+  // Output buffer
+  // ==========================================================================
+  svk_soft_item_t [OUTPUT_DEPTH-1:0] output_item_q;
+  logic           [ OUTPUT_BITS-1:0] output_write_q;
+  logic           [ OUTPUT_BITS-1:0] output_read_q;
+  logic                              output_pop;
+
+  assign carrier_resolver_valid = (output_level != '0);
+  assign carrier_resolver_item  = output_item_q[output_read_q];
+  assign output_pop             = carrier_resolver_valid && carrier_resolver_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_write_q <= '0;
+      output_read_q  <= '0;
+      output_level   <= '0;
+    end else begin
+      if (push_c6) begin
+        output_write_q <= output_write_q + 1'b1;
+      end
+      if (output_pop) begin
+        output_read_q <= output_read_q + 1'b1;
+      end
+      if (push_c6 != output_pop) begin
+        output_level <= push_c6 ? output_level + 1'b1 : output_level - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_c6) begin
+      output_item_q[output_write_q] <= soft_item_c6;
+    end
+  end
+
+  always_comb begin
+    inflight_items = '0;
+    for (int stage = 1; stage <= 6; stage++) begin
+      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
+    end
+  end
+
+  // ==========================================================================
+  // Idle report
+  // ==========================================================================
+  logic [OUTPUT_DEPTH-1:0] output_occupied;
+
+  always_comb begin
+    for (int entry = 0; entry < OUTPUT_DEPTH; entry++) begin
+      output_occupied[entry] = (OUTPUT_BITS'(entry - int'(output_read_q)) < OUTPUT_BITS'(output_level)) ||
+                               (output_level == LEVEL_BITS'(OUTPUT_DEPTH));
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      carrier_regs_idle[c] = 1'b1;
+      for (int stage = 1; stage <= 6; stage++) begin
+        if (control[stage].valid && (carrier_index(
+                control[stage].tag.carrier
+            ) == index_t'(c)) && (control[stage].tag.epoch != regs_state[c].epoch)) begin
+          carrier_regs_idle[c] = 1'b0;
+        end
+      end
+      if (soft_stale[c]) begin
+        carrier_regs_idle[c] = 1'b0;
+      end
+      for (int entry = 0; entry < OUTPUT_DEPTH; entry++) begin
+        if (output_occupied[entry] && (carrier_index(
+                output_item_q[entry].tag.carrier
+            ) == index_t'(c)) && (output_item_q[entry].tag.epoch != regs_state[c].epoch)) begin
+          carrier_regs_idle[c] = 1'b0;
+        end
+      end
+    end
+  end
 
 endmodule

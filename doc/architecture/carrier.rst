@@ -1,0 +1,96 @@
+Carrier recovery microarchitecture
+----------------------------------
+
+svk_carrier is an in-order pipeline of six stages shared by all carriers. One
+symbol of a carrier is in flight at a time. Its context is read at issue and
+written back six clocks later, and the next symbol of the carrier may issue in
+the clock of that write, so the loop delay is one symbol with no forwarding
+path other than the RAM bypass. At the per-carrier limit of one symbol per
+8.33 clocks (one sample per three clocks, at least two samples per symbol) a
+carrier's symbols leave timing recovery six or nine clocks apart, so they are
+not held unless timing recovery delivers them in a burst.
+
+1. Pipeline
+~~~~~~~~~~~
+
+The table lists the stages.
+
+.. list-table:: Symbol pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - C0
+     - Issue (carrier not busy, output credit); front context RAM read; capture a pending preload
+   * - C1
+     - Front context (phase, frequency, gain, held) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
+   * - C2
+     - Complex multiply of both interpolants; back context RAM read
+   * - C3
+     - Rounding and saturation; decision point and OQPSK pairing; Costas error, lock metric, ideal point and error terms
+   * - C4
+     - Loop gain products, error and signal powers, OQPSK Gardner products
+   * - C5
+     - NCO and frequency update, AGC update, MER and lock windows, lock flop and status outputs; soft products
+   * - C6
+     - Context write-back; soft quantization into the output buffer; timing error out
+   * - R1 to R4
+     - After a window end: normalize, seed, Newton-Raphson, then the carrier's scale flops
+
+The scale written at R4 is four clocks after C6, and the next symbol of the
+carrier reads it at its own C5, at least eleven clocks after the window end,
+so the new step applies from the next symbol without a stall.
+
+2. Memories
+~~~~~~~~~~~
+
+The context is split by the stage that first needs it, so that neither word
+must be carried through the pipeline.
+
+.. list-table:: Carrier memories, default build
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Read
+     - Write
+   * - Front context
+     - 16 x 89 bits (phase, frequency, gain, held)
+     - C0
+     - C6
+   * - Back context
+     - 16 x 209 bits (lock and MER sums and counts, OQPSK history)
+     - C2
+     - C6
+   * - Preload
+     - 16 x 33 bits, flops
+     - C0
+     - preload arrival
+   * - Soft scale
+     - 16 x 21 bits, flops
+     - C5
+     - R4
+
+Both RAMs go through svk_ram_1r1w with read-during-write bypass and share one
+valid flop per carrier, because they are always written together. The front
+read of a symbol issued in the clock of the previous symbol's write-back is
+served by the bypass, and its valid flop is forwarded the same way. The back
+read happens two clocks later, after the write. A restart clears the valid
+flop, and an invalid read returns the start values.
+
+3. Events and status
+~~~~~~~~~~~~~~~~~~~~
+
+The lock flop, the lock-loss and acquisition-request pulses and the MER and
+noise outputs are written at the end of C5, in the same edge that registers the
+OQPSK timing error. Timing recovery therefore sees the lock state after a
+symbol together with that symbol's error. Every write checks the item's epoch
+against ``regs_state``.
+
+4. Output buffer and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output buffer holds eight soft items in flops. A symbol issues only when
+the buffer has room for it and for every symbol between C1 and C6.
+``carrier_regs_idle[c]`` scans the stages, the scale pipeline and the buffer
+for items of carrier c with a stale epoch.

@@ -1,0 +1,236 @@
+Carrier recovery
+----------------
+
+svk_carrier takes one interpolant item per symbol from timing recovery, scales
+it by an automatic gain, derotates both interpolants by a 32-bit carrier NCO
+and forms hard decisions. A hard-decision Costas error drives a second-order
+loop whose frequency integrator is preloaded by the acquisition engine. A lock
+detector, an MER estimator and a noise estimator run per carrier, and a soft
+quantizer whose step follows the noise estimate delivers one soft item per
+symbol to the resolver.
+
+OQPSK arrives unstaggered: each item carries the mid and on-time interpolants
+of both rails at the same instants. After derotation the unit pairs the I
+value of the on-time interpolant of item n with the Q value of the mid
+interpolant of item n + 1, which is the Q symbol instant. Pairing after
+derotation keeps OQPSK correct at every carrier phase. The unit also forms the
+OQPSK timing error from the derotated rails and returns it to timing recovery.
+
+Every carrier has its own context. The results of a carrier depend only on its
+own items, its preloads and its configuration.
+
+1. Ports
+~~~~~~~~
+
+The unit has the ports below. All are synchronous to ``clk``.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``regs_config[c]``, ``regs_state[c]``, ``regs_restart[c]``
+     - in
+     - Active parameters, run state {enable, epoch} and one-clock restart of carrier c
+   * - ``timing_carrier_valid``, ``_ready``, ``_item``
+     - in, out, in
+     - One item per symbol: tag, mid interpolant, on-time interpolant (16-bit I and Q)
+   * - ``acq_carrier_valid``, ``_item``
+     - in
+     - Frequency preload (tag, phase increment per symbol, 32 bits), no ready
+   * - ``carrier_timing_error_valid``, ``_item``
+     - out
+     - OQPSK timing error of one item (tag, 16 bits), no ready
+   * - ``carrier_resolver_valid``, ``_ready``, ``_item``
+     - out, in, out
+     - One soft item per symbol (tag, soft_i, soft_q)
+   * - ``carrier_regs_lock[c]``
+     - out
+     - Carrier lock of carrier c (also ``carrier_timing_lock`` of timing recovery)
+   * - ``carrier_regs_lock_lost[c]``, ``carrier_acq_request[c]``
+     - out
+     - One-clock pulses, both in the same clock, when carrier c loses lock
+   * - ``carrier_regs_mer_error[c]``, ``carrier_regs_mer_signal[c]``
+     - out
+     - MER accumulators of the last complete window, 32 bits each
+   * - ``carrier_regs_noise[c]``
+     - out
+     - Noise estimate of the last complete window, 16 bits
+   * - ``carrier_regs_idle[c]``
+     - out
+     - No item of carrier c with a stale epoch is held
+
+2. Configuration
+~~~~~~~~~~~~~~~~
+
+The unit reads the fields below from ``regs_config[c]`` while carrier c runs.
+They must only change at a restart of the carrier. Sample values are in units
+of 2^-15 of full scale.
+
+.. list-table:: Fields read
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Range
+     - Meaning
+   * - ``modulation``
+     - enum
+     - BPSK, QPSK, OQPSK
+     - Decision rule, error detector and soft mapping
+   * - ``carrier_kp``
+     - unsigned U0.16
+     - 0 to 65,535
+     - Proportional gain: phase step of carrier_kp x e / 2^16 cycles per unit error
+   * - ``carrier_ki``
+     - unsigned, 16 bits
+     - 0 to 65,535
+     - Integral gain: frequency step of carrier_ki x e / 2^22 cycles per symbol per unit error
+   * - ``agc_reference``
+     - unsigned, 16 bits
+     - 1 to 32,767
+     - Target magnitude A of each rail at the decision point
+   * - ``agc_shift``
+     - unsigned, 5 bits
+     - 0 to 31
+     - AGC step 2^-agc_shift per unit amplitude error
+   * - ``lock_threshold``
+     - unsigned, 16 bits
+     - 0 to 65,535
+     - Lock is declared at a window mean of at least T and lost below T / 2
+   * - ``lock_window_log2``
+     - unsigned, 4 bits
+     - 0 to 15
+     - Lock window of 2^lock_window_log2 symbols
+   * - ``mer_window_log2``
+     - unsigned, 4 bits
+     - 0 to 15
+     - MER and noise window of 2^mer_window_log2 symbols
+
+3. Symbol processing
+~~~~~~~~~~~~~~~~~~~~
+
+The context of a carrier holds the NCO phase P and frequency F (32-bit phase
+words, 2^32 = one cycle), the gain G (U4.20) and a held flag. A start or
+restart sets P = 0, F = 0, G = 1.0 (2^20) and held. The steps below run once
+per item, in this order.
+
+1. Preload. If a preload arrived since the previous item of the carrier, F is
+   set to the preload word, held is cleared, the lock detector window restarts
+   and the lock is cleared.
+2. AGC. With g = floor(G / 2^8) (U4.12), each rail of both interpolants becomes
+   sat16(floor(x g / 2^12)).
+3. Phases. The on-time phase is P. The mid phase is P - floor(F_s / 2), where F_s
+   is F read as signed, because the mid interpolant is half a symbol earlier.
+4. Derotation. The table index is the top 10 bits of the phase,
+   k = floor(phase / 2^22), and the table gives c = round(16,384 cos(2 pi (k + 0.5) / 1,024))
+   and s = round(16,384 sin(2 pi (k + 0.5) / 1,024)) from a 256-entry quarter wave
+   sampled at the centre of each interval. The derotated point is
+   I' = sat16(floor((I c + Q s + 2^13) / 2^14)) and
+   Q' = sat16(floor((Q c - I s + 2^13) / 2^14)).
+5. Decision point (d_I, d_Q). BPSK and QPSK use the derotated on-time point.
+   OQPSK uses d_I = I' of the on-time point of the previous item and d_Q = Q' of
+   the mid point of this item. The first OQPSK item after a start has no
+   previous item. It only primes the history: no decision, loop, AGC or
+   estimator update, and no soft item.
+6. Costas error, with sgn(0) = +1. BPSK: e = sat16(d_Q sgn d_I). QPSK and OQPSK:
+   e = sat16(d_Q sgn d_I - d_I sgn d_Q).
+7. Loop. Unless held: F = F + floor(carrier_ki x e / 2^5) and then
+   P = P + F + 2 x carrier_kp x e, both modulo 2^32. While held, P = P + F.
+8. AGC update. With a = abs(d_I) for BPSK and a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
+   G = clamp(G + floor(32 (A - a) / 2^agc_shift), 0, 2^24 - 1).
+
+The loop delay is one symbol: the error of symbol n changes the phase and the
+frequency used by symbol n + 1 of the same carrier. The AGC delay is also one
+symbol.
+
+4. OQPSK timing error
+~~~~~~~~~~~~~~~~~~~~~
+
+For every accepted item m of an OQPSK carrier the unit returns one error on
+``carrier_timing_error_valid``, in item order, tagged with the item's tag. The
+I rail uses its own on-time points and the mid point between them. The Q rail
+has its symbol instants at the mid interpolants, so its midpoint is the
+on-time interpolant between them. With derotated values of item m (on-time O,
+mid M) and of item m - 1 (on-time O_p, mid M_p, all zero for the first item):
+
+  e(m) = sat16(floor((M_I (O_pI - O_I) + O_pQ (M_pQ - M_Q)) / 2^15))
+
+The error leaves in the same clock in which ``carrier_regs_lock[c]`` first
+shows the lock state after item m.
+
+5. Lock detector
+~~~~~~~~~~~~~~~~
+
+While the loop is not held, each decision adds a metric to the window sum S:
+abs(d_I) - abs(d_Q) for BPSK, and 2 min(abs(d_I), abs(d_Q)) - max(abs(d_I), abs(d_Q)) for QPSK
+and OQPSK. A locked loop gives about A, and an unlocked one a mean near or
+below zero. After 2^lock_window_log2 decisions the mean floor(S /
+2^lock_window_log2) is compared with T = lock_threshold:
+
+* not locked and mean >= T: lock is set
+* locked and mean < floor(T / 2): lock is cleared, ``carrier_regs_lock_lost[c]``
+  and ``carrier_acq_request[c]`` pulse, and the loop is held until the next
+  preload
+
+S is then cleared. A carrier that never reaches the threshold after a preload
+does not request acquisition by itself. The resolver timeout covers that case.
+Acquisition requests from the registers or the resolver are not visible to
+this unit, so the loop keeps running until their preload arrives.
+
+6. MER and noise estimators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MER estimator works on the decision point (d_I, d_Q) after AGC and
+derotation. The ideal point is (A sgn d_I, A sgn d_Q) for QPSK and OQPSK and
+(A sgn d_I, 0) for BPSK, with A = agc_reference. With the errors
+E_I = d_I - ideal_I and E_Q = d_Q - ideal_Q, every decision adds, with 32-bit
+saturation:
+
+* to the error sum: floor((E_I^2 + E_Q^2) / 2^16)
+* to the signal sum: floor((ideal_I^2 + ideal_Q^2) / 2^16)
+* to the noise sum: abs(E_I) + abs(E_Q)
+
+After 2^mer_window_log2 decisions the error and signal sums are latched into
+``carrier_regs_mer_error[c]`` and ``carrier_regs_mer_signal[c]``, and the noise
+estimate N = min(floor(noise sum / 2^(mer_window_log2 + 1)), 65,535), the mean
+absolute error per rail, is latched into ``carrier_regs_noise[c]``. The sums
+then restart. MER in dB is 10 log10(signal / error). A restart clears the three
+outputs.
+
+7. Soft quantizer
+~~~~~~~~~~~~~~~~~
+
+Each decision gives soft_i from d_I and soft_q from d_Q (BPSK: soft_q = 0),
+following the soft-decision convention of the framing section. The step is
+D = max(floor(N / 2), 1) from the latest noise estimate. The scale 1/D is found
+without a divider:
+
+1. z = number of leading zeros of D in 16 bits, mantissa m = D x 2^z (bit 15 set).
+2. Seed x0 = round(2^16 / (1 + (j + 0.5) / 64)) with j = bits 14 to 9 of m.
+3. Newton-Raphson step: p = m x0, c = floor((2^32 - p) / 2^15),
+   x1 = floor(x0 c / 2^16).
+
+The soft value is v = clamp(floor(d x1 / 2^(31 - z)), -2^(SOFT_WIDTH-1),
+2^(SOFT_WIDTH-1) - 1), carried sign-extended in the 5-bit fields. Until the
+first window of a start completes, x1 = 65,536 and z = 3 (D = 4,096). A new step
+applies from the symbol after the one that completed the window.
+
+8. Flow control, preloads and restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both streams are valid/ready. An item of a carrier is held while the previous
+item of the same carrier is still being processed (six clocks) or while the
+output buffer cannot take every item under way. Items of one carrier spaced
+six or more clocks apart are never held when the output is ready. An item
+with a stale epoch, or of a disabled carrier, is accepted and discarded.
+
+A preload applies to the first item of its carrier accepted after the clock in
+which it arrives. An item accepted in the same clock as the preload does not
+see it. A second preload before the next item replaces the first. A preload
+with a stale tag is ignored. In the clock of ``regs_restart[c]`` the context
+of carrier c is invalidated, a pending preload is dropped, and the lock, MER
+and noise outputs are cleared. Items of the old epoch already in the output
+buffer are delivered with their old tag, and ``carrier_regs_idle[c]`` stays
+low until they have left.

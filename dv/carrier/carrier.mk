@@ -1,0 +1,45 @@
+# ============================================================================
+# carrier.mk : svk_carrier unit tests
+# ============================================================================
+
+# Four carriers: pull-in, cycle slip, lock loss and re-acquisition, OQPSK, restart
+CARRIER_SOURCES := -f rtl/common/svk_common.f -f rtl/carrier/svk_carrier.f \
+                   -f rtl/checkers/svk_carrier_checkers.f dv/carrier/svk_carrier_tb.sv
+
+# Built at the two ends of the soft-width range; the chain test covers the default width
+TESTS += carrier_loops
+.PHONY: test-carrier_loops
+test-carrier_loops: venv
+	@set -eo pipefail; for width in 3 5; do \
+	  dir=$(BUILD)/carrier_loops/width$$width; \
+	  mkdir -p $$dir; \
+	  $(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --soft-width $$width | sed "s/^/width $$width: /"; \
+	  verilator $(SIM_FLAGS) --top-module svk_carrier_tb -GSOFT_WIDTH=$$width $(CARRIER_SOURCES) \
+	    -Mdir $$dir/obj -o svk_carrier_tb >$$dir/build.log 2>&1 || \
+	    { tail -n 40 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	  number=0; for pass in +stall=30 +spacing=6:+stall=0; do \
+	    number=$$((number + 1)); \
+	    $$dir/obj/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
+	    sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/width $$width pass $$number: /"; \
+	    if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	      echo "TEST FAILED width $$width pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	      exit 1; \
+	    fi; \
+	  done; \
+	done; echo "TEST PASSED"
+
+CHAIN_SOURCES := -f rtl/common/svk_common.f -f rtl/timing/svk_timing.f -f rtl/carrier/svk_carrier.f \
+                 -f rtl/checkers/svk_timing_checkers.f -f rtl/checkers/svk_carrier_checkers.f \
+                 dv/carrier/svk_chain_tb.sv
+
+TESTS += carrier_chain
+.PHONY: test-carrier_chain
+test-carrier_chain: venv
+	mkdir -p $(BUILD)/carrier_chain
+	$(PYTHON) -B dv/carrier/chain_vectors.py $(BUILD)/carrier_chain
+	verilator $(SIM_FLAGS) --top-module svk_chain_tb $(CHAIN_SOURCES) \
+	  -Mdir $(BUILD)/carrier_chain/obj -o svk_chain_tb >$(BUILD)/carrier_chain/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/carrier_chain/build.log; echo "TEST FAILED build"; exit 1; }
+	$(BUILD)/carrier_chain/obj/svk_chain_tb $(SIM_RUN_ARGS) +dir=$(BUILD)/carrier_chain +stall=20 \
+	  | tee $(BUILD)/carrier_chain/sim.log
+	grep -q "^TEST PASSED" $(BUILD)/carrier_chain/sim.log

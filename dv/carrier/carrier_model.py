@@ -1,0 +1,175 @@
+"""Bit-exact model of svk_carrier."""
+
+import math
+
+BPSK, QPSK, OQPSK = 0, 1, 2
+PHASE_MASK = (1 << 32) - 1
+GAIN_ONE = 1 << 20
+GAIN_MAX = (1 << 24) - 1
+TABLE_BITS = 10
+SEED_BITS = 6
+INITIAL_SCALE = (65536, 3)
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def signed32(value):
+    value &= PHASE_MASK
+    return value - (1 << 32) if value >> 31 else value
+
+
+def sine_table():
+    quarter = 1 << (TABLE_BITS - 2)
+    return [int(math.floor(16384 * math.sin(math.pi / 2 * (k + 0.5) / quarter) + 0.5)) for k in range(quarter)]
+
+
+SINE = sine_table()
+
+
+def cos_sin(phase):
+    """Table cosine and sine at the centre of the phase's 10-bit interval, scaled by 2^14."""
+    index = (phase >> 22) & 1023
+    quadrant, offset = index >> 8, index & 255
+    s, c = SINE[offset], SINE[255 - offset]
+    return [(c, s), (-s, c), (-c, -s), (s, -c)][quadrant]
+
+
+def derotate(point, phase):
+    c, s = cos_sin(phase)
+    i, q = point
+    return (sat((i * c + q * s + (1 << 13)) >> 14, 16), sat((q * c - i * s + (1 << 13)) >> 14, 16))
+
+
+def seed(index):
+    return int(math.floor(65536 / (1 + (index + 0.5) / 64) + 0.5))
+
+
+def reciprocal(noise):
+    """Soft scale (mantissa, shift) for step max(noise / 2, 1)."""
+    step = max(noise >> 1, 1)
+    shift = 16 - step.bit_length()
+    mantissa = step << shift
+    x0 = seed((mantissa >> 9) & 63)
+    product = mantissa * x0
+    correction = ((1 << 32) - product) >> 15
+    return (x0 * correction) >> 16, shift
+
+
+def soft(value, scale, width):
+    mantissa, shift = scale
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, (value * mantissa) >> (31 - shift)))
+
+
+def sign(value):
+    return 1 if value >= 0 else -1
+
+
+class CarrierContext:
+    def __init__(self, cfg, soft_width):
+        self.cfg = cfg
+        self.soft_width = soft_width
+        self.phase = 0
+        self.freq = 0
+        self.gain = GAIN_ONE
+        self.held = True
+        self.locked = False
+        self.lock_sum = 0
+        self.lock_count = 0
+        self.err_acc = 0
+        self.sig_acc = 0
+        self.noise_acc = 0
+        self.mer_count = 0
+        self.have_prev = False
+        self.prev_on = (0, 0)
+        self.prev_mid_q = 0
+        self.scale = INITIAL_SCALE
+        self.pending = None
+
+    def preload(self, frequency):
+        self.pending = frequency & PHASE_MASK
+
+    def step(self, mid, on_time):
+        """One item. Returns dict with soft, timing_error, events, mer."""
+        cfg = self.cfg
+        out = {"soft": None, "timing_error": None, "mer": None, "lock_rise": False, "lock_lost": False}
+        if self.pending is not None:
+            self.freq = self.pending
+            self.held = False
+            self.locked = False
+            self.lock_sum = 0
+            self.lock_count = 0
+            self.pending = None
+        g16 = self.gain >> 8
+
+        def agc(point):
+            return (sat((point[0] * g16) >> 12, 16), sat((point[1] * g16) >> 12, 16))
+
+        phase_mid = (self.phase - (signed32(self.freq) >> 1)) & PHASE_MASK
+        on_d = derotate(agc(on_time), self.phase)
+        mid_d = derotate(agc(mid), phase_mid)
+        modulation = cfg["modulation"]
+        if modulation == OQPSK:
+            decide = self.have_prev
+            d_i, d_q = self.prev_on[0], mid_d[1]
+            total = mid_d[0] * (self.prev_on[0] - on_d[0]) + self.prev_on[1] * (self.prev_mid_q - mid_d[1])
+            out["timing_error"] = sat(total >> 15, 16)
+        else:
+            decide = True
+            d_i, d_q = on_d
+
+        phase_next = (self.phase + self.freq) & PHASE_MASK
+        if decide:
+            if modulation == BPSK:
+                error = sat(d_q * sign(d_i), 16)
+                amplitude = abs(d_i)
+                metric = abs(d_i) - abs(d_q)
+            else:
+                error = sat(d_q * sign(d_i) - d_i * sign(d_q), 16)
+                amplitude = (abs(d_i) + abs(d_q)) >> 1
+                metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
+            if not self.held:
+                self.freq = (self.freq + ((cfg["ki"] * error) >> 5)) & PHASE_MASK
+                phase_next = (self.phase + self.freq + ((cfg["kp"] * error) << 1)) & PHASE_MASK
+            ref = cfg["agc_reference"]
+            self.gain = max(0, min(GAIN_MAX, self.gain + (((ref - amplitude) << 5) >> cfg["agc_shift"])))
+
+            ideal_i = ref if d_i >= 0 else -ref
+            ideal_q = 0 if modulation == BPSK else (ref if d_q >= 0 else -ref)
+            err_i, err_q = d_i - ideal_i, d_q - ideal_q
+            out["soft"] = (soft(d_i, self.scale, self.soft_width),
+                           0 if modulation == BPSK else soft(d_q, self.scale, self.soft_width))
+
+            self.err_acc = min(PHASE_MASK, self.err_acc + ((err_i * err_i + err_q * err_q) >> 16))
+            self.sig_acc = min(PHASE_MASK, self.sig_acc + ((ideal_i * ideal_i + ideal_q * ideal_q) >> 16))
+            self.noise_acc = min(PHASE_MASK, self.noise_acc + abs(err_i) + abs(err_q))
+            self.mer_count += 1
+            if self.mer_count == 1 << cfg["mer_window_log2"]:
+                noise = min(0xFFFF, self.noise_acc >> (cfg["mer_window_log2"] + 1))
+                out["mer"] = (self.err_acc, self.sig_acc, noise)
+                self.scale = reciprocal(noise)
+                self.err_acc = self.sig_acc = self.noise_acc = self.mer_count = 0
+
+            if not self.held:
+                self.lock_sum += metric
+                self.lock_count += 1
+                if self.lock_count == 1 << cfg["lock_window_log2"]:
+                    mean = self.lock_sum >> cfg["lock_window_log2"]
+                    if self.locked and mean < (cfg["lock_threshold"] >> 1):
+                        self.locked = False
+                        self.held = True
+                        out["lock_lost"] = True
+                    elif not self.locked and mean >= cfg["lock_threshold"]:
+                        self.locked = True
+                        out["lock_rise"] = True
+                    self.lock_sum = 0
+                    self.lock_count = 0
+        self.phase = phase_next
+        self.prev_on = on_d
+        self.prev_mid_q = mid_d[1]
+        self.have_prev = True
+        out["locked"] = self.locked
+        return out

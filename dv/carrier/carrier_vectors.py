@@ -1,0 +1,194 @@
+"""Stimulus and expected results for the svk_carrier testbench."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "timing"))
+import carrier_model as cm  # noqa: E402
+import timing_model as tm  # noqa: E402
+
+RESET_AT = 0.85
+BASE = {"agc_reference": 9830, "agc_shift": 8, "lock_threshold": 5000,
+        "lock_window_log2": 6, "mer_window_log2": 8}
+
+
+def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
+    """(mid, on_time) pairs at perfect timing; jumps are (symbol, phase deg, freq) steps."""
+    _, _, i, q = tm.symbols(rng, count + 20, modulation, 0.3)
+    signal = tm.matched_output(rng, i, q, 2.0, 0.35, modulation, offset=0.0, esn0_db=esn0)
+    t = np.arange(len(signal)) / 2.0
+    theta = np.deg2rad(phase_deg) + 2 * np.pi * freq * t
+    for symbol, step_deg, step_freq in jumps:
+        after = t >= symbol - 0.5
+        theta = theta + after * (np.deg2rad(step_deg) + 2 * np.pi * step_freq * (t - symbol))
+    samples = tm.quantize(signal * np.exp(1j * theta))
+    return [(samples[2 * k - 1], samples[2 * k]) for k in range(1, count + 1)]
+
+
+def preload_word(freq):
+    return int(round(freq * 2 ** 32)) & 0xFFFFFFFF
+
+
+def scenario(rng):
+    """Per carrier: config and a list of runs, each a list of events."""
+    plans = []
+
+    # QPSK pull-in from an offset preload, then a 100 degree step (cycle slip)
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250)
+    items = interp_items(rng, cm.QPSK, 2400, 15, 30, 0.002, jumps=[(1400, 100, 0.0)])
+    plans.append((0, cfg, [[("P", preload_word(0.0025))] + [("S", it) for it in items]]))
+
+    # BPSK lock, then a frequency step the loop cannot follow; preload again after the loss
+    cfg = dict(BASE, modulation=cm.BPSK, kp=1000, ki=500)
+    items = interp_items(rng, cm.BPSK, 2200, 12, -60, -0.001, jumps=[(1100, 0, 0.07)])
+    plans.append((2, cfg, [[("P", preload_word(-0.001))] + [("S", it) for it in items]], 0.069))
+
+    # OQPSK at 45 degrees with a frequency offset
+    cfg = dict(BASE, modulation=cm.OQPSK, kp=500, ki=250)
+    items = interp_items(rng, cm.OQPSK, 2000, 15, 45, 0.0015)
+    plans.append((5, cfg, [[("P", preload_word(0.0012))] + [("S", it) for it in items]]))
+
+    # QPSK restarted in mid-stream
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, mer_window_log2=6)
+    first = interp_items(rng, cm.QPSK, 700, 12, -20, -0.0008)
+    second = interp_items(rng, cm.QPSK, 900, 12, 70, 0.0009)
+    plans.append((9, cfg, [[("P", preload_word(-0.0008))] + [("S", it) for it in first],
+                           [("P", preload_word(0.0009))] + [("S", it) for it in second]]))
+    return plans
+
+
+def run_model(cfg, events, soft_width, relock_freq=None):
+    """Runs one carrier run; inserts a preload after a lock loss when relock_freq is given."""
+    context = cm.CarrierContext(cfg, soft_width)
+    out = {"events": [], "soft": [], "terr": [], "mer": [], "rises": 0, "losses": 0}
+    pending_relock = None
+    for event in events:
+        if event[0] == "P":
+            context.preload(event[1])
+            out["events"].append(event)
+            continue
+        if pending_relock is not None:
+            pending_relock -= 1
+            if pending_relock == 0:
+                context.preload(preload_word(relock_freq))
+                out["events"].append(("P", preload_word(relock_freq)))
+                pending_relock = None
+        result = context.step(*event[1])
+        out["events"].append(event)
+        if result["soft"] is not None:
+            out["soft"].append(result["soft"])
+        if result["timing_error"] is not None:
+            out["terr"].append(result["timing_error"])
+        if result["mer"] is not None:
+            out["mer"].append(result["mer"])
+        out["rises"] += result["lock_rise"]
+        if result["lock_lost"]:
+            out["losses"] += 1
+            if relock_freq is not None:
+                pending_relock = 40
+    out["locked"] = context.locked
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out")
+    parser.add_argument("--soft-width", type=int, default=4)
+    args = parser.parse_args()
+    rng = np.random.default_rng(7)
+    os.makedirs(args.out, exist_ok=True)
+
+    streams = []
+    config_lines = []
+    configs = {}
+    first_preload = {}
+    for plan in scenario(rng):
+        carrier, cfg, runs = plan[0], plan[1], plan[2]
+        relock = plan[3] if len(plan) > 3 else None
+        configs[carrier] = cfg
+        first_preload[carrier] = runs[0][0]
+        config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
+                            f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
+                            f"{cfg['mer_window_log2']}")
+        events = []
+        for run, run_events in enumerate(runs):
+            if run:
+                events.append(("R",))
+            events.extend(run_model(cfg, run_events, args.soft_width, relock)["events"])
+        streams.append((carrier, events))
+
+    order = []
+    cursor = [0] * len(streams)
+    while any(cursor[k] < len(streams[k][1]) for k in range(len(streams))):
+        live = [k for k in range(len(streams)) if cursor[k] < len(streams[k][1])]
+        k = live[int(rng.integers(len(live)))]
+        order.append((streams[k][0], streams[k][1][cursor[k]]))
+        cursor[k] += 1
+
+    # Reset of the whole unit late in the stream, then a preload for every carrier
+    at = int(len(order) * RESET_AT)
+    order[at:at] = [(0, ("X",))] + [(carrier, first_preload[carrier]) for carrier in configs]
+
+    # Model walk: a restart or the reset starts a new run of a carrier
+    runs = {carrier: 0 for carrier in configs}
+    models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
+    tally = {}
+    soft_lines, terr_lines, mer_lines = [], [], []
+    for carrier, event in order:
+        if event[0] in ("R", "X"):
+            for other in (configs if event[0] == "X" else [carrier]):
+                runs[other] += 1
+                models[other] = cm.CarrierContext(configs[other], args.soft_width)
+            continue
+        if event[0] == "P":
+            models[carrier].preload(event[1])
+            continue
+        result = models[carrier].step(*event[1])
+        run = runs[carrier]
+        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "soft": 0, "mer": 0})
+        if result["soft"] is not None:
+            soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]}")
+            entry["soft"] += 1
+        if result["timing_error"] is not None:
+            terr_lines.append(f"{carrier} {run} {result['timing_error']}")
+        if result["mer"] is not None:
+            mer_lines.append(f"{carrier} {run} {result['mer'][0]} {result['mer'][1]} {result['mer'][2]}")
+            entry["mer"] += 1
+        entry["rises"] += result["lock_rise"]
+        entry["losses"] += result["lock_lost"]
+        entry["locked"] = int(result["locked"])
+    status_lines = []
+    for (carrier, run), entry in sorted(tally.items()):
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']}")
+        print(f"carrier {carrier} run {run}: {entry['soft']} soft, {entry['mer']} MER windows, "
+              f"{entry['rises']} lock rises, {entry['losses']} losses, locked {bool(entry['locked'])}")
+    key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
+    soft_lines.sort(key=key)
+    terr_lines.sort(key=key)
+    mer_lines.sort(key=key)
+
+    with open(os.path.join(args.out, "config.txt"), "w") as handle:
+        handle.write("\n".join(config_lines) + "\n")
+    with open(os.path.join(args.out, "stimulus.txt"), "w") as handle:
+        for carrier, event in order:
+            if event[0] == "R":
+                handle.write(f"1 {carrier} 0 0 0 0\n")
+            elif event[0] == "X":
+                handle.write("3 0 0 0 0 0\n")
+            elif event[0] == "P":
+                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+            else:
+                (mi, mq), (oi, oq) = event[1]
+                handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
+    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("status", status_lines)):
+        with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
+            handle.write("\n".join(lines) + ("\n" if lines else ""))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,401 @@
+// ============================================================================
+// svk_carrier_tb.sv : svk_carrier testbench against the Python model
+// ============================================================================
+
+module svk_carrier_tb #(
+    parameter int unsigned SOFT_WIDTH = 4
+);
+  import svk_pkg::*;
+
+  localparam int unsigned NUM_CARRIERS = 16;
+  localparam int unsigned MAX_RUNS = 4;
+  localparam int unsigned WATCHDOG = 1_000_000;
+
+  logic                                            clk;
+  logic                                            rst_n;
+  svk_carrier_config_t    [NUM_CARRIERS-1:0]       regs_config;
+  svk_carrier_state_t     [NUM_CARRIERS-1:0]       regs_state;
+  logic                   [NUM_CARRIERS-1:0]       regs_restart;
+  logic                                            timing_carrier_valid;
+  logic                                            timing_carrier_ready;
+  svk_interp_item_t                                timing_carrier_item;
+  logic                                            acq_carrier_valid;
+  svk_preload_item_t                               acq_carrier_item;
+  logic                                            carrier_timing_error_valid;
+  svk_timing_error_item_t                          carrier_timing_error_item;
+  logic                                            carrier_resolver_valid;
+  logic                                            carrier_resolver_ready;
+  svk_soft_item_t                                  carrier_resolver_item;
+  logic                   [NUM_CARRIERS-1:0]       carrier_acq_request;
+  logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock;
+  logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock_lost;
+  logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error;
+  logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal;
+  logic                   [NUM_CARRIERS-1:0][15:0] carrier_regs_noise;
+  logic                   [NUM_CARRIERS-1:0]       carrier_regs_idle;
+
+  svk_carrier #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_config               (regs_config),
+      .regs_state                (regs_state),
+      .regs_restart              (regs_restart),
+      .timing_carrier_valid      (timing_carrier_valid),
+      .timing_carrier_ready      (timing_carrier_ready),
+      .timing_carrier_item       (timing_carrier_item),
+      .acq_carrier_valid         (acq_carrier_valid),
+      .acq_carrier_item          (acq_carrier_item),
+      .carrier_timing_error_valid(carrier_timing_error_valid),
+      .carrier_timing_error_item (carrier_timing_error_item),
+      .carrier_resolver_valid    (carrier_resolver_valid),
+      .carrier_resolver_ready    (carrier_resolver_ready),
+      .carrier_resolver_item     (carrier_resolver_item),
+      .carrier_acq_request       (carrier_acq_request),
+      .carrier_regs_lock         (carrier_regs_lock),
+      .carrier_regs_lock_lost    (carrier_regs_lock_lost),
+      .carrier_regs_mer_error    (carrier_regs_mer_error),
+      .carrier_regs_mer_signal   (carrier_regs_mer_signal),
+      .carrier_regs_noise        (carrier_regs_noise),
+      .carrier_regs_idle         (carrier_regs_idle)
+  );
+
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // ==========================================================================
+  // Expected results per carrier and run
+  // ==========================================================================
+  // Streams: 0 soft pairs, 1 timing errors, 2 MER triples
+  localparam int STREAMS = 3;
+  int                        expected      [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
+  int                        position      [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
+  int                        status_rises  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_losses [NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_locked [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_rises    [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_losses   [NUM_CARRIERS] [    MAX_RUNS];
+  int                        run_now       [NUM_CARRIERS];
+  logic   [NUM_CARRIERS-1:0] active;
+  int                        errors;
+  string                     directory;
+  int                        stall_percent;
+  int                        spacing;
+  int                        input_stalls;
+  int                        last_accept   [NUM_CARRIERS];
+  longint                    cycle;
+
+  function automatic int run_of(int carrier, svk_epoch_t epoch);
+    return run_now[carrier] - ((run_now[carrier] - int'(epoch)) & 3);
+  endfunction
+
+  task automatic load_stream(input int stream, input string name, input int width);
+    int file;
+    int carrier;
+    int run;
+    int values  [3];
+    int count;
+    file = $fopen({directory, "/", name}, "r");
+    if (file == 0) $fatal(1, "TEST FAILED cannot open %s", name);
+    forever begin
+      if (width == 1) count = $fscanf(file, "%d %d %d", carrier, run, values[0]);
+      else if (width == 2) count = $fscanf(file, "%d %d %d %d", carrier, run, values[0], values[1]);
+      else count = $fscanf(file, "%d %d %d %d %d", carrier, run, values[0], values[1], values[2]);
+      if (count != width + 2) break;
+      for (int k = 0; k < width; k++) expected[stream][carrier][run].push_back(values[k]);
+    end
+    $fclose(file);
+  endtask
+
+  task automatic load_files();
+    int file;
+    int v[9];
+    regs_config = '0;
+    regs_state  = '0;
+    active      = '0;
+    file        = $fopen({directory, "/config.txt"}, "r");
+    if (file == 0) $fatal(1, "TEST FAILED cannot open config");
+    while ($fscanf(
+        file, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
+    ) == 9) begin
+      regs_config[v[0]].modulation       = svk_modulation_e'(v[1]);
+      regs_config[v[0]].carrier_kp       = GAIN_WIDTH'(v[2]);
+      regs_config[v[0]].carrier_ki       = GAIN_WIDTH'(v[3]);
+      regs_config[v[0]].agc_reference    = 16'(v[4]);
+      regs_config[v[0]].agc_shift        = 5'(v[5]);
+      regs_config[v[0]].lock_threshold   = 16'(v[6]);
+      regs_config[v[0]].lock_window_log2 = 4'(v[7]);
+      regs_config[v[0]].mer_window_log2  = 4'(v[8]);
+      regs_state[v[0]].enable            = 1'b1;
+      active[v[0]]                       = 1'b1;
+    end
+    $fclose(file);
+    load_stream(0, "soft.txt", 2);
+    load_stream(1, "terr.txt", 1);
+    load_stream(2, "mer.txt", 3);
+    file = $fopen({directory, "/status.txt"}, "r");
+    while ($fscanf(
+        file, "%d %d %d %d %d", v[0], v[1], v[2], v[3], v[4]
+    ) == 5) begin
+      status_rises[v[0]][v[1]]  = v[2];
+      status_losses[v[0]][v[1]] = v[3];
+      status_locked[v[0]][v[1]] = v[4];
+    end
+    $fclose(file);
+  endtask
+
+  // Compare one observed tuple with the next expected one of its stream
+  task automatic check(input int stream, input int carrier, input svk_epoch_t epoch,
+                       input int values[3], input int width, input bit allow_stale);
+    int run;
+    int index;
+    run   = run_of(carrier, epoch);
+    index = position[stream][carrier][run];
+    if (run != run_now[carrier] && !allow_stale) begin
+      $display("stream %0d carrier %0d: stale output from run %0d", stream, carrier, run);
+      errors++;
+    end else if (index + width > expected[stream][carrier][run].size()) begin
+      $display("stream %0d carrier %0d run %0d: unexpected output %0d", stream, carrier, run,
+               index / width);
+      errors++;
+    end else begin
+      for (int k = 0; k < width; k++) begin
+        if (values[k] != expected[stream][carrier][run][index+k]) begin
+          if (errors < 12) begin
+            $display("stream %0d carrier %0d run %0d item %0d field %0d: got %0d want %0d", stream,
+                     carrier, run, index / width, k, values[k],
+                     expected[stream][carrier][run][index+k]);
+          end
+          errors++;
+        end
+      end
+    end
+    position[stream][carrier][run] = index + width;
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  logic accepted;
+
+  always @(posedge clk) begin
+    accepted <= timing_carrier_valid && timing_carrier_ready;
+    cycle    <= cycle + 1;
+  end
+
+  task automatic drive();
+    int file;
+    int v[6];
+    file = $fopen({directory, "/stimulus.txt"}, "r");
+    if (file == 0) $fatal(1, "TEST FAILED cannot open stimulus");
+    @(negedge clk);
+    while ($fscanf(
+        file, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]
+    ) == 6) begin
+      if (v[0] == 3) begin
+        // Reset of the whole unit in mid-traffic; every carrier starts a new run
+        rst_n = 1'b0;
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          regs_state[c].epoch = regs_state[c].epoch + 1'b1;
+          run_now[c]++;
+        end
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        continue;
+      end
+      if (v[0] == 1) begin
+        regs_restart[v[1]]     = 1'b1;
+        regs_state[v[1]].epoch = regs_state[v[1]].epoch + 1'b1;
+        run_now[v[1]]++;
+        @(negedge clk);
+        regs_restart = '0;
+        continue;
+      end
+      if (v[0] == 2) begin
+        acq_carrier_valid            = 1'b1;
+        acq_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
+        acq_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
+        acq_carrier_item.frequency   = PHASE_WIDTH'(v[2]);
+        @(negedge clk);
+        acq_carrier_valid = 1'b0;
+        continue;
+      end
+      // Optional minimum spacing between items of one carrier
+      while (cycle - last_accept[v[1]] < spacing) @(negedge clk);
+      timing_carrier_valid            = 1'b1;
+      timing_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
+      timing_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
+      timing_carrier_item.mid.i       = 16'(v[2]);
+      timing_carrier_item.mid.q       = 16'(v[3]);
+      timing_carrier_item.on_time.i   = 16'(v[4]);
+      timing_carrier_item.on_time.q   = 16'(v[5]);
+      @(negedge clk);
+      while (!accepted) begin
+        input_stalls++;
+        @(negedge clk);
+      end
+      last_accept[v[1]]    = cycle - 1;
+      timing_carrier_valid = 1'b0;
+      if (spacing == 0 && $urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
+    end
+    timing_carrier_valid = 1'b0;
+    $fclose(file);
+  endtask
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  logic [NUM_CARRIERS-1:0]       lock_previous;
+  logic [NUM_CARRIERS-1:0][79:0] mer_previous;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      carrier_resolver_ready <= ($urandom % 100) >= stall_percent;
+    end
+  end
+
+  always @(posedge clk) begin
+    int values[3];
+    if (rst_n) begin
+      if (carrier_resolver_valid && carrier_resolver_ready) begin
+        values[0] = int'(carrier_resolver_item.soft_i);
+        values[1] = int'(carrier_resolver_item.soft_q);
+        values[2] = 0;
+        check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
+              2, 1'b1);
+      end
+      if (carrier_timing_error_valid) begin
+        values[0] = int'(carrier_timing_error_item.error);
+        values[1] = 0;
+        values[2] = 0;
+        check(1, int'(carrier_timing_error_item.tag.carrier), carrier_timing_error_item.tag.epoch,
+              values, 1, 1'b0);
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (!active[c]) continue;
+        if ({carrier_regs_mer_error[c], carrier_regs_mer_signal[c], carrier_regs_noise[c]} != mer_previous[c] &&
+            carrier_regs_mer_signal[c] != 0) begin
+          values[0] = int'(carrier_regs_mer_error[c]);
+          values[1] = int'(carrier_regs_mer_signal[c]);
+          values[2] = int'(carrier_regs_noise[c]);
+          check(2, c, svk_epoch_t'(run_now[c]), values, 3, 1'b0);
+        end
+        mer_previous[c] = {
+          carrier_regs_mer_error[c], carrier_regs_mer_signal[c], carrier_regs_noise[c]
+        };
+        if (carrier_regs_lock[c] && !lock_previous[c]) seen_rises[c][run_now[c]]++;
+        if (carrier_regs_lock_lost[c]) seen_losses[c][run_now[c]]++;
+        if (carrier_regs_lock_lost[c] != carrier_acq_request[c]) begin
+          $display("carrier %0d: lock loss and acquisition request differ", c);
+          errors++;
+        end
+      end
+      lock_previous <= carrier_regs_lock;
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  function automatic logic all_received();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (position[s][c][run_now[c]] < expected[s][c][run_now[c]].size()) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("dir=%s", directory)) directory = ".";
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 0;
+    errors = 0;
+    input_stalls = 0;
+    cycle = 0;
+    for (int c = 0; c < NUM_CARRIERS; c++) last_accept[c] = -1000;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      run_now[c] = 0;
+      for (int r = 0; r < MAX_RUNS; r++) begin
+        for (int s = 0; s < STREAMS; s++) position[s][c][r] = 0;
+        status_rises[c][r]  = 0;
+        status_losses[c][r] = 0;
+        status_locked[c][r] = 0;
+        seen_rises[c][r]    = 0;
+        seen_losses[c][r]   = 0;
+      end
+    end
+    load_files();
+    rst_n                  = 1'b0;
+    regs_restart           = '0;
+    timing_carrier_valid   = 1'b0;
+    timing_carrier_item    = '0;
+    acq_carrier_valid      = 1'b0;
+    acq_carrier_item       = '0;
+    carrier_resolver_ready = 1'b0;
+    lock_previous          = '0;
+    mer_previous           = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    cycles = 0;
+    fork
+      drive();
+      while (cycles < WATCHDOG) begin
+        @(posedge clk);
+        cycles++;
+      end
+    join_any
+    if (cycles >= WATCHDOG) begin
+      $display("watchdog after %0d cycles", WATCHDOG);
+      errors++;
+    end
+    cycles = 0;
+    while (!all_received() && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (20) @(posedge clk);
+
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (!active[c]) continue;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (position[s][c][run_now[c]] != expected[s][c][run_now[c]].size()) begin
+          $display("carrier %0d stream %0d: %0d of %0d values", c, s, position[s][c][run_now[c]],
+                   expected[s][c][run_now[c]].size());
+          errors++;
+        end
+      end
+      if (seen_rises[c][run_now[c]] != status_rises[c][run_now[c]] ||
+          seen_losses[c][run_now[c]] != status_losses[c][run_now[c]] ||
+          int'(carrier_regs_lock[c]) != status_locked[c][run_now[c]]) begin
+        $display("carrier %0d: lock rises %0d losses %0d locked %0d, model %0d %0d %0d", c,
+                 seen_rises[c][run_now[c]], seen_losses[c][run_now[c]], carrier_regs_lock[c],
+                 status_rises[c][run_now[c]], status_losses[c][run_now[c]],
+                 status_locked[c][run_now[c]]);
+        errors++;
+      end
+    end
+    if (carrier_regs_idle != '1) begin
+      $display("idle low at end: %b", carrier_regs_idle);
+      errors++;
+    end
+    if (spacing != 0 && input_stalls != 0) begin
+      $display("%0d input stall cycles with items %0d clocks apart", input_stalls, spacing);
+      errors++;
+    end
+    $display("input stall cycles: %0d", input_stalls);
+    if (errors != 0) begin
+      $display("TEST FAILED %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

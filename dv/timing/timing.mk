@@ -1,0 +1,32 @@
+# ============================================================================
+# timing.mk : svk_timing unit tests
+# ============================================================================
+
+TIMING_SOURCES := -f rtl/common/svk_common.f -f rtl/timing/svk_timing.f \
+                  -f rtl/checkers/svk_timing_checkers.f dv/timing/svk_timing_tb.sv
+
+# Passes, as vector case and run arguments:
+#   mixed: five carriers interleaved (one disabled), restart and reset in mid-traffic,
+#          random gaps and back-pressure
+#   rate:  one carrier at one sample per three clocks without a stall, then back to back
+TIMING_PASSES := mixed:+gap=1:+stall=30 rate:+gap=3:+nostall rate:+gap=0:+stall=10
+
+TESTS += timing_recovery
+.PHONY: test-timing_recovery
+test-timing_recovery: venv
+	@set -eo pipefail; dir=$(BUILD)/timing_recovery; mkdir -p $$dir/mixed $$dir/rate; \
+	$(PYTHON) -B dv/timing/timing_vectors.py mixed $$dir/mixed; \
+	$(PYTHON) -B dv/timing/timing_vectors.py rate $$dir/rate; \
+	verilator $(SIM_FLAGS) --top-module svk_timing_tb $(TIMING_SOURCES) \
+	  -Mdir $$dir/obj -o svk_timing_tb >$$dir/build.log 2>&1 || \
+	  { tail -n 40 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	number=0; for pass in $(TIMING_PASSES); do \
+	  number=$$((number + 1)); \
+	  set -- $${pass//:/ }; case_name=$$1; shift; \
+	  $$dir/obj/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/$$case_name "$$@" >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number ($$pass): /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"

@@ -1,0 +1,119 @@
+// ============================================================================
+// svk_carrier_checker.sv : bound assertions for svk_carrier
+// ============================================================================
+
+module svk_carrier_checker
+  import svk_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                timing_carrier_valid,
+    input logic                                timing_carrier_ready,
+    input svk_interp_item_t                    timing_carrier_item,
+    input logic                                carrier_resolver_valid,
+    input logic                                carrier_resolver_ready,
+    input svk_soft_item_t                      carrier_resolver_item,
+    input logic             [NUM_CARRIERS-1:0] carrier_acq_request,
+    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock,
+    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock_lost,
+    input logic             [NUM_CARRIERS-1:0] regs_restart,
+    input logic                                issue_c0,
+    input svk_carrier_t                        issue_carrier_c0,
+    input logic             [             5:1] stage_valid,
+    input svk_carrier_t     [             5:1] stage_carrier,
+    input logic                                push_c6,
+    input logic             [             3:0] output_level
+);
+
+  localparam int unsigned OUTPUT_DEPTH = 8;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  a_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    carrier_resolver_valid && !carrier_resolver_ready |=> carrier_resolver_valid &&
+                                                          $stable(
+      carrier_resolver_item
+  ));
+
+  a_input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_carrier_valid && !timing_carrier_ready |=> timing_carrier_valid && $stable(
+      timing_carrier_item
+  ));
+
+  // ==========================================================================
+  // Output buffer
+  // ==========================================================================
+  a_output_level :
+  assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
+
+  a_output_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_c6 && (output_level == 4'(OUTPUT_DEPTH)) |-> carrier_resolver_ready);
+
+  // ==========================================================================
+  // One symbol per carrier before retire
+  // ==========================================================================
+  for (genvar stage = 1; stage <= 5; stage++) begin : g_stage
+    a_single_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_c0 && stage_valid[stage] |-> (stage_carrier[stage] != issue_carrier_c0));
+  end
+
+  // ==========================================================================
+  // Lock events
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    a_request_with_loss :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] == carrier_regs_lock_lost[c]);
+
+    a_loss_after_lock :
+    assert property (@(posedge clk) disable iff (!rst_n) carrier_regs_lock_lost[c] |-> $past(
+        carrier_regs_lock[c]
+    ) && !carrier_regs_lock[c]);
+
+    a_loss_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_regs_lock_lost[c] |=> !carrier_regs_lock_lost[c]);
+
+    a_restart_clears_lock :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_restart[c] |=> !carrier_regs_lock[c]);
+  end
+
+endmodule
+
+bind svk_carrier svk_carrier_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .timing_carrier_valid(timing_carrier_valid),
+    .timing_carrier_ready(timing_carrier_ready),
+    .timing_carrier_item(timing_carrier_item),
+    .carrier_resolver_valid(carrier_resolver_valid),
+    .carrier_resolver_ready(carrier_resolver_ready),
+    .carrier_resolver_item(carrier_resolver_item),
+    .carrier_acq_request(carrier_acq_request),
+    .carrier_regs_lock(carrier_regs_lock),
+    .carrier_regs_lock_lost(carrier_regs_lock_lost),
+    .regs_restart(regs_restart),
+    .issue_c0(issue_c0),
+    .issue_carrier_c0(timing_carrier_item.tag.carrier),
+    .stage_valid({
+      control[5].valid, control[4].valid, control[3].valid, control[2].valid, control[1].valid
+    }),
+    .stage_carrier({
+      control[5].tag.carrier,
+      control[4].tag.carrier,
+      control[3].tag.carrier,
+      control[2].tag.carrier,
+      control[1].tag.carrier
+    }),
+    .push_c6(push_c6),
+    .output_level(output_level)
+);
