@@ -14,8 +14,8 @@ of one carrier can follow each other in consecutive clocks without a hazard.
 context, computes the next context and writes it back in one clock. The
 context holds the search state, the eight-bit window, the bit counter of the
 1,632-bit period, hit and miss counters, the polarity flag, the polarity and
-group-phase knowledge, the group slot, the delivery flag and the map timeout
-counters, 64 bits per carrier. The search runs on the bits as they
+group-phase knowledge, the group slot, the delivery flag, the pending
+re-resolution and the map timeout counters, 66 bits per carrier. The search runs on the bits as they
 pass, so no memory is searched. A bit that completes a delivered byte is held
 in the input register until the byte queue has room, which is the only
 source of back-pressure on ``viterbi_framer``.

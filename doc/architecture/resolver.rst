@@ -59,4 +59,4 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 
 Per carrier the flops hold the code bit count, the position in the period,
 two 50-bit histories, the sweep best, the hypothesis, lock, current weight,
-timeout count and the pending toggle and flip, about 200 bits.
+timeout count and the pending resolution change and flip, about 200 bits.

@@ -23,7 +23,7 @@ default-build sizes (16 carriers, S = 4).
    * - Input buffer
      - NUM_CARRIERS x 1,024 steps x (2S + 3)
      - 180,224
-     - steps {toggle, X present, X, Y present, Y}, carrier-major
+     - steps {resolution change, X present, X, Y present, Y}, carrier-major
    * - Path metrics
      - NUM_CARRIERS x (64 x W)
      - 9,216
@@ -31,11 +31,11 @@ default-build sizes (16 carriers, S = 4).
    * - Decision ring
      - NUM_CARRIERS x 256 x 65
      - 266,240
-     - 64 decisions and the step toggle per step
+     - 64 decisions and the step's resolution change
    * - Release banks
      - 2 x 256 x 2
      - 1,024
-     - decoded bit and toggle, written newest first
+     - decoded bit and resolution change, written newest first
 
 Per-carrier pointers, levels, ring base, written-step count (saturating at
 256), release flag and path-metric valid flag sit in flops.

@@ -35,10 +35,9 @@ table lists.
 
 Each item on ``viterbi_framer`` carries one decoded bit of one carrier, in
 stream order. The unit keeps a polarity flag per carrier, cleared at restart,
-and XORs every bit with it before any other use. When an item has
-``polarity_toggle`` set, the flag is inverted first, so the announced
-inversion applies to that bit and every later bit. ``viterbi_framer_ready``
-is low only while the byte queue inside the unit is full, which happens when
+and XORs every bit with it before any other use. The flag changes only at sync
+positions (sections 4 and 5). ``viterbi_framer_ready`` is low only while the
+byte queue inside the unit is full, which happens when
 ``framer_rs_ready`` has been low for some time. Items of a disabled carrier
 and items whose epoch differs from the carrier's current epoch are accepted
 and discarded.
@@ -95,17 +94,74 @@ known, the first sync position whose window is 0xB8 is taken as group slot 0,
 and the slot then advances by one per sync position, modulo 8. The group
 phase is confirmed by the next sync position that is a hit. If that position
 is a slip instead, the supposed group start was a majority sync after an
-unannounced inversion, so the group phase is dropped and searched again, and
+inversion, so the group phase is dropped and searched again, and
 any delivery started at it is abandoned (it has delivered nothing yet).
 
-A slip means that the stream inverted without an announcement. The polarity
-flag is inverted at that sync position, and ``framer_regs_polarity_slip[c]``
-pulses if the carrier is in LOCK. Bits between the inversion and its
-detection are delivered inverted. An inversion announced with
-``polarity_toggle`` is corrected from the flagged bit on, so the next sync
-position is a hit and nothing is counted.
+A slip means that the stream inverted. The polarity flag is inverted at that
+sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
+in LOCK and no re-resolution is pending (section 5). Bits between the
+inversion and its detection are delivered inverted.
 
-5. Descrambling and deinterleaving
+5. Re-resolution
+~~~~~~~~~~~~~~~~
+
+A bit with ``resolution_change`` set, called a mark below, follows a change of
+map in the resolver. The resolver cannot tell whether the change inverted the
+decoded stream, so the polarity is open until a sync byte shows it. In VERIFY
+and LOCK a mark makes a re-resolution pending for the carrier. The polarity flag is left as it
+is, and delivery continues with it. In HUNT the bit is ignored, because the
+polarity is found again after every HUNT exit. A mark does nothing in VERIFY
+that an unannounced inversion would not do, because a slip is not counted
+there, but it covers a carrier that enters LOCK before the settling sync.
+
+A pending re-resolution is settled at the first sync position, from the
+marked bit on, at which the group phase is known and the window is the
+expected value or its complement. The classification of section 3 applies
+unchanged, and the table gives the effect of each result.
+
+.. list-table:: Sync position with a re-resolution pending and the group phase known
+   :header-rows: 1
+
+   * - Window
+     - Result
+     - Effect
+   * - expected value
+     - hit
+     - polarity kept, re-resolution settled
+   * - complement of the expected value
+     - slip
+     - polarity flag inverted and the sync byte delivered complemented, as
+       for any slip, but ``framer_regs_polarity_slip[c]`` does not pulse.
+       Re-resolution settled
+   * - other
+     - miss
+     - miss counted as in section 3, re-resolution still pending
+
+The following cases follow from the rule.
+
+* A mark on one of the eight bits of a sync byte, the sync position
+  included, leaves bits of both polarities in the window if the polarity
+  changed. The window then matches neither value and is a miss, and the next
+  sync position settles the mark. If the polarity did not change, the window
+  is a hit and settles it.
+* Any number of marks before the settling sync position count as one, and
+  one slip at most is left uncounted.
+* Sync positions without a known group phase do not settle a mark, and the
+  polarity and group search of section 4 runs on them as usual. A group start
+  found after an inversion is abandoned at the next sync position as in
+  section 4, and that slip settles the mark without being counted.
+* A slip at a sync position after the settling one, with no new mark, is
+  counted.
+* The pending state is cleared when the carrier enters HUNT and at restart.
+
+The bytes between the change of polarity and the settling sync position are
+delivered with the old polarity, so they are inverted if the stream inverted,
+and a mixed sync byte is delivered as received. The deinterleaver spreads
+them over the codewords that were in transmission at the time, and the RS
+decoder corrects them or flags the codewords as uncorrectable. This is
+accepted, because the bits decoded around a carrier slip are in error anyway.
+
+6. Descrambling and deinterleaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Delivery starts at the first sync position in LOCK that is group slot 0 and
@@ -124,7 +180,7 @@ codewords n + 1, n + 2 and so on follow with no gap. A sync loss can cut a
 codeword short. The RS decoder discards such a codeword when the next byte
 with ``first`` set arrives.
 
-6. Output
+7. Output
 ~~~~~~~~~
 
 Each item on ``framer_rs`` carries one byte of a deinterleaved codeword in
@@ -133,7 +189,7 @@ polarity correction (0x47, or 0xB8 for the first packet of a group). A sync
 byte that was classified as a slip is delivered complemented, so it shows the
 expected value. A sync byte that was a miss is delivered as received.
 
-7. Map flip request
+8. Map flip request
 ~~~~~~~~~~~~~~~~~~~
 
 While the carrier is in HUNT or VERIFY, the unit counts its accepted bits.
@@ -142,7 +198,7 @@ pulses and the count starts again from zero. The count is cleared when the
 carrier enters LOCK and at restart. A framer_map_timeout of 0 disables the
 request. The request is raised at every code rate.
 
-8. Events
+9. Events
 ~~~~~~~~~
 
 Events pulse for one clock, two clocks after the clock in which the unit
@@ -157,16 +213,16 @@ the byte queue is full. At most one carrier has an event in a clock.
    * - ``framer_regs_sync_loss[c]``
      - LOCK left after framer_misses misses in a row
    * - ``framer_regs_polarity_slip[c]``
-     - Slip at a sync position in LOCK
+     - Slip at a sync position in LOCK with no re-resolution pending
    * - ``framer_resolver_flip[c]``
      - Map timeout reached out of lock
 
-9. Restart
-~~~~~~~~~~
+10. Restart
+~~~~~~~~~~~
 
 A reset clears every carrier as a restart does and empties the queues. A
 restart of carrier c returns its search to HUNT, clears its polarity flag,
-counters and map timeout count, and stops its delivery. Items of c that
+pending re-resolution, counters and map timeout count, and stops its delivery. Items of c that
 carry an earlier epoch are discarded wherever they are, except the bytes
 already in the two-entry output buffer, which leave under the handshake and
 are discarded by the RS decoder. ``framer_regs_idle[c]`` is low while such an

@@ -192,18 +192,20 @@ own decision, and it is mapped with the hypothesis held before that decision.
      - the mapped soft value of SOFT_WIDTH bits, sign-extended
    * - position
      - (n + p) mod L, 0 to L - 1
-   * - polarity_toggle
-     - 1 on the first code bit sent after a map change that inverts the decoded
-       stream
+   * - resolution_change
+     - 1 on the first code bit sent after a change of map
 
-Maps are defined modulo 180 degrees, so a re-resolution can leave the decoded
-stream inverted. The unit cannot observe the direction of a slip. It takes
-every map change as a +90 degree rotation of the received constellation and
-sets polarity_toggle for the changes from map 1 to map 0 and from map 2 to map
-3. Other changes, the first lock after a restart and a flip (section 6) set
-no toggle. The framer inverts its polarity when it sees the toggle and does
-not count that as a 180 degree slip. A -90 degree slip therefore reaches the
-framer with the opposite polarity and is counted there once more.
+Maps are defined modulo 180 degrees, so a +90 degree and a -90 degree slip
+from the same map lead to the same new map, and the decoded stream is inverted
+after one of them only. The unit cannot observe the direction of a slip and
+therefore leaves the polarity to the framer. It sets resolution_change on the
+first code bit sent after every change of map, whatever caused it: a window
+decision of a locked carrier (a switch, or a slip followed by the best
+hypothesis), a flip (section 6), and a lock that follows a lost lock on a map
+other than the one last held. The first lock after a restart and a change of
+phase alone set no mark. Because a decision takes effect from the next code
+bit, the marked bit is the code bit after the decision when the carrier stays
+locked, and the first code bit sent after a new lock otherwise.
 
 6. Rate 5/6 pairs
 ~~~~~~~~~~~~~~~~~

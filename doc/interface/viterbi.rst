@@ -54,8 +54,11 @@ present or erased.
 The held X1 pairs only with the next code bit of the carrier, and only if that
 bit has position 1. A position-1 bit with no held X1 forms a step with X
 erased, and a held X1 followed by any other position is discarded. Positions
-at or past the period length are dropped. The polarity_toggle of a step is the
-OR of the toggles of its code bits.
+at or past the period length are dropped. The resolution_change of a step is
+the OR of the resolution_change bits of its code bits. A held X1 that is
+discarded passes its bit on to the next code bit of the carrier, which forms a
+step or is held in turn. The bit is therefore lost only with a restart or with
+a code bit dropped for its position.
 
 Steps are numbered per carrier from k = 0 at the carrier's restart.
 
@@ -120,7 +123,7 @@ incomplete block wait for the rest of the block, and the decoder has no flush.
 
 Decoded bits leave on viterbi_framer as svk_bit_item_t in step order per
 carrier, with the tag of the carrier's epoch, data = the decoded bit and
-polarity_toggle = the toggle of the same step. Releases of different carriers
+resolution_change = that of the same step. Releases of different carriers
 follow the order in which their blocks complete and never interleave within a
 release. The order between carriers is otherwise free.
 

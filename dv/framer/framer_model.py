@@ -79,6 +79,19 @@ class Transmitter:
         return out
 
 
+def spoiled(lead, first, end):
+    """Transmitted codewords holding a byte sent with bits first to end - 1,
+    the bits being counted in a stream that starts lead bits before the
+    transmitter's first bit. A byte sent at interleaved position p on branch
+    j = p mod 12 belongs to codeword p // 204 - j."""
+    words = set()
+    for position in range((first - lead) // 8, (end - lead + 7) // 8):
+        word = position // CODEWORD - position % BRANCHES
+        if word >= 0:
+            words.add(word)
+    return sorted(words)
+
+
 def generate_reset(args):
     """Two carriers locked and delivering when the whole unit is reset."""
     rng = random.Random(args.seed)
@@ -101,10 +114,10 @@ def generate_reset(args):
     with open(args.stimulus, "w") as handle:
         for carrier in carriers:
             handle.write(f"C {carrier} 3 3 0\n")
-        for number, (carrier, kind, epoch, value, toggle) in enumerate(schedule):
+        for number, (carrier, kind, epoch, value, mark) in enumerate(schedule):
             if number == reset_at:
                 handle.write("Z 0 0 0 0\n")
-            handle.write(f"{kind} {carrier} {epoch} {value} {toggle}\n")
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
     with open(args.expected, "w") as handle:
         for carrier, words in notes:
             for word in words:
@@ -121,21 +134,31 @@ def generate(args):
     config = {}
     notes = []
 
-    def stream(items, epoch, bits, toggles=()):
-        toggle_set = set(toggles)
-        for index, value in enumerate(bits):
-            items.append(("B", epoch, value, int(index in toggle_set)))
+    spoils = {}
 
-    # Carrier 0: random payload, an announced inversion part way through
+    def stream(items, epoch, bits, marks=()):
+        mark_set = set(marks)
+        for index, value in enumerate(bits):
+            items.append(("B", epoch, value, int(index in mark_set)))
+
+    def invert_from(bits, start):
+        return bits[:start] + [b ^ 1 for b in bits[start:]]
+
+    # Carrier 0: random payload, a re-resolution that inverts the stream 37
+    # bits ahead of a sync byte. That sync shows the new polarity, nothing is
+    # counted, and the bytes in between leave inverted.
     tx = Transmitter(rng, identical=False)
-    bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + tx.bits(args.codewords)
-    flip_at = len(bits) - 20 * 8 * CODEWORD - 37
-    bits = bits[:flip_at] + [b ^ 1 for b in bits[flip_at:]]
+    lead = rng.randrange(900, 1600)
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    sync_at = len(bits) - 20 * 8 * CODEWORD
+    flip_at = sync_at - 37
+    bits = invert_from(bits, flip_at)
     items = []
-    stream(items, 0, bits, toggles=[flip_at])
+    stream(items, 0, bits, marks=[flip_at])
     carriers[0] = items
     config[0] = (3, 3, 0)
     notes.append(("X", 0, 0, tx.codewords))
+    spoils[(0, 0)] = spoiled(lead, flip_at, sync_at)
 
     # Carrier 1: identical packets, inverted from the start, one unannounced slip
     tx = Transmitter(rng, identical=True)
@@ -210,6 +233,54 @@ def generate(args):
     config[5] = (12, 3, 0)
     notes.append(("X", 5, 0, tx.codewords))
 
+    # Carrier 6: re-resolutions that keep the polarity, one 500 bits ahead of
+    # a sync byte and one on the fifth bit of a later sync byte. Both syncs
+    # are hits, so the polarity is kept and nothing is counted.
+    tx = Transmitter(rng, identical=False)
+    lead = rng.randrange(900, 1600)
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    first_mark = lead + 30 * 8 * CODEWORD - 500
+    second_mark = lead + 40 * 8 * CODEWORD + 4
+    items = []
+    stream(items, 0, bits, marks=[first_mark, second_mark])
+    carriers[6] = items
+    config[6] = (3, 3, 0)
+    notes.append(("X", 6, 0, tx.codewords))
+
+    # Carrier 7: a re-resolution that keeps the polarity, then an unannounced
+    # inversion eight codewords later, which is counted once
+    tx = Transmitter(rng, identical=False)
+    lead = rng.randrange(900, 1600)
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    mark = lead + 28 * 8 * CODEWORD - 900
+    bits = invert_from(bits, lead + 36 * 8 * CODEWORD - 300)
+    items = []
+    stream(items, 0, bits, marks=[mark])
+    carriers[7] = items
+    config[7] = (3, 3, 0)
+    notes.append(("X", 7, 0, tx.codewords))
+
+    # Carrier 8: two re-resolutions ahead of one sync byte, the first of them
+    # inverting, then an inverting one on the fourth bit of a sync byte. That
+    # byte mixes both polarities and is a miss, and the next sync settles the
+    # polarity. Neither inversion is counted.
+    tx = Transmitter(rng, identical=False)
+    lead = rng.randrange(900, 1600)
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    first_sync = lead + 36 * 8 * CODEWORD
+    first_mark = first_sync - 700
+    second_mark = first_sync - 200
+    mixed_sync = lead + 46 * 8 * CODEWORD
+    third_mark = mixed_sync + 3
+    bits = invert_from(invert_from(bits, first_mark), third_mark)
+    items = []
+    stream(items, 0, bits, marks=[first_mark, second_mark, third_mark])
+    carriers[8] = items
+    config[8] = (3, 3, 0)
+    notes.append(("X", 8, 0, tx.codewords))
+    spoils[(8, 0)] = sorted(set(spoiled(lead, first_mark, first_sync)) |
+                            set(spoiled(lead, mixed_sync, mixed_sync + 8 * CODEWORD)))
+
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
     while any(cursors[c] < len(carriers[c]) for c in carriers):
@@ -221,20 +292,27 @@ def generate(args):
         for carrier in sorted(config):
             hits, misses, timeout = config[carrier]
             handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
-        for carrier, kind, epoch, value, toggle in schedule:
-            handle.write(f"{kind} {carrier} {epoch} {value} {toggle}\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
     with open(args.expected, "w") as handle:
         for _, carrier, epoch, words in notes:
             for word in words:
                 handle.write(f"{carrier} {epoch} {word.hex()}\n")
+        for (carrier, epoch), words in spoils.items():
+            handle.write(f"! {carrier} {epoch} " + " ".join(str(w) for w in words) + "\n")
         handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}\n")
 
 
 def check(args):
     expected = {}
     meta = {}
+    spoils = {}
     with open(args.expected) as handle:
         for line in handle:
+            if line.startswith("!"):
+                fields = [int(x) for x in line.split()[1:]]
+                spoils[(fields[0], fields[1])] = set(fields[2:])
+                continue
             if line.startswith("#"):
                 fields = line.split()
                 meta = {fields[i]: int(fields[i + 1]) for i in range(1, len(fields), 2)}
@@ -301,6 +379,10 @@ def check(args):
             if index is not None and tolerate(key[0], number):
                 index += 1
                 continue
+            # Bytes between a re-resolution and the sync that settles it
+            if index is not None and index in spoils.get(key, ()):
+                index += 1
+                continue
             # A new run starts after a fresh lock. Delivery cannot start before
             # the first group start after the stream begins, which also settles
             # the choice among equal codewords of an identical payload.
@@ -330,7 +412,7 @@ def check(args):
     flips_expected = meta["noise"] // (8 * CODEWORD * meta["timeout"])
     # Carrier, epoch, runs allowed, least codewords compared
     cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
-             (4, 0, 1, 40), (5, 0, 1, 40)]
+             (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20)]
     for carrier, epoch, runs_allowed, least in cases:
         runs, checked, last = segments((carrier, epoch))
         if runs == 0 or runs > runs_allowed:
@@ -345,7 +427,8 @@ def check(args):
     # Event totals per carrier: losses, slips, flips
     for carrier, wanted in ((0, [0, 0, 0]), (1, [0, 1, 0]), (2, [1, 0, 0]),
                             (3, [0, 0, flips_expected]), (4, [0, 1, 0]),
-                            (5, [0, 0, 0])):
+                            (5, [0, 0, 0]), (6, [0, 0, 0]), (7, [0, 1, 0]),
+                            (8, [0, 0, 0])):
         got = events.get(carrier, [0, 0, 0, 0])[:3]
         if got != wanted:
             fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")

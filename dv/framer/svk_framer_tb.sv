@@ -6,7 +6,7 @@ module svk_framer_tb;
 
   import svk_pkg::*;
 
-  localparam int unsigned NUM_CARRIERS = 6;
+  localparam int unsigned NUM_CARRIERS = 9;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned VALID_PERCENT = 60;
   localparam int unsigned READY_PERCENT = 70;
@@ -60,7 +60,7 @@ module svk_framer_tb;
     int           carrier;
     int           epoch;
     int           value;
-    int           toggle;
+    int           mark;
   } stimulus_t;
 
   stimulus_t   stimulus     [           $];
@@ -81,13 +81,13 @@ module svk_framer_tb;
     handle = $fopen("stimulus.txt", "r");
     if (handle == 0) $fatal(1, "TEST FAILED no stimulus.txt");
     while ($fscanf(
-        handle, "%s %d %d %d %d", kind, item.carrier, item.epoch, item.value, item.toggle
+        handle, "%s %d %d %d %d", kind, item.carrier, item.epoch, item.value, item.mark
     ) == 5) begin
       item.kind = kind[0];
       if (item.kind == "C") begin
         regs_config[item.carrier].framer_hits        = 4'(item.epoch);
         regs_config[item.carrier].framer_misses      = 4'(item.value);
-        regs_config[item.carrier].framer_map_timeout = 16'(item.toggle);
+        regs_config[item.carrier].framer_map_timeout = 16'(item.mark);
       end else begin
         stimulus.push_back(item);
       end
@@ -163,11 +163,11 @@ module svk_framer_tb;
         end else if (stimulus[0].kind == "B" && (present_now || $urandom_range(
                 99
             ) < VALID_PERCENT)) begin
-          viterbi_framer_valid                <= 1'b1;
-          viterbi_framer_item.tag.carrier     <= svk_carrier_t'(stimulus[0].carrier);
-          viterbi_framer_item.tag.epoch       <= svk_epoch_t'(stimulus[0].epoch);
-          viterbi_framer_item.data            <= stimulus[0].value[0];
-          viterbi_framer_item.polarity_toggle <= stimulus[0].toggle[0];
+          viterbi_framer_valid                  <= 1'b1;
+          viterbi_framer_item.tag.carrier       <= svk_carrier_t'(stimulus[0].carrier);
+          viterbi_framer_item.tag.epoch         <= svk_epoch_t'(stimulus[0].epoch);
+          viterbi_framer_item.data              <= stimulus[0].value[0];
+          viterbi_framer_item.resolution_change <= stimulus[0].mark[0];
           used[stimulus[0].carrier] = 1'b1;
         end
         present_now = 1'b0;

@@ -10,8 +10,8 @@ from collections import defaultdict
 import resolver_model as rm
 
 TAIL_BITS = 800
-# polarity implied by a map change, taking a slip as +90 degrees
-TOGGLE = {(1, 0): 1, (2, 3): 1}
+# code bits compared on each side of a map change
+SIDE_BITS = 64
 
 
 def expected_bits(case, m, phase):
@@ -21,6 +21,48 @@ def expected_bits(case, m, phase):
         a, b = rm.MAPS[m](i, q)
         out.extend([a] if case["mod"] == "BPSK" else [a, b])
     return [(v, (n + phase) % length) for n, v in enumerate(out)]
+
+
+def matches(got, reference, start):
+    """got[0:] equals reference[start:] in value and position."""
+    if start < 0 or start + len(got) > len(reference):
+        return False
+    return all(g[:2] == r for g, r in zip(got, reference[start:start + len(got)]))
+
+
+def check_change(case, got, lock_m, phase):
+    """Resolution changes against the rule: one mark on the first code bit
+    sent after a map change, none for the first lock or for a kept map.
+    Returns a fault or None."""
+    marks = [j for j, (_, _, t) in enumerate(got) if t]
+    flipped = case["kind"] == "flip" and case["rate"] == "5/6"
+    if case["kind"] != "slip" and not flipped:
+        return None if not marks else "%d resolution changes, want none" % len(marks)
+    if len(marks) != 1:
+        return "%d resolution changes, want one" % len(marks)
+    before = case["map_before"] if case["kind"] == "slip" else 3 - lock_m
+    old = expected_bits(case, before, phase)
+    new = expected_bits(case, lock_m, phase)
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    # The first bit sent follows the decision that locked, at bit (k + 1) 2^w + L - 1
+    first = [n for n in range(window + length, len(old), window)
+             if matches(got[:SIDE_BITS], old, n)]
+    if not first:
+        return "first code bits sent match no lock decision under map %d" % before
+    j = marks[0]
+    n = first[0] + j
+    if j < SIDE_BITS or not matches(got[j - SIDE_BITS:j], old, n - SIDE_BITS):
+        return "code bits before the mark are not those of map %d" % before
+    if case["kind"] == "slip":
+        # after a slip the mark is on the first bit after a window decision
+        after = [m for m in range(window + length, len(new), window)
+                 if matches(got[j:j + SIDE_BITS], new, m)]
+        if not after:
+            return "mark not on the first code bit after a window decision to map %d" % lock_m
+    elif not matches(got[j:j + SIDE_BITS], new, n):
+        return "code bits from the mark on are not those of map %d" % lock_m
+    return None
 
 
 def main():
@@ -53,6 +95,7 @@ def main():
     elif tb_errors:
         failures.append("%d testbench errors" % tb_errors)
     counts = defaultdict(int)
+    slips = []
     for case in cases:
         key = (case["carrier"], case["generation"])
         name = "%s %s %s offset %d %s (carrier %d generation %d)" % (
@@ -79,10 +122,11 @@ def main():
         want_slips = 1 if case["kind"] == "slip" else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
-        want_toggles = TOGGLE.get((case["map_before"], case["map"]), 0) if case["kind"] == "slip" else 0
-        toggles = sum(t for _, _, t in got)
-        if toggles != want_toggles:
-            failures.append(name + ": %d polarity toggles, want %d" % (toggles, want_toggles))
+        fault = check_change(case, got, m, phase)
+        if fault:
+            failures.append(name + ": " + fault)
+        elif case["kind"] == "slip":
+            slips.append("%d to %d" % (case["map_before"], m))
         reference = expected_bits(case, m, phase)
         if len(got) < TAIL_BITS:
             failures.append(name + ": only %d code bits" % len(got))
@@ -102,7 +146,7 @@ def main():
     if failures:
         print("TEST FAILED %d faults (%s passed)" % (len(failures), summary))
         sys.exit(1)
-    print("TEST PASSED %s cases" % summary)
+    print("TEST PASSED %s cases, marked slips from map %s" % (summary, ", ".join(sorted(slips))))
 
 
 if __name__ == "__main__":

@@ -75,8 +75,9 @@ def main():
                     cases.append({"kind": "sweep", "mod": mod, "rate": rate, "offset": offset,
                                   "transform": [name]})
 
-    # 90 degree slips in both directions
-    for rate, name, turn in [("1/2", "I", "R"), ("3/4", "S", "R3"), ("7/8", "R", "R"), ("2/3", "RS", "R3")]:
+    # 90 degree slips in both directions, both from map 0 at 1/2 and from map 2 at 3/4
+    for rate, name, turn in [("1/2", "I", "R"), ("3/4", "S", "R3"), ("7/8", "R", "R"), ("2/3", "RS", "R3"),
+                             ("1/2", "I", "R3"), ("3/4", "S", "R")]:
         cases.append({"kind": "slip", "mod": "QPSK", "rate": rate, "offset": 0,
                       "transform": [name], "turn": turn})
 

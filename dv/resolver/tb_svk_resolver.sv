@@ -174,7 +174,7 @@ module tb_svk_resolver;
         age = int'(2'(regs_state[c].epoch - resolver_viterbi_item.tag.epoch));
         $fdisplay(log_fd, "EMIT %0d %0d %0d %0d %0d", c, generation[c] - age,
                   int'(resolver_viterbi_item.value), resolver_viterbi_item.position,
-                  resolver_viterbi_item.polarity_toggle);
+                  resolver_viterbi_item.resolution_change);
       end
       if (resolver_acq_request != resolver_regs_timeout) begin
         errors++;

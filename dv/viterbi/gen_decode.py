@@ -10,8 +10,8 @@ import numpy as np
 import viterbi_model as vm
 
 
-def carrier_items(rng, rate, n_steps, ebn0_db, soft_width, toggles, jump):
-    """Code bits of one carrier: (value, position, toggle), the input bits."""
+def carrier_items(rng, rate, n_steps, ebn0_db, soft_width, changes, jump):
+    """Code bits of one carrier: (value, position, change), the input bits."""
     order = vm.ORDERS[rate]
     period_steps = max(k for _, k in order) + 1
     n_steps -= n_steps % period_steps
@@ -22,13 +22,18 @@ def carrier_items(rng, rate, n_steps, ebn0_db, soft_width, toggles, jump):
     received = 1.0 - 2.0 * code + sigma * rng.standard_normal(len(code))
     step = 2.0 / (1 << (soft_width - 1))
     values = vm.quantize(received, step, soft_width)
-    toggle = np.zeros(len(code), dtype=np.int64)
-    for _ in range(toggles):
-        toggle[rng.integers(0, len(code))] = 1
-    items = [(int(values[i]), int(positions[i]), int(toggle[i])) for i in range(len(code))]
+    change = np.zeros(len(code), dtype=np.int64)
+    for _ in range(changes):
+        change[rng.integers(0, len(code))] = 1
+    items = [(int(values[i]), int(positions[i]), int(change[i])) for i in range(len(code))]
     if jump:
-        # a resolver phase change: three code bits lost in mid-stream
+        # A resolver phase change: three code bits lost in mid-stream just after
+        # a marked X1, which the decoder discards while keeping its mark
         cut = len(items) // 2 + 1
+        while items[cut - 1][1] != 0:
+            cut += 1
+        value, position, _ = items[cut - 1]
+        items[cut - 1] = (value, position, 1)
         items = items[:cut] + items[cut + 3:]
     return items, bits
 
@@ -61,7 +66,7 @@ def main():
         for g in range(n_gen):
             steps = args.steps // 2 if (c == restart_carrier and g == 0) else args.steps
             items, bits = carrier_items(rng, rate, steps, ebn0, args.soft_width,
-                                        toggles=3 if c in (1, 6) else 0, jump=(c == 7 and args.rate is None))
+                                        changes=3 if c in (1, 6) else 0, jump=(c == 7 and args.rate is None))
             decoded = vm.decode_bitexact(vm.assemble_steps(items, rate), args.soft_width)
             if not noisy and (c != 7 or args.rate is not None):
                 got = np.array([b for b, _ in decoded], dtype=np.int64)
@@ -96,8 +101,8 @@ def main():
                 else:
                     live.remove(c)
                 continue
-            value, position, toggle = generations[g][i]
-            f.write("1 %d %d %d %d\n" % (c, position, value, toggle))
+            value, position, change = generations[g][i]
+            f.write("1 %d %d %d %d\n" % (c, position, value, change))
             cursor[c][1] = i + 1
     total = sum(len(o) for out in expected for o in out)
     print("generated %d carriers, %d expected bits" % (active, total))

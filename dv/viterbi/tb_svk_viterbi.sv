@@ -88,7 +88,7 @@ module tb_svk_viterbi;
   int stimulus_carrier[$];
   int stimulus_position[$];
   int stimulus_value[$];
-  int stimulus_toggle[$];
+  int stimulus_change[$];
   int stimulus_index;
 
   initial begin
@@ -98,7 +98,7 @@ module tb_svk_viterbi;
     int    c;
     int    position;
     int    value;
-    int    toggle;
+    int    change;
 
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 100;
@@ -121,7 +121,7 @@ module tb_svk_viterbi;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
-        fd, "%d %d %d %d %d", kind, c, position, value, toggle
+        fd, "%d %d %d %d %d", kind, c, position, value, change
     ) == 5) begin
       if (kind == 0) begin
         regs_config[c].code_rate = svk_code_rate_e'(position);
@@ -131,7 +131,7 @@ module tb_svk_viterbi;
         stimulus_carrier.push_back(c);
         stimulus_position.push_back(position);
         stimulus_value.push_back(value);
-        stimulus_toggle.push_back(toggle);
+        stimulus_change.push_back(change);
       end
     end
     $fclose(fd);
@@ -166,7 +166,7 @@ module tb_svk_viterbi;
             resolver_viterbi_item.tag.epoch <= regs_state[c].epoch;
             resolver_viterbi_item.value <= MAX_SOFT_WIDTH'(stimulus_value[stimulus_index]);
             resolver_viterbi_item.position <= PUNCTURE_POS_BITS'(stimulus_position[stimulus_index]);
-            resolver_viterbi_item.polarity_toggle <= stimulus_toggle[stimulus_index][0];
+            resolver_viterbi_item.resolution_change <= stimulus_change[stimulus_index][0];
           end
         end
       end
@@ -209,7 +209,7 @@ module tb_svk_viterbi;
       c   = int'(viterbi_framer_item.tag.carrier);
       age = int'(2'(regs_state[c].epoch - viterbi_framer_item.tag.epoch));
       g   = generation[c] - age;
-      got = {viterbi_framer_item.polarity_toggle, viterbi_framer_item.data};
+      got = {viterbi_framer_item.resolution_change, viterbi_framer_item.data};
       if (count_only && c < NUM_CARRIERS && g == 0 && expected[c][g].size() == 0) begin
         // bits past the measured range
       end else if (c >= NUM_CARRIERS || g < 0 || expected[c][g].size() == 0) begin

@@ -35,8 +35,7 @@ test-viterbi_decode_corner: venv
 	$(BUILD)/viterbi_decode_corner/obj/tb $(SIM_RUN_ARGS) +seed=12 +ready_percent=90 +valid_percent=100 \
 	  +stimulus=$(BUILD)/viterbi_decode_corner/stimulus.txt +expected=$(BUILD)/viterbi_decode_corner/expected.txt
 
-# Rate-1/2 BER against the floating-point decoder, 200,000 bits per point.
-# About a minute, so it runs on its own rather than in the test list.
+# Rate-1/2 BER against the floating-point decoder, 200,000 bits per point
 TESTS += viterbi_ber_target
 
 .PHONY: test-viterbi_ber_target

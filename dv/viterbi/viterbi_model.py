@@ -75,29 +75,32 @@ def quantize(received, step, soft_width):
 
 
 def assemble_steps(items, rate):
-    """Items (value, position, toggle) to trellis steps, with the decoder's
+    """Items (value, position, change) to trellis steps, with the decoder's
     rules: position 0 is held, position 1 pairs with a held X1, every other
-    position forms a step alone, positions past the period are dropped."""
+    position forms a step alone, positions past the period are dropped. A
+    held X1 that is discarded passes its resolution change to the next item."""
     length = len(ORDERS[rate])
     steps = []
     held = None
-    for value, position, toggle in items:
+    for value, position, change in items:
         if position >= length:
             continue
+        if held is not None:
+            change |= held[1]
         if position == 0:
-            held = (value, toggle)
+            held = (value, change)
             continue
         if position == 1:
             if held is not None:
-                steps.append((1, held[0], 1, value, toggle | held[1]))
+                steps.append((1, held[0], 1, value, change))
             else:
-                steps.append((0, 0, 1, value, toggle))
+                steps.append((0, 0, 1, value, change))
         else:
             is_x = ORDERS[rate][position][0]
             if is_x:
-                steps.append((1, value, 0, 0, toggle))
+                steps.append((1, value, 0, 0, change))
             else:
-                steps.append((0, 0, 1, value, toggle))
+                steps.append((0, 0, 1, value, change))
         held = None
     return steps
 
@@ -131,7 +134,7 @@ def _best_state(metric, width):
 
 def decode_bitexact(steps, soft_width):
     """Bit-exact model of the decoder for one carrier and one epoch.
-    Returns the released (bit, toggle) pairs in step order."""
+    Returns the released (bit, change) pairs in step order."""
     width = metric_width(soft_width)
     mask = (1 << width) - 1
     offset = 1 << (soft_width - 1)
@@ -139,14 +142,14 @@ def decode_bitexact(steps, soft_width):
     metric = np.zeros(STATES, dtype=np.int64)
     blocks = len(steps) // BLOCK_STEPS
     decisions = np.zeros((blocks * BLOCK_STEPS, STATES), dtype=np.int64)
-    toggles = np.zeros(blocks * BLOCK_STEPS, dtype=np.int64)
+    changes = np.zeros(blocks * BLOCK_STEPS, dtype=np.int64)
     released_bits = []
     written = 0
     released = False
     for block in range(blocks):
         for j in range(BLOCK_STEPS):
             k = block * BLOCK_STEPS + j
-            x_present, x_value, y_present, y_value, toggle = steps[k]
+            x_present, x_value, y_present, y_value, change = steps[k]
             xm = x_value + offset
             ym = y_value + offset
             cost_x = (full - xm, xm) if x_present else (0, 0)
@@ -157,7 +160,7 @@ def decode_bitexact(steps, soft_width):
             d = (((c1 - c0) & mask) >> (width - 1)) & 1
             metric = np.where(d == 1, c1, c0)
             decisions[k] = d
-            toggles[k] = toggle
+            changes[k] = change
         written = min(written + BLOCK_STEPS, RING_STEPS)
         if written >= BLOCK_STEPS + TRACEBACK_STEPS:
             length = RING_STEPS if not released else BLOCK_STEPS + TRACEBACK_STEPS
@@ -169,7 +172,7 @@ def decode_bitexact(steps, soft_width):
             for j in range(length):
                 k = end - j
                 if j >= length - release:
-                    out.append((state >> 5, int(toggles[k])))
+                    out.append((state >> 5, int(changes[k])))
                 state = ((state << 1) & (STATES - 1)) | int(decisions[k, state])
             released_bits.extend(reversed(out))
     return released_bits

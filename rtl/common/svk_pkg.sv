@@ -188,13 +188,13 @@ package svk_pkg;
     svk_tag_t                         tag;
     logic signed [MAX_SOFT_WIDTH-1:0] value;
     logic [PUNCTURE_POS_BITS-1:0]     position;
-    logic                             polarity_toggle;
+    logic                             resolution_change;
   } svk_code_bit_item_t;
 
   typedef struct packed {
     svk_tag_t tag;
     logic     data;
-    logic     polarity_toggle;
+    logic     resolution_change;
   } svk_bit_item_t;
 
   typedef struct packed {

@@ -44,6 +44,7 @@ package svk_framer_pkg;
     logic                      group_confirmed;
     logic [2:0]                group_slot;
     logic                      delivering;
+    logic                      resolution_pending;
     logic [BIT_COUNT_BITS-1:0] hunt_bits;
     logic [TIMEOUT_BITS-1:0]   hunt_units;
   } svk_framer_sync_context_t;

@@ -49,6 +49,7 @@ module svk_framer_sync
       group_confirmed: 1'b0,
       group_slot: '0,
       delivering: 1'b0,
+      resolution_pending: 1'b0,
       hunt_bits: '0,
       hunt_units: '0
   };
@@ -110,6 +111,7 @@ module svk_framer_sync
   logic                                          lock_lost;
   logic                                          slip_counted;
   logic                                          flip_due;
+  logic                                          resolution_open;
 
   always_comb begin
     context_now = contexts[carrier_s0];
@@ -120,9 +122,13 @@ module svk_framer_sync
                                                                      regs_config[carrier_s0].framer_misses;
     timeout_units = regs_config[carrier_s0].framer_map_timeout;
 
-    // An announced inversion applies from this bit on
-    context_next.invert = context_now.invert ^ item_s0.polarity_toggle;
-    window = {context_now.window[6:0], item_s0.data ^ context_next.invert};
+    // A re-resolution leaves the polarity open until a sync byte shows it.
+    // HUNT ignores the mark, because polarity is found again after HUNT.
+    resolution_open = context_now.resolution_pending ||
+                      (item_s0.resolution_change && (context_now.state != SYNC_HUNT));
+    context_next.resolution_pending = resolution_open;
+
+    window = {context_now.window[6:0], item_s0.data ^ context_now.invert};
     context_next.window = window;
     window_is_sync = (window == SYNC_BYTE) || (window == SYNC_BYTE_INVERTED);
     window_is_inverted = (window == SYNC_BYTE_INVERTED);
@@ -185,11 +191,14 @@ module svk_framer_sync
             if (slip) begin
               context_next.invert = !context_next.invert;
               sync_value          = ~window;
-              slip_counted        = (context_now.state == SYNC_LOCK);
+              slip_counted        = (context_now.state == SYNC_LOCK) && !resolution_open;
               if (!context_now.group_confirmed) begin
                 context_next.group_known = 1'b0;
                 context_next.delivering  = 1'b0;
               end
+            end
+            if (hit || slip) begin
+              context_next.resolution_pending = 1'b0;
             end
           end
 
@@ -224,6 +233,10 @@ module svk_framer_sync
         end
       end
     endcase
+
+    if (context_next.state == SYNC_HUNT) begin
+      context_next.resolution_pending = 1'b0;
+    end
 
     // Map timeout counted in codeword lengths of bits out of lock
     flip_due = 1'b0;

@@ -232,7 +232,7 @@ module svk_resolver_select
   svk_hypothesis_t [      NUM_CARRIERS-1:0]                   hypothesis;
   count_t          [      NUM_CARRIERS-1:0]                   current_count;
   logic            [      NUM_CARRIERS-1:0][TIMEOUT_BITS-1:0] timeout_count;
-  logic            [      NUM_CARRIERS-1:0]                   toggle_pending;
+  logic            [      NUM_CARRIERS-1:0]                   change_pending;
   logic            [      NUM_CARRIERS-1:0]                   flip_pending;
 
   assign carrier_s3 = CARRIER_INDEX_BITS'(bit_s3.carrier);
@@ -258,7 +258,7 @@ module svk_resolver_select
   logic                               flip_s3;
   svk_hypothesis_t                    hypothesis_next;
   logic                               locked_next;
-  logic                               toggle_s3;
+  logic                               change_s3;
   logic            [TIMEOUT_BITS-1:0] timeout_next;
   logic                               timeout_s3;
 
@@ -308,19 +308,9 @@ module svk_resolver_select
 
   assign locked_next = (locked_s3 || take_best) && !lose_lock;
 
-  // Polarity implied by a map change, taking a slip as a +90 degree rotation
-  always_comb begin
-    toggle_s3 = 1'b0;
-    if (take_best && ever_locked[carrier_s3]) begin
-      unique case ({
-        hypothesis_s3.map, hypothesis_next.map
-      })
-        {MAP_ROTATE, MAP_IDENTITY} :  toggle_s3 = 1'b1;
-        {MAP_SWAP, MAP_SWAP_ROTATE} : toggle_s3 = 1'b1;
-        default:                      toggle_s3 = 1'b0;
-      endcase
-    end
-  end
+  // Announce every map change after the first lock. The slip direction, and
+  // so the stream polarity, is not observable here.
+  assign change_s3   = ever_locked[carrier_s3] && (hypothesis_next.map != hypothesis_s3.map);
 
   always_comb begin
     timeout_next = timeout_count[carrier_s3];
@@ -348,14 +338,14 @@ module svk_resolver_select
         hypothesis[c]     <= '0;
         current_count[c]  <= '0;
         timeout_count[c]  <= '0;
-        toggle_pending[c] <= 1'b0;
+        change_pending[c] <= 1'b0;
       end else if (regs_restart[c]) begin
         locked[c]         <= 1'b0;
         ever_locked[c]    <= 1'b0;
         hypothesis[c]     <= '0;
         current_count[c]  <= '0;
         timeout_count[c]  <= '0;
-        toggle_pending[c] <= 1'b0;
+        change_pending[c] <= 1'b0;
       end else if (here) begin
         locked[c]        <= locked_next;
         ever_locked[c]   <= ever_locked[c] || locked_next;
@@ -364,10 +354,10 @@ module svk_resolver_select
         if (current_here) begin
           current_count[c] <= count_old_s3[hypothesis_s3.map];
         end
-        if (toggle_s3) begin
-          toggle_pending[c] <= 1'b1;
+        if (change_s3) begin
+          change_pending[c] <= 1'b1;
         end else if (locked_s3) begin
-          toggle_pending[c] <= 1'b0;
+          change_pending[c] <= 1'b0;
         end
       end
     end
@@ -438,12 +428,12 @@ module svk_resolver_select
   assign position_s3  = PHASE_BITS'((position_sum >= length_s3) ? position_sum - length_s3 : position_sum);
 
   always_comb begin
-    output_item                 = '0;
-    output_item.tag.carrier     = bit_s3.carrier;
-    output_item.tag.epoch       = bit_s3.epoch;
-    output_item.value           = value_s3;
-    output_item.position        = position_s3;
-    output_item.polarity_toggle = toggle_pending[carrier_s3];
+    output_item                   = '0;
+    output_item.tag.carrier       = bit_s3.carrier;
+    output_item.tag.epoch         = bit_s3.epoch;
+    output_item.value             = value_s3;
+    output_item.position          = position_s3;
+    output_item.resolution_change = change_pending[carrier_s3];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -111,7 +111,7 @@ module svk_viterbi_acs
   logic                  step_first_s1;
   logic                  step_last_s1;
   logic [ RING_BITS-1:0] step_slot_s1;
-  logic                  step_toggle;
+  logic                  step_change;
   logic                  step_x_present;
   logic [SOFT_WIDTH-1:0] step_x_value;
   logic                  step_y_present;
@@ -137,7 +137,7 @@ module svk_viterbi_acs
     end
   end
 
-  assign {step_toggle, step_x_present, step_x_value, step_y_present, step_y_value} = input_acs_step;
+  assign {step_change, step_x_present, step_x_value, step_y_present, step_y_value} = input_acs_step;
 
   // Offset binary m = v + 2^(S-1). Cost of bit 1 is m, of bit 0 is 2^S - 1 - m, erasure costs 0.
   assign x_offset = {~step_x_value[SOFT_WIDTH-1], step_x_value[SOFT_WIDTH-2:0]};
@@ -150,7 +150,7 @@ module svk_viterbi_acs
   logic                    step_valid_s2;
   logic                    step_last_s2;
   logic    [RING_BITS-1:0] step_slot_s2;
-  logic                    step_toggle_s2;
+  logic                    step_change_s2;
   branch_t [          3:0] branch_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,7 +166,7 @@ module svk_viterbi_acs
   always_ff @(posedge clk) begin
     if (step_valid_s1) begin
       step_slot_s2   <= step_slot_s1;
-      step_toggle_s2 <= step_toggle;
+      step_change_s2 <= step_change;
       for (int label = 0; label < 4; label++) begin
         branch_s2[label] <= BRANCH_WIDTH'(x_cost[label[1]]) + BRANCH_WIDTH'(y_cost[label[0]]);
       end
@@ -207,7 +207,7 @@ module svk_viterbi_acs
     end
   end
 
-  // Decision word with the step toggle on top
+  // Decision word with the step resolution change on top
   logic                 ring_write_s3;
   logic [RING_BITS-1:0] ring_slot_s3;
   logic [     STATES:0] ring_decisions_s3;
@@ -226,7 +226,7 @@ module svk_viterbi_acs
   always_ff @(posedge clk) begin
     if (step_valid_s2) begin
       ring_slot_s3      <= step_slot_s2;
-      ring_decisions_s3 <= {step_toggle_s2, decision};
+      ring_decisions_s3 <= {step_change_s2, decision};
     end
   end
 

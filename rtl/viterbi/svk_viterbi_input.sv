@@ -45,7 +45,7 @@ module svk_viterbi_input
   logic           [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] level;
   logic           [      NUM_CARRIERS-1:0]                       held_valid;
   logic           [      NUM_CARRIERS-1:0][      SOFT_WIDTH-1:0] held_value;
-  logic           [      NUM_CARRIERS-1:0]                       held_toggle;
+  logic           [      NUM_CARRIERS-1:0]                       held_change;
 
   // ==========================================================================
   // Item decode
@@ -112,7 +112,11 @@ module svk_viterbi_input
   logic       [        SOFT_WIDTH-1:0] step_x_value;
   logic                                step_y_present;
   logic       [        SOFT_WIDTH-1:0] step_y_value;
-  logic                                step_toggle;
+  logic                                step_change;
+
+  // A held X1 passes its mark to the next item, also when that item discards it
+  assign step_change = resolver_viterbi_item.resolution_change ||
+                       (held_valid[item_carrier] && held_change[item_carrier]);
 
   // Position 1 pairs with the held X1, any other position stands alone
   always_comb begin
@@ -120,14 +124,11 @@ module svk_viterbi_input
     step_x_value   = '0;
     step_y_present = 1'b0;
     step_y_value   = '0;
-    step_toggle    = resolver_viterbi_item.polarity_toggle;
     if (item_position == 3'd1) begin
       step_x_present = held_valid[item_carrier];
-      step_x_value = held_value[item_carrier];
+      step_x_value   = held_value[item_carrier];
       step_y_present = 1'b1;
-      step_y_value = item_value;
-      step_toggle    = resolver_viterbi_item.polarity_toggle ||
-                       (held_valid[item_carrier] && held_toggle[item_carrier]);
+      step_y_value   = item_value;
     end else if (item_is_x) begin
       step_x_present = 1'b1;
       step_x_value   = item_value;
@@ -137,7 +138,7 @@ module svk_viterbi_input
     end
   end
 
-  assign item_step_word = {step_toggle, step_x_present, step_x_value, step_y_present, step_y_value};
+  assign item_step_word = {step_change, step_x_present, step_x_value, step_y_present, step_y_value};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +207,7 @@ module svk_viterbi_input
     always_ff @(posedge clk) begin
       if (item_here && item_hold) begin
         held_value[c]  <= item_value;
-        held_toggle[c] <= resolver_viterbi_item.polarity_toggle;
+        held_change[c] <= step_change;
       end
     end
 

@@ -238,11 +238,11 @@ module svk_viterbi_traceback
   assign push = fetch_valid && !fetch_stale;
 
   always_comb begin
-    push_item                 = '0;
-    push_item.tag.carrier     = svk_carrier_t'(fetch_carrier);
-    push_item.tag.epoch       = fetch_epoch;
-    push_item.data            = drain_data[0];
-    push_item.polarity_toggle = drain_data[1];
+    push_item                   = '0;
+    push_item.tag.carrier       = svk_carrier_t'(fetch_carrier);
+    push_item.tag.epoch         = fetch_epoch;
+    push_item.data              = drain_data[0];
+    push_item.resolution_change = drain_data[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
