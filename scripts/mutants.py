@@ -64,7 +64,8 @@ def candidate_lines(unit_dirs):
                     continue
                 if re.match(r"(localparam|parameter|typedef|input|output|logic)\b", stripped):
                     continue
-                lines.append((directory, path.relative_to(ROOT).as_posix(), number, text))
+                if mutate(text, number) is not None:
+                    lines.append((directory, path.relative_to(ROOT).as_posix(), number, text))
     return lines
 
 
