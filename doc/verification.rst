@@ -1,0 +1,341 @@
+Verification
+------------
+
+The block is verified against a reference model written from the interface
+specification alone. The model generates the stimulus and the expected packets
+of every top-level test, and the testbench replays the stimulus into
+``svk_demod_top``, programs it over APB4 from the register header, and checks
+every packet, register read and bus handshake. Unit tests, which are described
+in the chapter of each unit, use the same conventions.
+
+1. Reference model
+~~~~~~~~~~~~~~~~~~
+
+The model is written in Python with NumPy, SciPy and reedsolo. Its parts are
+listed in the table below.
+
+.. list-table:: Model parts
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/model/svk_framing.py``
+     - Transmitter of the framing chapter: packet groups with 0xB8, RS(204,188)
+       through reedsolo, 12 x 17 convolutional interleaver, eight-packet
+       scrambler, K = 7 encoder, puncturing 1/2 to 7/8 and mapping
+   * - ``dv/model/svk_inverse.py``
+     - Independent inverse (hard-decision Viterbi decoder with full traceback,
+       bit-serial descrambler, FIFO deinterleaver, reedsolo decoder) and the
+       transmitter self-check
+   * - ``dv/model/svk_channel.py``
+     - Root-raised-cosine shaping by direct evaluation of the pulse at every
+       sample time, OQPSK stagger, symbol-rate and timing offset, carrier
+       frequency and phase offset, Wiener phase noise, AWGN and quantization
+       to INPUT_WIDTH bits at Fs = 333.33 MHz
+   * - ``dv/model/svk_filters.py``
+     - SciPy design of the halfbands, the CIC droop compensator and the
+       matched filter of each scenario
+   * - ``dv/model/svk_settings.py``
+     - Register values and coefficient words of a carrier, the start, stop
+       and lock sequences
+   * - ``dv/model/svk_receiver.py``
+     - Double-precision receiver with the plan of the block: NCO, five-stage
+       CIC, halfbands, compensator and matched filter with the programmed
+       (quantized) coefficients and output gain, the timing controller,
+       Farrow interpolator and Gardner PI loop, acquisition on the on-time
+       interpolants, and carrier recovery with AGC, Costas loop, lock
+       detector and MER windows
+   * - ``dv/model/svk_top_gen.py``, ``svk_top_verdict.py``
+     - Scenario reader, stimulus and program writer, and the test verdict
+
+Every carrier is placed at the frequency of its programmed NCO word plus the
+scenario's offset. The noise is one complex white floor over the whole band,
+whose density is set by the Es/N0 of the first carrier, and every other carrier
+is scaled to its own Es/N0 against that floor. The summed stream is scaled to
+a stated RMS fraction of full scale before rounding, and the model reports the
+fraction of clipped samples.
+
+The receiver model follows the loop equations of the timing and carrier
+recovery chapters in double precision: the controller and its reciprocal, the
+Farrow interpolant between the middle samples of a four-sample window, the
+first interpolant after a start being a mid interpolant, the timing step
+change taking effect seven samples after the on-time sample, the one-symbol
+carrier and AGC delays, the preload after the settle items and K frames plus
+the 2,087-clock result latency, the OQPSK pairing after derotation and its
+error returned to timing with the loop closed only while locked, the lock
+detector and the MER windows. It does not round the derotation phase, the
+interpolator or any stage output, which is the point of the comparison.
+
+The loop gains of every scenario are set for a stated loop noise bandwidth,
+B_L T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707.
+The carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK,
+with A the AGC reference. The Gardner gain is taken from the S-curve slope of
+a raised-cosine pulse of the scenario's roll-off, at the signal level that
+the level plan gives (after the AGC for OQPSK). The level plan scales the
+matched filter to an RMS of 2^14 per rail within the norm limit and sets the
+output gain for an RMS of 2^12 per rail at the engine output. The testbench
+programs and the model uses the same register values.
+
+The transmitter self-check (``make test-model_framing``) runs each rate and
+modulation through the independent inverse, with and without channel bit
+errors, and requires every packet after the 11-codeword deinterleaver delay to
+be recovered. It also checks that three byte errors in a codeword are
+corrected and that the first scrambler byte after a load is 0x03.
+
+Before any simulation the model receives its own stimulus. It reports the
+symbol error rate against the transmitted symbols, over every rotation, the
+I/Q swap and the chain delay, the acquisition bin and the MER, so a faulty
+stimulus is seen before the block is blamed.
+
+2. Scenario files
+~~~~~~~~~~~~~~~~~
+
+Each top-level test is described by ``dv/tests/cases/<test>.txt``. Global keys
+give the seed, the number of ADC samples, the input width and the RMS level.
+One ``[carrier N]`` section per signal gives its modulation, code rate, symbol
+rate, R, h, roll-off, Es/N0, NCO frequency, carrier frequency offset,
+symbol-rate offset in ppm, carrier phase, timing offset in symbols, phase-noise
+linewidth and whether the payload repeats one packet. The ``[sequence]``
+section lists the steps of the test, which the model turns into the operations
+that the testbench executes. The model writes the stimulus, the expected
+packets and the program into the test's build folder, and nothing large is
+committed.
+
+3. Testbench
+~~~~~~~~~~~~
+
+The testbench (``dv/top``) is plain SystemVerilog for Verilator. It drives
+every input on the falling clock edge and samples on the rising edge. It
+contains the following parts.
+
+* ADC model. One sample per clock from the stimulus file, with optional
+  random gaps on ``adc_valid``.
+* APB4 driver. Transfers with random ``apb_pprot`` and random write data on
+  reads, checks of PSLVERR and of the number of wait states (1, or
+  NUM_CARRIERS + 6 for a START), and register reads against expected values
+  under a mask. Addresses come from ``sw/svk_regs.h`` through the model.
+* AXI4-Stream sink. Random ``axis_tready`` with long stalls at a programmed
+  rate, and ``axis_carrier_ready`` set per carrier by the program.
+* Scoreboard per carrier. The first packet after a start or reset is located
+  in the model's packet list, and every later packet must be the next one,
+  bit-exact, with TUSER low. The framer delivers no codeword from the first
+  11 periods of its deinterleaver, so no packet with TUSER high is accepted in
+  these high Es/N0 tests. In an identical-payload test every packet must
+  equal the one payload.
+* Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
+* A cycle watchdog, set by the program of every test.
+
+The properties of the bound checkers are listed in the table below.
+
+.. list-table:: Top-level properties
+   :header-rows: 1
+
+   * - Checker
+     - Property
+   * - APB
+     - PREADY, PSLVERR low and PRDATA zero while ``rst_n`` is low
+   * - APB
+     - No X on PSEL, PENABLE, on PREADY and PSLVERR in an access phase, or on
+       PRDATA at the end of a read
+   * - APB
+     - Setup followed by access, request stable during wait states, first
+       access cycle a wait state, PSLVERR only with PREADY, PRDATA zero
+       outside a completing read
+   * - AXI4-Stream
+     - TVALID low while ``rst_n`` is low, no X on TVALID, TREADY or the
+       carrier-ready bits, no X on the payload while TVALID
+   * - AXI4-Stream
+     - Payload stable while TVALID and not TREADY, TVALID held inside a packet
+   * - AXI4-Stream
+     - TLAST exactly on byte 188, byte 0 equal to 0x47, TID and TUSER constant
+       within a packet, TID below NUM_CARRIERS
+   * - AXI4-Stream
+     - A packet of carrier c starts only if ``axis_carrier_ready[c]`` was high
+       at the previous clock edge
+
+Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
+from random values, and with assertions on. The designers' bound checkers
+(``rtl/svk_checkers.f``) are part of the build.
+
+4. Top-level tests
+~~~~~~~~~~~~~~~~~~
+
+The top-level tests are listed below. Each runs with ``make test-<name>
+JOBS=2`` and builds in ``build/<name>``. A test passes only when the
+simulation ends with no error, every required packet has arrived, and every
+figure is within its limit.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``model_framing``
+     - Model only, all rates, BPSK, QPSK and OQPSK mapping
+     - Transmitter against the independent inverse
+   * - ``top_qpsk_basic``
+     - One QPSK carrier, rate 1/2, 20 Msym/s, R = 3, h = 1, roll-off 0.35,
+       Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
+     - Register identification and refused accesses, start, acquisition bin
+       within one bin of the model, 8 consecutive bit-exact packets after lock
+       by cycle 1,420,000 with sink back-pressure, no cycle slip while they
+       arrive, no drop and no overrun
+   * - ``top_reset``
+     - As above on another NCO frequency, 2 % gaps on ``adc_valid``,
+       2,450,000 samples
+     - Two packets, reset while a packet is on the stream, first APB access in
+       the first cycle after release, restart, acquisition, four packets
+   * - ``top_mer``
+     - QPSK, roll-off 0.35, 8 Msym/s, R = 8, h = 1, Es/N0 12 dB, 30 kHz and
+       10 ppm offset, 1,700,000 samples
+     - MER over five consecutive windows of 4,096 symbols (20,480 symbols)
+       that start after carrier lock, read from MER_ERROR and MER_SIGNAL,
+       within 0.3 dB of the model's MER over its first five windows after
+       lock
+   * - ``top_identical``
+     - Identical payload, rate 3/4, roll-off 0.25
+     - 12 packets equal to the payload, which the framer yields only at the
+       true sync position
+   * - ``top_oqpsk_45``
+     - OQPSK at 45 degrees, 40 kHz and 15 ppm offset
+     - Acquisition bin and 8 bit-exact packets
+   * - ``top_reprogram``
+     - Carriers 0 and 1 running, carrier 1 stopped and restarted on a BPSK
+       signal at another frequency and rate
+     - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
+       packets throughout
+
+Every packet deadline covers the longest time that the specification allows
+from a start to the required packets: acquisition with the settle items and
+four frames, the framer hunt (each false sync candidate holds the search for
+one codeword period, about 13 candidates per period of 1,632 bit positions),
+three hits, up to seven codeword periods to group slot 0, the 11 periods of
+the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
+codeword period is 27,200 clocks.
+
+Every top-level test runs in ``make test`` from one shared testbench build.
+The figures measured so far are given in section 7.
+
+5. Cover points
+~~~~~~~~~~~~~~~
+
+The cover points of the top-level tests are the following. The bound checkers
+hold them as cover properties, and the testbench records the others in
+``results.txt`` of each test.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+     - Test
+   * - APB read and write, each with OKAY and with PSLVERR
+     - ``svk_top_apb_checker``
+     - ``top_qpsk_basic``, ``top_reset``
+   * - START with NUM_CARRIERS + 6 wait states
+     - APB driver
+     - every top-level test
+   * - APB access whose setup phase is the first cycle after ``rst_n`` rises
+     - APB driver (``first_access_waits``)
+     - every top-level test, and after the mid-traffic reset
+   * - TREADY low inside a packet, back-to-back packets
+     - ``svk_top_axis_checker``
+     - ``top_qpsk_basic``, ``top_reset``
+   * - Reset while a packet is on the stream
+     - program step ``reset_in_packet``
+     - ``top_reset``
+   * - Gaps on ``adc_valid``
+     - ADC model
+     - ``top_reset``
+   * - Carrier-ready low with packets dropped whole
+     - DROPPED_COUNT above zero
+     - ``top_reprogram``
+   * - Restart of one carrier while another delivers
+     - scoreboard of the untouched carrier
+     - ``top_reprogram``
+   * - OQPSK at 45 degrees, BPSK, rates 1/2, 2/3 and 3/4, h = 0 and h = 1
+     - scenario files
+     - long tests
+
+6. Not covered yet
+~~~~~~~~~~~~~~~~~~
+
+The items below are not covered by a top-level test yet.
+
+* A cycle slip in mid-stream, and the slip counters against the model's slip
+  events.
+* An acquisition offset near plus or minus Rs/8, where the fourth power folds.
+* A symbol rate at an exact integer number of samples per symbol.
+* Roll-off 0.20 at the top level.
+* One carrier reprogrammed while fifteen run. ``top_reprogram`` runs two.
+* OQPSK at every rate and at each of the four carrier phases, and a restart
+  during acquisition followed by another carrier acquiring.
+* Repeated restarts with the sink stalled, checking that no packet from
+  before a restart is delivered after it.
+* Phase noise, which the channel model provides but no scenario uses.
+* Rates 5/6 and 7/8, RS corrections and uncorrectable packets at the top
+  level (the TUSER cover property of the AXI4-Stream checker is not hit), and
+  the interrupt output.
+* The build corners (NUM_CARRIERS, INPUT_WIDTH, SOFT_WIDTH) at the top level.
+  Every top-level test uses the default build.
+
+7. Results
+~~~~~~~~~~
+
+The table gives the results of the last runs, with the default build, JOBS=2
+and a shared machine. Build time is the Verilator build of the whole design
+with the testbench and the bound checkers, and it dominates every test.
+Simulation speed is between 18,000 and 26,000 cycles per second.
+
+.. list-table:: Top-level results
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Simulated cycles
+     - Time
+   * - ``make test-top_qpsk_basic``
+     - pass, bin 4 in both, first packet delivered is transmitted packet 16,
+       8 packets by cycle 955,213, no slip while they arrive
+     - 955,273
+     - 49 s simulation, 244 s with the build
+   * - ``make test-top_reset``
+     - pass, 2 packets before the reset, first access after each release
+       with 2 wait states, bin -3 in both acquisitions, after the restart the
+       first packet delivered is transmitted packet 64 and 4 packets arrive by
+       cycle 2,197,333
+     - 2,197,393
+     - 117 s simulation, 306 s with the build
+   * - ``make test-model_framing``
+     - pass
+     - model only
+     - 15 s CPU
+   * - ``make test-top_mer``
+     - pass, MER 11.92 dB against 11.91 dB in the model (+0.02 dB, limit
+       0.3 dB), acquisition bin 15 in both
+     - 1,198,579
+     - 55 s simulation, 219 s with the build
+   * - ``make test-top_oqpsk_45``
+     - pass, bin 8 in both, 8 packets by cycle 955,170
+     - 955,230
+     - 48 s simulation, 236 s with the build
+   * - ``make test-top_identical``
+     - pass, 12 packets
+     - 855,638
+     - 42 s simulation, 214 s with the build
+   * - ``make test-top_reprogram``
+     - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
+       Carrier 0 delivers its packets unchanged throughout, and carrier 1
+       drops 5 packets at its stalled sink
+     - 2,100,120
+     - 100 s simulation, 348 s with the build
+
+The ``top_reprogram`` failure is reproduced by the BPSK signal alone from a
+first start. Carrier recovery reports lock and the resolver locks on
+hypothesis 8 (map 1, phase 0), but the framer never locks. For BPSK, map 1
+takes its code bits from soft_q, which carrier recovery holds at zero, so that
+hypothesis has syndrome weight zero in every window and is never left once
+chosen. The long tests ``top_oqpsk_45`` and ``top_identical`` were run with
+deadlines 310,000 and 210,000 cycles shorter than the present scenario files
+give.

@@ -1,0 +1,86 @@
+# ============================================================================
+# svk_channel.py : pulse shaping, channel impairments and ADC quantization
+# ============================================================================
+
+import numpy as np
+
+FS = 1e9 / 3.0
+PULSE_SPAN = 12
+CHUNK = 1 << 17
+
+
+def rrc_pulse(u, rolloff):
+    """Root-raised-cosine pulse at u symbol periods, unit energy per symbol."""
+    u = np.asarray(u, dtype=float)
+    a = rolloff
+    out = np.empty_like(u)
+    centre = np.abs(u) < 1e-9
+    edge = np.abs(np.abs(u) - 1.0 / (4.0 * a)) < 1e-9
+    rest = ~(centre | edge)
+    x = u[rest]
+    out[rest] = ((np.sin(np.pi * x * (1 - a)) + 4 * a * x * np.cos(np.pi * x * (1 + a)))
+                 / (np.pi * x * (1 - (4 * a * x) ** 2)))
+    out[centre] = 1 - a + 4 * a / np.pi
+    out[edge] = (a / np.sqrt(2)) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * a))
+                                    + (1 - 2 / np.pi) * np.cos(np.pi / (4 * a)))
+    return out
+
+
+def shape(levels, sample_count, symbol_rate, rolloff, timing_offset, delay_symbols=0.0):
+    """Real waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs."""
+    out = np.zeros(sample_count)
+    step = symbol_rate / FS
+    for first in range(0, sample_count, CHUNK):
+        n = np.arange(first, min(first + CHUNK, sample_count))
+        u = n * step - timing_offset - delay_symbols
+        base = np.floor(u).astype(np.int64)
+        for tap in range(-PULSE_SPAN, PULSE_SPAN + 1):
+            k = base + tap
+            valid = (k >= 0) & (k < levels.size)
+            contribution = np.zeros(n.size)
+            contribution[valid] = levels[k[valid]] * rrc_pulse(u[valid] - k[valid], rolloff)
+            out[first:first + n.size] += contribution
+    return out
+
+
+def baseband(symbols, modulation, sample_count, symbol_rate, rolloff, timing_offset):
+    """Complex baseband of one carrier with unit average power."""
+    if modulation == "BPSK":
+        i = shape(symbols.real, sample_count, symbol_rate, rolloff, timing_offset)
+        return i + 0j
+    scale = 1 / np.sqrt(2)
+    i = shape(symbols.real * scale, sample_count, symbol_rate, rolloff, timing_offset)
+    q_delay = 0.5 if modulation == "OQPSK" else 0.0
+    q = shape(symbols.imag * scale, sample_count, symbol_rate, rolloff, timing_offset, q_delay)
+    return i + 1j * q
+
+
+def phase_noise(sample_count, linewidth_hz, rng):
+    """Wiener phase noise of the given linewidth, zero at the first sample."""
+    if linewidth_hz <= 0:
+        return np.zeros(sample_count)
+    steps = rng.normal(0.0, np.sqrt(2 * np.pi * linewidth_hz / FS), sample_count)
+    steps[0] = 0.0
+    return np.cumsum(steps)
+
+
+def place(signal, frequency_hz, phase_rad, extra_phase):
+    n = np.arange(signal.size)
+    return signal * np.exp(1j * (2 * np.pi * frequency_hz / FS * n + phase_rad + extra_phase))
+
+
+def awgn(sample_count, density, rng):
+    """Complex white noise of one-sided density N0 over the full band Fs."""
+    sigma = np.sqrt(density * FS / 2)
+    return rng.normal(0, sigma, sample_count) + 1j * rng.normal(0, sigma, sample_count)
+
+
+def quantize(stream, width, rms_fraction):
+    """Scales the stream to rms_fraction of full scale and rounds to width bits."""
+    full = 2 ** (width - 1) - 1
+    rms = np.sqrt(np.mean(np.abs(stream) ** 2))
+    scale = rms_fraction * full / rms
+    i = np.clip(np.round(stream.real * scale), -full, full).astype(np.int64)
+    q = np.clip(np.round(stream.imag * scale), -full, full).astype(np.int64)
+    clipped = np.mean((np.abs(stream.real * scale) > full) | (np.abs(stream.imag * scale) > full))
+    return i, q, scale, clipped

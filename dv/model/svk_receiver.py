@@ -1,0 +1,299 @@
+# ============================================================================
+# svk_receiver.py : double-precision receiver with the block's plan
+# ============================================================================
+
+import numpy as np
+from scipy import signal
+
+import svk_filters as flt
+
+ACQ_POINTS = 1024
+
+
+# ----------------------------------------------------------------------------
+# Tuner and filter chain
+# ----------------------------------------------------------------------------
+def tune(stream, nco_word):
+    n = np.arange(stream.size, dtype=np.float64)
+    phase = 2 * np.pi * ((n * nco_word) % 2 ** 32) / 2 ** 32
+    return stream * np.exp(-1j * phase)
+
+
+def cic(x, ratio, stages=flt.CIC_STAGES):
+    h = np.ones(ratio)
+    for _ in range(stages - 1):
+        h = np.convolve(h, np.ones(ratio))
+    return signal.upfirdn(h / ratio ** stages, x, up=1, down=ratio)
+
+
+def filter_chain(stream, settings):
+    x = tune(stream, settings.nco_word)
+    x = cic(x, settings.ratio)
+    for h in settings.quantized["halfbands"]:
+        x = signal.upfirdn(h, x, up=1, down=2)
+    x = signal.lfilter(settings.quantized["compensator"], 1.0, x)
+    return signal.lfilter(settings.quantized["matched"], 1.0, x)
+
+
+# ----------------------------------------------------------------------------
+# Acquisition
+# ----------------------------------------------------------------------------
+def acquire(on_time, modulation, frames, settle=0):
+    """Peak bin of the accumulated spectrum of the nonlinearity of K frames of
+    on-time symbols, starting after the settle items. Returns the phase
+    increment per symbol in cycles and the bin."""
+    power = 2 if modulation == "BPSK" else 4
+    spectrum = np.zeros(ACQ_POINTS)
+    for frame in range(frames):
+        block = on_time[settle + frame * ACQ_POINTS:settle + (frame + 1) * ACQ_POINTS] ** power
+        spectrum += np.abs(np.fft.fft(block)) ** 2
+    k = int(np.argmax(spectrum))
+    k = k - ACQ_POINTS if k >= ACQ_POINTS // 2 else k
+    return k / (ACQ_POINTS * power), k
+
+
+# ----------------------------------------------------------------------------
+# Timing and carrier recovery
+# ----------------------------------------------------------------------------
+def farrow(x, base, mu):
+    """Cubic Lagrange interpolant between x[base] and x[base + 1] at fraction mu."""
+    xm1, x0, x1, x2 = x[base - 1], x[base], x[base + 1], x[base + 2]
+    c3 = (x2 - xm1) / 6 + (x0 - x1) / 2
+    c2 = (x1 + xm1) / 2 - x0
+    c1 = x1 - x0 - c2 - c3
+    return ((c3 * mu + c2) * mu + c1) * mu + x0
+
+
+class Loops:
+    """Loop parameters in natural units, from the register fields of a carrier."""
+
+    def __init__(self, fields, step_word, recip_word):
+        self.step = step_word / 2 ** 23
+        self.recip = recip_word / 2 ** 16
+        self.timing_kp = fields[("TIMING_GAIN", "KP")] / 2 ** 16
+        self.timing_ki = fields[("TIMING_GAIN", "KI")] / 2 ** 20
+        self.carrier_kp = fields[("CARRIER_GAIN", "KP")] / 2 ** 16
+        self.carrier_ki = fields[("CARRIER_GAIN", "KI")] / 2 ** 22
+        self.reference = fields[("AGC", "REFERENCE")] / 2 ** 15
+        self.agc_step = 2.0 ** -fields[("AGC", "SHIFT")]
+        self.lock_threshold = fields[("LOCK", "THRESHOLD")] / 2 ** 15
+        self.lock_window = 2 ** fields[("LOCK", "LOCK_WINDOW_LOG2")]
+        self.mer_window = 2 ** fields[("LOCK", "MER_WINDOW_LOG2")]
+        self.acq_frames = fields[("ACQUISITION", "FRAMES")]
+        self.acq_settle = fields[("ACQUISITION", "SETTLE")]
+
+
+TIMING_LOOP_DELAY = 7
+
+
+def sgn(value):
+    return 1.0 if value >= 0 else -1.0
+
+
+class CarrierLoop:
+    """Carrier recovery of one carrier, per item, in the order of the specification."""
+
+    def __init__(self, loops, modulation):
+        self.loops = loops
+        self.modulation = modulation
+        self.phase = 0.0
+        self.frequency = 0.0
+        self.gain = 1.0
+        self.held = True
+        self.locked = False
+        self.lock_sum = 0.0
+        self.lock_count = 0
+        self.previous_on = 0j
+        self.previous_mid = 0j
+        self.items = 0
+        self.mer_error = 0.0
+        self.mer_signal = 0.0
+        self.mer_count = 0
+        self.windows = []
+        self.decisions = []
+        self.lock_item = None
+
+    def preload(self, cycles):
+        self.frequency = cycles
+        self.held = False
+        self.locked = False
+        self.lock_sum = 0.0
+        self.lock_count = 0
+
+    def item(self, mid, on_time):
+        """Processes one item; returns the OQPSK timing error."""
+        loops = self.loops
+        mid = mid * self.gain
+        on_time = on_time * self.gain
+        on_rotated = on_time * np.exp(-2j * np.pi * self.phase)
+        mid_rotated = mid * np.exp(-2j * np.pi * (self.phase - self.frequency / 2))
+        timing_error = (mid_rotated.real * (self.previous_on.real - on_rotated.real)
+                        + self.previous_on.imag * (self.previous_mid.imag - mid_rotated.imag))
+        first = self.items == 0
+        if self.modulation == "OQPSK":
+            d_i, d_q = self.previous_on.real, mid_rotated.imag
+        else:
+            d_i, d_q = on_rotated.real, on_rotated.imag
+        self.previous_on, self.previous_mid = on_rotated, mid_rotated
+        self.items += 1
+        if self.modulation == "OQPSK" and first:
+            return timing_error
+
+        if self.modulation == "BPSK":
+            error = d_q * sgn(d_i)
+        else:
+            error = d_q * sgn(d_i) - d_i * sgn(d_q)
+        if self.held:
+            self.phase += self.frequency
+        else:
+            self.frequency += loops.carrier_ki * error
+            self.phase += self.frequency + loops.carrier_kp * error
+
+        if self.modulation == "BPSK":
+            magnitude = abs(d_i)
+        else:
+            magnitude = (abs(d_i) + abs(d_q)) / 2
+        self.gain = min(max(self.gain + loops.agc_step * (loops.reference - magnitude), 0.0), 16.0)
+
+        if not self.held:
+            if self.modulation == "BPSK":
+                self.lock_sum += abs(d_i) - abs(d_q)
+            else:
+                self.lock_sum += 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
+            self.lock_count += 1
+            if self.lock_count == loops.lock_window:
+                mean = self.lock_sum / loops.lock_window
+                if not self.locked and mean >= loops.lock_threshold:
+                    self.locked = True
+                    if self.lock_item is None:
+                        self.lock_item = self.items
+                elif self.locked and mean < loops.lock_threshold / 2:
+                    self.locked = False
+                    self.held = True
+                self.lock_sum = 0.0
+                self.lock_count = 0
+
+        ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
+        ideal_i = loops.reference * sgn(d_i)
+        self.mer_error += (d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2
+        self.mer_signal += ideal_i ** 2 + ideal_q ** 2
+        self.mer_count += 1
+        if self.mer_count == loops.mer_window:
+            self.windows.append((self.items, self.mer_error, self.mer_signal))
+            self.mer_error = self.mer_signal = 0.0
+            self.mer_count = 0
+        self.decisions.append(complex(sgn(d_i), 0.0 if self.modulation == "BPSK" else sgn(d_q)))
+        return timing_error
+
+
+def demodulate(samples, loops, modulation, preload_delay_items=0):
+    """Timing recovery, acquisition and carrier recovery over matched-filter
+    samples in units of full scale, following the loop equations and delays of
+    the specification in double precision."""
+    padded = np.concatenate([np.zeros(3, dtype=complex), samples])
+    carrier = CarrierLoop(loops, modulation)
+    eta = 0.0
+    w = loops.step
+    integrator = 0.0
+    pending = []
+    next_is_mid = True
+    last_mid = 0j
+    previous_on = 0j
+    on_time = []
+    acq_end = loops.acq_settle + loops.acq_frames * ACQ_POINTS
+    preload_item = None
+    result = {"bin": None, "cycles": None}
+    for m in range(samples.size):
+        while pending and pending[0][0] <= m:
+            w = pending.pop(0)[1]
+        d = eta - w
+        count = 0 if d >= 0 else (1 if d >= -1 else 2)
+        mus = [min(eta * loops.recip, 1.0 - 2 ** -16)]
+        if count == 2:
+            mus.append(min((eta + 1) * loops.recip, 1.0 - 2 ** -16))
+        eta = d + count
+        for mu in mus[:count]:
+            # window x(m-3) .. x(m) is padded[m] .. padded[m + 3]
+            value = farrow(padded, m + 1, mu)
+            if next_is_mid:
+                last_mid = value
+                next_is_mid = False
+                continue
+            next_is_mid = True
+            index = len(on_time)
+            on_time.append(value)
+            if index + 1 == acq_end:
+                result["cycles"], result["bin"] = acquire(np.array(on_time), modulation,
+                                                          loops.acq_frames, loops.acq_settle)
+                preload_item = index + 1 + preload_delay_items
+            if preload_item is not None and index == preload_item:
+                carrier.preload(result["cycles"])
+            oqpsk_error = carrier.item(last_mid, value)
+            if modulation == "OQPSK":
+                error, closed = oqpsk_error, carrier.locked
+            else:
+                error = (last_mid.real * (previous_on.real - value.real)
+                         + last_mid.imag * (previous_on.imag - value.imag))
+                closed = True
+            previous_on = value
+            if closed:
+                integrator += loops.timing_ki * error
+                target = loops.step - loops.timing_kp * error - integrator
+            else:
+                integrator = 0.0
+                target = loops.step
+            pending.append((m + TIMING_LOOP_DELAY, min(max(target, 2 ** -23), 2.0)))
+    return np.array(on_time), carrier, result
+
+
+# ----------------------------------------------------------------------------
+# Whole receiver
+# ----------------------------------------------------------------------------
+def align(decided, transmitted, modulation, max_delay=64):
+    """Symbol error rate of the decisions against the transmitted symbols over
+    the four rotations, the I/Q swap and the chain delay. The decisions lag the
+    transmitted symbols. Returns (error rate, delay)."""
+    best = (1.0, None)
+    rotations = [1j ** r for r in range(4)]
+    for delay in range(max_delay):
+        received = decided[delay:]
+        length = min(received.size, transmitted.size)
+        if length < 100:
+            break
+        for rotation in rotations:
+            candidate = received[:length] * rotation
+            swapped = np.conj(candidate) * 1j
+            for trial in ([candidate] if modulation == "BPSK" else [candidate, swapped]):
+                errors = np.mean(trial != transmitted[:length])
+                if errors < best[0]:
+                    best = (errors, delay)
+    return best
+
+
+class ModelRun:
+    """Double-precision receiver run over one carrier of a stimulus stream."""
+
+    def __init__(self, stream, settings):
+        self.settings = settings
+        modulation = settings.config["modulation"]
+        self.loops = Loops(settings.fields, settings.timing_step, settings.timing_step_recip)
+        engine_input = stream * settings.tuner_gain
+        matched = filter_chain(engine_input, settings)
+        gain = settings.fields[("OUTPUT_GAIN", "GAIN")] / 2 ** 18
+        samples = matched * gain / 2 ** 15
+        self.on_time, self.carrier, acquisition = demodulate(
+            samples, self.loops, modulation, settings.preload_delay_items())
+        self.bin = acquisition["bin"]
+        self.frequency = acquisition["cycles"]
+        self.decided = np.array(self.carrier.decisions)
+        self.lock_item = self.carrier.lock_item
+
+    def mer_windows(self, count):
+        """MER over the first count complete windows that start after lock."""
+        if self.lock_item is None:
+            return None
+        size = self.loops.mer_window
+        chosen = [w for w in self.carrier.windows if w[0] - size >= self.lock_item][:count]
+        if len(chosen) < count:
+            return None
+        return 10 * np.log10(sum(w[2] for w in chosen) / sum(w[1] for w in chosen))

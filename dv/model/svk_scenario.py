@@ -1,0 +1,75 @@
+# ============================================================================
+# svk_scenario.py : scenario file reader
+# ============================================================================
+
+CARRIER_DEFAULTS = {
+    "modulation": "QPSK",
+    "rate": "1/2",
+    "symbol_rate": 8e6,
+    "cic_ratio": 4,
+    "halfbands": 0,
+    "rolloff": 0.35,
+    "esn0_db": 30.0,
+    "nco_hz": 0.0,
+    "offset_hz": 0.0,
+    "rate_offset_ppm": 0.0,
+    "phase_deg": 0.0,
+    "timing_offset": 0.0,
+    "phase_noise_hz": 0.0,
+    "identical": 0,
+    "timing_bandwidth": 0.005,
+    "carrier_bandwidth": 0.01,
+    "seed": 1,
+}
+
+GLOBAL_DEFAULTS = {
+    "seed": 1,
+    "samples": 1_000_000,
+    "input_width": 14,
+    "rms_fraction": 0.2,
+    "adc_gap_percent": 0,
+}
+
+
+def _convert(value, default):
+    if isinstance(default, str):
+        return value
+    if isinstance(default, int) and not isinstance(default, bool):
+        return int(float(value))
+    return float(value)
+
+
+class Scenario:
+    def __init__(self, path):
+        self.path = path
+        self.globals = dict(GLOBAL_DEFAULTS)
+        self.carriers = {}
+        self.sequence = []
+        section = "global"
+        with open(path) as text:
+            for raw in text:
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                if line.startswith("["):
+                    words = line.strip("[]").split()
+                    if words[0] == "carrier":
+                        section = int(words[1])
+                        self.carriers[section] = dict(CARRIER_DEFAULTS)
+                    elif words[0] == "sequence":
+                        section = "sequence"
+                    else:
+                        raise ValueError(f"{path}: unknown section {line}")
+                    continue
+                if section == "sequence":
+                    self.sequence.append(line.split())
+                    continue
+                key, value = (part.strip() for part in line.split("=", 1))
+                table = self.globals if section == "global" else self.carriers[section]
+                defaults = GLOBAL_DEFAULTS if section == "global" else CARRIER_DEFAULTS
+                if key not in defaults:
+                    raise ValueError(f"{path}: unknown key {key}")
+                table[key] = _convert(value, defaults[key])
+
+    def __getitem__(self, key):
+        return self.globals[key]

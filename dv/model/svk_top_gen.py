@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# ============================================================================
+# svk_top_gen.py : top-level stimulus, expected packets and APB program
+# ============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import svk_channel as ch
+import svk_framing as fr
+import svk_receiver as rx
+import svk_regmap
+import svk_scenario
+import svk_settings
+
+MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
+REPO_DIR = os.path.dirname(os.path.dirname(MODEL_DIR))
+HEADER = os.path.join(REPO_DIR, "sw", "svk_regs.h")
+
+# MER over consecutive windows of 4,096 symbols, 20,480 in all
+MER_WINDOWS = 5
+MER_TOLERANCE_DB = 0.3
+
+# the model must receive its own stimulus cleanly at high Es/N0
+MODEL_CHECK_ESN0_DB = 18.0
+MODEL_SER_LIMIT = 1e-4
+
+
+# ----------------------------------------------------------------------------
+# Transmitted carriers
+# ----------------------------------------------------------------------------
+def build_carrier(number, config, samples, rng):
+    symbol_rate = config["symbol_rate"] * (1 + config["rate_offset_ppm"] * 1e-6)
+    symbols_needed = int(samples * symbol_rate / ch.FS) + 2 * ch.PULSE_SPAN + 8
+    bits_per_symbol = fr.BITS_PER_SYMBOL[config["modulation"]] * fr.CODE_RATE_VALUE[config["rate"]]
+    codewords = int(np.ceil(symbols_needed * bits_per_symbol / (fr.CODEWORD_BYTES * 8))) + 1
+    codewords = -(-codewords // fr.GROUP_PACKETS) * fr.GROUP_PACKETS
+    packets = fr.make_packets(codewords, rng, bool(config["identical"]))
+    tx = fr.Transmission(packets, config["rate"], config["modulation"])
+    if tx.symbols.size < symbols_needed - 2 * ch.PULSE_SPAN:
+        raise RuntimeError(f"carrier {number}: transmission too short")
+    wave = ch.baseband(tx.symbols, config["modulation"], samples, symbol_rate, config["rolloff"],
+                       config["timing_offset"])
+    return tx, wave
+
+
+def compose(scenario, settings):
+    """Sums the carriers with their impairments and one wideband noise floor."""
+    samples = scenario["samples"]
+    rng = np.random.default_rng(scenario["seed"])
+    first = min(scenario.carriers)
+    reference = scenario.carriers[first]
+    density = 1.0 / (reference["symbol_rate"] * 10 ** (reference["esn0_db"] / 10))
+    stream = ch.awgn(samples, density, rng)
+    transmissions = {}
+    for number, config in sorted(scenario.carriers.items()):
+        carrier_rng = np.random.default_rng([scenario["seed"], number, config["seed"]])
+        tx, wave = build_carrier(number, config, samples, carrier_rng)
+        power = density * config["symbol_rate"] * 10 ** (config["esn0_db"] / 10)
+        noise_phase = ch.phase_noise(samples, config["phase_noise_hz"], carrier_rng)
+        frequency = settings[number].carrier_hz + config["offset_hz"]
+        stream += np.sqrt(power) * ch.place(wave, frequency, np.deg2rad(config["phase_deg"]),
+                                            noise_phase)
+        transmissions[number] = tx
+    return stream, transmissions
+
+
+# ----------------------------------------------------------------------------
+# Files for the testbench
+# ----------------------------------------------------------------------------
+def write_stimulus(path, i, q):
+    mask = 0xFFFF
+    with open(path, "w") as output:
+        lines = [f"{a & mask:04x} {b & mask:04x}" for a, b in zip(i.tolist(), q.tolist())]
+        output.write("\n".join(lines) + "\n")
+
+
+def write_packets(path, packets):
+    with open(path, "w") as output:
+        for packet in packets:
+            output.write(" ".join(f"{byte:02x}" for byte in packet) + "\n")
+
+
+def translate(scenario, settings, regmap, program, model):
+    """Scenario sequence steps to testbench operations."""
+    source_of = {}
+    for step_number, step in enumerate(scenario.sequence):
+        op, args = step[0], step[1:]
+        if op == "check_registers":
+            svk_settings.register_checks(regmap, program)
+        elif op == "configure":
+            # configure C [S]: DUT carrier C receives the signal of scenario carrier S
+            carrier = int(args[0])
+            source = int(args[1]) if len(args) > 1 else carrier
+            source_of[carrier] = source
+            settings[source].program(regmap, program, carrier)
+            program.op("expect", carrier, f"expected_c{source}.txt")
+            program.op("identical", carrier, scenario.carriers[source]["identical"])
+        elif op == "start":
+            svk_settings.start(regmap, program, int(args[0]))
+        elif op == "stop":
+            svk_settings.stop(regmap, program, int(args[0]))
+        elif op == "lock":
+            svk_settings.wait_lock(regmap, program, int(args[0]), int(float(args[1])))
+        elif op == "packets":
+            carrier, count, budget = int(args[0]), int(args[1]), int(float(args[2]))
+            program.op("packets", carrier, count, budget)
+            model.append(f"packets_required {carrier} {count}")
+        elif op == "mer":
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            program.op("mer_windows", f"{regmap.carrier(carrier, 'MER_ERROR'):04x}",
+                       f"{regmap.carrier(carrier, 'MER_SIGNAL'):04x}", MER_WINDOWS, timeout)
+            model.append(f"mer_check {carrier} {MER_TOLERANCE_DB}")
+        elif op == "carrier_lock":
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            lock = regmap["STATUS_CARRIER_LOCK_MASK"]
+            program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
+        elif op == "acq":
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            done = regmap["STATUS_ACQ_DONE_MASK"]
+            program.poll(regmap.carrier(carrier, "STATUS"), done, done, timeout)
+            name = f"acq_bin_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "ACQ_BIN"), name)
+            model.append(f"acq_check {carrier} {source_of.get(carrier, carrier)} {name}")
+        elif op == "diagnose":
+            carrier = int(args[0])
+            for name in ("STATUS", "ACQ_FREQUENCY", "NOISE", "OVERRUN_COUNT", "LOCK_LOSS_COUNT",
+                         "CYCLE_SLIP_COUNT", "RESOLVER_TIMEOUT_COUNT", "POLARITY_SLIP_COUNT",
+                         "SYNC_LOSS_COUNT", "CORRECTED_BYTE_COUNT", "UNCORRECTABLE_COUNT",
+                         "DELIVERED_COUNT", "DROPPED_COUNT"):
+                program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
+        elif op == "drops":
+            carrier = int(args[0])
+            name = f"dropped_count_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "DROPPED_COUNT"), name)
+            model.append(f"drops_check {carrier} {name}")
+        elif op in ("slip_mark", "slip_check"):
+            carrier = int(args[0])
+            name = f"{op}_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+            model.append(f"{op} {carrier} {name}")
+        elif op == "clear_counters":
+            program.write(regmap.carrier(int(args[0]), "COUNTER_CLEAR"),
+                          regmap["COUNTER_CLEAR_ALL_MASK"])
+        elif op == "no_drops":
+            carrier = int(args[0])
+            program.read(regmap.carrier(carrier, "DROPPED_COUNT"), 0)
+            program.read(regmap.carrier(carrier, "OVERRUN_COUNT"), 0)
+        elif op == "capture":
+            carrier, name = int(args[0]), args[1]
+            program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
+        elif op in ("reset", "reset_in_packet", "wait", "budget", "sink", "carrier_ready",
+                    "resync", "adc_gap"):
+            program.op(op, *args)
+        else:
+            raise ValueError(f"{scenario.path}: unknown sequence step {op}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario")
+    parser.add_argument("out")
+    parser.add_argument("--header", default=HEADER)
+    options = parser.parse_args()
+
+    os.makedirs(options.out, exist_ok=True)
+    scenario = svk_scenario.Scenario(options.scenario)
+    regmap = svk_regmap.RegisterMap(options.header)
+    settings = {number: svk_settings.CarrierSettings(number, config)
+                for number, config in scenario.carriers.items()}
+
+    stream, transmissions = compose(scenario, settings)
+    i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"])
+    write_stimulus(os.path.join(options.out, "stimulus.txt"), i, q)
+    np.save(os.path.join(options.out, "stream.npy"), (i + 1j * q).astype(np.complex64))
+
+    model = [f"samples {scenario['samples']}", f"adc_scale {scale:.6g}",
+             f"adc_clipped {clipped:.3g}"]
+    received = (i + 1j * q).astype(complex)
+    mer_runs = {}
+    for number, setting in settings.items():
+        setting.set_levels(received, scenario["input_width"])
+        print(f"model carrier {number}: matched-filter rms {setting.level['matched_rms']:.0f}, "
+              f"output rms {setting.level['output_rms']:.0f}, "
+              f"output gain 0x{setting.fields[('OUTPUT_GAIN', 'GAIN')]:05x}")
+    for number, tx in transmissions.items():
+        write_packets(os.path.join(options.out, f"expected_c{number}.txt"), tx.packets)
+        model.append(f"transmitted {number} {tx.packets.shape[0]}")
+        run = rx.ModelRun(received, settings[number])
+        if run.lock_item is None:
+            raise RuntimeError(f"carrier {number}: the model's own receiver never locks")
+        settle = run.lock_item + 1024
+        ser, delay = rx.align(run.decided[settle:settle + 8192], tx.symbols[settle:], tx.modulation)
+        mer = run.mer_windows(MER_WINDOWS)
+        mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
+        print(f"model carrier {number}: {run.decided.size} symbols, acquisition bin {run.bin}, "
+              f"lock at symbol {run.lock_item}, symbol error rate {ser:.2e} at delay {delay}, "
+              f"MER {mer_text} over {MER_WINDOWS} windows of {run.loops.mer_window}")
+        if mer is not None:
+            model.append(f"model_mer {number} {mer:.3f}")
+        mer_runs[number] = mer
+        if scenario.carriers[number]["esn0_db"] >= MODEL_CHECK_ESN0_DB and ser > MODEL_SER_LIMIT:
+            raise RuntimeError(f"carrier {number}: the model's own receiver sees a symbol "
+                               f"error rate of {ser:.2e}, so the stimulus is suspect")
+        model.append(f"model_bin {number} {run.bin}")
+        model.append(f"model_ser {number} {ser:.3e}")
+
+    for number, setting in settings.items():
+        with open(os.path.join(options.out, f"coefficients_c{number}.txt"), "w") as output:
+            output.write("# bank index word\n")
+            for bank, index, word in setting.coefficient_words():
+                output.write(f"{bank} {index:2d} {word:05x}\n")
+
+    program = svk_regmap.Program(regmap)
+    program.op("adc_gap", scenario["adc_gap_percent"])
+    translate(scenario, settings, regmap, program, model)
+    program.save(os.path.join(options.out, "program.txt"))
+
+    with open(os.path.join(options.out, "model.txt"), "w") as output:
+        output.write("\n".join(model) + "\n")
+    print(f"model: {scenario['samples']} samples, {len(transmissions)} carriers, "
+          f"clipped fraction {clipped:.2g}")
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except (OSError, KeyError, ValueError, RuntimeError) as error:
+        print(f"TEST FAILED model: {error}")
+        sys.exit(1)

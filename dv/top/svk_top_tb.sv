@@ -1,0 +1,562 @@
+// ============================================================================
+// svk_top_tb.sv : top-level testbench of svk_demod_top
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module svk_top_tb;
+  import svk_pkg::*;
+  import svk_top_scoreboard_pkg::*;
+
+  localparam int unsigned NUM_CARRIERS = 16;
+  localparam int unsigned INPUT_WIDTH  = 14;
+  localparam int unsigned SOFT_WIDTH   = 4;
+  localparam real         CLOCK_PERIOD = 3.0;
+  localparam real         SAMPLE_LEAD  = 0.1;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT ports
+  // --------------------------------------------------------------------------
+  logic                          clk;
+  logic                          rst_n;
+  logic                          adc_valid;
+  logic signed [INPUT_WIDTH-1:0] adc_i;
+  logic signed [INPUT_WIDTH-1:0] adc_q;
+  logic                          apb_psel;
+  logic                          apb_penable;
+  logic                          apb_pwrite;
+  logic [15:0]                   apb_paddr;
+  logic [31:0]                   apb_pwdata;
+  logic [3:0]                    apb_pstrb;
+  logic [2:0]                    apb_pprot;
+  logic [31:0]                   apb_prdata;
+  logic                          apb_pready;
+  logic                          apb_pslverr;
+  logic                          axis_tvalid;
+  logic                          axis_tready;
+  logic [7:0]                    axis_tdata;
+  logic                          axis_tlast;
+  logic [CARRIER_BITS-1:0]       axis_tid;
+  logic                          axis_tuser;
+  logic [NUM_CARRIERS-1:0]       axis_carrier_ready;
+  logic                          irq;
+
+  initial clk = 1'b0;
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  svk_demod_top #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .INPUT_WIDTH (INPUT_WIDTH),
+    .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_dut (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .adc_valid         (adc_valid),
+    .adc_i             (adc_i),
+    .adc_q             (adc_q),
+    .apb_psel          (apb_psel),
+    .apb_penable       (apb_penable),
+    .apb_pwrite        (apb_pwrite),
+    .apb_paddr         (apb_paddr),
+    .apb_pwdata        (apb_pwdata),
+    .apb_pstrb         (apb_pstrb),
+    .apb_pprot         (apb_pprot),
+    .apb_prdata        (apb_prdata),
+    .apb_pready        (apb_pready),
+    .apb_pslverr       (apb_pslverr),
+    .axis_tvalid       (axis_tvalid),
+    .axis_tready       (axis_tready),
+    .axis_tdata        (axis_tdata),
+    .axis_tlast        (axis_tlast),
+    .axis_tid          (axis_tid),
+    .axis_tuser        (axis_tuser),
+    .axis_carrier_ready(axis_carrier_ready),
+    .irq               (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Test state
+  // --------------------------------------------------------------------------
+  string                 test_dir;
+  int                    results_fd;
+  longint unsigned       cycle;
+  longint unsigned       watchdog_limit;
+  int unsigned           errors;
+  string                 first_error;
+  svk_carrier_scoreboard scoreboard[NUM_CARRIERS];
+
+  function automatic void fail(string reason);
+    errors++;
+    if (first_error == "") first_error = reason;
+    $display("[%0t] ERROR %s", $time, reason);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) begin
+      fail($sformatf("watchdog expired at cycle %0d", cycle));
+      finish_test();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // ADC interface model
+  // --------------------------------------------------------------------------
+  int              adc_fd;
+  bit              adc_running;
+  bit              adc_exhausted;
+  int unsigned     adc_gap_percent;
+  longint unsigned adc_samples;
+
+  // Inputs change on the falling edge so that they are stable at every rising edge.
+  always @(negedge clk) begin
+    logic [15:0] sample_i;
+    logic [15:0] sample_q;
+    if (adc_running && !adc_exhausted && $urandom_range(99) >= adc_gap_percent) begin
+      if ($fscanf(adc_fd, "%h %h", sample_i, sample_q) == 2) begin
+        adc_valid = 1'b1;
+        adc_i     = sample_i[INPUT_WIDTH-1:0];
+        adc_q     = sample_q[INPUT_WIDTH-1:0];
+        adc_samples++;
+      end else begin
+        adc_exhausted = 1'b1;
+        adc_valid     = 1'b0;
+        $display("[%0t] adc: stimulus ends after %0d samples", $time, adc_samples);
+      end
+    end else begin
+      adc_valid = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI4-Stream sink
+  // --------------------------------------------------------------------------
+  int unsigned ready_percent;
+  int unsigned stalls_per_100k;
+  int unsigned stall_max;
+  int unsigned stall_left;
+  packet_t     rx_packet;
+  int unsigned rx_count;
+  bit          rx_tuser;
+  int unsigned delivered[NUM_CARRIERS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_count = 0;
+    end else if (axis_tvalid && axis_tready) begin
+      if (rx_count < PACKET_BYTES) rx_packet[rx_count] = axis_tdata;
+      if (rx_count == 0) rx_tuser = axis_tuser;
+      rx_count++;
+      if (axis_tlast) begin
+        if (rx_count == PACKET_BYTES && 32'(axis_tid) < NUM_CARRIERS) begin
+          delivered[axis_tid]++;
+          scoreboard[axis_tid].receive(rx_packet, rx_tuser);
+        end else begin
+          fail($sformatf("packet of %0d bytes on TID %0d", rx_count, axis_tid));
+        end
+        rx_count = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (stall_left != 0) begin
+      stall_left--;
+      axis_tready = 1'b0;
+    end else if (stalls_per_100k != 0 && $urandom_range(99_999) < stalls_per_100k) begin
+      stall_left  = $urandom_range(stall_max, stall_max / 4);
+      axis_tready = 1'b0;
+    end else begin
+      axis_tready = $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // APB4 driver
+  // --------------------------------------------------------------------------
+  // Drives on the falling edge and samples just before the rising edge, so the
+  // result does not depend on the order of processes at the edge.
+  task automatic apb_transfer(input bit write, input logic [15:0] address,
+                              input logic [31:0] wdata, output logic [31:0] rdata,
+                              output bit slverr, output int unsigned wait_states);
+    if (!at_falling_edge) @(negedge clk);
+    at_falling_edge = 1'b0;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = address;
+    apb_pwdata  = write ? wdata : $urandom;
+    apb_pstrb   = 4'hF;
+    apb_pprot   = 3'($urandom);
+    @(negedge clk);
+    apb_penable = 1'b1;
+    wait_states = 0;
+    forever begin
+      #(CLOCK_PERIOD / 2 - SAMPLE_LEAD);
+      if (apb_pready === 1'b1) break;
+      wait_states++;
+      @(negedge clk);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+  endtask
+
+  // A transfer whose setup phase is the first cycle after rst_n rises has its
+  // first access cycle while the block is still in reset, one wait state more.
+  bit after_reset;
+  bit at_falling_edge;
+
+  task automatic check_waits(logic [15:0] address, int unsigned waits, int unsigned expected);
+    if (after_reset) begin
+      $fdisplay(results_fd, "first_access_waits %0d", waits);
+      if (waits != expected + 1)
+        fail($sformatf("apb 0x%04h after reset: %0d wait states, expected %0d", address,
+                       waits, expected + 1));
+      after_reset = 1'b0;
+    end else if (waits != expected) begin
+      fail($sformatf("apb 0x%04h: %0d wait states, expected %0d", address, waits, expected));
+    end
+  endtask
+
+  task automatic apb_write(logic [15:0] address, logic [31:0] data, bit expect_error,
+                           int unsigned expected_waits);
+    logic [31:0] rdata;
+    bit          slverr;
+    int unsigned waits;
+    apb_transfer(1'b1, address, data, rdata, slverr, waits);
+    if (slverr !== expect_error)
+      fail($sformatf("apb write 0x%04h = 0x%08h: PSLVERR %0b, expected %0b", address, data,
+                     slverr, expect_error));
+    check_waits(address, waits, expected_waits);
+  endtask
+
+  task automatic apb_read(logic [15:0] address, output logic [31:0] data, input bit expect_error);
+    bit          slverr;
+    int unsigned waits;
+    apb_transfer(1'b0, address, 32'h0, data, slverr, waits);
+    if (slverr !== expect_error)
+      fail($sformatf("apb read 0x%04h: PSLVERR %0b, expected %0b", address, slverr,
+                     expect_error));
+    check_waits(address, waits, 1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // Asserts rst_n between clock edges, as an asynchronous source would, and
+  // releases it on a falling edge so that the next operation drives its setup
+  // phase in the first cycle after the release.
+  task automatic pulse_reset(int unsigned cycles);
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.3);
+    rst_n       = 1'b0;
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n       = 1'b1;
+    after_reset = 1'b1;
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) scoreboard[c].resync();
+    $fdisplay(results_fd, "reset %0d", cycle);
+    at_falling_edge = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Program interpreter
+  // --------------------------------------------------------------------------
+  function automatic bit parse_status(string word);
+    return word == "ERROR";
+  endfunction
+
+  task automatic run_program(string path);
+    int          fd;
+    string       line;
+    string       op;
+    string       word;
+    string       name;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    longint      count;
+    longint      limit;
+    longint      start;
+    int          fields;
+    int          line_number;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    line_number = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      op = "";
+      word = "OKAY";
+      fields = $sscanf(line, "%s", op);
+      if (fields < 1 || op.len() == 0 || op.substr(0, 0) == "#") continue;
+
+      case (op)
+        "write": begin
+          fields = $sscanf(line, "%s %h %h %s %d", op, address, data, word, count);
+          apb_write(address[15:0], data, parse_status(word), int'(count));
+        end
+        "read": begin
+          fields = $sscanf(line, "%s %h %h %h %s", op, address, data, mask, word);
+          apb_read(address[15:0], rdata, parse_status(word));
+          if ((rdata & mask) !== (data & mask))
+            fail($sformatf("apb read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h",
+                           address[15:0], rdata, data, mask));
+        end
+        "poll": begin
+          fields = $sscanf(line, "%s %h %h %h %d", op, address, data, mask, limit);
+          start = longint'(cycle);
+          forever begin
+            apb_read(address[15:0], rdata, 1'b0);
+            if ((rdata & mask) === (data & mask)) break;
+            if (longint'(cycle) - start > limit) begin
+              fail($sformatf("poll 0x%04h: 0x%08h after %0d cycles, waiting for 0x%08h/0x%08h",
+                             address[15:0], rdata, limit, data, mask));
+              break;
+            end
+            repeat (64) @(posedge clk);
+          end
+        end
+        "capture": begin
+          fields = $sscanf(line, "%s %h %s", op, address, name);
+          apb_read(address[15:0], rdata, 1'b0);
+          $fdisplay(results_fd, "capture %s 0x%08h %0d", name, rdata, cycle);
+        end
+        "mer_windows": begin
+          // Records count consecutive MER windows. The value latched when the
+          // step starts is a baseline, and the first change closes a window that
+          // began before the step, so it is skipped.
+          logic [31:0] error_first;
+          logic [31:0] error_again;
+          logic [31:0] signal;
+          logic [31:0] error_last;
+          int          seen;
+          fields = $sscanf(line, "%s %h %h %d %d", op, address, mask, count, limit);
+          start = longint'(cycle);
+          seen  = -1;
+          apb_read(address[15:0], error_last, 1'b0);
+          while (seen < int'(count) && longint'(cycle) - start <= limit) begin
+            apb_read(address[15:0], error_first, 1'b0);
+            apb_read(mask[15:0], signal, 1'b0);
+            apb_read(address[15:0], error_again, 1'b0);
+            if (error_first == error_again && error_first != error_last) begin
+              if (seen >= 0) $fdisplay(results_fd, "mer_window %0d 0x%08h 0x%08h %0d", seen,
+                                       error_first, signal, cycle);
+              seen++;
+              error_last = error_first;
+            end
+            repeat (2000) @(posedge clk);
+          end
+          if (seen < int'(count))
+            fail($sformatf("%0d of %0d MER windows within %0d cycles", seen < 0 ? 0 : seen,
+                           count, limit));
+        end
+        "wait": begin
+          fields = $sscanf(line, "%s %d", op, count);
+          repeat (count) @(posedge clk);
+        end
+        "budget": begin
+          fields = $sscanf(line, "%s %d", op, count);
+          watchdog_limit = cycle + longint'(count);
+          $display("[%0t] watchdog at cycle %0d", $time, watchdog_limit);
+        end
+        "packets": begin
+          // the limit is an absolute cycle, so later steps still have time to run
+          fields = $sscanf(line, "%s %d %d %d", op, address, count, limit);
+          while (scoreboard[address].good_aligned < count &&
+                 scoreboard[address].errors == 0 &&
+                 longint'(cycle) < limit)
+            @(posedge clk);
+          $fdisplay(results_fd, "packets %0d %0d %0d", address,
+                    scoreboard[address].good_aligned, cycle);
+          if (scoreboard[address].good_aligned < count)
+            fail($sformatf("carrier %0d: %0d of %0d packets after lock by cycle %0d",
+                           address, scoreboard[address].good_aligned, count, limit));
+          else
+            $display("[%0t] carrier %0d: %0d packets after lock at cycle %0d", $time,
+                     address, count, cycle);
+        end
+        "expect": begin
+          fields = $sscanf(line, "%s %d %s", op, address, name);
+          scoreboard[address].expected.delete();
+          scoreboard[address].resync();
+          scoreboard[address].load({test_dir, "/", name});
+        end
+        "identical": begin
+          fields = $sscanf(line, "%s %d %d", op, address, data);
+          scoreboard[address].identical = data[0];
+        end
+        "resync": begin
+          fields = $sscanf(line, "%s %d", op, address);
+          scoreboard[address].resync();
+        end
+        "sink": begin
+          fields = $sscanf(line, "%s %d %d %d", op, ready_percent, stalls_per_100k, stall_max);
+        end
+        "carrier_ready": begin
+          fields = $sscanf(line, "%s %h", op, data);
+          @(negedge clk);
+          axis_carrier_ready = data[NUM_CARRIERS-1:0];
+        end
+        "adc_gap": begin
+          fields = $sscanf(line, "%s %d", op, adc_gap_percent);
+        end
+        "reset": begin
+          fields = $sscanf(line, "%s %d", op, count);
+          pulse_reset(int'(count));
+        end
+        "reset_in_packet": begin
+          fields = $sscanf(line, "%s %d %d", op, count, limit);
+          start = longint'(cycle);
+          while (!(axis_tvalid && rx_count > 16) && longint'(cycle) - start <= limit)
+            @(posedge clk);
+          if (!(axis_tvalid && rx_count > 16))
+            fail("no packet in flight for the reset");
+          pulse_reset(int'(count));
+        end
+        "finish": begin
+          break;
+        end
+        default: fail($sformatf("program line %0d: unknown operation '%s'", line_number, op));
+      endcase
+      if (fields < 2 && op != "finish")
+        fail($sformatf("program line %0d: malformed '%s'", line_number, line));
+    end
+    $fclose(fd);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // End of test
+  // --------------------------------------------------------------------------
+  task automatic finish_test();
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      if (scoreboard[c].errors != 0) begin
+        errors += scoreboard[c].errors;
+        if (first_error == "")
+          first_error = $sformatf("carrier %0d: %s", c, scoreboard[c].first_error);
+      end
+      if (delivered[c] != 0)
+        $fdisplay(results_fd, "delivered %0d %0d good %0d aligned %0d tuser_before_lock %0d",
+                  c, delivered[c], scoreboard[c].good_total, scoreboard[c].good_aligned,
+                  scoreboard[c].bad_before_lock);
+    end
+    $fdisplay(results_fd, "cycles %0d", cycle);
+    $fdisplay(results_fd, "adc_samples %0d", adc_samples);
+    if (errors == 0) begin
+      $fdisplay(results_fd, "sim PASSED");
+      $display("SIM PASSED after %0d cycles", cycle);
+    end else begin
+      $fdisplay(results_fd, "sim FAILED %s", first_error);
+      $display("TEST FAILED %s (%0d errors, cycle %0d)", first_error, errors, cycle);
+    end
+    $fclose(results_fd);
+    $finish;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    cycle          = 0;
+    errors         = 0;
+    first_error    = "";
+    watchdog_limit = 64'd2_000_000;
+    adc_running    = 1'b0;
+    adc_exhausted  = 1'b0;
+    adc_samples    = 0;
+    adc_gap_percent = 0;
+    ready_percent  = 100;
+    stalls_per_100k = 0;
+    stall_max      = 1000;
+    stall_left     = 0;
+    rx_count       = 0;
+    after_reset    = 1'b0;
+    at_falling_edge = 1'b0;
+
+    if (!$value$plusargs("test_dir=%s", test_dir)) test_dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
+      scoreboard[c] = new(c);
+      delivered[c]  = 0;
+    end
+    results_fd = $fopen({test_dir, "/results.txt"}, "w");
+    adc_fd     = $fopen({test_dir, "/stimulus.txt"}, "r");
+    if (adc_fd == 0) fail("cannot open stimulus.txt");
+
+    // a falling edge on rst_n, so that asynchronous resets act before the first clock
+    rst_n              = 1'b1;
+    adc_valid          = 1'b0;
+    adc_i              = '0;
+    adc_q              = '0;
+    apb_psel           = 1'b0;
+    apb_penable        = 1'b0;
+    apb_pwrite         = 1'b0;
+    apb_paddr          = '0;
+    apb_pwdata         = '0;
+    apb_pstrb          = '0;
+    apb_pprot          = '0;
+    axis_tready        = 1'b0;
+    axis_carrier_ready = '1;
+    #(CLOCK_PERIOD / 10);
+    rst_n              = 1'b0;
+
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n           = 1'b1;
+    after_reset     = 1'b1;
+    at_falling_edge = 1'b1;
+    adc_running = 1'b1;
+    run_program({test_dir, "/program.txt"});
+    finish_test();
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Protocol checkers bound into the DUT
+// ----------------------------------------------------------------------------
+bind svk_demod_top svk_top_apb_checker u_top_apb_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .apb_psel   (apb_psel),
+  .apb_penable(apb_penable),
+  .apb_pwrite (apb_pwrite),
+  .apb_paddr  (apb_paddr),
+  .apb_pwdata (apb_pwdata),
+  .apb_pstrb  (apb_pstrb),
+  .apb_prdata (apb_prdata),
+  .apb_pready (apb_pready),
+  .apb_pslverr(apb_pslverr)
+);
+
+bind svk_demod_top svk_top_axis_checker #(
+  .NUM_CARRIERS(NUM_CARRIERS),
+  .CARRIER_BITS(svk_pkg::CARRIER_BITS),
+  .PACKET_BYTES(svk_pkg::PACKET_BYTES)
+) u_top_axis_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .axis_tvalid       (axis_tvalid),
+  .axis_tready       (axis_tready),
+  .axis_tdata        (axis_tdata),
+  .axis_tlast        (axis_tlast),
+  .axis_tid          (axis_tid),
+  .axis_tuser        (axis_tuser),
+  .axis_carrier_ready(axis_carrier_ready)
+);
