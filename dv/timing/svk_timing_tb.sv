@@ -215,6 +215,46 @@ module svk_timing_tb;
   end
 
   // ==========================================================================
+  // State after reset
+  // ==========================================================================
+  // Checked at the falling edge. A reset clears every item, so a carrier
+  // holds nothing stale until its epoch next changes.
+  svk_epoch_t [NUM_CARRIERS-1:0] reset_epoch;
+  logic                          entered;
+  int                            reset_errors;
+  int                            idle_checks;
+
+  initial begin
+    entered      = 1'b0;
+    reset_errors = 0;
+    idle_checks  = 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      entered = 1'b0;
+      for (int c = 0; c < NUM_CARRIERS; c++) reset_epoch[c] = regs_state[c].epoch;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_state[c].epoch == reset_epoch[c]) begin
+          idle_checks++;
+          if (!timing_regs_idle[c]) begin
+            if (reset_errors < 20) begin
+              $display("%0t carrier %0d: idle low with nothing stale held", $time, c);
+            end
+            reset_errors++;
+          end
+        end
+      end
+      if (timing_carrier_valid && !entered) begin
+        if (reset_errors < 20) $display("%0t output valid before any sample entered", $time);
+        reset_errors++;
+      end
+      if (engine_timing_valid && engine_timing_ready) entered = 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   function automatic logic all_received();
@@ -284,12 +324,15 @@ module svk_timing_tb;
       $display("TEST FAILED missing items");
     end else if (timing_regs_idle != '1) begin
       $display("TEST FAILED idle low at end: %b", timing_regs_idle);
+    end else if (reset_errors != 0 || idle_checks == 0) begin
+      $display("TEST FAILED %0d errors after reset in %0d idle checks", reset_errors, idle_checks);
     end else if (expect_no_stall && input_stalls != 0) begin
       $display("TEST FAILED %0d input stalls at the per-carrier rate limit", input_stalls);
     end else if (errors != 0) begin
       $display("TEST FAILED %0d mismatches in %0d items", errors, checked);
     end else begin
-      $display("checked %0d items, %0d input stall cycles", checked, input_stalls);
+      $display("checked %0d items, %0d idle bits, %0d input stall cycles", checked, idle_checks,
+               input_stalls);
       $display("TEST PASSED");
     end
     $finish;

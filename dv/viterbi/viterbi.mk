@@ -25,6 +25,11 @@ test-viterbi_decode: venv
 	  --stimulus $(BUILD)/viterbi_decode/capacity_stimulus.txt --expected $(BUILD)/viterbi_decode/capacity_expected.txt
 	$(BUILD)/viterbi_decode/obj/tb $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=525 \
 	  +stimulus=$(BUILD)/viterbi_decode/capacity_stimulus.txt +expected=$(BUILD)/viterbi_decode/capacity_expected.txt
+	@# every rate at low Eb/N0, where paths do not always merge within the traceback
+	$(PYTHON) dv/viterbi/gen_noisy.py --soft-width 4 --seed 17 \
+	  --stimulus $(BUILD)/viterbi_decode/noisy_stimulus.txt --expected $(BUILD)/viterbi_decode/noisy_expected.txt
+	$(BUILD)/viterbi_decode/obj/tb $(SIM_RUN_ARGS) +seed=17 +ready_percent=60 +valid_percent=90 \
+	  +stimulus=$(BUILD)/viterbi_decode/noisy_stimulus.txt +expected=$(BUILD)/viterbi_decode/noisy_expected.txt
 
 TESTS += viterbi_decode_corner
 .PHONY: test-viterbi_decode_corner

@@ -132,9 +132,10 @@ def _best_state(metric, width):
     return candidates[0][1]
 
 
-def decode_bitexact(steps, soft_width):
+def decode_bitexact(steps, soft_width, start=_best_state):
     """Bit-exact model of the decoder for one carrier and one epoch.
-    Returns the released (bit, change) pairs in step order."""
+    Returns the released (bit, change) pairs in step order. start picks the
+    traceback state from the path metrics and the metric width."""
     width = metric_width(soft_width)
     mask = (1 << width) - 1
     offset = 1 << (soft_width - 1)
@@ -166,7 +167,7 @@ def decode_bitexact(steps, soft_width):
             length = RING_STEPS if not released else BLOCK_STEPS + TRACEBACK_STEPS
             release = length - TRACEBACK_STEPS
             released = True
-            state = _best_state(metric, width)
+            state = start(metric, width)
             end = (block + 1) * BLOCK_STEPS - 1
             out = []
             for j in range(length):
