@@ -1,0 +1,33 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for svk_demod_top on ASAP7
+# ============================================================================
+
+SVK_CARRIERS              ?= 16
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = svk_demod_top
+export DESIGN_NICKNAME     = $(DESIGN_NAME)_$(SVK_CARRIERS)c
+
+export VERILOG_FILES       = $(SVK_FILES)
+export VERILOG_DEFINES     = -D SVK_ASAP7_MACROS
+export VERILOG_TOP_PARAMS  = NUM_CARRIERS $(SVK_CARRIERS)
+export SDC_FILE            = $(SVK_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS     = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS     = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export GDS_ALLOW_EMPTY     = fake.*
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
+export HOLD_SLACK_MARGIN   = 10
