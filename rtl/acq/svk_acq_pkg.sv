@@ -76,14 +76,16 @@ package svk_acq_pkg;
   // cos and sin of 2 pi angle / 1024
   function automatic twiddle_t twiddle_lookup(input logic [FFT_BITS-1:0] angle);
     logic        [              7:0] index;
-    logic        [              8:0] mirror;
+    logic        [              7:0] mirror;
     logic signed [TWIDDLE_WIDTH-1:0] low;
     logic signed [TWIDDLE_WIDTH-1:0] high;
     twiddle_t                        result;
     index  = angle[7:0];
-    mirror = 9'd256 - {1'b0, index};
-    low    = SINE_TABLE[{1'b0, index}];
-    high   = SINE_TABLE[mirror];
+    mirror = 8'd0 - index;
+    low    = SINE_TABLE[index];
+    // The table stops at 255 so that it maps to a 256-word ROM; angle 256 is
+    // the clamped full-scale value.
+    high   = (index == '0) ? SINE_QUARTER : SINE_TABLE[mirror];
     unique case (angle[9:8])
       2'd0: begin
         result.cosine = high;

@@ -4,7 +4,9 @@
 
 package svk_acq_table_pkg;
 
-  localparam int unsigned TABLE_ENTRIES = 257;
+  localparam int unsigned TABLE_ENTRIES = 256;
+
+  localparam logic [15:0] SINE_QUARTER = 16'd32767;
 
   localparam logic [15:0] SINE_TABLE[TABLE_ENTRIES] = '{
       16'd0,
@@ -262,7 +264,6 @@ package svk_acq_table_pkg;
       16'd32758,
       16'd32762,
       16'd32766,
-      16'd32767,
       16'd32767
   };
 
