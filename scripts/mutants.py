@@ -17,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 ENABLED = ROOT / "dv/mutants/enabled_units.txt"
 UNIT_TESTS = ROOT / "dv/mutants/unit_tests.txt"
+MAX_WAIVERS = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in this order from a per-line start point
@@ -124,7 +125,11 @@ def run_one(row, build):
     source = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(source) or source[index].strip() != row["old"]:
-        return row, "line gone"
+        # Edits above the line move it; a unique copy of the text is the same line
+        matches = [number for number, text in enumerate(source) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     source[index] = source[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(source))
     venv = (ROOT / "build/venv").resolve()
@@ -153,13 +158,24 @@ def run(arguments):
         return 0
     build = ROOT / "build/mutants"
     build.mkdir(parents=True, exist_ok=True)
+    waivers = [row for row in read_rows() if row["waiver"] not in ("-", "eqy")]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} rows waived by reason, at most {MAX_WAIVERS} allowed")
+        return 1
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.parallel) as pool:
         for row, verdict in pool.map(lambda row: run_one(row, build), rows):
-            waived = row["waiver"] != "-"
-            ok = verdict == "killed" or (verdict == "survived" and waived)
+            note = ""
+            if verdict == "survived" and row["waiver"] == "eqy":
+                proof = subprocess.run([str(ROOT / "dv/mutants/eqy/run.sh"), row["id"]],
+                                       cwd=ROOT, capture_output=True, text=True)
+                verdict = "equivalent" if proof.returncode == 0 else "survived"
+                note = " (eqy proof passed)" if proof.returncode == 0 else " (eqy proof failed)"
+            elif verdict == "survived" and row["waiver"] != "-":
+                verdict = "waived"
+                note = f" ({row['waiver']})"
+            ok = verdict in ("killed", "equivalent", "waived")
             failures += 0 if ok else 1
-            note = f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""
             print(f"mutant {row['id']:>3} {row['unit']:<9} {row['file']}:{row['line']} "
                   f"{verdict}{note}")
     print(f"mutants: {len(rows) - failures} passed, {failures} failed")
