@@ -1,6 +1,6 @@
-=============================
+================================
 Sivakasi-DEMOD microarchitecture
-=============================
+================================
 
 .. sectnum::
 

@@ -38,6 +38,10 @@ same constant (the parity of the even taps) to the syndrome whatever the
 alignment. The constant is 1 at every rate except 5/6, where it is 0 and the
 pairs tie.
 
+A BPSK symbol gives one hard bit from I to the direct history. Stage s1 offers
+map 0 alone to the sweep for a BPSK carrier, s3 drops its flip requests and
+maps its code bits from I, so soft_q never reaches a BPSK syndrome or output.
+
 2. Window counts
 ~~~~~~~~~~~~~~~~
 

@@ -149,7 +149,7 @@ following.
    y = (round((a_re^2 - a_im^2) / 2^14), round(a_re a_im / 2^13)).
    For P = 4, z = (round((y_re^2 - y_im^2) / 2^18), round(y_re y_im / 2^17)).
    For P = 2, z = (round(y_re / 2), round(y_im / 2)). The rails of z fit in
-   18 bits and |z| stays below about 2^16.
+   18 bits and the magnitude of z stays below about 2^16.
 3. Transform of z_s (the nonlinearity of s), n = 0 to 1,023, by a
    decimation-in-frequency radix-2^2 FFT of five stages. Each radix-2
    butterfly on a pair (a, b) gives round((a + b) / 2) and round((a - b) / 2)
@@ -167,7 +167,7 @@ following.
    (-T(i), T(256 - i)), (-T(256 - i), -T(i)) or (T(i), -T(256 - i)) for
    q = 0, 1, 2, 3. Output position p holds bin bit_reverse(p) of
    X = DFT(z_s) / 1,024.
-4. Power. The frame gives |X|^2 >> 2 per position, 32 bits unsigned.
+4. Power. The frame gives the squared magnitude of X shifted right by 2 per position, 32 bits unsigned.
 5. Accumulation. The frame exponent is G = 2 P L. The first frame stores the
    powers and sets the job exponent E = G. A later frame with G >= E adds
    (power >> min(G - E, 63)) to each word. A frame with G < E shifts each

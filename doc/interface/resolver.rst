@@ -49,37 +49,36 @@ counts, whether the carrier is locked or not. The hard decision of a soft value
 v is 1 when v is negative. Inverting a soft value means v becomes -v - 1
 (bitwise complement), which negates the level (v + 1/2).
 
-The four maps take a symbol (I, Q) to its code bits (first, second) as the
-table shows. Map 1 undoes a rotation of the received constellation by +90
-degrees. Each map also covers its own 180 degree rotation, which inverts both
-code bits.
+The four maps take a QPSK or OQPSK symbol (I, Q) to its code bits (first,
+second) as the table shows. Map 1 undoes a rotation of the received
+constellation by +90 degrees. Each map also covers its own 180 degree
+rotation, which inverts both code bits.
 
 .. list-table:: Maps
    :header-rows: 1
 
    * - Map
      - Name
-     - QPSK and OQPSK (first, second)
-     - BPSK
+     - Code bits (first, second)
    * - 0
      - identity
      - (I, Q)
-     - I
    * - 1
      - rotate 90
      - (Q, -I)
-     - Q
    * - 2
      - swap
      - (Q, I)
-     - Q
    * - 3
      - swap then rotate 90
      - (I, -Q)
-     - I
 
-For BPSK, maps 3 and 2 repeat maps 0 and 1, so only maps 0 and 1 are
-searched.
+A BPSK carrier uses map 0 alone and takes its code bit from I. The BPSK Costas
+error (Q sgn I) has stable points at 0 and 180 degrees only, so BPSK has no 90
+degree ambiguity, and the remaining 180 degrees are left to the framer as for
+the other modulations. Carrier recovery sends soft_q = 0 for BPSK, and the
+unit ignores soft_q for a BPSK carrier. Maps 1 to 3 are never searched or
+held for BPSK, and its hypotheses are the phases of map 0.
 
 The phase p of a hypothesis is a code bit offset in 0 to L - 1, and code bit n
 has position (n + p) mod L in the serial puncturing order of the framing. BPSK
@@ -221,6 +220,12 @@ decision does not change the hypothesis, the map is replaced by the other map
 of its pair (0 and 3, 1 and 2) at the same phase and kept. The next windows tie
 the two maps and do not switch back, because a tie never leads by more than the
 margin. In every other case the pulse is dropped.
+
+A BPSK carrier at rate 5/6 has no such pair. The mirror of map 0 inverts every
+second code bit, which for serial BPSK code bits is no rotation of the
+constellation, and the map that would hold it is not available to BPSK. The
+flip is therefore dropped for BPSK at every rate, and the carrier stays on
+map 0.
 
 7. Events and status
 ~~~~~~~~~~~~~~~~~~~~

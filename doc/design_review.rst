@@ -1,0 +1,161 @@
+=====================
+Design review results
+=====================
+
+.. sectnum::
+
+Review of the architecture
+--------------------------
+
+The architecture was reviewed before design work by reviewers who took no
+part in it and had only the requirements and the plan. They worked concrete
+cases through the plan and recomputed its budgets. Each fault that they could
+show is listed in the table below with its fix and the run that covers it. A
+second review of the same plan, done by reading alone, added the cases SR-1 to
+SR-4. Where no test covers a case yet, the last column says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - DR-01
+     - critical
+     - OQPSK locked at plus or minus 90 degrees makes timing pair Q of one
+       symbol with I of the next, an odd code-bit offset that the QPSK
+       puncturing phases cannot express, so the carrier reacquires forever
+       at four of the five rates.
+     - OQPSK uses the bit-level puncturing phases (2, 3, 4, 6, 8) with all
+       four maps.
+     - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset). The
+       top-level OQPSK run at every rate and phase does not exist yet.
+   * - DR-02
+     - major
+     - With the OQPSK rails realigned before timing recovery, the Gardner
+       S-curve scales with cos 2 theta of the carrier phase error and changes
+       sign every 40 symbols at 8 Msym/s and 50 kHz offset, so timing cannot
+       lock.
+     - The OQPSK timing loop runs open at the nominal step until carrier lock.
+       SR-1 moved the OQPSK detector after derotation.
+     - ``carrier_chain`` (OQPSK with frequency and symbol-rate offset reaches
+       timing and carrier lock) and ``top_oqpsk_45`` (OQPSK acquisition with
+       40 kHz and 15 ppm offset, packets delivered).
+   * - DR-03
+     - major
+     - A payload of identical packets with a per-packet scrambler reload has
+       a 204-byte period with about 13 false sync positions, and the framer
+       locks on one about 93% of the time.
+     - Eight-packet groups with the first sync inverted, the scrambler
+       reloaded at 0xB8 and run through the group, polarity from the
+       one-in-eight pattern.
+     - ``framer_sync`` (identical-packet carrier locks at the true position)
+       and ``top_identical`` (identical payload through the whole chain).
+   * - DR-04
+     - minor
+     - At +Rs/8 the fourth-power line reads as bin -512, and the carrier loop
+       false-locks 90 degrees per symbol away.
+     - The fold sign comes from the correlation of the nonlinearity of the mid
+       and on-time interpolants, used within two bins of the fold.
+     - ``acq_sweep`` (plus and minus Rs/8 and just inside both, within one
+       bin).
+   * - DR-05
+     - critical
+     - A carrier disabled during its acquisition leaves the engine waiting for
+       symbols that never come, and every later request hangs.
+     - One pending bit per carrier, and a job is dropped when its carrier's
+       epoch changes or the carrier is disabled.
+     - ``acq_control`` and ``acq_random`` (restart and disable in mid-job,
+       then other carriers served).
+   * - DR-06
+     - major
+     - A legal restart of one carrier raises its lane above one job per clock,
+       and an untouched carrier on the same lane overruns.
+     - The register file refuses a start that breaks the lane, matched-filter
+       or D rule.
+     - ``regs_unit`` (boundary sets accepted and refused). ``top_reprogram``
+       reprograms one carrier while another runs, and the untouched carrier
+       delivers throughout, but that test fails for another reason (a BPSK
+       resolver fault, listed in the known issues).
+   * - DR-07
+     - major
+     - One valid flop over several window words lets a never-written word
+       reach the filters, traceback can read unwritten decisions, and an item
+       issued before a restart can revalidate a context at retire.
+     - A valid flop per carrier and word, a written-step count for traceback,
+       and write-back only for items of the current epoch.
+     - ``engine_filters``, ``engine_control``, ``viterbi_decode``,
+       ``timing_recovery`` and ``carrier_loops`` start from random RAM
+       contents and restart carriers in mid-traffic. The top-level tests run
+       from random initial state.
+   * - DR-08
+     - minor
+     - A -90 degree slip is counted as a cycle slip by the resolver and again
+       as a 180 degree slip by the framer.
+     - The resolver marks the decoded stream at every re-resolution and the
+       framer does not count the polarity change that follows.
+     - ``resolver_hypotheses`` and ``framer_sync``. No top-level slip test
+       yet.
+   * - DR-09
+     - major
+     - Four restarts in a few microseconds wrap the 2-bit epoch while a
+       codeword or packet of the old run is still stored, and stale data is
+       delivered as current.
+     - A restart purges the carrier's stored items, RESTART_BUSY holds until
+       every unit reports none left, and a restart is refused while busy.
+     - ``regs_unit`` (busy and refusal), ``rs_decoder`` (queued codewords
+       purged), ``output_stage`` (restart with a packet on the bus). No
+       top-level test of repeated restarts with a stalled sink yet.
+   * - DR-10
+     - minor
+     - Sixteen timing contexts of about 320 bits exceed the 4,096-bit flop
+       limit, and a RAM read inside the per-sample recursion would not meet
+       the clock.
+     - Eta, step and integrator in flops, the history in a 1R1W RAM with
+       forwarding.
+     - ``timing_recovery`` (one carrier at one sample per clock). The
+       synthesis report (``make synth``) has not been run.
+   * - DR-11
+     - minor
+     - 1/R^5 has no finite binary form for 57 of the 63 ratios, so the CIC
+       gain cannot be normalized exactly.
+     - The tuner chapter states the mantissa width, the rounding and the
+       bound, and the model uses the same table.
+     - ``tuner_gain`` (every R from 2 to 64).
+   * - SR-1
+     - critical
+     - OQPSK realigned before carrier derotation works only near multiples of
+       90 degrees. At 45 degrees the paired rails mix a0 with mid-transition
+       values, and no later rotation recovers the symbol.
+     - Timing sends unstaggered on-time and mid interpolants, carrier
+       recovery derotates both and then delays I, and computes the OQPSK
+       Gardner error from the derotated rails for the timing loop.
+     - ``carrier_chain`` and ``top_oqpsk_45`` (OQPSK at 45 degrees with
+       frequency and rate offset, packets delivered).
+   * - SR-2
+     - major
+     - At rate 5/6 inverting every Q bit adds a codeword, so each map ties
+       with its mirror image and a carrier can stay on the wrong map with no
+       packets.
+     - The framer pulses a flip request after a programmed time without lock
+       and the resolver then takes the other map of the pair.
+     - ``resolver_hypotheses`` (flip cases) and ``framer_sync`` (flip
+       timeout).
+   * - SR-3
+     - major
+     - One TREADY for every carrier lets one carrier's stalled sink stop all
+       carriers, because AXI4-Stream forbids withdrawing a presented byte.
+     - A per-carrier packet-ready input; a packet starts only when its bit is
+       set.
+     - ``output_stage`` (one carrier's sink held unready while the others
+       deliver).
+   * - SR-4
+     - major
+     - Three 40 Msym/s carriers at rate 7/8 pass the lane, matched-filter and
+       D rules but need 0.63 trellis steps per clock from the decoder.
+     - The start check also bounds the sum of W/(2D), the aggregate symbol
+       rate, by 80/333.33.
+     - ``regs_unit`` (three 40 Msym/s carriers refused, two accepted).
