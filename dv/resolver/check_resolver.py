@@ -35,7 +35,7 @@ def check_change(case, got, lock_m, phase):
     sent after a map change, none for the first lock or for a kept map.
     Returns a fault or None."""
     marks = [j for j, (_, _, t) in enumerate(got) if t]
-    flipped = case["kind"] == "flip" and case["rate"] == "5/6"
+    flipped = case["kind"] == "flip" and case["rate"] == "5/6" and case["mod"] != "BPSK"
     if case["kind"] != "slip" and not flipped:
         return None if not marks else "%d resolution changes, want none" % len(marks)
     if len(marks) != 1:

@@ -33,19 +33,20 @@ def compose(names):
 
 def symbols(rng, mod, rate, offset, n_bits, transforms, switch_symbol=None, soft_width=4):
     """Received symbols: code bits from 'offset' on, paired, then transformed.
-    transforms[0] applies before switch_symbol, transforms[1] after it."""
+    transforms[0] applies before switch_symbol, transforms[1] after it. BPSK
+    symbols carry soft_q = 0, as carrier recovery sends them."""
     step = 2.0 / (1 << (soft_width - 1))
     values, _, _ = rm.code_stream(rng, rate, n_bits + offset + 16, SIGMA, step, soft_width)
     stream = values[offset:offset + n_bits]
     out = []
     if mod == "BPSK":
-        noise = rm.vm.quantize(SIGMA * rng.standard_normal(len(stream)), step, soft_width)
-        pairs = [(int(stream[k]), int(noise[k])) for k in range(len(stream))]
+        pairs = [(int(stream[k]), 0) for k in range(len(stream))]
     else:
         pairs = [(int(stream[2 * k]), int(stream[2 * k + 1])) for k in range(len(stream) // 2)]
     for k, (i, q) in enumerate(pairs):
         g = transforms[1] if (switch_symbol is not None and k >= switch_symbol) else transforms[0]
-        out.append(g(i, q))
+        i, q = g(i, q)
+        out.append((i, 0) if mod == "BPSK" else (i, q))
     return out
 
 
@@ -66,7 +67,7 @@ def main():
         for rate in rm.RATES:
             length = rm.LENGTH[rate]
             offsets = [2 * j for j in range(rm.QPSK_PHASES[rate])] if mod == "QPSK" else list(range(length))
-            names = ["I", "RS", "R2S", "R3"] if mod != "BPSK" else ["R2", "R"]
+            names = ["I", "RS", "R2S", "R3"] if mod != "BPSK" else ["I", "R2"]
             for offset in offsets:
                 for name in names:
                     # a random member of the transform's 180 degree class
@@ -81,8 +82,15 @@ def main():
         cases.append({"kind": "slip", "mod": "QPSK", "rate": rate, "offset": 0,
                       "transform": [name], "turn": turn})
 
-    # 5/6 pairs resolved by the framer's flip, and a flip ignored at 3/4
-    flip_cases = [("QPSK", "5/6", 2, "S"), ("OQPSK", "5/6", 3, None), ("QPSK", "3/4", 2, "S")]
+    # BPSK inverted by 180 degrees while locked stays on map 0 without a slip
+    for rate in rm.RATES:
+        cases.append({"kind": "invert", "mod": "BPSK", "rate": rate,
+                      "offset": int(rng.integers(0, rm.LENGTH[rate])),
+                      "transform": [["I", "R2"][int(rng.integers(0, 2))]], "turn": "R2"})
+
+    # 5/6 pairs resolved by the framer's flip, and flips ignored at 3/4 and for BPSK
+    flip_cases = [("QPSK", "5/6", 2, "S"), ("OQPSK", "5/6", 3, None), ("QPSK", "3/4", 2, "S"),
+                  ("BPSK", "5/6", 3, "I"), ("BPSK", "5/6", 4, "R2")]
     for mod, rate, offset, name in flip_cases:
         if name is None:
             name = [n for n in ["I", "R", "S", "R3S", "RS"] if rm.expected_map(n, False) == 3][0]
@@ -124,6 +132,13 @@ def main():
                 after = [m for m, f in enumerate(rm.MAPS)
                          if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))]
                 case["map"] = after[0]
+            elif case["kind"] == "invert":
+                n_bits = 2 * CASE_BITS
+                switch = n_bits // 2 + 200
+                g1 = compose(case["transform"] + [case["turn"]])
+                syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
+                case["switch_symbol"] = switch
+                case["map"] = rm.expected_map(case["transform"][0], bpsk)
             elif case["kind"] == "timeout":
                 n_bits = 4000
                 values = rm.vm.quantize(1.0 - 2.0 * rng.integers(0, 2, n_bits) +

@@ -51,20 +51,18 @@ def transform(name):
 
 
 def expected_map(name, bpsk):
-    """The map that undoes the transform up to a sign."""
+    """The map that undoes the transform up to a sign. BPSK has map 0 alone
+    and only the transforms that a BPSK Costas loop leaves, 0 and 180 degrees."""
     g = transform(name)
     probe = (3, -6)
+    if bpsk:
+        assert MAPS[0](*g(probe[0], 0))[0] in (probe[0], invert(probe[0])), name
+        return 0
     found = []
     for m, f in enumerate(MAPS):
         out = f(*g(*probe))
-        if bpsk:
-            ok = out[0] in (probe[0], invert(probe[0]))
-        else:
-            ok = out == probe or out == (invert(probe[0]), invert(probe[1]))
-        if ok:
+        if out == probe or out == (invert(probe[0]), invert(probe[1])):
             found.append(m)
-    if bpsk:
-        found = [m for m in found if m < 2]
     assert len(found) == 1, (name, found)
     return found[0]
 

@@ -181,6 +181,11 @@ module tb_svk_resolver;
         $display("acquisition request differs from the timeout event");
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if ((regs_config[c].modulation == MOD_BPSK) && !regs_restart[c] &&
+            (resolver_regs_hypothesis[c][4:3] != 2'd0)) begin
+          errors++;
+          $display("carrier %0d: BPSK on map %0d", c, resolver_regs_hypothesis[c][4:3]);
+        end
         if (resolver_regs_slip[c]) $fdisplay(log_fd, "SLIP %0d %0d", c, generation[c]);
         if (resolver_regs_timeout[c]) $fdisplay(log_fd, "TIMEOUT %0d %0d", c, generation[c]);
       end

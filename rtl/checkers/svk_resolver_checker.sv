@@ -13,6 +13,7 @@ module svk_resolver_checker
     input logic                                              rst_n,
     input svk_carrier_config_t [      NUM_CARRIERS-1:0]      regs_config,
     input svk_carrier_state_t  [      NUM_CARRIERS-1:0]      regs_state,
+    input logic                [      NUM_CARRIERS-1:0]      regs_restart,
     input logic                                              carrier_resolver_valid,
     input logic                                              carrier_resolver_ready,
     input svk_soft_item_t                                    carrier_resolver_item,
@@ -81,6 +82,12 @@ module svk_resolver_checker
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
+    // BPSK holds the identity map once its restart clock has passed
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_config[c].modulation == MOD_BPSK) && !regs_restart[c] |->
+        (resolver_regs_hypothesis[c][4:3] == MAP_IDENTITY))
+    else $error("BPSK carrier %0d off the identity map", c);
+
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {resolver_regs_lock[c], resolver_regs_hypothesis[c], resolver_regs_idle[c]}
     ))
@@ -96,6 +103,7 @@ bind svk_resolver svk_resolver_checker #(
     .rst_n                   (rst_n),
     .regs_config             (regs_config),
     .regs_state              (regs_state),
+    .regs_restart            (regs_restart),
     .carrier_resolver_valid  (carrier_resolver_valid),
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),

@@ -114,7 +114,7 @@ module svk_resolver_front
   assign phase = (position <= PHASE_BITS'(CHECK_END)) ? PHASE_BITS'(CHECK_END) - position :
                  PHASE_BITS'(length + LENGTH_BITS'(CHECK_END) - LENGTH_BITS'(position));
 
-  // BPSK keeps I in the direct history and Q in the swapped one
+  // BPSK fills the direct history from I alone
   assign sign_i = item.soft_i[SOFT_WIDTH-1];
   assign sign_q = item.soft_q[SOFT_WIDTH-1];
   assign direct_bit = item_second ? sign_q : sign_i;

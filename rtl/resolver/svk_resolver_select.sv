@@ -88,8 +88,10 @@ module svk_resolver_select
   assign modulation_s1 = regs_config[carrier_s1].modulation;
   assign length_odd_s1 = (regs_config[carrier_s1].code_rate == RATE_2_3);
 
-  // BPSK maps 2 and 3 repeat maps 1 and 0. QPSK pairs bits on even offsets only.
-  assign map_allowed_s1 = (modulation_s1 == MOD_BPSK) ? 4'b0011 : 4'b1111;
+  // A BPSK Costas loop settles at 0 or 180 degrees only, so BPSK keeps the
+  // identity map and its soft_q, held at zero, never enters a syndrome. QPSK
+  // pairs bits on even offsets only.
+  assign map_allowed_s1 = (modulation_s1 == MOD_BPSK) ? 4'b0001 : 4'b1111;
   assign phase_allowed_s1 = (modulation_s1 != MOD_QPSK) || length_odd_s1 || !bit_s1.phase[0];
 
   always_comb begin
@@ -294,6 +296,7 @@ module svk_resolver_select
 
   // At 5/6 a map and its pair with Q inverted give the same syndromes, so the
   // framer's flip request is the only way to leave the wrong one of a pair.
+  // BPSK has no pair and drops the request.
   assign flip_s3 = current_s3 && flip_pending[carrier_s3] && !take_best && !lose_lock && locked_s3 &&
                    (rate_s3 == RATE_5_6) && !bpsk_s3;
 
@@ -411,7 +414,9 @@ module svk_resolver_select
     logic take_q;
     take_q    = 1'b0;
     invert_s3 = 1'b0;
-    if (bpsk_s3 || !bit_s3.second) begin
+    if (bpsk_s3) begin
+      take_q = 1'b0;
+    end else if (!bit_s3.second) begin
       take_q = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP);
     end else begin
       take_q    = (hypothesis_s3.map == MAP_IDENTITY) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
