@@ -78,8 +78,9 @@ SR-4. Where no test covers a case yet, the last column says so.
        or D rule.
      - ``regs_unit`` (boundary sets accepted and refused). ``top_reprogram``
        reprograms one carrier while another runs, and the untouched carrier
-       delivers throughout, but that test fails for another reason (a BPSK
-       resolver fault, listed in the known issues).
+       delivers throughout, but that test fails for another reason (the
+       reprogrammed BPSK carrier's first packet comes after the test's cycle
+       budget, listed in the known issues).
    * - DR-07
      - major
      - One valid flop over several window words lets a never-written word
