@@ -331,11 +331,12 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - 2,100,120
      - 100 s simulation, 348 s with the build
 
-The ``top_reprogram`` failure is reproduced by the BPSK signal alone from a
-first start. Carrier recovery reports lock and the resolver locks on
-hypothesis 8 (map 1, phase 0), but the framer never locks. For BPSK, map 1
-takes its code bits from soft_q, which carrier recovery holds at zero, so that
-hypothesis has syndrome weight zero in every window and is never left once
-chosen. The long tests ``top_oqpsk_45`` and ``top_identical`` were run with
+The ``top_reprogram`` failure is not a data error. After the reprogram,
+carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
+but the framer needs about 13 sync periods to lock at this bit rate and the
+deinterleaver adds 2,244 bytes, so the first packet would leave after the
+test's cycle budget. An earlier failure of the same test, in which the
+resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+The long tests ``top_oqpsk_45`` and ``top_identical`` were run with
 deadlines 310,000 and 210,000 cycles shorter than the present scenario files
 give.
