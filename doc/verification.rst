@@ -337,6 +337,3 @@ but the framer needs about 13 sync periods to lock at this bit rate and the
 deinterleaver adds 2,244 bytes, so the first packet would leave after the
 test's cycle budget. An earlier failure of the same test, in which the
 resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
-The long tests ``top_oqpsk_45`` and ``top_identical`` were run with
-deadlines 310,000 and 210,000 cycles shorter than the present scenario files
-give.
