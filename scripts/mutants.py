@@ -142,8 +142,7 @@ def run_one(row, build):
         return row, "timeout"
     if "TEST PASSED" in output and result.returncode == 0:
         return row, "survived"
-    if re.search(r"%Error(?!.*Assert)|error:", output) and "TEST FAILED" not in output \
-            and "Assertion failed" not in output and "watchdog" not in output.lower():
+    if re.search(r"Exiting due to \d+ error|: error:|%Error: .*\.sv:\d+:\d+:", output):
         return row, "build error"
     shutil.rmtree(work, ignore_errors=True)
     return row, "killed"
@@ -152,7 +151,8 @@ def run_one(row, build):
 def run(arguments):
     enabled = {line.strip() for line in ENABLED.read_text().splitlines()
                if line.strip() and not line.startswith("#")}
-    rows = [row for row in read_rows() if row["unit"] in enabled]
+    rows = [row for row in read_rows() if row["unit"] in enabled
+            and (not arguments.ids or row["id"] in arguments.ids)]
     if not rows:
         print("mutants: 0 rows enabled (no unit listed in dv/mutants/enabled_units.txt)")
         return 0
@@ -190,6 +190,7 @@ def main():
     draw_parser.add_argument("units", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--parallel", type=int, default=4)
+    run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)
 
