@@ -155,6 +155,9 @@ weakness found by a test or by reading, with its reason.
   exercised for BPSK and QPSK at unit level.
 - Several unit testbenches read internal signal names for coverage counters
   and checks, so renaming those signals breaks the tests.
+- Code is repeated where a shared piece would serve: the two RAM wrappers
+  carry the same macro-selection functions, and carrier and timing recovery
+  each hold a hand-written output queue instead of `svk_fifo`.
 - CI takes about half an hour on this machine against an aim of ten minutes;
   the whole-design Verilator build of the top-level tests and the mutant runs
   dominate.
