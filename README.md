@@ -158,6 +158,8 @@ weakness found by a test or by reading, with its reason.
 - Code is repeated where a shared piece would serve: the two RAM wrappers
   carry the same macro-selection functions, and carrier and timing recovery
   each hold a hand-written output queue instead of `svk_fifo`.
+- `svk_regs.sv` (about 700 lines of logic) and `svk_carrier.sv` (about 640)
+  are past the 600-line mark at which a module is split.
 - CI takes about half an hour on this machine against an aim of ten minutes;
   the whole-design Verilator build of the top-level tests and the mutant runs
   dominate.
