@@ -160,6 +160,6 @@ weakness found by a test or by reading, with its reason.
   each hold a hand-written output queue instead of `svk_fifo`.
 - `svk_regs.sv` (about 700 lines of logic) and `svk_carrier.sv` (about 640)
   are past the 600-line mark at which a module is split.
-- CI takes about half an hour on this machine against an aim of ten minutes;
+- A full `.ci/run` took 23 minutes on this machine against an aim of ten minutes;
   the whole-design Verilator build of the top-level tests and the mutant runs
   dominate.
