@@ -276,6 +276,11 @@
 #define SVK_FRAMER_MAP_TIMEOUT_SHIFT    16u
 #define SVK_FRAMER_MAP_TIMEOUT_MASK     0xFFFF0000u
 
+#define SVK_CARRIER_TIMEOUT             0x0B8u
+#define SVK_CARRIER_TIMEOUT_RESET       0x00000020u
+#define SVK_CARRIER_TIMEOUT_TIMEOUT_SHIFT 0u
+#define SVK_CARRIER_TIMEOUT_TIMEOUT_MASK 0x0000FFFFu
+
 /* ----------------------------------------------------------------------------
  * Coefficient windows
  * ------------------------------------------------------------------------- */

@@ -613,11 +613,18 @@ own.
      - RW
      - 0x1000
      - framer_map_timeout
+   * - 0x0B8
+     - CARRIER_TIMEOUT
+     - TIMEOUT
+     - 15:0
+     - RW
+     - 0x0020
+     - carrier_lock_timeout
 
 5. Shadow parameter set
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The registers from NCO_WORD to FRAMER are the shadow copy of every field of
+The registers from NCO_WORD to CARRIER_TIMEOUT are the shadow copy of every field of
 svk_carrier_config_t. A field named in the description column is the struct
 field of the same name. Its meaning, format and scaling are defined in the
 chapter of the unit that reads it. This chapter defines only its position,

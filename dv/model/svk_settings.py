@@ -65,6 +65,7 @@ class CarrierSettings:
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
             ("FRAMER", "MAP_TIMEOUT"): 0x1000,
+            ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
         }
 
     # ------------------------------------------------------------------------

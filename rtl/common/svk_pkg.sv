@@ -118,6 +118,7 @@ package svk_pkg;
     logic [15:0]                   lock_threshold;
     logic [3:0]                    lock_window_log2;
     logic [3:0]                    mer_window_log2;
+    logic [15:0]                   carrier_lock_timeout;
     // acquisition
     logic [4:0]                    acq_frames;
     logic [15:0]                   acq_settle;

@@ -191,7 +191,7 @@ module svk_regs
                 (request_word < WORD_COUNTER_FIRST + OFFSET_BITS'(COUNTER_COUNT))) begin
               request_mapped    = 1'b1;
               request_read_only = 1'b1;
-            end else if ((request_word >= WORD_NCO_WORD) && (request_word <= WORD_FRAMER)) begin
+            end else if ((request_word >= WORD_NCO_WORD) && (request_word <= WORD_CARRIER_TIMEOUT)) begin
               request_mapped = 1'b1;
             end
           end

@@ -53,6 +53,7 @@ package svk_regs_pkg;
   localparam logic [OFFSET_BITS-1:0] WORD_RESOLVER = 6'h2B;
   localparam logic [OFFSET_BITS-1:0] WORD_RESOLVER_TIMEOUT = 6'h2C;
   localparam logic [OFFSET_BITS-1:0] WORD_FRAMER = 6'h2D;
+  localparam logic [OFFSET_BITS-1:0] WORD_CARRIER_TIMEOUT = 6'h2E;
 
   // --------------------------------------------------------------------------
   // Commands
@@ -130,6 +131,7 @@ package svk_regs_pkg;
       lock_threshold: 16'h4000,
       lock_window_log2: 4'd8,
       mer_window_log2: 4'd10,
+      carrier_lock_timeout: 16'h0020,
       acq_frames: 5'd4,
       acq_settle: 16'h0400,
       code_rate: RATE_1_2,

@@ -89,6 +89,9 @@ module svk_regs_shadow
         write_new.framer_misses      = write_data[7:4];
         write_new.framer_map_timeout = write_data[31:16];
       end
+      WORD_CARRIER_TIMEOUT: begin
+        write_new.carrier_lock_timeout = write_data[15:0];
+      end
       default: begin
         write_new = write_old;
       end
@@ -167,6 +170,9 @@ module svk_regs_shadow
         read_data[3:0]   = read_set.framer_hits;
         read_data[7:4]   = read_set.framer_misses;
         read_data[31:16] = read_set.framer_map_timeout;
+      end
+      WORD_CARRIER_TIMEOUT: begin
+        read_data[15:0] = read_set.carrier_lock_timeout;
       end
       default: begin
         read_data = '0;
