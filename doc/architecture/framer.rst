@@ -2,8 +2,8 @@ Framer
 ------
 
 The framer is a three-stage pipeline shared by all carriers: a sync stage
-that takes one bit per clock, a byte queue, and a descrambler and
-deinterleaver stage that takes one byte per two clocks. Per-carrier state
+that takes one bit per clock with its candidate queues, a byte queue, and a
+descrambler and deinterleaver stage that takes one byte per two clocks. Per-carrier state
 lives in flops and is read and written in the clock that uses it, so items
 of one carrier can follow each other in consecutive clocks without a hazard.
 
@@ -11,19 +11,64 @@ of one carrier can follow each other in consecutive clocks without a hazard.
 ~~~~~~~~~~~~~
 
 ``svk_framer_sync`` registers the input item, then reads the carrier's sync
-context, computes the next context and writes it back in one clock. The
-context holds the search state, the eight-bit window, the bit counter of the
-1,632-bit period, hit and miss counters, the polarity flag, the polarity and
-group-phase knowledge, the group slot, the delivery flag, the pending
-re-resolution and the map timeout counters, 66 bits per carrier. The search runs on the bits as they
-pass, so no memory is searched. A bit that completes a delivered byte is held
-in the input register until the byte queue has room, which is the only
-source of back-pressure on ``viterbi_framer``.
+context and the head of its candidate queue, computes the next context and
+writes it back in one clock. The context holds the search state, the
+eight-bit window, the bit counter of the 1,632-bit period, the miss counter,
+the delivery flag, the bits since the last re-resolution mark, the map
+timeout counters and the state of one candidate (hit count, polarity flag,
+polarity and group-phase knowledge, group slot and pending re-resolution),
+76 bits per carrier. In LOCK the candidate state is the carrier's own, and the
+flywheel classifies the window at every 1,632nd bit. In HUNT the bit counter
+runs modulo 1,632 and gives each candidate its position. A bit that
+completes a delivered byte is held in the input register until the byte queue
+has room, which is the only source of back-pressure on ``viterbi_framer``.
 
 The stage emits each delivered byte with the flags that the next stage needs:
 sync position, group start and delivery start.
 
-2. Descrambler and deinterleaver
+2. Candidate queues
+~~~~~~~~~~~~~~~~~~~
+
+``svk_framer_hunt_queue`` keeps one queue of candidates per carrier in
+arrival order. An entry is 24 bits: the 11-bit position and the 13-bit
+candidate state. Candidates start in bit order and each is checked exactly
+1,632 bits after its start or its last check, so the oldest entry is always
+the next one due. The sync stage compares only the head's position with the
+bit counter. A head that is due is popped, and a hit that is still short of
+lock is pushed again at the tail with the same position, so at most one pop
+and one push happen per bit and no memory is searched. Lock and restart
+flush the carrier's queue by resetting its pointers.
+
+The head of every queue is held in flops, so the comparison and the
+candidate update use it in the clock of the bit. The other entries wait in
+a 1R1W RAM (``svk_ram_1r1w``) of NUM_CARRIERS x 32 entries, 12,288 bits in
+the default build, with per-carrier read and write pointers and a fill count
+in flops. The table gives the schedule of a bit that pops or pushes.
+
+.. list-table:: Candidate queue schedule
+   :header-rows: 1
+
+   * - Clock
+     - Action
+   * - t
+     - Compare the head, classify, update pointers, choose head or RAM for a push
+   * - t + 1
+     - Write the pushed entry, read the next entry after a pop
+   * - t + 2
+     - Load the read entry into the head flops
+
+A push goes straight into the head flops when the queue is empty. Two
+candidates of one carrier are at least seven bits apart (0x47 and 0xB8 overlap
+only in one bit), and a carrier delivers at most one bit per clock, so the
+refilled head is in place at least four clocks before it can fall due. When
+the RAM part is full, a pop and a push of one carrier write and read the same
+word in one clock, and the wrapper returns the old word, which is the entry
+wanted. Capacity is the head and 32 RAM entries. The bound checker keeps a
+shadow of every queue and asserts the head order, the check exactly 1,632 bits
+after each push, a present head when it is due, and the overflow pulse of
+every dropped push.
+
+3. Descrambler and deinterleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``svk_framer_deinterleave`` keeps per carrier the 15-bit scrambler, the branch
@@ -54,7 +99,7 @@ so every access stays inside its branch. Cell contents are never cleared:
 the fill counter suppresses delivery until every cell of the carrier has been
 written since the delivery start, which takes 11 codeword periods.
 
-3. Queues and back-pressure
+4. Queues and back-pressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A four-entry byte queue separates the stages, because several carriers can
@@ -65,10 +110,10 @@ for the byte still in flight, so a low ``framer_rs_ready`` stops the
 deinterleaver, then fills the byte queue, then holds the sync stage. The
 queues expose their entries so that the idle outputs see every stored tag.
 
-4. Restart
+5. Restart
 ~~~~~~~~~~
 
-A restart resets the carrier's sync context, fill counter, branch counter and
-pointers in the restart clock. Stale bytes in the byte queue are popped
+A restart resets the carrier's sync context, candidate queue, fill counter,
+branch counter and pointers in the restart clock. Stale bytes in the byte queue are popped
 without a memory access, because their epoch no longer matches. Bytes in the
 output buffer are left to drain, to keep the valid/ready contract.

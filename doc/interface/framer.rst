@@ -36,7 +36,7 @@ table lists.
 Each item on ``viterbi_framer`` carries one decoded bit of one carrier, in
 stream order. The unit keeps a polarity flag per carrier, cleared at restart,
 and XORs every bit with it before any other use. The flag changes only at sync
-positions (sections 4 and 5). ``viterbi_framer_ready`` is low only while the
+positions in LOCK and at the bit that gives lock (sections 3 to 5). ``viterbi_framer_ready`` is low only while the
 byte queue inside the unit is full, which happens when
 ``framer_rs_ready`` has been low for some time. Items of a disabled carrier
 and items whose epoch differs from the carrier's current epoch are accepted
@@ -46,13 +46,30 @@ and discarded.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The search works on the polarity-corrected bits and their last eight values
-(the window, oldest bit as MSB). Its states are HUNT, VERIFY and LOCK, and a
-carrier starts in HUNT after reset and after every restart.
+(the window, oldest bit as MSB). A carrier is in HUNT or LOCK. It starts in
+HUNT after reset and after every restart.
 
-In HUNT every bit is a candidate position. When the window equals 0x47 or 0xB8
-the carrier enters VERIFY with one hit (LOCK directly if framer_hits is 1).
-From then on the sync position is every 1,632nd bit after that candidate, and
-the window at each sync position is classified.
+In HUNT every bit is a possible sync position, and all of them are tested side
+by side. A bit at which the window equals 0x47 or 0xB8 starts a candidate with
+one hit. The candidate's sync position is then every 1,632nd bit after that
+bit, and the window at each of its sync positions is classified by the table
+below. Every candidate keeps its own hit count, polarity flag (copied from the
+carrier's flag when it starts) and group phase, and sees the window through
+its own flag. A hit or a slip adds one to the candidate's hit count, and a
+miss ends the candidate. When the count reaches framer_hits, the carrier
+enters LOCK at that bit with the candidate's polarity flag, group phase and
+re-resolution state, and every other candidate of the carrier is dropped. With
+framer_hits = 1 the first sync byte gives lock.
+
+A bit that is the sync position of a candidate never starts another one,
+because its window is then a hit or a slip of that candidate or matches
+neither sync value. A carrier holds at most 33 candidates. A new candidate
+that would be the 34th is dropped, and ``framer_regs_hunt_overflow[c]``
+pulses. A candidate at its sync position leaves before the bit's own
+candidate is considered, so a candidate that survives its check is never
+dropped. With random payload a carrier sees 1,632/128, about 13, candidates
+per 1,632 bits, and more than 33 start within 1,632 bits with a probability
+below 1e-6.
 
 .. list-table:: Classification of the window at a sync position
    :header-rows: 1
@@ -76,17 +93,17 @@ the window at each sync position is classified.
      - other
      - miss
 
-In VERIFY a hit or a slip adds one to the hit count, and the carrier enters
-LOCK when the count reaches framer_hits. A miss returns the carrier to HUNT, which
-resumes with the next bit. In LOCK a hit or a slip clears the miss count and a
-miss adds one to it. When the count reaches framer_misses the carrier returns
-to HUNT and ``framer_regs_sync_loss[c]`` pulses. ``framer_regs_lock[c]`` is
-high in LOCK.
+In LOCK the sync position is every 1,632nd bit after the bit that gave lock.
+A hit or a slip clears the miss count and a miss adds one to it. When the
+count reaches framer_misses the carrier returns to HUNT with no candidate and
+``framer_regs_sync_loss[c]`` pulses. ``framer_regs_lock[c]`` is high in LOCK.
 
 4. Polarity and group phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Polarity and group phase are found again after every HUNT exit. Two
+Polarity and group phase belong to a candidate from its first sync byte on,
+and in LOCK to the carrier, which takes them from the candidate that locked.
+They are found again for every candidate. Two
 consecutive sync positions that are both hits with the same value can only
 hold the majority value of a group, so they fix the polarity. If that value is
 0xB8 the polarity flag is inverted at the second of them. Once the polarity is
@@ -107,12 +124,13 @@ inversion and its detection are delivered inverted.
 
 A bit with ``resolution_change`` set, called a mark below, follows a change of
 map in the resolver. The resolver cannot tell whether the change inverted the
-decoded stream, so the polarity is open until a sync byte shows it. In VERIFY
-and LOCK a mark makes a re-resolution pending for the carrier. The polarity flag is left as it
-is, and delivery continues with it. In HUNT the bit is ignored, because the
-polarity is found again after every HUNT exit. A mark does nothing in VERIFY
-that an unannounced inversion would not do, because a slip is not counted
-there, but it covers a carrier that enters LOCK before the settling sync.
+decoded stream, so the polarity is open until a sync byte shows it. In LOCK a
+mark makes a re-resolution pending for the carrier. In HUNT it makes one
+pending for every candidate that started before the marked bit, and a later
+candidate starts with none. The polarity flags are left as they are, and
+delivery continues with the carrier's flag. A mark does nothing to a candidate
+that an unannounced inversion would not do, because a slip is not counted in
+HUNT, but it covers a candidate that gives lock before its settling sync.
 
 A pending re-resolution is settled at the first sync position, from the
 marked bit on, at which the group phase is known and the window is the
@@ -152,7 +170,8 @@ The following cases follow from the rule.
   section 4, and that slip settles the mark without being counted.
 * A slip at a sync position after the settling one, with no new mark, is
   counted.
-* The pending state is cleared when the carrier enters HUNT and at restart.
+* The pending state is cleared when the carrier enters HUNT and at restart,
+  and a candidate carries its own into LOCK.
 
 The bytes between the change of polarity and the settling sync position are
 delivered with the old polarity, so they are inverted if the stream inverted,
@@ -192,14 +211,73 @@ expected value. A sync byte that was a miss is delivered as received.
 8. Map flip request
 ~~~~~~~~~~~~~~~~~~~
 
-While the carrier is in HUNT or VERIFY, the unit counts its accepted bits.
+While the carrier is in HUNT, the unit counts its accepted bits.
 Each time the count reaches framer_map_timeout x 1,632, ``framer_resolver_flip[c]``
 pulses and the count starts again from zero. The count is cleared when the
 carrier enters LOCK and at restart. A framer_map_timeout of 0 disables the
 request. The request is raised at every code rate.
 
-9. Events
-~~~~~~~~~
+9. Time to lock and to the first codeword
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds below count bits of one carrier at the input of the unit. They
+start at bit p0, the last bit of a sync byte that arrives while the carrier is
+in HUNT, provided that every later sync byte of the carrier arrives without
+error and no candidate of the carrier is dropped. H is framer_hits (0 acts as
+1).
+
+.. list-table:: Bounds from bit p0
+   :header-rows: 1
+
+   * - Event
+     - Bit, at the latest
+   * - Lock
+     - p0 + (H - 1) x 1,632
+   * - Delivery start S (section 6)
+     - p0 + max(H + 6, 9) x 1,632
+   * - Last byte of the first delivered codeword completed at the input
+     - S + 19,576
+   * - The same, from p0
+     - p0 + max(H + 6, 9) x 1,632 + 19,576 (34,264 bits for H = 3)
+   * - The same, from lock
+     - lock + max(7, 10 - H) x 1,632 + 19,576 (31,000 bits for H = 3)
+
+The candidate started at p0 reaches H hits exactly at the bit of the first
+row. Lock can come earlier only on a false candidate, which needs H - 1
+random hits in a row. With random payload that happens with a probability
+of about 13 x 128^-(H - 1) per period (8e-4 for H = 3), and the first codeword
+then waits for framer_misses misses and a new search. Delivery waits for the
+candidate's polarity, which takes at most three sync positions, and then for
+the next group slot 0. The worst case is p0 at group slot 7. The last byte of
+a codeword travels on branch 11 and leaves 2,447 bytes after the sync byte
+that starts its delivery. The byte then takes the pipeline latency of the
+unit, which with ``framer_rs_ready`` high is a few clocks plus two clocks for
+every byte queued ahead of it.
+
+A carrier of Rb decoded bits per second receives one bit every Fs / Rb
+clocks, which converts the bounds to clocks. The table gives them for H = 3.
+
+.. list-table:: Bounds in clocks for H = 3
+   :header-rows: 1
+
+   * - Carrier
+     - Clocks per bit
+     - Lock after p0
+     - First codeword after p0
+     - First codeword after lock
+   * - QPSK, 20 Msym/s, rate 1/2
+     - 16.67
+     - 54,400
+     - 571,067
+     - 516,667
+   * - BPSK, 30 Msym/s, rate 1/2
+     - 22.22
+     - 72,533
+     - 761,422
+     - 688,889
+
+10. Events
+~~~~~~~~~~
 
 Events pulse for one clock, two clocks after the clock in which the unit
 accepts the bit that causes them, or later if that bit completes a byte while
@@ -216,14 +294,50 @@ the byte queue is full. At most one carrier has an event in a clock.
      - Slip at a sync position in LOCK with no re-resolution pending
    * - ``framer_resolver_flip[c]``
      - Map timeout reached out of lock
+   * - ``framer_regs_hunt_overflow[c]``
+     - Candidate dropped because the carrier already holds 33
 
-10. Restart
+11. Restart
 ~~~~~~~~~~~
 
 A reset clears every carrier as a restart does and empties the queues. A
-restart of carrier c returns its search to HUNT, clears its polarity flag,
-pending re-resolution, counters and map timeout count, and stops its delivery. Items of c that
+restart of carrier c returns its search to HUNT, drops its candidates, clears
+its polarity flag, pending re-resolution, counters and map timeout count, and
+stops its delivery. Items of c that
 carry an earlier epoch are discarded wherever they are, except the bytes
 already in the two-entry output buffer, which leave under the handshake and
 are discarded by the RS decoder. ``framer_regs_idle[c]`` is low while such an
 item is held.
+
+12. Unit tests
+~~~~~~~~~~~~~~
+
+The unit tests replay bit streams from the transmitter of the framing chapter
+on nine carriers in random order, with random gaps at the input and random
+back-pressure with long stalls at the output. A Python model written from
+this chapter gives the expected codewords, events, lock bits and first
+delivered codewords. The table gives the tests and their results.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Result
+   * - ``make test-framer_sync``
+     - Re-resolutions that invert or keep the polarity, on and off sync bytes;
+       identical packets, inverted, with an unannounced slip; three sync bytes
+       lost; noise with the map timeout and two restarts; inversions before
+       the group phase is known and while verifying with 12 hits
+     - every delivered codeword bit-exact, event counts as the model gives
+   * - ``make test-framer_reset``
+     - Two carriers delivering when the unit is reset, a bit presented in the
+       first clock after the reset
+     - both deliver again, bit-exact
+   * - ``make test-framer_bounds``
+     - Random payload after a random lead, framer_hits of 1, 2, 3, 8 and 15,
+       first sync byte at group slots 0, 1, 3, 5, 6 and 7, both polarities, and
+       a lead with 204 bytes of 0x47 that overflows the candidate queue
+     - lock at the model's bit, within one bit of pipeline, first delivered
+       codeword the model's, with 34,264 bits from p0 at H = 3 and slot 7
+       (the bound), overflow count equal to the model's (171)

@@ -29,3 +29,18 @@ test-framer_reset: venv
 	cd $(FRAMER_RESET_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_RESET_BUILD)/expected.txt --results $(FRAMER_RESET_BUILD)/results.txt
+
+TESTS += framer_bounds
+
+FRAMER_BOUNDS_BUILD := $(BUILD)/framer_bounds
+
+test-framer_bounds: venv
+	mkdir -p $(FRAMER_BOUNDS_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --scenario bounds --seed 13 --codewords 48 \
+	  --stimulus $(FRAMER_BOUNDS_BUILD)/stimulus.txt --expected $(FRAMER_BOUNDS_BUILD)/expected.txt
+	$(VERILATOR) $(SIM_FLAGS) --top-module svk_framer_tb -Mdir $(FRAMER_BOUNDS_BUILD)/obj \
+	  -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
+	  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv -o svk_framer_tb
+	cd $(FRAMER_BOUNDS_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_BOUNDS_BUILD)/expected.txt --results $(FRAMER_BOUNDS_BUILD)/results.txt

@@ -11,6 +11,7 @@ BRANCHES = 12
 CELL = 17
 FILL = BRANCHES - 1
 GROUP = 8
+HUNT_CAPACITY = 33
 SEED = [1, 0, 0, 1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 0, 0]  # r1 .. r15
 
 CODEC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2)
@@ -79,6 +80,143 @@ class Transmitter:
         return out
 
 
+class SpecSync:
+    """Sync search of the interface specification for one carrier: the
+    candidate queue in hunt, the flywheel in lock, polarity and group phase.
+    Re-resolution marks are not modelled; the streams given to it carry none."""
+
+    def __init__(self, hits, misses, capacity=HUNT_CAPACITY):
+        self.hits = max(hits, 1)
+        self.misses = max(misses, 1)
+        self.capacity = capacity
+        self.invert = 0
+        self.window = 0
+        self.locked = None
+        self.queue = []
+        self.next_sync = None
+        self.miss_count = 0
+        self.lock_bits = []
+        self.start_bits = []
+        self.overflows = 0
+        self.losses = 0
+
+    @staticmethod
+    def fresh(window, invert, position):
+        return {"due": position + CODEWORD * 8, "hits": 1, "invert": invert,
+                "polarity": False, "previous": window == 0xB8, "group": False,
+                "confirmed": False, "slot": 0}
+
+    @staticmethod
+    def classify(candidate, window):
+        """Sync position of one candidate; returns hit, slip and the sync
+        value, and updates the candidate."""
+        slot = (candidate["slot"] + 1) % GROUP
+        expected = 0xB8 if slot == 0 else 0x47
+        group = candidate["group"]
+        hit = window == expected if group else window in (0x47, 0xB8)
+        slip = group and window == expected ^ 0xFF
+        if not group and hit:
+            if not candidate["polarity"]:
+                equal = (window == 0xB8) == candidate["previous"]
+                candidate["previous"] = window == 0xB8
+                if equal:
+                    candidate["polarity"] = True
+                    if window == 0xB8:
+                        candidate["invert"] ^= 1
+            elif window == 0xB8:
+                candidate.update(group=True, confirmed=False, slot=0)
+        abandon = False
+        if group:
+            candidate["slot"] = slot
+            if hit:
+                candidate["confirmed"] = True
+            if slip:
+                candidate["invert"] ^= 1
+                if not candidate["confirmed"]:
+                    candidate["group"] = False
+                    abandon = True
+        return hit, slip, abandon
+
+    def lock(self, candidate, position):
+        self.locked = candidate
+        self.invert = candidate["invert"]
+        self.queue = []
+        self.next_sync = position + CODEWORD * 8
+        self.miss_count = 0
+        self.delivering = False
+        self.lock_bits.append(position)
+        self.start_check(position)
+
+    def start_check(self, position):
+        candidate = self.locked
+        if candidate["group"] and candidate["slot"] == 0 and not self.delivering:
+            self.delivering = True
+            self.start_bits.append(position)
+
+    def run(self, bits):
+        for position, value in enumerate(bits):
+            self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
+            if self.locked is None:
+                self.hunt(position)
+            elif position == self.next_sync:
+                self.flywheel(position)
+        return self
+
+    def hunt(self, position):
+        due = self.queue and self.queue[0]["due"] == position
+        if due:
+            candidate = self.queue.pop(0)
+            flip = 0xFF if candidate["invert"] != self.invert else 0
+            hit, slip, _ = self.classify(candidate, self.window ^ flip)
+            if hit or slip:
+                candidate["hits"] += 1
+                if candidate["hits"] >= self.hits:
+                    self.lock(candidate, position)
+                    return
+                candidate["due"] = position + CODEWORD * 8
+                self.queue.append(candidate)
+        elif self.window in (0x47, 0xB8):
+            candidate = self.fresh(self.window, self.invert, position)
+            if self.hits == 1:
+                self.lock(candidate, position)
+            elif len(self.queue) < self.capacity:
+                self.queue.append(candidate)
+            else:
+                self.overflows += 1
+
+    def flywheel(self, position):
+        candidate = self.locked
+        hit, slip, abandon = self.classify(candidate, self.window)
+        self.invert = candidate["invert"]
+        self.next_sync = position + CODEWORD * 8
+        if abandon:
+            self.delivering = False
+        if hit or slip:
+            self.miss_count = 0
+        elif self.miss_count + 1 >= self.misses:
+            self.locked = None
+            self.losses += 1
+            return
+        else:
+            self.miss_count += 1
+        self.start_check(position)
+
+
+def lock_bound(hits):
+    """Stated bound, in bits, from the last bit of the first error-free sync
+    byte to lock."""
+    return (max(hits, 1) - 1) * CODEWORD * 8
+
+
+def start_bound(hits):
+    """Stated bound, in bits, from the same bit to the delivery start."""
+    return max(max(hits, 1) + 6, 9) * CODEWORD * 8
+
+
+# Bits from the delivery start to the last bit of the first delivered codeword
+FIRST_CODEWORD_BITS = 8 * (FILL * CODEWORD + CODEWORD - 1)
+
+
 def spoiled(lead, first, end):
     """Transmitted codewords holding a byte sent with bits first to end - 1,
     the bits being counted in a stream that starts lead bits before the
@@ -125,9 +263,123 @@ def generate_reset(args):
         handle.write("# scenario 1\n")
 
 
+def generate_bounds(args):
+    """Carriers hunting in random payload, each checked against the lock and
+    first-codeword bounds and against the specification's sync search."""
+    rng = random.Random(args.seed)
+    carriers = {}
+    config = {}
+    notes = []
+    bounds = []
+
+    def carrier_stream(hits, lead, skip, invert, dense=0):
+        tx = Transmitter(rng, identical=False)
+        sent = tx.bits(args.codewords)[skip * 8 * CODEWORD:]
+        noise = [rng.randrange(2) for _ in range(lead)]
+        # A run of 0x47 bytes early in the lead gives a candidate every byte
+        for index in range(dense):
+            start = 64 + 8 * index
+            noise[start:start + 8] = [(0x47 >> (7 - bit)) & 1 for bit in range(8)]
+        bits = noise + sent
+        if invert:
+            bits = [b ^ 1 for b in bits]
+        return tx, bits
+
+    # Carrier, hits, lead bits, codewords skipped (group slot of the first
+    # sync), inverted, bytes of 0x47 in the lead
+    plan = [(0, 3, rng.randrange(900, 1600), 0, False, 0),
+            (1, 3, rng.randrange(900, 1600), 7, True, 0),
+            (2, 1, 0, 7, False, 0),
+            (3, 2, rng.randrange(900, 1600), 6, True, 0),
+            (4, 8, rng.randrange(900, 1600), 3, False, 0),
+            (5, 15, rng.randrange(900, 1600), 5, True, 0),
+            (6, 3, 2 * 8 * CODEWORD + rng.randrange(200), 1, False, CODEWORD)]
+    for carrier, hits, lead, skip, invert, dense in plan:
+        tx, bits = carrier_stream(hits, lead, skip, invert, dense)
+        model = SpecSync(hits, 3).run(bits)
+        first_sync = lead + 7
+        if not model.lock_bits or not model.start_bits:
+            raise SystemExit(f"carrier {carrier}: the specification's search never delivers")
+        start = model.start_bits[0]
+        codeword = skip + (start - first_sync) // (8 * CODEWORD)
+        if (start - first_sync) % (8 * CODEWORD) != 0:
+            raise SystemExit(f"carrier {carrier}: delivery starts off the true sync")
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        config[carrier] = (hits, 3, 0)
+        notes.append((carrier, tx.codewords))
+        bounds.append((carrier, hits, first_sync, model.lock_bits[0], start, codeword,
+                       model.overflows, len(bits)))
+
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    with open(args.stimulus, "w") as handle:
+        for carrier in sorted(config):
+            hits, misses, timeout = config[carrier]
+            handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        for row in bounds:
+            handle.write("B " + " ".join(str(x) for x in row) + "\n")
+        handle.write("# bounds 1\n")
+
+
+def check_bounds(expected, bounds, delivered, locks, events):
+    """Lock at the bit the specification gives, within the stated bound, and
+    the first codeword delivered is the one the specification gives."""
+    # Bits of a carrier that can follow the completing bit into the unit
+    # before the byte leaves under back-pressure: the byte queue, the
+    # deinterleaver and the output buffer, eight bits a byte
+    in_flight = 8 * (4 + 1 + 2) + 8
+    report = []
+    for carrier, hits, first_sync, lock, start, codeword, overflows, total in bounds:
+        if lock - first_sync > lock_bound(hits):
+            fail(f"carrier {carrier} model lock {lock - first_sync} bits past the bound")
+        if start - first_sync > start_bound(hits):
+            fail(f"carrier {carrier} model delivery start {start - first_sync} bits past the bound")
+        seen = locks.get(carrier, [])
+        if not seen or not lock + 1 <= seen[0] <= lock + 2:
+            fail(f"carrier {carrier} locked after {seen[:1]} bits, expected {lock + 1} or {lock + 2}")
+        words = delivered.get((carrier, 0), [])
+        if not words or len(words[0][0]) != CODEWORD:
+            fail(f"carrier {carrier} delivered no whole codeword")
+        reference = expected[(carrier, 0)]
+        for number, (word, _) in enumerate(words):
+            index = codeword + number
+            if len(word) != CODEWORD:
+                if number != len(words) - 1:
+                    fail(f"carrier {carrier} codeword {number} has {len(word)} bytes")
+                continue
+            if index >= len(reference) or word != reference[index]:
+                fail(f"carrier {carrier} codeword {number} is not transmitted codeword {index}")
+        complete = start + FIRST_CODEWORD_BITS
+        leave = words[0][1]
+        if not complete + 1 <= leave <= complete + 1 + in_flight:
+            fail(f"carrier {carrier} first codeword left after {leave} bits, completed at {complete}")
+        if codeword + len(words) < len(reference) - FILL - 1:
+            fail(f"carrier {carrier} delivered {len(words)} codewords from {codeword}")
+        got = events.get(carrier, [0, 0, 0, 0, 0])
+        if got[:2] != [0, 0] or got[4] != overflows:
+            fail(f"carrier {carrier} losses, slips {got[:2]}, overflows {got[4]}, "
+                 f"expected 0, 0 and {overflows}")
+        report.append(f"c{carrier} H={hits} lock {lock - first_sync} first {leave - first_sync - 1}"
+                      f" overflow {overflows}")
+    print("TEST PASSED framer bounds: " + ", ".join(report))
+
+
 def generate(args):
     if args.scenario == "reset":
         generate_reset(args)
+        return
+    if args.scenario == "bounds":
+        generate_bounds(args)
         return
     rng = random.Random(args.seed)
     carriers = {}
@@ -307,8 +559,12 @@ def check(args):
     expected = {}
     meta = {}
     spoils = {}
+    bounds = []
     with open(args.expected) as handle:
         for line in handle:
+            if line.startswith("B"):
+                bounds.append([int(x) for x in line.split()[1:]])
+                continue
             if line.startswith("!"):
                 fields = [int(x) for x in line.split()[1:]]
                 spoils[(fields[0], fields[1])] = set(fields[2:])
@@ -320,6 +576,8 @@ def check(args):
             carrier, epoch, word = line.split()
             expected.setdefault((int(carrier), int(epoch)), []).append(bytes.fromhex(word))
     delivered = {}
+    leaving = {}
+    locks = {}
     events = {}
     current_epoch = {}
     slip_marks = []
@@ -341,6 +599,9 @@ def check(args):
                 if not words:
                     fail(f"carrier {key[0]} byte before any first flag")
                 words[-1].append(value)
+                leaving.setdefault(key, {})[len(words) - 1] = int(fields[5])
+            elif fields[0] == "L":
+                locks.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "E":
                 events[int(fields[1])] = [int(x) for x in fields[2:]]
             elif fields[0] == "R":
@@ -396,6 +657,11 @@ def check(args):
         return runs, checked, index
 
     report = []
+    if "bounds" in meta:
+        paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
+                  for key, words in delivered.items()}
+        check_bounds(expected, bounds, paired, locks, events)
+        return
     if "scenario" in meta:
         if resets != 1:
             fail("the reset never happened")
@@ -450,7 +716,7 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--codewords", type=int, default=72)
     parser.add_argument("--noise-bits", type=int, default=30000)
-    parser.add_argument("--scenario", choices=["main", "reset"], default="main")
+    parser.add_argument("--scenario", choices=["main", "reset", "bounds"], default="main")
     parser.add_argument("--stimulus")
     parser.add_argument("--expected")
     parser.add_argument("--results")

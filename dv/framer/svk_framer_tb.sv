@@ -26,6 +26,7 @@ module svk_framer_tb;
   logic                [NUM_CARRIERS-1:0] framer_regs_lock;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
+  logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
   logic                [NUM_CARRIERS-1:0] framer_regs_idle;
 
   svk_framer #(
@@ -46,6 +47,7 @@ module svk_framer_tb;
       .framer_regs_lock         (framer_regs_lock),
       .framer_regs_sync_loss    (framer_regs_sync_loss),
       .framer_regs_polarity_slip(framer_regs_polarity_slip),
+      .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
       .framer_regs_idle         (framer_regs_idle)
   );
 
@@ -68,6 +70,9 @@ module svk_framer_tb;
   int          sync_losses  [NUM_CARRIERS];
   int          slips        [NUM_CARRIERS];
   int          flips        [NUM_CARRIERS];
+  int          overflows    [NUM_CARRIERS];
+  int          accepted     [NUM_CARRIERS];
+  bit          was_locked   [NUM_CARRIERS];
   int          results;
   int          stall_cycles;
   int          failures;
@@ -113,6 +118,9 @@ module svk_framer_tb;
       sync_losses[carrier] = 0;
       slips[carrier]       = 0;
       flips[carrier]       = 0;
+      overflows[carrier]   = 0;
+      accepted[carrier]    = 0;
+      was_locked[carrier]  = 1'b0;
     end
     load_stimulus();
     results = $fopen("results.txt", "w");
@@ -153,7 +161,6 @@ module svk_framer_tb;
           void'(stimulus.pop_front());
           reset_countdown = 3;
           rst_n <= 1'b0;
-          $fwrite(results, "Z\n");
         end else if (stimulus[0].kind == "R" && !viterbi_framer_valid) begin
           stimulus_t item;
           item                 = stimulus.pop_front();
@@ -180,15 +187,20 @@ module svk_framer_tb;
   // ==========================================================================
   svk_byte_item_t held_item;
   bit             held;
+  bit             in_reset = 1'b0;
   int             sink_cycle = 0;
 
   always @(posedge clk) begin
     // Random back-pressure, and long stalls that reach the input
     sink_cycle++;
     framer_rs_ready <= ($urandom_range(99) < READY_PERCENT) && (sink_cycle % 5000 > 800);
+    // The reset is logged after the bytes accepted at the edge that asserts it
     if (!rst_n) begin
       held <= 1'b0;
+      if (driving && !in_reset) $fwrite(results, "Z\n");
+      in_reset = 1'b1;
     end else begin
+      in_reset = 1'b0;
       if (held && (!framer_rs_valid || framer_rs_item != held_item)) begin
         $display("TEST FAILED framer_rs item changed while not accepted");
         failures++;
@@ -196,11 +208,18 @@ module svk_framer_tb;
       held      <= framer_rs_valid && !framer_rs_ready;
       held_item <= framer_rs_item;
       if (framer_rs_valid && framer_rs_ready) begin
-        $fwrite(results, "D %0d %0d %0d %02x\n", framer_rs_item.tag.carrier,
-                framer_rs_item.tag.epoch, framer_rs_item.first, framer_rs_item.data);
+        $fwrite(results, "D %0d %0d %0d %02x %0d\n", framer_rs_item.tag.carrier,
+                framer_rs_item.tag.epoch, framer_rs_item.first, framer_rs_item.data,
+                accepted[framer_rs_item.tag.carrier]);
       end
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        // Lock with the number of the carrier's bits accepted so far
+        if (framer_regs_lock[carrier] && !was_locked[carrier]) begin
+          $fwrite(results, "L %0d %0d\n", carrier, accepted[carrier]);
+        end
+        was_locked[carrier] <= framer_regs_lock[carrier];
         if (framer_regs_sync_loss[carrier]) sync_losses[carrier]++;
+        if (framer_regs_hunt_overflow[carrier]) overflows[carrier]++;
         if (framer_regs_polarity_slip[carrier]) begin
           slips[carrier]++;
           $fwrite(results, "S %0d\n", carrier);
@@ -209,6 +228,9 @@ module svk_framer_tb;
         if (framer_resolver_flip[carrier] && epochs[carrier] == 0) flips[carrier]++;
       end
     end
+    if (viterbi_framer_valid && viterbi_framer_ready) begin
+      accepted[viterbi_framer_item.tag.carrier]++;
+    end
   end
 
   initial begin
@@ -216,8 +238,8 @@ module svk_framer_tb;
     wait (driving_done);
     repeat (40_000) @(posedge clk);
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      $fwrite(results, "E %0d %0d %0d %0d %0d\n", carrier, sync_losses[carrier], slips[carrier],
-              flips[carrier], framer_regs_lock[carrier]);
+      $fwrite(results, "E %0d %0d %0d %0d %0d %0d\n", carrier, sync_losses[carrier],
+              slips[carrier], flips[carrier], framer_regs_lock[carrier], overflows[carrier]);
       if (used[carrier] && !framer_regs_lock[carrier]) begin
         $display("TEST FAILED carrier %0d not locked at the end", carrier);
         failures++;

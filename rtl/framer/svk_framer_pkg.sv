@@ -21,30 +21,41 @@ package svk_framer_pkg;
   localparam int unsigned SCRAMBLER_BITS = 15;
   localparam logic [SCRAMBLER_BITS-1:0] SCRAMBLER_SEED = 15'b000_0000_1010_1001;
   localparam int unsigned TIMEOUT_BITS = 16;
+  localparam int unsigned HUNT_DEPTH = 32;
 
   // --------------------------------------------------------------------------
   // Types
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    SYNC_HUNT   = 2'd0,
-    SYNC_VERIFY = 2'd1,
-    SYNC_LOCK   = 2'd2
+  typedef enum logic {
+    SYNC_HUNT = 1'b0,
+    SYNC_LOCK = 1'b1
   } svk_framer_sync_state_e;
+
+  // Sync candidate, from its first sync byte to lock or its first miss
+  typedef struct packed {
+    logic [3:0] hit_count;
+    logic       invert;
+    logic       polarity_known;
+    logic       previous_inverted;
+    logic       group_known;
+    logic       group_confirmed;
+    logic [2:0] group_slot;
+    logic       resolution_pending;
+  } svk_framer_candidate_t;
+
+  typedef struct packed {
+    logic [BIT_COUNT_BITS-1:0] position;
+    svk_framer_candidate_t     candidate;
+  } svk_framer_hunt_entry_t;
 
   typedef struct packed {
     svk_framer_sync_state_e    state;
     logic [7:0]                window;
     logic [BIT_COUNT_BITS-1:0] bit_count;
-    logic [3:0]                hit_count;
     logic [3:0]                miss_count;
-    logic                      invert;
-    logic                      polarity_known;
-    logic                      previous_inverted;
-    logic                      group_known;
-    logic                      group_confirmed;
-    logic [2:0]                group_slot;
+    svk_framer_candidate_t     candidate;
     logic                      delivering;
-    logic                      resolution_pending;
+    logic [BIT_COUNT_BITS-1:0] mark_age;
     logic [BIT_COUNT_BITS-1:0] hunt_bits;
     logic [TIMEOUT_BITS-1:0]   hunt_units;
   } svk_framer_sync_context_t;

@@ -26,6 +26,7 @@ module svk_framer_sync
     output logic [NUM_CARRIERS-1:0] framer_regs_lock,
     output logic [NUM_CARRIERS-1:0] framer_regs_sync_loss,
     output logic [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
+    output logic [NUM_CARRIERS-1:0] framer_regs_hunt_overflow,
 
     output logic     sync_holding,
     output svk_tag_t sync_holding_tag
@@ -36,20 +37,27 @@ module svk_framer_sync
 
   typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
 
-  localparam svk_framer_sync_context_t CONTEXT_RESET = '{
-      state: SYNC_HUNT,
-      window: '0,
-      bit_count: '0,
+  localparam logic [BIT_COUNT_BITS-1:0] MARK_NONE = BIT_COUNT_BITS'(CODEWORD_BITS);
+
+  localparam svk_framer_candidate_t CANDIDATE_RESET = '{
       hit_count: '0,
-      miss_count: '0,
       invert: 1'b0,
       polarity_known: 1'b0,
       previous_inverted: 1'b0,
       group_known: 1'b0,
       group_confirmed: 1'b0,
       group_slot: '0,
+      resolution_pending: 1'b0
+  };
+
+  localparam svk_framer_sync_context_t CONTEXT_RESET = '{
+      state: SYNC_HUNT,
+      window: '0,
+      bit_count: '0,
+      miss_count: '0,
+      candidate: CANDIDATE_RESET,
       delivering: 1'b0,
-      resolution_pending: 1'b0,
+      mark_age: MARK_NONE,
       hunt_bits: '0,
       hunt_units: '0
   };
@@ -98,121 +106,190 @@ module svk_framer_sync
   logic                                          window_is_sync;
   logic                                          window_is_inverted;
   logic                     [BIT_COUNT_BITS-1:0] count_next;
+  logic                     [BIT_COUNT_BITS-1:0] mark_age;
+  logic                                          locked;
+  logic                                          due;
   logic                                          at_sync;
   logic                                          byte_done;
-  logic                     [               2:0] slot;
-  logic                     [               7:0] expected;
-  logic                                          hit;
-  logic                                          slip;
-  logic                     [               7:0] sync_value;
   logic                     [               3:0] hits_needed;
   logic                     [               3:0] misses_needed;
   logic                     [  TIMEOUT_BITS-1:0] timeout_units;
   logic                                          lock_lost;
-  logic                                          slip_counted;
+  logic                                          lock_entered;
   logic                                          flip_due;
+
+  logic                                          hunt_head_valid;
+  svk_framer_hunt_entry_t                        hunt_head;
+  logic                                          hunt_full;
+  logic                                          hunt_push;
+  svk_framer_hunt_entry_t                        hunt_push_entry;
+  logic                                          hunt_overflow;
+
+  svk_framer_candidate_t                         candidate_now;
+  svk_framer_candidate_t                         candidate_next;
+  svk_framer_candidate_t                         candidate_fresh;
+  logic                     [               7:0] candidate_window;
+  logic                     [               2:0] slot;
+  logic                     [               7:0] expected;
+  logic                                          hit;
+  logic                                          slip;
+  logic                                          abandon;
+  logic                                          slip_counted;
   logic                                          resolution_open;
+  logic                     [               7:0] sync_value;
 
   always_comb begin
     context_now = contexts[carrier_s0];
-    context_next = context_now;
     hits_needed   = (regs_config[carrier_s0].framer_hits == '0) ? 4'd1 :
                                                                    regs_config[carrier_s0].framer_hits;
     misses_needed = (regs_config[carrier_s0].framer_misses == '0) ? 4'd1 :
                                                                      regs_config[carrier_s0].framer_misses;
     timeout_units = regs_config[carrier_s0].framer_map_timeout;
 
-    // A re-resolution leaves the polarity open until a sync byte shows it.
-    // HUNT ignores the mark, because polarity is found again after HUNT.
-    resolution_open = context_now.resolution_pending ||
-                      (item_s0.resolution_change && (context_now.state != SYNC_HUNT));
-    context_next.resolution_pending = resolution_open;
-
-    window = {context_now.window[6:0], item_s0.data ^ context_now.invert};
-    context_next.window = window;
+    window = {context_now.window[6:0], item_s0.data ^ context_now.candidate.invert};
     window_is_sync = (window == SYNC_BYTE) || (window == SYNC_BYTE_INVERTED);
     window_is_inverted = (window == SYNC_BYTE_INVERTED);
-
     count_next = (context_now.bit_count == LAST_BIT) ? '0 : context_now.bit_count + 1'b1;
-    at_sync = (context_now.state != SYNC_HUNT) && (context_now.bit_count == LAST_BIT);
-    byte_done = (context_now.state != SYNC_HUNT) && (context_now.bit_count[2:0] == 3'd7);
-    slot = context_now.group_slot + 1'b1;
+
+    // Bits since the last mark, held at one period
+    if (item_s0.resolution_change) begin
+      mark_age = '0;
+    end else if (context_now.mark_age == MARK_NONE) begin
+      mark_age = MARK_NONE;
+    end else begin
+      mark_age = context_now.mark_age + 1'b1;
+    end
+
+    // The flywheel checks its own sync position, the hunt the head candidate
+    locked = (context_now.state == SYNC_LOCK);
+    due = !locked && hunt_head_valid && (hunt_head.position == context_now.bit_count);
+    at_sync = locked ? (context_now.bit_count == LAST_BIT) : due;
+    byte_done = locked && (context_now.bit_count[2:0] == 3'd7);
+  end
+
+  // ==========================================================================
+  // Sync position of one candidate
+  // ==========================================================================
+  // A candidate keeps its own polarity view, so its window differs from the
+  // carrier's by the XOR of the two flags. In hunt every mark since the
+  // candidate's last sync position opens its re-resolution.
+  always_comb begin
+    candidate_now = locked ? context_now.candidate : hunt_head.candidate;
+    candidate_window = window ^ {8{candidate_now.invert ^ context_now.candidate.invert}};
+    resolution_open = candidate_now.resolution_pending ||
+                      (locked ? item_s0.resolution_change : (mark_age != MARK_NONE));
+
+    slot = candidate_now.group_slot + 1'b1;
     expected = (slot == '0) ? SYNC_BYTE_INVERTED : SYNC_BYTE;
-    hit = context_now.group_known ? (window == expected) : window_is_sync;
-    slip = context_now.group_known && (window == ~expected);
-    sync_value = window;
-    lock_lost = 1'b0;
+    hit = candidate_now.group_known ? (candidate_window == expected) : window_is_sync;
+    slip = candidate_now.group_known && (candidate_window == ~expected);
+    sync_value = candidate_window;
+    abandon = 1'b0;
     slip_counted = 1'b0;
-    emit_s0 = 1'b0;
+    candidate_next = candidate_now;
+    candidate_next.resolution_pending = resolution_open;
+
+    // Polarity from two equal syncs in a row, which only the majority value gives
+    if (!candidate_now.group_known && hit) begin
+      if (!candidate_now.polarity_known) begin
+        candidate_next.previous_inverted = (candidate_window == SYNC_BYTE_INVERTED);
+        if ((candidate_window == SYNC_BYTE_INVERTED) == candidate_now.previous_inverted) begin
+          candidate_next.polarity_known = 1'b1;
+          if (candidate_window == SYNC_BYTE_INVERTED) begin
+            candidate_next.invert = !candidate_now.invert;
+            sync_value            = ~candidate_window;
+          end
+        end
+      end else if (candidate_window == SYNC_BYTE_INVERTED) begin
+        candidate_next.group_known     = 1'b1;
+        candidate_next.group_confirmed = 1'b0;
+        candidate_next.group_slot      = '0;
+      end
+    end
+
+    // A group start holds only if the next sync is a majority one. Two
+    // minority values in a row mean that the first was a majority sync after
+    // an inversion, so the group phase is searched again.
+    if (candidate_now.group_known) begin
+      candidate_next.group_slot = slot;
+      if (hit) begin
+        candidate_next.group_confirmed = 1'b1;
+      end
+      if (slip) begin
+        candidate_next.invert = !candidate_now.invert;
+        sync_value            = ~candidate_window;
+        slip_counted          = locked && at_sync && !resolution_open;
+        if (!candidate_now.group_confirmed) begin
+          candidate_next.group_known = 1'b0;
+          abandon                    = 1'b1;
+        end
+      end
+      if (hit || slip) begin
+        candidate_next.resolution_pending = 1'b0;
+      end
+    end
+
+    // First sync byte of a new candidate
+    candidate_fresh                   = CANDIDATE_RESET;
+    candidate_fresh.hit_count         = 4'd1;
+    candidate_fresh.invert            = context_now.candidate.invert;
+    candidate_fresh.previous_inverted = window_is_inverted;
+  end
+
+  // ==========================================================================
+  // Hunt and flywheel
+  // ==========================================================================
+  always_comb begin
+    context_next           = context_now;
+    context_next.window    = window;
     context_next.bit_count = count_next;
+    context_next.mark_age  = mark_age;
+    hunt_push              = 1'b0;
+    hunt_push_entry        = '0;
+    lock_entered           = 1'b0;
+    lock_lost              = 1'b0;
+    emit_s0                = 1'b0;
 
     unique case (context_now.state)
       SYNC_HUNT: begin
-        if (window_is_sync) begin
-          context_next.state             = (hits_needed == 4'd1) ? SYNC_LOCK : SYNC_VERIFY;
-          context_next.bit_count         = '0;
-          context_next.hit_count         = 4'd1;
-          context_next.miss_count        = '0;
-          context_next.polarity_known    = 1'b0;
-          context_next.previous_inverted = window_is_inverted;
-          context_next.group_known       = 1'b0;
-          context_next.delivering        = 1'b0;
+        // A hit that is still short of lock goes back to the tail, a miss is dropped
+        if (due && (hit || slip)) begin
+          if (candidate_now.hit_count + 1'b1 >= hits_needed) begin
+            lock_entered           = 1'b1;
+            context_next.candidate = candidate_next;
+          end else begin
+            hunt_push                           = 1'b1;
+            hunt_push_entry.position            = context_now.bit_count;
+            hunt_push_entry.candidate           = candidate_next;
+            hunt_push_entry.candidate.hit_count = candidate_now.hit_count + 1'b1;
+          end
+        end else if (!due && window_is_sync) begin
+          if (hits_needed == 4'd1) begin
+            lock_entered           = 1'b1;
+            context_next.candidate = candidate_fresh;
+          end else begin
+            hunt_push                 = 1'b1;
+            hunt_push_entry.position  = context_now.bit_count;
+            hunt_push_entry.candidate = candidate_fresh;
+          end
+        end
+
+        if (lock_entered) begin
+          context_next.state      = SYNC_LOCK;
+          context_next.bit_count  = '0;
+          context_next.miss_count = '0;
+          context_next.delivering = 1'b0;
         end
       end
 
       default: begin
+        context_next.candidate.resolution_pending = resolution_open;
         if (at_sync) begin
-          // Polarity from two equal syncs in a row, which only the majority value gives
-          if (!context_now.group_known && hit) begin
-            if (!context_now.polarity_known) begin
-              context_next.previous_inverted = window_is_inverted;
-              if (window_is_inverted == context_now.previous_inverted) begin
-                context_next.polarity_known = 1'b1;
-                if (window_is_inverted) begin
-                  context_next.invert = !context_next.invert;
-                  sync_value          = ~window;
-                end
-              end
-            end else if (window_is_inverted) begin
-              context_next.group_known     = 1'b1;
-              context_next.group_confirmed = 1'b0;
-              context_next.group_slot      = '0;
-            end
+          context_next.candidate = candidate_next;
+          if (abandon) begin
+            context_next.delivering = 1'b0;
           end
-
-          // A group start holds only if the next sync is a majority one. Two
-          // minority values in a row mean that the first was a majority sync
-          // after an inversion, so the group phase is searched again.
-          if (context_now.group_known) begin
-            context_next.group_slot = slot;
-            if (hit) begin
-              context_next.group_confirmed = 1'b1;
-            end
-            if (slip) begin
-              context_next.invert = !context_next.invert;
-              sync_value          = ~window;
-              slip_counted        = (context_now.state == SYNC_LOCK) && !resolution_open;
-              if (!context_now.group_confirmed) begin
-                context_next.group_known = 1'b0;
-                context_next.delivering  = 1'b0;
-              end
-            end
-            if (hit || slip) begin
-              context_next.resolution_pending = 1'b0;
-            end
-          end
-
-          if (context_now.state == SYNC_VERIFY) begin
-            if (hit || slip) begin
-              context_next.hit_count = context_now.hit_count + 1'b1;
-              if (context_now.hit_count + 1'b1 >= hits_needed) begin
-                context_next.state      = SYNC_LOCK;
-                context_next.miss_count = '0;
-              end
-            end else begin
-              context_next.state = SYNC_HUNT;
-            end
-          end else if (hit || slip) begin
+          if (hit || slip) begin
             context_next.miss_count = '0;
           end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
             context_next.state      = SYNC_HUNT;
@@ -221,21 +298,23 @@ module svk_framer_sync
           end else begin
             context_next.miss_count = context_now.miss_count + 1'b1;
           end
-
-          // Delivery starts on a group-start sync in lock
-          if (context_next.state == SYNC_LOCK && context_next.group_known &&
-              context_next.group_slot == '0) begin
-            context_next.delivering = 1'b1;
-          end
-          emit_s0 = context_next.delivering;
-        end else begin
-          emit_s0 = byte_done && context_now.delivering;
         end
       end
     endcase
 
     if (context_next.state == SYNC_HUNT) begin
-      context_next.resolution_pending = 1'b0;
+      context_next.candidate.resolution_pending = 1'b0;
+    end
+
+    // Delivery starts on a group-start sync in lock
+    if (at_sync) begin
+      if (context_next.state == SYNC_LOCK && context_next.candidate.group_known &&
+          context_next.candidate.group_slot == '0) begin
+        context_next.delivering = 1'b1;
+      end
+      emit_s0 = context_next.delivering;
+    end else begin
+      emit_s0 = byte_done && context_now.delivering;
     end
 
     // Map timeout counted in codeword lengths of bits out of lock
@@ -255,6 +334,7 @@ module svk_framer_sync
       context_next.hunt_bits = context_now.hunt_bits + 1'b1;
     end
 
+    hunt_overflow = hunt_push && hunt_full;
     emit_s0 = emit_s0 && current_s0;
   end
 
@@ -263,19 +343,46 @@ module svk_framer_sync
     sync_queue_item.tag         = item_s0.tag;
     sync_queue_item.data        = at_sync ? sync_value : window;
     sync_queue_item.sync        = at_sync;
-    sync_queue_item.group_start = at_sync && (context_next.group_slot == '0);
+    sync_queue_item.group_start = at_sync && (context_next.candidate.group_slot == '0);
     sync_queue_item.start       = at_sync && !context_now.delivering;
   end
 
   assign sync_queue_valid = valid_s0 && emit_s0;
 
   // ==========================================================================
-  // Context store
+  // Candidate queues
   // ==========================================================================
-  logic context_write;
+  logic                    context_write;
+  logic [NUM_CARRIERS-1:0] hunt_flush;
 
   assign context_write = consume_s0 && current_s0;
 
+  always_comb begin
+    hunt_flush = regs_restart;
+    if (context_write && lock_entered) begin
+      hunt_flush[carrier_s0] = 1'b1;
+    end
+  end
+
+  svk_framer_hunt_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_hunt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (hunt_flush),
+      .operate   (context_write),
+      .carrier   (carrier_s0),
+      .pop       (due),
+      .push      (hunt_push),
+      .push_entry(hunt_push_entry),
+      .head_valid(hunt_head_valid),
+      .head_entry(hunt_head),
+      .full      (hunt_full)
+  );
+
+  // ==========================================================================
+  // Context store
+  // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
@@ -301,14 +408,17 @@ module svk_framer_sync
       framer_resolver_flip      <= '0;
       framer_regs_sync_loss     <= '0;
       framer_regs_polarity_slip <= '0;
+      framer_regs_hunt_overflow <= '0;
     end else begin
       framer_resolver_flip      <= '0;
       framer_regs_sync_loss     <= '0;
       framer_regs_polarity_slip <= '0;
+      framer_regs_hunt_overflow <= '0;
       if (context_write) begin
         framer_resolver_flip[carrier_s0]      <= flip_due;
         framer_regs_sync_loss[carrier_s0]     <= lock_lost;
         framer_regs_polarity_slip[carrier_s0] <= slip_counted;
+        framer_regs_hunt_overflow[carrier_s0] <= hunt_overflow;
       end
     end
   end

@@ -137,6 +137,10 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_lock;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
+  // The register file's hunt-overflow counter is not connected yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                   rs_regs_corrected_valid;
   svk_count_event_t                       rs_regs_corrected;
@@ -417,6 +421,7 @@ module svk_demod_top
     .framer_regs_lock         (framer_regs_lock),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
     .framer_regs_idle         (framer_regs_idle)
   );
 
