@@ -341,3 +341,8 @@ delivered codewords. The table gives the tests and their results.
      - lock at the model's bit, within one bit of pipeline, first delivered
        codeword the model's, with 34,264 bits from p0 at H = 3 and slot 7
        (the bound), overflow count equal to the model's (171)
+
+Before it writes the stimulus of ``framer_bounds``, the model runs its own
+search on clean streams for every framer_hits from 1 to 15, every first group
+slot and both polarities. Lock comes exactly at the bit of the first row of
+the bounds table, and the largest delivery start equals the stated bound.

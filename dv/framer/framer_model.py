@@ -153,8 +153,10 @@ class SpecSync:
             self.delivering = True
             self.start_bits.append(position)
 
-    def run(self, bits):
+    def run(self, bits, until_start=False):
         for position, value in enumerate(bits):
+            if until_start and self.start_bits:
+                break
             self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
             if self.locked is None:
                 self.hunt(position)
@@ -263,9 +265,32 @@ def generate_reset(args):
         handle.write("# scenario 1\n")
 
 
+def sweep_bounds(rng):
+    """Every framer_hits, first group slot and polarity on a clean stream:
+    lock exactly at the stated bit, and the delivery start bound reached."""
+    tx = Transmitter(rng, identical=False)
+    sent = tx.bits(40)
+    period = 8 * CODEWORD
+    for hits in range(1, 16):
+        worst = 0
+        for skip in range(GROUP):
+            for invert in (0, 1):
+                bits = [b ^ invert for b in sent[skip * period:]]
+                model = SpecSync(hits, 3).run(bits, until_start=True)
+                if model.lock_bits[:1] != [7 + lock_bound(hits)]:
+                    raise SystemExit(f"sweep H={hits} slot {skip}: lock {model.lock_bits[:1]}")
+                start = model.start_bits[0] - 7
+                if start % period or start > start_bound(hits):
+                    raise SystemExit(f"sweep H={hits} slot {skip}: start {start}")
+                worst = max(worst, start)
+        if worst != start_bound(hits):
+            raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
+
+
 def generate_bounds(args):
     """Carriers hunting in random payload, each checked against the lock and
     first-codeword bounds and against the specification's sync search."""
+    sweep_bounds(random.Random(args.seed + 1))
     rng = random.Random(args.seed)
     carriers = {}
     config = {}
@@ -344,6 +369,8 @@ def check_bounds(expected, bounds, delivered, locks, events):
             fail(f"carrier {carrier} model lock {lock - first_sync} bits past the bound")
         if start - first_sync > start_bound(hits):
             fail(f"carrier {carrier} model delivery start {start - first_sync} bits past the bound")
+        if start - lock > start_bound(hits) - lock_bound(hits):
+            fail(f"carrier {carrier} model delivery start {start - lock} bits after lock")
         seen = locks.get(carrier, [])
         if not seen or not lock + 1 <= seen[0] <= lock + 2:
             fail(f"carrier {carrier} locked after {seen[:1]} bits, expected {lock + 1} or {lock + 2}")
