@@ -115,6 +115,7 @@
 #define SVK_ACQ_FREQUENCY_WORD_SHIFT    0u
 #define SVK_ACQ_FREQUENCY_WORD_MASK     0xFFFFFFFFu
 
+/* A read of MER_ERROR holds MER_SIGNAL of the carrier for the next MER_SIGNAL read */
 #define SVK_MER_ERROR                   0x010u
 #define SVK_MER_ERROR_VALUE_SHIFT       0u
 #define SVK_MER_ERROR_VALUE_MASK        0xFFFFFFFFu
@@ -144,12 +145,13 @@
 #define SVK_EVENT_DROPPED_SHIFT         9u
 #define SVK_EVENT_NORM_ERROR_SHIFT      10u
 #define SVK_EVENT_ACQ_DONE_SHIFT        11u
-#define SVK_EVENT_ALL_MASK              0x00000FFFu
+#define SVK_EVENT_HUNT_OVERFLOW_SHIFT   12u
+#define SVK_EVENT_ALL_MASK              0x00001FFFu
 
 /* Counter clear bits, one per counter in counter address order */
 #define SVK_COUNTER_CLEAR               0x028u
 #define SVK_COUNTER_CLEAR_RESET         0x00000000u
-#define SVK_COUNTER_CLEAR_ALL_MASK      0x000003FFu
+#define SVK_COUNTER_CLEAR_ALL_MASK      0x000007FFu
 
 #define SVK_OVERRUN_COUNT               0x040u
 #define SVK_LOCK_LOSS_COUNT             0x044u
@@ -161,8 +163,9 @@
 #define SVK_UNCORRECTABLE_COUNT         0x05Cu
 #define SVK_DELIVERED_COUNT             0x060u
 #define SVK_DROPPED_COUNT               0x064u
+#define SVK_HUNT_OVERFLOW_COUNT         0x068u
 #define SVK_COUNTER_FIRST               0x040u
-#define SVK_COUNTER_NUMBER              10u
+#define SVK_COUNTER_NUMBER              11u
 #define SVK_COUNTER_RESET               0x00000000u
 
 /* Shadow parameter set */

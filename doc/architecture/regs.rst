@@ -1,12 +1,31 @@
 Register file microarchitecture
 -------------------------------
 
-svk_regs is built from five modules. The top module holds the APB control,
-the active parameter sets, the carrier state and the norm-check arbiter.
-svk_regs_shadow holds the shadow sets with their register packing,
-svk_regs_rule_check runs the rate rules, svk_regs_ratio_table is the constant
-table T(R), and svk_regs_events holds the event status, the counters and the
-interrupt. Constants of the map sit in svk_regs_pkg.
+svk_regs is built from the modules listed in the table below. The top module
+only connects them and drives the unit outputs. Constants of the map sit in
+svk_regs_pkg.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - svk_regs_apb
+     - Address decode, refusal checks, transfer control, commit fields and
+       the coefficient window output
+   * - svk_regs_shadow
+     - Shadow sets with their register packing
+   * - svk_regs_rule_check
+     - Rate-rule pipeline
+   * - svk_regs_ratio_table
+     - Constant table T(R)
+   * - svk_regs_sequencer
+     - Active sets, enable, epoch, STARTING, RESTART_BUSY, the restart and
+       acquisition-request flops and the norm-check arbiter
+   * - svk_regs_events
+     - Event sources, event status and enables, counters and the interrupt
+   * - svk_regs_status
+     - Read multiplexer, acquisition result and MER snapshot
 
 1. APB path
 ~~~~~~~~~~~
@@ -87,12 +106,18 @@ The norm arbiter keeps one outstanding request with a 16-bit timer and picks
 the lowest pending carrier when it is free. An answer is matched against the
 outstanding carrier number only.
 
+The MER snapshot is one 32-bit word and a held flag per carrier in
+svk_regs_status. Both are written in the first access clock of a MER_ERROR
+read, from the same input word that the read multiplexer sees, and the flag
+is cleared by the first access clock of a MER_SIGNAL read of that carrier.
+
 4. Storage
 ~~~~~~~~~~
 
 All state is in flops. The largest arrays are the shadow and active sets
-(NUM_CARRIERS x 297 bits each) and the ten counter arrays of NUM_CARRIERS x
-32 bits, each a separate array of 512 bits in the default build. Counters
+(NUM_CARRIERS x 313 bits each), the eleven counter arrays of NUM_CARRIERS x
+32 bits, each a separate array of 512 bits in the default build, and the
+NUM_CARRIERS x 32 bits of MER snapshot. Counters
 update from a 33-bit sum of the old value (or 0 on a clear) and the increment,
 and saturate on its carry.
 
@@ -150,9 +175,12 @@ The scenarios cover the following.
   after the restart, commands refused while busy, epoch wrap.
 * events: every counter and event, corrected counts, saturation (counters
   preset through the hierarchy), clear and W1C in the clock of an event,
-  interrupt enables, live status.
+  interrupt enables, live status, and the MER snapshot across a change of
+  the accumulators between the two reads, a second MER_ERROR read, reads of
+  other registers and carriers in between, and a released snapshot.
 * reset: an access in the first clock after reset release, a write and a
-  START cut by reset at several clocks, reset of a running carrier.
+  START cut by reset at several clocks, reset of a running carrier, and a
+  MER snapshot released by reset.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
 

@@ -318,14 +318,16 @@ own.
      - 31:0
      - RO
      - live
-     - MER error-power accumulator
+     - MER error-power accumulator. A read also takes the MER_SIGNAL
+       snapshot (section 9)
    * - 0x014
      - MER_SIGNAL
      - VALUE
      - 31:0
      - RO
      - live
-     - MER signal-power accumulator
+     - MER signal-power accumulator, or the snapshot taken by the last
+       MER_ERROR read (section 9)
    * - 0x018
      - NOISE
      - VALUE
@@ -336,21 +338,21 @@ own.
    * - 0x020
      - EVENT_STATUS
      - EVENTS
-     - 11:0
+     - 12:0
      - W1C
-     - 0x000
+     - 0x0000
      - Pending events, bit assignment in section 8
    * - 0x024
      - EVENT_ENABLE
      - EVENTS
-     - 11:0
+     - 12:0
      - RW
-     - 0x000
+     - 0x0000
      - Interrupt enable per event
    * - 0x028
      - COUNTER_CLEAR
      - COUNTERS
-     - 9:0
+     - 10:0
      - WO
      - 0x000
      - Writing 1 to bit i clears counter i (section 8)
@@ -424,6 +426,13 @@ own.
      - RO
      - 0x00000000
      - Counter 9, packets dropped by the output stage
+   * - 0x068
+     - HUNT_OVERFLOW_COUNT
+     - VALUE
+     - 31:0
+     - RO
+     - 0x00000000
+     - Counter 10, sync candidates dropped by a full hunt queue
    * - 0x080
      - NCO_WORD
      - WORD
@@ -784,8 +793,9 @@ leaves S during the check (a failed norm check) is still counted.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every event input is a one-clock pulse per carrier. An event of carrier c sets
-its bit in EVENT_STATUS of c and, for the first ten, adds to the counter of
-the same number. The table below gives the sources.
+its bit in EVENT_STATUS of c and, where the table gives an increment, adds it
+to a counter of c. Events 0 to 9 feed counters 0 to 9, and event 12 feeds
+counter 10. The table below gives the sources.
 
 .. list-table:: Events and counters
    :header-rows: 1
@@ -843,6 +853,10 @@ the same number. The table below gives the sources.
      - ACQ_DONE
      - ``acq_regs_result_valid`` with ``acq_regs_result.carrier`` = c
      - none
+   * - 12
+     - HUNT_OVERFLOW
+     - ``framer_regs_hunt_overflow[c]``
+     - 1
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and are counted in every
 carrier state. A restart does not clear them. A write of COUNTER_CLEAR with
@@ -866,9 +880,18 @@ access phase: ``carrier_regs_lock``, ``resolver_regs_lock``,
 ``resolver_regs_hypothesis``, ``framer_regs_lock``,
 ``carrier_regs_mer_error``, ``carrier_regs_mer_signal`` and
 ``carrier_regs_noise`` of the carrier, and ACQ_BUSY = ``acq_regs_busy`` with
-``acq_regs_carrier`` = c. The two MER words are read in two transfers, so
-software that needs a matched pair must take it from the carrier unit's
-definition of when the accumulators change.
+``acq_regs_carrier`` = c.
+
+The two MER words are read in two transfers, and the accumulators can close a
+window between them. To give software a matched pair, a read of MER_ERROR of
+carrier c also stores ``carrier_regs_mer_signal[c]`` of the same clock as the
+snapshot of c and marks it held. The next read of MER_SIGNAL of c returns the
+held snapshot and releases it. A read of MER_SIGNAL of c with no snapshot
+held returns the live input. Each carrier has its own snapshot, so reads of
+other carriers in between do not disturb it, and a second MER_ERROR read of c
+replaces the snapshot. A restart leaves the snapshot as it is, and reset
+releases every snapshot. Software that reads MER_ERROR and then MER_SIGNAL of
+one carrier therefore always gets a pair from one clock.
 
 10. RESTART_BUSY and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,6 +975,9 @@ register or resource in one clock.
      - The words are stored, and ACQ_DONE reads 0 from the restart clock
    * - Norm answer for c and its timeout clock Q + 65,535
      - The answer is taken
+   * - Read of MER_ERROR of c and a change of ``carrier_regs_mer_signal[c]``
+     - The snapshot holds the value of the first clock of the access phase,
+       the same clock in which MER_ERROR is read
 
 13. Ports
 ~~~~~~~~~
@@ -1011,6 +1037,7 @@ for other builds.
 
 ``rst_n`` resets every register of the unit to the values in the tables of
 sections 3 and 4, every carrier to stopped with epoch 0, RESTART_BUSY and
-STARTING to 0, any outstanding norm check to none, and ``irq`` to 0.
+STARTING to 0, any outstanding norm check to none, every MER snapshot to
+released, and ``irq`` to 0.
 ``regs_config`` resets to the shadow reset values. No output pulses while
 ``rst_n`` is low or in the first clock after its release.

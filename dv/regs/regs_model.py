@@ -23,10 +23,10 @@ CONFIG_FIELDS = [
     ("framer_map_timeout", 16), ("drop_uncorrectable", 1),
 ]
 
-EVENTS = ["OVERRUN", "LOCK_LOSS", "CYCLE_SLIP", "RESOLVER_TIMEOUT", "POLARITY_SLIP",
-          "SYNC_LOSS", "CORRECTED", "UNCORRECTABLE", "DELIVERED", "DROPPED", "NORM_ERROR",
-          "ACQ_DONE"]
-PULSE_EVENT = {"ov": 0, "ll": 1, "sl": 2, "rt": 3, "ps": 4, "sy": 5, "un": 7, "de": 8, "dr": 9}
+# Pulse names of the operation list and the event each one drives
+PULSE_EVENT = {"ov": "OVERRUN", "ll": "LOCK_LOSS", "sl": "CYCLE_SLIP", "rt": "RESOLVER_TIMEOUT",
+               "ps": "POLARITY_SLIP", "sy": "SYNC_LOSS", "un": "UNCORRECTABLE",
+               "de": "DELIVERED", "dr": "DROPPED", "ho": "HUNT_OVERFLOW"}
 COUNTER_MAX = 0xFFFFFFFF
 NORM_TIMEOUT = 65536
 START_EXTRA_WAITS = 6
@@ -83,7 +83,7 @@ def exact_loads(members):
 
 
 class Carrier:
-    def __init__(self, shadow_reset):
+    def __init__(self, shadow_reset, counter_number):
         self.shadow = dict(shadow_reset)
         self.active = dict(shadow_reset)
         self.enable = 0
@@ -100,7 +100,9 @@ class Carrier:
         self.acq_frequency = 0
         self.status = 0
         self.enable_mask = 0
-        self.counters = [0] * 10
+        self.counters = [0] * counter_number
+        self.mer_held = 0
+        self.mer_snapshot = 0
         self.restart = 0
         self.enable_restart = 0
         self.acq_request = 0
@@ -112,6 +114,16 @@ class RegsModel:
         self.params = {"NUM_CARRIERS": num_carriers, "INPUT_WIDTH": input_width,
                        "SOFT_WIDTH": soft_width}
         self.global_regs, self.carrier_regs = regs_map.load_doc()
+        # Event bits and counters from the event table, counters in event order
+        events = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Events and counters")
+        self.event_bit = {name: int(bit) for bit, name, _source, _increment in events}
+        self.counter_event = [int(bit) for bit, _name, _source, increment in events
+                              if increment != "none"]
+        self.counter_of = {self.counter_event.index(int(bit)): name
+                           for bit, name, _source, increment in events if increment != "none"}
+        self.counter_index = {name: index for index, name in self.counter_of.items()}
+        self.event_mask = (1 << len(events)) - 1
+        self.counter_mask = (1 << len(self.counter_event)) - 1
         self.by_word = {r.offset >> 2: r for r in self.carrier_regs.values()}
         self.global_by_word = {r.offset >> 2: r for r in self.global_regs.values()}
         self.shadow_regs = {r.offset >> 2: r for r in self.carrier_regs.values()
@@ -128,7 +140,8 @@ class RegsModel:
     # State
     # ------------------------------------------------------------------
     def reset(self):
-        self.carriers = [Carrier(self.shadow_reset) for _ in range(self.n)]
+        self.carriers = [Carrier(self.shadow_reset, len(self.counter_event))
+                         for _ in range(self.n)]
         self.outstanding = None
         self.norm_request = None
         self.coef = None
@@ -196,13 +209,24 @@ class RegsModel:
             "CONTROL": 0, "COUNTER_CLEAR": 0, "STATUS": None,
             "ACQ_BIN": k.acq_bin - (1 << 11) if k.acq_bin >= 1 << 10 else k.acq_bin,
             "ACQ_FREQUENCY": k.acq_frequency,
-            "MER_ERROR": self.levels["mer"][c][0], "MER_SIGNAL": self.levels["mer"][c][1],
+            "MER_ERROR": self.levels["mer"][c][0], "MER_SIGNAL": None,
             "NOISE": self.levels["noise"][c], "EVENT_STATUS": k.status,
             "EVENT_ENABLE": k.enable_mask,
         }
         if name == "STATUS":
             return self.status_word(c)
+        if name == "MER_ERROR":
+            k.mer_held, k.mer_snapshot = 1, self.levels["mer"][c][1]
+        if name == "MER_SIGNAL":
+            return self.mer_signal_read(k, c)
         return values[name] & 0xFFFFFFFF
+
+    def mer_signal_read(self, k, c):
+        """Value of a MER_SIGNAL read, which also releases a held snapshot."""
+        if not k.mer_held:
+            return self.levels["mer"][c][1]
+        k.mer_held = 0
+        return k.mer_snapshot
 
     # ------------------------------------------------------------------
     # Address decode
@@ -295,25 +319,27 @@ class RegsModel:
         in clock t. commit: the completing transfer's action or None."""
         n = self.n
         sets = [0] * n
-        increments = [[0] * 10 for _ in range(n)]
+        counters = len(self.counter_event)
+        increments = [[0] * counters for _ in range(n)]
         norm_answer = None
         acq = None
         for name, a, b, cc in pulses:
             if name in PULSE_EVENT:
+                counter = self.counter_index[PULSE_EVENT[name]]
                 for c in range(n):
                     if (a >> c) & 1:
-                        increments[c][PULSE_EVENT[name]] += 1
+                        increments[c][counter] += 1
             elif name == "co":
                 if a < n:
-                    increments[a][6] += b
+                    increments[a][self.counter_index["CORRECTED"]] += b
             elif name == "no":
                 norm_answer = (a, b)
             elif name == "aq":
                 acq = (a, b, cc)
         for c in range(n):
-            for i in range(10):
+            for i in range(counters):
                 if increments[c][i]:
-                    sets[c] |= 1 << i
+                    sets[c] |= 1 << self.counter_event[i]
 
         # norm check answer or expiry in clock t
         new_outstanding = self.outstanding
@@ -352,22 +378,22 @@ class RegsModel:
         for c, k in enumerate(self.carriers):
             fire = command_restart[c] or enable_restart[c]
             if acq is not None and acq[0] == c:
-                sets[c] |= 1 << 11
+                sets[c] |= 1 << self.event_bit["ACQ_DONE"]
             if norm_fail[c]:
-                sets[c] |= 1 << 10
+                sets[c] |= 1 << self.event_bit["NORM_ERROR"]
             # registers written by the completing transfer
             clear_status = 0
             clear_counters = 0
             if commit and commit[0] == "write" and commit[1] == c:
                 register, data = commit[2], commit[3]
                 if register.name == "EVENT_STATUS":
-                    clear_status = data & 0xFFF
+                    clear_status = data & self.event_mask
                 elif register.name == "EVENT_ENABLE":
-                    k.enable_mask_next = data & 0xFFF
+                    k.enable_mask_next = data & self.event_mask
                 elif register.name == "COUNTER_CLEAR":
-                    clear_counters = data & 0x3FF
+                    clear_counters = data & self.counter_mask
             new_status = (k.status & ~clear_status) | sets[c]
-            for i in range(10):
+            for i in range(counters):
                 base = 0 if (clear_counters >> i) & 1 else k.counters[i]
                 k.counters[i] = min(COUNTER_MAX, base + increments[c][i])
             k.status = new_status
@@ -495,8 +521,9 @@ class RegsModel:
         self.log.append(f"APB {self.t} 0 {address:04x} 00000000 {read:08x} {decision['error']} 1")
         self.edge([], None)
 
-    def op_force(self, counter, carrier, value):
-        self.carriers[carrier].counters[counter] = value
+    def op_force(self, counter, value):
+        for k in self.carriers:
+            k.counters[counter] = value
         self.idle_clock()
 
     def op_wait(self, clocks):

@@ -69,9 +69,9 @@ class Ops:
         self.lines.append(f"RESETREAD {clocks} {address:x}")
         self.model.op_reset_read(address)
 
-    def force(self, counter, carrier, value):
-        self.lines.append(f"FORCE {counter} {carrier} {value:x}")
-        self.model.op_force(counter, carrier, value)
+    def force(self, counter, value):
+        self.lines.append(f"FORCE {counter} {value:x}")
+        self.model.op_force(counter, value)
 
 
 def carrier_address(carrier, offset):
@@ -157,7 +157,8 @@ def scenario_map(ops, rng):
                 ops.write(carrier_address(carrier, register.offset), rng.getrandbits(32))
         ops.write(carrier_address(carrier, HEADER["SVK_EVENT_ENABLE"]), 0xFFFFFFFF)
         ops.read(carrier_address(carrier, HEADER["SVK_EVENT_ENABLE"]))
-        ops.write(carrier_address(carrier, HEADER["SVK_COUNTER_CLEAR"]), 0x3FF)
+        ops.write(carrier_address(carrier, HEADER["SVK_COUNTER_CLEAR"]),
+                  HEADER["SVK_COUNTER_CLEAR_ALL_MASK"])
         ops.read(carrier_address(carrier, HEADER["SVK_COUNTER_CLEAR"]))
     for register in global_regs.values():
         ops.write(HEADER[f"SVK_{register.name}"], rng.getrandbits(32))
@@ -165,7 +166,7 @@ def scenario_map(ops, rng):
     # unmapped addresses, read and write
     unmapped = [0x001C, 0x0020, 0x0100, 0x0FFC, 0x001C | 0x0003,
                 carrier_address(0, 0x01C), carrier_address(0, 0x02C), carrier_address(0, 0x03C),
-                carrier_address(0, 0x068), carrier_address(0, 0x07C), carrier_address(0, 0x0B8),
+                carrier_address(0, 0x06C), carrier_address(0, 0x07C), carrier_address(0, 0x0BC),
                 carrier_address(0, 0x0FC), 0x2000, 0x7FFC,
                 coef_address(0, 0, 7), coef_address(0, 3, 7), coef_address(0, 4, 33),
                 coef_address(0, 5, 0), coef_address(0, 7, 63)]
@@ -482,15 +483,16 @@ def scenario_events(ops, rng):
     n = ops.n
     last = n - 1
     ops.write(carrier_address(0, HEADER["SVK_EVENT_ENABLE"]), 1 << HEADER["SVK_EVENT_OVERRUN_SHIFT"])
-    for name in ("ov", "ll", "sl", "rt", "ps", "sy", "un", "de", "dr"):
+    for name in ("ov", "ll", "sl", "rt", "ps", "sy", "un", "de", "dr", "ho"):
         ops.pulse((name, 1 | (1 << last)))
+    ops.pulse(("ho", 1 << last))
     ops.pulse(("co", 0, 7))
     ops.pulse(("co", last, 15))
     ops.pulse(("co", last, 0))
     ops.pulse(("ov", 1), ("co", 0, 3), ("aq", last, 1500, 0xCAFEF00D))
     ops.pulse(("aq", 0, 0x3FF, 0x12345678))
     for carrier in sorted({0, last}):
-        for offset in range(0x40, 0x68, 4):
+        for offset in range(0x40, 0x6C, 4):
             ops.read(carrier_address(carrier, offset))
         for register in ("EVENT_STATUS", "ACQ_BIN", "ACQ_FREQUENCY", "STATUS"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
@@ -500,24 +502,33 @@ def scenario_events(ops, rng):
     ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), 0x00F)
     ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))
     # clear and event in the same clock, W1C and event in the same clock
-    ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), 0x3FF,
-              pulses=[("ov", 1), ("co", 0, 5)])
-    ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), 0xFFF, pulses=[("ll", 1)])
-    for offset in range(0x40, 0x68, 4):
+    ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), HEADER["SVK_COUNTER_CLEAR_ALL_MASK"],
+              pulses=[("ov", 1), ("co", 0, 5), ("ho", 1)])
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), HEADER["SVK_EVENT_ALL_MASK"],
+              pulses=[("ll", 1)])
+    for offset in range(0x40, 0x6C, 4):
         ops.read(carrier_address(0, offset))
     ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))
     # saturation
-    ops.force(0, 0, 0xFFFFFFFE)
-    ops.force(6, last, 0xFFFFFFF0)
+    ops.force(0, 0xFFFFFFFE)
+    ops.force(6, 0xFFFFFFF0)
+    ops.force(10, 0xFFFFFFFF)
     ops.pulse(("ov", 1), ("co", last, 15))
-    ops.pulse(("ov", 1), ("co", last, 15))
+    ops.pulse(("ov", 1), ("co", last, 15), ("ho", 1 << last))
     ops.pulse(("ov", 1))
     ops.read(carrier_address(0, HEADER["SVK_OVERRUN_COUNT"]))
+    ops.read(carrier_address(last, HEADER["SVK_OVERRUN_COUNT"]))
     ops.read(carrier_address(last, HEADER["SVK_CORRECTED_BYTE_COUNT"]))
+    ops.read(carrier_address(last, HEADER["SVK_HUNT_OVERFLOW_COUNT"]))
+    ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 10)
+    ops.read(carrier_address(last, HEADER["SVK_HUNT_OVERFLOW_COUNT"]))
     ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 6)
     ops.read(carrier_address(last, HEADER["SVK_CORRECTED_BYTE_COUNT"]))
     # irq follows enables
     ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), 0x800)
+    ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]),
+              1 << HEADER["SVK_EVENT_HUNT_OVERFLOW_SHIFT"])
+    ops.read(HEADER["SVK_IRQ_STATUS"])
     ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), 0x000)
     ops.write(carrier_address(0, HEADER["SVK_EVENT_ENABLE"]), 0)
     ops.wait(3)
@@ -532,11 +543,46 @@ def scenario_events(ops, rng):
     for carrier in sorted({0, last}):
         for register in ("STATUS", "MER_ERROR", "MER_SIGNAL", "NOISE"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    scenario_mer_snapshot(ops, last)
     # acquisition result and a restart: ACQ_DONE cleared by the restart
     program(ops, last, 8, 0, 0x600000)
     start_and_answer(ops, last)
     ops.pulse(("aq", last, 5, 77))
     ops.read(carrier_address(last, HEADER["SVK_STATUS"]))
+
+
+def scenario_mer_snapshot(ops, last):
+    """MER_SIGNAL held by a MER_ERROR read until the next MER_SIGNAL read."""
+    error = carrier_address(last, HEADER["SVK_MER_ERROR"])
+    signal = carrier_address(last, HEADER["SVK_MER_SIGNAL"])
+    # window end between the two reads: the pair stays matched, then live again
+    ops.level("mer", last, 0x100, 0x2000)
+    ops.read(error)
+    ops.level("mer", last, 0x180, 0x3000)
+    ops.read(signal)
+    ops.read(signal)
+    # a second MER_ERROR read replaces the snapshot
+    ops.read(error)
+    ops.level("mer", last, 0x1C0, 0x4000)
+    ops.read(error)
+    ops.level("mer", last, 0x1D0, 0x5000)
+    ops.read(signal)
+    # other carriers and other words in between leave it held
+    ops.read(error)
+    ops.level("mer", last, 0x1E0, 0x6000)
+    if last != 0:
+        ops.level("mer", 0, 0x11, 0x22)
+        ops.read(carrier_address(0, HEADER["SVK_MER_ERROR"]))
+        ops.level("mer", 0, 0x33, 0x44)
+        ops.read(carrier_address(0, HEADER["SVK_MER_SIGNAL"]))
+    ops.read(carrier_address(last, HEADER["SVK_STATUS"]))
+    ops.read(carrier_address(last, HEADER["SVK_NOISE"]))
+    ops.read(signal)
+    # a released snapshot is not used again
+    ops.read(error)
+    ops.level("mer", last, 0x1F0, 0x7000)
+    ops.read(signal)
+    ops.read(signal)
 
 
 def scenario_reset(ops, rng):
@@ -558,7 +604,11 @@ def scenario_reset(ops, rng):
     program(ops, 0, 4, 1, 0x700000)
     start_and_answer(ops, 0)
     ops.pulse(("ov", 1))
+    ops.level("mer", 0, 0x55, 0x66)
+    ops.read(carrier_address(0, HEADER["SVK_MER_ERROR"]))
+    ops.level("mer", 0, 0x77, 0x88)
     ops.reset(2)
+    ops.read(carrier_address(0, HEADER["SVK_MER_SIGNAL"]))
     ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
     ops.read(carrier_address(0, HEADER["SVK_OVERRUN_COUNT"]))
 

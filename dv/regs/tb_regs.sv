@@ -54,6 +54,7 @@ module tb_regs
   logic                [NUM_CARRIERS-1:0]       framer_regs_lock;
   logic                [NUM_CARRIERS-1:0]       framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0]       framer_regs_polarity_slip;
+  logic                [NUM_CARRIERS-1:0]       framer_regs_hunt_overflow;
   logic                                         rs_regs_corrected_valid;
   svk_count_event_t                             rs_regs_corrected;
   logic                [NUM_CARRIERS-1:0]       rs_regs_uncorrectable;
@@ -108,6 +109,7 @@ module tb_regs
       .framer_regs_lock         (framer_regs_lock),
       .framer_regs_sync_loss    (framer_regs_sync_loss),
       .framer_regs_polarity_slip(framer_regs_polarity_slip),
+      .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
       .rs_regs_corrected_valid  (rs_regs_corrected_valid),
       .rs_regs_corrected        (rs_regs_corrected),
       .rs_regs_uncorrectable    (rs_regs_uncorrectable),
@@ -197,6 +199,7 @@ module tb_regs
     resolver_regs_timeout     = '0;
     framer_regs_sync_loss     = '0;
     framer_regs_polarity_slip = '0;
+    framer_regs_hunt_overflow = '0;
     rs_regs_corrected_valid   = 1'b0;
     rs_regs_corrected         = '0;
     rs_regs_uncorrectable     = '0;
@@ -239,6 +242,7 @@ module tb_regs
       "un": rs_regs_uncorrectable = NUM_CARRIERS'(a);
       "de": output_regs_delivered = NUM_CARRIERS'(a);
       "dr": output_regs_dropped = NUM_CARRIERS'(a);
+      "ho": framer_regs_hunt_overflow = NUM_CARRIERS'(a);
       "co": begin
         rs_regs_corrected_valid   = 1'b1;
         rs_regs_corrected.carrier = svk_carrier_t'(a);
@@ -345,22 +349,12 @@ module tb_regs
   // ==========================================================================
   // Counter preset through the hierarchy
   // ==========================================================================
+  // The preset is written to one counter of every carrier, so nothing of the
+  // design is read back here.
   logic [NUM_CARRIERS-1:0][31:0] force_value;
 
-  task automatic force_counter(int counter, int carrier, logic [31:0] value);
-    case (counter)
-      0: force_value = u_dut.u_events.g_counter[0].count_q;
-      1: force_value = u_dut.u_events.g_counter[1].count_q;
-      2: force_value = u_dut.u_events.g_counter[2].count_q;
-      3: force_value = u_dut.u_events.g_counter[3].count_q;
-      4: force_value = u_dut.u_events.g_counter[4].count_q;
-      5: force_value = u_dut.u_events.g_counter[5].count_q;
-      6: force_value = u_dut.u_events.g_counter[6].count_q;
-      7: force_value = u_dut.u_events.g_counter[7].count_q;
-      8: force_value = u_dut.u_events.g_counter[8].count_q;
-      default: force_value = u_dut.u_events.g_counter[9].count_q;
-    endcase
-    force_value[carrier] = value;
+  task automatic force_counter(int counter, logic [31:0] value);
+    force_value = {NUM_CARRIERS{value}};
     case (counter)
       0: force u_dut.u_events.g_counter[0].count_q = force_value;
       1: force u_dut.u_events.g_counter[1].count_q = force_value;
@@ -371,7 +365,8 @@ module tb_regs
       6: force u_dut.u_events.g_counter[6].count_q = force_value;
       7: force u_dut.u_events.g_counter[7].count_q = force_value;
       8: force u_dut.u_events.g_counter[8].count_q = force_value;
-      default: force u_dut.u_events.g_counter[9].count_q = force_value;
+      9: force u_dut.u_events.g_counter[9].count_q = force_value;
+      default: force u_dut.u_events.g_counter[10].count_q = force_value;
     endcase
   endtask
 
@@ -386,7 +381,8 @@ module tb_regs
       6: release u_dut.u_events.g_counter[6].count_q;
       7: release u_dut.u_events.g_counter[7].count_q;
       8: release u_dut.u_events.g_counter[8].count_q;
-      default: release u_dut.u_events.g_counter[9].count_q;
+      9: release u_dut.u_events.g_counter[9].count_q;
+      default: release u_dut.u_events.g_counter[10].count_q;
     endcase
   endtask
 
@@ -497,10 +493,10 @@ module tb_regs
           void'($fscanf(op_file, " %h %d", a, d));
           apb_transfer(1'b0, a, 0, 0, d);
         end
-        // Counter preset for the saturation test, one clock
+        // Counter preset of every carrier for the saturation test, one clock
         "FORCE": begin
-          void'($fscanf(op_file, " %d %d %h", a, b, c));
-          force_counter(a, b, 32'(c));
+          void'($fscanf(op_file, " %d %h", a, c));
+          force_counter(a, 32'(c));
           @(negedge clk);
           release_counter(a);
         end

@@ -66,10 +66,20 @@ package svk_regs_pkg;
   } svk_regs_command_e;
 
   // --------------------------------------------------------------------------
+  // Decoded APB target
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TARGET_GLOBAL  = 2'd0,
+    TARGET_CARRIER = 2'd1,
+    TARGET_COEF    = 2'd2,
+    TARGET_NONE    = 2'd3
+  } svk_regs_target_e;
+
+  // --------------------------------------------------------------------------
   // Events and counters
   // --------------------------------------------------------------------------
-  localparam int unsigned EVENT_COUNT = 12;
-  localparam int unsigned COUNTER_COUNT = 10;
+  localparam int unsigned EVENT_COUNT = 13;
+  localparam int unsigned COUNTER_COUNT = 11;
 
   localparam int unsigned EVENT_OVERRUN = 0;
   localparam int unsigned EVENT_LOCK_LOSS = 1;
@@ -83,6 +93,14 @@ package svk_regs_pkg;
   localparam int unsigned EVENT_DROPPED = 9;
   localparam int unsigned EVENT_NORM_ERROR = 10;
   localparam int unsigned EVENT_ACQ_DONE = 11;
+  localparam int unsigned EVENT_HUNT_OVERFLOW = 12;
+
+  // Counters 0 to 9 share the number of their event, counter 10 counts event 12
+  localparam int unsigned COUNTER_HUNT_OVERFLOW = 10;
+
+  function automatic int unsigned counter_event(input int unsigned counter);
+    return (counter == COUNTER_HUNT_OVERFLOW) ? EVENT_HUNT_OVERFLOW : counter;
+  endfunction
 
   localparam int unsigned INCREMENT_BITS = 4;
 

@@ -137,6 +137,7 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_lock;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
+  logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
 
   logic                                   rs_regs_corrected_valid;
   svk_count_event_t                       rs_regs_corrected;
@@ -165,6 +166,9 @@ module svk_demod_top
   assign units_regs_idle  = engine_regs_idle & timing_regs_idle & acq_regs_idle &
                             carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
                             framer_regs_idle & rs_regs_idle & output_regs_idle;
+
+  // Framer hunt-queue overflow, not yet driven by the framer
+  assign framer_regs_hunt_overflow = '0;
 
   // ==========================================================================
   // Register file
@@ -215,6 +219,7 @@ module svk_demod_top
     .framer_regs_lock         (framer_regs_lock),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
     .rs_regs_corrected_valid  (rs_regs_corrected_valid),
     .rs_regs_corrected        (rs_regs_corrected),
     .rs_regs_uncorrectable    (rs_regs_uncorrectable),
