@@ -8,6 +8,31 @@ path and feed the result back into a per-carrier step queue, which applies
 each step change at a fixed sample count. Nothing in the pipeline stalls once a
 sample has issued, so every hazard is resolved at issue.
 
+The unit is split into the modules listed below. The top module holds the
+sample pipeline registers, the fractional interval, the strobe cases and the
+idle report.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - svk_timing_control
+     - T0 controller recursion on per-carrier flops and the step queues
+   * - svk_timing_context
+     - One per-carrier history RAM with its valid flops and forwarding, used
+       for the window and for the Gardner history
+   * - svk_timing_farrow
+     - One Farrow lane, T2 to T7
+   * - svk_timing_detector
+     - Gardner detector, T8 to T10
+   * - svk_timing_loop
+     - Both loop filters, P1 to P3, with the integrators
+   * - svk_timing_output
+     - Output queue (svk_fifo) and the per-carrier stale counts
+   * - svk_timing_pkg
+     - Pipeline control type, staleness test and word saturation
+
 1. Pipeline
 ~~~~~~~~~~~
 
@@ -29,7 +54,7 @@ The table lists the stages of the sample path.
    * - T6
      - Division by six, rounding, saturation; Gardner history RAM read
    * - T7
-     - Strobe cases, Gardner history write-back, item into the output buffer
+     - Strobe cases, Gardner history write-back, item into the output queue
    * - T8 to T10
      - Gardner differences, products, sum and saturation
    * - P1 to P3
@@ -104,18 +129,58 @@ returns zeros.
 Every write-back (window, history, integrator, queue fill, output push) checks
 the item's epoch against ``regs_state``, so an item issued before a restart
 leaves no trace in the new context. ``timing_regs_idle[c]`` scans every
-pipeline stage and every output buffer entry for an item of carrier c with a
-stale epoch.
+pipeline stage for an item of carrier c with a stale epoch, and takes the
+output queue from its stale count (section 5).
 
-5. Output buffer
-~~~~~~~~~~~~~~~~
+5. Output queue
+~~~~~~~~~~~~~~~
 
-The output buffer has eight entries in flops. A sample issues only when the
-buffer has room for its own item and for every item already between T1 and T7.
-Stale items in the buffer are delivered, because withdrawing a presented item
-would break the handshake rule, and carrier recovery discards them.
+The output queue is an eight-entry svk_fifo. A sample issues only when the
+queue has room for its own item and for every item already between T1 and T7,
+so a push never meets a full queue. Stale items in the queue are delivered,
+because withdrawing a presented item would break the handshake rule, and
+carrier recovery discards them.
 
-6. Known limits
+The queue entries are not visible outside the FIFO, so the unit keeps two
+counts per carrier: the items of the carrier in the queue and, of those, the
+items queued before its last restart. A restart copies the first count into
+the second. Because the queue is in order, the stale items of a carrier leave
+ahead of its current ones, and each pop of the carrier decrements the stale
+count until it is zero. In the restart clock itself any queued item of the
+carrier counts as stale.
+
+6. Verification
+~~~~~~~~~~~~~~~
+
+The unit test ``timing_recovery`` compares every item with the timing model,
+which is written from the interface chapter, and runs the passes listed below
+on one build with the bound checkers.
+
+.. list-table:: Timing unit test passes
+   :header-rows: 1
+
+   * - Pass
+     - Stimulus
+   * - 1
+     - Five carriers interleaved (one disabled), restarts and a reset in
+       mid-traffic, random gaps, 30% output stalls
+   * - 2
+     - One carrier at one sample per three clocks, no input stall allowed
+   * - 3
+     - One carrier back to back, 10% output stalls
+   * - 4
+     - Pass 1 with the output stalled for 16 clocks before and after every
+       restart, so that the output queue holds items of the old epoch
+
+The testbench also checks that ``timing_regs_idle`` is high for every
+carrier that has not restarted since the last reset, and high for all at the
+end. The bound checkers assert the handshakes, that a push never meets a full
+queue, that every loop-filter result finds its reserved queue entry, that the
+step queue never holds more than seven entries, and that an item of an
+earlier epoch at the head of the output queue keeps ``timing_regs_idle`` of
+its carrier low.
+
+7. Known limits
 ~~~~~~~~~~~~~~~
 
 ``engine_timing_ready`` depends combinationally on the carrier of the offered

@@ -62,6 +62,8 @@ module svk_timing_tb;
   string            directory;
   int               gap_mode;
   int               stall_percent;
+  int               hold_cycles;
+  logic             hold_ready;
   int               expect_no_stall;
 
   task automatic load_files();
@@ -152,11 +154,17 @@ module svk_timing_tb;
         continue;
       end
       if (kind == 1) begin
+        // With +hold the output stalls across the restart, so that the queue
+        // holds items of the old epoch when it comes
+        hold_ready = hold_cycles != 0;
+        repeat (hold_cycles) @(negedge clk);
         regs_restart[carrier]     = 1'b1;
         regs_state[carrier].epoch = regs_state[carrier].epoch + 1'b1;
         run_now[carrier]++;
         @(negedge clk);
         regs_restart = '0;
+        repeat (hold_cycles) @(negedge clk);
+        hold_ready = 1'b0;
         continue;
       end
       engine_timing_valid            = 1'b1;
@@ -182,7 +190,7 @@ module svk_timing_tb;
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
-      timing_carrier_ready <= ($urandom % 100) >= stall_percent;
+      timing_carrier_ready <= !hold_ready && (($urandom % 100) >= stall_percent);
     end
   end
 
@@ -269,6 +277,8 @@ module svk_timing_tb;
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("gap=%d", gap_mode)) gap_mode = 1;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("hold=%d", hold_cycles)) hold_cycles = 0;
+    hold_ready = 1'b0;
     expect_no_stall = $test$plusargs("nostall");
     errors = 0;
     checked = 0;

@@ -9,7 +9,9 @@ TIMING_SOURCES := -f rtl/common/svk_common.f -f rtl/timing/svk_timing.f \
 #   mixed: five carriers interleaved (one disabled), restart and reset in mid-traffic,
 #          random gaps and back-pressure
 #   rate:  one carrier at one sample per three clocks without a stall, then back to back
-TIMING_PASSES := mixed:+gap=1:+stall=30 rate:+gap=3:+nostall rate:+gap=0:+stall=10
+#   hold:  the mixed case with the output stalled across every restart
+TIMING_PASSES := mixed:+gap=1:+stall=30 rate:+gap=3:+nostall rate:+gap=0:+stall=10 \
+                 mixed:+gap=1:+stall=30:+hold=16
 
 TESTS += timing_recovery
 .PHONY: test-timing_recovery

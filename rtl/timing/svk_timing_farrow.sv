@@ -4,6 +4,7 @@
 
 module svk_timing_farrow
   import svk_pkg::*;
+  import svk_timing_pkg::*;
 (
     input  logic               clk,
     input  svk_symbol_t [ 3:0] window_t2,
@@ -23,16 +24,6 @@ module svk_timing_farrow
   // ==========================================================================
   // One rail
   // ==========================================================================
-  function automatic logic signed [SYMBOL_WIDTH-1:0] saturate(input logic signed [23:0] value);
-    if (value > 24'sd32767) begin
-      return 16'sh7fff;
-    end
-    if (value < -24'sd32768) begin
-      return 16'sh8000;
-    end
-    return value[SYMBOL_WIDTH-1:0];
-  endfunction
-
   coef_t [1:0] a3_t3;
   coef_t [1:0] b2_t3;
   coef_t [1:0] a1_t3;
@@ -94,7 +85,7 @@ module svk_timing_farrow
     assign sum_t6 = 24'(x0_t6[rail]) + 24'((scaled_t6 + (1 <<< (SIXTH_SHIFT - 1))) >>> SIXTH_SHIFT);
 
     always_ff @(posedge clk) begin
-      value_t7_rail[rail] <= saturate(sum_t6);
+      value_t7_rail[rail] <= saturate_word(35'(sum_t6));
     end
   end
 
