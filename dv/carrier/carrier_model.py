@@ -88,6 +88,8 @@ class CarrierContext:
         self.prev_mid_q = 0
         self.scale = INITIAL_SCALE
         self.pending = None
+        self.timer_count = 0
+        self.timer_armed = False
 
     def preload(self, frequency):
         self.pending = frequency & PHASE_MASK
@@ -95,13 +97,16 @@ class CarrierContext:
     def step(self, mid, on_time):
         """One item. Returns dict with soft, timing_error, events, mer."""
         cfg = self.cfg
-        out = {"soft": None, "timing_error": None, "mer": None, "lock_rise": False, "lock_lost": False}
+        out = {"soft": None, "timing_error": None, "mer": None, "lock_rise": False, "lock_lost": False,
+               "timer": False}
         if self.pending is not None:
             self.freq = self.pending
             self.held = False
             self.locked = False
             self.lock_sum = 0
             self.lock_count = 0
+            self.timer_count = 0
+            self.timer_armed = True
             self.pending = None
         g16 = self.gain >> 8
 
@@ -167,9 +172,21 @@ class CarrierContext:
                         out["lock_rise"] = True
                     self.lock_sum = 0
                     self.lock_count = 0
+
+            # lock timer: 256 symbols per unit of lock_timeout after a preload
+            if self.timer_armed:
+                self.timer_count += 1
+                timeout = cfg.get("lock_timeout", 0)
+                if self.locked:
+                    self.timer_armed = False
+                elif timeout and self.timer_count == timeout << 8:
+                    self.timer_armed = False
+                    self.held = True
+                    out["timer"] = True
         self.phase = phase_next
         self.prev_on = on_d
         self.prev_mid_q = mid_d[1]
         self.have_prev = True
         out["locked"] = self.locked
+        out["request"] = out["lock_lost"] or out["timer"]
         return out

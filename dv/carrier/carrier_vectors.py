@@ -14,7 +14,9 @@ import timing_model as tm  # noqa: E402
 
 RESET_AT = 0.85
 BASE = {"agc_reference": 9830, "agc_shift": 8, "lock_threshold": 5000,
-        "lock_window_log2": 6, "mer_window_log2": 8}
+        "lock_window_log2": 6, "mer_window_log2": 8, "lock_timeout": 0}
+# carrier whose first preload misses; its stream runs after the unit reset
+TIMER_CARRIER = 12
 
 
 def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
@@ -38,8 +40,9 @@ def scenario(rng):
     """Per carrier: config and a list of runs, each a list of events."""
     plans = []
 
-    # QPSK pull-in from an offset preload, then a 100 degree step (cycle slip)
-    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250)
+    # QPSK pull-in from an offset preload, then a 100 degree step (cycle slip).
+    # Lock comes before the lock timer (512 symbols) expires.
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_timeout=2)
     items = interp_items(rng, cm.QPSK, 2400, 15, 30, 0.002, jumps=[(1400, 100, 0.0)])
     plans.append((0, cfg, [[("P", preload_word(0.0025))] + [("S", it) for it in items]]))
 
@@ -59,6 +62,12 @@ def scenario(rng):
     second = interp_items(rng, cm.QPSK, 900, 12, 70, 0.0009)
     plans.append((9, cfg, [[("P", preload_word(-0.0008))] + [("S", it) for it in first],
                            [("P", preload_word(0.0009))] + [("S", it) for it in second]]))
+
+    # QPSK preloaded 0.03 cycles per symbol off: the lock timer (256 symbols)
+    # requests acquisition, and the next preload is right
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_timeout=1)
+    items = interp_items(rng, cm.QPSK, 1200, 15, 10, 0.001)
+    plans.append((TIMER_CARRIER, cfg, [[("P", preload_word(0.031))] + [("S", it) for it in items]], 0.001))
     return plans
 
 
@@ -87,10 +96,9 @@ def run_model(cfg, events, soft_width, relock_freq=None):
         if result["mer"] is not None:
             out["mer"].append(result["mer"])
         out["rises"] += result["lock_rise"]
-        if result["lock_lost"]:
-            out["losses"] += 1
-            if relock_freq is not None:
-                pending_relock = 40
+        out["losses"] += result["lock_lost"]
+        if result["request"] and relock_freq is not None:
+            pending_relock = 40
     out["locked"] = context.locked
     return out
 
@@ -114,7 +122,7 @@ def main():
         first_preload[carrier] = runs[0][0]
         config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
                             f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
-                            f"{cfg['mer_window_log2']}")
+                            f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
         events = []
         for run, run_events in enumerate(runs):
             if run:
@@ -122,17 +130,28 @@ def main():
             events.extend(run_model(cfg, run_events, args.soft_width, relock)["events"])
         streams.append((carrier, events))
 
-    order = []
-    cursor = [0] * len(streams)
-    while any(cursor[k] < len(streams[k][1]) for k in range(len(streams))):
-        live = [k for k in range(len(streams)) if cursor[k] < len(streams[k][1])]
-        k = live[int(rng.integers(len(live)))]
-        order.append((streams[k][0], streams[k][1][cursor[k]]))
-        cursor[k] += 1
+    def interleave(chosen):
+        merged = []
+        cursor = {k: 0 for k in chosen}
+        while any(cursor[k] < len(streams[k][1]) for k in chosen):
+            live = [k for k in chosen if cursor[k] < len(streams[k][1])]
+            k = live[int(rng.integers(len(live)))]
+            merged.append((streams[k][0], streams[k][1][cursor[k]]))
+            cursor[k] += 1
+        return merged
 
-    # Reset of the whole unit late in the stream, then a preload for every carrier
+    # Reset of the whole unit late in the stream, then a preload for every
+    # carrier. The timer carrier runs whole after the reset, so the run that
+    # the testbench checks holds its timeout and the lock that follows.
+    timer_stream = [k for k in range(len(streams)) if streams[k][0] == TIMER_CARRIER]
+    order = interleave([k for k in range(len(streams)) if k not in timer_stream])
     at = int(len(order) * RESET_AT)
-    order[at:at] = [(0, ("X",))] + [(carrier, first_preload[carrier]) for carrier in configs]
+    after = order[at:]
+    order = order[:at] + [(0, ("X",))] + [(carrier, first_preload[carrier]) for carrier in configs]
+    streams.append((None, after))
+    order += [event if carrier is None else (carrier, event)
+              for carrier, event in interleave([len(streams) - 1] + timer_stream)]
+    streams.pop()
 
     # Model walk: a restart or the reset starts a new run of a carrier
     runs = {carrier: 0 for carrier in configs}
@@ -150,7 +169,7 @@ def main():
             continue
         result = models[carrier].step(*event[1])
         run = runs[carrier]
-        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "soft": 0, "mer": 0})
+        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "soft": 0, "mer": 0})
         if result["soft"] is not None:
             soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]}")
             entry["soft"] += 1
@@ -161,12 +180,18 @@ def main():
             entry["mer"] += 1
         entry["rises"] += result["lock_rise"]
         entry["losses"] += result["lock_lost"]
+        entry["requests"] += result["request"]
         entry["locked"] = int(result["locked"])
     status_lines = []
     for (carrier, run), entry in sorted(tally.items()):
-        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']}")
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
+                            f"{entry['requests']}")
         print(f"carrier {carrier} run {run}: {entry['soft']} soft, {entry['mer']} MER windows, "
-              f"{entry['rises']} lock rises, {entry['losses']} losses, locked {bool(entry['locked'])}")
+              f"{entry['rises']} lock rises, {entry['losses']} losses, {entry['requests']} requests, "
+              f"locked {bool(entry['locked'])}")
+    timer_run = tally.get((TIMER_CARRIER, 1))
+    if not timer_run or timer_run["requests"] != 1 or timer_run["losses"] or not timer_run["locked"]:
+        raise SystemExit("TEST FAILED the timer carrier's run does not time out once and then lock")
     key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
     soft_lines.sort(key=key)
     terr_lines.sort(key=key)

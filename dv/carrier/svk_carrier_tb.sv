@@ -70,21 +70,23 @@ module svk_carrier_tb #(
   // ==========================================================================
   // Streams: 0 soft pairs, 1 timing errors, 2 MER triples
   localparam int STREAMS = 3;
-  int                        expected      [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
-  int                        position      [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
-  int                        status_rises  [NUM_CARRIERS] [    MAX_RUNS];
-  int                        status_losses [NUM_CARRIERS] [    MAX_RUNS];
-  int                        status_locked [NUM_CARRIERS] [    MAX_RUNS];
-  int                        seen_rises    [NUM_CARRIERS] [    MAX_RUNS];
-  int                        seen_losses   [NUM_CARRIERS] [    MAX_RUNS];
-  int                        run_now       [NUM_CARRIERS];
+  int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
+  int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
+  int                        status_rises   [NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_losses  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_locked  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_requests[NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_rises     [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_losses    [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_requests  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        run_now        [NUM_CARRIERS];
   logic   [NUM_CARRIERS-1:0] active;
   int                        errors;
   string                     directory;
   int                        stall_percent;
   int                        spacing;
   int                        input_stalls;
-  int                        last_accept   [NUM_CARRIERS];
+  int                        last_accept    [NUM_CARRIERS];
   longint                    cycle;
 
   function automatic int run_of(int carrier, svk_epoch_t epoch);
@@ -111,25 +113,37 @@ module svk_carrier_tb #(
 
   task automatic load_files();
     int file;
-    int v[9];
+    int v[10];
     regs_config = '0;
     regs_state  = '0;
     active      = '0;
     file        = $fopen({directory, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open config");
     while ($fscanf(
-        file, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
-    ) == 9) begin
-      regs_config[v[0]].modulation       = svk_modulation_e'(v[1]);
-      regs_config[v[0]].carrier_kp       = GAIN_WIDTH'(v[2]);
-      regs_config[v[0]].carrier_ki       = GAIN_WIDTH'(v[3]);
-      regs_config[v[0]].agc_reference    = 16'(v[4]);
-      regs_config[v[0]].agc_shift        = 5'(v[5]);
-      regs_config[v[0]].lock_threshold   = 16'(v[6]);
-      regs_config[v[0]].lock_window_log2 = 4'(v[7]);
-      regs_config[v[0]].mer_window_log2  = 4'(v[8]);
-      regs_state[v[0]].enable            = 1'b1;
-      active[v[0]]                       = 1'b1;
+        file,
+        "%d %d %d %d %d %d %d %d %d %d",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9]
+    ) == 10) begin
+      regs_config[v[0]].modulation           = svk_modulation_e'(v[1]);
+      regs_config[v[0]].carrier_kp           = GAIN_WIDTH'(v[2]);
+      regs_config[v[0]].carrier_ki           = GAIN_WIDTH'(v[3]);
+      regs_config[v[0]].agc_reference        = 16'(v[4]);
+      regs_config[v[0]].agc_shift            = 5'(v[5]);
+      regs_config[v[0]].lock_threshold       = 16'(v[6]);
+      regs_config[v[0]].lock_window_log2     = 4'(v[7]);
+      regs_config[v[0]].mer_window_log2      = 4'(v[8]);
+      regs_config[v[0]].carrier_lock_timeout = 16'(v[9]);
+      regs_state[v[0]].enable                = 1'b1;
+      active[v[0]]                           = 1'b1;
     end
     $fclose(file);
     load_stream(0, "soft.txt", 2);
@@ -137,11 +151,12 @@ module svk_carrier_tb #(
     load_stream(2, "mer.txt", 3);
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
-        file, "%d %d %d %d %d", v[0], v[1], v[2], v[3], v[4]
-    ) == 5) begin
-      status_rises[v[0]][v[1]]  = v[2];
-      status_losses[v[0]][v[1]] = v[3];
-      status_locked[v[0]][v[1]] = v[4];
+        file, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]
+    ) == 6) begin
+      status_rises[v[0]][v[1]]    = v[2];
+      status_losses[v[0]][v[1]]   = v[3];
+      status_locked[v[0]][v[1]]   = v[4];
+      status_requests[v[0]][v[1]] = v[5];
     end
     $fclose(file);
   endtask
@@ -287,8 +302,9 @@ module svk_carrier_tb #(
         };
         if (carrier_regs_lock[c] && !lock_previous[c]) seen_rises[c][run_now[c]]++;
         if (carrier_regs_lock_lost[c]) seen_losses[c][run_now[c]]++;
-        if (carrier_regs_lock_lost[c] != carrier_acq_request[c]) begin
-          $display("carrier %0d: lock loss and acquisition request differ", c);
+        if (carrier_acq_request[c]) seen_requests[c][run_now[c]]++;
+        if (carrier_regs_lock_lost[c] && !carrier_acq_request[c]) begin
+          $display("carrier %0d: lock loss without an acquisition request", c);
           errors++;
         end
       end
@@ -324,8 +340,10 @@ module svk_carrier_tb #(
         status_rises[c][r]  = 0;
         status_losses[c][r] = 0;
         status_locked[c][r] = 0;
+        status_requests[c][r] = 0;
         seen_rises[c][r]    = 0;
         seen_losses[c][r]   = 0;
+        seen_requests[c][r] = 0;
       end
     end
     load_files();
@@ -373,11 +391,13 @@ module svk_carrier_tb #(
       end
       if (seen_rises[c][run_now[c]] != status_rises[c][run_now[c]] ||
           seen_losses[c][run_now[c]] != status_losses[c][run_now[c]] ||
+          seen_requests[c][run_now[c]] != status_requests[c][run_now[c]] ||
           int'(carrier_regs_lock[c]) != status_locked[c][run_now[c]]) begin
-        $display("carrier %0d: lock rises %0d losses %0d locked %0d, model %0d %0d %0d", c,
-                 seen_rises[c][run_now[c]], seen_losses[c][run_now[c]], carrier_regs_lock[c],
-                 status_rises[c][run_now[c]], status_losses[c][run_now[c]],
-                 status_locked[c][run_now[c]]);
+        $display(
+            "carrier %0d: lock rises %0d losses %0d requests %0d locked %0d, model %0d %0d %0d %0d",
+            c, seen_rises[c][run_now[c]], seen_losses[c][run_now[c]], seen_requests[c][run_now[c]],
+            carrier_regs_lock[c], status_rises[c][run_now[c]], status_losses[c][run_now[c]],
+            status_requests[c][run_now[c]], status_locked[c][run_now[c]]);
         errors++;
       end
     end

@@ -4,6 +4,7 @@
 
 module svk_carrier
   import svk_pkg::*;
+  import svk_carrier_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16,
     parameter int unsigned SOFT_WIDTH   = 4
@@ -33,54 +34,14 @@ module svk_carrier
 );
 
   // ==========================================================================
-  // Constants and types
+  // Constants and helpers
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam int unsigned OUTPUT_DEPTH = 8;
-  localparam int unsigned OUTPUT_BITS = 3;
   localparam int unsigned LEVEL_BITS = 4;
-  localparam int unsigned GAIN_BITS = 24;
-  localparam int unsigned SUM_BITS = 32;
-  localparam int unsigned COUNT_BITS = 16;
-  localparam logic [GAIN_BITS-1:0] GAIN_ONE = GAIN_BITS'(1 << 20);
+  localparam int unsigned STAGES = 6;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
-  typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
-  typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
-
-  // Loop state read at issue
-  typedef struct packed {
-    logic [PHASE_WIDTH-1:0] phase;
-    logic [PHASE_WIDTH-1:0] frequency;
-    logic [GAIN_BITS-1:0]   gain;
-    logic                   held;
-  } front_context_t;
-
-  // Estimator state read two clocks later
-  typedef struct packed {
-    logic signed [SUM_BITS-1:0] lock_sum;
-    logic [COUNT_BITS-1:0]      lock_count;
-    logic [SUM_BITS-1:0]        error_sum;
-    logic [SUM_BITS-1:0]        signal_sum;
-    logic [SUM_BITS-1:0]        noise_sum;
-    logic [COUNT_BITS-1:0]      mer_count;
-    logic                       primed;
-    svk_symbol_t                previous_on_time;
-    rail_t                      previous_mid_q;
-  } back_context_t;
-
-  localparam front_context_t FRONT_INITIAL = '{
-      phase: '0,
-      frequency: '0,
-      gain: GAIN_ONE,
-      held: 1'b1
-  };
-
-  typedef struct packed {
-    logic     valid;
-    svk_tag_t tag;
-    logic     preload;
-  } control_t;
 
   // Builds with fewer carriers ignore the upper tag bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,61 +50,38 @@ module svk_carrier
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic is_stale(input svk_tag_t tag,
-                                    input svk_carrier_state_t [NUM_CARRIERS-1:0] state);
-    return !state[carrier_index(tag.carrier)].enable ||
-        (state[carrier_index(tag.carrier)].epoch != tag.epoch);
-  endfunction
-
-  function automatic rail_t saturate_rail(input logic signed [35:0] value);
-    if (value > 36'sd32767) begin
-      return 16'sh7fff;
-    end
-    if (value < -36'sd32768) begin
-      return 16'sh8000;
-    end
-    return value[SYMBOL_WIDTH-1:0];
-  endfunction
-
-  function automatic logic [SUM_BITS-1:0] add_saturate(input logic [SUM_BITS-1:0] sum,
-                                                       input logic [SUM_BITS-1:0] term);
-    logic [SUM_BITS:0] total;
-    total = {1'b0, sum} + {1'b0, term};
-    return total[SUM_BITS] ? '1 : total[SUM_BITS-1:0];
-  endfunction
-
-  function automatic wide_rail_t magnitude(input rail_t value);
-    return value[SYMBOL_WIDTH-1] ? -wide_rail_t'(value) : wide_rail_t'(value);
+  function automatic logic stale(input svk_tag_t tag,
+                                 input svk_carrier_state_t [NUM_CARRIERS-1:0] state);
+    return is_stale(tag, state[carrier_index(tag.carrier)]);
   endfunction
 
   // ==========================================================================
-  // Preload and per-carrier flops
+  // Preloads
   // ==========================================================================
   logic   [NUM_CARRIERS-1:0]                  preload_pending_q;
   logic   [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] preload_frequency_q;
-  logic   [NUM_CARRIERS-1:0]                  context_valid_q;
   logic   [NUM_CARRIERS-1:0]                  busy_q;
   logic                                       preload_ok;
   index_t                                     preload_carrier;
 
   assign preload_carrier = carrier_index(acq_carrier_item.tag.carrier);
-  assign preload_ok      = acq_carrier_valid && !is_stale(acq_carrier_item.tag, regs_state);
+  assign preload_ok      = acq_carrier_valid && !stale(acq_carrier_item.tag, regs_state);
 
   // ==========================================================================
   // C0: issue
   // ==========================================================================
-  index_t                    carrier_c0;
-  logic                      stale_c0;
-  logic                      retire_hit_c0;
-  logic                      credit_ok_c0;
-  logic                      issue_c0;
-  logic     [LEVEL_BITS-1:0] output_level;
-  logic     [LEVEL_BITS-1:0] inflight_items;
-  control_t [           6:1] control;
-  logic                      context_write_c6;
+  index_t                                carrier_c0;
+  logic                                  stale_c0;
+  logic                                  retire_hit_c0;
+  logic                                  credit_ok_c0;
+  logic                                  issue_c0;
+  logic                 [LEVEL_BITS-1:0] output_level;
+  logic                 [LEVEL_BITS-1:0] inflight_items;
+  svk_carrier_control_t [      STAGES:1] control;
+  logic                                  context_write_c6;
 
   assign carrier_c0 = carrier_index(timing_carrier_item.tag.carrier);
-  assign stale_c0 = is_stale(timing_carrier_item.tag, regs_state);
+  assign stale_c0 = stale(timing_carrier_item.tag, regs_state);
   assign retire_hit_c0 = control[6].valid && (carrier_index(control[6].tag.carrier) == carrier_c0);
   assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
 
@@ -181,12 +119,17 @@ module svk_carrier
     end
   end
 
+  always_comb begin
+    inflight_items = '0;
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
+    end
+  end
+
   // ==========================================================================
   // Pipeline control
   // ==========================================================================
   logic        [PHASE_WIDTH-1:0] preload_frequency_c1;
-  logic                          front_valid_c1;
-  logic                          back_valid_c3;
   svk_symbol_t                   mid_c1;
   svk_symbol_t                   on_time_c1;
 
@@ -197,7 +140,7 @@ module svk_carrier
       control[1].valid   <= issue_c0;
       control[1].tag     <= timing_carrier_item.tag;
       control[1].preload <= preload_pending_q[carrier_c0];
-      for (int stage = 2; stage <= 6; stage++) begin
+      for (int stage = 2; stage <= STAGES; stage++) begin
         control[stage] <= control[stage-1];
       end
     end
@@ -205,84 +148,51 @@ module svk_carrier
 
   always_ff @(posedge clk) begin
     preload_frequency_c1 <= preload_frequency_q[carrier_c0];
-    front_valid_c1       <= !regs_restart[carrier_c0] &&
-                            (context_valid_q[carrier_c0] || (context_write_c6 && retire_hit_c0));
-    mid_c1 <= timing_carrier_item.mid;
-    on_time_c1 <= timing_carrier_item.on_time;
+    mid_c1               <= timing_carrier_item.mid;
+    on_time_c1           <= timing_carrier_item.on_time;
   end
 
   // ==========================================================================
-  // Context RAMs, written together at retire
+  // Context store, read at C0 and C2, written at retire
   // ==========================================================================
-  front_context_t front_read_c1;
-  front_context_t front_next_c6;
-  back_context_t  back_read_c3;
-  back_context_t  back_next_c6;
+  svk_carrier_front_t front_read_c1;
+  svk_carrier_front_t front_next_c6;
+  svk_carrier_back_t  back_read_c3;
+  svk_carrier_back_t  back_next_c6;
 
-  svk_ram_1r1w #(
-      .DEPTH (NUM_CARRIERS),
-      .WIDTH ($bits(front_context_t)),
-      .BYPASS(1'b1)
-  ) u_front_ram (
-      .clk          (clk),
-      .write_enable (context_write_c6),
-      .write_address(carrier_index(control[6].tag.carrier)),
-      .write_data   (front_next_c6),
-      .read_enable  (issue_c0),
-      .read_address (carrier_c0),
-      .read_data    (front_read_c1)
+  assign context_write_c6 = control[6].valid && !stale(control[6].tag, regs_state);
+
+  svk_carrier_context #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_context (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_restart    (regs_restart),
+      .front_read_c0   (issue_c0),
+      .front_carrier_c0(carrier_c0),
+      .context_front_c1(front_read_c1),
+      .back_read_c2    (control[2].valid),
+      .back_carrier_c2 (carrier_index(control[2].tag.carrier)),
+      .context_back_c3 (back_read_c3),
+      .write_c6        (context_write_c6),
+      .write_carrier_c6(carrier_index(control[6].tag.carrier)),
+      .write_front_c6  (front_next_c6),
+      .write_back_c6   (back_next_c6)
   );
-
-  svk_ram_1r1w #(
-      .DEPTH (NUM_CARRIERS),
-      .WIDTH ($bits(back_context_t)),
-      .BYPASS(1'b1)
-  ) u_back_ram (
-      .clk          (clk),
-      .write_enable (context_write_c6),
-      .write_address(carrier_index(control[6].tag.carrier)),
-      .write_data   (back_next_c6),
-      .read_enable  (control[2].valid),
-      .read_address (carrier_index(control[2].tag.carrier)),
-      .read_data    (back_read_c3)
-  );
-
-  assign context_write_c6 = control[6].valid && !is_stale(control[6].tag, regs_state);
-
-  always_ff @(posedge clk) begin
-    back_valid_c3 <= !regs_restart[carrier_index(control[2].tag.carrier)] &&
-        (context_valid_q[carrier_index(control[2].tag.carrier)] ||
-         (context_write_c6 && (control[6].tag.carrier == control[2].tag.carrier)));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      context_valid_q <= '0;
-    end else begin
-      if (context_write_c6) begin
-        context_valid_q[carrier_index(control[6].tag.carrier)] <= 1'b1;
-      end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (regs_restart[c]) begin
-          context_valid_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // C1: AGC and NCO phases
   // ==========================================================================
-  front_context_t        front_c1;
-  svk_symbol_t           on_time_c3;
-  svk_symbol_t           mid_c3;
-  logic           [15:0] gain_c1;
-  svk_symbol_t           on_agc_c1;
-  svk_symbol_t           mid_agc_c1;
-  logic           [ 9:0] mid_index_c1;
+  svk_carrier_front_t        front_c1;
+  svk_symbol_t               on_time_c3;
+  svk_symbol_t               mid_c3;
+  logic               [15:0] gain_c1;
+  svk_symbol_t               on_agc_c1;
+  svk_symbol_t               mid_agc_c1;
+  logic               [ 9:0] mid_index_c1;
 
   always_comb begin
-    front_c1 = front_valid_c1 ? front_read_c1 : FRONT_INITIAL;
+    front_c1 = front_read_c1;
     if (control[1].preload) begin
       front_c1.frequency = preload_frequency_c1;
       front_c1.held      = 1'b0;
@@ -313,10 +223,10 @@ module svk_carrier
       .point_c3      (mid_c3)
   );
 
-  front_context_t front_c2;
-  front_context_t front_c3;
-  front_context_t front_c4;
-  front_context_t front_c5;
+  svk_carrier_front_t front_c2;
+  svk_carrier_front_t front_c3;
+  svk_carrier_front_t front_c4;
+  svk_carrier_front_t front_c5;
 
   always_ff @(posedge clk) begin
     front_c2 <= front_c1;
@@ -328,27 +238,29 @@ module svk_carrier
   // ==========================================================================
   // C3: decisions and error terms
   // ==========================================================================
-  back_context_t                      back_c3;
-  svk_modulation_e                    modulation_c3;
-  logic            [            15:0] reference_c3;
-  logic                               decide_c3;
-  rail_t                              decision_i_c3;
-  rail_t                              decision_q_c3;
-  wide_rail_t                         abs_i_c3;
-  wide_rail_t                         abs_q_c3;
-  wide_rail_t                         ideal_i_c3;
-  wide_rail_t                         ideal_q_c3;
-  logic signed     [SYMBOL_WIDTH+1:0] costas_c3;
-  logic signed     [SYMBOL_WIDTH+1:0] metric_c3;
+  svk_carrier_back_t                    back_c3;
+  svk_modulation_e                      modulation_c3;
+  logic              [            15:0] reference_c3;
+  logic                                 decide_c3;
+  rail_t                                decision_i_c3;
+  rail_t                                decision_q_c3;
+  wide_rail_t                           abs_i_c3;
+  wide_rail_t                           abs_q_c3;
+  wide_rail_t                           ideal_i_c3;
+  wide_rail_t                           ideal_q_c3;
+  logic signed       [SYMBOL_WIDTH+1:0] costas_c3;
+  logic signed       [SYMBOL_WIDTH+1:0] metric_c3;
 
   assign modulation_c3 = regs_config[carrier_index(control[3].tag.carrier)].modulation;
   assign reference_c3  = regs_config[carrier_index(control[3].tag.carrier)].agc_reference;
 
   always_comb begin
-    back_c3 = back_valid_c3 ? back_read_c3 : '0;
+    back_c3 = back_read_c3;
     if (control[3].preload) begin
-      back_c3.lock_sum   = '0;
-      back_c3.lock_count = '0;
+      back_c3.lock_sum    = '0;
+      back_c3.lock_count  = '0;
+      back_c3.timer_count = '0;
+      back_c3.timer_armed = 1'b1;
     end
   end
 
@@ -393,22 +305,22 @@ module svk_carrier
   end
 
   // C3 to C4 registers
-  logic                             decide_c4;
-  rail_t                            costas_c4;
-  wide_rail_t                       amplitude_c4;
-  logic signed   [SYMBOL_WIDTH+1:0] metric_c4;
-  logic signed   [SYMBOL_WIDTH+1:0] error_i_c4;
-  logic signed   [SYMBOL_WIDTH+1:0] error_q_c4;
-  wide_rail_t                       ideal_i_c4;
-  wide_rail_t                       ideal_q_c4;
-  rail_t                            decision_i_c4;
-  rail_t                            decision_q_c4;
-  back_context_t                    back_c4;
-  svk_symbol_t                      on_time_c4;
-  rail_t                            mid_q_c4;
-  rail_t                            mid_i_c4;
-  logic signed   [  SYMBOL_WIDTH:0] detector_i_c4;
-  logic signed   [  SYMBOL_WIDTH:0] detector_q_c4;
+  logic                                 decide_c4;
+  rail_t                                costas_c4;
+  wide_rail_t                           amplitude_c4;
+  logic signed       [SYMBOL_WIDTH+1:0] metric_c4;
+  logic signed       [SYMBOL_WIDTH+1:0] error_i_c4;
+  logic signed       [SYMBOL_WIDTH+1:0] error_q_c4;
+  wide_rail_t                           ideal_i_c4;
+  wide_rail_t                           ideal_q_c4;
+  rail_t                                decision_i_c4;
+  rail_t                                decision_q_c4;
+  svk_carrier_back_t                    back_c4;
+  svk_symbol_t                          on_time_c4;
+  rail_t                                mid_q_c4;
+  rail_t                                mid_i_c4;
+  logic signed       [  SYMBOL_WIDTH:0] detector_i_c4;
+  logic signed       [  SYMBOL_WIDTH:0] detector_q_c4;
 
   always_ff @(posedge clk) begin
     decide_c4 <= decide_c3;
@@ -434,22 +346,22 @@ module svk_carrier
   // ==========================================================================
   typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
   typedef logic signed [2*SYMBOL_WIDTH+2:0] detector_t;
-  logic          [           GAIN_WIDTH-1:0] kp_c4;
-  logic          [           GAIN_WIDTH-1:0] ki_c4;
-  logic signed   [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c5;
-  logic signed   [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c5;
-  logic          [       2*SYMBOL_WIDTH+3:0] error_power_c5;
-  logic          [       2*SYMBOL_WIDTH+3:0] signal_power_c5;
-  logic          [         SYMBOL_WIDTH+2:0] error_magnitude_c5;
-  logic signed   [       2*SYMBOL_WIDTH+2:0] detector_c5;
-  logic                                      decide_c5;
-  wide_rail_t                                amplitude_c5;
-  logic signed   [         SYMBOL_WIDTH+1:0] metric_c5;
-  rail_t                                     decision_i_c5;
-  rail_t                                     decision_q_c5;
-  back_context_t                             back_c5;
-  svk_symbol_t                               on_time_c5;
-  rail_t                                     mid_q_c5;
+  logic              [           GAIN_WIDTH-1:0] kp_c4;
+  logic              [           GAIN_WIDTH-1:0] ki_c4;
+  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c5;
+  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c5;
+  logic              [       2*SYMBOL_WIDTH+3:0] error_power_c5;
+  logic              [       2*SYMBOL_WIDTH+3:0] signal_power_c5;
+  logic              [         SYMBOL_WIDTH+2:0] error_magnitude_c5;
+  logic signed       [       2*SYMBOL_WIDTH+2:0] detector_c5;
+  logic                                          decide_c5;
+  wide_rail_t                                    amplitude_c5;
+  logic signed       [         SYMBOL_WIDTH+1:0] metric_c5;
+  rail_t                                         decision_i_c5;
+  rail_t                                         decision_q_c5;
+  svk_carrier_back_t                             back_c5;
+  svk_symbol_t                                   on_time_c5;
+  rail_t                                         mid_q_c5;
 
   assign kp_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_kp;
   assign ki_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_ki;
@@ -476,44 +388,28 @@ module svk_carrier
   end
 
   // ==========================================================================
-  // C5: loop, AGC, estimators
   // ==========================================================================
-  svk_modulation_e                 modulation_c5;
-  logic            [         15:0] reference_c5;
-  logic            [          4:0] agc_shift_c5;
-  logic            [         15:0] lock_threshold_c5;
-  logic            [          3:0] lock_window_c5;
-  logic            [          3:0] mer_window_c5;
-  index_t                          carrier_c5;
-  logic                            stale_c5;
-  logic                            loop_closed_c5;
-  front_context_t                  front_next_c5;
-  back_context_t                   back_next_c5;
-  logic                            mer_end_c5;
-  logic                            lock_end_c5;
-  logic signed     [ SUM_BITS-1:0] lock_sum_c5;
-  logic signed     [ SUM_BITS-1:0] lock_mean_c5;
-  logic                            locked_now_c5;
-  logic                            locked_next_c5;
-  logic                            lock_lost_c5;
-  logic            [ SUM_BITS-1:0] error_sum_c5;
-  logic            [ SUM_BITS-1:0] signal_sum_c5;
-  logic            [ SUM_BITS-1:0] noise_sum_c5;
-  logic            [         15:0] noise_c5;
-  logic signed     [GAIN_BITS+1:0] gain_sum_c5;
+  // C5: loop and AGC
+  // ==========================================================================
+  logic               [         15:0] reference_c5;
+  logic               [          4:0] agc_shift_c5;
+  index_t                             carrier_c5;
+  logic                               stale_c5;
+  logic                               loop_closed_c5;
+  logic                               hold_c5;
+  logic                               mer_end_c5;
+  logic               [         15:0] noise_c5;
+  svk_carrier_front_t                 front_next_c5;
+  svk_carrier_back_t                  back_next_c5;
+  svk_carrier_back_t                  estimator_back_c5;
+  logic signed        [GAIN_BITS+1:0] gain_sum_c5;
 
   assign carrier_c5 = carrier_index(control[5].tag.carrier);
-  assign modulation_c5 = regs_config[carrier_c5].modulation;
   assign reference_c5 = regs_config[carrier_c5].agc_reference;
   assign agc_shift_c5 = regs_config[carrier_c5].agc_shift;
-  assign lock_threshold_c5 = regs_config[carrier_c5].lock_threshold;
-  assign lock_window_c5 = regs_config[carrier_c5].lock_window_log2;
-  assign mer_window_c5 = regs_config[carrier_c5].mer_window_log2;
-  assign stale_c5 = is_stale(control[5].tag, regs_state);
+  assign stale_c5 = stale(control[5].tag, regs_state);
   assign loop_closed_c5 = decide_c5 && !front_c5.held;
-  assign locked_now_c5 = carrier_regs_lock[carrier_c5] && !control[5].preload;
 
-  // NCO and AGC
   assign gain_sum_c5 = $signed(
       {2'b00, front_c5.gain}
   ) + (GAIN_BITS + 2)'(((GAIN_BITS + 2)'($signed(
@@ -536,90 +432,44 @@ module svk_carrier
         front_next_c5.gain = gain_sum_c5[GAIN_BITS-1:0];
       end
     end
-    if (lock_lost_c5) begin
+    if (hold_c5) begin
       front_next_c5.held = 1'b1;
     end
   end
 
-  // MER window
-  assign error_sum_c5 = add_saturate(back_c5.error_sum, SUM_BITS'(error_power_c5 >> 16));
-  assign signal_sum_c5 = add_saturate(back_c5.signal_sum, SUM_BITS'(signal_power_c5 >> 16));
-  assign noise_sum_c5 = add_saturate(back_c5.noise_sum, SUM_BITS'(error_magnitude_c5));
-  assign mer_end_c5    = decide_c5 && ((back_c5.mer_count + 1'b1) == (COUNT_BITS'(1) << mer_window_c5));
-  always_comb begin
-    logic [SUM_BITS-1:0] noise_mean;
-    noise_mean = noise_sum_c5 >> ({1'b0, mer_window_c5} + 5'd1);
-    noise_c5   = (noise_mean > SUM_BITS'(16'hffff)) ? 16'hffff : noise_mean[15:0];
-  end
+  svk_carrier_estimator #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_estimator (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_config            (regs_config),
+      .regs_state             (regs_state),
+      .regs_restart           (regs_restart),
+      .control_c5             (control[5]),
+      .decide_c5              (decide_c5),
+      .loop_closed_c5         (loop_closed_c5),
+      .back_c5                (back_c5),
+      .metric_c5              (metric_c5),
+      .error_power_c5         (error_power_c5),
+      .signal_power_c5        (signal_power_c5),
+      .error_magnitude_c5     (error_magnitude_c5),
+      .estimator_back_next_c5 (estimator_back_c5),
+      .estimator_hold_c5      (hold_c5),
+      .estimator_mer_end_c5   (mer_end_c5),
+      .estimator_noise_c5     (noise_c5),
+      .carrier_acq_request    (carrier_acq_request),
+      .carrier_regs_lock      (carrier_regs_lock),
+      .carrier_regs_lock_lost (carrier_regs_lock_lost),
+      .carrier_regs_mer_error (carrier_regs_mer_error),
+      .carrier_regs_mer_signal(carrier_regs_mer_signal),
+      .carrier_regs_noise     (carrier_regs_noise)
+  );
 
-  // Lock window
-  assign lock_sum_c5 = back_c5.lock_sum + SUM_BITS'(metric_c5);
-  assign lock_end_c5  = loop_closed_c5 &&
-                        ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window_c5));
-  assign lock_mean_c5 = lock_sum_c5 >>> lock_window_c5;
   always_comb begin
-    locked_next_c5 = locked_now_c5;
-    lock_lost_c5   = 1'b0;
-    if (lock_end_c5) begin
-      if (locked_now_c5 && (lock_mean_c5 < $signed(SUM_BITS'(lock_threshold_c5 >> 1)))) begin
-        locked_next_c5 = 1'b0;
-        lock_lost_c5   = 1'b1;
-      end else if (!locked_now_c5 && (lock_mean_c5 >= $signed(SUM_BITS'(lock_threshold_c5)))) begin
-        locked_next_c5 = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    back_next_c5                  = back_c5;
+    back_next_c5                  = estimator_back_c5;
     back_next_c5.primed           = 1'b1;
     back_next_c5.previous_on_time = on_time_c5;
     back_next_c5.previous_mid_q   = mid_q_c5;
-    if (decide_c5) begin
-      back_next_c5.error_sum  = mer_end_c5 ? '0 : error_sum_c5;
-      back_next_c5.signal_sum = mer_end_c5 ? '0 : signal_sum_c5;
-      back_next_c5.noise_sum  = mer_end_c5 ? '0 : noise_sum_c5;
-      back_next_c5.mer_count  = mer_end_c5 ? '0 : back_c5.mer_count + 1'b1;
-    end
-    if (loop_closed_c5) begin
-      back_next_c5.lock_sum   = lock_end_c5 ? '0 : lock_sum_c5;
-      back_next_c5.lock_count = lock_end_c5 ? '0 : back_c5.lock_count + 1'b1;
-    end
-  end
-
-  // Status outputs and events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carrier_regs_lock       <= '0;
-      carrier_regs_lock_lost  <= '0;
-      carrier_acq_request     <= '0;
-      carrier_regs_mer_error  <= '0;
-      carrier_regs_mer_signal <= '0;
-      carrier_regs_noise      <= '0;
-    end else begin
-      carrier_regs_lock_lost <= '0;
-      carrier_acq_request    <= '0;
-      if (control[5].valid && !stale_c5) begin
-        carrier_regs_lock[carrier_c5] <= locked_next_c5;
-        if (lock_lost_c5) begin
-          carrier_regs_lock_lost[carrier_c5] <= 1'b1;
-          carrier_acq_request[carrier_c5]    <= 1'b1;
-        end
-        if (mer_end_c5) begin
-          carrier_regs_mer_error[carrier_c5]  <= error_sum_c5;
-          carrier_regs_mer_signal[carrier_c5] <= signal_sum_c5;
-          carrier_regs_noise[carrier_c5]      <= noise_c5;
-        end
-      end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (regs_restart[c]) begin
-          carrier_regs_lock[c]       <= 1'b0;
-          carrier_regs_mer_error[c]  <= '0;
-          carrier_regs_mer_signal[c] <= '0;
-          carrier_regs_noise[c]      <= '0;
-        end
-      end
-    end
   end
 
   // ==========================================================================
@@ -642,7 +492,8 @@ module svk_carrier
     if (!rst_n) begin
       carrier_timing_error_valid <= 1'b0;
     end else begin
-      carrier_timing_error_valid <= control[5].valid && !stale_c5 && (modulation_c5 == MOD_OQPSK);
+      carrier_timing_error_valid <= control[5].valid && !stale_c5 &&
+                                    (regs_config[carrier_c5].modulation == MOD_OQPSK);
     end
   end
 
@@ -680,80 +531,78 @@ module svk_carrier
       .stale_pending(soft_stale)
   );
 
-  assign push_c6 = control[6].valid && decide_c6 && !is_stale(control[6].tag, regs_state);
+  assign push_c6 = control[6].valid && decide_c6 && !stale(control[6].tag, regs_state);
 
   // ==========================================================================
-  // Output buffer
+  // Output queue
   // ==========================================================================
-  svk_soft_item_t [OUTPUT_DEPTH-1:0] output_item_q;
-  logic           [ OUTPUT_BITS-1:0] output_write_q;
-  logic           [ OUTPUT_BITS-1:0] output_read_q;
-  logic                              output_pop;
+  // The issue credit keeps the queue from being full at a push, so push_ready
+  // is only watched by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic output_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic output_pop;
 
-  assign carrier_resolver_valid = (output_level != '0);
-  assign carrier_resolver_item  = output_item_q[output_read_q];
-  assign output_pop             = carrier_resolver_valid && carrier_resolver_ready;
+  svk_fifo #(
+      .WIDTH($bits(svk_soft_item_t)),
+      .DEPTH(OUTPUT_DEPTH)
+  ) u_output_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(push_c6),
+      .push_ready(output_push_ready),
+      .push_data (soft_item_c6),
+      .pop_valid (carrier_resolver_valid),
+      .pop_ready (carrier_resolver_ready),
+      .pop_data  (carrier_resolver_item),
+      .level     (output_level)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      output_write_q <= '0;
-      output_read_q  <= '0;
-      output_level   <= '0;
-    end else begin
-      if (push_c6) begin
-        output_write_q <= output_write_q + 1'b1;
-      end
-      if (output_pop) begin
-        output_read_q <= output_read_q + 1'b1;
-      end
-      if (push_c6 != output_pop) begin
-        output_level <= push_c6 ? output_level + 1'b1 : output_level - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_c6) begin
-      output_item_q[output_write_q] <= soft_item_c6;
-    end
-  end
-
-  always_comb begin
-    inflight_items = '0;
-    for (int stage = 1; stage <= 6; stage++) begin
-      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
-    end
-  end
+  assign output_pop = carrier_resolver_valid && carrier_resolver_ready;
 
   // ==========================================================================
   // Idle report
   // ==========================================================================
-  logic [OUTPUT_DEPTH-1:0] output_occupied;
+  // Items of a carrier in the queue, and how many of them precede its last
+  // restart. The queue keeps order, so the old items leave first.
+  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] queued_items;
+  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] stale_items;
+  index_t                                    pop_carrier;
+  index_t                                    push_carrier;
 
-  always_comb begin
-    for (int entry = 0; entry < OUTPUT_DEPTH; entry++) begin
-      output_occupied[entry] = (OUTPUT_BITS'(entry - int'(output_read_q)) < OUTPUT_BITS'(output_level)) ||
-                               (output_level == LEVEL_BITS'(OUTPUT_DEPTH));
+  assign pop_carrier  = carrier_index(carrier_resolver_item.tag.carrier);
+  assign push_carrier = carrier_index(control[6].tag.carrier);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_items <= '0;
+      stale_items  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        logic                  push_here;
+        logic                  pop_here;
+        logic [LEVEL_BITS-1:0] queued_next;
+        push_here   = push_c6 && (push_carrier == index_t'(c));
+        pop_here    = output_pop && (pop_carrier == index_t'(c));
+        queued_next = queued_items[c] + LEVEL_BITS'(push_here) - LEVEL_BITS'(pop_here);
+        queued_items[c] <= queued_next;
+        if (regs_restart[c]) begin
+          stale_items[c] <= queued_items[c] - LEVEL_BITS'(pop_here);
+        end else if (pop_here && (stale_items[c] != '0)) begin
+          stale_items[c] <= stale_items[c] - 1'b1;
+        end
+      end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      carrier_regs_idle[c] = 1'b1;
-      for (int stage = 1; stage <= 6; stage++) begin
+      carrier_regs_idle[c] = (stale_items[c] == '0) && !soft_stale[c];
+      for (int stage = 1; stage <= STAGES; stage++) begin
         if (control[stage].valid && (carrier_index(
                 control[stage].tag.carrier
             ) == index_t'(c)) && (control[stage].tag.epoch != regs_state[c].epoch)) begin
-          carrier_regs_idle[c] = 1'b0;
-        end
-      end
-      if (soft_stale[c]) begin
-        carrier_regs_idle[c] = 1'b0;
-      end
-      for (int entry = 0; entry < OUTPUT_DEPTH; entry++) begin
-        if (output_occupied[entry] && (carrier_index(
-                output_item_q[entry].tag.carrier
-            ) == index_t'(c)) && (output_item_q[entry].tag.epoch != regs_state[c].epoch)) begin
           carrier_regs_idle[c] = 1'b0;
         end
       end

@@ -24,6 +24,7 @@ module svk_carrier_checker
     input logic             [             5:1] stage_valid,
     input svk_carrier_t     [             5:1] stage_carrier,
     input logic                                push_c6,
+    input logic                                push_ready,
     input logic             [             3:0] output_level
 );
 
@@ -52,8 +53,7 @@ module svk_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
 
   a_output_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push_c6 && (output_level == 4'(OUTPUT_DEPTH)) |-> carrier_resolver_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_c6 |-> push_ready);
 
   // ==========================================================================
   // One symbol per carrier before retire
@@ -68,9 +68,17 @@ module svk_carrier_checker
   // Lock events
   // ==========================================================================
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    a_request_with_loss :
+    a_loss_requests :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_acq_request[c] == carrier_regs_lock_lost[c]);
+      carrier_regs_lock_lost[c] |-> carrier_acq_request[c]);
+
+    a_timer_request_unlocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] && !carrier_regs_lock_lost[c] |-> !carrier_regs_lock[c]);
+
+    a_request_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |=> !carrier_acq_request[c]);
 
     a_loss_after_lock :
     assert property (@(posedge clk) disable iff (!rst_n) carrier_regs_lock_lost[c] |-> $past(
@@ -115,5 +123,6 @@ bind svk_carrier svk_carrier_checker #(
       control[1].tag.carrier
     }),
     .push_c6(push_c6),
+    .push_ready(output_push_ready),
     .output_level(output_level)
 );

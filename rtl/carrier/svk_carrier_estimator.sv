@@ -1,0 +1,167 @@
+// ============================================================================
+// svk_carrier_estimator.sv : lock detector, lock timer, MER and noise
+// ============================================================================
+
+module svk_carrier_estimator
+  import svk_pkg::*;
+  import svk_carrier_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
+    input logic                [NUM_CARRIERS-1:0] regs_restart,
+
+    input  svk_carrier_control_t                      control_c5,
+    input  logic                                      decide_c5,
+    input  logic                                      loop_closed_c5,
+    input  svk_carrier_back_t                         back_c5,
+    input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c5,
+    input  logic                 [2*SYMBOL_WIDTH+3:0] error_power_c5,
+    input  logic                 [2*SYMBOL_WIDTH+3:0] signal_power_c5,
+    input  logic                 [  SYMBOL_WIDTH+2:0] error_magnitude_c5,
+    output svk_carrier_back_t                         estimator_back_next_c5,
+    output logic                                      estimator_hold_c5,
+    output logic                                      estimator_mer_end_c5,
+    output logic                 [              15:0] estimator_noise_c5,
+
+    output logic [NUM_CARRIERS-1:0]       carrier_acq_request,
+    output logic [NUM_CARRIERS-1:0]       carrier_regs_lock,
+    output logic [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
+    output logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
+    output logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
+    output logic [NUM_CARRIERS-1:0][15:0] carrier_regs_noise
+);
+
+  logic [CARRIER_INDEX_BITS-1:0] carrier;
+  logic                          current;
+  logic [                  15:0] lock_threshold;
+  logic [                   3:0] lock_window;
+  logic [                   3:0] mer_window;
+  logic [                  15:0] lock_timeout;
+
+  assign carrier        = CARRIER_INDEX_BITS'(control_c5.tag.carrier);
+  assign current        = control_c5.valid && !is_stale(control_c5.tag, regs_state[carrier]);
+  assign lock_threshold = regs_config[carrier].lock_threshold;
+  assign lock_window    = regs_config[carrier].lock_window_log2;
+  assign mer_window     = regs_config[carrier].mer_window_log2;
+  assign lock_timeout   = regs_config[carrier].carrier_lock_timeout;
+
+  // ==========================================================================
+  // MER and noise window
+  // ==========================================================================
+  logic [SUM_BITS-1:0] error_sum;
+  logic [SUM_BITS-1:0] signal_sum;
+  logic [SUM_BITS-1:0] noise_sum;
+
+  assign error_sum = add_saturate(back_c5.error_sum, SUM_BITS'(error_power_c5 >> 16));
+  assign signal_sum = add_saturate(back_c5.signal_sum, SUM_BITS'(signal_power_c5 >> 16));
+  assign noise_sum = add_saturate(back_c5.noise_sum, SUM_BITS'(error_magnitude_c5));
+  assign estimator_mer_end_c5 = decide_c5 && ((back_c5.mer_count + 1'b1) == (COUNT_BITS'(1) << mer_window));
+
+  always_comb begin
+    logic [SUM_BITS-1:0] noise_mean;
+    noise_mean         = noise_sum >> ({1'b0, mer_window} + 5'd1);
+    estimator_noise_c5 = (noise_mean > SUM_BITS'(16'hffff)) ? 16'hffff : noise_mean[15:0];
+  end
+
+  // ==========================================================================
+  // Lock window
+  // ==========================================================================
+  logic signed [SUM_BITS-1:0] lock_sum;
+  logic signed [SUM_BITS-1:0] lock_mean;
+  logic                       lock_end;
+  logic                       locked_now;
+  logic                       locked_next;
+  logic                       lock_lost;
+
+  assign locked_now = carrier_regs_lock[carrier] && !control_c5.preload;
+  assign lock_sum = back_c5.lock_sum + SUM_BITS'(metric_c5);
+  assign lock_end   = loop_closed_c5 && ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window));
+  assign lock_mean = lock_sum >>> lock_window;
+
+  always_comb begin
+    locked_next = locked_now;
+    lock_lost   = 1'b0;
+    if (lock_end) begin
+      if (locked_now && (lock_mean < $signed(SUM_BITS'(lock_threshold >> 1)))) begin
+        locked_next = 1'b0;
+        lock_lost   = 1'b1;
+      end else if (!locked_now && (lock_mean >= $signed(SUM_BITS'(lock_threshold)))) begin
+        locked_next = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lock timer, armed by a preload and stopped by lock or expiry
+  // ==========================================================================
+  logic [TIMER_BITS-1:0] timer_count;
+  logic                  timer_expired;
+
+  assign timer_count = back_c5.timer_count + 1'b1;
+  assign timer_expired = decide_c5 && back_c5.timer_armed && !locked_next && (lock_timeout != '0) &&
+                         (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
+
+  assign estimator_hold_c5 = lock_lost || timer_expired;
+
+  // ==========================================================================
+  // Next context
+  // ==========================================================================
+  always_comb begin
+    estimator_back_next_c5 = back_c5;
+    if (decide_c5) begin
+      estimator_back_next_c5.error_sum  = estimator_mer_end_c5 ? '0 : error_sum;
+      estimator_back_next_c5.signal_sum = estimator_mer_end_c5 ? '0 : signal_sum;
+      estimator_back_next_c5.noise_sum  = estimator_mer_end_c5 ? '0 : noise_sum;
+      estimator_back_next_c5.mer_count  = estimator_mer_end_c5 ? '0 : back_c5.mer_count + 1'b1;
+    end
+    if (loop_closed_c5) begin
+      estimator_back_next_c5.lock_sum   = lock_end ? '0 : lock_sum;
+      estimator_back_next_c5.lock_count = lock_end ? '0 : back_c5.lock_count + 1'b1;
+    end
+    if (decide_c5 && back_c5.timer_armed) begin
+      estimator_back_next_c5.timer_count = timer_count;
+      estimator_back_next_c5.timer_armed = !locked_next && !timer_expired;
+    end
+  end
+
+  // ==========================================================================
+  // Status outputs and events
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_regs_lock       <= '0;
+      carrier_regs_lock_lost  <= '0;
+      carrier_acq_request     <= '0;
+      carrier_regs_mer_error  <= '0;
+      carrier_regs_mer_signal <= '0;
+      carrier_regs_noise      <= '0;
+    end else begin
+      carrier_regs_lock_lost <= '0;
+      carrier_acq_request    <= '0;
+      if (current) begin
+        carrier_regs_lock[carrier]      <= locked_next;
+        carrier_regs_lock_lost[carrier] <= lock_lost;
+        carrier_acq_request[carrier]    <= estimator_hold_c5;
+        if (estimator_mer_end_c5) begin
+          carrier_regs_mer_error[carrier]  <= error_sum;
+          carrier_regs_mer_signal[carrier] <= signal_sum;
+          carrier_regs_noise[carrier]      <= estimator_noise_c5;
+        end
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          carrier_regs_lock[c]       <= 1'b0;
+          carrier_regs_mer_error[c]  <= '0;
+          carrier_regs_mer_signal[c] <= '0;
+          carrier_regs_noise[c]      <= '0;
+        end
+      end
+    end
+  end
+
+endmodule

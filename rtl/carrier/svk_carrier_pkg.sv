@@ -1,0 +1,91 @@
+// ============================================================================
+// svk_carrier_pkg.sv : carrier recovery contexts and arithmetic helpers
+// ============================================================================
+
+package svk_carrier_pkg;
+  import svk_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned GAIN_BITS = 24;
+  localparam int unsigned SUM_BITS = 32;
+  localparam int unsigned COUNT_BITS = 16;
+  localparam int unsigned TIMER_UNIT_BITS = 8;
+  localparam int unsigned TIMER_BITS = 16 + TIMER_UNIT_BITS;
+  localparam logic [GAIN_BITS-1:0] GAIN_ONE = GAIN_BITS'(1 << 20);
+
+  typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
+  typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
+
+  // --------------------------------------------------------------------------
+  // Per-carrier contexts
+  // --------------------------------------------------------------------------
+  // Loop state read at issue
+  typedef struct packed {
+    logic [PHASE_WIDTH-1:0] phase;
+    logic [PHASE_WIDTH-1:0] frequency;
+    logic [GAIN_BITS-1:0]   gain;
+    logic                   held;
+  } svk_carrier_front_t;
+
+  // Estimator state and decision history, read two clocks later
+  typedef struct packed {
+    logic signed [SUM_BITS-1:0] lock_sum;
+    logic [COUNT_BITS-1:0]      lock_count;
+    logic [TIMER_BITS-1:0]      timer_count;
+    logic                       timer_armed;
+    logic [SUM_BITS-1:0]        error_sum;
+    logic [SUM_BITS-1:0]        signal_sum;
+    logic [SUM_BITS-1:0]        noise_sum;
+    logic [COUNT_BITS-1:0]      mer_count;
+    logic                       primed;
+    svk_symbol_t                previous_on_time;
+    rail_t                      previous_mid_q;
+  } svk_carrier_back_t;
+
+  localparam svk_carrier_front_t FRONT_INITIAL = '{
+      phase: '0,
+      frequency: '0,
+      gain: GAIN_ONE,
+      held: 1'b1
+  };
+
+  typedef struct packed {
+    logic     valid;
+    svk_tag_t tag;
+    logic     preload;
+  } svk_carrier_control_t;
+
+  // --------------------------------------------------------------------------
+  // Arithmetic
+  // --------------------------------------------------------------------------
+  function automatic rail_t saturate_rail(input logic signed [35:0] value);
+    if (value > 36'sd32767) begin
+      return 16'sh7fff;
+    end
+    if (value < -36'sd32768) begin
+      return 16'sh8000;
+    end
+    return value[SYMBOL_WIDTH-1:0];
+  endfunction
+
+  function automatic logic [SUM_BITS-1:0] add_saturate(input logic [SUM_BITS-1:0] sum,
+                                                       input logic [SUM_BITS-1:0] term);
+    logic [SUM_BITS:0] total;
+    total = {1'b0, sum} + {1'b0, term};
+    return total[SUM_BITS] ? '1 : total[SUM_BITS-1:0];
+  endfunction
+
+  function automatic wide_rail_t magnitude(input rail_t value);
+    return value[SYMBOL_WIDTH-1] ? -wide_rail_t'(value) : wide_rail_t'(value);
+  endfunction
+
+  // The carrier field of the tag has already selected the state
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_stale(input svk_tag_t tag, input svk_carrier_state_t state);
+    return !state.enable || (state.epoch != tag.epoch);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
