@@ -301,4 +301,13 @@
 #define SVK_START_WAIT_STATES_BASE       6u
 #define SVK_START_WAIT_STATES(num_carriers) ((num_carriers) + SVK_START_WAIT_STATES_BASE)
 
+/* ----------------------------------------------------------------------------
+ * RESOLVER register values for each code rate
+ * ------------------------------------------------------------------------- */
+#define SVK_RESOLVER_RATE_1_2_VALUE     0x00200808u
+#define SVK_RESOLVER_RATE_2_3_VALUE     0x00140609u
+#define SVK_RESOLVER_RATE_3_4_VALUE     0x0010040Au
+#define SVK_RESOLVER_RATE_5_6_VALUE     0x000A040Au
+#define SVK_RESOLVER_RATE_7_8_VALUE     0x0008030Au
+
 #endif /* SVK_REGS_H */

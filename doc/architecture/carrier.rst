@@ -10,6 +10,27 @@ path other than the RAM bypass. At the per-carrier limit of one symbol per
 carrier's symbols leave timing recovery six or nine clocks apart, so they are
 not held unless timing recovery delivers them in a burst.
 
+The unit is split into modules at the pipeline's natural boundaries. The table
+lists them.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - svk_carrier
+     - Issue, preloads, AGC and derotation datapath, decisions, loop update, output queue, idle
+   * - svk_carrier_context
+     - Front and back context RAMs and their valid flops
+   * - svk_carrier_estimator
+     - Lock detector, lock timer, MER and noise windows, status outputs
+   * - svk_carrier_rotator, svk_carrier_sine
+     - Derotation by the table sine and cosine
+   * - svk_carrier_soft, svk_carrier_reciprocal
+     - Soft quantizer and the noise-driven scale
+   * - svk_carrier_pkg
+     - Context types and shared arithmetic
+
 1. Pipeline
 ~~~~~~~~~~~
 
@@ -31,9 +52,9 @@ The table lists the stages.
    * - C4
      - Loop gain products, error and signal powers, OQPSK Gardner products
    * - C5
-     - NCO and frequency update, AGC update, MER and lock windows, lock flop and status outputs; soft products
+     - NCO and frequency update, AGC update, MER and lock windows, lock timer, lock flop and status outputs; soft products
    * - C6
-     - Context write-back; soft quantization into the output buffer; timing error out
+     - Context write-back; soft quantization into the output queue; timing error out
    * - R1 to R4
      - After a window end: normalize, seed, Newton-Raphson, then the carrier's scale flops
 
@@ -59,7 +80,7 @@ must be carried through the pipeline.
      - C0
      - C6
    * - Back context
-     - 16 x 209 bits (lock and MER sums and counts, OQPSK history)
+     - 16 x 234 bits (lock and MER sums and counts, lock timer, OQPSK history)
      - C2
      - C6
    * - Preload
@@ -87,10 +108,20 @@ OQPSK timing error. Timing recovery therefore sees the lock state after a
 symbol together with that symbol's error. Every write checks the item's epoch
 against ``regs_state``.
 
-4. Output buffer and idle
-~~~~~~~~~~~~~~~~~~~~~~~~~
+The lock timer is a 24-bit count and an armed flag in the back context. A
+preload arms it at C3, and at C5 an armed count is compared with
+carrier_lock_timeout followed by eight zero bits, so no multiplier or divider
+is needed. An expiry sets held in the front context written at C6, exactly as a
+lock loss does.
 
-The output buffer holds eight soft items in flops. A symbol issues only when
-the buffer has room for it and for every symbol between C1 and C6.
-``carrier_regs_idle[c]`` scans the stages, the scale pipeline and the buffer
-for items of carrier c with a stale epoch.
+4. Output queue and idle
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output queue is an eight-entry svk_fifo. A symbol issues only when the
+queue has room for it and for every symbol between C1 and C6, so a push never
+meets a full queue. Per carrier, a 4-bit count holds the items of the carrier
+in the queue, and a second count takes its value at a restart of the carrier.
+Because the queue keeps order, the items counted at the restart are the first
+of that carrier to leave, and each of them decrements the second count.
+``carrier_regs_idle[c]`` is high when that count is zero and no stage or scale
+pipeline holds an item of carrier c with a stale epoch.

@@ -28,8 +28,8 @@ The table gives the work of each stage.
    * - s2
      - running best hypothesis over the L words swept after a window boundary
    * - s3
-     - current weight, window decision, flip, timeout, map and position of the
-       code bit, output register
+     - current weight, steady flags, window decision, flip, timeout, map and
+       position of the code bit, output register
 
 The direct history holds the hard bits in the order (I, Q) and the swapped
 history in the order (Q, I). Maps 1 and 3 differ from maps 2 and 0 by an
@@ -63,4 +63,11 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 
 Per carrier the flops hold the code bit count, the position in the period,
 two 50-bit histories, the sweep best, the hypothesis, lock, current weight,
-timeout count and the pending resolution change and flip, about 200 bits.
+timeout count, two steady flags and the pending resolution change and flip,
+about 200 bits.
+
+The steady flags are kept at s3, where the carrier lock is sampled. The open
+flag is set by the first code bit of a window when carrier recovery is locked
+and cleared by any later bit of the window seen out of lock. The first bit of
+the next window copies it into the closed flag, which the decision L - 1 bits
+later reads.

@@ -48,9 +48,12 @@ The unit has the ports below. All are synchronous to ``clk``.
    * - ``carrier_regs_lock[c]``
      - out
      - Carrier lock of carrier c (also ``carrier_timing_lock`` of timing recovery)
-   * - ``carrier_regs_lock_lost[c]``, ``carrier_acq_request[c]``
+   * - ``carrier_regs_lock_lost[c]``
      - out
-     - One-clock pulses, both in the same clock, when carrier c loses lock
+     - One-clock pulse when carrier c loses lock
+   * - ``carrier_acq_request[c]``
+     - out
+     - One-clock pulse when carrier c loses lock or its lock timer expires
    * - ``carrier_regs_mer_error[c]``, ``carrier_regs_mer_signal[c]``
      - out
      - MER accumulators of the last complete window, 32 bits each
@@ -107,6 +110,10 @@ of 2^-15 of full scale.
      - unsigned, 4 bits
      - 0 to 15
      - MER and noise window of 2^mer_window_log2 symbols
+   * - ``carrier_lock_timeout``
+     - unsigned, 16 bits
+     - 0 to 65,535
+     - Lock timer after a preload, in units of 256 decisions; 0 disables the timer
 
 3. Symbol processing
 ~~~~~~~~~~~~~~~~~~~~
@@ -117,8 +124,8 @@ restart sets P = 0, F = 0, G = 1.0 (2^20) and held. The steps below run once
 per item, in this order.
 
 1. Preload. If a preload arrived since the previous item of the carrier, F is
-   set to the preload word, held is cleared, the lock detector window restarts
-   and the lock is cleared.
+   set to the preload word, held is cleared, the lock detector window restarts,
+   the lock is cleared and the lock timer starts from zero.
 2. AGC. With g = floor(G / 2^8) (U4.12), each rail of both interpolants becomes
    sat16(floor(x g / 2^12)).
 3. Phases. The on-time phase is P. The mid phase is P - floor(F_s / 2), where F_s
@@ -174,12 +181,31 @@ below zero. After 2^lock_window_log2 decisions the mean floor(S /
   and ``carrier_acq_request[c]`` pulse, and the loop is held until the next
   preload
 
-S is then cleared. A carrier that never reaches the threshold after a preload
-does not request acquisition by itself. The resolver timeout covers that case.
-Acquisition requests from the registers or the resolver are not visible to
-this unit, so the loop keeps running until their preload arrives.
+S is then cleared. Acquisition requests from the registers or the resolver
+are not visible to this unit, so the loop keeps running until their preload
+arrives.
 
-6. MER and noise estimators
+6. Lock timer
+~~~~~~~~~~~~~
+
+A preload that does not lead to lock is caught by a timer in this unit, so the
+carrier asks for acquisition again without waiting for the resolver. The timer
+of a carrier starts at zero with every preload and counts the decisions that
+follow, including the decision of the preloaded item. It stops at the first
+decision that sets lock. When the count reaches 256 x carrier_lock_timeout
+and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
+(``carrier_regs_lock_lost[c]`` stays low), the timer stops and the loop is
+held until the next preload. A carrier_lock_timeout of 0 disables the timer.
+A start or restart leaves the timer stopped until the first preload.
+
+Lock can only be set at the end of a lock window, so the timeout should be a
+whole number of lock windows with room for the loop to pull in. The reset
+value of 32 units (8,192 decisions) is 32 windows at the default lock window
+of 256 decisions. A request of the timer and a loss of lock both arrive at the
+acquisition engine as the same request, and a request for a carrier already in
+acquisition is absorbed by the running job.
+
+7. MER and noise estimators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The MER estimator works on the decision point (d_I, d_Q) after AGC and
@@ -199,7 +225,7 @@ absolute error per rail, is latched into ``carrier_regs_noise[c]``. The sums
 then restart. MER in dB is 10 log10(signal / error). A restart clears the three
 outputs.
 
-7. Soft quantizer
+8. Soft quantizer
 ~~~~~~~~~~~~~~~~~
 
 Each decision gives soft_i from d_I and soft_q from d_Q (BPSK: soft_q = 0),
@@ -217,7 +243,7 @@ The soft value is v = clamp(floor(d x1 / 2^(31 - z)), -2^(SOFT_WIDTH-1),
 first window of a start completes, x1 = 65,536 and z = 3 (D = 4,096). A new step
 applies from the symbol after the one that completed the window.
 
-8. Flow control, preloads and restart
+9. Flow control, preloads and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both streams are valid/ready. An item of a carrier is held while the previous

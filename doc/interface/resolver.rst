@@ -5,9 +5,11 @@ svk_resolver turns each carrier's soft symbols into a serial stream of soft
 code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
 the puncturing phase by counting hard-decision syndrome weights for every
 hypothesis over a window of code bits, locks on the lightest one, and watches
-the weight of the hypothesis in use to detect cycle slips. The 180 degree
-ambiguity is left to the framer. The unit holds one context per carrier and
-processes symbols of all carriers interleaved.
+the weight of the hypothesis in use to detect cycle slips. It locks only on
+windows received while carrier recovery is locked, so the turning
+constellation of a carrier loop in pull-in never counts as a slip. The 180
+degree ambiguity is left to the framer. The unit holds one context per carrier
+and processes symbols of all carriers interleaved.
 
 1. Configuration
 ~~~~~~~~~~~~~~~~
@@ -142,8 +144,10 @@ T is resolver_threshold and M is resolver_margin.
 * The best one leads the current one when C_current > C_best and
   (C_current - C_best) x 256 > M x 2^w.
 
-The weights of window k are evaluated at code bit (k + 1) x 2^w + L - 1, for
-k of 0 or more. The rules below apply at that bit, in order.
+A window is steady when ``carrier_resolver_lock[c]`` was high at every code
+bit of the window and is still high at the code bit of its decision. The
+weights of window k are evaluated at code bit (k + 1) x 2^w + L - 1, for k of 0
+or more. The rules below apply at that bit, in order.
 
 .. list-table:: Window decision
    :header-rows: 1
@@ -151,6 +155,12 @@ k of 0 or more. The rules below apply at that bit, in order.
    * - State
      - Condition
      - Action
+   * - locked
+     - window not steady
+     - unlock, no event
+   * - unlocked
+     - window not steady
+     - no change
    * - unlocked
      - best valid
      - lock on the best hypothesis
@@ -168,10 +178,66 @@ k of 0 or more. The rules below apply at that bit, in order.
 A decision takes effect from the code bit after the one at which it is made.
 After a restart the carrier is unlocked with hypothesis 0.
 
+A cycle slip is a slip event of the table, which needs a locked carrier, so
+re-resolutions during pull-in are never slips. After a start the carrier stays
+unlocked until the first steady window whose best hypothesis is valid. Every
+later re-resolution of a locked carrier is either a slip event (the
+hypothesis in use failed the threshold) or a switch to a leading hypothesis,
+which is not counted.
+
 A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
-7/8, and one hard-decision error adds 4 to 5 ones under the right one. The
-threshold must therefore be set per rate, and the window long enough that a
-few errors in one window stay below it.
+7/8, and one hard-decision error adds several ones under the right one, so the
+threshold and the window depend on the rate. The settings below keep the
+right hypothesis well below the threshold and every wrong one well above it at
+the operating point, QPSK at Es/N0 12 dB (a code-bit noise deviation of 0.25
+of the signal amplitude), and hold with no false slip at a deviation of 0.3.
+The reset value of the RESOLVER register is the rate 1/2 setting. The header
+gives each setting as one RESOLVER register value (for example
+``SVK_RESOLVER_RATE_2_3_VALUE``).
+
+.. list-table:: Settings per rate
+   :header-rows: 1
+
+   * - Rate
+     - resolver_window_log2
+     - resolver_threshold
+     - resolver_margin
+     - resolver_timeout
+     - RESOLVER value
+   * - 1/2
+     - 8
+     - 32
+     - 8
+     - 4,096
+     - 0x00200808
+   * - 2/3
+     - 9
+     - 20
+     - 6
+     - 4,096
+     - 0x00140609
+   * - 3/4
+     - 10
+     - 16
+     - 4
+     - 4,096
+     - 0x0010040A
+   * - 5/6
+     - 10
+     - 10
+     - 4
+     - 4,096
+     - 0x000A040A
+   * - 7/8
+     - 10
+     - 8
+     - 3
+     - 4,096
+     - 0x0008030A
+
+The timeout does not depend on the rate. Because it counts only under carrier
+lock, 4,096 symbols (the reset value) cover at least four windows of 2^10
+code bits even for BPSK.
 
 5. Output
 ~~~~~~~~~
@@ -243,16 +309,22 @@ pulses in the clock after the code bit that raises them.
    * - resolver_regs_hypothesis[c]
      - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
    * - resolver_regs_slip[c]
-     - cycle slip: the locked hypothesis failed the threshold
+     - cycle slip: the hypothesis of a locked carrier failed the threshold in a steady window
    * - resolver_regs_timeout[c]
      - resolver_timeout symbols passed without lock
    * - resolver_acq_request[c]
      - equal to resolver_regs_timeout[c]
 
-The timeout counter counts symbols while the carrier is unlocked and restarts
-from zero at every timeout, at every lock and at a restart. The event is raised
-by the first code bit of the symbol that brings the count to resolver_timeout,
-so timeouts come every resolver_timeout symbols while no hypothesis is valid.
+The unit reads ``carrier_resolver_lock[c]``, the carrier lock of carrier
+recovery, at every code bit of carrier c.
+
+The timeout counter counts symbols while the carrier is unlocked and carrier
+recovery is locked. It restarts from zero at every timeout, at every lock, at
+a restart and at every code bit seen while carrier recovery is out of lock,
+which the carrier's own lock timer covers. The event is raised by the first
+code bit of the symbol that brings the count to resolver_timeout, so timeouts
+come every resolver_timeout symbols while carrier recovery holds lock and no
+hypothesis is valid.
 
 8. Flow control, restart and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -263,7 +335,7 @@ three clocks and a BPSK symbol every two. Code bits advance through the unit
 only while resolver_viterbi is not stalled.
 
 On a restart of carrier c the unit clears c's code bit count, weights, lock,
-hypothesis, timeout and pending flip. Symbols and code bits of c whose epoch
+hypothesis, timeout, steady state and pending flip. Symbols and code bits of c whose epoch
 differs from the current one, or of a disabled carrier, are dropped, and so is
 a symbol of c that arrives in the clock of its restart. A stale code bit that
 already sits in the output register stays there until resolver_viterbi

@@ -85,7 +85,7 @@ def main():
                 state[(int(w[1]), int(w[2]))] = tuple(int(x) for x in w[3:6])
             elif w[0] == "EMIT":
                 emitted[(int(w[1]), int(w[2]))].append(tuple(int(x) for x in w[3:6]))
-            elif w[0] in ("SLIP", "TIMEOUT", "FLIP"):
+            elif w[0] in ("SLIP", "TIMEOUT", "FLIP", "UNLOCKED_RISE"):
                 events[(int(w[1]), int(w[2]))][w[0]] += 1
             elif w[0] == "END":
                 tb_errors = int(w[1])
@@ -113,7 +113,7 @@ def main():
             counts["timeout"] += 1
             continue
         allowed = [case["map"]]
-        if case["kind"] == "sweep" and case["rate"] == "5/6" and case["mod"] != "BPSK":
+        if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] != "BPSK":
             allowed.append(3 - case["map"])
         if not lock or m not in allowed or phase != case["phase"]:
             failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
@@ -122,6 +122,8 @@ def main():
         want_slips = 1 if case["kind"] == "slip" else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
+        if ev["UNLOCKED_RISE"]:
+            failures.append(name + ": %d locks while carrier recovery was out of lock" % ev["UNLOCKED_RISE"])
         fault = check_change(case, got, m, phase)
         if fault:
             failures.append(name + ": " + fault)

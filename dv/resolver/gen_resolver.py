@@ -4,6 +4,8 @@
 
 import argparse
 import json
+import os
+import re
 
 import numpy as np
 
@@ -19,6 +21,24 @@ SIGMA = 0.25
 CASE_BITS = 5 * (1 << WINDOW_LOG2)
 TIMEOUT_SYMBOLS = 300
 NO_TIMEOUT = 60000
+HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "sw", "svk_regs.h")
+# noise at the operating point (QPSK at Es/N0 12 dB) and past it
+OPERATING_SIGMAS = {"QPSK": [0.25, 0.3], "BPSK": [0.25]}
+OPERATING_WINDOWS = 10
+# resolver timeout of the rate settings, long enough for two windows of 2^10 BPSK bits
+RATE_TIMEOUT = 0x1000
+
+
+def rate_settings(path=HEADER):
+    """Window, threshold and margin of each rate from the RESOLVER values of the header."""
+    text = open(path).read()
+    settings = {}
+    for rate in rm.RATES:
+        m = re.search(r"#define\s+SVK_RESOLVER_RATE_%s_VALUE\s+(0x[0-9A-Fa-f]+)u" % rate.replace("/", "_"), text)
+        value = int(m.group(1), 16)
+        settings[rate] = {"window_log2": value & 0xF, "margin": (value >> 8) & 0xFF,
+                          "threshold": (value >> 16) & 0xFF}
+    return settings
 
 
 def compose(names):
@@ -31,12 +51,14 @@ def compose(names):
     return apply
 
 
-def symbols(rng, mod, rate, offset, n_bits, transforms, switch_symbol=None, soft_width=4):
+def symbols(rng, mod, rate, offset, n_bits, transforms, switch_symbol=None, soft_width=4, sigma=SIGMA,
+            segment=None):
     """Received symbols: code bits from 'offset' on, paired, then transformed.
-    transforms[0] applies before switch_symbol, transforms[1] after it. BPSK
-    symbols carry soft_q = 0, as carrier recovery sends them."""
+    transforms[0] applies before switch_symbol, transforms[1] after it. With
+    'segment', transform k applies to symbols k x segment on, the last one to
+    the rest. BPSK symbols carry soft_q = 0, as carrier recovery sends them."""
     step = 2.0 / (1 << (soft_width - 1))
-    values, _, _ = rm.code_stream(rng, rate, n_bits + offset + 16, SIGMA, step, soft_width)
+    values, _, _ = rm.code_stream(rng, rate, n_bits + offset + 16, sigma, step, soft_width)
     stream = values[offset:offset + n_bits]
     out = []
     if mod == "BPSK":
@@ -44,7 +66,10 @@ def symbols(rng, mod, rate, offset, n_bits, transforms, switch_symbol=None, soft
     else:
         pairs = [(int(stream[2 * k]), int(stream[2 * k + 1])) for k in range(len(stream) // 2)]
     for k, (i, q) in enumerate(pairs):
-        g = transforms[1] if (switch_symbol is not None and k >= switch_symbol) else transforms[0]
+        if segment is not None:
+            g = transforms[min(k // segment, len(transforms) - 1)]
+        else:
+            g = transforms[1] if (switch_symbol is not None and k >= switch_symbol) else transforms[0]
         i, q = g(i, q)
         out.append((i, 0) if mod == "BPSK" else (i, q))
     return out
@@ -60,6 +85,9 @@ def main():
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    # the rate-setting cases draw from their own generator, so the other cases
+    # keep their stimulus
+    rate_rng = np.random.default_rng(args.seed + 1000)
     cases = []
 
     # every rate, map and phase
@@ -99,6 +127,25 @@ def main():
     # no code at all: timeouts and acquisition requests
     cases.append({"kind": "timeout", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
 
+    # every rate at the settings of the header, at and past the operating point
+    settings = rate_settings()
+    for rate in rm.RATES:
+        for mod, sigmas in OPERATING_SIGMAS.items():
+            for sigma in sigmas:
+                name = "I" if mod == "BPSK" else ["I", "RS", "R2S", "R3"][int(rate_rng.integers(0, 4))]
+                offsets = ([2 * j for j in range(rm.QPSK_PHASES[rate])] if mod == "QPSK"
+                           else list(range(rm.LENGTH[rate])))
+                cases.append({"kind": "operating", "mod": mod, "rate": rate, "sigma": sigma,
+                              "offset": offsets[int(rate_rng.integers(0, len(offsets)))],
+                              "transform": [name], **settings[rate]})
+
+    # carrier pull-in: the constellation turns by 90 degrees four times while
+    # carrier recovery is out of lock, then stays; no lock before carrier lock,
+    # and no slip or timeout
+    for rate, name in [("1/2", "R"), ("3/4", "S"), ("7/8", "I")]:
+        cases.append({"kind": "pullin", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
+                      **settings[rate]})
+
     # carriers run their cases one after the other, restarted between cases
     per_carrier = [[] for _ in range(args.carriers)]
     for k, case in enumerate(cases):
@@ -114,9 +161,16 @@ def main():
             case["generation"] = g
             timeout = TIMEOUT_SYMBOLS if case["kind"] == "timeout" else NO_TIMEOUT
             window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
+            threshold, margin = THRESHOLD[rate], MARGIN
+            if case["kind"] in ("operating", "pullin"):
+                window, threshold, margin = case["window_log2"], case["threshold"], case["margin"]
+                timeout = RATE_TIMEOUT
+            if case["kind"] == "pullin":
+                # two windows of symbols: would expire twice while carrier recovery is out of lock
+                timeout = 2 * ((1 << window) // 2)
             case["window_log2"] = window
             lines.append("2 %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
-                                                      window, THRESHOLD[rate], MARGIN, timeout))
+                                                      window, threshold, margin, timeout))
             bits_per_symbol = 1 if bpsk else 2
             g0 = compose(case["transform"])
             if case["kind"] == "slip":
@@ -139,6 +193,20 @@ def main():
                 syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
                 case["switch_symbol"] = switch
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
+            elif case["kind"] == "operating":
+                n_bits = OPERATING_WINDOWS << window
+                syms = symbols(rate_rng, mod, rate, case["offset"], n_bits, [g0], None, args.soft_width,
+                               case["sigma"])
+                case["map"] = rm.expected_map(case["transform"][0], bpsk)
+            elif case["kind"] == "pullin":
+                # four turned segments of one window each while unlocked, then the last
+                segment = (1 << window) // 2
+                turns = [compose([case["transform"][0]] + ["R"] * k) for k in (1, 2, 3, 1)]
+                n_bits = 10 << window
+                syms = symbols(rate_rng, mod, rate, case["offset"], n_bits, turns + [g0], None, args.soft_width,
+                               segment=segment)
+                case["unlocked_symbols"] = 4 * segment
+                case["map"] = rm.expected_map(case["transform"][0], bpsk)
             elif case["kind"] == "timeout":
                 n_bits = 4000
                 values = rm.vm.quantize(1.0 - 2.0 * rng.integers(0, 2, n_bits) +
@@ -152,9 +220,12 @@ def main():
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
             case["phase"] = case["offset"] % rm.LENGTH[rate]
             case["symbols"] = syms
+            lines.append("4 %d %d 0 0 0 0 0" % (c, 0 if case["kind"] == "pullin" else 1))
             for k, (i, q) in enumerate(syms):
                 if case["kind"] == "flip" and k == len(syms) // 2:
                     lines.append("3 %d 0 0 0 0 0 0" % c)
+                if case["kind"] == "pullin" and k == case["unlocked_symbols"]:
+                    lines.append("4 %d 1 0 0 0 0 0" % c)
                 lines.append("1 %d %d %d 0 0 0 0" % (c, i, q))
         streams.append(lines)
 

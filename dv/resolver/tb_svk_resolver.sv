@@ -17,6 +17,7 @@ module tb_svk_resolver;
   logic                                        carrier_resolver_ready;
   svk_soft_item_t                              carrier_resolver_item;
   logic                [NUM_CARRIERS-1:0]      framer_resolver_flip;
+  logic                [NUM_CARRIERS-1:0]      carrier_resolver_lock;
   logic                                        resolver_viterbi_valid;
   logic                                        resolver_viterbi_ready;
   svk_code_bit_item_t                          resolver_viterbi_item;
@@ -40,6 +41,7 @@ module tb_svk_resolver;
       .carrier_resolver_ready  (carrier_resolver_ready),
       .carrier_resolver_item   (carrier_resolver_item),
       .framer_resolver_flip    (framer_resolver_flip),
+      .carrier_resolver_lock   (carrier_resolver_lock),
       .resolver_viterbi_valid  (resolver_viterbi_valid),
       .resolver_viterbi_ready  (resolver_viterbi_ready),
       .resolver_viterbi_item   (resolver_viterbi_item),
@@ -59,20 +61,22 @@ module tb_svk_resolver;
   //   1 symbol   c soft_i soft_q
   //   2 restart  c modulation rate window_log2 threshold margin timeout
   //   3 flip     c
+  //   4 carrier  c lock
   // ==========================================================================
-  int     line_kind     [           $];
-  int     line_carrier  [           $];
-  int     line_field    [           $] [6];
-  int     line_index;
-  int     generation    [NUM_CARRIERS];
-  longint cycle;
-  longint max_cycles;
-  int     ready_percent;
-  int     valid_percent;
-  int     seed;
-  int     errors;
-  int     log_fd;
-  logic   stimulus_done;
+  int                        line_kind          [           $];
+  int                        line_carrier       [           $];
+  int                        line_field         [           $] [6];
+  int                        line_index;
+  int                        generation         [NUM_CARRIERS];
+  longint                    cycle;
+  longint                    max_cycles;
+  int                        ready_percent;
+  int                        valid_percent;
+  int                        seed;
+  int                        errors;
+  int                        log_fd;
+  logic                      stimulus_done;
+  logic   [NUM_CARRIERS-1:0] lock_previous = '0;
 
   initial begin
     string path;
@@ -116,6 +120,7 @@ module tb_svk_resolver;
       carrier_resolver_valid <= 1'b0;
       regs_restart           <= '0;
       framer_resolver_flip   <= '0;
+      carrier_resolver_lock  <= '1;
     end else begin
       regs_restart         <= '0;
       framer_resolver_flip <= '0;
@@ -144,6 +149,8 @@ module tb_svk_resolver;
           end else if (line_kind[line_index] == 3) begin
             framer_resolver_flip[c] <= 1'b1;
             $fdisplay(log_fd, "FLIP %0d %0d", c, generation[c]);
+          end else if (line_kind[line_index] == 4) begin
+            carrier_resolver_lock[c] <= line_field[line_index][0][0];
           end else begin
             carrier_resolver_valid            <= 1'b1;
             carrier_resolver_item             <= '0;
@@ -176,6 +183,12 @@ module tb_svk_resolver;
                   int'(resolver_viterbi_item.value), resolver_viterbi_item.position,
                   resolver_viterbi_item.resolution_change);
       end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (resolver_regs_lock[c] && !lock_previous[c] && !carrier_resolver_lock[c]) begin
+          $fdisplay(log_fd, "UNLOCKED_RISE %0d %0d", c, generation[c]);
+        end
+      end
+      lock_previous <= resolver_regs_lock;
       if (resolver_acq_request != resolver_regs_timeout) begin
         errors++;
         $display("acquisition request differs from the timeout event");

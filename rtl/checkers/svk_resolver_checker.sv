@@ -14,6 +14,7 @@ module svk_resolver_checker
     input svk_carrier_config_t [      NUM_CARRIERS-1:0]      regs_config,
     input svk_carrier_state_t  [      NUM_CARRIERS-1:0]      regs_state,
     input logic                [      NUM_CARRIERS-1:0]      regs_restart,
+    input logic                [      NUM_CARRIERS-1:0]      carrier_resolver_lock,
     input logic                                              carrier_resolver_valid,
     input logic                                              carrier_resolver_ready,
     input svk_soft_item_t                                    carrier_resolver_item,
@@ -82,6 +83,23 @@ module svk_resolver_checker
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
+    // Lock and slips only on windows decided under carrier lock
+    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_lock[c] && !$past(
+        resolver_regs_lock[c]
+    ) && !$past(
+        regs_restart[c]
+    ) |-> $past(
+        carrier_resolver_lock[c]
+    ))
+    else $error("carrier %0d locked while carrier recovery was out of lock", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] |-> $past(
+        carrier_resolver_lock[c]
+    ) && $past(
+        resolver_regs_lock[c]
+    ))
+    else $error("slip of carrier %0d outside lock", c);
+
     // BPSK holds the identity map once its restart clock has passed
     assert property (@(posedge clk) disable iff (!rst_n)
       (regs_config[c].modulation == MOD_BPSK) && !regs_restart[c] |->
@@ -104,6 +122,7 @@ bind svk_resolver svk_resolver_checker #(
     .regs_config             (regs_config),
     .regs_state              (regs_state),
     .regs_restart            (regs_restart),
+    .carrier_resolver_lock   (carrier_resolver_lock),
     .carrier_resolver_valid  (carrier_resolver_valid),
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),

@@ -15,6 +15,7 @@ module svk_resolver_select
     input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input logic                [NUM_CARRIERS-1:0] regs_restart,
     input logic                [NUM_CARRIERS-1:0] framer_resolver_flip,
+    input logic                [NUM_CARRIERS-1:0] carrier_resolver_lock,
 
     output logic                                       select_advance,
     input  svk_resolver_bit_t                          front_select_bit_s1,
@@ -229,6 +230,10 @@ module svk_resolver_select
   svk_code_rate_e                                             rate_s3;
   logic            [      TIMEOUT_BITS-1:0]                   timeout_limit_s3;
   logic                                                       bpsk_s3;
+  logic                                                       carrier_locked_s3;
+  logic            [      NUM_CARRIERS-1:0]                   steady_open;
+  logic            [      NUM_CARRIERS-1:0]                   steady_closed;
+  logic                                                       steady_s3;
   logic            [      NUM_CARRIERS-1:0]                   locked;
   logic            [      NUM_CARRIERS-1:0]                   ever_locked;
   svk_hypothesis_t [      NUM_CARRIERS-1:0]                   hypothesis;
@@ -244,6 +249,8 @@ module svk_resolver_select
   assign rate_s3 = regs_config[carrier_s3].code_rate;
   assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
   assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
+  assign carrier_locked_s3 = carrier_resolver_lock[carrier_s3];
+  assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
 
   svk_hypothesis_t                    hypothesis_s3;
   logic                               locked_s3;
@@ -277,12 +284,17 @@ module svk_resolver_select
   assign best_leads     = final_best_s3.found && (current_value > final_best_s3.count) &&
                           (lead_count > margin_limit_s3);
 
+  // A window with a code bit seen while carrier recovery was out of lock is
+  // pull-in. Its decision drops a held lock without a slip event and never
+  // locks, so re-resolutions before the first steady window are not slips.
   always_comb begin
     take_best = 1'b0;
     lose_lock = 1'b0;
     slip_s3   = 1'b0;
     if (decide_s3) begin
-      if (locked_s3 && over_threshold) begin
+      if (!steady_s3) begin
+        lose_lock = locked_s3;
+      end else if (locked_s3 && over_threshold) begin
         slip_s3   = 1'b1;
         take_best = best_valid;
         lose_lock = !best_valid;
@@ -318,7 +330,7 @@ module svk_resolver_select
   always_comb begin
     timeout_next = timeout_count[carrier_s3];
     timeout_s3   = 1'b0;
-    if (locked_next) begin
+    if (locked_next || !carrier_locked_s3) begin
       timeout_next = '0;
     end else if (bit_s3.symbol_first) begin
       timeout_next = timeout_count[carrier_s3] + 1'b1;
@@ -342,6 +354,8 @@ module svk_resolver_select
         current_count[c]  <= '0;
         timeout_count[c]  <= '0;
         change_pending[c] <= 1'b0;
+        steady_open[c]    <= 1'b0;
+        steady_closed[c]  <= 1'b0;
       end else if (regs_restart[c]) begin
         locked[c]         <= 1'b0;
         ever_locked[c]    <= 1'b0;
@@ -349,7 +363,15 @@ module svk_resolver_select
         current_count[c]  <= '0;
         timeout_count[c]  <= '0;
         change_pending[c] <= 1'b0;
+        steady_open[c]    <= 1'b0;
+        steady_closed[c]  <= 1'b0;
       end else if (here) begin
+        if (bit_s3.sweep_first) begin
+          steady_closed[c] <= steady_open[c];
+          steady_open[c]   <= carrier_locked_s3;
+        end else begin
+          steady_open[c] <= steady_open[c] && carrier_locked_s3;
+        end
         locked[c]        <= locked_next;
         ever_locked[c]   <= ever_locked[c] || locked_next;
         hypothesis[c]    <= hypothesis_next;
