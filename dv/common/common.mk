@@ -4,7 +4,7 @@
 
 TESTS += common_fifo common_ram
 
-COMMON_RAM_SOURCES := rtl/common/svk_fifo.sv rtl/common/svk_ram_1r1w.sv rtl/common/svk_ram_1rw.sv \
+COMMON_RAM_SOURCES := rtl/common/svk_ram_pkg.sv rtl/common/svk_fifo.sv rtl/common/svk_ram_1r1w.sv rtl/common/svk_ram_1rw.sv \
                       -f rtl/checkers/svk_common_checkers.f \
                       dv/common/tb_ram_1r1w_agent.sv dv/common/tb_ram_1rw_agent.sv \
                       dv/common/tb_svk_ram.sv

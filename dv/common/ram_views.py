@@ -123,13 +123,15 @@ def main():
                 reported[(fields[1], int(fields[2]), int(fields[3]))] = tuple(
                     int(fields[index]) for index in (5, 6, 7))
     for kind, depth, width in sorted(shapes):
-        if depth * width <= FLOP_LIMIT_BITS:
+        forced = kind.endswith("-forced")
+        if depth * width <= FLOP_LIMIT_BITS and not forced:
             if (kind, depth, width) in reported:
                 fail("%s %dx%d mapped to macros" % (kind, depth, width))
             print("ram: %s %dx%d stays in flops" % (kind, depth, width))
             continue
-        macros = TWO_PORT if kind == "1r1w" else SINGLE_PORT
-        expected = choose(macros, depth, width, 6 if kind == "1r1w" else 0)
+        two_port = kind.startswith("1r1w")
+        macros = TWO_PORT if two_port else SINGLE_PORT
+        expected = choose(macros, depth, width, 6 if two_port else 0)
         if reported.get((kind, depth, width)) != expected:
             fail("%s %dx%d tiled as %s, rule gives %s" % (kind, depth, width,
                                                          reported.get((kind, depth, width)),

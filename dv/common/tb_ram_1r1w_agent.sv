@@ -6,6 +6,7 @@ module tb_ram_1r1w_agent #(
     parameter  int unsigned DEPTH        = 64,
     parameter  int unsigned WIDTH        = 32,
     parameter  bit          BYPASS       = 1'b0,
+    parameter  bit          FORCE_MACROS = 1'b0,
     parameter  int unsigned SEED         = 1,
     localparam int unsigned ADDRESS_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -22,10 +23,13 @@ module tb_ram_1r1w_agent #(
   logic [ADDRESS_BITS-1:0] read_address;
   logic [       WIDTH-1:0] read_data;
 
+  localparam string KIND = FORCE_MACROS ? "1r1w-forced" : "1r1w";
+
   svk_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .BYPASS(BYPASS)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .BYPASS      (BYPASS),
+      .FORCE_MACROS(FORCE_MACROS)
   ) u_ram (
       .clk          (clk),
       .write_enable (write_enable),
@@ -37,9 +41,9 @@ module tb_ram_1r1w_agent #(
   );
 
 `ifdef SVK_ASAP7_MACROS
-  if (DEPTH * WIDTH > 4096) begin : g_report
+  if (FORCE_MACROS || DEPTH * WIDTH > 4096) begin : g_report
     initial begin
-      $display("shape 1r1w %0d %0d split %0d %0d %0d", DEPTH, WIDTH, u_ram.g_macro.MAIN_WIDTH,
+      $display("shape %s %0d %0d split %0d %0d %0d", KIND, DEPTH, WIDTH, u_ram.g_macro.MAIN_WIDTH,
                u_ram.g_macro.MAIN_CHOICE, u_ram.g_macro.REST_CHOICE);
     end
   end
@@ -110,7 +114,7 @@ module tb_ram_1r1w_agent #(
   // Check the read port every clock, then step the model
   always @(posedge clk) begin
     if (expected_known) begin
-      $fwrite(trace_file, "1r1w %0d %0d %0d %h\n", DEPTH, WIDTH, cycle, read_data);
+      $fwrite(trace_file, "%s %0d %0d %0d %h\n", KIND, DEPTH, WIDTH, cycle, read_data);
       if (read_data !== expected_data) begin
         errors++;
         if (errors < 5) begin

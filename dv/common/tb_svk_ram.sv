@@ -5,7 +5,7 @@
 module tb_svk_ram;
 
   localparam int unsigned CYCLES = 6000;
-  localparam int unsigned AGENTS = 12;
+  localparam int unsigned AGENTS = 13;
   localparam int unsigned MIN_CHECKED_READS = 500;
 
   logic clk;
@@ -106,6 +106,18 @@ module tb_svk_ram;
       .trace_file(trace_file),
       .errors(errors[11]),
       .checked_reads(checked_reads[11])
+  );
+  tb_ram_1r1w_agent #(
+      .DEPTH       (32),
+      .WIDTH       (128),
+      .BYPASS      (1'b0),
+      .FORCE_MACROS(1'b1),
+      .SEED        (13)
+  ) u_forced (
+      .clk(clk),
+      .trace_file(trace_file),
+      .errors(errors[12]),
+      .checked_reads(checked_reads[12])
   );
   tb_ram_1rw_agent #(
       .DEPTH(2000),

@@ -1,4 +1,5 @@
 rtl/common/svk_pkg.sv
+rtl/common/svk_ram_pkg.sv
 rtl/common/svk_reset_sync.sv
 rtl/common/svk_fifo.sv
 rtl/common/svk_ram_1r1w.sv

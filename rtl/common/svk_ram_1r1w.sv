@@ -2,10 +2,13 @@
 // svk_ram_1r1w.sv : one-read one-write RAM wrapper
 // ============================================================================
 
-module svk_ram_1r1w #(
+module svk_ram_1r1w
+  import svk_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH        = 64,
     parameter  int unsigned WIDTH        = 32,
     parameter  bit          BYPASS       = 1'b0,
+    parameter  bit          FORCE_MACROS = 1'b0,
     localparam int unsigned ADDRESS_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -22,133 +25,14 @@ module svk_ram_1r1w #(
   // ==========================================================================
   // View
   // ==========================================================================
-  // Synthesis defines SVK_ASAP7_MACROS; arrays of up to FLOP_LIMIT_BITS stay
-  // in flops in both views.
+  // Synthesis defines SVK_ASAP7_MACROS. Arrays of up to FLOP_LIMIT_BITS stay
+  // in flops in both views unless FORCE_MACROS is set.
 `ifdef SVK_ASAP7_MACROS
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+  localparam bit MACRO_VIEW = 1'b1;
 `else
-  localparam bit USE_MACROS = 1'b0;
+  localparam bit MACRO_VIEW = 1'b0;
 `endif
-
-  // Macro types, in the order of the instances below
-  localparam int unsigned MACRO_TYPES = 3;
-
-  function automatic int unsigned macro_depth(input int unsigned index);
-    unique case (index)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input int unsigned index);
-    unique case (index)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Outline plus a 2 um placement halo on every side, in 0.001 um^2
-  function automatic longint unsigned macro_footprint(input int unsigned index);
-    unique case (index)
-      0:       return 464736;
-      1:       return 395520;
-      default: return 209664;
-    endcase
-  endfunction
-
-  // Narrow words are folded, FOLD of them to a macro word, with the write
-  // mask selecting the lane.
-  localparam int unsigned FOLD_LIMIT_BITS = 6;
-
-  // A choice is the macro type times 8 plus log2 of the fold.
-  function automatic int unsigned part_tiles(input int unsigned width, input int unsigned choice);
-    int unsigned index;
-    int unsigned fold_bits;
-    int unsigned words;
-    index     = choice / 8;
-    fold_bits = choice % 8;
-    words     = (DEPTH + (1 << fold_bits) - 1) >> fold_bits;
-    return ((words + macro_depth(
-        index
-    ) - 1) / macro_depth(
-        index
-    )) * (((width << fold_bits) + macro_width(
-        index
-    ) - 1) / macro_width(
-        index
-    ));
-  endfunction
-
-  function automatic longint unsigned part_footprint(input int unsigned width,
-                                                     input int unsigned choice);
-    return 64'(part_tiles(width, choice)) * macro_footprint(choice / 8);
-  endfunction
-
-  function automatic bit better(input longint unsigned footprint, input int unsigned tiles,
-                                input longint unsigned best_footprint,
-                                input int unsigned best_tiles);
-    return footprint < best_footprint || (footprint == best_footprint && tiles < best_tiles);
-  endfunction
-
-  // Least footprint, then fewest macros, then the earlier type and fold
-  function automatic int unsigned best_choice(input int unsigned width);
-    int unsigned best = 0;
-    for (int unsigned index = 0; index < MACRO_TYPES; index++) begin
-      for (int unsigned fold_bits = 0; fold_bits <= FOLD_LIMIT_BITS; fold_bits++) begin
-        int unsigned choice;
-        choice = index * 8 + fold_bits;
-        if ((fold_bits == 0 || (width << fold_bits) <= macro_width(
-                index
-            )) && better(
-                part_footprint(
-                    width, choice
-                ),
-                part_tiles(
-                    width, choice
-                ),
-                part_footprint(
-                    width, best
-                ),
-                part_tiles(
-                    width, best)
-            )) begin
-          best = choice;
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  // Split into whole columns of one type and a rest that chooses again, when
-  // that beats a single choice. The result is the type plus one, or 0.
-  function automatic int unsigned best_split();
-    int unsigned     best = 0;
-    longint unsigned best_footprint;
-    int unsigned     best_tiles;
-    best_footprint = part_footprint(WIDTH, best_choice(WIDTH));
-    best_tiles     = part_tiles(WIDTH, best_choice(WIDTH));
-    for (int unsigned index = 0; index < MACRO_TYPES; index++) begin
-      int unsigned     main;
-      int unsigned     rest;
-      longint unsigned footprint;
-      int unsigned     tiles;
-      main = (WIDTH / macro_width(index)) * macro_width(index);
-      rest = WIDTH - main;
-      if (main != 0 && rest != 0) begin
-        footprint = part_footprint(main, index * 8) + part_footprint(rest, best_choice(rest));
-        tiles     = part_tiles(main, index * 8) + part_tiles(rest, best_choice(rest));
-        if (better(footprint, tiles, best_footprint, best_tiles)) begin
-          best           = index + 1;
-          best_footprint = footprint;
-          best_tiles     = tiles;
-        end
-      end
-    end
-    return best;
-  endfunction
+  localparam bit USE_MACROS = MACRO_VIEW && (FORCE_MACROS || (DEPTH * WIDTH > FLOP_LIMIT_BITS));
 
   logic [WIDTH-1:0] memory_read_data;
   logic             bypass_hit;
@@ -168,23 +52,27 @@ module svk_ram_1r1w #(
     end
 
   end else begin : g_macro
-    localparam int unsigned SPLIT = best_split();
+    localparam int unsigned SPLIT = best_split(CLASS_1R1W, DEPTH, WIDTH);
     localparam int unsigned PARTS = (SPLIT == 0) ? 1 : 2;
-    localparam int unsigned SPLIT_WIDTH = macro_width((SPLIT == 0) ? 0 : SPLIT - 1);
+    localparam int unsigned SPLIT_WIDTH = macro_width(CLASS_1R1W, (SPLIT == 0) ? 0 : SPLIT - 1);
     localparam int unsigned MAIN_WIDTH = (SPLIT == 0) ? WIDTH : (WIDTH / SPLIT_WIDTH) * SPLIT_WIDTH;
-    localparam int unsigned MAIN_CHOICE = (SPLIT == 0) ? best_choice(WIDTH) : (SPLIT - 1) * 8;
-    localparam int unsigned REST_CHOICE = (SPLIT == 0) ? 0 : best_choice(WIDTH - MAIN_WIDTH);
+    localparam int unsigned MAIN_CHOICE = (SPLIT == 0) ? best_choice(
+        CLASS_1R1W, DEPTH, WIDTH
+    ) : (SPLIT - 1) << CHOICE_FOLD_BITS;
+    localparam int unsigned REST_CHOICE = (SPLIT == 0) ? 0 : best_choice(
+        CLASS_1R1W, DEPTH, WIDTH - MAIN_WIDTH
+    );
 
     for (genvar part = 0; part < PARTS; part++) begin : g_part
       localparam int unsigned PART_LSB = (part == 0) ? 0 : MAIN_WIDTH;
       localparam int unsigned PART_WIDTH = (part == 0) ? MAIN_WIDTH : WIDTH - MAIN_WIDTH;
       localparam int unsigned CHOICE = (part == 0) ? MAIN_CHOICE : REST_CHOICE;
-      localparam int unsigned MACRO = CHOICE / 8;
-      localparam int unsigned FOLD_BITS = CHOICE % 8;
+      localparam int unsigned MACRO = CHOICE >> CHOICE_FOLD_BITS;
+      localparam int unsigned FOLD_BITS = CHOICE % (1 << CHOICE_FOLD_BITS);
       localparam int unsigned FOLD = 1 << FOLD_BITS;
       localparam int unsigned LANE_BITS = (FOLD_BITS > 0) ? FOLD_BITS : 1;
-      localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
-      localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
+      localparam int unsigned MACRO_DEPTH = macro_depth(CLASS_1R1W, MACRO);
+      localparam int unsigned MACRO_WIDTH = macro_width(CLASS_1R1W, MACRO);
       localparam int unsigned MACRO_ADDRESS_BITS = $clog2(MACRO_DEPTH);
       localparam int unsigned WORDS = (DEPTH + FOLD - 1) / FOLD;
       localparam int unsigned WORD_ADDRESS_BITS = ADDRESS_BITS - FOLD_BITS;
@@ -192,13 +80,17 @@ module svk_ram_1r1w #(
       localparam int unsigned COLUMNS = (PART_WIDTH * FOLD + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
       localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+      localparam bit GATED = (ROWS > 1) || (FOLD > 1);
 
       // ========================================================================
       // Address split: lane by the low bits, rows by the upper bits
       // ========================================================================
       logic [ WORD_ADDRESS_BITS-1:0]                   word_write_address;
       logic [ WORD_ADDRESS_BITS-1:0]                   word_read_address;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // A single row without a fold takes the ports directly
       logic [         LANE_BITS-1:0]                   write_lane;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [         LANE_BITS-1:0]                   read_lane;
       logic [         LANE_BITS-1:0]                   read_lane_q;
       logic [MACRO_ADDRESS_BITS-1:0]                   tile_write_address;
@@ -206,8 +98,6 @@ module svk_ram_1r1w #(
       logic [          ROW_BITS-1:0]                   write_row;
       logic [          ROW_BITS-1:0]                   read_row;
       logic [          ROW_BITS-1:0]                   read_row_q;
-      logic [      PADDED_WIDTH-1:0]                   padded_write_data;
-      logic [      PADDED_WIDTH-1:0]                   padded_write_mask;
       /* verilator lint_off UNUSEDSIGNAL */
       // Padding columns of the last macro are never read
       logic [              ROWS-1:0][PADDED_WIDTH-1:0] row_read_data;
@@ -237,16 +127,6 @@ module svk_ram_1r1w #(
         assign tile_read_address  = MACRO_ADDRESS_BITS'(word_read_address);
       end
 
-      // Every lane carries the write data, the mask picks the one written
-      always_comb begin
-        padded_write_data = '0;
-        padded_write_mask = '0;
-        for (int lane = 0; lane < FOLD; lane++) begin
-          padded_write_data[lane*PART_WIDTH+:PART_WIDTH] = write_data[PART_LSB+:PART_WIDTH];
-          padded_write_mask[lane*PART_WIDTH+:PART_WIDTH] = {PART_WIDTH{32'(write_lane) == lane}};
-        end
-      end
-
       always_ff @(posedge clk) begin
         if (read_enable) begin
           read_row_q  <= read_row;
@@ -261,19 +141,49 @@ module svk_ram_1r1w #(
       // Macro array
       // ========================================================================
       for (genvar row = 0; row < ROWS; row++) begin : g_row
-        logic row_write;
-        logic row_read;
+        logic                          row_write;
+        logic                          row_read;
+        logic [MACRO_ADDRESS_BITS-1:0] row_write_address;
+        logic [MACRO_ADDRESS_BITS-1:0] row_read_address;
+        logic [      PADDED_WIDTH-1:0] row_write_data;
+        logic [      PADDED_WIDTH-1:0] row_write_mask;
 
         assign row_write = write_enable & (write_row == ROW_BITS'(row));
         assign row_read  = read_enable & (read_row == ROW_BITS'(row));
+
+        // Addresses, data and lane masks are gated by the row and lane select,
+        // so every row has drivers of its own and no net fans out to the
+        // whole array before placement buffers it. Idle rows see no toggling.
+        if (GATED) begin : g_gated
+          assign row_write_address = tile_write_address & {MACRO_ADDRESS_BITS{row_write}};
+          assign row_read_address  = tile_read_address & {MACRO_ADDRESS_BITS{row_read}};
+
+          always_comb begin
+            row_write_data = '0;
+            row_write_mask = '0;
+            for (int lane = 0; lane < FOLD; lane++) begin
+              logic lane_write;
+              lane_write = row_write && (32'(write_lane) == lane);
+              row_write_data[lane*PART_WIDTH+:PART_WIDTH] =
+                  write_data[PART_LSB+:PART_WIDTH] & {PART_WIDTH{lane_write}};
+              row_write_mask[lane*PART_WIDTH+:PART_WIDTH] =
+                  (FOLD > 1) ? {PART_WIDTH{lane_write}} : '1;
+            end
+          end
+        end else begin : g_direct
+          assign row_write_address = tile_write_address;
+          assign row_read_address  = tile_read_address;
+          assign row_write_data    = PADDED_WIDTH'(write_data[PART_LSB+:PART_WIDTH]);
+          assign row_write_mask    = PADDED_WIDTH'({PART_WIDTH{1'b1}});
+        end
 
         for (genvar column = 0; column < COLUMNS; column++) begin : g_column
           logic [MACRO_WIDTH-1:0] tile_write_data;
           logic [MACRO_WIDTH-1:0] tile_write_mask;
           logic [MACRO_WIDTH-1:0] tile_read_data;
 
-          assign tile_write_data = padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH];
-          assign tile_write_mask = padded_write_mask[column*MACRO_WIDTH+:MACRO_WIDTH];
+          assign tile_write_data = row_write_data[column*MACRO_WIDTH+:MACRO_WIDTH];
+          assign tile_write_mask = row_write_mask[column*MACRO_WIDTH+:MACRO_WIDTH];
           assign row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_read_data;
 
           if (MACRO == 0) begin : g_128x64
@@ -282,8 +192,8 @@ module svk_ram_1r1w #(
                 .wclk     (clk),
                 .ren_in   (row_read),
                 .wen_in   (row_write),
-                .raddr_in (tile_read_address),
-                .waddr_in (tile_write_address),
+                .raddr_in (row_read_address),
+                .waddr_in (row_write_address),
                 .wdata_in (tile_write_data),
                 .wmask_in (tile_write_mask),
                 .rdata_out(tile_read_data)
@@ -294,8 +204,8 @@ module svk_ram_1r1w #(
                 .wclk     (clk),
                 .ren_in   (row_read),
                 .wen_in   (row_write),
-                .raddr_in (tile_read_address),
-                .waddr_in (tile_write_address),
+                .raddr_in (row_read_address),
+                .waddr_in (row_write_address),
                 .wdata_in (tile_write_data),
                 .wmask_in (tile_write_mask),
                 .rdata_out(tile_read_data)
@@ -306,8 +216,8 @@ module svk_ram_1r1w #(
                 .wclk     (clk),
                 .ren_in   (row_read),
                 .wen_in   (row_write),
-                .raddr_in (tile_read_address),
-                .waddr_in (tile_write_address),
+                .raddr_in (row_read_address),
+                .waddr_in (row_write_address),
                 .wdata_in (tile_write_data),
                 .wmask_in (tile_write_mask),
                 .rdata_out(tile_read_data)

@@ -207,15 +207,22 @@ module svk_rs_decoder
       .read_data    (buffer_read_data)
   );
 
-  // Final syndromes per buffer half
+  // Final syndromes per buffer half. Flops cost about 0.8 um^2 a bit against
+  // 629 um^2 for the three register-file macros with their halo, so from half
+  // the flop limit up (the default build holds exactly 4,096 bits) the store
+  // is placed on macros.
+  localparam int unsigned SYNDROME_STORE_BITS = SLOT_COUNT * $bits(svk_rs_syndromes_t);
+  localparam bit SYNDROME_MACROS = (SYNDROME_STORE_BITS >= svk_ram_pkg::FLOP_LIMIT_BITS / 2);
+
   logic                              syndrome_read;
   logic              [SLOT_BITS-1:0] syndrome_read_address;
   svk_rs_syndromes_t                 syndrome_read_data;
 
   svk_ram_1r1w #(
-      .DEPTH (SLOT_COUNT),
-      .WIDTH ($bits(svk_rs_syndromes_t)),
-      .BYPASS(1'b0)
+      .DEPTH       (SLOT_COUNT),
+      .WIDTH       ($bits(svk_rs_syndromes_t)),
+      .BYPASS      (1'b0),
+      .FORCE_MACROS(SYNDROME_MACROS)
   ) u_syndrome_store (
       .clk          (clk),
       .write_enable (last_a),
