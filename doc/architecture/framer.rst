@@ -19,9 +19,11 @@ timeout counters and the state of one candidate (hit count, polarity flag,
 polarity and group-phase knowledge, group slot and pending re-resolution),
 76 bits per carrier. In LOCK the candidate state is the carrier's own, and the
 flywheel classifies the window at every 1,632nd bit. In HUNT the bit counter
-runs modulo 1,632 and gives each candidate its position. A bit that
-completes a delivered byte is held in the input register until the byte queue
-has room, which is the only source of back-pressure on ``viterbi_framer``.
+runs modulo 1,632 and gives each candidate its position. A bit at a sync
+position, or at a byte end while the carrier delivers, is held in the input
+register until the byte queue has room, whether it emits a byte or not. This
+keeps the classification off the path to the context write enables, and it is
+the only source of back-pressure on ``viterbi_framer``.
 
 The stage emits each delivered byte with the flags that the next stage needs:
 sync position, group start and delivery start.

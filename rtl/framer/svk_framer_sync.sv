@@ -71,6 +71,7 @@ module svk_framer_sync
   logic           current_s0;
   logic           consume_s0;
   logic           emit_s0;
+  logic           emit_possible_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,8 +92,10 @@ module svk_framer_sync
                       (regs_state[carrier_s0].epoch == item_s0.tag.epoch) &&
                       !regs_restart[carrier_s0];
 
-  // A bit that completes a delivered byte waits for room in the byte queue
-  assign consume_s0 = valid_s0 && (!emit_s0 || sync_queue_ready);
+  // A bit that may complete a delivered byte waits for room in the byte
+  // queue. The hold looks at the bit's position only, which keeps the sync
+  // decision off the path to every context write enable.
+  assign consume_s0 = valid_s0 && (!emit_possible_s0 || sync_queue_ready);
   assign viterbi_framer_ready = !valid_s0 || consume_s0;
 
   // ==========================================================================
@@ -165,6 +168,7 @@ module svk_framer_sync
     due = !locked && hunt_head_valid && (hunt_head.position == context_now.bit_count);
     at_sync = locked ? (context_now.bit_count == LAST_BIT) : due;
     byte_done = locked && (context_now.bit_count[2:0] == 3'd7);
+    emit_possible_s0 = at_sync || (byte_done && context_now.delivering);
   end
 
   // ==========================================================================
