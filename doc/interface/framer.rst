@@ -313,7 +313,7 @@ item is held.
 ~~~~~~~~~~~~~~
 
 The unit tests replay bit streams from the transmitter of the framing chapter
-on nine carriers in random order, with random gaps at the input and random
+on ten carriers in random order, with random gaps at the input and random
 back-pressure with long stalls at the output. A Python model written from
 this chapter gives the expected codewords, events, lock bits and first
 delivered codewords. The table gives the tests and their results.
@@ -328,7 +328,9 @@ delivered codewords. The table gives the tests and their results.
      - Re-resolutions that invert or keep the polarity, on and off sync bytes;
        identical packets, inverted, with an unannounced slip; three sync bytes
        lost; noise with the map timeout and two restarts; inversions before
-       the group phase is known and while verifying with 12 hits
+       the group phase is known and while a candidate counts 12 hits; an
+       inverting re-resolution while the true candidate hunts, which its
+       first slip after lock settles
      - every delivered codeword bit-exact, event counts as the model gives
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the

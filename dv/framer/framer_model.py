@@ -560,6 +560,22 @@ def generate(args):
     spoils[(8, 0)] = sorted(set(spoiled(lead, first_mark, first_sync)) |
                             set(spoiled(lead, mixed_sync, mixed_sync + 8 * CODEWORD)))
 
+    # Carrier 9: an inverting re-resolution while the true candidate hunts.
+    # The first sync is group slot 2, so the polarity is known at slot 3 and
+    # the inverted slot 4 looks like a group start, at which the carrier
+    # locks. Slot 5 is then a slip that the mark settles, so nothing is counted.
+    tx = Transmitter(rng, identical=False)
+    lead = rng.randrange(900, 1600)
+    sent = tx.bits(args.codewords)[2 * 8 * CODEWORD:]
+    bits = [rng.randrange(2) for _ in range(lead)] + sent
+    mark = lead + 7 + 8 * CODEWORD + 500
+    bits = invert_from(bits, mark)
+    items = []
+    stream(items, 0, bits, marks=[mark])
+    carriers[9] = items
+    config[9] = (3, 3, 0)
+    notes.append(("X", 9, 0, tx.codewords))
+
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
     while any(cursors[c] < len(carriers[c]) for c in carriers):
@@ -705,7 +721,8 @@ def check(args):
     flips_expected = meta["noise"] // (8 * CODEWORD * meta["timeout"])
     # Carrier, epoch, runs allowed, least codewords compared
     cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
-             (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20)]
+             (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20),
+             (9, 0, 1, 40)]
     for carrier, epoch, runs_allowed, least in cases:
         runs, checked, last = segments((carrier, epoch))
         if runs == 0 or runs > runs_allowed:
@@ -721,7 +738,7 @@ def check(args):
     for carrier, wanted in ((0, [0, 0, 0]), (1, [0, 1, 0]), (2, [1, 0, 0]),
                             (3, [0, 0, flips_expected]), (4, [0, 1, 0]),
                             (5, [0, 0, 0]), (6, [0, 0, 0]), (7, [0, 1, 0]),
-                            (8, [0, 0, 0])):
+                            (8, [0, 0, 0]), (9, [0, 0, 0])):
         got = events.get(carrier, [0, 0, 0, 0])[:3]
         if got != wanted:
             fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")
