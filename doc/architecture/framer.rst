@@ -70,6 +70,14 @@ shadow of every queue and asserts the head order, the check exactly 1,632 bits
 after each push, a present head when it is due, and the overflow pulse of
 every dropped push.
 
+A trial synthesis of ``svk_framer`` alone at 16 carriers, with the flow
+settings of the block and taken to the floorplan stage, mapped the candidate
+RAM onto two 128 x 64 register-file macros and the deinterleaver onto 36
+512 x 8 macros. Before placement the worst setup slack at the slow corner was
+1,197 ps, on the path from the carrier register through the queue head to
+``viterbi_framer_ready`` with 600 ps of output delay, and at least 1,286 ps
+between registers and macros. No placed or routed figure exists for the unit.
+
 3. Descrambler and deinterleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
