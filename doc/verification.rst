@@ -63,7 +63,8 @@ change taking effect seven samples after the on-time sample, the one-symbol
 carrier and AGC delays, the preload after the settle items and K frames plus
 the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
-detector and the MER windows. It does not round the derotation phase, the
+detector, the carrier lock timer with the acquisition that it requests, and
+the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth,
@@ -95,7 +96,8 @@ give the seed, the number of ADC samples, the input width and the RMS level.
 One ``[carrier N]`` section per signal gives its modulation, code rate, symbol
 rate, R, h, roll-off, Es/N0, NCO frequency, carrier frequency offset,
 symbol-rate offset in ppm, carrier phase, timing offset in symbols, phase-noise
-linewidth and whether the payload repeats one packet. The ``[sequence]``
+linewidth, the ADC sample at which the signal appears (0 unless given) and
+whether the payload repeats one packet. The ``[sequence]``
 section lists the steps of the test, which the model turns into the operations
 that the testbench executes. The model writes the stimulus, the expected
 packets and the program into the test's build folder, and nothing large is
@@ -179,13 +181,14 @@ figure is within its limit.
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
      - Register identification and refused accesses, start, acquisition bin
        within one bin of the model, 8 consecutive bit-exact packets after lock
-       by cycle 1,420,000 with sink back-pressure, no cycle slip while they
-       arrive, no drop and no overrun
+       by cycle 1,420,000 with sink back-pressure, no cycle slip counted from
+       the start to the last packet, no drop and no overrun
    * - ``top_reset``
      - As above on another NCO frequency, 2 % gaps on ``adc_valid``,
        2,450,000 samples
      - Two packets, reset while a packet is on the stream, first APB access in
-       the first cycle after release, restart, acquisition, four packets
+       the first cycle after release, restart, acquisition, four packets, no
+       cycle slip counted after either start
    * - ``top_mer``
      - QPSK, roll-off 0.35, 8 Msym/s, R = 8, h = 1, Es/N0 12 dB, 30 kHz and
        10 ppm offset, 1,700,000 samples
@@ -205,6 +208,13 @@ figure is within its limit.
        signal at another frequency and rate
      - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
        packets throughout
+   * - ``top_carrier_timeout``
+     - One QPSK carrier, rate 1/2, 20 Msym/s, silent until ADC sample 100,000,
+       after its first acquisition has ended, 1,750,000 samples
+     - The first preload misses, the carrier lock timer (reset value) asks for
+       acquisition again, the acquisition bin read after the packets is within
+       one bin of the model's second acquisition, 6 bit-exact packets, no
+       cycle slip, no drop
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and

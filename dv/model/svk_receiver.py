@@ -81,6 +81,7 @@ class Loops:
         self.mer_window = 2 ** fields[("LOCK", "MER_WINDOW_LOG2")]
         self.acq_frames = fields[("ACQUISITION", "FRAMES")]
         self.acq_settle = fields[("ACQUISITION", "SETTLE")]
+        self.lock_timeout = fields[("CARRIER_TIMEOUT", "TIMEOUT")] * 256
 
 
 TIMING_LOOP_DELAY = 7
@@ -112,6 +113,8 @@ class CarrierLoop:
         self.windows = []
         self.decisions = []
         self.lock_item = None
+        self.timer = None
+        self.request = False
 
     def preload(self, cycles):
         self.frequency = cycles
@@ -119,6 +122,7 @@ class CarrierLoop:
         self.locked = False
         self.lock_sum = 0.0
         self.lock_count = 0
+        self.timer = 0
 
     def item(self, mid, on_time):
         """Processes one item; returns the OQPSK timing error."""
@@ -173,6 +177,17 @@ class CarrierLoop:
                 self.lock_sum = 0.0
                 self.lock_count = 0
 
+        # lock timer from the preload: no lock in time holds the loop and asks
+        # for acquisition again
+        if self.timer is not None:
+            self.timer += 1
+            if self.locked:
+                self.timer = None
+            elif loops.lock_timeout and self.timer == loops.lock_timeout:
+                self.timer = None
+                self.held = True
+                self.request = True
+
         ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
         ideal_i = loops.reference * sgn(d_i)
         self.mer_error += (d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2
@@ -200,9 +215,10 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
     last_mid = 0j
     previous_on = 0j
     on_time = []
-    acq_end = loops.acq_settle + loops.acq_frames * ACQ_POINTS
+    acq_start = loops.acq_settle
+    acq_end = acq_start + loops.acq_frames * ACQ_POINTS
     preload_item = None
-    result = {"bin": None, "cycles": None}
+    result = {"bin": None, "cycles": None, "acquisitions": 0}
     for m in range(samples.size):
         while pending and pending[0][0] <= m:
             w = pending.pop(0)[1]
@@ -224,11 +240,17 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
             on_time.append(value)
             if index + 1 == acq_end:
                 result["cycles"], result["bin"] = acquire(np.array(on_time), modulation,
-                                                          loops.acq_frames, loops.acq_settle)
+                                                          loops.acq_frames, acq_start)
+                result["acquisitions"] += 1
                 preload_item = index + 1 + preload_delay_items
             if preload_item is not None and index == preload_item:
                 carrier.preload(result["cycles"])
             oqpsk_error = carrier.item(last_mid, value)
+            if carrier.request:
+                # the engine discards the settle items again before its frames
+                carrier.request = False
+                acq_start = index + 1 + loops.acq_settle
+                acq_end = acq_start + loops.acq_frames * ACQ_POINTS
             if modulation == "OQPSK":
                 error, closed = oqpsk_error, carrier.locked
             else:
@@ -285,6 +307,7 @@ class ModelRun:
             samples, self.loops, modulation, settings.preload_delay_items())
         self.bin = acquisition["bin"]
         self.frequency = acquisition["cycles"]
+        self.acquisitions = acquisition["acquisitions"]
         self.decided = np.array(self.carrier.decisions)
         self.lock_item = self.carrier.lock_item
 

@@ -19,6 +19,7 @@ CARRIER_DEFAULTS = {
     "identical": 0,
     "timing_bandwidth": 0.005,
     "carrier_bandwidth": 0.01,
+    "onset_sample": 0,
     "seed": 1,
 }
 

@@ -44,6 +44,8 @@ def build_carrier(number, config, samples, rng):
         raise RuntimeError(f"carrier {number}: transmission too short")
     wave = ch.baseband(tx.symbols, config["modulation"], samples, symbol_rate, config["rolloff"],
                        config["timing_offset"])
+    # a carrier that appears late is silent up to its onset sample
+    wave[:config["onset_sample"]] = 0
     return tx, wave
 
 
@@ -138,10 +140,12 @@ def translate(scenario, settings, regmap, program, model):
             program.capture(regmap.carrier(carrier, "DROPPED_COUNT"), name)
             model.append(f"drops_check {carrier} {name}")
         elif op in ("slip_mark", "slip_check"):
+            # slip_check C [N]: N slips (0 unless given) since the last slip_mark of C
             carrier = int(args[0])
             name = f"{op}_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
-            model.append(f"{op} {carrier} {name}")
+            expected = int(args[1]) if op == "slip_check" and len(args) > 1 else 0
+            model.append(f"{op} {carrier} {name} {expected}")
         elif op == "clear_counters":
             program.write(regmap.carrier(int(args[0]), "COUNTER_CLEAR"),
                           regmap["COUNTER_CLEAR_ALL_MASK"])
@@ -198,7 +202,8 @@ def main():
         mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
         print(f"model carrier {number}: {run.decided.size} symbols, acquisition bin {run.bin}, "
               f"lock at symbol {run.lock_item}, symbol error rate {ser:.2e} at delay {delay}, "
-              f"MER {mer_text} over {MER_WINDOWS} windows of {run.loops.mer_window}")
+              f"MER {mer_text} over {MER_WINDOWS} windows of {run.loops.mer_window}, "
+              f"{run.acquisitions} acquisitions")
         if mer is not None:
             model.append(f"model_mer {number} {mer:.3f}")
         mer_runs[number] = mer

@@ -98,9 +98,11 @@ def main():
             final = captures.get(line[2])
             if mark.get(line[1]) is None or final is None:
                 failures.append(f"carrier {line[1]}: cycle-slip count not read")
-            elif final != mark[line[1]]:
-                failures.append(f"carrier {line[1]}: {final - mark[line[1]]} cycle slips while "
-                                "packets were delivered bit-exact")
+            else:
+                slips, expected = final - mark[line[1]], int(line[3])
+                print(f"carrier {line[1]}: {slips} cycle slips counted, {expected} expected")
+                if slips != expected:
+                    failures.append(f"carrier {line[1]}: {slips} cycle slips, {expected} expected")
 
     cycles = next((int(line[1]) for line in results if line[0] == "cycles"), 0)
     timing = read_lines(os.path.join(test_dir, "sim.time"))

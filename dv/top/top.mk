@@ -10,7 +10,8 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
                  dv/top/svk_top_tb.sv
 
 # Every top-level test shares one testbench build
-TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram
+TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram \
+                 top_carrier_timeout
 TOP_OBJ_DIR   := $(BUILD)/top_build
 
 TESTS         += model_framing $(TOP_TESTS)
