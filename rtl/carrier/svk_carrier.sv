@@ -38,7 +38,7 @@ module svk_carrier
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam int unsigned OUTPUT_DEPTH = 8;
-  localparam int unsigned LEVEL_BITS = 4;
+  localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
@@ -574,19 +574,21 @@ module svk_carrier
   assign pop_carrier  = carrier_index(carrier_resolver_item.tag.carrier);
   assign push_carrier = carrier_index(control[6].tag.carrier);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queued_items <= '0;
-      stale_items  <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        logic                  push_here;
-        logic                  pop_here;
-        logic [LEVEL_BITS-1:0] queued_next;
-        push_here   = push_c6 && (push_carrier == index_t'(c));
-        pop_here    = output_pop && (pop_carrier == index_t'(c));
-        queued_next = queued_items[c] + LEVEL_BITS'(push_here) - LEVEL_BITS'(pop_here);
-        queued_items[c] <= queued_next;
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queued
+    logic push_here;
+    logic pop_here;
+
+    assign push_here = push_c6 && (push_carrier == index_t'(c));
+    assign pop_here  = output_pop && (pop_carrier == index_t'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_items[c] <= '0;
+        stale_items[c]  <= '0;
+      end else begin
+        if (push_here != pop_here) begin
+          queued_items[c] <= push_here ? queued_items[c] + 1'b1 : queued_items[c] - 1'b1;
+        end
         if (regs_restart[c]) begin
           stale_items[c] <= queued_items[c] - LEVEL_BITS'(pop_here);
         end else if (pop_here && (stale_items[c] != '0)) begin

@@ -7,25 +7,27 @@ module svk_carrier_checker
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                timing_carrier_valid,
-    input logic                                timing_carrier_ready,
-    input svk_interp_item_t                    timing_carrier_item,
-    input logic                                carrier_resolver_valid,
-    input logic                                carrier_resolver_ready,
-    input svk_soft_item_t                      carrier_resolver_item,
-    input logic             [NUM_CARRIERS-1:0] carrier_acq_request,
-    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock,
-    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock_lost,
-    input logic             [NUM_CARRIERS-1:0] regs_restart,
-    input logic                                issue_c0,
-    input svk_carrier_t                        issue_carrier_c0,
-    input logic             [             5:1] stage_valid,
-    input svk_carrier_t     [             5:1] stage_carrier,
-    input logic                                push_c6,
-    input logic                                push_ready,
-    input logic             [             3:0] output_level
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     timing_carrier_valid,
+    input logic                                     timing_carrier_ready,
+    input svk_interp_item_t                         timing_carrier_item,
+    input logic                                     carrier_resolver_valid,
+    input logic                                     carrier_resolver_ready,
+    input svk_soft_item_t                           carrier_resolver_item,
+    input logic             [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock,
+    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
+    input logic             [NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                     issue_c0,
+    input svk_carrier_t                             issue_carrier_c0,
+    input logic             [             5:1]      stage_valid,
+    input svk_carrier_t     [             5:1]      stage_carrier,
+    input logic                                     push_c6,
+    input logic                                     push_ready,
+    input logic             [             3:0]      output_level,
+    input logic             [NUM_CARRIERS-1:0][3:0] queued_items,
+    input logic             [NUM_CARRIERS-1:0][3:0] stale_items
 );
 
   localparam int unsigned OUTPUT_DEPTH = 8;
@@ -54,6 +56,24 @@ module svk_carrier_checker
 
   a_output_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_c6 |-> push_ready);
+
+  // Per-carrier counts add up to the queue level
+  logic [7:0] queued_total;
+
+  always_comb begin
+    queued_total = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      queued_total = queued_total + 8'(queued_items[c]);
+    end
+  end
+
+  a_queued_total :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_total == 8'(output_level));
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_stale
+    a_stale_within_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) stale_items[c] <= queued_items[c]);
+  end
 
   // ==========================================================================
   // One symbol per carrier before retire
@@ -124,5 +144,7 @@ bind svk_carrier svk_carrier_checker #(
     }),
     .push_c6(push_c6),
     .push_ready(output_push_ready),
-    .output_level(output_level)
+    .output_level(output_level),
+    .queued_items(queued_items),
+    .stale_items(stale_items)
 );
