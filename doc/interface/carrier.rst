@@ -260,3 +260,29 @@ of carrier c is invalidated, a pending preload is dropped, and the lock, MER
 and noise outputs are cleared. Items of the old epoch already in the output
 buffer are delivered with their old tag, and ``carrier_regs_idle[c]`` stays
 low until they have left.
+
+10. Unit tests
+~~~~~~~~~~~~~~
+
+The unit tests compare the unit bit-exactly with a Python model of this
+chapter, written from the specification.
+
+.. list-table:: Carrier recovery unit tests
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``make test-carrier_loops``
+     - Five carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
+       new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, and
+       QPSK preloaded 0.03 cycles per symbol off with a lock timer of one unit;
+       a reset of the unit late in the stream; 3-bit and 5-bit soft values,
+       with output stalls and with items six clocks apart
+     - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
+       lock losses and acquisition requests against the model, idle at the end
+   * - ``make test-carrier_chain``
+     - Timing and carrier recovery together on several carriers, OQPSK among
+       them
+     - Streams of both units against their bit-exact models, and the MER of
+       one QPSK carrier within 0.3 dB of the double-precision model

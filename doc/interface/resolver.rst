@@ -38,7 +38,7 @@ The unit reads the fields below from the carrier's active parameter set.
      - lead that a better hypothesis needs before a locked carrier switches, same unit
      - 0 to 255
    * - resolver_timeout
-     - symbols without lock before a timeout event; 0 disables the timeout
+     - symbols without lock under carrier lock before a timeout event; 0 disables the timeout
      - 0 to 65535
 
 2. Code bits
@@ -311,7 +311,7 @@ pulses in the clock after the code bit that raises them.
    * - resolver_regs_slip[c]
      - cycle slip: the hypothesis of a locked carrier failed the threshold in a steady window
    * - resolver_regs_timeout[c]
-     - resolver_timeout symbols passed without lock
+     - resolver_timeout symbols passed under carrier lock without lock
    * - resolver_acq_request[c]
      - equal to resolver_regs_timeout[c]
 
@@ -341,3 +341,32 @@ a symbol of c that arrives in the clock of its restart. A stale code bit that
 already sits in the output register stays there until resolver_viterbi
 accepts it. resolver_regs_idle[c] is high when no symbol or code bit of c with
 an old epoch is held.
+
+9. Unit tests
+~~~~~~~~~~~~~
+
+The unit tests drive the resolver with soft symbols from the encoder and
+channel of the test model and compare the final state, the events and the
+emitted code bits with the transmitted stream. The expected map and phase come
+from the transform applied to the symbols, never from the unit.
+
+.. list-table:: Resolver unit tests
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``make test-resolver_checks``
+     - Check taps of the package against the encoder
+     - Every codeword satisfies every check at every rate and phase
+   * - ``make test-resolver_hypotheses``
+     - 16 carriers, every rate, map and phase of BPSK, QPSK and OQPSK, slips,
+       flips, a timeout case, every rate at its setting of section 4 with
+       code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK), and
+       pull-in cases whose constellation turns four times while carrier lock
+       is low
+     - Lock, map and phase, no slip or timeout where none is due, no lock
+       while carrier lock is low, resolution marks, the last 800 code bits
+   * - ``make test-resolver_hypotheses_corner``
+     - The same plan on a 1-carrier build with 3-bit soft values
+     - As above
