@@ -307,16 +307,16 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - Time
    * - ``make test-top_qpsk_basic``
      - pass, bin 4 in both, first packet delivered is transmitted packet 16,
-       8 packets by cycle 955,213, no slip while they arrive
-     - 955,273
-     - 49 s simulation, 244 s with the build
+       8 packets by cycle 955,227, 0 cycle slips counted from the start
+     - 955,291
+     - 44 s simulation
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 64 and 4 packets arrive by
-       cycle 2,197,333
-     - 2,197,393
-     - 117 s simulation, 306 s with the build
+       first packet delivered is transmitted packet 48 and 4 packets arrive by
+       cycle 1,753,495, 0 cycle slips counted after either start
+     - 1,753,559
+     - 262 s simulation
    * - ``make test-model_framing``
      - pass
      - model only
@@ -334,6 +334,13 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - pass, 12 packets
      - 855,638
      - 42 s simulation, 214 s with the build
+   * - ``make test-top_carrier_timeout``
+     - pass, first acquisition on noise gives bin 297, the lock timer asks
+       for acquisition again and the second gives bin 7 in both, first packet
+       delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
+       lock loss, resolver timeout or cycle slip counted
+     - 1,120,056
+     - 110 s simulation
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
        Carrier 0 delivers its packets unchanged throughout, and carrier 1
