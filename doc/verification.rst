@@ -91,15 +91,37 @@ stimulus is seen before the block is blamed.
 ~~~~~~~~~~~~~~~~~
 
 Each top-level test is described by ``dv/tests/cases/<test>.txt``. Global keys
-give the seed, the number of ADC samples, the input width and the RMS level.
-One ``[carrier N]`` section per signal gives its modulation, code rate, symbol
-rate, R, h, roll-off, Es/N0, NCO frequency, carrier frequency offset,
-symbol-rate offset in ppm, carrier phase, timing offset in symbols, phase-noise
-linewidth and whether the payload repeats one packet. The ``[sequence]``
-section lists the steps of the test, which the model turns into the operations
-that the testbench executes. The model writes the stimulus, the expected
-packets and the program into the test's build folder, and nothing large is
-committed.
+give the seed, the number of ADC samples, the build (NUM_CARRIERS, INPUT_WIDTH
+and SOFT_WIDTH) and the RMS level. One ``[carrier N]`` section per signal
+gives its modulation, code rate, symbol rate, R, h, roll-off, Es/N0, NCO
+frequency, carrier frequency offset, symbol-rate offset in ppm, carrier phase,
+timing offset in symbols, phase-noise linewidth and whether the payload
+repeats one packet. A section can also override the acquisition frames and
+settle items, the MER window and the resolver timeout, program a code rate
+other than the transmitted one, and disturb the channel on purpose with the
+keys below.
+
+.. list-table:: Channel and transmitter disturbances
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``jumps``
+     - Carrier phase steps, as sample and degrees pairs
+   * - ``skip_symbols``
+     - Transmitted symbols left out of the waveform, so the decoded stream
+       loses code bits
+   * - ``off_at``
+     - The carrier is switched off from this sample on
+   * - ``corrupt``
+     - Byte errors put into codewords before interleaving, as packet and
+       byte-count pairs. reedsolo decides whether each codeword stays
+       correctable, and the uncorrectable ones must arrive with TUSER set
+
+The ``[sequence]`` section lists the steps of the test, which the model turns
+into the operations that the testbench executes. The model writes the
+stimulus, the expected packets and the program into the test's build folder,
+and nothing large is committed.
 
 3. Testbench
 ~~~~~~~~~~~~
@@ -120,8 +142,27 @@ contains the following parts.
   in the model's packet list, and every later packet must be the next one,
   bit-exact, with TUSER low. The framer delivers no codeword from the first
   11 periods of its deinterleaver, so no packet with TUSER high is accepted in
-  these high Es/N0 tests. In an identical-payload test every packet must
-  equal the one payload.
+  these high Es/N0 tests, except the packets that the transmitter made
+  uncorrectable, which must arrive in their place with TUSER high. In an
+  identical-payload test every packet must equal the one payload. Where a
+  test disturbs a carrier on purpose, the scoreboard of that carrier accepts
+  lost packets and TUSER packets, and every good packet must still be a
+  transmitted packet later than the one before it.
+* Counter checks. At the end of a test DELIVERED_COUNT must lie between the
+  scoreboard's counts before and after its read, DROPPED_COUNT and
+  OVERRUN_COUNT must be 0, the three lock bits of STATUS must be set, and
+  LOCK_LOSS_COUNT must be 0 where the model loses no lock.
+  CORRECTED_BYTE_COUNT must equal the byte errors that the transmitter put
+  into the packets received, and UNCORRECTABLE_COUNT the TUSER packets
+  received, each plus what the up to three packets still held in the block
+  may add. Between a mark after a carrier's first packet and the end of the
+  test, its overrun, lock-loss, slip, timeout, sync-loss, drop and RS counters
+  must not move, the RS counters only where the model sees no symbol error
+  at an Es/N0 of 18 dB or more and the transmitter adds none.
+* Interrupt checks. For each event the testbench waits until the bit is
+  pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
+  event masked, enabled, masked again, after a W1C write of every other bit,
+  enabled again, and after a W1C write of its own bit.
 * Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
 * A cycle watchdog, set by the program of every test.
 
@@ -153,7 +194,10 @@ The properties of the bound checkers are listed in the table below.
      - A packet of carrier c starts only if ``axis_carrier_ready[c]`` was high
        at the previous clock edge
 
-Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
+The testbench takes NUM_CARRIERS, INPUT_WIDTH and SOFT_WIDTH as parameters.
+Each build configuration has one Verilator build, shared by its tests, and a
+scenario names the build that it was written for, which the testbench
+checks. Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
 from random values, and with assertions on. The designers' bound checkers
 (``rtl/svk_checkers.f``) are part of the build.
 

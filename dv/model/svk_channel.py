@@ -11,35 +11,35 @@ CHUNK = 1 << 17
 
 def rrc_pulse(u, rolloff):
     """Root-raised-cosine pulse at u symbol periods, unit energy per symbol."""
-    u = np.asarray(u, dtype=float)
+    x = np.asarray(u, dtype=float)
     a = rolloff
-    out = np.empty_like(u)
-    centre = np.abs(u) < 1e-9
-    edge = np.abs(np.abs(u) - 1.0 / (4.0 * a)) < 1e-9
-    rest = ~(centre | edge)
-    x = u[rest]
-    out[rest] = ((np.sin(np.pi * x * (1 - a)) + 4 * a * x * np.cos(np.pi * x * (1 + a)))
-                 / (np.pi * x * (1 - (4 * a * x) ** 2)))
-    out[centre] = 1 - a + 4 * a / np.pi
-    out[edge] = (a / np.sqrt(2)) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * a))
-                                    + (1 - 2 / np.pi) * np.cos(np.pi / (4 * a)))
-    return out
+    centre = np.abs(x) < 1e-9
+    edge = np.abs(np.abs(x) - 1.0 / (4.0 * a)) < 1e-9
+    with np.errstate(divide="ignore", invalid="ignore"):
+        out = ((np.sin(np.pi * x * (1 - a)) + 4 * a * x * np.cos(np.pi * x * (1 + a)))
+               / (np.pi * x * (1 - (4 * a * x) ** 2)))
+    out = np.where(centre, 1 - a + 4 * a / np.pi, out)
+    edge_value = (a / np.sqrt(2)) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * a))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * a)))
+    return np.where(edge, edge_value, out)
 
 
 def shape(levels, sample_count, symbol_rate, rolloff, timing_offset, delay_symbols=0.0):
-    """Real waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs."""
-    out = np.zeros(sample_count)
+    """Waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs, real or
+    complex as the levels are."""
+    out = np.zeros(sample_count, dtype=levels.dtype)
     step = symbol_rate / FS
     for first in range(0, sample_count, CHUNK):
         n = np.arange(first, min(first + CHUNK, sample_count))
         u = n * step - timing_offset - delay_symbols
-        base = np.floor(u).astype(np.int64)
+        base = np.floor(u)
+        fraction = u - base
+        base = base.astype(np.int64)
         for tap in range(-PULSE_SPAN, PULSE_SPAN + 1):
             k = base + tap
             valid = (k >= 0) & (k < levels.size)
-            contribution = np.zeros(n.size)
-            contribution[valid] = levels[k[valid]] * rrc_pulse(u[valid] - k[valid], rolloff)
-            out[first:first + n.size] += contribution
+            level = np.where(valid, levels[np.clip(k, 0, levels.size - 1)], 0)
+            out[first:first + n.size] += level * rrc_pulse(fraction - tap, rolloff)
     return out
 
 
@@ -49,9 +49,10 @@ def baseband(symbols, modulation, sample_count, symbol_rate, rolloff, timing_off
         i = shape(symbols.real, sample_count, symbol_rate, rolloff, timing_offset)
         return i + 0j
     scale = 1 / np.sqrt(2)
+    if modulation == "QPSK":
+        return shape(symbols * scale, sample_count, symbol_rate, rolloff, timing_offset)
     i = shape(symbols.real * scale, sample_count, symbol_rate, rolloff, timing_offset)
-    q_delay = 0.5 if modulation == "OQPSK" else 0.0
-    q = shape(symbols.imag * scale, sample_count, symbol_rate, rolloff, timing_offset, q_delay)
+    q = shape(symbols.imag * scale, sample_count, symbol_rate, rolloff, timing_offset, 0.5)
     return i + 1j * q
 
 

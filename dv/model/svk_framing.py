@@ -215,7 +215,7 @@ def map_symbols(code_bits, modulation):
 class Transmission:
     """One carrier's coded stream from a packet list."""
 
-    def __init__(self, packets, rate, modulation):
+    def __init__(self, packets, rate, modulation, errors=(), rng=None):
         if packets.shape[0] % GROUP_PACKETS:
             raise ValueError("packet count must be a multiple of eight")
         self.packets = packets
@@ -223,12 +223,30 @@ class Transmission:
         self.modulation = modulation
         self.marked = mark_groups(packets)
         self.codewords = rs_encode(self.marked)
+        self.corrected = {}
+        self.uncorrectable = []
+        if errors:
+            self.corrupt(errors, rng or np.random.default_rng(0))
         self.interleaved = interleave(self.codewords.reshape(-1))
         self.scrambled = scramble(self.interleaved)
         self.info_bits = bytes_to_bits(self.scrambled)
         x, y = conv_encode(self.info_bits)
         self.code_bits = puncture(x, y, rate)
         self.symbols = map_symbols(self.code_bits, modulation)
+
+    def corrupt(self, errors, rng):
+        """Byte errors in codewords before interleaving, never in the sync
+        byte. reedsolo decides which codewords stay correctable."""
+        for index, count in errors:
+            positions = rng.choice(np.arange(1, CODEWORD_BYTES), count, replace=False)
+            self.codewords[index, positions] ^= rng.integers(1, 256, count, dtype=np.uint8)
+            packets, ok = rs_decode(self.codewords[index:index + 1])
+            if ok[0] and np.array_equal(packets[0], self.marked[index]):
+                self.corrected[index] = count
+            elif not ok[0]:
+                self.uncorrectable.append(index)
+            else:
+                raise ValueError(f"codeword {index}: {count} byte errors decode to another word")
 
     def info_bits_per_symbol(self):
         return BITS_PER_SYMBOL[self.modulation] * CODE_RATE_VALUE[self.rate]

@@ -112,6 +112,7 @@ class CarrierLoop:
         self.windows = []
         self.decisions = []
         self.lock_item = None
+        self.lock_losses = 0
 
     def preload(self, cycles):
         self.frequency = cycles
@@ -169,6 +170,7 @@ class CarrierLoop:
                         self.lock_item = self.items
                 elif self.locked and mean < loops.lock_threshold / 2:
                     self.locked = False
+                    self.lock_losses += 1
                     self.held = True
                 self.lock_sum = 0.0
                 self.lock_count = 0
@@ -287,6 +289,7 @@ class ModelRun:
         self.frequency = acquisition["cycles"]
         self.decided = np.array(self.carrier.decisions)
         self.lock_item = self.carrier.lock_item
+        self.lock_losses = self.carrier.lock_losses
 
     def mer_windows(self, count):
         """MER over the first count complete windows that start after lock."""

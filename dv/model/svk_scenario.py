@@ -5,6 +5,7 @@
 CARRIER_DEFAULTS = {
     "modulation": "QPSK",
     "rate": "1/2",
+    "program_rate": "",
     "symbol_rate": 8e6,
     "cic_ratio": 4,
     "halfbands": 0,
@@ -17,6 +18,14 @@ CARRIER_DEFAULTS = {
     "timing_offset": 0.0,
     "phase_noise_hz": 0.0,
     "identical": 0,
+    "jumps": "",
+    "off_at": 0,
+    "corrupt": "",
+    "skip_symbols": "",
+    "acq_frames": 4,
+    "acq_settle": 1024,
+    "mer_window_log2": 12,
+    "resolver_timeout": 4096,
     "timing_bandwidth": 0.005,
     "carrier_bandwidth": 0.01,
     "seed": 1,
@@ -25,7 +34,9 @@ CARRIER_DEFAULTS = {
 GLOBAL_DEFAULTS = {
     "seed": 1,
     "samples": 1_000_000,
+    "num_carriers": 16,
     "input_width": 14,
+    "soft_width": 4,
     "rms_fraction": 0.2,
     "adc_gap_percent": 0,
 }
@@ -37,6 +48,16 @@ def _convert(value, default):
     if isinstance(default, int) and not isinstance(default, bool):
         return int(float(value))
     return float(value)
+
+
+def pairs(text, kind=int):
+    """Parses "a:b,c:d" into [(a, b), (c, d)]."""
+    result = []
+    for item in text.split(","):
+        if item.strip():
+            left, right = item.split(":")
+            result.append((int(float(left)), kind(right)))
+    return result
 
 
 class Scenario:

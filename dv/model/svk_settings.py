@@ -55,13 +55,13 @@ class CarrierSettings:
             ("AGC", "SHIFT"): 8,
             ("LOCK", "THRESHOLD"): 0x2000,
             ("LOCK", "LOCK_WINDOW_LOG2"): 8,
-            ("LOCK", "MER_WINDOW_LOG2"): 12,
-            ("ACQUISITION", "FRAMES"): 4,
-            ("ACQUISITION", "SETTLE"): 0x400,
+            ("LOCK", "MER_WINDOW_LOG2"): config["mer_window_log2"],
+            ("ACQUISITION", "FRAMES"): config["acq_frames"],
+            ("ACQUISITION", "SETTLE"): config["acq_settle"],
             ("RESOLVER", "WINDOW_LOG2"): 8,
             ("RESOLVER", "MARGIN"): 8,
             ("RESOLVER", "THRESHOLD"): 0x20,
-            ("RESOLVER_TIMEOUT", "TIMEOUT"): 0x1000,
+            ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
             ("FRAMER", "MAP_TIMEOUT"): 0x1000,
@@ -180,7 +180,8 @@ class CarrierSettings:
         fields[("TIMING_STEP", "STEP")] = self.timing_step
         fields[("TIMING_STEP_RECIP", "RECIP")] = self.timing_step_recip
         fields[("MODE", "MODULATION")] = fr.MODULATION_INDEX[self.config["modulation"]]
-        fields[("MODE", "CODE_RATE")] = fr.CODE_RATE_INDEX[self.config["rate"]]
+        fields[("MODE", "CODE_RATE")] = fr.CODE_RATE_INDEX[self.config["program_rate"]
+                                                           or self.config["rate"]]
         fields[("MODE", "DROP_UNCORRECTABLE")] = 0
         words = {}
         for (register, field), value in fields.items():
@@ -254,13 +255,17 @@ def quantize(value, width=18, fraction=17):
 # ----------------------------------------------------------------------------
 # Sequences
 # ----------------------------------------------------------------------------
-def register_checks(regmap, program):
+def register_checks(regmap, program, build=(16, 14, 4)):
     """Identification, refused accesses and a rejected field value."""
+    carriers, input_width, soft_width = build
     program.comment("identification and build")
     program.read(regmap["ID"], regmap["ID_RESET"])
     program.read(regmap["VERSION"], regmap["VERSION_RESET"])
-    program.read(regmap["BUILD"], regmap.pack("BUILD", NUM_CARRIERS=16, INPUT_WIDTH=14,
-                                               SOFT_WIDTH=4))
+    program.read(regmap["BUILD"], regmap.pack("BUILD", NUM_CARRIERS=carriers,
+                                               INPUT_WIDTH=input_width, SOFT_WIDTH=soft_width))
+    if carriers < 16:
+        program.comment("carrier block past the build is unmapped")
+        program.read(regmap.carrier(carriers, "STATUS"), 0, error=True)
     program.comment("refused accesses")
     program.write(regmap["ID"], 0, error=True)
     program.read(0x0020, 0, error=True)
@@ -281,6 +286,22 @@ def start(regmap, program, carrier):
     program.poll(status, regmap["STATUS_ENABLE_MASK"],
                  regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"], START_TIMEOUT)
     program.read(status, 0, regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_NORM_TIMEOUT_MASK"])
+
+
+def start_norm_error(regmap, program, carrier):
+    """A START whose matched filter is far over the norm limit: the START is
+    accepted, the norm check fails and the carrier stays stopped."""
+    program.comment(f"carrier {carrier}: matched filter over the norm limit")
+    for index in range(flt.MATCHED_SLOTS):
+        program.write(regmap.coefficient(carrier, flt.BANK_MATCHED, index), 0x10000)
+    status = regmap.carrier(carrier, "STATUS")
+    program.write(regmap.carrier(carrier, "CONTROL"),
+                  regmap.pack("CONTROL", COMMAND=regmap["COMMAND_START"]),
+                  waits=program.start_waits)
+    program.poll(status, 0, regmap["STATUS_STARTING_MASK"] | regmap["STATUS_RESTART_BUSY_MASK"],
+                 START_TIMEOUT)
+    program.read(status, regmap["STATUS_NORM_ERROR_MASK"],
+                 regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_ENABLE_MASK"])
 
 
 def stop(regmap, program, carrier):

@@ -39,11 +39,20 @@ def build_carrier(number, config, samples, rng):
     codewords = int(np.ceil(symbols_needed * bits_per_symbol / (fr.CODEWORD_BYTES * 8))) + 1
     codewords = -(-codewords // fr.GROUP_PACKETS) * fr.GROUP_PACKETS
     packets = fr.make_packets(codewords, rng, bool(config["identical"]))
-    tx = fr.Transmission(packets, config["rate"], config["modulation"])
+    errors = svk_scenario.pairs(config["corrupt"])
+    if any(index >= codewords for index, _ in errors):
+        raise ValueError(f"carrier {number}: corrupted packet past the transmission")
+    tx = fr.Transmission(packets, config["rate"], config["modulation"], errors, rng)
     if tx.symbols.size < symbols_needed - 2 * ch.PULSE_SPAN:
         raise RuntimeError(f"carrier {number}: transmission too short")
-    wave = ch.baseband(tx.symbols, config["modulation"], samples, symbol_rate, config["rolloff"],
+    symbols = tx.symbols
+    skipped = [int(float(word)) for word in config["skip_symbols"].split(",") if word.strip()]
+    if skipped:
+        symbols = np.delete(symbols, skipped)
+    wave = ch.baseband(symbols, config["modulation"], samples, symbol_rate, config["rolloff"],
                        config["timing_offset"])
+    if config["off_at"] > 0:
+        wave[config["off_at"]:] = 0
     return tx, wave
 
 
@@ -61,6 +70,8 @@ def compose(scenario, settings):
         tx, wave = build_carrier(number, config, samples, carrier_rng)
         power = density * config["symbol_rate"] * 10 ** (config["esn0_db"] / 10)
         noise_phase = ch.phase_noise(samples, config["phase_noise_hz"], carrier_rng)
+        for sample, degrees in svk_scenario.pairs(config["jumps"], float):
+            noise_phase[sample:] += np.deg2rad(degrees)
         frequency = settings[number].carrier_hz + config["offset_hz"]
         stream += np.sqrt(power) * ch.place(wave, frequency, np.deg2rad(config["phase_deg"]),
                                             noise_phase)
@@ -84,13 +95,57 @@ def write_packets(path, packets):
             output.write(" ".join(f"{byte:02x}" for byte in packet) + "\n")
 
 
+STEADY_COUNTERS = ("OVERRUN_COUNT", "LOCK_LOSS_COUNT", "CYCLE_SLIP_COUNT",
+                   "RESOLVER_TIMEOUT_COUNT", "POLARITY_SLIP_COUNT", "SYNC_LOSS_COUNT",
+                   "CORRECTED_BYTE_COUNT", "UNCORRECTABLE_COUNT", "DROPPED_COUNT")
+
+EVENT_BITS = {"OVERRUN": 0, "LOCK_LOSS": 1, "CYCLE_SLIP": 2, "RESOLVER_TIMEOUT": 3,
+              "POLARITY_SLIP": 4, "SYNC_LOSS": 5, "CORRECTED": 6, "UNCORRECTABLE": 7,
+              "DELIVERED": 8, "DROPPED": 9, "NORM_ERROR": 10, "ACQ_DONE": 11}
+
+
+def irq_event(regmap, program, carrier, event, timeout, ready=None):
+    """Waits for one pending event, then checks the irq pin and IRQ_STATUS with
+    the event masked, enabled, masked again and cleared by W1C. A new
+    carrier-ready mask can silence a source that repeats (DELIVERED, DROPPED)
+    before the bit is cleared."""
+    bit = 1 << EVENT_BITS[event]
+    status = regmap.carrier(carrier, "EVENT_STATUS")
+    enable = regmap.carrier(carrier, "EVENT_ENABLE")
+    summary = regmap["IRQ_STATUS"]
+    program.comment(f"carrier {carrier}: event {event}")
+    program.poll(status, bit, bit, timeout)
+    if ready is not None:
+        program.op("carrier_ready", ready)
+        program.op("wait", 2000)
+    program.read(summary, 0, 0xFFFF)
+    program.op("irq_expect", 0)
+    program.write(enable, bit)
+    program.read(enable, bit)
+    program.op("irq_expect", 1)
+    program.read(summary, 1 << carrier, 0xFFFF)
+    program.read(regmap["EVENT_PENDING"], 1 << carrier, 1 << carrier)
+    program.write(enable, regmap["EVENT_ALL_MASK"] & ~bit)
+    program.op("irq_expect", 0)
+    program.write(status, regmap["EVENT_ALL_MASK"] & ~bit)
+    program.read(status, bit, bit)
+    program.write(enable, bit)
+    program.op("irq_expect", 1)
+    program.write(status, bit)
+    program.op("irq_expect", 0)
+    program.read(status, 0, bit)
+    program.read(summary, 0, 0xFFFF)
+    program.write(enable, 0)
+
+
 def translate(scenario, settings, regmap, program, model):
     """Scenario sequence steps to testbench operations."""
     source_of = {}
+    build = (scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     for step_number, step in enumerate(scenario.sequence):
         op, args = step[0], step[1:]
         if op == "check_registers":
-            svk_settings.register_checks(regmap, program)
+            svk_settings.register_checks(regmap, program, build)
         elif op == "configure":
             # configure C [S]: DUT carrier C receives the signal of scenario carrier S
             carrier = int(args[0])
@@ -99,6 +154,7 @@ def translate(scenario, settings, regmap, program, model):
             settings[source].program(regmap, program, carrier)
             program.op("expect", carrier, f"expected_c{source}.txt")
             program.op("identical", carrier, scenario.carriers[source]["identical"])
+            program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "start":
             svk_settings.start(regmap, program, int(args[0]))
         elif op == "stop":
@@ -142,6 +198,42 @@ def translate(scenario, settings, regmap, program, model):
             name = f"{op}_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
             model.append(f"{op} {carrier} {name}")
+        elif op in ("steady_mark", "steady_check"):
+            # counters that must not move while packets arrive bit-exact
+            carrier = int(args[0])
+            for name in STEADY_COUNTERS:
+                program.capture(regmap.carrier(carrier, name), f"{op}_{carrier}_{name.lower()}")
+            model.append(f"{op} {carrier} {source_of.get(carrier, carrier)}")
+        elif op == "counters":
+            # counters against the scoreboard at the end of the test
+            carrier = int(args[0])
+            program.op("count_check", f"{regmap.carrier(carrier, 'DELIVERED_COUNT'):04x}",
+                       carrier, "delivered")
+            program.read(regmap.carrier(carrier, "DROPPED_COUNT"), 0)
+            program.read(regmap.carrier(carrier, "OVERRUN_COUNT"), 0)
+            for name in ("CORRECTED_BYTE_COUNT", "UNCORRECTABLE_COUNT", "LOCK_LOSS_COUNT"):
+                program.capture(regmap.carrier(carrier, name), f"final_{carrier}_{name.lower()}")
+            lock = (regmap["STATUS_CARRIER_LOCK_MASK"] | regmap["STATUS_RESOLVER_LOCK_MASK"]
+                    | regmap["STATUS_FRAMER_LOCK_MASK"] | regmap["STATUS_ENABLE_MASK"])
+            program.read(regmap.carrier(carrier, "STATUS"), lock, lock)
+            model.append(f"counters {carrier} {source_of.get(carrier, carrier)}")
+        elif op == "irq_event":
+            irq_event(regmap, program, int(args[0]), args[1], int(float(args[2])),
+                      args[3] if len(args) > 3 else None)
+        elif op == "no_event":
+            bit = 1 << EVENT_BITS[args[1]]
+            program.read(regmap.carrier(int(args[0]), "EVENT_STATUS"), 0, bit)
+        elif op == "clear_events":
+            program.write(regmap.carrier(int(args[0]), "EVENT_STATUS"), regmap["EVENT_ALL_MASK"])
+        elif op == "irq_none":
+            program.read(regmap["IRQ_STATUS"], 0)
+            program.op("irq_expect", 0)
+        elif op == "norm_error":
+            svk_settings.start_norm_error(regmap, program, int(args[0]))
+        elif op == "resolver_lock":
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            lock = regmap["STATUS_CARRIER_LOCK_MASK"] | regmap["STATUS_RESOLVER_LOCK_MASK"]
+            program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
         elif op == "clear_counters":
             program.write(regmap.carrier(int(args[0]), "COUNTER_CLEAR"),
                           regmap["COUNTER_CLEAR_ALL_MASK"])
@@ -153,7 +245,7 @@ def translate(scenario, settings, regmap, program, model):
             carrier, name = int(args[0]), args[1]
             program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
         elif op in ("reset", "reset_in_packet", "wait", "budget", "sink", "carrier_ready",
-                    "resync", "adc_gap"):
+                    "resync", "adc_gap", "irq_expect", "gaps"):
             program.op(op, *args)
         else:
             raise ValueError(f"{scenario.path}: unknown sequence step {op}")
@@ -188,7 +280,13 @@ def main():
               f"output gain 0x{setting.fields[('OUTPUT_GAIN', 'GAIN')]:05x}")
     for number, tx in transmissions.items():
         write_packets(os.path.join(options.out, f"expected_c{number}.txt"), tx.packets)
+        with open(os.path.join(options.out, f"uncorrectable_c{number}.txt"), "w") as output:
+            output.write("".join(f"{index}\n" for index in tx.uncorrectable))
         model.append(f"transmitted {number} {tx.packets.shape[0]}")
+        for index, count in sorted(tx.corrected.items()):
+            model.append(f"corrupted {number} {index} {count} 1")
+        for index in tx.uncorrectable:
+            model.append(f"corrupted {number} {index} 0 0")
         run = rx.ModelRun(received, settings[number])
         if run.lock_item is None:
             raise RuntimeError(f"carrier {number}: the model's own receiver never locks")
@@ -206,6 +304,9 @@ def main():
             raise RuntimeError(f"carrier {number}: the model's own receiver sees a symbol "
                                f"error rate of {ser:.2e}, so the stimulus is suspect")
         model.append(f"model_bin {number} {run.bin}")
+        model.append(f"model_lock_losses {number} {run.lock_losses}")
+        model.append(f"model_clean {number} "
+                     f"{int(ser == 0 and scenario.carriers[number]['esn0_db'] >= MODEL_CHECK_ESN0_DB)}")
         model.append(f"model_ser {number} {ser:.3e}")
 
     for number, setting in settings.items():
@@ -214,7 +315,8 @@ def main():
             for bank, index, word in setting.coefficient_words():
                 output.write(f"{bank} {index:2d} {word:05x}\n")
 
-    program = svk_regmap.Program(regmap)
+    program = svk_regmap.Program(regmap, scenario["num_carriers"])
+    program.op("build", scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     program.op("adc_gap", scenario["adc_gap_percent"])
     translate(scenario, settings, regmap, program, model)
     program.save(os.path.join(options.out, "program.txt"))

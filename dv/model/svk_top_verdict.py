@@ -21,6 +21,86 @@ def mer_db(error, signal):
     return 10 * math.log10(signal / error)
 
 
+STEADY = ("overrun_count", "lock_loss_count", "cycle_slip_count", "resolver_timeout_count",
+          "polarity_slip_count", "sync_loss_count", "corrected_byte_count",
+          "uncorrectable_count", "dropped_count")
+
+
+def check_counters(model, results, captures, failures):
+    """Counters read over APB against the scoreboard and the transmitter."""
+    clean = {line[1]: line[2] == "1" for line in model if line[0] == "model_clean"}
+    losses = {line[1]: int(line[2]) for line in model if line[0] == "model_lock_losses"}
+    corrupted = {}
+    for line in model:
+        if line[0] == "corrupted":
+            corrupted.setdefault(line[1], []).append((int(line[2]), int(line[3]), line[4] == "1"))
+    spans = {line[1]: [int(word) for word in line[2:]] for line in results if line[0] == "span"}
+
+    for line in model:
+        if line[0] != "steady_check":
+            continue
+        carrier, source = line[1], line[2]
+        for name in STEADY:
+            before = captures.get(f"steady_mark_{carrier}_{name}")
+            after = captures.get(f"steady_check_{carrier}_{name}")
+            if before is None or after is None:
+                failures.append(f"carrier {carrier}: {name} not read at both marks")
+                continue
+            # RS corrections are expected only where the channel or the
+            # transmitter put errors in
+            if name == "corrected_byte_count" and (not clean.get(source) or corrupted.get(source)):
+                print(f"carrier {carrier}: {after - before} bytes corrected while packets arrived")
+                continue
+            if name == "uncorrectable_count" and corrupted.get(source):
+                continue
+            if after != before:
+                failures.append(f"carrier {carrier}: {name} moved from {before} to {after} "
+                                "while packets arrived bit-exact")
+
+    for line in model:
+        if line[0] != "counters":
+            continue
+        carrier, source = line[1], line[2]
+        corrected = captures.get(f"final_{carrier}_corrected_byte_count")
+        uncorrectable = captures.get(f"final_{carrier}_uncorrectable_count")
+        lock_losses = captures.get(f"final_{carrier}_lock_loss_count")
+        span = spans.get(carrier)
+        if None in (corrected, uncorrectable, lock_losses) or span is None:
+            failures.append(f"carrier {carrier}: final counters or packet span missing")
+            continue
+        first, following, tuser_seen, tuser_delivered = span
+        print(f"carrier {carrier}: packets {first} to {following - 1} received, corrected "
+              f"{corrected}, uncorrectable {uncorrectable}, lock losses {lock_losses}")
+        if losses.get(source) == 0 and lock_losses != 0:
+            failures.append(f"carrier {carrier}: {lock_losses} lock losses, model 0")
+
+        # packets up to three past the last one received may be in the output buffer
+        listed = corrupted.get(source, [])
+        if any(index < first for index, _, _ in listed):
+            failures.append(f"carrier {carrier}: a corrupted packet precedes the first delivered")
+            continue
+        inside = [entry for entry in listed if entry[0] < following]
+        pending = [entry for entry in listed if following <= entry[0] < following + 3]
+        low_bytes = sum(count for _, count, ok in inside if ok)
+        high_bytes = low_bytes + sum(count for _, count, ok in pending if ok)
+        low_words = tuser_delivered
+        high_words = low_words + sum(1 for _, _, ok in pending if not ok)
+        if not clean.get(source):
+            high_words += 3
+        missing = [index for index, _, ok in inside if not ok]
+        if len(missing) != tuser_seen:
+            failures.append(f"carrier {carrier}: {tuser_seen} of {len(missing)} uncorrectable "
+                            "packets arrived with TUSER")
+        if clean.get(source) and not low_bytes <= corrected <= high_bytes:
+            failures.append(f"carrier {carrier}: {corrected} corrected bytes, transmitter put "
+                            f"{low_bytes} to {high_bytes} into the packets received")
+        if listed and not inside:
+            failures.append(f"carrier {carrier}: no corrupted packet within the packets received")
+        if not low_words <= uncorrectable <= high_words:
+            failures.append(f"carrier {carrier}: {uncorrectable} uncorrectable packets, "
+                            f"{low_words} to {high_words} expected from TUSER and the transmitter")
+
+
 def main():
     test_dir = sys.argv[1]
     results = read_lines(os.path.join(test_dir, "results.txt"))
@@ -101,6 +181,8 @@ def main():
             elif final != mark[line[1]]:
                 failures.append(f"carrier {line[1]}: {final - mark[line[1]]} cycle slips while "
                                 "packets were delivered bit-exact")
+
+    check_counters(model, results, captures, failures)
 
     cycles = next((int(line[1]) for line in results if line[0] == "cycles"), 0)
     timing = read_lines(os.path.join(test_dir, "sim.time"))

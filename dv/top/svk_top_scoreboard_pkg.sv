@@ -11,6 +11,11 @@ package svk_top_scoreboard_pkg;
   class svk_carrier_scoreboard;
     int unsigned carrier;
     packet_t     expected[$];
+    bit          tuser_expected[int unsigned];
+    int unsigned tuser_seen;
+    bit          gaps_allowed;
+    int unsigned gaps;
+    int          first_index;
     bit          identical;
     bit          aligned;
     int unsigned next_index;
@@ -28,6 +33,9 @@ package svk_top_scoreboard_pkg;
       errors          = 0;
       first_error     = "";
       good_total      = 0;
+      tuser_seen      = 0;
+      gaps_allowed    = 1'b0;
+      gaps            = 0;
       resync();
     endfunction
 
@@ -36,6 +44,7 @@ package svk_top_scoreboard_pkg;
       next_index      = 0;
       good_aligned    = 0;
       bad_before_lock = 0;
+      first_index     = -1;
     endfunction
 
     function void fail(string reason);
@@ -88,6 +97,21 @@ package svk_top_scoreboard_pkg;
                expected.size(), path);
     endfunction
 
+    // Indices of packets sent with more byte errors than the code corrects,
+    // one per line. These must arrive in their place with TUSER set.
+    function void load_tuser(string path);
+      int          fd;
+      int unsigned index;
+      tuser_expected.delete();
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open %s", path));
+        return;
+      end
+      while ($fscanf(fd, "%d", index) == 1) tuser_expected[index] = 1'b1;
+      $fclose(fd);
+    endfunction
+
     function void receive(input packet_t received, bit uncorrectable);
       int index;
       if (expected.size() == 0) begin
@@ -95,7 +119,12 @@ package svk_top_scoreboard_pkg;
         return;
       end
       if (uncorrectable) begin
-        if (aligned) fail($sformatf("TUSER set on packet %0d after lock", next_index));
+        if (aligned && tuser_expected.exists(next_index)) begin
+          tuser_seen++;
+          next_index++;
+        end else if (gaps_allowed) begin
+          gaps++;
+        end else if (aligned) fail($sformatf("TUSER set on packet %0d after lock", next_index));
         else if (++bad_before_lock > bad_limit)
           fail($sformatf("%0d TUSER packets before the first good one", bad_before_lock));
         return;
@@ -116,12 +145,25 @@ package svk_top_scoreboard_pkg;
           fail("packet after the end of the expected stream");
           return;
         end
+        if (tuser_expected.exists(next_index)) begin
+          fail($sformatf("packet %0d arrived without TUSER, sent uncorrectable", next_index));
+          next_index++;
+          return;
+        end
         if (equal(received, next_index)) begin
           next_index++;
           good_aligned++;
           return;
         end
         index = find(received);
+        // Where the channel is disturbed on purpose, packets may be lost but
+        // every good one must still be the transmitter's, in order.
+        if (gaps_allowed && index > int'(next_index)) begin
+          gaps += index - next_index;
+          next_index = index + 1;
+          good_aligned++;
+          return;
+        end
         if (index < 0)
           fail($sformatf("packet %0d differs at byte %0d and matches no expected packet",
                          next_index, first_difference(received, next_index)));
@@ -139,6 +181,7 @@ package svk_top_scoreboard_pkg;
       $display("[%0t] scoreboard carrier %0d: aligned at packet %0d after %0d TUSER packets",
                $time, carrier, index, bad_before_lock);
       aligned      = 1'b1;
+      first_index  = index;
       next_index   = index + 1;
       good_aligned = 1;
     endfunction

@@ -4,13 +4,15 @@
 
 `timescale 1ns / 1ps
 
-module svk_top_tb;
+module svk_top_tb
   import svk_pkg::*;
   import svk_top_scoreboard_pkg::*;
+#(
+  parameter int unsigned NUM_CARRIERS = 16,
+  parameter int unsigned INPUT_WIDTH  = 14,
+  parameter int unsigned SOFT_WIDTH   = 4
+);
 
-  localparam int unsigned NUM_CARRIERS = 16;
-  localparam int unsigned INPUT_WIDTH  = 14;
-  localparam int unsigned SOFT_WIDTH   = 4;
   localparam real         CLOCK_PERIOD = 3.0;
   localparam real         SAMPLE_LEAD  = 0.1;
 
@@ -143,6 +145,7 @@ module svk_top_tb;
   int unsigned rx_count;
   bit          rx_tuser;
   int unsigned delivered[NUM_CARRIERS];
+  int unsigned delivered_tuser[NUM_CARRIERS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,6 +157,7 @@ module svk_top_tb;
       if (axis_tlast) begin
         if (rx_count == PACKET_BYTES && 32'(axis_tid) < NUM_CARRIERS) begin
           delivered[axis_tid]++;
+          if (rx_tuser) delivered_tuser[axis_tid]++;
           scoreboard[axis_tid].receive(rx_packet, rx_tuser);
         end else begin
           fail($sformatf("packet of %0d bytes on TID %0d", rx_count, axis_tid));
@@ -365,6 +369,45 @@ module svk_top_tb;
             fail($sformatf("%0d of %0d MER windows within %0d cycles", seen < 0 ? 0 : seen,
                            count, limit));
         end
+        "build": begin
+          int carriers;
+          int input_width;
+          int soft_width;
+          fields = $sscanf(line, "%s %d %d %d", op, carriers, input_width, soft_width);
+          if (carriers != int'(NUM_CARRIERS) || input_width != int'(INPUT_WIDTH) ||
+              soft_width != int'(SOFT_WIDTH))
+            fail($sformatf("scenario for build %0d_%0d_%0d run on build %0d_%0d_%0d", carriers,
+                           input_width, soft_width, NUM_CARRIERS, INPUT_WIDTH, SOFT_WIDTH));
+        end
+        "irq_expect": begin
+          // irq is registered, so it follows a register change one clock later
+          fields = $sscanf(line, "%s %d", op, data);
+          repeat (2) @(posedge clk);
+          @(negedge clk);
+          at_falling_edge = 1'b1;
+          $fdisplay(results_fd, "irq %0b expected %0d %0d", irq, data, cycle);
+          if (irq !== data[0])
+            fail($sformatf("irq %0b, expected %0d", irq, data[0]));
+        end
+        "count_check": begin
+          // A packet that completes during the read may or may not be counted
+          // yet, so the value must lie between the counts before and after.
+          int unsigned count_before;
+          int unsigned count_after;
+          fields = $sscanf(line, "%s %h %d %s", op, address, data, name);
+          count_before = (name == "tuser") ? delivered_tuser[data] : delivered[data];
+          apb_read(address[15:0], rdata, 1'b0);
+          count_after = (name == "tuser") ? delivered_tuser[data] : delivered[data];
+          $fdisplay(results_fd, "count %0d %s 0x%08h %0d %0d %0d", data, name, rdata, count_before,
+                    count_after, cycle);
+          if (rdata + 1 < count_before || rdata > count_after)
+            fail($sformatf("carrier %0d: %s counter 0x%08h, testbench saw %0d to %0d", data,
+                           name, rdata, count_before, count_after));
+        end
+        "expect_tuser": begin
+          fields = $sscanf(line, "%s %d %s", op, address, name);
+          scoreboard[address].load_tuser({test_dir, "/", name});
+        end
         "wait": begin
           fields = $sscanf(line, "%s %d", op, count);
           repeat (count) @(posedge clk);
@@ -399,6 +442,10 @@ module svk_top_tb;
         "identical": begin
           fields = $sscanf(line, "%s %d %d", op, address, data);
           scoreboard[address].identical = data[0];
+        end
+        "gaps": begin
+          fields = $sscanf(line, "%s %d", op, address);
+          scoreboard[address].gaps_allowed = 1'b1;
         end
         "resync": begin
           fields = $sscanf(line, "%s %d", op, address);
@@ -449,10 +496,13 @@ module svk_top_tb;
         if (first_error == "")
           first_error = $sformatf("carrier %0d: %s", c, scoreboard[c].first_error);
       end
-      if (delivered[c] != 0)
+      if (delivered[c] != 0) begin
         $fdisplay(results_fd, "delivered %0d %0d good %0d aligned %0d tuser_before_lock %0d",
                   c, delivered[c], scoreboard[c].good_total, scoreboard[c].good_aligned,
                   scoreboard[c].bad_before_lock);
+        $fdisplay(results_fd, "span %0d %0d %0d %0d %0d", c, scoreboard[c].first_index,
+                  scoreboard[c].next_index, scoreboard[c].tuser_seen, delivered_tuser[c]);
+      end
     end
     $fdisplay(results_fd, "cycles %0d", cycle);
     $fdisplay(results_fd, "adc_samples %0d", adc_samples);
@@ -494,6 +544,7 @@ module svk_top_tb;
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       scoreboard[c] = new(c);
       delivered[c]  = 0;
+      delivered_tuser[c] = 0;
     end
     results_fd = $fopen({test_dir, "/results.txt"}, "w");
     adc_fd     = $fopen({test_dir, "/stimulus.txt"}, "r");

@@ -9,13 +9,20 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
                  dv/top/svk_top_axis_checker.sv \
                  dv/top/svk_top_tb.sv
 
-# Every top-level test shares one testbench build
-TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram
-TOP_OBJ_DIR   := $(BUILD)/top_build
+# Build configuration of each test, NUM_CARRIERS_INPUT_WIDTH_SOFT_WIDTH.
+# Every test of one configuration shares one testbench build.
+TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram \
+                 top_sixteen top_rate_extremes top_irq \
+                 top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5
+TOP_LONG      := top_rate_extremes_long
+TOP_DEFAULT   := 16_14_4
+top_corner_1_12_3_CONFIG  := 1_12_3
+top_corner_2_16_5_CONFIG  := 2_16_5
+top_corner_5_12_5_CONFIG  := 5_12_5
 
 TESTS         += model_framing $(TOP_TESTS)
 
-.PHONY: test-model_framing $(addprefix test-,$(TOP_TESTS))
+.PHONY: test-model_framing $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
 	mkdir -p $(BUILD)/model_framing
@@ -24,23 +31,29 @@ test-model_framing: venv
 # ----------------------------------------------------------------------------
 # One top-level test: model, build, run, verdict, all in $(BUILD)/<name>
 # ----------------------------------------------------------------------------
+top_config = $(or $($(1)_CONFIG),$(TOP_DEFAULT))
+top_words  = $(subst _, ,$(call top_config,$(1)))
+top_obj    = $(BUILD)/top_build_$(call top_config,$(1))
+
 define TOP_TEST_RULE
 test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	mkdir -p $(TOP_OBJ_DIR)
-	flock $(TOP_OBJ_DIR)/.lock $(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps --top-module svk_top_tb \
-	  -Mdir $(TOP_OBJ_DIR)/obj -o Vsvk_top_tb \
+	mkdir -p $(call top_obj,$(1))
+	flock $(call top_obj,$(1))/.lock $(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps \
+	  --top-module svk_top_tb -Mdir $(call top_obj,$(1))/obj -o Vsvk_top_tb \
+	  -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) \
+	  -GINPUT_WIDTH=$(word 2,$(call top_words,$(1))) \
+	  -GSOFT_WIDTH=$(word 3,$(call top_words,$(1))) \
 	  -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED $(1): build"; exit 1; }
 	date +%s.%N > $(BUILD)/$(1)/sim.time
-	$(TOP_OBJ_DIR)/obj/Vsvk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
+	$(call top_obj,$(1))/obj/Vsvk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
 	  > $(BUILD)/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/$(1)/sim.rc
 	date +%s.%N >> $(BUILD)/$(1)/sim.time
 	tail -n 25 $(BUILD)/$(1)/sim.log
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(BUILD)/$(1)
 endef
 
-$(foreach name,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(name))))
-
+$(foreach name,$(TOP_TESTS) $(TOP_LONG),$(eval $(call TOP_TEST_RULE,$(name))))
