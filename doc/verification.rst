@@ -28,8 +28,9 @@ listed in the table below.
        bit-serial descrambler, FIFO deinterleaver, reedsolo decoder) and the
        transmitter self-check
    * - ``dv/model/svk_channel.py``
-     - Root-raised-cosine shaping by direct evaluation of the pulse at every
-       sample time, OQPSK stagger, symbol-rate and timing offset, carrier
+     - Root-raised-cosine shaping at every sample time from a table of the
+       pulse at 4,096 points per symbol with linear interpolation (within
+       1e-7 of the pulse), OQPSK stagger, symbol-rate and timing offset, carrier
        frequency and phase offset, Wiener phase noise, AWGN and quantization
        to INPUT_WIDTH bits at Fs = 333.33 MHz
    * - ``dv/model/svk_filters.py``
@@ -249,6 +250,49 @@ figure is within its limit.
        signal at another frequency and rate
      - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
        packets throughout
+   * - ``top_sixteen``
+     - Sixteen carriers, 79.5 Msym/s in all: BPSK, QPSK and OQPSK, every
+       code rate on at least three carriers, R from 2 to 48 and h from 0 to
+       3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
+       -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
+       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
+       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+     - Every acquisition bin within one bin of the model, three bit-exact
+       packets per carrier in order, steady counters from the first packet to
+       the end, and the counters of every carrier against the scoreboard
+   * - ``top_rate_extremes``
+     - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
+       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+     - Acquisition bins, 8 bit-exact packets on the two fast carriers,
+       carrier and resolver lock of the slow carrier (its decoded code bits
+       satisfy the inner code), counters against the scoreboard
+   * - ``top_rate_extremes_long``
+     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+       test``
+     - The slow carrier's MER over five windows of 2,048 symbols within
+       0.3 dB of the model, two bit-exact packets and its counters
+   * - ``top_irq``
+     - Carrier 0 with a -90 and a 180 degree phase jump, a lost symbol and
+       then no signal, carrier 1 programmed with the wrong code rate,
+       carrier 2 with four packets given 3, 9, 6 and 12 byte errors, carrier
+       3 started with a matched filter over the norm limit
+     - Every event source except OVERRUN raised and checked at ``irq``,
+       IRQ_STATUS and EVENT_PENDING, the -90 degree slip counted once, the
+       uncorrectable packets delivered with TUSER, the exact corrected-byte
+       and uncorrectable counts
+   * - ``top_corner_1_12_3``
+     - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
+       QPSK rate 3/4 carrier at 30 Msym/s
+     - BUILD register, unmapped carrier block, 6 bit-exact packets, steady
+       counters and counters against the scoreboard
+   * - ``top_corner_2_16_5``
+     - Build with 2 carriers, 16-bit input and 5-bit soft decisions, QPSK
+       rate 1/2 and OQPSK rate 2/3
+     - As above, 4 packets per carrier
+   * - ``top_corner_5_12_5``
+     - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
+       1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
+     - As above, 4 packets per carrier, TID 4 delivered
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -258,7 +302,8 @@ three hits, up to seven codeword periods to group slot 0, the 11 periods of
 the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
 codeword period is 27,200 clocks.
 
-Every top-level test runs in ``make test`` from one shared testbench build.
+Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
+with one testbench build per build configuration.
 The figures measured so far are given in section 7.
 
 5. Cover points

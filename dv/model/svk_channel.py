@@ -2,11 +2,17 @@
 # svk_channel.py : pulse shaping, channel impairments and ADC quantization
 # ============================================================================
 
+import functools
+
 import numpy as np
 
 FS = 1e9 / 3.0
 PULSE_SPAN = 12
 CHUNK = 1 << 17
+
+# pulse table points per symbol period; linear interpolation between them is
+# within 1e-7 of the pulse, far below one LSB of any carrier at 12 bits
+TABLE_POINTS = 4096
 
 
 def rrc_pulse(u, rolloff):
@@ -24,22 +30,37 @@ def rrc_pulse(u, rolloff):
     return np.where(edge, edge_value, out)
 
 
+@functools.lru_cache(maxsize=None)
+def pulse_table(rolloff):
+    """Pulse at TABLE_POINTS points per symbol from -(span + 1) to span + 1,
+    and the difference to the next point."""
+    points = np.arange(2 * (PULSE_SPAN + 1) * TABLE_POINTS + 2) / TABLE_POINTS - PULSE_SPAN - 1
+    values = rrc_pulse(points, rolloff)
+    return values[:-1], np.diff(values)
+
+
 def shape(levels, sample_count, symbol_rate, rolloff, timing_offset, delay_symbols=0.0):
     """Waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs, real or
     complex as the levels are."""
+    values, slopes = pulse_table(rolloff)
     out = np.zeros(sample_count, dtype=levels.dtype)
     step = symbol_rate / FS
     for first in range(0, sample_count, CHUNK):
         n = np.arange(first, min(first + CHUNK, sample_count))
         u = n * step - timing_offset - delay_symbols
         base = np.floor(u)
-        fraction = u - base
+        position = (u - base) * TABLE_POINTS
+        index = np.floor(position)
+        weight = position - index
+        index = index.astype(np.int64)
         base = base.astype(np.int64)
         for tap in range(-PULSE_SPAN, PULSE_SPAN + 1):
             k = base + tap
             valid = (k >= 0) & (k < levels.size)
             level = np.where(valid, levels[np.clip(k, 0, levels.size - 1)], 0)
-            out[first:first + n.size] += level * rrc_pulse(fraction - tap, rolloff)
+            # pulse at fraction - tap, a whole number of periods into the table
+            point = index + (PULSE_SPAN + 1 - tap) * TABLE_POINTS
+            out[first:first + n.size] += level * (values[point] + weight * slopes[point])
     return out
 
 

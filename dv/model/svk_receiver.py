@@ -257,18 +257,23 @@ def align(decided, transmitted, modulation, max_delay=64):
     transmitted symbols. Returns (error rate, delay)."""
     best = (1.0, None)
     rotations = [1j ** r for r in range(4)]
+    streams = [decided]
+    if modulation == "OQPSK":
+        # a lock at plus or minus 90 degrees pairs Q of one symbol with I of the next
+        streams.append(decided.imag[:-1] + 1j * decided.real[1:])
     for delay in range(max_delay):
-        received = decided[delay:]
-        length = min(received.size, transmitted.size)
-        if length < 100:
-            break
-        for rotation in rotations:
-            candidate = received[:length] * rotation
-            swapped = np.conj(candidate) * 1j
-            for trial in ([candidate] if modulation == "BPSK" else [candidate, swapped]):
-                errors = np.mean(trial != transmitted[:length])
-                if errors < best[0]:
-                    best = (errors, delay)
+        for stream in streams:
+            received = stream[delay:]
+            length = min(received.size, transmitted.size)
+            if length < 100:
+                return best
+            for rotation in rotations:
+                candidate = received[:length] * rotation
+                swapped = np.conj(candidate) * 1j
+                for trial in ([candidate] if modulation == "BPSK" else [candidate, swapped]):
+                    errors = np.mean(trial != transmitted[:length])
+                    if errors < best[0]:
+                        best = (errors, delay)
     return best
 
 

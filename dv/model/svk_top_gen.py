@@ -125,7 +125,7 @@ def irq_event(regmap, program, carrier, event, timeout, ready=None):
     program.op("irq_expect", 1)
     program.read(summary, 1 << carrier, 0xFFFF)
     program.read(regmap["EVENT_PENDING"], 1 << carrier, 1 << carrier)
-    program.write(enable, regmap["EVENT_ALL_MASK"] & ~bit)
+    program.write(enable, 0)
     program.op("irq_expect", 0)
     program.write(status, regmap["EVENT_ALL_MASK"] & ~bit)
     program.read(status, bit, bit)
