@@ -98,8 +98,12 @@ SR-4. Where no test covers a case yet, the last column says so.
        as a 180 degree slip by the framer.
      - The resolver marks the decoded stream at every re-resolution and the
        framer does not count the polarity change that follows.
-     - ``resolver_hypotheses`` and ``framer_sync``. No top-level slip test
-       yet.
+     - ``resolver_hypotheses`` and ``framer_sync``. At the top level
+       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier,
+       sees the CYCLE_SLIP event and no POLARITY_SLIP event in the 200,000
+       clocks that follow, and then sees POLARITY_SLIP for a 180 degree
+       jump. The slip counters are not compared with the model's slip
+       events.
    * - DR-09
      - major
      - Four restarts in a few microseconds wrap the 2-bit epoch while a

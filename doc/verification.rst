@@ -162,8 +162,8 @@ contains the following parts.
   at an Es/N0 of 18 dB or more and the transmitter adds none.
 * Interrupt checks. For each event the testbench waits until the bit is
   pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
-  event masked, enabled, masked again, after a W1C write of every other bit,
-  enabled again, and after a W1C write of its own bit.
+  event masked, enabled, masked again, after a W1C write of zeros, enabled
+  again, and after a W1C write of its own bit.
 * Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
 * A cycle watchdog, set by the program of every test.
 

@@ -82,11 +82,12 @@ def compose(scenario, settings):
 # ----------------------------------------------------------------------------
 # Files for the testbench
 # ----------------------------------------------------------------------------
-def write_stimulus(path, i, q):
+def write_stimulus(path, i, q, chunk=1 << 20):
     mask = 0xFFFF
     with open(path, "w") as output:
-        lines = [f"{a & mask:04x} {b & mask:04x}" for a, b in zip(i.tolist(), q.tolist())]
-        output.write("\n".join(lines) + "\n")
+        for first in range(0, i.size, chunk):
+            part = zip(i[first:first + chunk].tolist(), q[first:first + chunk].tolist())
+            output.write("".join(f"{a & mask:04x} {b & mask:04x}\n" for a, b in part))
 
 
 def write_packets(path, packets):
@@ -127,7 +128,7 @@ def irq_event(regmap, program, carrier, event, timeout, ready=None):
     program.read(regmap["EVENT_PENDING"], 1 << carrier, 1 << carrier)
     program.write(enable, 0)
     program.op("irq_expect", 0)
-    program.write(status, regmap["EVENT_ALL_MASK"] & ~bit)
+    program.write(status, 0)
     program.read(status, bit, bit)
     program.write(enable, bit)
     program.op("irq_expect", 1)
