@@ -28,8 +28,9 @@ listed in the table below.
        bit-serial descrambler, FIFO deinterleaver, reedsolo decoder) and the
        transmitter self-check
    * - ``dv/model/svk_channel.py``
-     - Root-raised-cosine shaping by direct evaluation of the pulse at every
-       sample time, OQPSK stagger, symbol-rate and timing offset, carrier
+     - Root-raised-cosine shaping at every sample time from a table of the
+       pulse at 4,096 points per symbol with linear interpolation (within
+       1e-7 of the pulse), OQPSK stagger, symbol-rate and timing offset, carrier
        frequency and phase offset, Wiener phase noise, AWGN and quantization
        to INPUT_WIDTH bits at Fs = 333.33 MHz
    * - ``dv/model/svk_filters.py``
@@ -92,16 +93,38 @@ stimulus is seen before the block is blamed.
 ~~~~~~~~~~~~~~~~~
 
 Each top-level test is described by ``dv/tests/cases/<test>.txt``. Global keys
-give the seed, the number of ADC samples, the input width and the RMS level.
-One ``[carrier N]`` section per signal gives its modulation, code rate, symbol
-rate, R, h, roll-off, Es/N0, NCO frequency, carrier frequency offset,
-symbol-rate offset in ppm, carrier phase, timing offset in symbols, phase-noise
-linewidth, the ADC sample at which the signal appears (0 unless given) and
-whether the payload repeats one packet. The ``[sequence]``
-section lists the steps of the test, which the model turns into the operations
-that the testbench executes. The model writes the stimulus, the expected
-packets and the program into the test's build folder, and nothing large is
-committed.
+give the seed, the number of ADC samples, the build (NUM_CARRIERS, INPUT_WIDTH
+and SOFT_WIDTH) and the RMS level. One ``[carrier N]`` section per signal
+gives its modulation, code rate, symbol rate, R, h, roll-off, Es/N0, NCO
+frequency, carrier frequency offset, symbol-rate offset in ppm, carrier phase,
+timing offset in symbols, phase-noise linewidth, the ADC sample at which the
+signal appears (0 unless given) and whether the payload repeats one packet.
+A section can also override the acquisition frames and
+settle items, the MER window and the resolver timeout, program a code rate
+other than the transmitted one, and disturb the channel on purpose with the
+keys below.
+
+.. list-table:: Channel and transmitter disturbances
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``jumps``
+     - Carrier phase steps, as sample and degrees pairs
+   * - ``skip_symbols``
+     - Transmitted symbols left out of the waveform, so the decoded stream
+       loses code bits
+   * - ``off_at``
+     - The carrier is switched off from this sample on
+   * - ``corrupt``
+     - Byte errors put into codewords before interleaving, as packet and
+       byte-count pairs. reedsolo decides whether each codeword stays
+       correctable, and the uncorrectable ones must arrive with TUSER set
+
+The ``[sequence]`` section lists the steps of the test, which the model turns
+into the operations that the testbench executes. The model writes the
+stimulus, the expected packets and the program into the test's build folder,
+and nothing large is committed.
 
 3. Testbench
 ~~~~~~~~~~~~
@@ -122,8 +145,27 @@ contains the following parts.
   in the model's packet list, and every later packet must be the next one,
   bit-exact, with TUSER low. The framer delivers no codeword from the first
   11 periods of its deinterleaver, so no packet with TUSER high is accepted in
-  these high Es/N0 tests. In an identical-payload test every packet must
-  equal the one payload.
+  these high Es/N0 tests, except the packets that the transmitter made
+  uncorrectable, which must arrive in their place with TUSER high. In an
+  identical-payload test every packet must equal the one payload. Where a
+  test disturbs a carrier on purpose, the scoreboard of that carrier accepts
+  lost packets and TUSER packets, and every good packet must still be a
+  transmitted packet later than the one before it.
+* Counter checks. At the end of a test DELIVERED_COUNT must lie between the
+  scoreboard's counts before and after its read, DROPPED_COUNT and
+  OVERRUN_COUNT must be 0, the three lock bits of STATUS must be set, and
+  LOCK_LOSS_COUNT must be 0 where the model loses no lock.
+  CORRECTED_BYTE_COUNT must equal the byte errors that the transmitter put
+  into the packets received, and UNCORRECTABLE_COUNT the TUSER packets
+  received, each plus what the up to three packets still held in the block
+  may add. Between a mark after a carrier's first packet and the end of the
+  test, its overrun, lock-loss, slip, timeout, sync-loss, drop and RS counters
+  must not move, the RS counters only where the model sees no symbol error
+  at an Es/N0 of 18 dB or more and the transmitter adds none.
+* Interrupt checks. For each event the testbench waits until the bit is
+  pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
+  event masked, enabled, masked again, after a W1C write of zeros, enabled
+  again, and after a W1C write of its own bit.
 * Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
 * A cycle watchdog, set by the program of every test.
 
@@ -155,7 +197,10 @@ The properties of the bound checkers are listed in the table below.
      - A packet of carrier c starts only if ``axis_carrier_ready[c]`` was high
        at the previous clock edge
 
-Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
+The testbench takes NUM_CARRIERS, INPUT_WIDTH and SOFT_WIDTH as parameters.
+Each build configuration has one Verilator build, shared by its tests, and a
+scenario names the build that it was written for, which the testbench
+checks. Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
 from random values, and with assertions on. The designers' bound checkers
 (``rtl/svk_checkers.f``) are part of the build.
 
@@ -215,6 +260,49 @@ figure is within its limit.
        acquisition again, the acquisition bin read after the packets is within
        one bin of the model's second acquisition, 6 bit-exact packets, no
        cycle slip, no drop
+   * - ``top_sixteen``
+     - Sixteen carriers, 79.5 Msym/s in all: BPSK, QPSK and OQPSK, every
+       code rate on at least three carriers, R from 2 to 48 and h from 0 to
+       3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
+       -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
+       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
+       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+     - Every acquisition bin within one bin of the model, three bit-exact
+       packets per carrier in order, steady counters from the first packet to
+       the end, and the counters of every carrier against the scoreboard
+   * - ``top_rate_extremes``
+     - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
+       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+     - Acquisition bins, 8 bit-exact packets on the two fast carriers,
+       carrier and resolver lock of the slow carrier (its decoded code bits
+       satisfy the inner code), counters against the scoreboard
+   * - ``top_rate_extremes_long``
+     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+       test``
+     - The slow carrier's MER over five windows of 2,048 symbols within
+       0.3 dB of the model, two bit-exact packets and its counters
+   * - ``top_irq``
+     - Carrier 0 with a -90 and a 180 degree phase jump, a lost symbol and
+       then no signal, carrier 1 programmed with the wrong code rate,
+       carrier 2 with four packets given 3, 9, 6 and 12 byte errors, carrier
+       3 started with a matched filter over the norm limit
+     - Every event source except OVERRUN raised and checked at ``irq``,
+       IRQ_STATUS and EVENT_PENDING, the -90 degree slip counted once, the
+       uncorrectable packets delivered with TUSER, the exact corrected-byte
+       and uncorrectable counts
+   * - ``top_corner_1_12_3``
+     - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
+       QPSK rate 3/4 carrier at 30 Msym/s
+     - BUILD register, unmapped carrier block, 6 bit-exact packets, steady
+       counters and counters against the scoreboard
+   * - ``top_corner_2_16_5``
+     - Build with 2 carriers, 16-bit input and 5-bit soft decisions, QPSK
+       rate 1/2 and OQPSK rate 2/3
+     - As above, 4 packets per carrier
+   * - ``top_corner_5_12_5``
+     - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
+       1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
+     - As above, 4 packets per carrier, TID 4 delivered
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -224,7 +312,8 @@ three hits, up to seven codeword periods to group slot 0, the 11 periods of
 the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
 codeword period is 27,200 clocks.
 
-Every top-level test runs in ``make test`` from one shared testbench build.
+Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
+with one testbench build per build configuration.
 The figures measured so far are given in section 7.
 
 5. Cover points

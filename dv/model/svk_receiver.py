@@ -115,6 +115,7 @@ class CarrierLoop:
         self.lock_item = None
         self.timer = None
         self.request = False
+        self.lock_losses = 0
 
     def preload(self, cycles):
         self.frequency = cycles
@@ -173,6 +174,7 @@ class CarrierLoop:
                         self.lock_item = self.items
                 elif self.locked and mean < loops.lock_threshold / 2:
                     self.locked = False
+                    self.lock_losses += 1
                     self.held = True
                 self.lock_sum = 0.0
                 self.lock_count = 0
@@ -277,18 +279,23 @@ def align(decided, transmitted, modulation, max_delay=64):
     transmitted symbols. Returns (error rate, delay)."""
     best = (1.0, None)
     rotations = [1j ** r for r in range(4)]
+    streams = [decided]
+    if modulation == "OQPSK":
+        # a lock at plus or minus 90 degrees pairs Q of one symbol with I of the next
+        streams.append(decided.imag[:-1] + 1j * decided.real[1:])
     for delay in range(max_delay):
-        received = decided[delay:]
-        length = min(received.size, transmitted.size)
-        if length < 100:
-            break
-        for rotation in rotations:
-            candidate = received[:length] * rotation
-            swapped = np.conj(candidate) * 1j
-            for trial in ([candidate] if modulation == "BPSK" else [candidate, swapped]):
-                errors = np.mean(trial != transmitted[:length])
-                if errors < best[0]:
-                    best = (errors, delay)
+        for stream in streams:
+            received = stream[delay:]
+            length = min(received.size, transmitted.size)
+            if length < 100:
+                return best
+            for rotation in rotations:
+                candidate = received[:length] * rotation
+                swapped = np.conj(candidate) * 1j
+                for trial in ([candidate] if modulation == "BPSK" else [candidate, swapped]):
+                    errors = np.mean(trial != transmitted[:length])
+                    if errors < best[0]:
+                        best = (errors, delay)
     return best
 
 
@@ -310,6 +317,7 @@ class ModelRun:
         self.acquisitions = acquisition["acquisitions"]
         self.decided = np.array(self.carrier.decisions)
         self.lock_item = self.carrier.lock_item
+        self.lock_losses = self.carrier.lock_losses
 
     def mer_windows(self, count):
         """MER over the first count complete windows that start after lock."""
