@@ -362,9 +362,10 @@ from the transform applied to the symbols, never from the unit.
    * - ``make test-resolver_hypotheses``
      - 16 carriers, every rate, map and phase of BPSK, QPSK and OQPSK, slips,
        flips, a timeout case, every rate at its setting of section 4 with
-       code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK), and
+       code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK),
        pull-in cases whose constellation turns four times while carrier lock
-       is low
+       is low, and cases that lose carrier lock for two windows while the
+       constellation turns by 90 degrees
      - Lock, map and phase, no slip or timeout where none is due, no lock
        while carrier lock is low, resolution marks, the last 800 code bits
    * - ``make test-resolver_hypotheses_corner``

@@ -65,6 +65,27 @@ def check_change(case, got, lock_m, phase):
     return None
 
 
+def check_dropout(case, got, lock_m, phase):
+    """A lock lost with carrier lock and taken again on another map: one mark,
+    on the first code bit sent after the new lock, old map before it and new
+    map from it on, each run starting at a window decision."""
+    marks = [j for j, (_, _, t) in enumerate(got) if t]
+    if len(marks) != 1:
+        return "%d resolution changes, want one" % len(marks)
+    j = marks[0]
+    old = expected_bits(case, case["map_before"], phase)
+    new = expected_bits(case, lock_m, phase)
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    first = [n for n in range(window + length, len(old), window) if matches(got[:SIDE_BITS], old, n)]
+    if not first or j < SIDE_BITS or not matches(got[:j], old, first[0]):
+        return "code bits before the mark are not one run of map %d" % case["map_before"]
+    after = [m for m in range(window + length, len(new), window) if matches(got[j:], new, m)]
+    if not after or after[0] < case["relock_symbols"] * 2:
+        return "code bits from the mark on are not one run of map %d after carrier lock" % lock_m
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--plan", required=True)
@@ -124,7 +145,10 @@ def main():
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
         if ev["UNLOCKED_RISE"]:
             failures.append(name + ": %d locks while carrier recovery was out of lock" % ev["UNLOCKED_RISE"])
-        fault = check_change(case, got, m, phase)
+        if case["kind"] == "dropout":
+            fault = check_dropout(case, got, m, phase)
+        else:
+            fault = check_change(case, got, m, phase)
         if fault:
             failures.append(name + ": " + fault)
         elif case["kind"] == "slip":

@@ -146,6 +146,12 @@ def main():
         cases.append({"kind": "pullin", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
                       **settings[rate]})
 
+    # carrier lock lost for two windows while the constellation turns by 90
+    # degrees: the resolver unlocks and locks again on the new map, no slip
+    for rate, name in [("1/2", "I"), ("3/4", "RS")]:
+        cases.append({"kind": "dropout", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
+                      "turn": "R", **settings[rate]})
+
     # carriers run their cases one after the other, restarted between cases
     per_carrier = [[] for _ in range(args.carriers)]
     for k, case in enumerate(cases):
@@ -162,7 +168,7 @@ def main():
             timeout = TIMEOUT_SYMBOLS if case["kind"] == "timeout" else NO_TIMEOUT
             window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
             threshold, margin = THRESHOLD[rate], MARGIN
-            if case["kind"] in ("operating", "pullin"):
+            if case["kind"] in ("operating", "pullin", "dropout"):
                 window, threshold, margin = case["window_log2"], case["threshold"], case["margin"]
                 timeout = RATE_TIMEOUT
             if case["kind"] == "pullin":
@@ -207,6 +213,18 @@ def main():
                                segment=segment)
                 case["unlocked_symbols"] = 4 * segment
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
+            elif case["kind"] == "dropout":
+                segment = (1 << window) // 2
+                g1 = compose(case["transform"] + [case["turn"]])
+                syms = symbols(rate_rng, mod, rate, case["offset"], 12 << window, [g0] * 5 + [g1], None,
+                               args.soft_width, segment=segment)
+                case["unlocked_symbols"] = 5 * segment
+                case["relock_symbols"] = 7 * segment
+                case["map_before"] = rm.expected_map(case["transform"][0], bpsk)
+                probe = (3, -6)
+                out = g1(*probe)
+                case["map"] = [m for m, f in enumerate(rm.MAPS)
+                               if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
             elif case["kind"] == "timeout":
                 n_bits = 4000
                 values = rm.vm.quantize(1.0 - 2.0 * rng.integers(0, 2, n_bits) +
@@ -225,6 +243,10 @@ def main():
                 if case["kind"] == "flip" and k == len(syms) // 2:
                     lines.append("3 %d 0 0 0 0 0 0" % c)
                 if case["kind"] == "pullin" and k == case["unlocked_symbols"]:
+                    lines.append("4 %d 1 0 0 0 0 0" % c)
+                if case["kind"] == "dropout" and k == case["unlocked_symbols"]:
+                    lines.append("4 %d 0 0 0 0 0 0" % c)
+                if case["kind"] == "dropout" and k == case["relock_symbols"]:
                     lines.append("4 %d 1 0 0 0 0 0" % c)
                 lines.append("1 %d %d %d 0 0 0 0" % (c, i, q))
         streams.append(lines)
