@@ -63,11 +63,12 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 
 Per carrier the flops hold the code bit count, the position in the period,
 two 50-bit histories, the sweep best, the hypothesis, lock, current weight,
-timeout count, two steady flags and the pending resolution change and flip,
-about 200 bits.
+timeout count, three steady flags and the pending resolution change and
+flip, about 200 bits.
 
 The steady flags are kept at s3, where the carrier lock is sampled. The open
 flag is set by the first code bit of a window when carrier recovery is locked
 and cleared by any later bit of the window seen out of lock. The first bit of
 the next window copies it into the closed flag, which the decision L - 1 bits
-later reads.
+later reads. The held flag records whether the last decision was on a steady
+window and left the carrier locked, and a slip event needs it.

@@ -5,8 +5,8 @@ svk_resolver turns each carrier's soft symbols into a serial stream of soft
 code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
 the puncturing phase by counting hard-decision syndrome weights for every
 hypothesis over a window of code bits, locks on the lightest one, and watches
-the weight of the hypothesis in use to detect cycle slips. It locks only on
-windows received while carrier recovery is locked, so the turning
+the weight of the hypothesis in use to detect cycle slips. Slips are counted
+only on windows received while carrier recovery is locked, so the turning
 constellation of a carrier loop in pull-in never counts as a slip. The 180
 degree ambiguity is left to the framer. The unit holds one context per carrier
 and processes symbols of all carriers interleaved.
@@ -155,19 +155,14 @@ or more. The rules below apply at that bit, in order.
    * - State
      - Condition
      - Action
-   * - locked
-     - window not steady
-     - unlock, no event
-   * - unlocked
-     - window not steady
-     - no change
    * - unlocked
      - best valid
      - lock on the best hypothesis
    * - locked
      - current hypothesis not valid
-     - slip event, then switch to the best hypothesis if it is valid,
-       otherwise unlock
+     - slip event if the window is steady and the decision before it was on
+       a steady window and left the carrier locked, then switch to the best
+       hypothesis if it is valid, otherwise unlock
    * - locked
      - best leads current
      - switch to the best hypothesis, no event
@@ -178,12 +173,14 @@ or more. The rules below apply at that bit, in order.
 A decision takes effect from the code bit after the one at which it is made.
 After a restart the carrier is unlocked with hypothesis 0.
 
-A cycle slip is a slip event of the table, which needs a locked carrier, so
-re-resolutions during pull-in are never slips. After a start the carrier stays
-unlocked until the first steady window whose best hypothesis is valid. Every
-later re-resolution of a locked carrier is either a slip event (the
-hypothesis in use failed the threshold) or a switch to a leading hypothesis,
-which is not counted.
+A cycle slip is a slip event of the table. The resolver locks and re-resolves
+whether or not carrier recovery is locked, so that decoding never waits for
+the lock detector. A re-resolution counts as a slip only once the hypothesis
+in use has been held through a steady window. Re-resolutions during pull-in,
+before the first such lock after a start or after a loss of carrier lock, and
+on the first steady window after it, whose hypothesis still comes from
+pull-in, are not slips. Every re-resolution marks the stream as section 5
+states, counted or not. A switch to a leading hypothesis is never counted.
 
 A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
 7/8, and one hard-decision error adds several ones under the right one, so the
@@ -309,7 +306,7 @@ pulses in the clock after the code bit that raises them.
    * - resolver_regs_hypothesis[c]
      - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
    * - resolver_regs_slip[c]
-     - cycle slip: the hypothesis of a locked carrier failed the threshold in a steady window
+     - cycle slip: the hypothesis of a locked carrier failed the threshold (section 4)
    * - resolver_regs_timeout[c]
      - resolver_timeout symbols passed under carrier lock without lock
    * - resolver_acq_request[c]
@@ -366,8 +363,8 @@ from the transform applied to the symbols, never from the unit.
        pull-in cases whose constellation turns four times while carrier lock
        is low, and cases that lose carrier lock for two windows while the
        constellation turns by 90 degrees
-     - Lock, map and phase, no slip or timeout where none is due, no lock
-       while carrier lock is low, resolution marks, the last 800 code bits
+     - Lock, map and phase, no slip event or timeout where none is due,
+       resolution marks, the last 800 code bits
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above

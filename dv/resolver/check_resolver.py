@@ -66,9 +66,9 @@ def check_change(case, got, lock_m, phase):
 
 
 def check_dropout(case, got, lock_m, phase):
-    """A lock lost with carrier lock and taken again on another map: one mark,
-    on the first code bit sent after the new lock, old map before it and new
-    map from it on, each run starting at a window decision."""
+    """A turn while carrier lock is low: one mark, on the first code bit after
+    the re-resolution, old map before it and new map from it on, each run
+    starting at a window decision."""
     marks = [j for j, (_, _, t) in enumerate(got) if t]
     if len(marks) != 1:
         return "%d resolution changes, want one" % len(marks)
@@ -81,8 +81,8 @@ def check_dropout(case, got, lock_m, phase):
     if not first or j < SIDE_BITS or not matches(got[:j], old, first[0]):
         return "code bits before the mark are not one run of map %d" % case["map_before"]
     after = [m for m in range(window + length, len(new), window) if matches(got[j:], new, m)]
-    if not after or after[0] < case["relock_symbols"] * 2:
-        return "code bits from the mark on are not one run of map %d after carrier lock" % lock_m
+    if not after or after[0] < case["unlocked_symbols"] * 2:
+        return "code bits from the mark on are not one run of map %d after the turn" % lock_m
     return None
 
 
@@ -106,7 +106,7 @@ def main():
                 state[(int(w[1]), int(w[2]))] = tuple(int(x) for x in w[3:6])
             elif w[0] == "EMIT":
                 emitted[(int(w[1]), int(w[2]))].append(tuple(int(x) for x in w[3:6]))
-            elif w[0] in ("SLIP", "TIMEOUT", "FLIP", "UNLOCKED_RISE"):
+            elif w[0] in ("SLIP", "TIMEOUT", "FLIP"):
                 events[(int(w[1]), int(w[2]))][w[0]] += 1
             elif w[0] == "END":
                 tb_errors = int(w[1])
@@ -143,10 +143,11 @@ def main():
         want_slips = 1 if case["kind"] == "slip" else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
-        if ev["UNLOCKED_RISE"]:
-            failures.append(name + ": %d locks while carrier recovery was out of lock" % ev["UNLOCKED_RISE"])
         if case["kind"] == "dropout":
             fault = check_dropout(case, got, m, phase)
+        elif case["kind"] == "pullin":
+            # re-resolutions in pull-in mark the stream; the tail check covers the end
+            fault = None
         else:
             fault = check_change(case, got, m, phase)
         if fault:

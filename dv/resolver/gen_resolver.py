@@ -140,14 +140,13 @@ def main():
                               "transform": [name], **settings[rate]})
 
     # carrier pull-in: the constellation turns by 90 degrees four times while
-    # carrier recovery is out of lock, then stays; no lock before carrier lock,
-    # and no slip or timeout
+    # carrier recovery is out of lock, then stays; no slip event and no timeout
     for rate, name in [("1/2", "R"), ("3/4", "S"), ("7/8", "I")]:
         cases.append({"kind": "pullin", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
                       **settings[rate]})
 
     # carrier lock lost for two windows while the constellation turns by 90
-    # degrees: the resolver unlocks and locks again on the new map, no slip
+    # degrees: the resolver takes the new map without a slip event
     for rate, name in [("1/2", "I"), ("3/4", "RS")]:
         cases.append({"kind": "dropout", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
                       "turn": "R", **settings[rate]})

@@ -63,20 +63,19 @@ module tb_svk_resolver;
   //   3 flip     c
   //   4 carrier  c lock
   // ==========================================================================
-  int                        line_kind          [           $];
-  int                        line_carrier       [           $];
-  int                        line_field         [           $] [6];
-  int                        line_index;
-  int                        generation         [NUM_CARRIERS];
-  longint                    cycle;
-  longint                    max_cycles;
-  int                        ready_percent;
-  int                        valid_percent;
-  int                        seed;
-  int                        errors;
-  int                        log_fd;
-  logic                      stimulus_done;
-  logic   [NUM_CARRIERS-1:0] lock_previous = '0;
+  int     line_kind     [           $];
+  int     line_carrier  [           $];
+  int     line_field    [           $] [6];
+  int     line_index;
+  int     generation    [NUM_CARRIERS];
+  longint cycle;
+  longint max_cycles;
+  int     ready_percent;
+  int     valid_percent;
+  int     seed;
+  int     errors;
+  int     log_fd;
+  logic   stimulus_done;
 
   initial begin
     string path;
@@ -183,12 +182,6 @@ module tb_svk_resolver;
                   int'(resolver_viterbi_item.value), resolver_viterbi_item.position,
                   resolver_viterbi_item.resolution_change);
       end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (resolver_regs_lock[c] && !lock_previous[c] && !carrier_resolver_lock[c]) begin
-          $fdisplay(log_fd, "UNLOCKED_RISE %0d %0d", c, generation[c]);
-        end
-      end
-      lock_previous <= resolver_regs_lock;
       if (resolver_acq_request != resolver_regs_timeout) begin
         errors++;
         $display("acquisition request differs from the timeout event");

@@ -83,16 +83,7 @@ module svk_resolver_checker
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
-    // Lock and slips only on windows decided under carrier lock
-    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_lock[c] && !$past(
-        resolver_regs_lock[c]
-    ) && !$past(
-        regs_restart[c]
-    ) |-> $past(
-        carrier_resolver_lock[c]
-    ))
-    else $error("carrier %0d locked while carrier recovery was out of lock", c);
-
+    // Slips only on windows decided under carrier lock
     assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] |-> $past(
         carrier_resolver_lock[c]
     ) && $past(

@@ -234,6 +234,7 @@ module svk_resolver_select
   logic            [      NUM_CARRIERS-1:0]                   steady_open;
   logic            [      NUM_CARRIERS-1:0]                   steady_closed;
   logic                                                       steady_s3;
+  logic            [      NUM_CARRIERS-1:0]                   steady_held;
   logic            [      NUM_CARRIERS-1:0]                   locked;
   logic            [      NUM_CARRIERS-1:0]                   ever_locked;
   svk_hypothesis_t [      NUM_CARRIERS-1:0]                   hypothesis;
@@ -285,17 +286,18 @@ module svk_resolver_select
                           (lead_count > margin_limit_s3);
 
   // A window with a code bit seen while carrier recovery was out of lock is
-  // pull-in. Its decision drops a held lock without a slip event and never
-  // locks, so re-resolutions before the first steady window are not slips.
+  // pull-in, and so is the first steady window after it, because its
+  // hypothesis still comes from pull-in. A failed hypothesis there is
+  // re-resolved like a slip but raises no event. Lock itself does not wait
+  // for carrier lock, to keep decoding where the lock detector cannot reach
+  // its threshold.
   always_comb begin
     take_best = 1'b0;
     lose_lock = 1'b0;
     slip_s3   = 1'b0;
     if (decide_s3) begin
-      if (!steady_s3) begin
-        lose_lock = locked_s3;
-      end else if (locked_s3 && over_threshold) begin
-        slip_s3   = 1'b1;
+      if (locked_s3 && over_threshold) begin
+        slip_s3   = steady_s3 && steady_held[carrier_s3];
         take_best = best_valid;
         lose_lock = !best_valid;
       end else if (locked_s3) begin
@@ -356,6 +358,7 @@ module svk_resolver_select
         change_pending[c] <= 1'b0;
         steady_open[c]    <= 1'b0;
         steady_closed[c]  <= 1'b0;
+        steady_held[c]    <= 1'b0;
       end else if (regs_restart[c]) begin
         locked[c]         <= 1'b0;
         ever_locked[c]    <= 1'b0;
@@ -365,7 +368,11 @@ module svk_resolver_select
         change_pending[c] <= 1'b0;
         steady_open[c]    <= 1'b0;
         steady_closed[c]  <= 1'b0;
+        steady_held[c]    <= 1'b0;
       end else if (here) begin
+        if (decide_s3) begin
+          steady_held[c] <= steady_s3 && locked_next;
+        end
         if (bit_s3.sweep_first) begin
           steady_closed[c] <= steady_open[c];
           steady_open[c]   <= carrier_locked_s3;
