@@ -6,8 +6,10 @@ Every RAM of the block is an instance of one of two wrappers,
 port). Each wrapper has two views. The behavioural view is the default and is
 what simulation, lint and the elaboration check read. The synthesis scripts
 define ``SVK_ASAP7_MACROS``, which maps every array of more than 4,096 bits
-onto ASAP7 macros. Arrays of 4,096 bits or less are flops in both views. The
-two views behave identically at the wrapper ports, including the
+onto ASAP7 macros. Arrays of 4,096 bits or less are flops in both views unless
+the instance sets FORCE_MACROS, which places a smaller array on macros in the
+synthesis view where the macros take less area than the flops (section 6).
+The two views behave identically at the wrapper ports, including the
 read-during-write bypass.
 
 1. Wrapper behaviour
@@ -57,8 +59,10 @@ The width can also be split in two parts: whole columns of one macro type
 for the lower bits, and the remaining upper bits as a second array with its
 own type and fold. Both parts share the address and the read register timing.
 
-The type, fold and split are chosen at elaboration. ``svk_ram_1r1w`` uses the
-1R1W register-file macros and ``svk_ram_1rw`` the single-port macros. For each
+The type, fold and split are chosen at elaboration by the functions of
+``svk_ram_pkg``, which both wrappers share with the macro table below.
+``svk_ram_1r1w`` uses the 1R1W register-file macros and ``svk_ram_1rw`` the
+single-port macros. For each
 part the wrapper picks, among the types of its class and the folds that fit one
 macro word, the least total footprint,
 ROWS x COLUMNS x (x + 4 um) x (y + 4 um), where x by y is the macro outline in
@@ -169,7 +173,7 @@ halo because many small macros cost more floor than their cell area suggests.
      - 150.3
 
 The table below applies the rule to the arrays of more than 4,096 bits in the
-default build.
+default build and to the arrays that set FORCE_MACROS.
 
 .. list-table:: Mappings of the default build
    :header-rows: 1
@@ -215,6 +219,10 @@ default build.
      - 1 and 64
      - 32 x 1 ``fakeregfile_128x64`` for 64 bits, 1 ``fakeregfile_64x64``
        for the last bit
+   * - Viterbi release banks (FORCE_MACROS)
+     - 512 x 2
+     - 16
+     - 1 ``fakeregfile_32x46``
    * - Deinterleaver
      - 17,952 x 8
      - 1
@@ -223,6 +231,14 @@ default build.
      - 6,528 x 8
      - 8
      - 7 x 1 ``fakeregfile_128x64``
+   * - RS final syndromes (FORCE_MACROS)
+     - 32 x 128
+     - 1
+     - 1 x 3 ``fakeregfile_32x46``
+   * - RS running syndromes (FORCE_MACROS)
+     - 16 x 128
+     - 1
+     - 1 x 3 ``fakeregfile_32x46``
    * - Output packet buffers
      - 6,016 x 8
      - 8
@@ -231,9 +247,25 @@ default build.
 No macro is wider than 256 bits, and no 1R1W macro wider than 64, so the wide
 and shallow windows need many narrow macros with half their words unused.
 Folding a wide word over several macro rows would need more than one clock per
-access, so the wrappers do not do it. The default build uses 242 macros.
+access, so the wrappers do not do it. With the forced arrays of section 6
+the default build uses 249 macros.
 
-3. Macro ports and models
+3. Macro input drive
+~~~~~~~~~~~~~~~~~~~~
+
+Before placement no net is buffered, and a macro input pin loads its driver
+with 5 fF. A write mask shared by every row of the 16,384 x 11 Viterbi input
+buffer drove 352 pins and took 11 ns. When an array has more than one row or a
+fold, the wrapper therefore gates every write address, read address, write
+data and mask bit with the select of its own row and lane. Each row then has
+drivers of its own, the shared address and data nets fan out to gates that
+synthesis buffers, and idle rows see no toggling. The heaviest remaining net
+is a folded lane mask, which drives one lane of one row (at most 32 pins).
+An array of one row and no fold takes the ports directly. Its enables and
+addresses still drive every column, which is 51 pins for the matched-filter
+windows.
+
+4. Macro ports and models
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The liberty files give the pins and the read timing. The single-port macros
@@ -253,7 +285,7 @@ file read in the clock of a write to the same word returns the old word, as
 the behavioural view does for BYPASS = 0. These files are read only by
 simulation and are not part of rtl/svk_demod.f.
 
-4. Bypass
+5. Bypass
 ~~~~~~~~~
 
 The read-during-write bypass of ``svk_ram_1r1w`` sits outside both views. When
@@ -261,7 +293,93 @@ BYPASS = 1 and a read and a write of the same address meet in one clock, the
 wrapper registers the write data and selects it at the read port, so the
 macro's own answer for that read is never used.
 
-5. FIFO
+6. Arrays near the flop limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis puts a flop array at about 0.8 um^2 a bit (the 1,024-bit Viterbi
+release banks took 822 um^2), while a register-file macro with its halo takes
+210 to 465 um^2. Every array of 1,024 to 8,192 bits in the default build is
+listed below with its placement. Macro footprints follow the rule of section
+2 and flop areas use 0.8 um^2 a bit. Constant tables (sine, CIC gain and
+ratio tables) are not listed because they synthesize to logic.
+
+.. list-table:: Arrays of 1,024 to 8,192 bits, default build
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Bits
+     - Placement
+     - Flops (um^2)
+     - Macros (um^2)
+   * - Resolver counts
+     - 128 x 60
+     - 7,680
+     - 1 ``fakeregfile_128x64``, over the limit
+     - 6,144
+     - 465
+   * - FFT delay line, third stage
+     - 128 x 36
+     - 4,608
+     - 1 ``fakeregfile_128x64``, over the limit
+     - 3,686
+     - 465
+   * - RS final syndromes
+     - 32 x 128
+     - 4,096
+     - 3 ``fakeregfile_32x46``, FORCE_MACROS
+     - 3,277
+     - 629
+   * - Carrier context, back half (``u_back_ram``)
+     - 16 x 209
+     - 3,344
+     - flops
+     - 2,675
+     - 1,048
+   * - FFT delay line, fourth stage
+     - 64 x 36
+     - 2,304
+     - flops
+     - 1,843
+     - 396
+   * - RS running syndromes
+     - 16 x 128
+     - 2,048
+     - 3 ``fakeregfile_32x46``, FORCE_MACROS
+     - 1,638
+     - 629
+   * - Timing sample history (``u_window_ram``)
+     - 16 x 96
+     - 1,536
+     - flops
+     - 1,229
+     - 605
+   * - Carrier context, front half (``u_front_ram``)
+     - 16 x 89
+     - 1,424
+     - flops
+     - 1,139
+     - 419
+   * - Timing Gardner history (``u_history_ram``)
+     - 16 x 64
+     - 1,024
+     - flops
+     - 819
+     - 396
+   * - Viterbi release banks
+     - 512 x 2
+     - 1,024
+     - 1 ``fakeregfile_32x46`` (fold 16), FORCE_MACROS
+     - 819
+     - 210
+
+The RS decoder places both syndrome arrays on macros from 2,048 bits up, so
+builds of eight carriers or more use them. The carrier, timing and FFT arrays
+that stay in flops would each be smaller on macros. Their owners decide,
+because a macro adds a placement obstruction and a fixed read delay of
+218 ps at the slow corner.
+
+7. FIFO
 ~~~~~~~
 
 ``svk_fifo`` is a flop FIFO with a combinational output from its storage. It
@@ -269,7 +387,7 @@ must stay within 4,096 bits, since it has no macro view. ``flush`` empties it
 at the end of the clock and discards a push in the same clock. A pop accepted
 in a flush clock delivers the head item as usual.
 
-6. Verification
+8. Verification
 ~~~~~~~~~~~~~~~
 
 The bound checker of ``svk_fifo`` asserts the level bounds, the ready and
@@ -286,8 +404,9 @@ stalls. The RAM checkers assert the address range. The table lists the tests.
      - Depths 1, 2, 5 and 8 under random push, pop and flush with a queue
        scoreboard, resets in mid-traffic, random initial state
    * - ``common_ram``
-     - Twelve shapes of both wrappers, ten of them over 4,096 bits, with
-       folded and split mappings and non-power-of-two depths. Random traffic with
+     - Thirteen shapes of both wrappers, ten of them over 4,096 bits and one
+       below it with FORCE_MACROS, with folded, split and multi-row mappings
+       and non-power-of-two depths. Random traffic with
        same-address read and write, read data checked every clock against a
        model in each view, the read traces of the two views compared and the
        chosen tiling checked against the rule above

@@ -15,9 +15,11 @@ busy bits), so ``framer_rs_ready`` depends only on these flags and the
 presented item. The byte is registered and, in the next clock, written to the
 codeword buffer and folded into the carrier's sixteen syndromes by a Horner
 step (S_i times alpha^i plus the byte, constant multipliers). The running
-syndromes are flops, 128 bits per carrier, so consecutive bytes of one
-carrier need no forwarding. At byte 203 the final syndromes are written to a
-syndrome store and the codeword enters the queue.
+syndromes, 128 bits per carrier, sit in a 1R1W array that is read in the
+clock in which the byte is accepted and written back in the next one. A byte
+of the same carrier accepted in that next clock reads through the wrapper's
+bypass. At byte 203 the final syndromes are written to a syndrome store and
+the codeword enters the queue.
 
 2. Memories
 ~~~~~~~~~~~
@@ -33,6 +35,9 @@ The table lists the memories of the decoder.
    * - Codeword buffer
      - NUM_CARRIERS x 2 x 204 bytes, ``svk_ram_1r1w``
      - Written by the input stage, read by the packet read-out
+   * - Running syndromes
+     - NUM_CARRIERS words of 128 bits, ``svk_ram_1r1w`` with bypass
+     - Read at byte acceptance, written back in the next clock
    * - Syndrome store
      - NUM_CARRIERS x 2 words of 128 bits, ``svk_ram_1r1w``
      - Written at codeword completion, read by Berlekamp-Massey
@@ -40,7 +45,10 @@ The table lists the memories of the decoder.
      - 2 x NUM_CARRIERS entries of carrier, epoch and half, flops
      - Codeword order into the chain
 
-The queue has one entry per buffer half, so it never overflows. A restart
+Both syndrome arrays are placed on register-file macros from 2,048 bits up
+(eight carriers or more), where three 32 x 46 macros take less than a third
+of the area of the flops. The queue has one entry per buffer half, so it
+never overflows. A restart
 clears the valid bits of the carrier's entries in one clock, and the head
 skips entries without a valid bit.
 

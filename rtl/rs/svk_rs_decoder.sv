@@ -34,6 +34,15 @@ module svk_rs_decoder
   localparam int unsigned BUFFER_ADDRESS_BITS = $clog2(BUFFER_DEPTH);
   localparam int unsigned LAST_INDEX = CODEWORD_BYTES - 1;
 
+  // Syndrome storage goes on macros from half the flop limit up. Flops cost
+  // about 0.8 um^2 a bit against 629 um^2 for the three register-file macros
+  // with their halo. The default build holds 2,048 running and exactly 4,096
+  // final syndrome bits.
+  localparam int unsigned SYNDROME_BITS = $bits(svk_rs_syndromes_t);
+  localparam int unsigned MACRO_MIN_BITS = svk_ram_pkg::FLOP_LIMIT_BITS / 2;
+  localparam bit RUNNING_MACROS = (NUM_CARRIERS * SYNDROME_BITS >= MACRO_MIN_BITS);
+  localparam bit SYNDROME_MACROS = (SLOT_COUNT * SYNDROME_BITS >= MACRO_MIN_BITS);
+
   typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
 
   // Carrier numbers above the build's count never occur
@@ -130,18 +139,18 @@ module svk_rs_decoder
   // ==========================================================================
   // Stage A: syndromes and codeword buffer write
   // ==========================================================================
-  logic                                 valid_a;
-  svk_tag_t                             tag_a;
-  logic                                 half_a;
-  svk_rs_position_t                     index_a;
-  logic              [             7:0] data_a;
-  logic                                 first_a;
-  logic                                 live_a;
-  logic                                 last_a;
-  carrier_index_t                       carrier_a;
+  logic                    valid_a;
+  svk_tag_t                tag_a;
+  logic                    half_a;
+  svk_rs_position_t        index_a;
+  logic              [7:0] data_a;
+  logic                    first_a;
+  logic                    live_a;
+  logic                    last_a;
+  carrier_index_t          carrier_a;
 
-  svk_rs_syndromes_t [NUM_CARRIERS-1:0] syndromes;
-  svk_rs_syndromes_t                    syndromes_next_a;
+  svk_rs_syndromes_t       syndromes_a;
+  svk_rs_syndromes_t       syndromes_next_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,17 +180,28 @@ module svk_rs_decoder
       if (first_a) begin
         syndromes_next_a[root] = data_a;
       end else begin
-        syndromes_next_a[root] = gf_multiply(syndromes[carrier_a][root], SYNDROME_ROOTS[root]) ^
-            data_a;
+        syndromes_next_a[root] = gf_multiply(syndromes_a[root], SYNDROME_ROOTS[root]) ^ data_a;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (live_a) begin
-      syndromes[carrier_a] <= syndromes_next_a;
-    end
-  end
+  // Running syndromes per carrier, read when a byte is accepted and written
+  // back in stage A. The next byte of the same carrier reads in the clock of
+  // that write and takes the written word from the bypass.
+  svk_ram_1r1w #(
+      .DEPTH       (NUM_CARRIERS),
+      .WIDTH       ($bits(svk_rs_syndromes_t)),
+      .BYPASS      (1'b1),
+      .FORCE_MACROS(RUNNING_MACROS)
+  ) u_running_syndromes (
+      .clk          (clk),
+      .write_enable (live_a),
+      .write_address(carrier_a),
+      .write_data   (syndromes_next_a),
+      .read_enable  (input_take),
+      .read_address (input_carrier),
+      .read_data    (syndromes_a)
+  );
 
   logic                           buffer_write;
   logic [BUFFER_ADDRESS_BITS-1:0] buffer_write_address;
@@ -207,13 +227,7 @@ module svk_rs_decoder
       .read_data    (buffer_read_data)
   );
 
-  // Final syndromes per buffer half. Flops cost about 0.8 um^2 a bit against
-  // 629 um^2 for the three register-file macros with their halo, so from half
-  // the flop limit up (the default build holds exactly 4,096 bits) the store
-  // is placed on macros.
-  localparam int unsigned SYNDROME_STORE_BITS = SLOT_COUNT * $bits(svk_rs_syndromes_t);
-  localparam bit SYNDROME_MACROS = (SYNDROME_STORE_BITS >= svk_ram_pkg::FLOP_LIMIT_BITS / 2);
-
+  // Final syndromes per buffer half
   logic                              syndrome_read;
   logic              [SLOT_BITS-1:0] syndrome_read_address;
   svk_rs_syndromes_t                 syndrome_read_data;

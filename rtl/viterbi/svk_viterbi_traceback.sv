@@ -174,10 +174,13 @@ module svk_viterbi_traceback
   assign release_write = trace_valid && (trace_index >= job_length - job_release);
   assign release_index = RELEASE_INDEX_BITS'(job_length - 1'b1 - trace_index);
 
+  // The 1,024-bit banks take one folded register-file macro, about a quarter
+  // of their area in flops
   svk_ram_1r1w #(
-      .DEPTH (RELEASE_BANKS * RING_STEPS),
-      .WIDTH (2),
-      .BYPASS(1'b0)
+      .DEPTH       (RELEASE_BANKS * RING_STEPS),
+      .WIDTH       (2),
+      .BYPASS      (1'b0),
+      .FORCE_MACROS(1'b1)
   ) u_release (
       .clk          (clk),
       .write_enable (release_write),
