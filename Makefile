@@ -88,14 +88,32 @@ clean:
 # Synthesis of the full build and layout of the reduced build (outside CI)
 # ----------------------------------------------------------------------------
 FLOW_HOME    ?= /opt/orfs/flow
+SYNTH_TOP    ?= $(TOP)
 SVK_FILES    = $(abspath $(shell scripts/expand_filelist.sh $(DESIGN_F)))
 FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                SVK_ROOT=$(CURDIR) SVK_FILES="$(SVK_FILES)" NUM_CORES=$(JOBS)
+SYNTH_DIR    = $(BUILD)/synth
+SYNTH_NAME   = $(SYNTH_TOP)_16c
 
+# SYNTH_TOP names a unit to synthesize it alone with the same settings
 synth:
-	mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(BUILD)/synth $(FLOW_ARGS) SVK_CARRIERS=16 synth-report
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=16 synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=16 \
+	  run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 syn/synth_report.py $(SYNTH_DIR)/reports/asap7/$(SYNTH_NAME)/base \
+	  $(SYNTH_DIR)/logs/asap7/$(SYNTH_NAME)/base $(SYNTH_TOP) $(SYNTH_DIR)/$(SYNTH_NAME)_report.txt
+
+# Layout of the 2-carrier build, one flow run per unit so that each stays
+# under about 40,000 cells
+PNR_UNITS    ?= svk_regs svk_tuner svk_filter_engine svk_timing svk_acq svk_carrier \
+                svk_resolver svk_viterbi svk_framer svk_rs_decoder svk_output
+PNR_DIR      = $(BUILD)/pnr
 
 pnr:
-	mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr $(FLOW_ARGS) SVK_CARRIERS=2
+	mkdir -p $(PNR_DIR)
+	set -e; for unit in $(PNR_UNITS); do \
+	  ( cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 ); \
+	  ( cd $(PNR_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 \
+	      run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary ); \
+	done

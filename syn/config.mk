@@ -3,9 +3,10 @@
 # ============================================================================
 
 SVK_CARRIERS              ?= 16
+SVK_TOP                   ?= svk_demod_top
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = svk_demod_top
+export DESIGN_NAME         = $(SVK_TOP)
 export DESIGN_NICKNAME     = $(DESIGN_NAME)_$(SVK_CARRIERS)c
 
 export VERILOG_FILES       = $(SVK_FILES)
