@@ -35,7 +35,8 @@ default-build sizes (16 carriers, S = 4).
    * - Release banks
      - 2 x 256 x 2
      - 1,024
-     - decoded bit and resolution change, written newest first
+     - decoded bit and resolution change, written newest first, on one
+       folded register-file macro
 
 Per-carrier pointers, levels, ring base, written-step count (saturating at
 256), release flag and path-metric valid flag sit in flops.
@@ -110,3 +111,38 @@ A carrier requests a block when it is enabled, not restarting, holds at least
 128 steps and is not in traceback. A round-robin arbiter with a pointer at the
 last served carrier picks among the requests when the array is idle and no
 traceback job waits.
+
+5. Verification
+~~~~~~~~~~~~~~~
+
+The unit tests compare the decoded bits with the bit-exact model of the
+decoder, or count errors against the encoder input. The table lists them.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``viterbi_decode``
+     - Eight active carriers of a 16-carrier build at every rate, with a
+       restart, resolution changes, random input gaps and a long output
+       stall. A 16-carrier capacity run at rate 7/8 and every rate at low
+       Eb/N0, all bit-exact against the model
+   * - ``viterbi_decode_corner``
+     - One carrier with 5-bit soft decisions, bit-exact against the model
+   * - ``viterbi_ber_target``
+     - Rate 1/2 with 4-bit soft decisions at seven points from 2.5 to 4.0 dB
+       Eb/N0, 200,000 bits each. The Eb/N0 at BER 1e-4, interpolated in
+       log BER between the points that bracket it, must be within 0.2 dB of
+       that of a floating-point decoder with full traceback on the same noise
+   * - ``viterbi_ber_long_target``
+     - The same comparison on 2,000,000 bits at 3.0, 3.5 and 4.0 dB, outside
+       ``make test``
+
+The BER tests quantize each point as carrier recovery does for a locked QPSK
+carrier. The AGC holds the mean of (abs(d_I) + abs(d_Q)) / 2 at the reference
+0x4000, the noise estimate of every 4,096-symbol window sets the step
+D = max(floor(N / 2), 1) and its reciprocal for the next window, and the soft
+value is formed by the reciprocal and shift of the carrier specification. The
+first window takes its step from a lead-in window of the same noise. The step
+comes to 0.23 to 0.26 of the signal amplitude between 2.5 and 4.0 dB.

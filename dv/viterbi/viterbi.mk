@@ -56,11 +56,12 @@ test-viterbi_ber_target: venv
 	  --log $(BUILD)/viterbi_ber_target/sim.log
 
 # The same comparison on 2,000,000 bits per point, where the error counts
-# near BER 1e-4 resolve a fraction of a decibel. About four minutes.
+# near BER 1e-4 resolve a fraction of a decibel. Three points keep 1e-4
+# bracketed for either decoder. About fifteen minutes.
 .PHONY: test-viterbi_ber_long_target
 test-viterbi_ber_long_target: venv
 	$(call build-viterbi-tb,$(BUILD)/viterbi_ber_long_target,16,4)
-	$(PYTHON) dv/viterbi/gen_ber.py --points 3.0,3.5 --seed 21 --bits 2000000 \
+	$(PYTHON) dv/viterbi/gen_ber.py --points 3.0,3.5,4.0 --seed 21 --bits 2000000 \
 	  --stimulus $(BUILD)/viterbi_ber_long_target/stimulus.txt --expected $(BUILD)/viterbi_ber_long_target/expected.txt \
 	  --reference $(BUILD)/viterbi_ber_long_target/reference.json
 	$(BUILD)/viterbi_ber_long_target/obj/tb $(SIM_RUN_ARGS) +seed=21 +count_only +max_cycles=20000000 \
