@@ -103,9 +103,10 @@ has a head to pop, or the next clock once it is urgent.
    * - 9
      - Round and saturate to 18 bits, norm compare
    * - 10
-     - Output gain, 2 multiplies of 18 x 18 bits
+     - Output gain mantissa, 2 multiplies of 18 x 18 bits
    * - 11
-     - Round and saturate to 16 bits, push to the output queue
+     - Left shift by the exponent (0 to 7), round and saturate to 16 bits,
+       push to the output queue
 
 The output queue has 16 entries. Its head is offered to svk_timing. A head that
 has gone stale before it is offered is popped and dropped. Once offered it is
@@ -245,6 +246,10 @@ below.
    * - saturation
      - full-scale input and gains near 2
      - both saturation points clip
+   * - gain_range
+     - output gain exponents 1, 3, 5 and 7 on inputs down to 0.4 % of full
+       scale, one negative mantissa
+     - gain outputs clip on the noise bursts
    * - restart, restart_running, reset
      - restarts with and without a stop, reset in traffic
      - idle low for at most 11 clocks

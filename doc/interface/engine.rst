@@ -22,7 +22,8 @@ follow the block conventions.
      - Meaning
    * - ``regs_config[c]``
      - in
-     - Active parameters of carrier c (``halfband_count``, ``output_gain``)
+     - Active parameters of carrier c (``halfband_count``, ``output_gain``,
+       ``output_exponent``)
    * - ``regs_state[c]``, ``regs_restart[c]``
      - in
      - Run state {enable, epoch} and the one-clock restart pulse
@@ -51,7 +52,7 @@ follow the block conventions.
 2. Configuration fields
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine reads two fields of ``regs_config[c]``. It does not read
+The engine reads three fields of ``regs_config[c]``. It does not read
 ``cic_ratio``, because svk_regs enforces the rate rules of section 9 at start.
 
 .. list-table:: Fields read
@@ -67,11 +68,16 @@ The engine reads two fields of ``regs_config[c]``. It does not read
      - Number h of halfband stages, each decimating by 2
    * - ``output_gain``
      - 18-bit two's complement, 16 fraction bits
-     - 0 to 0x1FFFF in use
-     - Gain G from the 18-bit matched-filter output to the 16-bit output.
-       G = 0x10000 keeps full scale. A negative G inverts the output
+     - any
+     - Mantissa M of the gain from the 18-bit matched-filter output to the
+       16-bit output. A negative M inverts the output
+   * - ``output_exponent``
+     - 3-bit unsigned
+     - 0 to 7
+     - Exponent E. The gain is G = M x 2^E / 2^16, and G = 1 (M = 0x10000,
+       E = 0) keeps full scale
 
-Both fields are read while the carrier runs and must only change at a restart,
+The fields are read while the carrier runs and must only change at a restart,
 which is how svk_regs drives them.
 
 3. Coefficient banks
@@ -146,7 +152,10 @@ rounded half up and saturated to 18 bits:
 
 The output gain then gives the 16-bit output on each rail:
 
-   out = sat16(floor((y x G + 2^17) / 2^18))
+   out = sat16(floor((y x M x 2^E + 2^17) / 2^18))
+
+G therefore ranges up to 256 in steps of 2^(E-16), which covers the level
+plan of section 13.
 
 where sat_w clips to [-2^(w-1), 2^(w-1) - 1]. No other rounding or saturation
 point exists.
@@ -301,3 +310,42 @@ The table gives the outcome where two requests meet on one resource.
      - The item is dropped
    * - Coefficient write and a read of the same bank
      - Cannot occur, svk_regs refuses the write
+
+13. Output gain range
+~~~~~~~~~~~~~~~~~~~~~
+
+The output gain sets the level of the 16-bit output, which svk_timing and
+svk_carrier expect near 4,096 RMS per rail. The tuner gain is 2 for every R
+(tuner chapter, section 7), the halfbands have unit gain at DC and the
+compensator and matched filter are limited by their norms, so the gain that a
+carrier needs grows as its share of the input power falls. The table gives the
+gain that the reference model's level plan chose for a QPSK carrier (roll-off
+0.35) in an input stream at 0.2 of full scale RMS, over three or four allowed
+decimations per symbol rate. In the loaded case the rest of the band carries
+other signals 12 dB above the noise density.
+
+.. list-table:: Output gain needed for 4,096 RMS
+   :header-rows: 1
+
+   * - Symbol rate
+     - Es/N0 12 dB, alone
+     - Es/N0 0 dB, alone
+     - Es/N0 0 dB, loaded band
+   * - 40 Msym/s
+     - 1.8 to 2.3
+     - 3.1 to 4.2
+     - 3.9 to 5.1
+   * - 8 Msym/s
+     - 2.7 to 3.1
+     - 6.6 to 7.6
+     - 8.9 to 10.4
+   * - 1 Msym/s
+     - 6.4 to 7.5
+     - 18 to 21
+     - 25 to 29
+   * - 0.25 Msym/s
+     - 12.7 to 13.9
+     - 36 to 39
+     - 49 to 54
+
+The largest gain, 54, is below the upper end of 256 by 14 dB.

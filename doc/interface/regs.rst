@@ -451,7 +451,14 @@ own.
      - 17:0
      - RW
      - 0x10000
-     - output_gain
+     - output_gain, mantissa M of the engine output gain
+   * - 0x088
+     - OUTPUT_GAIN
+     - EXPONENT
+     - 20:18
+     - RW
+     - 0x0
+     - output_exponent, exponent E of the engine output gain
    * - 0x08C
      - TIMING_STEP
      - STEP

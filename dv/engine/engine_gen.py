@@ -252,7 +252,11 @@ def build_scenario(scenario, out_dir):
     for carrier, index, spec, start in segments:
         coefs = design_set(spec)
         halfbands = int(spec.get('halfbands', 0))
-        gain = int(round(float(spec.get('gain', 1.0)) * (1 << 16)))
+        mantissa = int(round(float(spec.get('gain', 1.0)) * (1 << 16)))
+        exponent = int(spec.get('exponent', 0))
+        assert -(1 << 17) <= mantissa < (1 << 17) and 0 <= exponent < 8
+        gain = mantissa << exponent
+        gain_field = (exponent << 18) | (mantissa & 0x3FFFF)
         count = scenario['cycles'] // int(spec['ratio']) + 8
         count = min(count, int(spec.get('samples', count)))
         amplitude = float(spec.get('amplitude', 0.6))
@@ -280,7 +284,8 @@ def build_scenario(scenario, out_dir):
             assert stop + 1 + len(coef_list) < start
         events += coef_list
         phase = int(spec.get('phase', carrier % int(spec['ratio'])))
-        events.append((start - 1, f'config {carrier} {spec["ratio"]} {phase} {halfbands} {gain}'))
+        events.append((start - 1,
+                       f'config {carrier} {spec["ratio"]} {phase} {halfbands} {gain_field}'))
         events.append((start, f'start {carrier} {index}'))
 
     for norm in scenario['norms']:

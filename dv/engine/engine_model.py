@@ -36,7 +36,8 @@ def round_stage(acc):
 
 
 def round_gain(product):
-    """Output gain: round half up at bit 18, saturate to 16 bits."""
+    """Output gain: product of the sample, the mantissa and 2^exponent,
+    rounded half up at bit 18 and saturated to 16 bits."""
     return saturate((product + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT, MF_WIDTH)
 
 

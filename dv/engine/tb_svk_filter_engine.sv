@@ -208,12 +208,13 @@ module tb_svk_filter_engine
       carrier = item.args[0];
       case (item.kind)
         "config": begin
-          ratio[carrier]                      = item.args[1];
-          phase[carrier]                      = item.args[2];
-          halfbands[carrier]                  = item.args[3];
-          regs_config[carrier].cic_ratio      = CIC_RATIO_WIDTH'(item.args[1]);
-          regs_config[carrier].halfband_count = 2'(item.args[3]);
-          regs_config[carrier].output_gain    = COEF_WIDTH'(item.args[4]);
+          ratio[carrier]                       = item.args[1];
+          phase[carrier]                       = item.args[2];
+          halfbands[carrier]                   = item.args[3];
+          regs_config[carrier].cic_ratio       = CIC_RATIO_WIDTH'(item.args[1]);
+          regs_config[carrier].halfband_count  = 2'(item.args[3]);
+          regs_config[carrier].output_gain     = COEF_WIDTH'(item.args[4]);
+          regs_config[carrier].output_exponent = EXPONENT_WIDTH'(item.args[4] >> COEF_WIDTH);
         end
         "coef": begin
           regs_engine_coef_valid           = 1'b1;
@@ -344,45 +345,7 @@ module tb_svk_filter_engine
     end
   endtask
 
-  // Input FIFO high-water mark
-  int fifo_peak;
-  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_peak
-    always @(negedge clk) begin
-      if (rst_n && int'(u_dut.g_input[carrier].u_input.fifo_level) > fifo_peak) begin
-        fifo_peak = int'(u_dut.g_input[carrier].u_input.fifo_level);
-      end
-    end
-  end
-
-  // Norm jobs issued only once urgent
-  int urgent_norm_jobs;
-  always @(negedge clk) begin
-    if (rst_n && u_dut.u_norm.norm_urgent && (|u_dut.lane_norm_ready)) begin
-      urgent_norm_jobs++;
-    end
-  end
-
   task automatic check_events();
-    // back-to-back jobs of one window word, seen at the issue stage, and
-    // those that follow the first write of a word after its restart
-    if (u_dut.g_lane[0].g_present.u_lane.u_datapath.issue_valid &&
-        u_dut.g_lane[0].g_present.u_lane.u_datapath.writeback_enable &&
-        u_dut.g_lane[0].g_present.u_lane.u_datapath.p1_address ==
-        u_dut.g_lane[0].g_present.u_lane.u_datapath.issue_address) begin
-      prefilter_forwards++;
-      if (!u_dut.g_lane[0].g_present.u_lane.u_datapath.window_valid[
-          u_dut.g_lane[0].g_present.u_lane.u_datapath.issue_address]) begin
-        prefilter_cold_forwards++;
-      end
-    end
-    if (u_dut.u_matched.u_datapath.issue_valid && u_dut.u_matched.u_datapath.writeback_enable &&
-        u_dut.u_matched.u_datapath.p1_tag.tag.carrier ==
-        u_dut.u_matched.u_datapath.issue_tag.carrier) begin
-      matched_forwards++;
-      if (!u_dut.u_matched.u_datapath.window_valid[u_dut.u_matched.u_datapath.issue_tag.carrier]) begin
-        cold_forwards++;
-      end
-    end
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       if (engine_regs_overrun[carrier]) begin
         overruns[carrier]++;
@@ -501,6 +464,7 @@ module tb_svk_filter_engine
     engine_timing_ready      = 1'b1;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       regs_config[carrier].output_gain = COEF_WIDTH'($urandom);
+      regs_config[carrier].output_exponent = EXPONENT_WIDTH'($urandom);
       regs_config[carrier].halfband_count = 2'($urandom);
     end
     rst_n             = 1'b0;
@@ -512,8 +476,6 @@ module tb_svk_filter_engine
     last_output_cycle = 0;
     stall_burst       = 0;
     reset_left        = 0;
-    fifo_peak         = 0;
-    urgent_norm_jobs  = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -589,6 +551,13 @@ module tb_svk_filter_engine
     if (!failed && outputs_total == 0) begin
       fail("no output at all");
     end
+    // back-to-back jobs of one window word, seen at the issue stage, and
+    // those that follow the first write of a word after its restart, as
+    // counted by the bound checkers
+    prefilter_forwards      = int'(svk_engine_checker_pkg::prefilter_forwards[0]);
+    prefilter_cold_forwards = int'(svk_engine_checker_pkg::prefilter_cold_forwards[0]);
+    matched_forwards        = int'(svk_engine_checker_pkg::matched_forwards);
+    cold_forwards           = int'(svk_engine_checker_pkg::matched_cold_forwards);
     if (!failed && bypass != 0 && (prefilter_forwards == 0 || matched_forwards == 0)) begin
       fail($sformatf(
            "back-to-back jobs of one word not exercised (%0d prefilter, %0d matched)",
@@ -603,8 +572,8 @@ module tb_svk_filter_engine
     $display(
         "SCENARIO PASSED %s: %0d outputs, %0d cycles, norm latency %0d to %0d, idle recovery %0d, back-to-back %0d prefilter %0d matched, after a first write %0d prefilter %0d matched, input FIFO peak %0d, urgent norm jobs %0d",
         dir, outputs_total, cycle, norm_latency_min, norm_latency_max, idle_low_max,
-        prefilter_forwards, matched_forwards, prefilter_cold_forwards, cold_forwards, fifo_peak,
-        urgent_norm_jobs);
+        prefilter_forwards, matched_forwards, prefilter_cold_forwards, cold_forwards,
+        svk_engine_checker_pkg::input_fifo_peak, svk_engine_checker_pkg::urgent_norm_jobs);
     $finish;
   end
 

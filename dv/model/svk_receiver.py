@@ -279,7 +279,7 @@ class ModelRun:
         self.loops = Loops(settings.fields, settings.timing_step, settings.timing_step_recip)
         engine_input = stream * settings.tuner_gain
         matched = filter_chain(engine_input, settings)
-        gain = settings.fields[("OUTPUT_GAIN", "GAIN")] / 2 ** 18
+        gain = settings.output_gain() / 2 ** 18
         samples = matched * gain / 2 ** 15
         self.on_time, self.carrier, acquisition = demodulate(
             samples, self.loops, modulation, settings.preload_delay_items())

@@ -21,6 +21,7 @@ OUTPUT_RMS = 2 ** 12
 MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
+OUTPUT_EXPONENT_MAX = 7
 
 
 class CarrierSettings:
@@ -47,6 +48,7 @@ class CarrierSettings:
         # loop and threshold fields, reset values until the unit chapters say otherwise
         self.fields = {
             ("OUTPUT_GAIN", "GAIN"): 0x10000,
+            ("OUTPUT_GAIN", "EXPONENT"): 0,
             ("TIMING_GAIN", "KP"): 0,
             ("TIMING_GAIN", "KI"): 0,
             ("CARRIER_GAIN", "KP"): 0,
@@ -100,11 +102,22 @@ class CarrierSettings:
         self.filters["matched"] = taps * scale
         self.quantized = self.quantized_filters()
         gain = OUTPUT_RMS / (rms * scale) * 2 ** 18
-        self.fields[("OUTPUT_GAIN", "GAIN")] = int(np.clip(round(gain), 1, OUTPUT_GAIN_MAX))
-        output_rms = rms * scale * self.fields[("OUTPUT_GAIN", "GAIN")] / 2 ** 18
+        # smallest exponent whose mantissa fits, for the finest gain step
+        exponent = 0
+        while exponent < OUTPUT_EXPONENT_MAX and round(gain / 2 ** exponent) > OUTPUT_GAIN_MAX:
+            exponent += 1
+        mantissa = int(np.clip(round(gain / 2 ** exponent), 1, OUTPUT_GAIN_MAX))
+        self.fields[("OUTPUT_GAIN", "GAIN")] = mantissa
+        self.fields[("OUTPUT_GAIN", "EXPONENT")] = exponent
+        output_rms = rms * scale * self.output_gain() / 2 ** 18
         self.level = {"matched_rms": rms * scale, "output_rms": output_rms}
         self.tuner_gain = 2 ** (16 - input_width) * 2
         self.set_loops(output_rms / 2 ** 15)
+
+    def output_gain(self):
+        """Output gain in units of 2^-18, mantissa times 2^exponent."""
+        return (self.fields[("OUTPUT_GAIN", "GAIN")]
+                * 2 ** self.fields[("OUTPUT_GAIN", "EXPONENT")])
 
     def set_loops(self, output_rms):
         """Loop gains for the scenario's loop bandwidths, from the detector gains

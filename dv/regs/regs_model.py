@@ -12,7 +12,7 @@ import regs_map
 
 # svk_carrier_config_t, most significant field first, with widths
 CONFIG_FIELDS = [
-    ("nco_word", 32), ("cic_ratio", 7), ("halfband_count", 2), ("output_gain", 18),
+    ("nco_word", 32), ("cic_ratio", 7), ("halfband_count", 2), ("output_gain", 18), ("output_exponent", 3),
     ("timing_step", 24), ("timing_step_recip", 18), ("timing_kp", 16), ("timing_ki", 16),
     ("modulation", 2), ("carrier_kp", 16), ("carrier_ki", 16), ("agc_reference", 16),
     ("agc_shift", 5), ("lock_threshold", 16), ("lock_window_log2", 4),

@@ -1,3 +1,5 @@
 # bound checkers of this area
+rtl/checkers/svk_engine_checker_pkg.sv
+rtl/checkers/svk_engine_input_checker.sv
 rtl/checkers/svk_engine_prefilter_lane_checker.sv
 rtl/checkers/svk_filter_engine_checker.sv

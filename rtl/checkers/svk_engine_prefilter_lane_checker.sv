@@ -6,6 +6,7 @@ module svk_engine_prefilter_lane_checker
   import svk_pkg::*;
   import svk_engine_pkg::*;
 #(
+    parameter int unsigned LANE          = 0,
     parameter int unsigned LANE_CARRIERS = 8
 ) (
     input logic clk,
@@ -23,7 +24,9 @@ module svk_engine_prefilter_lane_checker
     input logic norm_lane_urgent,
     input logic lane_norm_ready,
     input logic [LANE_CARRIERS-1:0][PREFILTER_STAGES-2:0][BUFFER_COUNT_BITS-1:0] buffer_count,
-    input logic [LANE_CARRIERS-1:0][PREFILTER_STAGES-2:0][BUFFER_COUNT_BITS-1:0] inflight
+    input logic [LANE_CARRIERS-1:0][PREFILTER_STAGES-2:0][BUFFER_COUNT_BITS-1:0] inflight,
+    input logic window_forward,
+    input logic window_forward_cold
 );
 
   localparam int unsigned PREFILTER_LATENCY = 6;
@@ -89,25 +92,45 @@ module svk_engine_prefilter_lane_checker
   c_norm_waits :
   cover property (@(posedge clk) disable iff (!rst_n) norm_lane_valid && !lane_norm_ready);
 
+  // --------------------------------------------------------------------------
+  // Window word read while written
+  // --------------------------------------------------------------------------
+  c_window_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) window_forward);
+  c_window_forward_cold :
+  cover property (@(posedge clk) disable iff (!rst_n) window_forward && window_forward_cold);
+
+  always @(posedge clk) begin
+    if (rst_n && window_forward) begin
+      svk_engine_checker_pkg::note_prefilter_forward(1'(LANE), window_forward_cold);
+    end
+  end
+
 endmodule
 
 bind svk_engine_prefilter_lane svk_engine_prefilter_lane_checker #(
+    .LANE         (LANE),
     .LANE_CARRIERS(LANE_CARRIERS)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .input_lane_valid(input_lane_valid),
     .lane_input_ready(lane_input_ready),
-    .issue_valid     (issue_valid),
-    .carrier_issue   (carrier_issue),
-    .retire_valid    (retire_valid),
-    .buffer_push     (buffer_push),
-    .push_count      (push_count),
-    .queue_push      (queue_push),
+    .issue_valid(issue_valid),
+    .carrier_issue(carrier_issue),
+    .retire_valid(retire_valid),
+    .buffer_push(buffer_push),
+    .push_count(push_count),
+    .queue_push(queue_push),
     .queue_push_ready(queue_push_ready),
-    .norm_lane_valid (norm_lane_valid),
+    .norm_lane_valid(norm_lane_valid),
     .norm_lane_urgent(norm_lane_urgent),
-    .lane_norm_ready (lane_norm_ready),
-    .buffer_count    (buffer_count),
-    .inflight        (inflight)
+    .lane_norm_ready(lane_norm_ready),
+    .buffer_count(buffer_count),
+    .inflight(inflight),
+    .window_forward(
+        u_datapath.issue_valid && u_datapath.writeback_enable &&
+        (u_datapath.p1_address == u_datapath.issue_address)
+    ),
+    .window_forward_cold(!u_datapath.window_valid[u_datapath.issue_address])
 );

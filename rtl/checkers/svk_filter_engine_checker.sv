@@ -31,6 +31,10 @@ module svk_filter_engine_checker
     input logic matched_norm_retire,
     input logic matched_norm_offer,
     input logic norm_urgent,
+    input logic [1:0] lane_norm_ready,
+    input logic matched_window_forward,
+    input svk_carrier_t matched_issue_carrier,
+    input logic [NUM_CARRIERS-1:0] matched_window_valid,
 
     // idle counters
     input logic [NUM_CARRIERS-1:0][6:0] idle_held,
@@ -38,6 +42,18 @@ module svk_filter_engine_checker
 );
 
   localparam int unsigned MATCHED_LATENCY = 11;
+
+  // A window word read in the clock its first write-back completes
+  logic matched_window_forward_cold;
+
+  always_comb begin
+    matched_window_forward_cold = 1'b0;
+    for (int unsigned carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (32'(matched_issue_carrier) == carrier) begin
+        matched_window_forward_cold = !matched_window_valid[carrier];
+      end
+    end
+  end
   localparam int unsigned MATCHED_NORM_LATENCY = 9;
 
   // --------------------------------------------------------------------------
@@ -137,33 +153,57 @@ module svk_filter_engine_checker
   cover property (@(posedge clk) disable iff (!rst_n) regs_engine_norm_valid);
   c_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) |engine_regs_overrun);
+  c_matched_window_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) matched_window_forward);
+  c_matched_window_forward_cold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    matched_window_forward && matched_window_forward_cold);
+
+  // --------------------------------------------------------------------------
+  // Counts for the unit testbench
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && matched_window_forward) begin
+      svk_engine_checker_pkg::note_matched_forward(matched_window_forward_cold);
+    end
+    if (rst_n && norm_urgent && (|lane_norm_ready)) begin
+      svk_engine_checker_pkg::note_urgent_norm_job();
+    end
+  end
 
 endmodule
 
 bind svk_filter_engine svk_filter_engine_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .regs_state              (regs_state),
-    .regs_restart            (regs_restart),
-    .tuner_engine_valid      (tuner_engine_valid),
-    .regs_engine_norm_valid  (regs_engine_norm_valid),
-    .engine_regs_norm_valid  (engine_regs_norm_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_state(regs_state),
+    .regs_restart(regs_restart),
+    .tuner_engine_valid(tuner_engine_valid),
+    .regs_engine_norm_valid(regs_engine_norm_valid),
+    .engine_regs_norm_valid(engine_regs_norm_valid),
     .engine_regs_norm_carrier(engine_regs_norm_carrier),
-    .engine_regs_overrun     (engine_regs_overrun),
-    .engine_timing_valid     (engine_timing_valid),
-    .engine_timing_ready     (engine_timing_ready),
-    .engine_timing_item      (engine_timing_item),
-    .engine_regs_idle        (engine_regs_idle),
-    .output_push             (u_matched.output_push),
-    .output_push_ready       (u_matched.output_push_ready),
-    .matched_job_issue       (u_matched.issue_job),
-    .matched_norm_issue      (u_matched.matched_norm_ready),
-    .matched_retire          (u_matched.retire_valid),
-    .matched_norm_retire     (u_matched.matched_norm_valid),
-    .matched_norm_offer      (u_matched.norm_matched_valid),
-    .norm_urgent             (u_norm.norm_urgent),
-    .idle_held               (u_idle.held),
-    .idle_stale              (u_idle.stale)
+    .engine_regs_overrun(engine_regs_overrun),
+    .engine_timing_valid(engine_timing_valid),
+    .engine_timing_ready(engine_timing_ready),
+    .engine_timing_item(engine_timing_item),
+    .engine_regs_idle(engine_regs_idle),
+    .output_push(u_matched.output_push),
+    .output_push_ready(u_matched.output_push_ready),
+    .matched_job_issue(u_matched.issue_job),
+    .matched_norm_issue(u_matched.matched_norm_ready),
+    .matched_retire(u_matched.retire_valid),
+    .matched_norm_retire(u_matched.matched_norm_valid),
+    .matched_norm_offer(u_matched.norm_matched_valid),
+    .norm_urgent(u_norm.norm_urgent),
+    .lane_norm_ready(lane_norm_ready),
+    .matched_window_forward(
+        u_matched.u_datapath.issue_valid && u_matched.u_datapath.writeback_enable &&
+        (u_matched.u_datapath.p1_tag.tag.carrier == u_matched.u_datapath.issue_tag.carrier)
+    ),
+    .matched_issue_carrier(u_matched.u_datapath.issue_tag.carrier),
+    .matched_window_valid(u_matched.u_datapath.window_valid),
+    .idle_held(u_idle.held),
+    .idle_stale(u_idle.stale)
 );

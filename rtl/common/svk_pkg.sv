@@ -27,6 +27,7 @@ package svk_pkg;
   localparam int unsigned TIMING_STEP_WIDTH = 24;
   localparam int unsigned TIMING_RECIP_WIDTH = 18;
   localparam int unsigned GAIN_WIDTH        = 16;
+  localparam int unsigned EXPONENT_WIDTH    = 3;
   localparam int unsigned CIC_RATIO_WIDTH   = 7;
   localparam int unsigned BIN_WIDTH         = 11;
   localparam int unsigned COUNTER_WIDTH     = 32;
@@ -104,6 +105,7 @@ package svk_pkg;
     // filter engine
     logic [1:0]                    halfband_count;
     logic [COEF_WIDTH-1:0]         output_gain;
+    logic [EXPONENT_WIDTH-1:0]     output_exponent;
     // timing recovery
     logic [TIMING_STEP_WIDTH-1:0]  timing_step;
     logic [TIMING_RECIP_WIDTH-1:0] timing_step_recip;

@@ -9,11 +9,11 @@ module svk_engine_matched_datapath
     parameter int unsigned NUM_CARRIERS = 16,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input svk_carrier_state_t [NUM_CARRIERS-1:0]                 regs_state,
-    input logic               [NUM_CARRIERS-1:0]                 regs_restart,
-    input logic               [NUM_CARRIERS-1:0][COEF_WIDTH-1:0] regs_output_gain,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+    input logic               [NUM_CARRIERS-1:0] regs_restart,
+    input svk_output_gain_t   [NUM_CARRIERS-1:0] regs_output_gain,
 
     input logic        issue_valid,
     input logic        issue_norm,
@@ -255,17 +255,18 @@ module svk_engine_matched_datapath
   // ==========================================================================
   // Stage output and norm result
   // ==========================================================================
-  logic          sum_valid;
-  matched_tag_t  sum_tag;
-  logic          g1_valid;
-  svk_tag_t      g1_tag;
-  sample_value_t g1_i;
-  sample_value_t g1_q;
-  coef_t         g1_gain;
-  logic          g2_valid;
-  svk_tag_t      g2_tag;
-  gain_product_t g2_product_i;
-  gain_product_t g2_product_q;
+  logic                                  sum_valid;
+  matched_tag_t                          sum_tag;
+  logic                                  g1_valid;
+  svk_tag_t                              g1_tag;
+  sample_value_t                         g1_i;
+  sample_value_t                         g1_q;
+  svk_output_gain_t                      g1_gain;
+  logic                                  g2_valid;
+  svk_tag_t                              g2_tag;
+  gain_product_t                         g2_product_i;
+  gain_product_t                         g2_product_q;
+  logic             [EXPONENT_WIDTH-1:0] g2_exponent;
 
   assign sum_valid  = tag_valid[TREE_LEVELS];
   assign sum_tag    = tag_data[TREE_LEVELS];
@@ -291,24 +292,27 @@ module svk_engine_matched_datapath
     end
   end
 
-  // Output gain
+  // Output gain mantissa
   always_ff @(posedge clk) begin
     if (g1_valid) begin
       g2_tag       <= g1_tag;
-      g2_product_i <= g1_i * g1_gain;
-      g2_product_q <= g1_q * g1_gain;
+      g2_product_i <= g1_i * coef_t'(g1_gain.mantissa);
+      g2_product_q <= g1_q * coef_t'(g1_gain.mantissa);
+      g2_exponent  <= g1_gain.exponent;
     end
   end
 
-  // Round half up at bit 18, then saturate to MF_WIDTH
+  // Scale by 2^exponent, round half up at bit 18, then saturate to MF_WIDTH
   function automatic logic signed [MF_WIDTH-1:0] round_saturate_output(
-      input gain_product_t product);
-    localparam int unsigned SHIFTED_BITS = GAIN_PRODUCT_WIDTH + 1 - GAIN_SHIFT;
+      input gain_product_t product, input logic [EXPONENT_WIDTH-1:0] exponent);
+    localparam int unsigned SCALED_BITS = GAIN_PRODUCT_WIDTH + (1 << EXPONENT_WIDTH);
+    localparam int unsigned SHIFTED_BITS = SCALED_BITS - GAIN_SHIFT;
     localparam logic signed [SHIFTED_BITS-1:0] OUTPUT_MAX = SHIFTED_BITS'((1 << (MF_WIDTH - 1)) - 1);
     localparam logic signed [SHIFTED_BITS-1:0] OUTPUT_MIN = -SHIFTED_BITS'(1 << (MF_WIDTH - 1));
+    logic signed [ SCALED_BITS-1:0] scaled;
     logic signed [SHIFTED_BITS-1:0] shifted;
-    shifted = SHIFTED_BITS'(($signed({product[GAIN_PRODUCT_WIDTH-1], product}) + $signed(
-                             (GAIN_PRODUCT_WIDTH + 1)'(1 << (GAIN_SHIFT - 1)))) >>> GAIN_SHIFT);
+    scaled  = SCALED_BITS'(product) <<< exponent;
+    shifted = SHIFTED_BITS'((scaled + SCALED_BITS'(1 << (GAIN_SHIFT - 1))) >>> GAIN_SHIFT);
     if (shifted > OUTPUT_MAX) begin
       return MF_WIDTH'(OUTPUT_MAX);
     end
@@ -320,7 +324,7 @@ module svk_engine_matched_datapath
 
   assign retire_valid = g2_valid;
   assign retire_tag   = g2_tag;
-  assign retire_i     = round_saturate_output(g2_product_i);
-  assign retire_q     = round_saturate_output(g2_product_q);
+  assign retire_i     = round_saturate_output(g2_product_i, g2_exponent);
+  assign retire_q     = round_saturate_output(g2_product_q, g2_exponent);
 
 endmodule

@@ -14,7 +14,7 @@ module svk_engine_matched_lane
     input logic                                                  rst_n,
     input svk_carrier_state_t [NUM_CARRIERS-1:0]                 regs_state,
     input logic               [NUM_CARRIERS-1:0]                 regs_restart,
-    input logic               [NUM_CARRIERS-1:0][COEF_WIDTH-1:0] regs_output_gain,
+    input svk_output_gain_t   [NUM_CARRIERS-1:0]                 regs_output_gain,
 
     input  logic                   [1:0] lane_matched_valid,
     output logic                   [1:0] matched_lane_ready,

@@ -57,6 +57,11 @@ package svk_engine_pkg;
   // Items
   // --------------------------------------------------------------------------
   typedef struct packed {
+    logic [EXPONENT_WIDTH-1:0] exponent;
+    logic [COEF_WIDTH-1:0]     mantissa;
+  } svk_output_gain_t;
+
+  typedef struct packed {
     svk_epoch_t  epoch;
     svk_sample_t first;
     svk_sample_t second;

@@ -37,12 +37,15 @@ module svk_filter_engine
   // ==========================================================================
   // Per-carrier fields
   // ==========================================================================
-  logic [NUM_CARRIERS-1:0][           1:0] halfband_count;
-  logic [NUM_CARRIERS-1:0][COEF_WIDTH-1:0] output_gain;
+  logic             [NUM_CARRIERS-1:0][1:0] halfband_count;
+  svk_output_gain_t [NUM_CARRIERS-1:0]      output_gain;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_field
     assign halfband_count[carrier] = regs_config[carrier].halfband_count;
-    assign output_gain[carrier]    = regs_config[carrier].output_gain;
+    assign output_gain[carrier] = '{
+            exponent: regs_config[carrier].output_exponent,
+            mantissa: regs_config[carrier].output_gain
+        };
   end
 
   // ==========================================================================

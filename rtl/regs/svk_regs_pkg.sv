@@ -119,6 +119,7 @@ package svk_regs_pkg;
       cic_ratio: 7'd4,
       halfband_count: 2'd0,
       output_gain: 18'h1_0000,
+      output_exponent: 3'd0,
       timing_step: 24'h80_0000,
       timing_step_recip: 18'h1_0000,
       timing_kp: 16'h0000,

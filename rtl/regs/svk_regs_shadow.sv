@@ -42,7 +42,8 @@ module svk_regs_shadow
         write_new.halfband_count = write_data[9:8];
       end
       WORD_OUTPUT_GAIN: begin
-        write_new.output_gain = write_data[17:0];
+        write_new.output_gain     = write_data[17:0];
+        write_new.output_exponent = write_data[20:18];
       end
       WORD_TIMING_STEP: begin
         write_new.timing_step = write_data[23:0];
@@ -126,7 +127,8 @@ module svk_regs_shadow
         read_data[9:8] = read_set.halfband_count;
       end
       WORD_OUTPUT_GAIN: begin
-        read_data[17:0] = read_set.output_gain;
+        read_data[17:0]  = read_set.output_gain;
+        read_data[20:18] = read_set.output_exponent;
       end
       WORD_TIMING_STEP: begin
         read_data[23:0] = read_set.timing_step;
