@@ -337,3 +337,121 @@ but the framer needs about 13 sync periods to lock at this bit rate and the
 deinterleaver adds 2,244 bytes, so the first packet would leave after the
 test's cycle budget. An earlier failure of the same test, in which the
 resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+
+8. Formal proofs
+~~~~~~~~~~~~~~~~
+
+The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
+instantiate the real units with NUM_CARRIERS = 2 and read their internal
+state by hierarchical reference. Each wrapper drives every input freely
+except for the environment rules given below, and each property is also
+written as a concurrent SVA property in a bound checker, which every unit and
+top-level test that binds the checkers runs in Verilator. ``make formal`` runs
+the proofs side by side, prints one verdict line per proof and fails if any
+proof does not pass, including a time-out or an undecided induction. A single
+proof runs with ``make formal-<name>``.
+
+The table gives the proofs. An unbounded proof closes by k-induction at the
+stated induction depth. A bounded proof holds for the stated number of clocks
+from reset and says nothing beyond them.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Unit and sizes
+     - Property
+     - Depth
+     - SVA property
+   * - ``deinterleave``
+     - ``svk_framer_deinterleave``, NUM_CARRIERS = 2, 12 branches of 17-byte
+       cells
+     - Every access of carrier c on branch j stays inside the cells of that
+       branch and carrier, every cell pointer stays below its branch length,
+       and a carrier's scrambler, branch, fill counter and pointers change
+       only for its own bytes or its restart
+     - unbounded, induction depth 4
+     - ``a_access_in_branch``, ``a_pointer_range``, ``a_context_isolation``
+       in ``svk_framer_deinterleave_checker``
+   * - ``deinterleave``
+     - as above
+     - A byte of either carrier taken on branch j comes back as the output of
+       exactly the 17 (11 - j)-th later byte of that carrier on branch j, and
+       a byte on branch 11 leaves at once
+     - unbounded, induction depth 4
+     - ``a_branch_delay`` in ``svk_framer_deinterleave_checker``
+   * - ``output``
+     - ``svk_output``, NUM_CARRIERS = 2, two 188-byte slots per carrier
+     - Every buffer write of carrier c lands in c's slots and every read in
+       the slots of the carrier on the bus
+     - unbounded, induction depth 6
+     - ``a_write_in_own_slots``, ``a_read_in_own_slots`` in
+       ``svk_output_packet_checker``
+   * - ``output``
+     - as above
+     - Among accepted packets nothing is lost or repeated: a new packet takes
+       only a free slot, a continued packet stays in its slot, a send takes
+       the oldest complete packet of its carrier, a slot is freed only by the
+       TLAST beat of its own packet, and the slot, pointer and counter state
+       of the unit agrees with that slot life
+     - unbounded, induction depth 6
+     - ``a_send_accepted``, ``a_packet_in_order``, ``a_accepted_in_slots`` in
+       ``svk_output_packet_checker``
+   * - ``viterbi_compare``
+     - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - In every step and every state whose two predecessor metrics differ by
+       at most the stated spread of 180, the decision equals the comparison
+       of the unbounded candidates
+     - unbounded, induction depth 2
+     - ``a_modular_compare`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_spread``
+     - as above
+     - No two path metrics differ by more than 180
+     - bounded, 12 clocks from reset, which include the first seven trellis
+       steps of a block
+     - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
+   * - ``engine_prefilter``
+     - ``svk_engine_adder_tree`` as in the prefilter lanes, 8 terms of 37 bits
+     - No adder of the accumulator leaves its bound, so none wraps, for terms
+       within the norm limit of 2^19
+     - unbounded, induction depth 5
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+   * - ``engine_matched``
+     - ``svk_engine_adder_tree`` at 37 bits, shortened to 9 terms, which has
+       pass-through adders like the 33-term matched-filter tree
+     - as above
+     - unbounded, induction depth 6
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+
+The environment rules of the wrappers are the following.
+
+* Reset is low in the first clock and free afterwards.
+* ``deinterleave``: the byte queue, the output room, the carrier state and the
+  restarts are free, and the tag's carrier number is below NUM_CARRIERS.
+* ``output``: the decoder delivers whole 188-byte packets per carrier, in the
+  carrier's current epoch, with any interleaving of carriers and any gaps.
+  Both carriers stay enabled and are not restarted, and the register values
+  do not change. TREADY and the carrier-ready bits are free.
+* ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
+  idle array, and the soft values are free. In ``viterbi_spread`` every block
+  starts from zero metrics, because no block ends within 12 clocks.
+* ``engine_prefilter`` and ``engine_matched``: each term has a norm share, a
+  term's magnitude is at most its share times 2^17, and the shares add up to
+  less than the limit in every adder of the tree. This is what a coefficient
+  times a pre-added pair or a single sample gives within the norm limits of
+  the filter-engine interface chapter. The multipliers are not part of the
+  proof.
+
+Each proof was checked against a fault in the unit that it covers, on a
+copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
+packet slot taken when both are in use or a send from the tail slot fails
+``output``, and an unsigned comparison of the candidates fails
+``viterbi_compare``.
+
+The following is not proved. The spread bound beyond the first block, across
+the reload of a saved context, is checked only by ``a_metric_spread`` in
+simulation. The output stage is proved without restarts, and the
+deinterleave byte delay only for the bytes written since the last restart of
+the carrier. The full 33-term matched-filter tree, the lane multipliers and
+the pre-adders are not proved. The timing, carrier-recovery, Viterbi
+path-metric and Reed-Solomon syndrome contexts have no proof of their own.

@@ -1,1 +1,2 @@
 rtl/checkers/svk_framer_checker.sv
+rtl/checkers/svk_framer_deinterleave_checker.sv

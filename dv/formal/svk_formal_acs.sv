@@ -1,0 +1,179 @@
+// ============================================================================
+// svk_formal_acs.sv : modular path-metric comparison and spread proofs
+// ============================================================================
+
+module svk_formal_acs
+  import svk_pkg::*;
+  import svk_viterbi_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned SOFT_WIDTH = 4,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
+    localparam int unsigned STEP_WIDTH = 2 * SOFT_WIDTH + 3
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input svk_carrier_state_t [      NUM_CARRIERS-1:0]             regs_state,
+    input logic                                                   issue,
+    input logic               [CARRIER_INDEX_BITS-1:0]             issue_carrier,
+    input logic               [        INPUT_BITS-1:0]             input_base,
+    input logic               [         RING_BITS-1:0]             ring_base,
+    input logic               [        STEP_WIDTH-1:0]             step
+);
+
+  localparam int unsigned METRIC_WIDTH = metric_width(SOFT_WIDTH);
+  localparam int unsigned BRANCH_WIDTH = SOFT_WIDTH + 1;
+  localparam int unsigned WIDE = METRIC_WIDTH + 4;
+
+  // Stated bound: any state is reached from any other in 6 steps
+  localparam int SPREAD = 6 * 2 * ((1 << SOFT_WIDTH) - 1);
+
+  typedef logic signed [WIDE-1:0] wide_t;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  logic                                                            busy;
+  logic                                                            done;
+  logic [NUM_CARRIERS-1:0]                                         context_written;
+  svk_epoch_t [NUM_CARRIERS-1:0]                                   context_epoch;
+  logic [NUM_CARRIERS-1:0]                                         context_valid;
+  logic                                                            first_cycle = 1'b1;
+
+  always @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  // The scheduler issues only to an idle array and marks a context valid
+  // once the array has written it back in the carrier's current epoch.
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+    assume (!(issue && busy));
+    assume (int'(issue_carrier) < NUM_CARRIERS);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      context_written <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (u_dut.final_s3 && u_dut.metrics_current && int'(u_dut.block_carrier) == carrier) begin
+          context_written[carrier] <= 1'b1;
+          context_epoch[carrier]   <= regs_state[carrier].epoch;
+        end
+      end
+    end
+  end
+
+  // No block ends within the depth of the spread proof, so every block
+  // there starts from zero metrics and the context RAM is left out.
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+`ifdef SVK_FORMAL_SPREAD
+      context_valid[carrier] = 1'b0;
+`else
+      context_valid[carrier] = context_written[carrier] && regs_state[carrier].enable &&
+                               regs_state[carrier].epoch == context_epoch[carrier];
+`endif
+    end
+  end
+
+  svk_viterbi_acs #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_WIDTH  (SOFT_WIDTH)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_state                (regs_state),
+      .schedule_acs_issue        (issue),
+      .schedule_acs_carrier      (issue_carrier),
+      .schedule_acs_input_base   (input_base),
+      .schedule_acs_ring_base    (ring_base),
+      .schedule_acs_metrics_valid(context_valid[issue_carrier]),
+      .acs_schedule_busy         (busy),
+      .acs_schedule_carrier      (),
+      .acs_schedule_epoch        (),
+      .acs_input_read            (),
+      .acs_input_carrier         (),
+      .acs_input_address         (),
+      .input_acs_step            (step),
+      .acs_ring_write            (),
+      .acs_ring_carrier          (),
+      .acs_ring_slot             (),
+      .acs_ring_decisions        (),
+      .acs_schedule_done         (done),
+      .acs_schedule_best_state   ()
+  );
+
+  // ==========================================================================
+  // Decision against the true comparison
+  // ==========================================================================
+  // Within the stated spread the modular difference of two metrics is their
+  // true difference, so every decision must equal the unbounded comparison.
+  function automatic wide_t signed_difference(input logic [METRIC_WIDTH-1:0] a,
+                                              input logic [METRIC_WIDTH-1:0] b);
+    logic [METRIC_WIDTH-1:0] difference;
+    difference = a - b;
+    return wide_t'($signed(difference));
+  endfunction
+
+  wide_t [STATES-1:0] predecessor_gap;
+  wide_t [STATES-1:0] candidate_gap;
+  logic  [STATES-1:0] gap_in_spread;
+
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      predecessor_gap[s] = signed_difference(u_dut.metric[(2*s+1)%STATES], u_dut.metric[(2*s)%STATES]);
+      candidate_gap[s] = predecessor_gap[s] +
+          wide_t'(u_dut.branch_s2[branch_label(STATE_BITS'(s), 1'b1)]) -
+          wide_t'(u_dut.branch_s2[branch_label(STATE_BITS'(s), 1'b0)]);
+      gap_in_spread[s] = predecessor_gap[s] <= wide_t'(SPREAD) &&
+                         predecessor_gap[s] >= -wide_t'(SPREAD);
+    end
+  end
+
+`ifndef SVK_FORMAL_SPREAD
+  always_comb begin
+    if (rst_n && u_dut.step_valid_s2) begin
+      for (int s = 0; s < STATES; s++) begin
+        if (gap_in_spread[s]) begin
+          assert (u_dut.decision[s] == (candidate_gap[s] < 0));
+        end
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Metric spread from reset
+  // ==========================================================================
+`ifdef SVK_FORMAL_SPREAD
+  logic [STATE_BITS-1:0] first_state;
+  logic [STATE_BITS-1:0] second_state;
+  logic                  metrics_live;
+
+  always @(posedge clk) begin
+    first_state  <= first_state;
+    second_state <= second_state;
+  end
+
+  // The metric register has no reset and holds metrics from the first load on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      metrics_live <= 1'b0;
+    end else if (u_dut.step_valid_s1 && u_dut.step_first_s1) begin
+      metrics_live <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && metrics_live) begin
+      assert (signed_difference(u_dut.metric[first_state], u_dut.metric[second_state]) <=
+              wide_t'(SPREAD));
+    end
+  end
+`endif
+
+endmodule
