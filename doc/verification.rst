@@ -534,10 +534,12 @@ The environment rules of the wrappers are the following.
 * Reset is low in the first clock and free afterwards.
 * ``deinterleave``: the byte queue, the output room, the carrier state and the
   restarts are free, and the tag's carrier number is below NUM_CARRIERS.
-* ``output``: the decoder delivers whole 188-byte packets per carrier, in the
-  carrier's current epoch, with any interleaving of carriers and any gaps.
-  Both carriers stay enabled and are not restarted, and the register values
-  do not change. TREADY and the carrier-ready bits are free.
+* ``output``: the decoder delivers whole 188-byte packets of enabled carriers
+  in their current epochs, with any interleaving of carriers and any gaps, and
+  abandons the packet in flight when its carrier restarts. Restarts are free,
+  and a carrier's state and drop policy change only in the clock after its
+  restart, which advances the epoch. TREADY and the carrier-ready bits are
+  free.
 * ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
   idle array, and the soft values are free. In ``viterbi_spread`` every block
   starts from zero metrics, because no block ends within 12 clocks.
@@ -550,14 +552,15 @@ The environment rules of the wrappers are the following.
 
 Each proof was checked against a fault in the unit that it covers, on a
 copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
-packet slot taken when both are in use or a send from the tail slot fails
-``output``, and an unsigned comparison of the candidates fails
+packet slot taken when both are in use, a send from the tail slot or a
+restart that forgets the packet on the bus fails ``output``, and an unsigned comparison of the candidates fails
 ``viterbi_compare``.
 
 The following is not proved. The spread bound beyond the first block, across
 the reload of a saved context, is checked only by ``a_metric_spread`` in
-simulation. The output stage is proved without restarts, and the
-deinterleave byte delay only for the bytes written since the last restart of
-the carrier. The full 33-term matched-filter tree, the lane multipliers and
+simulation. The output proof follows slots and not bytes, so the byte order
+within a packet rests on the slot addresses and on ``a_packet_in_order`` in
+simulation. The deinterleave byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
 the pre-adders are not proved. The timing, carrier-recovery, Viterbi
 path-metric and Reed-Solomon syndrome contexts have no proof of their own.

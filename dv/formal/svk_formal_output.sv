@@ -41,37 +41,35 @@ module svk_formal_output
     first_cycle <= 1'b0;
   end
 
-  // The decoder delivers whole packets per carrier in the carriers' current
-  // epochs. Carriers run without restarts, so no packet is cut short.
+  // The decoder delivers whole packets of running carriers in their current
+  // epochs and abandons the packet in flight at a restart. The register file
+  // changes a carrier's state only in the clock after its restart, and then
+  // always advances the epoch.
   typedef logic [$clog2(PACKET_BYTES+1)-1:0] position_t;
 
   carrier_index_t                                 rs_carrier;
+  logic                                           rs_current;
   position_t           [NUM_CARRIERS-1:0]         position;
-  svk_epoch_t          [NUM_CARRIERS-1:0]         packet_epoch;
   svk_carrier_state_t  [NUM_CARRIERS-1:0]         past_state;
   svk_carrier_config_t [NUM_CARRIERS-1:0]         past_config;
   logic                [NUM_CARRIERS-1:0]         past_restart;
-  logic                [NUM_CARRIERS-1:0]         restarted;
 
   assign rs_carrier = rs_output_item.tag.carrier[CARRIER_INDEX_BITS-1:0];
+  assign rs_current = rs_output_valid && regs_state[rs_carrier].enable &&
+                      rs_output_item.tag.epoch == regs_state[rs_carrier].epoch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       position     <= '0;
       past_restart <= '1;
-      restarted    <= '0;
     end else begin
       past_restart <= regs_restart;
-      restarted    <= restarted | regs_restart;
-      if (rs_output_valid && rs_output_item.first) begin
-        restarted[rs_carrier] <= regs_restart[rs_carrier];
+      if (rs_current) begin
+        position[rs_carrier] <= rs_output_item.last ? '0 : position[rs_carrier] + 1'b1;
       end
-      if (rs_output_valid) begin
-        position[rs_carrier] <= rs_output_item.last ? '0 :
-                                rs_output_item.first ? position_t'(1) :
-                                position[rs_carrier] + 1'b1;
-        if (rs_output_item.first) begin
-          packet_epoch[rs_carrier] <= rs_output_item.tag.epoch;
+      for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
+        if (regs_restart[lane]) begin
+          position[lane] <= '0;
         end
       end
     end
@@ -85,17 +83,18 @@ module svk_formal_output
     end
     assume (rs_output_item.tag.carrier < CARRIER_BITS'(NUM_CARRIERS));
     if (rs_output_valid) begin
-      assume (rs_output_item.last == (!rs_output_item.first &&
-                                      position[rs_carrier] == position_t'(PACKET_BYTES - 1)));
+      assume (rs_current);
+      assume (rs_output_item.last == (position[rs_carrier] == position_t'(PACKET_BYTES - 1)));
       assume ((position[rs_carrier] == '0) == rs_output_item.first);
-      assume (rs_output_item.tag.epoch == regs_state[rs_carrier].epoch);
     end
-    assume (regs_restart == '0);
-    for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
-      assume (regs_state[lane].enable);
-      if (!first_cycle) begin
-        assume (regs_state[lane] == past_state[lane] &&
-                regs_config[lane].drop_uncorrectable == past_config[lane].drop_uncorrectable);
+    if (!first_cycle) begin
+      for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
+        if (!past_restart[lane]) begin
+          assume (regs_state[lane] == past_state[lane] &&
+                  regs_config[lane].drop_uncorrectable == past_config[lane].drop_uncorrectable);
+        end else begin
+          assume (regs_state[lane].epoch == past_state[lane].epoch + 1'b1);
+        end
       end
     end
   end
@@ -197,7 +196,7 @@ module svk_formal_output
   // ==========================================================================
   logic [NUM_CARRIERS-1:0][1:0] used_count;
   logic [NUM_CARRIERS-1:0][1:0] complete_count;
-  logic [1:0]                   sending_count;
+  logic [2:0]                   sending_count;
 
   always_comb begin
     sending_count = '0;
@@ -272,7 +271,7 @@ module svk_formal_output
       assert ((u_dut.u_stream.read_pointer + u_dut.u_stream.level) % 3 == u_dut.u_stream.write_pointer);
 
       // The unit's counters agree with the slots
-      assert (sending_count == 2'(u_dut.bus_active));
+      assert (sending_count == 3'(u_dut.bus_active));
       if (u_dut.bus_active) begin
         assert (slot_state[end_carrier][end_slot] == SLOT_SENDING);
       end
