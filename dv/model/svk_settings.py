@@ -58,9 +58,6 @@ class CarrierSettings:
             ("LOCK", "MER_WINDOW_LOG2"): config["mer_window_log2"],
             ("ACQUISITION", "FRAMES"): config["acq_frames"],
             ("ACQUISITION", "SETTLE"): config["acq_settle"],
-            ("RESOLVER", "WINDOW_LOG2"): 8,
-            ("RESOLVER", "MARGIN"): 8,
-            ("RESOLVER", "THRESHOLD"): 0x20,
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
@@ -90,6 +87,13 @@ class CarrierSettings:
         The tuner output is the input left-aligned to 16 bits times 2, the
         stage outputs are 18-bit, and the output gain maps them to 16 bits.
         """
+        # the compensator is raised to its coefficient or norm limit first,
+        # because the output gain alone cannot lift a weak carrier to the level
+        compensator = self.filters["compensator"]
+        boost = min(COEF_MAX / np.max(np.abs(compensator)),
+                    MATCHED_NORM_MAX / np.sum(np.abs(compensator)))
+        self.filters["compensator"] = compensator * max(boost, 1.0)
+        self.quantized = self.quantized_filters()
         engine_input = stream * 2 ** (16 - input_width) * 2
         matched = rx.filter_chain(engine_input, self)
         settle = matched.size // 8
@@ -174,6 +178,11 @@ class CarrierSettings:
     # ------------------------------------------------------------------------
     def register_words(self, regmap):
         fields = dict(self.fields)
+        rate = (self.config["program_rate"] or self.config["rate"]).replace("/", "_")
+        value = regmap[f"RESOLVER_RATE_{rate}_VALUE"]
+        for field in ("WINDOW_LOG2", "MARGIN", "THRESHOLD"):
+            fields[("RESOLVER", field)] = ((value & regmap[f"RESOLVER_{field}_MASK"])
+                                           >> regmap[f"RESOLVER_{field}_SHIFT"])
         fields[("NCO_WORD", "WORD")] = self.nco_word
         fields[("DECIMATION", "CIC_RATIO")] = self.ratio
         fields[("DECIMATION", "HALFBAND_COUNT")] = self.halfbands

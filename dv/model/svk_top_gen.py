@@ -98,11 +98,13 @@ def write_packets(path, packets):
 
 STEADY_COUNTERS = ("OVERRUN_COUNT", "LOCK_LOSS_COUNT", "CYCLE_SLIP_COUNT",
                    "RESOLVER_TIMEOUT_COUNT", "POLARITY_SLIP_COUNT", "SYNC_LOSS_COUNT",
-                   "CORRECTED_BYTE_COUNT", "UNCORRECTABLE_COUNT", "DROPPED_COUNT")
+                   "CORRECTED_BYTE_COUNT", "UNCORRECTABLE_COUNT", "DROPPED_COUNT",
+                   "HUNT_OVERFLOW_COUNT")
 
 EVENT_BITS = {"OVERRUN": 0, "LOCK_LOSS": 1, "CYCLE_SLIP": 2, "RESOLVER_TIMEOUT": 3,
               "POLARITY_SLIP": 4, "SYNC_LOSS": 5, "CORRECTED": 6, "UNCORRECTABLE": 7,
-              "DELIVERED": 8, "DROPPED": 9, "NORM_ERROR": 10, "ACQ_DONE": 11}
+              "DELIVERED": 8, "DROPPED": 9, "NORM_ERROR": 10, "ACQ_DONE": 11,
+              "HUNT_OVERFLOW": 12}
 
 
 def irq_event(regmap, program, carrier, event, timeout, ready=None):
@@ -291,8 +293,13 @@ def main():
         run = rx.ModelRun(received, settings[number])
         if run.lock_item is None:
             raise RuntimeError(f"carrier {number}: the model's own receiver never locks")
+        # a slow carrier may have few symbols after lock in a short test
         settle = run.lock_item + 1024
+        if run.decided.size - settle < 1000:
+            settle = run.lock_item + 64
         ser, delay = rx.align(run.decided[settle:settle + 8192], tx.symbols[settle:], tx.modulation)
+        if delay is None:
+            raise RuntimeError(f"carrier {number}: too few symbols after lock to check the model")
         mer = run.mer_windows(MER_WINDOWS)
         mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
         print(f"model carrier {number}: {run.decided.size} symbols, acquisition bin {run.bin}, "

@@ -23,7 +23,7 @@ def mer_db(error, signal):
 
 STEADY = ("overrun_count", "lock_loss_count", "cycle_slip_count", "resolver_timeout_count",
           "polarity_slip_count", "sync_loss_count", "corrected_byte_count",
-          "uncorrectable_count", "dropped_count")
+          "uncorrectable_count", "dropped_count", "hunt_overflow_count")
 
 
 def check_counters(model, results, captures, failures):
