@@ -28,8 +28,9 @@ listed in the table below.
        bit-serial descrambler, FIFO deinterleaver, reedsolo decoder) and the
        transmitter self-check
    * - ``dv/model/svk_channel.py``
-     - Root-raised-cosine shaping by direct evaluation of the pulse at every
-       sample time, OQPSK stagger, symbol-rate and timing offset, carrier
+     - Root-raised-cosine shaping at every sample time from a table of the
+       pulse at 4,096 points per symbol with linear interpolation (within
+       1e-7 of the pulse), OQPSK stagger, symbol-rate and timing offset, carrier
        frequency and phase offset, Wiener phase noise, AWGN and quantization
        to INPUT_WIDTH bits at Fs = 333.33 MHz
    * - ``dv/model/svk_filters.py``
@@ -63,7 +64,8 @@ change taking effect seven samples after the on-time sample, the one-symbol
 carrier and AGC delays, the preload after the settle items and K frames plus
 the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
-detector and the MER windows. It does not round the derotation phase, the
+detector, the carrier lock timer with the acquisition that it requests, and
+the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth,
@@ -91,15 +93,38 @@ stimulus is seen before the block is blamed.
 ~~~~~~~~~~~~~~~~~
 
 Each top-level test is described by ``dv/tests/cases/<test>.txt``. Global keys
-give the seed, the number of ADC samples, the input width and the RMS level.
-One ``[carrier N]`` section per signal gives its modulation, code rate, symbol
-rate, R, h, roll-off, Es/N0, NCO frequency, carrier frequency offset,
-symbol-rate offset in ppm, carrier phase, timing offset in symbols, phase-noise
-linewidth and whether the payload repeats one packet. The ``[sequence]``
-section lists the steps of the test, which the model turns into the operations
-that the testbench executes. The model writes the stimulus, the expected
-packets and the program into the test's build folder, and nothing large is
-committed.
+give the seed, the number of ADC samples, the build (NUM_CARRIERS, INPUT_WIDTH
+and SOFT_WIDTH) and the RMS level. One ``[carrier N]`` section per signal
+gives its modulation, code rate, symbol rate, R, h, roll-off, Es/N0, NCO
+frequency, carrier frequency offset, symbol-rate offset in ppm, carrier phase,
+timing offset in symbols, phase-noise linewidth, the ADC sample at which the
+signal appears (0 unless given) and whether the payload repeats one packet.
+A section can also override the acquisition frames and
+settle items, the MER window and the resolver timeout, program a code rate
+other than the transmitted one, and disturb the channel on purpose with the
+keys below.
+
+.. list-table:: Channel and transmitter disturbances
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``jumps``
+     - Carrier phase steps, as sample and degrees pairs
+   * - ``skip_symbols``
+     - Transmitted symbols left out of the waveform, so the decoded stream
+       loses code bits
+   * - ``off_at``
+     - The carrier is switched off from this sample on
+   * - ``corrupt``
+     - Byte errors put into codewords before interleaving, as packet and
+       byte-count pairs. reedsolo decides whether each codeword stays
+       correctable, and the uncorrectable ones must arrive with TUSER set
+
+The ``[sequence]`` section lists the steps of the test, which the model turns
+into the operations that the testbench executes. The model writes the
+stimulus, the expected packets and the program into the test's build folder,
+and nothing large is committed.
 
 3. Testbench
 ~~~~~~~~~~~~
@@ -120,8 +145,27 @@ contains the following parts.
   in the model's packet list, and every later packet must be the next one,
   bit-exact, with TUSER low. The framer delivers no codeword from the first
   11 periods of its deinterleaver, so no packet with TUSER high is accepted in
-  these high Es/N0 tests. In an identical-payload test every packet must
-  equal the one payload.
+  these high Es/N0 tests, except the packets that the transmitter made
+  uncorrectable, which must arrive in their place with TUSER high. In an
+  identical-payload test every packet must equal the one payload. Where a
+  test disturbs a carrier on purpose, the scoreboard of that carrier accepts
+  lost packets and TUSER packets, and every good packet must still be a
+  transmitted packet later than the one before it.
+* Counter checks. At the end of a test DELIVERED_COUNT must lie between the
+  scoreboard's counts before and after its read, DROPPED_COUNT and
+  OVERRUN_COUNT must be 0, the three lock bits of STATUS must be set, and
+  LOCK_LOSS_COUNT must be 0 where the model loses no lock.
+  CORRECTED_BYTE_COUNT must equal the byte errors that the transmitter put
+  into the packets received, and UNCORRECTABLE_COUNT the TUSER packets
+  received, each plus what the up to three packets still held in the block
+  may add. Between a mark after a carrier's first packet and the end of the
+  test, its overrun, lock-loss, slip, timeout, sync-loss, drop and RS counters
+  must not move, the RS counters only where the model sees no symbol error
+  at an Es/N0 of 18 dB or more and the transmitter adds none.
+* Interrupt checks. For each event the testbench waits until the bit is
+  pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
+  event masked, enabled, masked again, after a W1C write of zeros, enabled
+  again, and after a W1C write of its own bit.
 * Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
 * A cycle watchdog, set by the program of every test.
 
@@ -153,7 +197,10 @@ The properties of the bound checkers are listed in the table below.
      - A packet of carrier c starts only if ``axis_carrier_ready[c]`` was high
        at the previous clock edge
 
-Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
+The testbench takes NUM_CARRIERS, INPUT_WIDTH and SOFT_WIDTH as parameters.
+Each build configuration has one Verilator build, shared by its tests, and a
+scenario names the build that it was written for, which the testbench
+checks. Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
 from random values, and with assertions on. The designers' bound checkers
 (``rtl/svk_checkers.f``) are part of the build.
 
@@ -179,13 +226,14 @@ figure is within its limit.
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
      - Register identification and refused accesses, start, acquisition bin
        within one bin of the model, 8 consecutive bit-exact packets after lock
-       by cycle 1,420,000 with sink back-pressure, no cycle slip while they
-       arrive, no drop and no overrun
+       by cycle 1,420,000 with sink back-pressure, no cycle slip counted from
+       the start to the last packet, no drop and no overrun
    * - ``top_reset``
      - As above on another NCO frequency, 2 % gaps on ``adc_valid``,
        2,450,000 samples
      - Two packets, reset while a packet is on the stream, first APB access in
-       the first cycle after release, restart, acquisition, four packets
+       the first cycle after release, restart, acquisition, four packets, no
+       cycle slip counted after either start
    * - ``top_mer``
      - QPSK, roll-off 0.35, 8 Msym/s, R = 8, h = 1, Es/N0 12 dB, 30 kHz and
        10 ppm offset, 1,700,000 samples
@@ -205,6 +253,56 @@ figure is within its limit.
        signal at another frequency and rate
      - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
        packets throughout
+   * - ``top_carrier_timeout``
+     - One QPSK carrier, rate 1/2, 20 Msym/s, silent until ADC sample 100,000,
+       after its first acquisition has ended, 1,750,000 samples
+     - The first preload misses, the carrier lock timer (reset value) asks for
+       acquisition again, the acquisition bin read after the packets is within
+       one bin of the model's second acquisition, 6 bit-exact packets, no
+       cycle slip, no drop
+   * - ``top_sixteen``
+     - Sixteen carriers, 79.5 Msym/s in all: BPSK, QPSK and OQPSK, every
+       code rate on at least three carriers, R from 2 to 48 and h from 0 to
+       3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
+       -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
+       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
+       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+     - Every acquisition bin within one bin of the model, three bit-exact
+       packets per carrier in order, steady counters from the first packet to
+       the end, and the counters of every carrier against the scoreboard
+   * - ``top_rate_extremes``
+     - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
+       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+     - Acquisition bins, 8 bit-exact packets on the two fast carriers,
+       carrier and resolver lock of the slow carrier (its decoded code bits
+       satisfy the inner code), counters against the scoreboard
+   * - ``top_rate_extremes_long``
+     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+       test``
+     - The slow carrier's MER over five windows of 2,048 symbols within
+       0.3 dB of the model, two bit-exact packets and its counters
+   * - ``top_irq``
+     - Carrier 0 with a -90 and a 180 degree phase jump, a lost symbol and
+       then no signal, carrier 1 programmed with the wrong code rate,
+       carrier 2 with four packets given 3, 9, 6 and 12 byte errors, carrier
+       3 started with a matched filter over the norm limit
+     - Every event source except OVERRUN raised and checked at ``irq``,
+       IRQ_STATUS and EVENT_PENDING, the -90 degree slip counted once, the
+       uncorrectable packets delivered with TUSER, the exact corrected-byte
+       and uncorrectable counts
+   * - ``top_corner_1_12_3``
+     - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
+       QPSK rate 3/4 carrier at 30 Msym/s
+     - BUILD register, unmapped carrier block, 6 bit-exact packets, steady
+       counters and counters against the scoreboard
+   * - ``top_corner_2_16_5``
+     - Build with 2 carriers, 16-bit input and 5-bit soft decisions, QPSK
+       rate 1/2 and OQPSK rate 2/3
+     - As above, 4 packets per carrier
+   * - ``top_corner_5_12_5``
+     - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
+       1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
+     - As above, 4 packets per carrier, TID 4 delivered
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -214,7 +312,8 @@ three hits, up to seven codeword periods to group slot 0, the 11 periods of
 the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
 codeword period is 27,200 clocks.
 
-Every top-level test runs in ``make test`` from one shared testbench build.
+Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
+with one testbench build per build configuration.
 The figures measured so far are given in section 7.
 
 5. Cover points
@@ -297,16 +396,16 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - Time
    * - ``make test-top_qpsk_basic``
      - pass, bin 4 in both, first packet delivered is transmitted packet 16,
-       8 packets by cycle 955,213, no slip while they arrive
-     - 955,273
-     - 49 s simulation, 244 s with the build
+       8 packets by cycle 955,227, 0 cycle slips counted from the start
+     - 955,291
+     - 44 s simulation
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 64 and 4 packets arrive by
-       cycle 2,197,333
-     - 2,197,393
-     - 117 s simulation, 306 s with the build
+       first packet delivered is transmitted packet 48 and 4 packets arrive by
+       cycle 1,753,495, 0 cycle slips counted after either start
+     - 1,753,559
+     - 262 s simulation
    * - ``make test-model_framing``
      - pass
      - model only
@@ -324,6 +423,13 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - pass, 12 packets
      - 855,638
      - 42 s simulation, 214 s with the build
+   * - ``make test-top_carrier_timeout``
+     - pass, first acquisition on noise gives bin 297, the lock timer asks
+       for acquisition again and the second gives bin 7 in both, first packet
+       delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
+       lock loss, resolver timeout or cycle slip counted
+     - 1,120,056
+     - 110 s simulation
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
        Carrier 0 delivers its packets unchanged throughout, and carrier 1
@@ -337,3 +443,124 @@ but the framer needs about 13 sync periods to lock at this bit rate and the
 deinterleaver adds 2,244 bytes, so the first packet would leave after the
 test's cycle budget. An earlier failure of the same test, in which the
 resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+
+8. Formal proofs
+~~~~~~~~~~~~~~~~
+
+The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
+instantiate the real units with NUM_CARRIERS = 2 and read their internal
+state by hierarchical reference. Each wrapper drives every input freely
+except for the environment rules given below, and each property is also
+written as a concurrent SVA property in a bound checker, which every unit and
+top-level test that binds the checkers runs in Verilator. ``make formal`` runs
+the proofs side by side, prints one verdict line per proof and fails if any
+proof does not pass, including a time-out or an undecided induction. A single
+proof runs with ``make formal-<name>``.
+
+The table gives the proofs. An unbounded proof closes by k-induction at the
+stated induction depth. A bounded proof holds for the stated number of clocks
+from reset and says nothing beyond them.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Unit and sizes
+     - Property
+     - Depth
+     - SVA property
+   * - ``deinterleave``
+     - ``svk_framer_deinterleave``, NUM_CARRIERS = 2, 12 branches of 17-byte
+       cells
+     - Every access of carrier c on branch j stays inside the cells of that
+       branch and carrier, every cell pointer stays below its branch length,
+       and a carrier's scrambler, branch, fill counter and pointers change
+       only for its own bytes or its restart
+     - unbounded, induction depth 4
+     - ``a_access_in_branch``, ``a_pointer_range``, ``a_context_isolation``
+       in ``svk_framer_deinterleave_checker``
+   * - ``deinterleave``
+     - as above
+     - A byte of either carrier taken on branch j comes back as the output of
+       exactly the 17 (11 - j)-th later byte of that carrier on branch j, and
+       a byte on branch 11 leaves at once
+     - unbounded, induction depth 4
+     - ``a_branch_delay`` in ``svk_framer_deinterleave_checker``
+   * - ``output``
+     - ``svk_output``, NUM_CARRIERS = 2, two 188-byte slots per carrier
+     - Every buffer write of carrier c lands in c's slots and every read in
+       the slots of the carrier on the bus
+     - unbounded, induction depth 6
+     - ``a_write_in_own_slots``, ``a_read_in_own_slots`` in
+       ``svk_output_packet_checker``
+   * - ``output``
+     - as above
+     - Among accepted packets nothing is lost or repeated: a new packet takes
+       only a free slot, a continued packet stays in its slot, a send takes
+       the oldest complete packet of its carrier, a slot is freed only by the
+       TLAST beat of its own packet, and the slot, pointer and counter state
+       of the unit agrees with that slot life
+     - unbounded, induction depth 6
+     - ``a_send_accepted``, ``a_packet_in_order``, ``a_accepted_in_slots`` in
+       ``svk_output_packet_checker``
+   * - ``viterbi_compare``
+     - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - In every step and every state whose two predecessor metrics differ by
+       at most the stated spread of 180, the decision equals the comparison
+       of the unbounded candidates
+     - unbounded, induction depth 2
+     - ``a_modular_compare`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_spread``
+     - as above
+     - No two path metrics differ by more than 180
+     - bounded, 12 clocks from reset, which include the first seven trellis
+       steps of a block
+     - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
+   * - ``engine_prefilter``
+     - ``svk_engine_adder_tree`` as in the prefilter lanes, 8 terms of 37 bits
+     - No adder of the accumulator leaves its bound, so none wraps, for terms
+       within the norm limit of 2^19
+     - unbounded, induction depth 5
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+   * - ``engine_matched``
+     - ``svk_engine_adder_tree`` at 37 bits, shortened to 9 terms, which has
+       pass-through adders like the 33-term matched-filter tree
+     - as above
+     - unbounded, induction depth 6
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+
+The environment rules of the wrappers are the following.
+
+* Reset is low in the first clock and free afterwards.
+* ``deinterleave``: the byte queue, the output room, the carrier state and the
+  restarts are free, and the tag's carrier number is below NUM_CARRIERS.
+* ``output``: the decoder delivers whole 188-byte packets of enabled carriers
+  in their current epochs, with any interleaving of carriers and any gaps, and
+  abandons the packet in flight when its carrier restarts. Restarts are free,
+  and a carrier's state and drop policy change only in the clock after its
+  restart, which advances the epoch. TREADY and the carrier-ready bits are
+  free.
+* ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
+  idle array, and the soft values are free. In ``viterbi_spread`` every block
+  starts from zero metrics, because no block ends within 12 clocks.
+* ``engine_prefilter`` and ``engine_matched``: each term has a norm share, a
+  term's magnitude is at most its share times 2^17, and the shares add up to
+  less than the limit in every adder of the tree. This is what a coefficient
+  times a pre-added pair or a single sample gives within the norm limits of
+  the filter-engine interface chapter. The multipliers are not part of the
+  proof.
+
+Each proof was checked against a fault in the unit that it covers, on a
+copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
+packet slot taken when both are in use, a send from the tail slot or a
+restart that forgets the packet on the bus fails ``output``, and an unsigned comparison of the candidates fails
+``viterbi_compare``.
+
+The following is not proved. The spread bound beyond the first block, across
+the reload of a saved context, is checked only by ``a_metric_spread`` in
+simulation. The output proof follows slots and not bytes, so the byte order
+within a packet rests on the slot addresses and on ``a_packet_in_order`` in
+simulation. The deinterleave byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
+the pre-adders are not proved. The timing, carrier-recovery, Viterbi
+path-metric and Reed-Solomon syndrome contexts have no proof of their own.
