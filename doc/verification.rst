@@ -309,14 +309,14 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - pass, bin 4 in both, first packet delivered is transmitted packet 16,
        8 packets by cycle 955,227, 0 cycle slips counted from the start
      - 955,291
-     - 44 s simulation
+     - 34 s simulation
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 48 and 4 packets arrive by
-       cycle 1,753,495, 0 cycle slips counted after either start
-     - 1,753,559
-     - 262 s simulation
+       first packet delivered is transmitted packet 40 and 4 packets arrive by
+       cycle 1,531,340, 0 cycle slips counted after either start
+     - 1,531,404
+     - 65 s simulation
    * - ``make test-model_framing``
      - pass
      - model only
@@ -340,7 +340,7 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
        delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
        lock loss, resolver timeout or cycle slip counted
      - 1,120,056
-     - 110 s simulation
+     - 44 s simulation
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
        Carrier 0 delivers its packets unchanged throughout, and carrier 1
