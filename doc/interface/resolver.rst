@@ -174,13 +174,14 @@ A decision takes effect from the code bit after the one at which it is made.
 After a restart the carrier is unlocked with hypothesis 0.
 
 A cycle slip is a slip event of the table. The resolver locks and re-resolves
-whether or not carrier recovery is locked, so that decoding never waits for
-the lock detector. A re-resolution counts as a slip only once the hypothesis
-in use has been held through a steady window. Re-resolutions during pull-in,
-before the first such lock after a start or after a loss of carrier lock, and
-on the first steady window after it, whose hypothesis still comes from
-pull-in, are not slips. Every re-resolution marks the stream as section 5
-states, counted or not. A switch to a leading hypothesis is never counted.
+whether or not carrier recovery is locked, so decoding never waits for the
+lock detector. A re-resolution is counted only when the window just decided
+and the one before it are both steady and the carrier was locked after the
+earlier one. Re-resolutions while carrier recovery pulls in after a start or
+after a loss of carrier lock, and the first one after carrier lock, whose
+hypothesis still comes from pull-in, are therefore not slips. Every change of
+map is marked in the stream as section 5 states, counted or not. A switch to a
+leading hypothesis is never counted.
 
 A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
 7/8, and one hard-decision error adds several ones under the right one, so the
