@@ -119,9 +119,9 @@ class RegsModel:
         self.event_bit = {name: int(bit) for bit, name, _source, _increment in events}
         self.counter_event = [int(bit) for bit, _name, _source, increment in events
                               if increment != "none"]
-        self.counter_of = {self.counter_event.index(int(bit)): name
-                           for bit, name, _source, increment in events if increment != "none"}
-        self.counter_index = {name: index for index, name in self.counter_of.items()}
+        self.counter_index = {name: index for index, name in
+                              enumerate(name for _bit, name, _source, increment in events
+                                        if increment != "none")}
         self.event_mask = (1 << len(events)) - 1
         self.counter_mask = (1 << len(self.counter_event)) - 1
         self.by_word = {r.offset >> 2: r for r in self.carrier_regs.values()}

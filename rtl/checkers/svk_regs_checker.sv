@@ -25,11 +25,11 @@ module svk_regs_checker
     input logic                                   regs_engine_coef_valid,
     input svk_carrier_t                           regs_engine_coef_carrier,
     input logic                                   regs_engine_norm_valid,
-    input svk_carrier_config_t [NUM_CARRIERS-1:0] shadow_q,
-    input logic                [NUM_CARRIERS-1:0] busy_q,
-    input logic                [NUM_CARRIERS-1:0] starting_q,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] shadow,
+    input logic                [NUM_CARRIERS-1:0] carrier_busy,
+    input logic                [NUM_CARRIERS-1:0] carrier_starting,
     input logic                [NUM_CARRIERS-1:0] restart_fire,
-    input logic                                   norm_outstanding_q
+    input logic                                   norm_outstanding
 );
 
   // ==========================================================================
@@ -112,7 +112,7 @@ module svk_regs_checker
     // The epoch can only move once the units have purged the previous one
     no_restart_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      restart_fire[carrier] |-> !busy_q[carrier]);
+      restart_fire[carrier] |-> !carrier_busy[carrier]);
 
     acq_request_after_enable :
     assert property (@(posedge clk) disable iff (!rst_n) regs_acq_request[carrier] |-> ($past(
@@ -122,22 +122,22 @@ module svk_regs_checker
     enable_follows_start :
     assert property (@(posedge clk) disable iff (!rst_n)
       (regs_restart[carrier] && regs_state[carrier].enable) |-> $past(
-        starting_q[carrier]
+        carrier_starting[carrier]
     ));
 
     shadow_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (shadow_q[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&
-      (shadow_q[carrier].cic_ratio <= 7'(MAX_CIC_RATIO)) &&
-      (shadow_q[carrier].modulation != 2'd3) && (shadow_q[carrier].code_rate <= RATE_7_8) &&
-      (shadow_q[carrier].acq_frames >= 5'd1) &&
-      (shadow_q[carrier].acq_frames <= 5'(MAX_ACQ_FRAMES)) &&
-      (shadow_q[carrier].timing_step >= 24'h40_0000) &&
-      (shadow_q[carrier].timing_step <= 24'h80_0000) &&
-        (shadow_q[carrier].timing_step_recip >= 18'h1_0000) &&
-        (shadow_q[carrier].timing_step_recip <= 18'h2_0000) &&
-        (shadow_q[carrier].agc_reference >= 16'h0001) &&
-        (shadow_q[carrier].agc_reference <= 16'h7FFF));
+      (shadow[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&
+      (shadow[carrier].cic_ratio <= 7'(MAX_CIC_RATIO)) &&
+      (shadow[carrier].modulation != 2'd3) && (shadow[carrier].code_rate <= RATE_7_8) &&
+      (shadow[carrier].acq_frames >= 5'd1) &&
+      (shadow[carrier].acq_frames <= 5'(MAX_ACQ_FRAMES)) &&
+      (shadow[carrier].timing_step >= 24'h40_0000) &&
+      (shadow[carrier].timing_step <= 24'h80_0000) &&
+        (shadow[carrier].timing_step_recip >= 18'h1_0000) &&
+        (shadow[carrier].timing_step_recip <= 18'h2_0000) &&
+        (shadow[carrier].agc_reference >= 16'h0001) &&
+        (shadow[carrier].agc_reference <= 16'h7FFF));
   end
 
   // ==========================================================================
@@ -153,11 +153,11 @@ module svk_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_engine_coef_valid |->
       (32'(regs_engine_coef_carrier) < NUM_CARRIERS) && !regs_state[coef_slot].enable &&
-      !starting_q[coef_slot]);
+      !carrier_starting[coef_slot]);
 
   norm_request_single :
   assert property (@(posedge clk) disable iff (!rst_n) regs_engine_norm_valid |-> $past(
-      !norm_outstanding_q
+      !norm_outstanding
   ));
 
 endmodule
@@ -183,9 +183,9 @@ bind svk_regs svk_regs_checker #(
     .regs_engine_coef_valid  (regs_engine_coef_valid),
     .regs_engine_coef_carrier(regs_engine_coef_address.carrier),
     .regs_engine_norm_valid  (regs_engine_norm_valid),
-    .shadow_q                (shadow_q),
-    .busy_q                  (busy_q),
-    .starting_q              (starting_q),
+    .shadow                  (shadow),
+    .carrier_busy            (carrier_busy),
+    .carrier_starting        (carrier_starting),
     .restart_fire            (restart_fire),
-    .norm_outstanding_q      (norm_outstanding_q)
+    .norm_outstanding        (norm_outstanding)
 );

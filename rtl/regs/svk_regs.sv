@@ -72,18 +72,18 @@ module svk_regs
   // ==========================================================================
   // Interconnect
   // ==========================================================================
-  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow_q;
+  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow;
   svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      active;
   logic                [ NUM_CARRIERS-1:0]                                      carrier_enable;
   svk_epoch_t          [ NUM_CARRIERS-1:0]                                      carrier_epoch;
-  logic                [ NUM_CARRIERS-1:0]                                      starting_q;
-  logic                [ NUM_CARRIERS-1:0]                                      busy_q;
+  logic                [ NUM_CARRIERS-1:0]                                      carrier_starting;
+  logic                [ NUM_CARRIERS-1:0]                                      carrier_busy;
   logic                [ NUM_CARRIERS-1:0]                                      norm_error;
   logic                [ NUM_CARRIERS-1:0]                                      norm_timeout;
   logic                [ NUM_CARRIERS-1:0]                                      norm_fail;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                         norm_outstanding_q;
+  logic                                                                         norm_outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                [ NUM_CARRIERS-1:0]                                      restart_fire;
 
@@ -129,9 +129,9 @@ module svk_regs
       .apb_pready              (apb_pready),
       .apb_pslverr             (apb_pslverr),
       .carrier_enable          (carrier_enable),
-      .carrier_starting        (starting_q),
-      .carrier_busy            (busy_q),
-      .shadow                  (shadow_q),
+      .carrier_starting        (carrier_starting),
+      .carrier_busy            (carrier_busy),
+      .shadow                  (shadow),
       .request_read            (request_read),
       .request_target          (request_target),
       .request_carrier         (request_carrier),
@@ -169,7 +169,7 @@ module svk_regs
       .read_slot   (request_slot),
       .read_word   (request_word),
       .read_data   (shadow_read_data),
-      .shadow      (shadow_q)
+      .shadow      (shadow)
   );
 
   // ==========================================================================
@@ -185,10 +185,10 @@ module svk_regs
 
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      carrier_member[carrier]   = carrier_enable[carrier] || starting_q[carrier];
-      shadow_ratio[carrier]     = shadow_q[carrier].cic_ratio;
-      shadow_halfbands[carrier] = shadow_q[carrier].halfband_count;
-      shadow_step[carrier]      = shadow_q[carrier].timing_step;
+      carrier_member[carrier]   = carrier_enable[carrier] || carrier_starting[carrier];
+      shadow_ratio[carrier]     = shadow[carrier].cic_ratio;
+      shadow_halfbands[carrier] = shadow[carrier].halfband_count;
+      shadow_step[carrier]      = shadow[carrier].timing_step;
       active_ratio[carrier]     = active[carrier].cic_ratio;
       active_halfbands[carrier] = active[carrier].halfband_count;
       active_step[carrier]      = active[carrier].timing_step;
@@ -224,7 +224,7 @@ module svk_regs
       .command_fire            (command_fire),
       .command_start           (command_start),
       .command_carrier         (command_carrier),
-      .shadow                  (shadow_q),
+      .shadow                  (shadow),
       .engine_regs_norm_valid  (engine_regs_norm_valid),
       .engine_regs_norm_carrier(engine_regs_norm_carrier),
       .engine_regs_norm_error  (engine_regs_norm_error),
@@ -232,12 +232,12 @@ module svk_regs
       .active                  (active),
       .carrier_enable          (carrier_enable),
       .carrier_epoch           (carrier_epoch),
-      .carrier_starting        (starting_q),
-      .carrier_busy            (busy_q),
+      .carrier_starting        (carrier_starting),
+      .carrier_busy            (carrier_busy),
       .norm_error              (norm_error),
       .norm_timeout            (norm_timeout),
       .norm_fail               (norm_fail),
-      .norm_outstanding        (norm_outstanding_q),
+      .norm_outstanding        (norm_outstanding),
       .restart_fire            (restart_fire),
       .regs_restart            (regs_restart),
       .regs_acq_request        (regs_acq_request),
@@ -307,8 +307,8 @@ module svk_regs
       .shadow_read_data        (shadow_read_data),
       .carrier_enable          (carrier_enable),
       .carrier_epoch           (carrier_epoch),
-      .carrier_starting        (starting_q),
-      .carrier_busy            (busy_q),
+      .carrier_starting        (carrier_starting),
+      .carrier_busy            (carrier_busy),
       .norm_error              (norm_error),
       .norm_timeout            (norm_timeout),
       .restart_fire            (restart_fire),
