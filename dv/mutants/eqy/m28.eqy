@@ -1,18 +1,18 @@
 # ============================================================================
 # m28.eqy : mutant 28, norm pick default
 # ============================================================================
-# The gate file list is written by run.sh before eqy starts. The rule check,
-# event and shadow blocks are unchanged, so they are read as black boxes with
-# identical ports in gold and gate.
+# The gate file list is written by run.sh before eqy starts. The mutated line
+# is in the sequencer, so the sequencer alone is compared, and its equivalence
+# carries over to svk_regs.
 
 [gold]
-read_slang -f rtl/common/svk_common.f -f rtl/regs/svk_regs.f --top svk_regs -G NUM_CARRIERS=2 --blackboxed-module svk_regs_rule_check --blackboxed-module svk_regs_events --blackboxed-module svk_regs_shadow
-prep -top svk_regs
+read_slang -f rtl/common/svk_common.f -f rtl/regs/svk_regs.f --top svk_regs_sequencer -G NUM_CARRIERS=2
+prep -top svk_regs_sequencer
 memory -nomap
 
 [gate]
-read_slang -f rtl/common/svk_common.f -f build/eqy/m28/gate.f --top svk_regs -G NUM_CARRIERS=2 --blackboxed-module svk_regs_rule_check --blackboxed-module svk_regs_events --blackboxed-module svk_regs_shadow
-prep -top svk_regs
+read_slang -f rtl/common/svk_common.f -f build/eqy/m28/gate.f --top svk_regs_sequencer -G NUM_CARRIERS=2
+prep -top svk_regs_sequencer
 memory -nomap
 
 # Differing nets stay inside the partitions that read them
@@ -24,17 +24,9 @@ gate-nomatch norm_issue
 
 # Wide vectors
 [collect *]
-group regs_config
-group counter_increment
 group active_q
-group shadow_step
-group active_step
-group status_word
-group event_set
-group regs_engine_coef_data
-group shadow_ratio
-group active_ratio
-group regs_engine_coef_address
+group active
+group shadow
 
 # The sat strategy found no trace with rst_n low, so a reset value fault
 # passed it. Every partition is proved with sby instead.
