@@ -185,6 +185,8 @@
 #define SVK_OUTPUT_GAIN_RESET           0x00010000u
 #define SVK_OUTPUT_GAIN_GAIN_SHIFT      0u
 #define SVK_OUTPUT_GAIN_GAIN_MASK       0x0003FFFFu
+#define SVK_OUTPUT_GAIN_EXPONENT_SHIFT  18u
+#define SVK_OUTPUT_GAIN_EXPONENT_MASK   0x001C0000u
 
 #define SVK_TIMING_STEP                 0x08Cu
 #define SVK_TIMING_STEP_RESET           0x00800000u
@@ -303,5 +305,14 @@
 #define SVK_WAIT_STATES                 1u
 #define SVK_START_WAIT_STATES_BASE       6u
 #define SVK_START_WAIT_STATES(num_carriers) ((num_carriers) + SVK_START_WAIT_STATES_BASE)
+
+/* ----------------------------------------------------------------------------
+ * RESOLVER register values for each code rate
+ * ------------------------------------------------------------------------- */
+#define SVK_RESOLVER_RATE_1_2_VALUE     0x00200808u
+#define SVK_RESOLVER_RATE_2_3_VALUE     0x00140609u
+#define SVK_RESOLVER_RATE_3_4_VALUE     0x0010040Au
+#define SVK_RESOLVER_RATE_5_6_VALUE     0x000A040Au
+#define SVK_RESOLVER_RATE_7_8_VALUE     0x0008030Au
 
 #endif /* SVK_REGS_H */

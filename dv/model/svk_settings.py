@@ -21,6 +21,7 @@ OUTPUT_RMS = 2 ** 12
 MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
+OUTPUT_EXPONENT_MAX = 7
 
 
 class CarrierSettings:
@@ -47,6 +48,7 @@ class CarrierSettings:
         # loop and threshold fields, reset values until the unit chapters say otherwise
         self.fields = {
             ("OUTPUT_GAIN", "GAIN"): 0x10000,
+            ("OUTPUT_GAIN", "EXPONENT"): 0,
             ("TIMING_GAIN", "KP"): 0,
             ("TIMING_GAIN", "KI"): 0,
             ("CARRIER_GAIN", "KP"): 0,
@@ -55,13 +57,10 @@ class CarrierSettings:
             ("AGC", "SHIFT"): 8,
             ("LOCK", "THRESHOLD"): 0x2000,
             ("LOCK", "LOCK_WINDOW_LOG2"): 8,
-            ("LOCK", "MER_WINDOW_LOG2"): 12,
-            ("ACQUISITION", "FRAMES"): 4,
-            ("ACQUISITION", "SETTLE"): 0x400,
-            ("RESOLVER", "WINDOW_LOG2"): 8,
-            ("RESOLVER", "MARGIN"): 8,
-            ("RESOLVER", "THRESHOLD"): 0x20,
-            ("RESOLVER_TIMEOUT", "TIMEOUT"): 0x1000,
+            ("LOCK", "MER_WINDOW_LOG2"): config["mer_window_log2"],
+            ("ACQUISITION", "FRAMES"): config["acq_frames"],
+            ("ACQUISITION", "SETTLE"): config["acq_settle"],
+            ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
             ("FRAMER", "MAP_TIMEOUT"): 0x1000,
@@ -90,6 +89,13 @@ class CarrierSettings:
         The tuner output is the input left-aligned to 16 bits times 2, the
         stage outputs are 18-bit, and the output gain maps them to 16 bits.
         """
+        # the compensator is raised to its coefficient or norm limit first,
+        # because the output gain alone cannot lift a weak carrier to the level
+        compensator = self.filters["compensator"]
+        boost = min(COEF_MAX / np.max(np.abs(compensator)),
+                    MATCHED_NORM_MAX / np.sum(np.abs(compensator)))
+        self.filters["compensator"] = compensator * max(boost, 1.0)
+        self.quantized = self.quantized_filters()
         engine_input = stream * 2 ** (16 - input_width) * 2
         matched = rx.filter_chain(engine_input, self)
         settle = matched.size // 8
@@ -100,11 +106,22 @@ class CarrierSettings:
         self.filters["matched"] = taps * scale
         self.quantized = self.quantized_filters()
         gain = OUTPUT_RMS / (rms * scale) * 2 ** 18
-        self.fields[("OUTPUT_GAIN", "GAIN")] = int(np.clip(round(gain), 1, OUTPUT_GAIN_MAX))
-        output_rms = rms * scale * self.fields[("OUTPUT_GAIN", "GAIN")] / 2 ** 18
+        # smallest exponent whose mantissa fits, for the finest gain step
+        exponent = 0
+        while exponent < OUTPUT_EXPONENT_MAX and round(gain / 2 ** exponent) > OUTPUT_GAIN_MAX:
+            exponent += 1
+        mantissa = int(np.clip(round(gain / 2 ** exponent), 1, OUTPUT_GAIN_MAX))
+        self.fields[("OUTPUT_GAIN", "GAIN")] = mantissa
+        self.fields[("OUTPUT_GAIN", "EXPONENT")] = exponent
+        output_rms = rms * scale * self.output_gain() / 2 ** 18
         self.level = {"matched_rms": rms * scale, "output_rms": output_rms}
         self.tuner_gain = 2 ** (16 - input_width) * 2
         self.set_loops(output_rms / 2 ** 15)
+
+    def output_gain(self):
+        """Output gain in units of 2^-18, mantissa times 2^exponent."""
+        return (self.fields[("OUTPUT_GAIN", "GAIN")]
+                * 2 ** self.fields[("OUTPUT_GAIN", "EXPONENT")])
 
     def set_loops(self, output_rms):
         """Loop gains for the scenario's loop bandwidths, from the detector gains
@@ -174,13 +191,19 @@ class CarrierSettings:
     # ------------------------------------------------------------------------
     def register_words(self, regmap):
         fields = dict(self.fields)
+        rate = (self.config["program_rate"] or self.config["rate"]).replace("/", "_")
+        value = regmap[f"RESOLVER_RATE_{rate}_VALUE"]
+        for field in ("WINDOW_LOG2", "MARGIN", "THRESHOLD"):
+            fields[("RESOLVER", field)] = ((value & regmap[f"RESOLVER_{field}_MASK"])
+                                           >> regmap[f"RESOLVER_{field}_SHIFT"])
         fields[("NCO_WORD", "WORD")] = self.nco_word
         fields[("DECIMATION", "CIC_RATIO")] = self.ratio
         fields[("DECIMATION", "HALFBAND_COUNT")] = self.halfbands
         fields[("TIMING_STEP", "STEP")] = self.timing_step
         fields[("TIMING_STEP_RECIP", "RECIP")] = self.timing_step_recip
         fields[("MODE", "MODULATION")] = fr.MODULATION_INDEX[self.config["modulation"]]
-        fields[("MODE", "CODE_RATE")] = fr.CODE_RATE_INDEX[self.config["rate"]]
+        fields[("MODE", "CODE_RATE")] = fr.CODE_RATE_INDEX[self.config["program_rate"]
+                                                           or self.config["rate"]]
         fields[("MODE", "DROP_UNCORRECTABLE")] = 0
         words = {}
         for (register, field), value in fields.items():
@@ -254,13 +277,17 @@ def quantize(value, width=18, fraction=17):
 # ----------------------------------------------------------------------------
 # Sequences
 # ----------------------------------------------------------------------------
-def register_checks(regmap, program):
+def register_checks(regmap, program, build=(16, 14, 4)):
     """Identification, refused accesses and a rejected field value."""
+    carriers, input_width, soft_width = build
     program.comment("identification and build")
     program.read(regmap["ID"], regmap["ID_RESET"])
     program.read(regmap["VERSION"], regmap["VERSION_RESET"])
-    program.read(regmap["BUILD"], regmap.pack("BUILD", NUM_CARRIERS=16, INPUT_WIDTH=14,
-                                               SOFT_WIDTH=4))
+    program.read(regmap["BUILD"], regmap.pack("BUILD", NUM_CARRIERS=carriers,
+                                               INPUT_WIDTH=input_width, SOFT_WIDTH=soft_width))
+    if carriers < 16:
+        program.comment("carrier block past the build is unmapped")
+        program.read(regmap.carrier(carriers, "STATUS"), 0, error=True)
     program.comment("refused accesses")
     program.write(regmap["ID"], 0, error=True)
     program.read(0x0020, 0, error=True)
@@ -281,6 +308,22 @@ def start(regmap, program, carrier):
     program.poll(status, regmap["STATUS_ENABLE_MASK"],
                  regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"], START_TIMEOUT)
     program.read(status, 0, regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_NORM_TIMEOUT_MASK"])
+
+
+def start_norm_error(regmap, program, carrier):
+    """A START whose matched filter is far over the norm limit: the START is
+    accepted, the norm check fails and the carrier stays stopped."""
+    program.comment(f"carrier {carrier}: matched filter over the norm limit")
+    for index in range(flt.MATCHED_SLOTS):
+        program.write(regmap.coefficient(carrier, flt.BANK_MATCHED, index), 0x10000)
+    status = regmap.carrier(carrier, "STATUS")
+    program.write(regmap.carrier(carrier, "CONTROL"),
+                  regmap.pack("CONTROL", COMMAND=regmap["COMMAND_START"]),
+                  waits=program.start_waits)
+    program.poll(status, 0, regmap["STATUS_STARTING_MASK"] | regmap["STATUS_RESTART_BUSY_MASK"],
+                 START_TIMEOUT)
+    program.read(status, regmap["STATUS_NORM_ERROR_MASK"],
+                 regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_ENABLE_MASK"])
 
 
 def stop(regmap, program, carrier):

@@ -167,9 +167,6 @@ module svk_demod_top
                             carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
                             framer_regs_idle & rs_regs_idle & output_regs_idle;
 
-  // Framer hunt-queue overflow, not yet driven by the framer
-  assign framer_regs_hunt_overflow = '0;
-
   // ==========================================================================
   // Register file
   // ==========================================================================
@@ -369,6 +366,7 @@ module svk_demod_top
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),
     .framer_resolver_flip    (framer_resolver_flip),
+    .carrier_resolver_lock   (carrier_regs_lock),
     .resolver_viterbi_valid  (resolver_viterbi_valid),
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
@@ -422,6 +420,7 @@ module svk_demod_top
     .framer_regs_lock         (framer_regs_lock),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
     .framer_regs_idle         (framer_regs_idle)
   );
 
