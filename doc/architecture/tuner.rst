@@ -69,7 +69,8 @@ so no sample of an ended run is seen by the engine under the new epoch.
      - Rounding to 18 bits, clamp, quadrant swap and negation
    * - t + 7
      - s7
-     - Mixer products, four 16 x 18
+     - Mixer pre-adds (x_I + x_Q, cos + sin, cos - sin) and three products,
+       17 x 18 and two 16 x 19
    * - t + 8
      - s8
      - Mixer sums with rounding
@@ -120,8 +121,8 @@ The table counts the multipliers of one channel. The build with 16 carriers has
      - Count
      - Size
    * - Mixer
-     - 4
-     - 16 x 18
+     - 3
+     - 17 x 18, 16 x 19
    * - Gain mantissa
      - 1
      - 24 x 18
@@ -147,7 +148,11 @@ value never exceeds.
 5. Timing
 ~~~~~~~~~
 
-Every stage holds at most one carry chain of 48 bits or one multiplier. The
+Every stage holds at most one carry chain of 48 bits or one multiplier,
+except the mixer stage, where a 19-bit pre-add comes ahead of the multiplier.
+The mixer forms cos (x_I + x_Q) once and subtracts x_Q (cos - sin) for I and
+x_I (cos + sin) for Q. Every product is exact, so the rounded sums are those
+of the four-product form of the interface chapter. The
 table and gain look-ups read flops (the phase register and a gain entry
 register refreshed every clock), and the gain entry may be one clock stale
 only while the pipeline is empty after a restart. ``regs_restart`` and

@@ -25,7 +25,7 @@ module svk_tuner_channel
   localparam int unsigned NCO_WIDTH = 18;
   localparam int unsigned MIXER_WIDTH = 18;
   localparam int unsigned PRODUCT_WIDTH = DATA_WIDTH + NCO_WIDTH;
-  localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 2;
   localparam int unsigned MIXER_SHIFT = DATA_WIDTH;
 
   // ==========================================================================
@@ -65,16 +65,22 @@ module svk_tuner_channel
   // ==========================================================================
   // Mixer: multiply by exp(-j phase)
   // ==========================================================================
-  logic                            valid_s8;
-  logic                            valid_s9;
-  logic signed [PRODUCT_WIDTH-1:0] i_cosine_s8;
-  logic signed [PRODUCT_WIDTH-1:0] q_sine_s8;
-  logic signed [PRODUCT_WIDTH-1:0] q_cosine_s8;
-  logic signed [PRODUCT_WIDTH-1:0] i_sine_s8;
-  logic signed [  MIXER_WIDTH-1:0] sum_i_s8;
-  logic signed [  MIXER_WIDTH-1:0] sum_q_s8;
-  logic signed [  MIXER_WIDTH-1:0] mixed_i_s9;
-  logic signed [  MIXER_WIDTH-1:0] mixed_q_s9;
+  // Three products instead of four (x_I + j x_Q)(cos - j sin):
+  //   m_I = cos (x_I + x_Q) - x_Q (cos - sin)
+  //   m_Q = cos (x_I + x_Q) - x_I (cos + sin)
+  // Every product is exact, so the rounded sums equal the four-product form.
+  logic                          valid_s8;
+  logic                          valid_s9;
+  logic signed [   DATA_WIDTH:0] data_sum_s7;
+  logic signed [    NCO_WIDTH:0] difference_s7;
+  logic signed [    NCO_WIDTH:0] sum_s7;
+  logic signed [PRODUCT_WIDTH:0] common_s8;
+  logic signed [PRODUCT_WIDTH:0] quadrature_s8;
+  logic signed [PRODUCT_WIDTH:0] in_phase_s8;
+  logic signed [MIXER_WIDTH-1:0] sum_i_s8;
+  logic signed [MIXER_WIDTH-1:0] sum_q_s8;
+  logic signed [MIXER_WIDTH-1:0] mixed_i_s9;
+  logic signed [MIXER_WIDTH-1:0] mixed_q_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,19 +92,22 @@ module svk_tuner_channel
     end
   end
 
+  assign data_sum_s7   = (DATA_WIDTH + 1)'(data_i_s7) + (DATA_WIDTH + 1)'(data_q_s7);
+  assign difference_s7 = (NCO_WIDTH + 1)'(cosine_s7) - (NCO_WIDTH + 1)'(sine_s7);
+  assign sum_s7        = (NCO_WIDTH + 1)'(cosine_s7) + (NCO_WIDTH + 1)'(sine_s7);
+
   always_ff @(posedge clk) begin
     if (valid_s7) begin
-      i_cosine_s8 <= data_i_s7 * cosine_s7;
-      q_sine_s8   <= data_q_s7 * sine_s7;
-      q_cosine_s8 <= data_q_s7 * cosine_s7;
-      i_sine_s8   <= data_i_s7 * sine_s7;
+      common_s8     <= (PRODUCT_WIDTH + 1)'(data_sum_s7 * cosine_s7);
+      quadrature_s8 <= (PRODUCT_WIDTH + 1)'(data_q_s7 * difference_s7);
+      in_phase_s8   <= (PRODUCT_WIDTH + 1)'(data_i_s7 * sum_s7);
     end
   end
 
   // |sum| stays below 2^32.5, so the rounded value always fits 18 bits
-  assign sum_i_s8 = MIXER_WIDTH'((SUM_WIDTH'(i_cosine_s8) + SUM_WIDTH'(q_sine_s8)
+  assign sum_i_s8 = MIXER_WIDTH'((SUM_WIDTH'(common_s8) - SUM_WIDTH'(quadrature_s8)
                   + SUM_WIDTH'(1 << (MIXER_SHIFT - 1))) >>> MIXER_SHIFT);
-  assign sum_q_s8 = MIXER_WIDTH'((SUM_WIDTH'(q_cosine_s8) - SUM_WIDTH'(i_sine_s8)
+  assign sum_q_s8 = MIXER_WIDTH'((SUM_WIDTH'(common_s8) - SUM_WIDTH'(in_phase_s8)
                   + SUM_WIDTH'(1 << (MIXER_SHIFT - 1))) >>> MIXER_SHIFT);
 
   always_ff @(posedge clk) begin
