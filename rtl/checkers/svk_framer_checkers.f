@@ -1,1 +1,3 @@
 rtl/checkers/svk_framer_checker.sv
+rtl/checkers/svk_framer_checker_hunt.sv
+rtl/checkers/svk_framer_deinterleave_checker.sv

@@ -137,6 +137,7 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_lock;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
+  logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
 
   logic                                   rs_regs_corrected_valid;
   svk_count_event_t                       rs_regs_corrected;
@@ -215,6 +216,7 @@ module svk_demod_top
     .framer_regs_lock         (framer_regs_lock),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
     .rs_regs_corrected_valid  (rs_regs_corrected_valid),
     .rs_regs_corrected        (rs_regs_corrected),
     .rs_regs_uncorrectable    (rs_regs_uncorrectable),
@@ -364,6 +366,7 @@ module svk_demod_top
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),
     .framer_resolver_flip    (framer_resolver_flip),
+    .carrier_resolver_lock   (carrier_regs_lock),
     .resolver_viterbi_valid  (resolver_viterbi_valid),
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
@@ -417,6 +420,7 @@ module svk_demod_top
     .framer_regs_lock         (framer_regs_lock),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
     .framer_regs_idle         (framer_regs_idle)
   );
 
