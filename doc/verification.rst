@@ -547,20 +547,25 @@ The environment rules of the wrappers are the following.
   term's magnitude is at most its share times 2^17, and the shares add up to
   less than the limit in every adder of the tree. This is what a coefficient
   times a pre-added pair or a single sample gives within the norm limits of
-  the filter-engine interface chapter. The multipliers are not part of the
-  proof.
+  the interface specification (filter engine, section 6). The multipliers
+  are not part of the proof.
 
-Each proof was checked against a fault in the unit that it covers, on a
-copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
-packet slot taken when both are in use, a send from the tail slot or a
-restart that forgets the packet on the bus fails ``output``, and an unsigned comparison of the candidates fails
-``viterbi_compare``.
+The last ``make formal JOBS=2`` on a shared machine passed every proof in
+3 minutes 28 seconds, and ``make formal-output`` alone takes about a minute.
+Each proof was checked against a fault in the unit that it covers, on a copy.
+A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
+taken when both are in use, a send from the tail slot or a restart that
+forgets the packet on the bus fails ``output``. An unsigned comparison of the
+candidates fails ``viterbi_compare``. In simulation, a send that leaves the
+head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
+``make test-output_stage``.
 
 The following is not proved. The spread bound beyond the first block, across
 the reload of a saved context, is checked only by ``a_metric_spread`` in
 simulation. The output proof follows slots and not bytes, so the byte order
 within a packet rests on the slot addresses and on ``a_packet_in_order`` in
-simulation. The deinterleave byte delay is proved for the bytes written
-since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
-the pre-adders are not proved. The timing, carrier-recovery, Viterbi
-path-metric and Reed-Solomon syndrome contexts have no proof of their own.
+simulation. The deinterleaver byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree,
+the lane multipliers and the pre-adders are not proved. The timing,
+carrier-recovery, Viterbi path-metric and Reed-Solomon syndrome contexts have
+no proof of their own.

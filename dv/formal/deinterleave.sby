@@ -1,3 +1,7 @@
+# ============================================================================
+# deinterleave.sby : deinterleaver ownership and branch delay
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,7 @@
+# ============================================================================
+# engine_accumulator.sby : lane accumulator bounds
+# ============================================================================
+
 [tasks]
 prefilter
 matched

@@ -37,7 +37,7 @@ formal-$(1):
 	status=$$$$(cut -d' ' -f1 $(BUILD)/formal/$(1)/status 2>/dev/null); \
 	mode=$$$$(sed -n 's/^mode *//p' $(BUILD)/formal/$(1)/config.sby 2>/dev/null); \
 	depth=$$$$(sed -n 's/^depth *//p' $(BUILD)/formal/$(1)/config.sby 2>/dev/null); \
-	case "$$$$mode" in prove) kind="k-induction, unbounded" ;; *) kind="bounded, depth $$$$depth" ;; esac; \
+	case "$$$$mode" in prove) kind="unbounded, k-induction at depth $$$$depth" ;; *) kind="bounded, depth $$$$depth" ;; esac; \
 	if [ "$$$$status" = PASS ]; then \
 	  echo "formal $(1): PASS ($$$$kind)"; \
 	else \

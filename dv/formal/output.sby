@@ -1,3 +1,7 @@
+# ============================================================================
+# output.sby : output slot ownership and packet bookkeeping
+# ============================================================================
+
 [options]
 mode prove
 depth 6

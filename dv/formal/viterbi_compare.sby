@@ -1,3 +1,7 @@
+# ============================================================================
+# viterbi_compare.sby : modular path-metric comparison
+# ============================================================================
+
 [options]
 mode prove
 depth 2

@@ -1,3 +1,7 @@
+# ============================================================================
+# viterbi_spread.sby : path-metric spread from reset
+# ============================================================================
+
 [options]
 mode bmc
 depth 12
