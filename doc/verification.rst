@@ -505,6 +505,13 @@ from reset and says nothing beyond them.
        ``svk_output_packet_checker``
    * - ``viterbi_compare``
      - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - A block writes back only the path-metric context of the carrier it was
+       issued for, and only while that carrier is enabled in the epoch of the
+       issue
+     - unbounded, induction depth 2
+     - ``a_context_owner`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_compare``
+     - as above
      - In every step and every state whose two predecessor metrics differ by
        at most the stated spread of 180, the decision equals the comparison
        of the unbounded candidates
@@ -556,7 +563,8 @@ Each proof was checked against a fault in the unit that it covers, on a copy.
 A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
 taken when both are in use, a send from the tail slot or a restart that
 forgets the packet on the bus fails ``output``. An unsigned comparison of the
-candidates fails ``viterbi_compare``. In simulation, a send that leaves the
+candidates, or a write-back that ignores the epoch, fails
+``viterbi_compare``. In simulation, a send that leaves the
 head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
 ``make test-output_stage``.
 
@@ -567,5 +575,6 @@ within a packet rests on the slot addresses and on ``a_packet_in_order`` in
 simulation. The deinterleaver byte delay is proved for the bytes written
 since the last restart of the carrier. The full 33-term matched-filter tree,
 the lane multipliers and the pre-adders are not proved. The timing,
-carrier-recovery, Viterbi path-metric and Reed-Solomon syndrome contexts have
-no proof of their own.
+carrier-recovery and Reed-Solomon syndrome contexts have no ownership proof
+of their own, and the path-metric proof covers the write-back rule but not
+the separation of the carriers' metrics by a two-copy comparison.

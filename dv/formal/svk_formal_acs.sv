@@ -147,6 +147,49 @@ module svk_formal_acs
 `endif
 
   // ==========================================================================
+  // Path-metric context ownership
+  // ==========================================================================
+  // A block writes back only the context of the carrier it was issued for,
+  // and only while that carrier still runs in the epoch of the issue.
+  logic [CARRIER_INDEX_BITS-1:0] owner;
+  svk_epoch_t                    owner_epoch;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      owner       <= issue_carrier;
+      owner_epoch <= regs_state[issue_carrier].epoch;
+    end
+  end
+
+`ifndef SVK_FORMAL_SPREAD
+  always_comb begin
+    if (rst_n && u_dut.busy) begin
+      assert (u_dut.block_carrier == owner && u_dut.block_epoch == owner_epoch);
+    end
+
+    // Block pipeline: steps, then the final write-back, then the best-state tree
+    if (rst_n) begin
+      assert (3'(u_dut.tree_valid_a) + 3'(u_dut.tree_valid_b) + 3'(u_dut.tree_valid_c) +
+              3'(u_dut.final_s3) <= 3'd1);
+      if (u_dut.read_active || u_dut.step_valid_s1 || u_dut.step_valid_s2 || u_dut.final_s3 ||
+          u_dut.tree_valid_a || u_dut.tree_valid_b) begin
+        assert (u_dut.busy);
+      end
+      if (u_dut.final_s3 || u_dut.tree_valid_a || u_dut.tree_valid_b || u_dut.tree_valid_c) begin
+        assert (!u_dut.read_active && !u_dut.step_valid_s1 && !u_dut.step_valid_s2);
+      end
+      if (u_dut.step_last_s2) begin
+        assert (u_dut.step_valid_s2 && !u_dut.read_active && !u_dut.step_valid_s1);
+      end
+    end
+    if (rst_n && u_dut.u_metrics.write_enable) begin
+      assert (u_dut.u_metrics.write_address == owner && regs_state[owner].enable &&
+              regs_state[owner].epoch == owner_epoch);
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Metric spread from reset
   // ==========================================================================
 `ifdef SVK_FORMAL_SPREAD

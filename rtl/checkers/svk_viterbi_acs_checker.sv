@@ -5,14 +5,22 @@
 // disable iff reads the asynchronous reset by design of SVA
 /* verilator lint_off SYNCASYNCNET */
 module svk_viterbi_acs_checker
+  import svk_pkg::*;
   import svk_viterbi_pkg::*;
 #(
-    parameter  int unsigned SOFT_WIDTH   = 4,
-    localparam int unsigned METRIC_WIDTH = metric_width(SOFT_WIDTH),
-    localparam int unsigned BRANCH_WIDTH = SOFT_WIDTH + 1
+    parameter  int unsigned NUM_CARRIERS       = 16,
+    parameter  int unsigned SOFT_WIDTH         = 4,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
+    localparam int unsigned METRIC_WIDTH       = metric_width(SOFT_WIDTH),
+    localparam int unsigned BRANCH_WIDTH       = SOFT_WIDTH + 1
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
+    input svk_carrier_state_t [NUM_CARRIERS-1:0]  regs_state,
+    input logic                                   issue,
+    input logic [CARRIER_INDEX_BITS-1:0]          issue_carrier,
+    input logic                                   context_write,
+    input logic [CARRIER_INDEX_BITS-1:0]          context_address,
     input logic                                   step_load,
     input logic                                   step_valid,
     input logic [STATES-1:0][METRIC_WIDTH-1:0]    metric,
@@ -35,6 +43,25 @@ module svk_viterbi_acs_checker
     difference = a - b;
     return wide_t'($signed(difference));
   endfunction
+
+  // ==========================================================================
+  // Path-metric context ownership
+  // ==========================================================================
+  // A block writes back only the context of the carrier it was issued for,
+  // and only while that carrier still runs in the epoch of the issue.
+  logic [CARRIER_INDEX_BITS-1:0] owner;
+  svk_epoch_t                    owner_epoch;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      owner       <= issue_carrier;
+      owner_epoch <= regs_state[issue_carrier].epoch;
+    end
+  end
+
+  a_context_owner :
+  assert property (context_write |-> context_address == owner &&
+                   regs_state[owner].enable && regs_state[owner].epoch == owner_epoch);
 
   // ==========================================================================
   // Decision against the true comparison
@@ -93,13 +120,19 @@ module svk_viterbi_acs_checker
 endmodule
 
 bind svk_viterbi_acs svk_viterbi_acs_checker #(
-    .SOFT_WIDTH(SOFT_WIDTH)
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .SOFT_WIDTH  (SOFT_WIDTH)
 ) u_acs_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .step_load    (step_valid_s1 && step_first_s1),
-    .step_valid   (step_valid_s2),
-    .metric       (metric),
-    .branch_metric(branch_s2),
-    .decision     (decision)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_state     (regs_state),
+    .issue          (schedule_acs_issue),
+    .issue_carrier  (schedule_acs_carrier),
+    .context_write  (u_metrics.write_enable),
+    .context_address(u_metrics.write_address),
+    .step_load      (step_valid_s1 && step_first_s1),
+    .step_valid     (step_valid_s2),
+    .metric         (metric),
+    .branch_metric  (branch_s2),
+    .decision       (decision)
 );
