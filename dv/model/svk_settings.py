@@ -21,6 +21,7 @@ OUTPUT_RMS = 2 ** 12
 MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
+OUTPUT_EXPONENT_MAX = 7
 
 
 class CarrierSettings:
@@ -47,6 +48,7 @@ class CarrierSettings:
         # loop and threshold fields, reset values until the unit chapters say otherwise
         self.fields = {
             ("OUTPUT_GAIN", "GAIN"): 0x10000,
+            ("OUTPUT_GAIN", "EXPONENT"): 0,
             ("TIMING_GAIN", "KP"): 0,
             ("TIMING_GAIN", "KI"): 0,
             ("CARRIER_GAIN", "KP"): 0,
@@ -58,9 +60,6 @@ class CarrierSettings:
             ("LOCK", "MER_WINDOW_LOG2"): config["mer_window_log2"],
             ("ACQUISITION", "FRAMES"): config["acq_frames"],
             ("ACQUISITION", "SETTLE"): config["acq_settle"],
-            ("RESOLVER", "WINDOW_LOG2"): 8,
-            ("RESOLVER", "MARGIN"): 8,
-            ("RESOLVER", "THRESHOLD"): 0x20,
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
@@ -90,6 +89,13 @@ class CarrierSettings:
         The tuner output is the input left-aligned to 16 bits times 2, the
         stage outputs are 18-bit, and the output gain maps them to 16 bits.
         """
+        # the compensator is raised to its coefficient or norm limit first,
+        # because the output gain alone cannot lift a weak carrier to the level
+        compensator = self.filters["compensator"]
+        boost = min(COEF_MAX / np.max(np.abs(compensator)),
+                    MATCHED_NORM_MAX / np.sum(np.abs(compensator)))
+        self.filters["compensator"] = compensator * max(boost, 1.0)
+        self.quantized = self.quantized_filters()
         engine_input = stream * 2 ** (16 - input_width) * 2
         matched = rx.filter_chain(engine_input, self)
         settle = matched.size // 8
@@ -100,11 +106,22 @@ class CarrierSettings:
         self.filters["matched"] = taps * scale
         self.quantized = self.quantized_filters()
         gain = OUTPUT_RMS / (rms * scale) * 2 ** 18
-        self.fields[("OUTPUT_GAIN", "GAIN")] = int(np.clip(round(gain), 1, OUTPUT_GAIN_MAX))
-        output_rms = rms * scale * self.fields[("OUTPUT_GAIN", "GAIN")] / 2 ** 18
+        # smallest exponent whose mantissa fits, for the finest gain step
+        exponent = 0
+        while exponent < OUTPUT_EXPONENT_MAX and round(gain / 2 ** exponent) > OUTPUT_GAIN_MAX:
+            exponent += 1
+        mantissa = int(np.clip(round(gain / 2 ** exponent), 1, OUTPUT_GAIN_MAX))
+        self.fields[("OUTPUT_GAIN", "GAIN")] = mantissa
+        self.fields[("OUTPUT_GAIN", "EXPONENT")] = exponent
+        output_rms = rms * scale * self.output_gain() / 2 ** 18
         self.level = {"matched_rms": rms * scale, "output_rms": output_rms}
         self.tuner_gain = 2 ** (16 - input_width) * 2
         self.set_loops(output_rms / 2 ** 15)
+
+    def output_gain(self):
+        """Output gain in units of 2^-18, mantissa times 2^exponent."""
+        return (self.fields[("OUTPUT_GAIN", "GAIN")]
+                * 2 ** self.fields[("OUTPUT_GAIN", "EXPONENT")])
 
     def set_loops(self, output_rms):
         """Loop gains for the scenario's loop bandwidths, from the detector gains
@@ -174,6 +191,11 @@ class CarrierSettings:
     # ------------------------------------------------------------------------
     def register_words(self, regmap):
         fields = dict(self.fields)
+        rate = (self.config["program_rate"] or self.config["rate"]).replace("/", "_")
+        value = regmap[f"RESOLVER_RATE_{rate}_VALUE"]
+        for field in ("WINDOW_LOG2", "MARGIN", "THRESHOLD"):
+            fields[("RESOLVER", field)] = ((value & regmap[f"RESOLVER_{field}_MASK"])
+                                           >> regmap[f"RESOLVER_{field}_SHIFT"])
         fields[("NCO_WORD", "WORD")] = self.nco_word
         fields[("DECIMATION", "CIC_RATIO")] = self.ratio
         fields[("DECIMATION", "HALFBAND_COUNT")] = self.halfbands
