@@ -448,14 +448,18 @@ resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
 ~~~~~~~~~~~~~~~~
 
 The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
-instantiate the real units with NUM_CARRIERS = 2 and read their internal
-state by hierarchical reference. Each wrapper drives every input freely
-except for the environment rules given below, and each property is also
-written as a concurrent SVA property in a bound checker, which every unit and
-top-level test that binds the checkers runs in Verilator. ``make formal`` runs
-the proofs side by side, prints one verdict line per proof and fails if any
-proof does not pass, including a time-out or an undecided induction. A single
-proof runs with ``make formal-<name>``.
+instantiate the real units, with NUM_CARRIERS = 2 where a unit has carriers,
+and read their internal state by hierarchical reference. Each wrapper drives
+every input freely except for the environment rules given below. Free inputs
+are ports of the wrapper, and a free choice that holds for the whole run (a
+watched carrier or state) is a register that keeps its initial value, because
+the ``read_slang`` front end of Yosys ignores the ``anyseq`` and ``anyconst``
+attributes. Each property is also written as a concurrent SVA property in a
+bound checker, which every unit and top-level test that binds the checkers
+runs in Verilator. ``make formal`` runs the proofs side by side, prints one
+verdict line per proof and fails if any proof does not pass, including a
+time-out or an undecided induction. A single proof runs with
+``make formal-<name>``.
 
 The table gives the proofs. An unbounded proof closes by k-induction at the
 stated induction depth. A bounded proof holds for the stated number of clocks
@@ -558,7 +562,7 @@ The environment rules of the wrappers are the following.
   are not part of the proof.
 
 The last ``make formal JOBS=2`` on a shared machine passed every proof in
-3 minutes 28 seconds, and ``make formal-output`` alone takes about a minute.
+2 minutes 3 seconds, and ``make formal-output`` alone takes about a minute.
 Each proof was checked against a fault in the unit that it covers, on a copy.
 A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
 taken when both are in use, a send from the tail slot or a restart that
