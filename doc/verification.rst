@@ -448,14 +448,18 @@ resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
 ~~~~~~~~~~~~~~~~
 
 The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
-instantiate the real units with NUM_CARRIERS = 2 and read their internal
-state by hierarchical reference. Each wrapper drives every input freely
-except for the environment rules given below, and each property is also
-written as a concurrent SVA property in a bound checker, which every unit and
-top-level test that binds the checkers runs in Verilator. ``make formal`` runs
-the proofs side by side, prints one verdict line per proof and fails if any
-proof does not pass, including a time-out or an undecided induction. A single
-proof runs with ``make formal-<name>``.
+instantiate the real units, with NUM_CARRIERS = 2 where a unit has carriers,
+and read their internal state by hierarchical reference. Each wrapper drives
+every input freely except for the environment rules given below. Free inputs
+are ports of the wrapper, and a free choice that holds for the whole run (a
+watched carrier or state) is a register that keeps its initial value, because
+the ``read_slang`` front end of Yosys ignores the ``anyseq`` and ``anyconst``
+attributes. Each property is also written as a concurrent SVA property in a
+bound checker, which every unit and top-level test that binds the checkers
+runs in Verilator. ``make formal`` runs the proofs side by side, prints one
+verdict line per proof and fails if any proof does not pass, including a
+time-out or an undecided induction. A single proof runs with
+``make formal-<name>``.
 
 The table gives the proofs. An unbounded proof closes by k-induction at the
 stated induction depth. A bounded proof holds for the stated number of clocks
@@ -505,6 +509,13 @@ from reset and says nothing beyond them.
        ``svk_output_packet_checker``
    * - ``viterbi_compare``
      - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - A block writes back only the path-metric context of the carrier it was
+       issued for, and only while that carrier is enabled in the epoch of the
+       issue
+     - unbounded, induction depth 2
+     - ``a_context_owner`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_compare``
+     - as above
      - In every step and every state whose two predecessor metrics differ by
        at most the stated spread of 180, the decision equals the comparison
        of the unbounded candidates
@@ -547,20 +558,27 @@ The environment rules of the wrappers are the following.
   term's magnitude is at most its share times 2^17, and the shares add up to
   less than the limit in every adder of the tree. This is what a coefficient
   times a pre-added pair or a single sample gives within the norm limits of
-  the filter-engine interface chapter. The multipliers are not part of the
-  proof.
+  the interface specification (filter engine, section 6). The multipliers
+  are not part of the proof.
 
-Each proof was checked against a fault in the unit that it covers, on a
-copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
-packet slot taken when both are in use, a send from the tail slot or a
-restart that forgets the packet on the bus fails ``output``, and an unsigned comparison of the candidates fails
-``viterbi_compare``.
+The last ``make formal JOBS=2`` on a shared machine passed every proof in
+2 minutes 3 seconds, and ``make formal-output`` alone takes about a minute.
+Each proof was checked against a fault in the unit that it covers, on a copy.
+A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
+taken when both are in use, a send from the tail slot or a restart that
+forgets the packet on the bus fails ``output``. An unsigned comparison of the
+candidates, or a write-back that ignores the epoch, fails
+``viterbi_compare``. In simulation, a send that leaves the
+head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
+``make test-output_stage``.
 
 The following is not proved. The spread bound beyond the first block, across
 the reload of a saved context, is checked only by ``a_metric_spread`` in
 simulation. The output proof follows slots and not bytes, so the byte order
 within a packet rests on the slot addresses and on ``a_packet_in_order`` in
-simulation. The deinterleave byte delay is proved for the bytes written
-since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
-the pre-adders are not proved. The timing, carrier-recovery, Viterbi
-path-metric and Reed-Solomon syndrome contexts have no proof of their own.
+simulation. The deinterleaver byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree,
+the lane multipliers and the pre-adders are not proved. The timing,
+carrier-recovery and Reed-Solomon syndrome contexts have no ownership proof
+of their own, and the path-metric proof covers the write-back rule but not
+the separation of the carriers' metrics by a two-copy comparison.
