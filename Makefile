@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, mutants, synth and pnr
+# Makefile : lint, test, elab, coverage, mutants, synth and pnr
 # ============================================================================
 
 SHELL        := /bin/bash
@@ -17,15 +17,32 @@ MACROS_F     := rtl/common/asap7/svk_asap7_macros.f
 
 # Simulation flags shared by every Verilator testbench
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+                --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1
 SIM_RUN_ARGS := +verilator+rand+reset+2
+
+# Coverage instrumentation, on by default so the test runs also serve make coverage.
+# Every simulation run writes its own file into the test's folder, and the name is
+# drawn by the shell because several runs of one test share a binary.
+COVERAGE     ?= 1
+COVERAGE_RUN := $(patsubst test-%,%,$(firstword $(filter test-%,$(MAKECMDGOALS))))
+COVERAGE_DIR ?= $(abspath $(BUILD))/coverage/$(or $(COVERAGE_RUN),other)
+ifeq ($(COVERAGE),1)
+SIM_FLAGS    += --coverage-line --coverage-user dv/coverage/coverage.vlt
+SIM_RUN_ARGS += +verilator+coverage+file+`mkdir -p $(COVERAGE_DIR) && mktemp -u $(COVERAGE_DIR)/run_XXXXXX.dat`
+endif
+
+# Compiler cache, shared by the test builds and the mutant copies
+OBJCACHE     ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR   ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+export CCACHE_BASEDIR := $(CURDIR)
 
 # Parameter corners checked by lint: NUM_CARRIERS INPUT_WIDTH SOFT_WIDTH
 LINT_BUILDS  := 16_14_4 1_12_3 16_16_5
 
 TESTS        :=
 
-.PHONY: all ci lint test elab mutants synth pnr venv clean
+.PHONY: all ci lint test elab coverage mutants synth pnr venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -40,10 +57,26 @@ $(VENV)/.done: scripts/requirements.txt
 # ----------------------------------------------------------------------------
 # Unit and top-level tests, one make fragment each
 # ----------------------------------------------------------------------------
+# One Verilator build per testbench configuration, shared by the tests that use it.
+# The lock lets parallel tests wait for the first build, and Verilator skips a
+# rebuild whose sources and options are unchanged. It is one shell command, so it
+# can also stand inside a recipe written as one script.
+# $(1) configuration folder under $(BUILD)/tb, $(2) top module, $(3) sources and options
+sim_build = mkdir -p $(BUILD)/tb/$(1) && flock $(BUILD)/tb/$(1)/.lock -c \
+  "$(VERILATOR) $(SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/tb/$(1) -o $(2) $(3) \
+  > $(BUILD)/tb/$(1)/build.log 2>&1" || \
+  { tail -n 40 $(BUILD)/tb/$(1)/build.log; echo "TEST FAILED build of $(1)"; exit 1; }
+
 include $(sort $(wildcard dv/*/*.mk))
 
 test: venv
 	BUILD=$(BUILD) scripts/run_tests.sh $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover-point coverage of the last test run
+# ----------------------------------------------------------------------------
+coverage: venv
+	$(PYTHON) scripts/coverage.py --build $(BUILD) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -79,7 +112,8 @@ elab:
 mutants: venv
 	python3 scripts/mutants.py run
 
-ci: lint test elab mutants
+# The formal target comes from dv/formal/formal.mk, and make stops if it is missing
+ci: lint test elab coverage formal mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -7,6 +7,7 @@ run: apply each enabled row to a copy of the tree and run its test."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -116,7 +117,7 @@ def draw(arguments):
             next_id += 1
 
 
-def run_one(row, build):
+def run_one(row, build, timeout):
     work = build / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -132,17 +133,25 @@ def run_one(row, build):
         index = matches[0]
     source[index] = source[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(source))
+
+    # Only the testbench of the row's test is built, and the compiler cache of the
+    # test run supplies every object that the mutant leaves unchanged.
     venv = (ROOT / "build/venv").resolve()
     command = ["make", "--no-print-directory", f"test-{row['test']}", f"VENV={venv}",
-               "BUILD=build", "JOBS=2"]
+               "BUILD=build", "JOBS=2", f"CCACHE_DIR={(ROOT / 'build/ccache').resolve()}"]
     try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=900)
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return row, "timeout"
+    (work / "make.log").write_text(output)
     if "TEST PASSED" in output and result.returncode == 0:
         return row, "survived"
-    if re.search(r"Exiting due to \d+ error|: error:|%Error: .*\.sv:\d+:\d+:", output):
+    built = any(path.is_file() and os.access(path, os.X_OK)
+                for path in (work / "build/tb").glob("*/*"))
+    if not built or re.search(
+            r"TEST FAILED build|Exiting due to \d+ error|: error:|%Error: .*\.sv:\d+:\d+:", output):
         return row, "build error"
     shutil.rmtree(work, ignore_errors=True)
     return row, "killed"
@@ -162,9 +171,24 @@ def run(arguments):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} rows waived by reason, at most {MAX_WAIVERS} allowed")
         return 1
+    # A test that fails unmutated in the last test run kills nothing
+    results = {}
+    for path in (ROOT / "build/logs").glob("*.result"):
+        status, seconds = path.read_text().split()[:2]
+        results[path.stem] = (status, int(seconds))
+    broken = {row["test"] for row in rows if results.get(row["test"], ("PASS", 0))[0] != "PASS"}
+    if broken:
+        print(f"mutants: the test run failed {', '.join(sorted(broken))}, so their rows cannot be judged")
+        return 1
+
+    # Longest test first
+    order = sorted(rows, key=lambda row: results.get(row["test"], ("PASS", 0))[1], reverse=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.parallel) as pool:
-        for row, verdict in pool.map(lambda row: run_one(row, build), rows):
+        verdicts = dict(pool.map(lambda row: (row["id"], run_one(row, build, arguments.timeout)[1]),
+                                 order))
+        for row in rows:
+            verdict = verdicts[row["id"]]
             note = ""
             if verdict == "survived" and row["waiver"] == "eqy":
                 proof = subprocess.run([str(ROOT / "dv/mutants/eqy/run.sh"), row["id"]],
@@ -189,7 +213,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("units", nargs="+")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--parallel", type=int, default=4)
+    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)

@@ -4,12 +4,16 @@ set -u
 export BUILD=${BUILD:-build}
 export log_dir=$BUILD/logs
 export known_list=dv/known_failures.txt
+coverage_root=$(realpath -m "$BUILD/coverage")
+export coverage_root
 mkdir -p "$log_dir"
 
 run_one() {
   local name=$1 start result
   start=$(date +%s)
-  if timeout "${TEST_TIMEOUT:-1200}" make --no-print-directory "test-$name" JOBS=2 \
+  rm -rf "${coverage_root:?}/$name"
+  if timeout "${TEST_TIMEOUT:-2400}" make --no-print-directory "test-$name" JOBS=2 \
+       COVERAGE_DIR="$coverage_root/$name" \
        >"$log_dir/$name.log" 2>&1 && grep -q "^TEST PASSED" "$log_dir/$name.log"; then
     result=PASS
   elif grep -q "^$name " "$known_list"; then
@@ -23,8 +27,20 @@ export -f run_one
 
 # The venv is shared by every test, so it is made once before they start.
 make --no-print-directory venv >/dev/null
-rm -f "$log_dir"/*.result
-printf '%s\n' "$@" | xargs -P "${TEST_PARALLEL:-4}" -I{} bash -c 'run_one {}'
+for name in "$@"; do rm -f "$log_dir/$name.result"; done
+# Every test builds with two jobs and then simulates on one, so two tests share
+# a core pair at most.
+parallel=${TEST_PARALLEL:-$(( $(nproc) / 2 ))}
+[ "$parallel" -ge 1 ] || parallel=1
+# The top-level tests share the longest build, so the first of them starts at once
+# and the others wait until the unit tests have started.
+tops=()
+others=()
+for name in "$@"; do
+  case $name in top_*) tops+=("$name") ;; *) others+=("$name") ;; esac
+done
+order=("${tops[@]:0:1}" "${others[@]}" "${tops[@]:1}")
+printf '%s\n' "${order[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
 
 passed=0
 failed=0

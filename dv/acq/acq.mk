@@ -12,10 +12,8 @@ TESTS += $(1)
 test-$(1): venv
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) dv/acq/acq_test.py generate $(BUILD)/$(1) --case $(2)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_acq $(ACQ_SOURCES) \
-	  -Mdir $(BUILD)/$(1)/obj -o tb_acq >$(BUILD)/$(1)/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED build"; exit 1; }
-	$(BUILD)/$(1)/obj/tb_acq $(SIM_RUN_ARGS) +stimulus=$(BUILD)/$(1)/stimulus.txt \
+	$(call sim_build,acq,tb_acq,$(ACQ_SOURCES))
+	$(BUILD)/tb/acq/tb_acq $(SIM_RUN_ARGS) +stimulus=$(BUILD)/$(1)/stimulus.txt \
 	  +results=$(BUILD)/$(1)/results.txt | tee $(BUILD)/$(1)/sim.log
 	$(PYTHON) dv/acq/acq_test.py check $(BUILD)/$(1)
 endef

@@ -14,12 +14,10 @@ test-carrier_loops: venv
 	  dir=$(BUILD)/carrier_loops/width$$width; \
 	  mkdir -p $$dir; \
 	  $(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --soft-width $$width | sed "s/^/width $$width: /"; \
-	  verilator $(SIM_FLAGS) --top-module svk_carrier_tb -GSOFT_WIDTH=$$width $(CARRIER_SOURCES) \
-	    -Mdir $$dir/obj -o svk_carrier_tb >$$dir/build.log 2>&1 || \
-	    { tail -n 40 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	  $(call sim_build,carrier_$$width,svk_carrier_tb,-GSOFT_WIDTH=$$width $(CARRIER_SOURCES)); \
 	  number=0; for pass in +stall=30 +spacing=6:+stall=0; do \
 	    number=$$((number + 1)); \
-	    $$dir/obj/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
+	    $(BUILD)/tb/carrier_$$width/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
 	    sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/width $$width pass $$number: /"; \
 	    if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
 	      echo "TEST FAILED width $$width pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
@@ -37,9 +35,7 @@ TESTS += carrier_chain
 test-carrier_chain: venv
 	mkdir -p $(BUILD)/carrier_chain
 	$(PYTHON) -B dv/carrier/chain_vectors.py $(BUILD)/carrier_chain
-	verilator $(SIM_FLAGS) --top-module svk_chain_tb $(CHAIN_SOURCES) \
-	  -Mdir $(BUILD)/carrier_chain/obj -o svk_chain_tb >$(BUILD)/carrier_chain/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/carrier_chain/build.log; echo "TEST FAILED build"; exit 1; }
-	$(BUILD)/carrier_chain/obj/svk_chain_tb $(SIM_RUN_ARGS) +dir=$(BUILD)/carrier_chain +stall=20 \
+	$(call sim_build,chain,svk_chain_tb,$(CHAIN_SOURCES))
+	$(BUILD)/tb/chain/svk_chain_tb $(SIM_RUN_ARGS) +dir=$(BUILD)/carrier_chain +stall=20 \
 	  | tee $(BUILD)/carrier_chain/sim.log
 	grep -q "^TEST PASSED" $(BUILD)/carrier_chain/sim.log

@@ -13,10 +13,9 @@ COMMON_RAM_SOURCES := rtl/common/svk_fifo.sv rtl/common/svk_ram_1r1w.sv rtl/comm
 
 test-common_fifo:
 	@set -eo pipefail; dir=$(BUILD)/common_fifo; rm -rf $$dir; mkdir -p $$dir; \
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_fifo -Mdir $$dir/obj -o tb_svk_fifo \
-	  rtl/common/svk_fifo.sv rtl/checkers/svk_common_checker_fifo.sv dv/common/tb_svk_fifo.sv \
-	  > $$dir/build.log 2>&1 || { tail -20 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
-	$$dir/obj/tb_svk_fifo $(SIM_RUN_ARGS) +verilator+seed+3 | tee $$dir/sim.log; \
+	$(call sim_build,fifo,tb_svk_fifo,rtl/common/svk_fifo.sv rtl/checkers/svk_common_checker_fifo.sv \
+	  dv/common/tb_svk_fifo.sv); \
+	$(BUILD)/tb/fifo/tb_svk_fifo $(SIM_RUN_ARGS) +verilator+seed+3 | tee $$dir/sim.log; \
 	grep -q "^TEST PASSED" $$dir/sim.log && ! grep -q "TEST FAILED" $$dir/sim.log
 
 # Same traffic through the behavioural view and the ASAP7 macro view
@@ -24,10 +23,8 @@ test-common_ram: venv
 	@set -eo pipefail; dir=$(BUILD)/common_ram; rm -rf $$dir; mkdir -p $$dir; \
 	for view in flop macro; do \
 	  defines=; [ $$view = macro ] && defines="+define+SVK_ASAP7_MACROS -f rtl/common/asap7/svk_asap7_macros.f"; \
-	  $(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_ram -Mdir $$dir/$$view -o tb_svk_ram $$defines \
-	    $(COMMON_RAM_SOURCES) > $$dir/build_$$view.log 2>&1 \
-	    || { tail -20 $$dir/build_$$view.log; echo "TEST FAILED build"; exit 1; }; \
-	  $$dir/$$view/tb_svk_ram $(SIM_RUN_ARGS) +verilator+seed+5 +trace=$$dir/trace_$$view.txt \
+	  $(call sim_build,ram_$$view,tb_svk_ram,$$defines $(COMMON_RAM_SOURCES)); \
+	  $(BUILD)/tb/ram_$$view/tb_svk_ram $(SIM_RUN_ARGS) +verilator+seed+5 +trace=$$dir/trace_$$view.txt \
 	    > $$dir/sim_$$view.log || { cat $$dir/sim_$$view.log; echo "TEST FAILED simulation"; exit 1; }; \
 	  grep -q "^view passed" $$dir/sim_$$view.log || { cat $$dir/sim_$$view.log; echo "TEST FAILED $$view view"; exit 1; }; \
 	done; \

@@ -9,8 +9,9 @@ ENGINE_TESTS   := engine_filters engine_control engine_small
 
 # the small build has two carriers on lane 0 and one on lane 1
 ENGINE_FLAGS_engine_small := -GNUM_CARRIERS=3
+ENGINE_BUILD_engine_small := _3
 
-# One build per test: generate the scenarios, compile, run each scenario
+# Generate the scenarios, build, run each scenario
 define ENGINE_TEST
 TESTS += $(1)
 .PHONY: test-$(1)
@@ -19,11 +20,9 @@ test-$(1): venv
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) dv/engine/engine_gen.py dv/tests/cases/$(1).txt $(BUILD)/$(1)/cases || \
 	  { echo "TEST FAILED $(1): stimulus generation"; exit 1; }
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_filter_engine -Mdir $(BUILD)/$(1)/obj \
-	  -o sim $(ENGINE_FLAGS_$(1)) $(ENGINE_SOURCES) >$(BUILD)/$(1)/compile.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/$(1)/compile.log; echo "TEST FAILED $(1): compile"; exit 1; }
+	$(call sim_build,engine$(ENGINE_BUILD_$(1)),tb_svk_filter_engine,$(ENGINE_FLAGS_$(1)) $(ENGINE_SOURCES))
 	@for scenario in $$$$(cat $(BUILD)/$(1)/cases/scenarios.txt); do \
-	  $(BUILD)/$(1)/obj/sim $(SIM_RUN_ARGS) +dir=$(BUILD)/$(1)/cases/$$$$scenario || \
+	  $(BUILD)/tb/engine$(ENGINE_BUILD_$(1))/tb_svk_filter_engine $(SIM_RUN_ARGS) +dir=$(BUILD)/$(1)/cases/$$$$scenario || \
 	    { echo "TEST FAILED $(1): scenario $$$$scenario"; exit 1; }; \
 	done
 	@echo "TEST PASSED $(1)"

@@ -1,5 +1,8 @@
 # Framer unit tests
 
+FRAMER_SOURCES := -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
+                  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv
+
 TESTS += framer_sync
 
 FRAMER_BUILD := $(BUILD)/framer_sync
@@ -8,10 +11,8 @@ test-framer_sync: venv
 	mkdir -p $(FRAMER_BUILD)
 	$(PYTHON) dv/framer/framer_model.py generate --seed 5 --codewords 72 \
 	  --stimulus $(FRAMER_BUILD)/stimulus.txt --expected $(FRAMER_BUILD)/expected.txt
-	$(VERILATOR) $(SIM_FLAGS) --top-module svk_framer_tb -Mdir $(FRAMER_BUILD)/obj \
-	  -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
-	  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv -o svk_framer_tb
-	cd $(FRAMER_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_BUILD)/expected.txt --results $(FRAMER_BUILD)/results.txt
 
@@ -23,9 +24,7 @@ test-framer_reset: venv
 	mkdir -p $(FRAMER_RESET_BUILD)
 	$(PYTHON) dv/framer/framer_model.py generate --scenario reset --seed 9 --codewords 90 \
 	  --stimulus $(FRAMER_RESET_BUILD)/stimulus.txt --expected $(FRAMER_RESET_BUILD)/expected.txt
-	$(VERILATOR) $(SIM_FLAGS) --top-module svk_framer_tb -Mdir $(FRAMER_RESET_BUILD)/obj \
-	  -f rtl/common/svk_common.f -f rtl/framer/svk_framer.f \
-	  -f rtl/checkers/svk_framer_checkers.f dv/framer/svk_framer_tb.sv -o svk_framer_tb
-	cd $(FRAMER_RESET_BUILD) && ./obj/svk_framer_tb $(SIM_RUN_ARGS)
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_RESET_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_RESET_BUILD)/expected.txt --results $(FRAMER_RESET_BUILD)/results.txt

@@ -15,10 +15,8 @@ define regs_sim_test
 test-$(1): venv
 	rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
 	$(REGS_PY) dv/regs/regs_test.py gen $(BUILD)/$(1) $(2) $(3) $(4)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_regs -GNUM_CARRIERS=$(3) \
-	  --Mdir $(BUILD)/$(1)/obj $(REGS_TB_FILES) -o tb_regs > $(BUILD)/$(1)/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED build"; exit 1; }
-	$(BUILD)/$(1)/obj/tb_regs $(SIM_RUN_ARGS) +verilator+seed+$(4) \
+	$(call sim_build,regs_$(3),tb_regs,-GNUM_CARRIERS=$(3) $(REGS_TB_FILES))
+	$(BUILD)/tb/regs_$(3)/tb_regs $(SIM_RUN_ARGS) +verilator+seed+$(4) \
 	  +ops=$(BUILD)/$(1)/ops.txt +log=$(BUILD)/$(1)/sim.log | tee $(BUILD)/$(1)/run.log
 	grep -q "^SIMULATION DONE" $(BUILD)/$(1)/run.log || { echo "TEST FAILED simulation"; exit 1; }
 	! grep -q "Assertion failed\|%Error" $(BUILD)/$(1)/run.log || { echo "TEST FAILED assertion"; exit 1; }

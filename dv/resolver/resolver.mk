@@ -15,11 +15,10 @@ TESTS += resolver_hypotheses
 .PHONY: test-resolver_hypotheses
 test-resolver_hypotheses: venv
 	mkdir -p $(BUILD)/resolver_hypotheses
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_resolver -Mdir $(BUILD)/resolver_hypotheses/obj -o tb \
-	  -GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES) > $(BUILD)/resolver_hypotheses/build.log
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
 	$(PYTHON) dv/resolver/gen_resolver.py --carriers 16 --seed 7 \
 	  --stimulus $(BUILD)/resolver_hypotheses/stimulus.txt --plan $(BUILD)/resolver_hypotheses/plan.json
-	$(BUILD)/resolver_hypotheses/obj/tb $(SIM_RUN_ARGS) +seed=7 +ready_percent=70 +valid_percent=80 \
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=7 +ready_percent=70 +valid_percent=80 \
 	  +stimulus=$(BUILD)/resolver_hypotheses/stimulus.txt +log=$(BUILD)/resolver_hypotheses/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_hypotheses/plan.json \
 	  --log $(BUILD)/resolver_hypotheses/events.log
@@ -28,11 +27,10 @@ TESTS += resolver_hypotheses_corner
 .PHONY: test-resolver_hypotheses_corner
 test-resolver_hypotheses_corner: venv
 	mkdir -p $(BUILD)/resolver_hypotheses_corner
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_resolver -Mdir $(BUILD)/resolver_hypotheses_corner/obj -o tb \
-	  -GNUM_CARRIERS=1 -GSOFT_WIDTH=3 $(RESOLVER_SOURCES) > $(BUILD)/resolver_hypotheses_corner/build.log
+	$(call sim_build,resolver_1_3,tb_svk_resolver,-GNUM_CARRIERS=1 -GSOFT_WIDTH=3 $(RESOLVER_SOURCES))
 	$(PYTHON) dv/resolver/gen_resolver.py --carriers 1 --seed 8 --soft-width 3 --window-log2 8 \
 	  --stimulus $(BUILD)/resolver_hypotheses_corner/stimulus.txt --plan $(BUILD)/resolver_hypotheses_corner/plan.json
-	$(BUILD)/resolver_hypotheses_corner/obj/tb $(SIM_RUN_ARGS) +seed=8 +ready_percent=50 +valid_percent=100 \
+	$(BUILD)/tb/resolver_1_3/tb_svk_resolver $(SIM_RUN_ARGS) +seed=8 +ready_percent=50 +valid_percent=100 \
 	  +stimulus=$(BUILD)/resolver_hypotheses_corner/stimulus.txt +log=$(BUILD)/resolver_hypotheses_corner/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_hypotheses_corner/plan.json \
 	  --log $(BUILD)/resolver_hypotheses_corner/events.log

@@ -17,13 +17,11 @@ test-timing_recovery: venv
 	@set -eo pipefail; dir=$(BUILD)/timing_recovery; mkdir -p $$dir/mixed $$dir/rate; \
 	$(PYTHON) -B dv/timing/timing_vectors.py mixed $$dir/mixed; \
 	$(PYTHON) -B dv/timing/timing_vectors.py rate $$dir/rate; \
-	verilator $(SIM_FLAGS) --top-module svk_timing_tb $(TIMING_SOURCES) \
-	  -Mdir $$dir/obj -o svk_timing_tb >$$dir/build.log 2>&1 || \
-	  { tail -n 40 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	$(call sim_build,timing,svk_timing_tb,$(TIMING_SOURCES)); \
 	number=0; for pass in $(TIMING_PASSES); do \
 	  number=$$((number + 1)); \
 	  set -- $${pass//:/ }; case_name=$$1; shift; \
-	  $$dir/obj/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/$$case_name "$$@" >$$dir/pass$$number.log 2>&1 || true; \
+	  $(BUILD)/tb/timing/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/$$case_name "$$@" >$$dir/pass$$number.log 2>&1 || true; \
 	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number ($$pass): /"; \
 	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
 	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \

@@ -11,7 +11,6 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
 
 # Every top-level test shares one testbench build
 TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram
-TOP_OBJ_DIR   := $(BUILD)/top_build
 
 TESTS         += model_framing $(TOP_TESTS)
 
@@ -29,13 +28,9 @@ test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	mkdir -p $(TOP_OBJ_DIR)
-	flock $(TOP_OBJ_DIR)/.lock $(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps --top-module svk_top_tb \
-	  -Mdir $(TOP_OBJ_DIR)/obj -o Vsvk_top_tb \
-	  -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC) > $(BUILD)/$(1)/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED $(1): build"; exit 1; }
+	$(call sim_build,top,svk_top_tb,--timescale 1ns/1ps -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	date +%s.%N > $(BUILD)/$(1)/sim.time
-	$(TOP_OBJ_DIR)/obj/Vsvk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
+	$(BUILD)/tb/top/svk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
 	  > $(BUILD)/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/$(1)/sim.rc
 	date +%s.%N >> $(BUILD)/$(1)/sim.time
 	tail -n 25 $(BUILD)/$(1)/sim.log

@@ -13,11 +13,10 @@ define TUNER_TEST
 .PHONY: test-tuner_$(1)
 test-tuner_$(1): venv
 	@set -eo pipefail; dir=$(BUILD)/tuner_$(1); rm -rf $$$$dir; mkdir -p $$$$dir; \
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_tuner -Mdir $$$$dir/obj -o tb_svk_tuner \
-	  $(TUNER_SOURCES) > $$$$dir/build.log 2>&1 || { tail -20 $$$$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	$(call sim_build,tuner,tb_svk_tuner,$(TUNER_SOURCES)); \
 	$(PYTHON) dv/tuner/tuner_test.py generate $(1) $$$$dir; \
 	while read -r run_args; do \
-	  $$$$dir/obj/tb_svk_tuner $(SIM_RUN_ARGS) +verilator+seed+11 $$$$run_args \
+	  $(BUILD)/tb/tuner/tb_svk_tuner $(SIM_RUN_ARGS) +verilator+seed+11 $$$$run_args \
 	    || { echo "TEST FAILED simulation"; exit 1; }; \
 	done < $$$$dir/sim_args; \
 	$(PYTHON) dv/tuner/tuner_test.py check $(1) $$$$dir
@@ -33,11 +32,9 @@ test-tuner_corners: venv
 	@set -eo pipefail; for corner in 1_16; do \
 	  carriers=$${corner%_*}; width=$${corner#*_}; dir=$(BUILD)/tuner_corners/$$corner; \
 	  rm -rf $$dir; mkdir -p $$dir; \
-	  $(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_tuner -Mdir $$dir/obj -o tb_svk_tuner \
-	    -GNUM_CARRIERS=$$carriers -GINPUT_WIDTH=$$width $(TUNER_SOURCES) > $$dir/build.log 2>&1 \
-	    || { tail -20 $$dir/build.log; echo "TEST FAILED build"; exit 1; }; \
+	  $(call sim_build,tuner_$$corner,tb_svk_tuner,-GNUM_CARRIERS=$$carriers -GINPUT_WIDTH=$$width $(TUNER_SOURCES)); \
 	  $(PYTHON) dv/tuner/tuner_test.py generate exact $$dir --carriers $$carriers --input-width $$width; \
-	  $$dir/obj/tb_svk_tuner $(SIM_RUN_ARGS) +verilator+seed+13 $$(cat $$dir/sim_args) \
+	  $(BUILD)/tb/tuner_$$corner/tb_svk_tuner $(SIM_RUN_ARGS) +verilator+seed+13 $$(cat $$dir/sim_args) \
 	    || { echo "TEST FAILED simulation"; exit 1; }; \
 	  $(PYTHON) dv/tuner/tuner_test.py check exact $$dir --carriers $$carriers --input-width $$width \
 	    | sed "s/^TEST PASSED.*/corner $$corner passed/"; \

@@ -5,11 +5,10 @@
 VITERBI_SOURCES := -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f \
                    -f rtl/checkers/svk_viterbi_checkers.f dv/viterbi/tb_svk_viterbi.sv
 
-# build-viterbi-tb: folder, NUM_CARRIERS, SOFT_WIDTH
+# build-viterbi-tb: test folder, NUM_CARRIERS, SOFT_WIDTH
 define build-viterbi-tb
 	mkdir -p $(1)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_svk_viterbi -Mdir $(1)/obj -o tb \
-	  -GNUM_CARRIERS=$(2) -GSOFT_WIDTH=$(3) $(VITERBI_SOURCES) > $(1)/build.log
+	$(call sim_build,viterbi_$(2)_$(3),tb_svk_viterbi,-GNUM_CARRIERS=$(2) -GSOFT_WIDTH=$(3) $(VITERBI_SOURCES))
 endef
 
 TESTS += viterbi_decode
@@ -18,17 +17,17 @@ test-viterbi_decode: venv
 	$(call build-viterbi-tb,$(BUILD)/viterbi_decode,16,4)
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 11 \
 	  --stimulus $(BUILD)/viterbi_decode/stimulus.txt --expected $(BUILD)/viterbi_decode/expected.txt
-	$(BUILD)/viterbi_decode/obj/tb $(SIM_RUN_ARGS) +seed=11 +ready_percent=35 +valid_percent=70 +stall_start=8000 +stall_cycles=30000 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=11 +ready_percent=35 +valid_percent=70 +stall_start=8000 +stall_cycles=30000 \
 	  +stimulus=$(BUILD)/viterbi_decode/stimulus.txt +expected=$(BUILD)/viterbi_decode/expected.txt
 	@# sixteen carriers at 7/8 offered faster than the array decodes
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 13 --steps 2800 --rate 7/8 \
 	  --stimulus $(BUILD)/viterbi_decode/capacity_stimulus.txt --expected $(BUILD)/viterbi_decode/capacity_expected.txt
-	$(BUILD)/viterbi_decode/obj/tb $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=525 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=525 \
 	  +stimulus=$(BUILD)/viterbi_decode/capacity_stimulus.txt +expected=$(BUILD)/viterbi_decode/capacity_expected.txt
 	@# every rate at low Eb/N0, where paths do not always merge within the traceback
 	$(PYTHON) dv/viterbi/gen_noisy.py --soft-width 4 --seed 17 \
 	  --stimulus $(BUILD)/viterbi_decode/noisy_stimulus.txt --expected $(BUILD)/viterbi_decode/noisy_expected.txt
-	$(BUILD)/viterbi_decode/obj/tb $(SIM_RUN_ARGS) +seed=17 +ready_percent=60 +valid_percent=90 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=17 +ready_percent=60 +valid_percent=90 \
 	  +stimulus=$(BUILD)/viterbi_decode/noisy_stimulus.txt +expected=$(BUILD)/viterbi_decode/noisy_expected.txt
 
 TESTS += viterbi_decode_corner
@@ -37,7 +36,7 @@ test-viterbi_decode_corner: venv
 	$(call build-viterbi-tb,$(BUILD)/viterbi_decode_corner,1,5)
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 1 --soft-width 5 --seed 12 --steps 3000 \
 	  --stimulus $(BUILD)/viterbi_decode_corner/stimulus.txt --expected $(BUILD)/viterbi_decode_corner/expected.txt
-	$(BUILD)/viterbi_decode_corner/obj/tb $(SIM_RUN_ARGS) +seed=12 +ready_percent=90 +valid_percent=100 \
+	$(BUILD)/tb/viterbi_1_5/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=12 +ready_percent=90 +valid_percent=100 \
 	  +stimulus=$(BUILD)/viterbi_decode_corner/stimulus.txt +expected=$(BUILD)/viterbi_decode_corner/expected.txt
 
 # Rate-1/2 BER against the floating-point decoder, 200,000 bits per point
@@ -49,7 +48,7 @@ test-viterbi_ber_target: venv
 	$(PYTHON) dv/viterbi/gen_ber.py --points 2.5,2.75,3.0,3.25,3.5,3.75,4.0 --seed 5 \
 	  --stimulus $(BUILD)/viterbi_ber_target/stimulus.txt --expected $(BUILD)/viterbi_ber_target/expected.txt \
 	  --reference $(BUILD)/viterbi_ber_target/reference.json
-	$(BUILD)/viterbi_ber_target/obj/tb $(SIM_RUN_ARGS) +seed=5 +count_only +max_cycles=8000000 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=5 +count_only +max_cycles=8000000 \
 	  +stimulus=$(BUILD)/viterbi_ber_target/stimulus.txt +expected=$(BUILD)/viterbi_ber_target/expected.txt \
 	  > $(BUILD)/viterbi_ber_target/sim.log
 	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_target/reference.json \
@@ -63,7 +62,7 @@ test-viterbi_ber_long_target: venv
 	$(PYTHON) dv/viterbi/gen_ber.py --points 3.0,3.5 --seed 21 --bits 2000000 \
 	  --stimulus $(BUILD)/viterbi_ber_long_target/stimulus.txt --expected $(BUILD)/viterbi_ber_long_target/expected.txt \
 	  --reference $(BUILD)/viterbi_ber_long_target/reference.json
-	$(BUILD)/viterbi_ber_long_target/obj/tb $(SIM_RUN_ARGS) +seed=21 +count_only +max_cycles=20000000 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=21 +count_only +max_cycles=20000000 \
 	  +stimulus=$(BUILD)/viterbi_ber_long_target/stimulus.txt +expected=$(BUILD)/viterbi_ber_long_target/expected.txt \
 	  > $(BUILD)/viterbi_ber_long_target/sim.log
 	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_long_target/reference.json \
