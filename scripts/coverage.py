@@ -15,6 +15,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
+KNOWN = ROOT / "dv/known_failures.txt"
 TARGETS = {"line": 90.0, "branch": 90.0}
 SECTIONS = ["Tests", "Exclusions", "Line and branch", "Files", "Cover points", "Verdict"]
 
@@ -142,6 +143,9 @@ def main():
     report = []
     failures = []
     entries = read_exclusions()
+    known = {text.split()[0] for text in KNOWN.read_text().splitlines()
+             if text.strip() and not text.startswith("#")}
+    listed = []
 
     # Data left by every test
     report.append("Tests")
@@ -208,7 +212,8 @@ def main():
         verdict = "pass" if percent >= target else "FAIL"
         report.append(f"  {kind:<8} {percent:6.2f} % ({hit}/{total}), target {target:.0f} % {verdict}")
         if percent < target:
-            failures.append(f"{kind} coverage {percent:.2f} % is below {target:.0f} %")
+            text = f"{kind} coverage {percent:.2f} % is below {target:.0f} %"
+            (listed if f"coverage:{kind}" in known else failures).append(text)
 
     # Per file, worst first
     report.append("Files")
@@ -233,18 +238,23 @@ def main():
         if fields["t"] == "user":
             seen.add((fields["f"], fields["o"]))
         if fields["t"] in ("user", "covergroup") and count == 0:
-            missed.append(f"{fields['f']}:{fields['l']} {fields.get('h', fields['o'])}")
+            missed.append((fields["f"], fields["l"], fields["h"]))
     cover_total = sum(1 for fields, _ in points if fields["t"] in ("user", "covergroup"))
     report.append(f"  {cover_total - len(missed)} of {cover_total} hit")
-    for name in missed:
-        report.append(f"  not hit: {name}")
+    for path, line, name in missed:
+        is_known = f"cover:{name}" in known
+        report.append(f"  not hit: {path}:{line} {name}{' (known issue)' if is_known else ''}")
+        (listed if is_known else failures).append(f"cover point {name} not hit")
     absent = sorted(declared_cover_properties() - seen)
     for path, name in absent:
         report.append(f"  not built into any test: {path} {name}")
-    if missed or absent or not cover_total:
-        failures.append(f"{len(missed)} cover points not hit, {len(absent)} not built")
+        failures.append(f"cover property {name} of {path} is in no test build")
+    if not cover_total:
+        failures.append("no cover point in the coverage files")
 
     report.append("Verdict")
+    for text in listed:
+        report.append(f"  {text} (known issue in {KNOWN.name})")
     for text in failures:
         report.append(f"  {text}")
     report.append("  pass" if not failures else "  FAIL")

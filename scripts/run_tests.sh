@@ -32,14 +32,21 @@ for name in "$@"; do rm -f "$log_dir/$name.result"; done
 # a core pair at most.
 parallel=${TEST_PARALLEL:-$(( $(nproc) / 2 ))}
 [ "$parallel" -ge 1 ] || parallel=1
-# The top-level tests share the longest build, so the first of them starts at once
-# and the others wait until the unit tests have started.
-tops=()
-others=()
+# Run order: the tests that start a shared build, the others, then the tests
+# that wait for a shared build
+first=()
+middle=()
+last=()
 for name in "$@"; do
-  case $name in top_*) tops+=("$name") ;; *) others+=("$name") ;; esac
+  if [[ " ${TESTS_FIRST:-} " == *" $name "* ]]; then
+    first+=("$name")
+  elif [[ " ${TESTS_LAST:-} " == *" $name "* ]]; then
+    last+=("$name")
+  else
+    middle+=("$name")
+  fi
 done
-order=("${tops[@]:0:1}" "${others[@]}" "${tops[@]:1}")
+order=("${first[@]}" "${middle[@]}" "${last[@]}")
 printf '%s\n' "${order[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
 
 passed=0
