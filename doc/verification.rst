@@ -564,3 +564,74 @@ simulation. The deinterleave byte delay is proved for the bytes written
 since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
 the pre-adders are not proved. The timing, carrier-recovery, Viterbi
 path-metric and Reed-Solomon syndrome contexts have no proof of their own.
+
+9. Coverage
+~~~~~~~~~~~
+
+Coverage is collected in the test builds themselves. Every Verilator
+testbench is built with ``--coverage-line`` and ``--coverage-user``, and every
+simulation run writes its own data file into ``build/coverage/<test>``, so
+``make test`` leaves the data and ``make coverage`` only merges and judges it.
+Line and branch counters are placed in the design only. The testbenches and
+the bound checkers are switched off by ``dv/coverage/coverage.vlt``, and their
+cover properties and covergroups are still counted.
+
+``make coverage`` merges the files with ``verilator_coverage`` after removing
+the exclusions of ``dv/coverage/exclusions.txt``. Points are merged by source
+position, so a line counts as covered when any test, instance or parameter
+set executes it. The targets are given in the table below.
+
+.. list-table:: Coverage targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Line coverage of ``rtl/`` less ``rtl/checkers`` and the exclusions
+     - at least 90 %
+   * - Branch coverage, same files
+     - at least 90 %
+   * - Cover properties of the bound checkers and the testbench checkers, and
+       covergroup bins
+     - each hit at least once, and each cover property built into at least
+       one test
+
+The target fails when a figure is below its target, when a cover point is not
+hit, when a test that passed left no data file, when a listed test has no
+result, or when a part of the report is missing. A cover point or a figure
+that is listed in ``dv/known_failures.txt`` (as ``cover:<checker>.<name>`` or
+``coverage:line``) is reported as a known issue instead. The report is written
+to ``build/coverage/report.txt``, and the sources annotated with their counts
+to ``build/coverage/annotated``.
+
+The exclusions are listed in the table below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Exclusion
+     - Reason
+   * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
+     - No simulation, so no data file is expected
+   * - ``svk_ram_pkg.sv``
+     - Macro selection functions, called only in localparams at elaboration
+   * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
+       (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
+       (``svk_rs_chien``), ``syndrome_roots`` (``svk_rs_decoder``)
+     - Called only in localparams at elaboration
+   * - Every branch or case arm whose last line is a ``return`` statement
+     - Verilator 5.052 places the counter of such an arm after the return, so
+       it is never counted, although the arm runs (for example the seed table
+       of ``svk_carrier_reciprocal``)
+
+10. Mutation runs
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` applies every enabled row of ``dv/mutants/table.tsv`` to its
+own copy of the tree and runs the row's test there. Only that test's
+testbench is built, and the compiler cache of the test run supplies every
+object that the mutant leaves unchanged. A row is killed only when its
+testbench builds and the test then fails. A build error, a wall-clock time-out
+or a missing line fails the row, and so does a row whose test failed
+unmutated in the last test run. Survivors marked ``eqy`` are judged by their
+equivalence proof in ``dv/mutants/eqy``, and at most two rows are waived with
+a reason.
