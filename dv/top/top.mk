@@ -33,23 +33,24 @@ test-model_framing: venv
 # ----------------------------------------------------------------------------
 top_config = $(or $($(1)_CONFIG),$(TOP_DEFAULT))
 top_words  = $(subst _, ,$(call top_config,$(1)))
-top_obj    = $(BUILD)/top_build_$(call top_config,$(1))
+top_params = -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) -GINPUT_WIDTH=$(word 2,$(call top_words,$(1))) \
+             -GSOFT_WIDTH=$(word 3,$(call top_words,$(1)))
+
+# The first test of each configuration starts its build early, the others run last
+TOP_CONFIGS   := $(sort $(foreach name,$(TOP_TESTS),$(call top_config,$(name))))
+TOP_FIRST     := $(foreach config,$(TOP_CONFIGS),$(firstword \
+                   $(foreach name,$(TOP_TESTS),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
+TESTS_FIRST   += $(TOP_FIRST)
+TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
 define TOP_TEST_RULE
 test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	mkdir -p $(call top_obj,$(1))
-	flock $(call top_obj,$(1))/.lock $(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps \
-	  --top-module svk_top_tb -Mdir $(call top_obj,$(1))/obj -o Vsvk_top_tb \
-	  -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) \
-	  -GINPUT_WIDTH=$(word 2,$(call top_words,$(1))) \
-	  -GSOFT_WIDTH=$(word 3,$(call top_words,$(1))) \
-	  -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC) > $(BUILD)/$(1)/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/$(1)/build.log; echo "TEST FAILED $(1): build"; exit 1; }
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	date +%s.%N > $(BUILD)/$(1)/sim.time
-	$(call top_obj,$(1))/obj/Vsvk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
+	$(BUILD)/tb/top_$(call top_config,$(1))/svk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
 	  > $(BUILD)/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/$(1)/sim.rc
 	date +%s.%N >> $(BUILD)/$(1)/sim.time
 	tail -n 25 $(BUILD)/$(1)/sim.log
