@@ -31,8 +31,11 @@ SR-4. Where no test covers a case yet, the last column says so.
        at four of the five rates.
      - OQPSK uses the bit-level puncturing phases (2, 3, 4, 6, 8) with all
        four maps.
-     - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset). The
-       top-level OQPSK run at every rate and phase does not exist yet.
+     - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset).
+       ``top_sixteen`` runs OQPSK at every rate, each at one carrier phase,
+       and ``top_corner_2_16_5`` and ``top_corner_5_12_5`` run OQPSK at
+       rates 2/3 and 3/4. A top-level run of every rate at each of the four
+       phases does not exist yet.
    * - DR-02
      - major
      - With the OQPSK rails realigned before timing recovery, the Gardner

@@ -346,28 +346,42 @@ hold them as cover properties, and the testbench records the others in
    * - OQPSK at 45 degrees, BPSK, rates 1/2, 2/3 and 3/4, h = 0 and h = 1
      - scenario files
      - long tests
+   * - Sixteen carriers at once, every rate on BPSK or QPSK and on OQPSK,
+       h = 0 to 3, roll-off 0.20, phase noise
+     - scenario file
+     - ``top_sixteen``
+   * - TUSER high on a delivered packet, RS corrections
+     - ``svk_top_axis_checker``, transmitter byte errors
+     - ``top_irq``
+   * - Every event source but OVERRUN and HUNT_OVERFLOW, masked, enabled
+       and cleared, with ``irq``
+     - program step ``irq_event``
+     - ``top_irq``
+   * - NUM_CARRIERS of 1, 2, 5 and 16, INPUT_WIDTH of 12, 14 and 16,
+       SOFT_WIDTH of 3, 4 and 5
+     - build configurations
+     - ``top_corner_*`` and the default build
 
 6. Not covered yet
 ~~~~~~~~~~~~~~~~~~
 
 The items below are not covered by a top-level test yet.
 
-* A cycle slip in mid-stream, and the slip counters against the model's slip
-  events.
+* The slip counters against the model's slip events. ``top_irq`` puts a
+  -90 and a 180 degree slip into a locked carrier and checks the events only.
 * An acquisition offset near plus or minus Rs/8, where the fourth power folds.
 * A symbol rate at an exact integer number of samples per symbol.
-* Roll-off 0.20 at the top level.
 * One carrier reprogrammed while fifteen run. ``top_reprogram`` runs two.
-* OQPSK at every rate and at each of the four carrier phases, and a restart
-  during acquisition followed by another carrier acquiring.
+* OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
+  every rate at one phase each), and a restart during acquisition followed by
+  another carrier acquiring.
 * Repeated restarts with the sink stalled, checking that no packet from
   before a restart is delivered after it.
-* Phase noise, which the channel model provides but no scenario uses.
-* Rates 5/6 and 7/8, RS corrections and uncorrectable packets at the top
-  level (the TUSER cover property of the AXI4-Stream checker is not hit), and
-  the interrupt output.
-* The build corners (NUM_CARRIERS, INPUT_WIDTH, SOFT_WIDTH) at the top level.
-  Every top-level test uses the default build.
+* The OVERRUN event, which no legal set of carriers can raise because the
+  start rules keep every engine FIFO within its rate, and the HUNT_OVERFLOW
+  event, which no scenario provokes.
+* The slow carrier's packets and MER, which only ``top_rate_extremes_long``
+  checks, outside ``make test``.
 
 7. Results
 ~~~~~~~~~~
