@@ -175,7 +175,7 @@ result takes effect W equals W_n.
 Both streams are valid/ready. A sample whose result is not ready (the step
 that must apply to it is still being computed, or an OQPSK error has not yet
 returned) is held with ``engine_timing_ready`` low. The unit also holds
-samples while its output buffer cannot take every item already under way.
+samples while its output queue cannot take every item already under way.
 Samples of one carrier spaced three or more clocks apart are never held for a
 BPSK or QPSK carrier when the output is ready. Holding a sample holds the
 whole input stream, since it is shared by all carriers.
@@ -184,6 +184,6 @@ A sample whose tag epoch differs from ``regs_state[c].epoch``, or whose carrier
 is disabled, is accepted and discarded. In the clock of ``regs_restart[c]``
 the carrier's controller, integrator, history and pending step changes are
 cleared and W returns to the new ``timing_step``. Items of the old epoch that
-are already in the output buffer are still delivered with their old tag, and
+are already in the output queue are still delivered with their old tag, and
 ``timing_regs_idle[c]`` stays low until they have left. An OQPSK error whose
 tag is stale, or that arrives for a carrier that is not OQPSK, is ignored.
