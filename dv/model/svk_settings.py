@@ -63,7 +63,7 @@ class CarrierSettings:
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
             ("FRAMER", "HITS"): 3,
             ("FRAMER", "MISSES"): 3,
-            ("FRAMER", "MAP_TIMEOUT"): 0x1000,
+            ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
             ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
         }
 

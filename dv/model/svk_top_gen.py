@@ -51,6 +51,13 @@ def build_carrier(number, config, samples, rng):
         symbols = np.delete(symbols, skipped)
     wave = ch.baseband(symbols, config["modulation"], samples, symbol_rate, config["rolloff"],
                        config["timing_offset"])
+    if config["iq_swap"]:
+        if config["modulation"] == "OQPSK":
+            raise ValueError(f"carrier {number}: I/Q swap of a staggered carrier")
+        wave = wave.imag + 1j * wave.real
+    # fades: first sample and length, each attenuated by fade_db
+    for first, length in svk_scenario.pairs(config["fades"]):
+        wave[first:first + length] *= 10 ** (-config["fade_db"] / 20)
     # a carrier that appears late is silent up to its onset sample
     wave[:config["onset_sample"]] = 0
     if config["off_at"] > 0:
@@ -162,6 +169,13 @@ def translate(scenario, settings, regmap, program, model):
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "start":
             svk_settings.start(regmap, program, int(args[0]))
+        elif op == "restart":
+            # a START is refused while RESTART_BUSY, so wait for it to clear
+            carrier = int(args[0])
+            program.poll(regmap.carrier(carrier, "STATUS"), 0,
+                         regmap["STATUS_RESTART_BUSY_MASK"] | regmap["STATUS_STARTING_MASK"],
+                         svk_settings.START_TIMEOUT)
+            svk_settings.start(regmap, program, carrier)
         elif op == "stop":
             svk_settings.stop(regmap, program, int(args[0]))
         elif op == "lock":
@@ -199,12 +213,34 @@ def translate(scenario, settings, regmap, program, model):
             program.capture(regmap.carrier(carrier, "DROPPED_COUNT"), name)
             model.append(f"drops_check {carrier} {name}")
         elif op in ("slip_mark", "slip_check"):
-            # slip_check C [N]: N slips (0 unless given) since the last slip_mark of C
+            # slip_check C [N [P]]: N cycle slips (0 unless given) since the last
+            # slip_mark of C, and P polarity slips where P is given
             carrier = int(args[0])
             name = f"{op}_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+            program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
             expected = int(args[1]) if op == "slip_check" and len(args) > 1 else 0
-            model.append(f"{op} {carrier} {name} {expected}")
+            polarity = args[2] if op == "slip_check" and len(args) > 2 else "-"
+            model.append(f"{op} {carrier} {name} {expected} {polarity}")
+        elif op == "expect_count":
+            # expect_count C NAME VALUE: a counter register read against its value
+            program.read(regmap.carrier(int(args[0]), args[1]), int(args[2]))
+        elif op == "rs_counters":
+            # rs_counters C FLAGGED BYTES: with the stream drained, UNCORRECTABLE_COUNT
+            # equals the packets delivered with TUSER, at least FLAGGED of them, and
+            # at least BYTES corrected bytes
+            carrier = int(args[0])
+            program.op("count_check", f"{regmap.carrier(carrier, 'DELIVERED_COUNT'):04x}",
+                       carrier, "delivered")
+            program.op("count_check", f"{regmap.carrier(carrier, 'UNCORRECTABLE_COUNT'):04x}",
+                       carrier, "tuser")
+            name = f"rs_corrected_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "CORRECTED_BYTE_COUNT"), name)
+            model.append(f"rs_check {carrier} {name} {int(args[1])} {int(args[2])}")
+        elif op == "loss_check":
+            # loss_check C LOST FLAGGED: at most LOST packets missing from the
+            # sequence and FLAGGED delivered with TUSER where none was sent
+            model.append(f"loss_check {int(args[0])} {int(args[1])} {int(args[2])}")
         elif op in ("steady_mark", "steady_check"):
             # counters that must not move while packets arrive bit-exact
             carrier = int(args[0])

@@ -171,9 +171,11 @@ def main():
                 failures.append(f"carrier {line[1]}: no packet dropped while its sink was not ready")
 
     mark = {}
+    polarity_mark = {}
     for line in model:
         if line[0] == "slip_mark":
             mark[line[1]] = captures.get(line[2])
+            polarity_mark[line[1]] = f"{line[2]}_polarity"
         elif line[0] == "slip_check":
             final = captures.get(line[2])
             if mark.get(line[1]) is None or final is None:
@@ -183,6 +185,61 @@ def main():
                 print(f"carrier {line[1]}: {slips} cycle slips counted, {expected} expected")
                 if slips != expected:
                     failures.append(f"carrier {line[1]}: {slips} cycle slips, {expected} expected")
+            if len(line) > 4 and line[4] != "-":
+                before = captures.get(polarity_mark.get(line[1], ""))
+                after = captures.get(f"{line[2]}_polarity")
+                if before is None or after is None:
+                    failures.append(f"carrier {line[1]}: polarity-slip count not read")
+                else:
+                    slips, expected = after - before, int(line[4])
+                    print(f"carrier {line[1]}: {slips} polarity slips counted, {expected} expected")
+                    if slips != expected:
+                        failures.append(f"carrier {line[1]}: {slips} polarity slips, "
+                                        f"{expected} expected")
+
+    gaps = {line[1]: (int(line[2]), int(line[3])) for line in results if line[0] == "gaps"}
+    for line in model:
+        if line[0] == "loss_check":
+            carrier, lost_limit, flagged_limit = line[1], int(line[2]), int(line[3])
+            if carrier not in gaps:
+                failures.append(f"carrier {carrier}: no packet-gap record")
+                continue
+            # every flagged packet stands in for one index of the sequence
+            flagged, skipped = gaps[carrier]
+            lost = skipped - flagged
+            print(f"carrier {carrier}: {flagged} packets flagged, {skipped} indices skipped, "
+                  f"{lost} lost (limits {flagged_limit} flagged, {lost_limit} lost)")
+            if flagged > flagged_limit or lost > lost_limit:
+                failures.append(f"carrier {carrier}: {flagged} packets flagged and {lost} lost, "
+                                f"limits {flagged_limit} and {lost_limit}")
+
+    counts = {(line[1], line[2]): line for line in results if line[0] == "count"}
+    for line in model:
+        if line[0] == "rs_check":
+            carrier, flagged_min, bytes_min = line[1], int(line[3]), int(line[4])
+            corrected = captures.get(line[2])
+            tuser = counts.get((carrier, "tuser"))
+            delivered_line = counts.get((carrier, "delivered"))
+            if corrected is None or tuser is None or delivered_line is None:
+                failures.append(f"carrier {carrier}: RS counters not read")
+                continue
+            # a drained stream has no packet in flight, so the counts must be exact
+            uncorrectable, flagged = int(tuser[3], 16), int(tuser[5])
+            packets = int(delivered_line[5])
+            print(f"carrier {carrier}: {corrected} bytes corrected, {uncorrectable} uncorrectable "
+                  f"counted, {flagged} of {packets} packets delivered with TUSER")
+            if uncorrectable != flagged:
+                failures.append(f"carrier {carrier}: UNCORRECTABLE_COUNT {uncorrectable}, "
+                                f"{flagged} packets with TUSER")
+            if int(delivered_line[3], 16) != packets:
+                failures.append(f"carrier {carrier}: DELIVERED_COUNT {int(delivered_line[3], 16)}, "
+                                f"{packets} packets received")
+            if flagged < flagged_min:
+                failures.append(f"carrier {carrier}: {flagged} uncorrectable packets, "
+                                f"at least {flagged_min} expected")
+            if not bytes_min <= corrected <= 8 * (packets - flagged):
+                failures.append(f"carrier {carrier}: {corrected} corrected bytes, {bytes_min} to "
+                                f"{8 * (packets - flagged)} expected")
 
     check_counters(model, results, captures, failures)
 

@@ -15,6 +15,8 @@ package svk_top_scoreboard_pkg;
     int unsigned tuser_seen;
     bit          gaps_allowed;
     int unsigned gaps;
+    int unsigned flagged;
+    int unsigned skipped;
     int          first_index;
     bit          identical;
     bit          aligned;
@@ -36,6 +38,8 @@ package svk_top_scoreboard_pkg;
       tuser_seen      = 0;
       gaps_allowed    = 1'b0;
       gaps            = 0;
+      flagged         = 0;
+      skipped         = 0;
       resync();
     endfunction
 
@@ -124,6 +128,7 @@ package svk_top_scoreboard_pkg;
           next_index++;
         end else if (gaps_allowed) begin
           gaps++;
+          if (aligned) flagged++;
         end else if (aligned) fail($sformatf("TUSER set on packet %0d after lock", next_index));
         else if (++bad_before_lock > bad_limit)
           fail($sformatf("%0d TUSER packets before the first good one", bad_before_lock));
@@ -160,6 +165,7 @@ package svk_top_scoreboard_pkg;
         // every good one must still be the transmitter's, in order.
         if (gaps_allowed && index > int'(next_index)) begin
           gaps += index - next_index;
+          skipped += index - next_index;
           next_index = index + 1;
           good_aligned++;
           return;
