@@ -105,8 +105,9 @@ SR-4. Where no test covers a case yet, the last column says so.
        ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier,
        sees the CYCLE_SLIP event and no POLARITY_SLIP event in the 200,000
        clocks that follow, and then sees POLARITY_SLIP for a 180 degree
-       jump. The slip counters are not compared with the model's slip
-       events.
+       jump. ``top_slip`` steps a locked QPSK carrier by 180, +90 and -90
+       degrees and counts exactly 2 cycle slips and 1 polarity slip, with no
+       packet index lost.
    * - DR-09
      - major
      - Four restarts in a few microseconds wrap the 2-bit epoch while a
@@ -115,8 +116,10 @@ SR-4. Where no test covers a case yet, the last column says so.
      - A restart purges the carrier's stored items, RESTART_BUSY holds until
        every unit reports none left, and a restart is refused while busy.
      - ``regs_unit`` (busy and refusal), ``rs_decoder`` (queued codewords
-       purged), ``output_stage`` (restart with a packet on the bus). No
-       top-level test of repeated restarts with a stalled sink yet.
+       purged), ``output_stage`` (restart with a packet on the bus) and
+       ``top_restarts`` (four STARTs in a row of a carrier with a stalled
+       sink and queued packets, and no packet of an earlier run delivered
+       after them).
    * - DR-10
      - minor
      - Sixteen timing contexts of about 320 bits exceed the 4,096-bit flop
@@ -150,8 +153,9 @@ SR-4. Where no test covers a case yet, the last column says so.
        packets.
      - The framer pulses a flip request after a programmed time without lock
        and the resolver then takes the other map of the pair.
-     - ``resolver_hypotheses`` (flip cases) and ``framer_sync`` (flip
-       timeout).
+     - ``resolver_hypotheses`` (flip cases), ``framer_sync`` (flip
+       timeout) and ``top_iq_swap`` (rate 5/6 QPSK with I and Q exchanged in
+       the channel, packets bit-exact).
    * - SR-3
      - major
      - One TREADY for every carrier lets one carrier's stalled sink stop all
@@ -159,7 +163,8 @@ SR-4. Where no test covers a case yet, the last column says so.
      - A per-carrier packet-ready input; a packet starts only when its bit is
        set.
      - ``output_stage`` (one carrier's sink held unready while the others
-       deliver).
+       deliver) and ``top_restarts`` (one sink unready for 250,000 clocks
+       while the other carrier delivers every packet).
    * - SR-4
      - major
      - Three 40 Msym/s carriers at rate 7/8 pass the lane, matched-filter and

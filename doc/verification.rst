@@ -100,9 +100,9 @@ frequency, carrier frequency offset, symbol-rate offset in ppm, carrier phase,
 timing offset in symbols, phase-noise linewidth, the ADC sample at which the
 signal appears (0 unless given) and whether the payload repeats one packet.
 A section can also override the acquisition frames and
-settle items, the MER window and the resolver timeout, program a code rate
-other than the transmitted one, and disturb the channel on purpose with the
-keys below.
+settle items, the MER window, the resolver timeout and the framer's map
+timeout (``map_timeout``), program a code rate other than the transmitted
+one, and disturb the channel on purpose with the keys below.
 
 .. list-table:: Channel and transmitter disturbances
    :header-rows: 1
@@ -120,6 +120,12 @@ keys below.
      - Byte errors put into codewords before interleaving, as packet and
        byte-count pairs. reedsolo decides whether each codeword stays
        correctable, and the uncorrectable ones must arrive with TUSER set
+   * - ``iq_swap``
+     - I and Q of the carrier's baseband exchanged before it is placed at its
+       frequency (BPSK and QPSK only)
+   * - ``fades``, ``fade_db``
+     - The carrier attenuated by ``fade_db`` (20 dB unless given) over each
+       span, as first sample and length pairs
 
 The ``[sequence]`` section lists the steps of the test, which the model turns
 into the operations that the testbench executes. The model writes the
@@ -290,6 +296,36 @@ figure is within its limit.
        IRQ_STATUS and EVENT_PENDING, the -90 degree slip counted once, the
        uncorrectable packets delivered with TUSER, the exact corrected-byte
        and uncorrectable counts
+   * - ``top_slip``
+     - One QPSK carrier, rate 3/4, 20 Msym/s, Es/N0 22 dB, with phase steps
+       of 180, +90 and -90 degrees at samples 600,000, 800,000 and 1,000,000
+       while packets flow
+     - Exactly 2 cycle slips and 1 polarity slip counted from the first
+       packets to the end, no lock loss and no sync loss, every packet
+       without TUSER bit-exact and in order, no packet index missing and at
+       most 14 packets flagged per step, 12 bit-exact packets in all
+   * - ``top_restarts``
+     - Two QPSK carriers at 20 Msym/s, rate 3/4 and 2/3
+     - Carrier 1's sink unready for 250,000 clocks while carrier 0 delivers
+       every packet and carrier 1 drops, then four STARTs of carrier 1 in a
+       row with its packets still queued. Carrier 1's packets afterwards are
+       in sequence from the new run's first one, 3 of them bit-exact, so no
+       packet of an earlier run follows the restarts. Carrier 0 delivers 45
+       packets in sequence with steady counters, no drop and counters
+       against the scoreboard
+   * - ``top_iq_swap``
+     - One QPSK carrier, rate 5/6, 20 Msym/s, with I and Q exchanged in the
+       channel and a map timeout of 6 sync periods
+     - 12 bit-exact packets by cycle 1,270,000, no cycle or polarity slip
+       counted, no drop
+   * - ``top_fades``
+     - One QPSK carrier, rate 3/4, 20 Msym/s, Es/N0 22 dB, with three fades
+       of 1,500 samples and then three of 12,000 samples, 20 dB deep
+     - Every packet without TUSER bit-exact and in order, no packet index
+       missing, at most 14 packets flagged per fade. With the stream drained,
+       UNCORRECTABLE_COUNT equals the packets received with TUSER, at least 6
+       of them, DELIVERED_COUNT equals the packets received, and at least 20
+       bytes corrected and at most 8 per packet without TUSER
    * - ``top_corner_1_12_3``
      - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
        QPSK rate 3/4 carrier at 30 Msym/s
@@ -311,6 +347,22 @@ one codeword period, about 13 candidates per period of 1,632 bit positions),
 three hits, up to seven codeword periods to group slot 0, the 11 periods of
 the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
 codeword period is 27,200 clocks.
+
+Where the channel is disturbed on purpose (``top_slip`` and ``top_fades``),
+the scoreboard accepts a packet with TUSER in place of the next packet of the
+sequence and a good packet further on, and records both. A packet index is
+lost when it is covered by neither. The resolver and framer chapters state
+no bound on packets lost or flagged after a slip, so the bound is derived
+from them. The framer stays in LOCK, because a disturbance shorter than one
+sync period costs at most one sync byte and sync is lost only after three
+misses in a row. Delivery therefore continues with no gap, so no index may be
+lost. The bytes in error after a step are those decoded before the resolver
+re-resolves (at most two windows, 2,048 code bits or 192 bytes at rate 3/4)
+and those delivered with the old polarity up to the next sync position (at
+most 204 bytes), and the two spans start together. A run of at most 216
+consecutive bytes, traceback included, reaches at most 12 + ceil(216 / 204)
+= 14 codewords after deinterleaving, so at most 14 packets are flagged per
+step or fade.
 
 Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
 with one testbench build per build configuration.
@@ -377,16 +429,16 @@ hold them as cover properties, and the testbench records the others in
 
 The items below are not covered by a top-level test yet.
 
-* The slip counters against the model's slip events. ``top_irq`` puts a
-  -90 and a 180 degree slip into a locked carrier and checks the events only.
 * An acquisition offset near plus or minus Rs/8, where the fourth power folds.
 * A symbol rate at an exact integer number of samples per symbol.
 * One carrier reprogrammed while fifteen run. ``top_reprogram`` runs two.
 * OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
   every rate at one phase each), and a restart during acquisition followed by
   another carrier acquiring.
-* Repeated restarts with the sink stalled, checking that no packet from
-  before a restart is delivered after it.
+* An exact prediction of the RS corrections that a channel disturbance
+  causes. ``top_fades`` checks the RS counters against the packets received
+  and against lower bounds from the fade lengths, because the model has no
+  bit-exact Viterbi decoder of the block's soft decisions.
 * The OVERRUN event, which no legal set of carriers can raise because the
   start rules keep every engine FIFO within its rate, and the HUNT_OVERFLOW
   event, which no scenario provokes.
@@ -399,7 +451,10 @@ The items below are not covered by a top-level test yet.
 The table gives the results of the last runs, with the default build, JOBS=2
 and a shared machine. Build time is the Verilator build of the whole design
 with the testbench and the bound checkers, and it dominates every test.
-Simulation speed is between 18,000 and 26,000 cycles per second.
+Simulation speed is between 18,000 and 26,000 cycles per second on an idle
+machine. The runs of ``top_slip``, ``top_restarts``, ``top_iq_swap`` and
+``top_fades`` shared a loaded machine and reached 3,300 to 6,700 cycles per
+second.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -450,6 +505,23 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
        drops 5 packets at its stalled sink
      - 2,100,120
      - 100 s simulation, 348 s with the build
+   * - ``make test-top_slip``
+     - pass, 2 cycle slips and 1 polarity slip counted, no lock or sync
+       loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
+       flagged, no index lost
+     - 1,252,640
+     - 300 s simulation
+   * - ``make test-top_restarts``
+     - pass, carrier 1 drops 10 packets at its stalled sink, its first
+       packet after the four restarts is transmitted packet 40 and 5 follow
+       in sequence. Carrier 0 delivers packets 8 to 52 with no RS correction
+     - 1,163,857
+     - 272 s simulation
+   * - ``make test-top_iq_swap``
+     - pass, first packet delivered is transmitted packet 16, 12 packets by
+       cycle 639,804, no slip counted
+     - 639,872
+     - 190 s simulation
 
 The ``top_reprogram`` failure is not a data error. After the reprogram,
 carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
