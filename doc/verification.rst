@@ -306,10 +306,10 @@ figure is within its limit.
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
-four frames, the framer hunt (each false sync candidate holds the search for
-one codeword period, about 13 candidates per period of 1,632 bit positions),
-three hits, up to seven codeword periods to group slot 0, the 11 periods of
-the deinterleaver and the packets themselves. At rate 1/2 and 20 Msym/s one
+four frames, the framer search (lock two codeword periods after the first
+error-free sync byte at three hits, and the first codeword at most 34,264
+bits after that byte, as section 9 of the framer chapter of the interface
+specification states), and the packets themselves. At rate 1/2 and 20 Msym/s one
 codeword period is 27,200 clocks.
 
 Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
@@ -395,10 +395,10 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - Simulated cycles
      - Time
    * - ``make test-top_qpsk_basic``
-     - pass, bin 4 in both, first packet delivered is transmitted packet 16,
-       8 packets by cycle 955,227, 0 cycle slips counted from the start
-     - 955,291
-     - 44 s simulation
+     - pass, bin 4 in both, first packet delivered is transmitted packet 8,
+       8 packets by cycle 737,645, 0 cycle slips counted from the start
+     - 737,709
+     - 37 s simulation
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
@@ -431,18 +431,12 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - 1,120,056
      - 110 s simulation
    * - ``make test-top_reprogram``
-     - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
-       Carrier 0 delivers its packets unchanged throughout, and carrier 1
-       drops 5 packets at its stalled sink
-     - 2,100,120
-     - 100 s simulation, 348 s with the build
-
-The ``top_reprogram`` failure is not a data error. After the reprogram,
-carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
-but the framer needs about 13 sync periods to lock at this bit rate and the
-deinterleaver adds 2,244 bytes, so the first packet would leave after the
-test's cycle budget. An earlier failure of the same test, in which the
-resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+     - pass, carrier 1 delivers 3 packets of the BPSK signal by cycle
+       1,673,829 against a deadline of 2,100,000, carrier 0 delivers 20
+       consecutive packets throughout, and carrier 1 drops 6 packets at its
+       stalled sink. Carrier 1 counts one 180 degree slip after the reprogram
+     - 1,673,949
+     - 88 s simulation
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
