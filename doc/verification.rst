@@ -356,28 +356,42 @@ hold them as cover properties, and the testbench records the others in
    * - OQPSK at 45 degrees, BPSK, rates 1/2, 2/3 and 3/4, h = 0 and h = 1
      - scenario files
      - long tests
+   * - Sixteen carriers at once, every rate on BPSK or QPSK and on OQPSK,
+       h = 0 to 3, roll-off 0.20, phase noise
+     - scenario file
+     - ``top_sixteen``
+   * - TUSER high on a delivered packet, RS corrections
+     - ``svk_top_axis_checker``, transmitter byte errors
+     - ``top_irq``
+   * - Every event source but OVERRUN and HUNT_OVERFLOW, masked, enabled
+       and cleared, with ``irq``
+     - program step ``irq_event``
+     - ``top_irq``
+   * - NUM_CARRIERS of 1, 2, 5 and 16, INPUT_WIDTH of 12, 14 and 16,
+       SOFT_WIDTH of 3, 4 and 5
+     - build configurations
+     - ``top_corner_*`` and the default build
 
 6. Not covered yet
 ~~~~~~~~~~~~~~~~~~
 
 The items below are not covered by a top-level test yet.
 
-* A cycle slip in mid-stream, and the slip counters against the model's slip
-  events.
+* The slip counters against the model's slip events. ``top_irq`` puts a
+  -90 and a 180 degree slip into a locked carrier and checks the events only.
 * An acquisition offset near plus or minus Rs/8, where the fourth power folds.
 * A symbol rate at an exact integer number of samples per symbol.
-* Roll-off 0.20 at the top level.
 * One carrier reprogrammed while fifteen run. ``top_reprogram`` runs two.
-* OQPSK at every rate and at each of the four carrier phases, and a restart
-  during acquisition followed by another carrier acquiring.
+* OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
+  every rate at one phase each), and a restart during acquisition followed by
+  another carrier acquiring.
 * Repeated restarts with the sink stalled, checking that no packet from
   before a restart is delivered after it.
-* Phase noise, which the channel model provides but no scenario uses.
-* Rates 5/6 and 7/8, RS corrections and uncorrectable packets at the top
-  level (the TUSER cover property of the AXI4-Stream checker is not hit), and
-  the interrupt output.
-* The build corners (NUM_CARRIERS, INPUT_WIDTH, SOFT_WIDTH) at the top level.
-  Every top-level test uses the default build.
+* The OVERRUN event, which no legal set of carriers can raise because the
+  start rules keep every engine FIFO within its rate, and the HUNT_OVERFLOW
+  event, which no scenario provokes.
+* The slow carrier's packets and MER, which only ``top_rate_extremes_long``
+  checks, outside ``make test``.
 
 7. Results
 ~~~~~~~~~~
@@ -402,10 +416,10 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 48 and 4 packets arrive by
-       cycle 1,753,495, 0 cycle slips counted after either start
-     - 1,753,559
-     - 262 s simulation
+       first packet delivered is transmitted packet 40 and 4 packets arrive by
+       cycle 1,531,340, 0 cycle slips counted after either start
+     - 1,531,404
+     - 65 s simulation
    * - ``make test-model_framing``
      - pass
      - model only
@@ -429,7 +443,7 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
        delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
        lock loss, resolver timeout or cycle slip counted
      - 1,120,056
-     - 110 s simulation
+     - 44 s simulation
    * - ``make test-top_reprogram``
      - pass, carrier 1 delivers 3 packets of the BPSK signal by cycle
        1,673,829 against a deadline of 2,100,000, carrier 0 delivers 20
@@ -442,14 +456,18 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
 ~~~~~~~~~~~~~~~~
 
 The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
-instantiate the real units with NUM_CARRIERS = 2 and read their internal
-state by hierarchical reference. Each wrapper drives every input freely
-except for the environment rules given below, and each property is also
-written as a concurrent SVA property in a bound checker, which every unit and
-top-level test that binds the checkers runs in Verilator. ``make formal`` runs
-the proofs side by side, prints one verdict line per proof and fails if any
-proof does not pass, including a time-out or an undecided induction. A single
-proof runs with ``make formal-<name>``.
+instantiate the real units, with NUM_CARRIERS = 2 where a unit has carriers,
+and read their internal state by hierarchical reference. Each wrapper drives
+every input freely except for the environment rules given below. Free inputs
+are ports of the wrapper, and a free choice that holds for the whole run (a
+watched carrier or state) is a register that keeps its initial value, because
+the ``read_slang`` front end of Yosys ignores the ``anyseq`` and ``anyconst``
+attributes. Each property is also written as a concurrent SVA property in a
+bound checker, which every unit and top-level test that binds the checkers
+runs in Verilator. ``make formal`` runs the proofs side by side, prints one
+verdict line per proof and fails if any proof does not pass, including a
+time-out or an undecided induction. A single proof runs with
+``make formal-<name>``.
 
 The table gives the proofs. An unbounded proof closes by k-induction at the
 stated induction depth. A bounded proof holds for the stated number of clocks
@@ -499,6 +517,13 @@ from reset and says nothing beyond them.
        ``svk_output_packet_checker``
    * - ``viterbi_compare``
      - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - A block writes back only the path-metric context of the carrier it was
+       issued for, and only while that carrier is enabled in the epoch of the
+       issue
+     - unbounded, induction depth 2
+     - ``a_context_owner`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_compare``
+     - as above
      - In every step and every state whose two predecessor metrics differ by
        at most the stated spread of 180, the decision equals the comparison
        of the unbounded candidates
@@ -541,20 +566,98 @@ The environment rules of the wrappers are the following.
   term's magnitude is at most its share times 2^17, and the shares add up to
   less than the limit in every adder of the tree. This is what a coefficient
   times a pre-added pair or a single sample gives within the norm limits of
-  the filter-engine interface chapter. The multipliers are not part of the
-  proof.
+  the interface specification (filter engine, section 6). The multipliers
+  are not part of the proof.
 
-Each proof was checked against a fault in the unit that it covers, on a
-copy: a cell pointer that wraps one cell early fails ``deinterleave``, a
-packet slot taken when both are in use, a send from the tail slot or a
-restart that forgets the packet on the bus fails ``output``, and an unsigned comparison of the candidates fails
-``viterbi_compare``.
+The last ``make formal JOBS=2`` on a shared machine passed every proof in
+2 minutes 3 seconds, and ``make formal-output`` alone takes about a minute.
+Each proof was checked against a fault in the unit that it covers, on a copy.
+A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
+taken when both are in use, a send from the tail slot or a restart that
+forgets the packet on the bus fails ``output``. An unsigned comparison of the
+candidates, or a write-back that ignores the epoch, fails
+``viterbi_compare``. In simulation, a send that leaves the
+head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
+``make test-output_stage``.
 
 The following is not proved. The spread bound beyond the first block, across
 the reload of a saved context, is checked only by ``a_metric_spread`` in
 simulation. The output proof follows slots and not bytes, so the byte order
 within a packet rests on the slot addresses and on ``a_packet_in_order`` in
-simulation. The deinterleave byte delay is proved for the bytes written
-since the last restart of the carrier. The full 33-term matched-filter tree, the lane multipliers and
-the pre-adders are not proved. The timing, carrier-recovery, Viterbi
-path-metric and Reed-Solomon syndrome contexts have no proof of their own.
+simulation. The deinterleaver byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree,
+the lane multipliers and the pre-adders are not proved. The timing,
+carrier-recovery and Reed-Solomon syndrome contexts have no ownership proof
+of their own, and the path-metric proof covers the write-back rule but not
+the separation of the carriers' metrics by a two-copy comparison.
+
+9. Coverage
+~~~~~~~~~~~
+
+Coverage is collected in the test builds themselves. Every Verilator
+testbench is built with ``--coverage-line`` and ``--coverage-user``, and every
+simulation run writes its own data file into ``build/coverage/<test>``, so
+``make test`` leaves the data and ``make coverage`` only merges and judges it.
+Line and branch counters are placed in the design only. The testbenches and
+the bound checkers are switched off by ``dv/coverage/coverage.vlt``, and their
+cover properties and covergroups are still counted.
+
+``make coverage`` merges the files with ``verilator_coverage`` after removing
+the exclusions of ``dv/coverage/exclusions.txt``. Points are merged by source
+position, so a line counts as covered when any test, instance or parameter
+set executes it. The targets are given in the table below.
+
+.. list-table:: Coverage targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Line coverage of ``rtl/`` less ``rtl/checkers`` and the exclusions
+     - at least 90 %
+   * - Branch coverage, same files
+     - at least 90 %
+   * - Cover properties of the bound checkers and the testbench checkers, and
+       covergroup bins
+     - each hit at least once, and each cover property built into at least
+       one test
+
+The target fails when a figure is below its target, when a cover point is not
+hit, when a test that passed left no data file, when a listed test has no
+result, or when a part of the report is missing. A cover point or a figure
+that is listed in ``dv/known_failures.txt`` (as ``cover:<checker>.<name>`` or
+``coverage:line``) is reported as a known issue instead. The report is written
+to ``build/coverage/report.txt``, and the sources annotated with their counts
+to ``build/coverage/annotated``.
+
+The exclusions are listed in the table below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Exclusion
+     - Reason
+   * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
+     - No simulation, so no data file is expected
+   * - ``svk_ram_pkg.sv``
+     - Macro selection functions, called only in localparams at elaboration
+   * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
+       (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
+       (``svk_rs_chien``), ``syndrome_roots`` (``svk_rs_decoder``)
+     - Called only in localparams at elaboration
+   * - Every branch or case arm whose last line is a ``return`` statement
+     - Verilator 5.052 places the counter of such an arm after the return, so
+       it is never counted, although the arm runs (for example the seed table
+       of ``svk_carrier_reciprocal``)
+
+10. Mutation runs
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` applies every enabled row of ``dv/mutants/table.tsv`` to its
+own copy of the tree and runs the row's test there. Only that test's
+testbench is built, and the compiler cache of the test run supplies every
+object that the mutant leaves unchanged. A row is killed only when its
+testbench builds and the test then fails. A build error, a wall-clock time-out
+or a missing line fails the row, and so does a row whose test failed
+unmutated in the last test run. Survivors marked ``eqy`` are judged by their
+equivalence proof in ``dv/mutants/eqy``, and at most two rows are waived with
+a reason.
