@@ -409,17 +409,17 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - Simulated cycles
      - Time
    * - ``make test-top_qpsk_basic``
-     - pass, bin 4 in both, first packet delivered is transmitted packet 16,
-       8 packets by cycle 955,227, 0 cycle slips counted from the start
-     - 955,291
-     - 34 s simulation
+     - pass, bin 4 in both, first packet delivered is transmitted packet 8,
+       8 packets by cycle 737,645, 0 cycle slips counted from the start
+     - 737,709
+     - 115 s simulation with coverage
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
        with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 40 and 4 packets arrive by
-       cycle 1,531,340, 0 cycle slips counted after either start
-     - 1,531,404
-     - 65 s simulation
+       first packet delivered is transmitted packet 32 and 4 packets arrive by
+       cycle 1,309,209, 0 cycle slips counted after either start
+     - 1,309,273
+     - 181 s simulation with coverage
    * - ``make test-model_framing``
      - pass
      - model only
@@ -440,10 +440,10 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
    * - ``make test-top_carrier_timeout``
      - pass, first acquisition on noise gives bin 297, the lock timer asks
        for acquisition again and the second gives bin 7 in both, first packet
-       delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
+       delivered is transmitted packet 16, 6 packets by cycle 901,789, no
        lock loss, resolver timeout or cycle slip counted
-     - 1,120,056
-     - 44 s simulation
+     - 901,861
+     - 238 s simulation with coverage
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
        Carrier 0 delivers its packets unchanged throughout, and carrier 1
