@@ -320,12 +320,21 @@ figure is within its limit.
        counted, no drop
    * - ``top_fades``
      - One QPSK carrier, rate 3/4, 20 Msym/s, Es/N0 22 dB, with three fades
-       of 1,500 samples and then three of 12,000 samples, 20 dB deep
+       of 1,500 samples, 20 dB deep, and then three 180 degree phase steps,
+       each about 24 bits after a transmitted sync byte
      - Every packet without TUSER bit-exact and in order, no packet index
-       missing, at most 14 packets flagged per fade. With the stream drained,
-       UNCORRECTABLE_COUNT equals the packets received with TUSER, at least 6
-       of them, DELIVERED_COUNT equals the packets received, and at least 20
-       bytes corrected and at most 8 per packet without TUSER
+       missing, at most 14 packets flagged per disturbance, 3 polarity
+       slips, no lock or sync loss. With the stream drained,
+       UNCORRECTABLE_COUNT equals the packets received with TUSER, at least
+       24 of them, DELIVERED_COUNT equals the packets received, and at least
+       20 bytes corrected and at most 8 per packet without TUSER
+   * - ``top_sixteen_reprogram``
+     - As ``top_sixteen`` over 7,500,000 samples, with a seventeenth signal
+       (QPSK rate 7/8 at 150 MHz), outside ``make test``
+     - Once every carrier has delivered, carrier 15 stopped, moved to the
+       seventeenth signal and started. Carrier 15 delivers 2 bit-exact
+       packets of it, and the other fifteen deliver in sequence with steady
+       counters and counters against the scoreboard
    * - ``top_corner_1_12_3``
      - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
        QPSK rate 3/4 carrier at 30 Msym/s
@@ -364,7 +373,8 @@ consecutive bytes, traceback included, reaches at most 12 + ceil(216 / 204)
 = 14 codewords after deinterleaving, so at most 14 packets are flagged per
 step or fade.
 
-Every top-level test except ``top_rate_extremes_long`` runs in ``make test``,
+Every top-level test except ``top_rate_extremes_long`` and
+``top_sixteen_reprogram`` runs in ``make test``,
 with one testbench build per build configuration.
 The figures measured so far are given in section 7.
 
@@ -431,14 +441,18 @@ The items below are not covered by a top-level test yet.
 
 * An acquisition offset near plus or minus Rs/8, where the fourth power folds.
 * A symbol rate at an exact integer number of samples per symbol.
-* One carrier reprogrammed while fifteen run. ``top_reprogram`` runs two.
+* One carrier reprogrammed while fifteen run. ``top_sixteen_reprogram`` is
+  written for it but has not been run yet.
 * OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
   every rate at one phase each), and a restart during acquisition followed by
   another carrier acquiring.
 * An exact prediction of the RS corrections that a channel disturbance
   causes. ``top_fades`` checks the RS counters against the packets received
-  and against lower bounds from the fade lengths, because the model has no
-  bit-exact Viterbi decoder of the block's soft decisions.
+  and against lower bounds from the disturbances, because the model has no
+  bit-exact Viterbi decoder of the block's soft decisions. A fade long
+  enough to make codewords uncorrectable (12,000 samples at 20 dB, about
+  130 bytes in error) costs carrier lock and framer sync in the block, so
+  ``top_fades`` makes its uncorrectable codewords with phase steps.
 * The OVERRUN event, which no legal set of carriers can raise because the
   start rules keep every engine FIFO within its rate, and the HUNT_OVERFLOW
   event, which no scenario provokes.
@@ -523,6 +537,12 @@ second.
        cycle 639,804, no slip counted
      - 639,872
      - 190 s simulation
+   * - ``make test-top_fades``
+     - pass, 58 packets from transmitted packet 8 on, 26 bit-exact and 32
+       with TUSER, UNCORRECTABLE_COUNT 32, 34 bytes corrected, 3 polarity
+       slips, no index lost
+     - 1,432,653
+     - 146 s simulation
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
