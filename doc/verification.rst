@@ -360,18 +360,20 @@ codeword period is 27,200 clocks.
 Where the channel is disturbed on purpose (``top_slip`` and ``top_fades``),
 the scoreboard accepts a packet with TUSER in place of the next packet of the
 sequence and a good packet further on, and records both. A packet index is
-lost when it is covered by neither. The resolver and framer chapters state
-no bound on packets lost or flagged after a slip, so the bound is derived
-from them. The framer stays in LOCK, because a disturbance shorter than one
-sync period costs at most one sync byte and sync is lost only after three
-misses in a row. Delivery therefore continues with no gap, so no index may be
-lost. The bytes in error after a step are those decoded before the resolver
-re-resolves (at most two windows, 2,048 code bits or 192 bytes at rate 3/4)
-and those delivered with the old polarity up to the next sync position (at
-most 204 bytes), and the two spans start together. A run of at most 216
-consecutive bytes, traceback included, reaches at most 12 + ceil(216 / 204)
-= 14 codewords after deinterleaving, so at most 14 packets are flagged per
-step or fade.
+lost when it is covered by neither, and a flagged packet that takes no index
+before the next good packet counts as inserted, which fails the test.
+
+The resolver and framer chapters state no bound on packets lost or flagged
+after a slip, so the bound is derived from them. The framer stays in LOCK,
+because a disturbance shorter than one sync period costs at most one sync
+byte and sync is lost only after three misses in a row. Delivery therefore
+continues with no gap, so no index may be lost. The bytes in error after a
+step are those decoded before the resolver re-resolves (at most two windows,
+2,048 code bits or 192 bytes at rate 3/4) and those delivered with the old
+polarity up to the next sync position (at most 204 bytes), and the two spans
+start together. A run of at most 216 consecutive bytes, traceback included,
+reaches at most 12 + ceil(216 / 204) = 14 codewords after deinterleaving, so
+at most 14 packets are flagged per step or fade.
 
 Every top-level test except ``top_rate_extremes_long`` and
 ``top_sixteen_reprogram`` runs in ``make test``,

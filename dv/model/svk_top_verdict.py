@@ -197,21 +197,22 @@ def main():
                         failures.append(f"carrier {line[1]}: {slips} polarity slips, "
                                         f"{expected} expected")
 
-    gaps = {line[1]: (int(line[2]), int(line[3])) for line in results if line[0] == "gaps"}
+    gaps = {line[1]: [int(word) for word in line[2:6]] for line in results if line[0] == "gaps"}
     for line in model:
         if line[0] == "loss_check":
             carrier, lost_limit, flagged_limit = line[1], int(line[2]), int(line[3])
-            if carrier not in gaps:
+            if len(gaps.get(carrier, [])) != 4:
                 failures.append(f"carrier {carrier}: no packet-gap record")
                 continue
-            # every flagged packet stands in for one index of the sequence
-            flagged, skipped = gaps[carrier]
-            lost = skipped - flagged
+            # a flagged packet stands in for one missing index, and flagged
+            # packets after the last good one are not placed
+            flagged, skipped, lost, extra = gaps[carrier]
             print(f"carrier {carrier}: {flagged} packets flagged, {skipped} indices skipped, "
-                  f"{lost} lost (limits {flagged_limit} flagged, {lost_limit} lost)")
-            if flagged > flagged_limit or lost > lost_limit:
-                failures.append(f"carrier {carrier}: {flagged} packets flagged and {lost} lost, "
-                                f"limits {flagged_limit} and {lost_limit}")
+                  f"{lost} lost, {extra} inserted (limits {flagged_limit} flagged, "
+                  f"{lost_limit} lost, 0 inserted)")
+            if flagged > flagged_limit or lost > lost_limit or extra:
+                failures.append(f"carrier {carrier}: {flagged} packets flagged, {lost} lost and "
+                                f"{extra} inserted, limits {flagged_limit}, {lost_limit} and 0")
 
     counts = {(line[1], line[2]): line for line in results if line[0] == "count"}
     for line in model:

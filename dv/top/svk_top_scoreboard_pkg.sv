@@ -16,7 +16,10 @@ package svk_top_scoreboard_pkg;
     bit          gaps_allowed;
     int unsigned gaps;
     int unsigned flagged;
+    int unsigned flagged_pending;
     int unsigned skipped;
+    int unsigned lost;
+    int unsigned extra;
     int          first_index;
     bit          identical;
     bit          aligned;
@@ -39,7 +42,10 @@ package svk_top_scoreboard_pkg;
       gaps_allowed    = 1'b0;
       gaps            = 0;
       flagged         = 0;
+      flagged_pending = 0;
       skipped         = 0;
+      lost            = 0;
+      extra           = 0;
       resync();
     endfunction
 
@@ -128,7 +134,10 @@ package svk_top_scoreboard_pkg;
           next_index++;
         end else if (gaps_allowed) begin
           gaps++;
-          if (aligned) flagged++;
+          if (aligned) begin
+            flagged++;
+            flagged_pending++;
+          end
         end else if (aligned) fail($sformatf("TUSER set on packet %0d after lock", next_index));
         else if (++bad_before_lock > bad_limit)
           fail($sformatf("%0d TUSER packets before the first good one", bad_before_lock));
@@ -156,6 +165,9 @@ package svk_top_scoreboard_pkg;
           return;
         end
         if (equal(received, next_index)) begin
+          // flagged packets that took no index of the sequence were inserted
+          extra += flagged_pending;
+          flagged_pending = 0;
           next_index++;
           good_aligned++;
           return;
@@ -166,6 +178,11 @@ package svk_top_scoreboard_pkg;
         if (gaps_allowed && index > int'(next_index)) begin
           gaps += index - next_index;
           skipped += index - next_index;
+          if (index - int'(next_index) > int'(flagged_pending))
+            lost += index - next_index - flagged_pending;
+          else
+            extra += flagged_pending - (index - next_index);
+          flagged_pending = 0;
           next_index = index + 1;
           good_aligned++;
           return;

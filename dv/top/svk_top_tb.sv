@@ -503,8 +503,8 @@ module svk_top_tb
         $fdisplay(results_fd, "span %0d %0d %0d %0d %0d", c, scoreboard[c].first_index,
                   scoreboard[c].next_index, scoreboard[c].tuser_seen, delivered_tuser[c]);
         if (scoreboard[c].gaps_allowed)
-          $fdisplay(results_fd, "gaps %0d %0d %0d", c, scoreboard[c].flagged,
-                    scoreboard[c].skipped);
+          $fdisplay(results_fd, "gaps %0d %0d %0d %0d %0d", c, scoreboard[c].flagged,
+                    scoreboard[c].skipped, scoreboard[c].lost, scoreboard[c].extra);
       end
     end
     $fdisplay(results_fd, "cycles %0d", cycle);
