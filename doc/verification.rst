@@ -444,7 +444,8 @@ The items below are not covered by a top-level test yet.
 * An acquisition offset near plus or minus Rs/8, where the fourth power folds.
 * A symbol rate at an exact integer number of samples per symbol.
 * One carrier reprogrammed while fifteen run. ``top_sixteen_reprogram`` is
-  written for it but has not been run yet.
+  written for it, and its model and stimulus generate without error, but its
+  simulation has not been run yet.
 * OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
   every rate at one phase each), and a restart during acquisition followed by
   another carrier acquiring.
@@ -527,7 +528,7 @@ second.
        loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
        flagged, no index lost
      - 1,252,640
-     - 300 s simulation
+     - 164 s simulation
    * - ``make test-top_restarts``
      - pass, carrier 1 drops 10 packets at its stalled sink, its first
        packet after the four restarts is transmitted packet 40 and 5 follow
@@ -544,7 +545,7 @@ second.
        with TUSER, UNCORRECTABLE_COUNT 32, 34 bytes corrected, 3 polarity
        slips, no index lost
      - 1,432,653
-     - 146 s simulation
+     - 172 s simulation
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
