@@ -5,6 +5,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+# Parasitics extracted by the final stage, or estimated from placement
+if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  estimate_parasitics -placement
+}
+
 set output [open $::env(REPORTS_DIR)/pnr_summary.txt w]
 
 # Setup and hold per corner
