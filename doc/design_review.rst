@@ -31,8 +31,11 @@ SR-4. Where no test covers a case yet, the last column says so.
        at four of the five rates.
      - OQPSK uses the bit-level puncturing phases (2, 3, 4, 6, 8) with all
        four maps.
-     - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset). The
-       top-level OQPSK run at every rate and phase does not exist yet.
+     - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset).
+       ``top_sixteen`` runs OQPSK at every rate, each at one carrier phase,
+       and ``top_corner_2_16_5`` and ``top_corner_5_12_5`` run OQPSK at
+       rates 2/3 and 3/4. A top-level run of every rate at each of the four
+       phases does not exist yet.
    * - DR-02
      - major
      - With the OQPSK rails realigned before timing recovery, the Gardner
@@ -98,8 +101,12 @@ SR-4. Where no test covers a case yet, the last column says so.
        as a 180 degree slip by the framer.
      - The resolver marks the decoded stream at every re-resolution and the
        framer does not count the polarity change that follows.
-     - ``resolver_hypotheses`` and ``framer_sync``. No top-level slip test
-       yet.
+     - ``resolver_hypotheses`` and ``framer_sync``. At the top level
+       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier,
+       sees the CYCLE_SLIP event and no POLARITY_SLIP event in the 200,000
+       clocks that follow, and then sees POLARITY_SLIP for a 180 degree
+       jump. The slip counters are not compared with the model's slip
+       events.
    * - DR-09
      - major
      - Four restarts in a few microseconds wrap the 2-bit epoch while a

@@ -2,44 +2,65 @@
 # svk_channel.py : pulse shaping, channel impairments and ADC quantization
 # ============================================================================
 
+import functools
+
 import numpy as np
 
 FS = 1e9 / 3.0
 PULSE_SPAN = 12
 CHUNK = 1 << 17
 
+# pulse table points per symbol period; linear interpolation between them is
+# within 1e-7 of the pulse, far below one LSB of any carrier at 12 bits
+TABLE_POINTS = 4096
+
 
 def rrc_pulse(u, rolloff):
     """Root-raised-cosine pulse at u symbol periods, unit energy per symbol."""
-    u = np.asarray(u, dtype=float)
+    x = np.asarray(u, dtype=float)
     a = rolloff
-    out = np.empty_like(u)
-    centre = np.abs(u) < 1e-9
-    edge = np.abs(np.abs(u) - 1.0 / (4.0 * a)) < 1e-9
-    rest = ~(centre | edge)
-    x = u[rest]
-    out[rest] = ((np.sin(np.pi * x * (1 - a)) + 4 * a * x * np.cos(np.pi * x * (1 + a)))
-                 / (np.pi * x * (1 - (4 * a * x) ** 2)))
-    out[centre] = 1 - a + 4 * a / np.pi
-    out[edge] = (a / np.sqrt(2)) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * a))
-                                    + (1 - 2 / np.pi) * np.cos(np.pi / (4 * a)))
-    return out
+    centre = np.abs(x) < 1e-9
+    edge = np.abs(np.abs(x) - 1.0 / (4.0 * a)) < 1e-9
+    with np.errstate(divide="ignore", invalid="ignore"):
+        out = ((np.sin(np.pi * x * (1 - a)) + 4 * a * x * np.cos(np.pi * x * (1 + a)))
+               / (np.pi * x * (1 - (4 * a * x) ** 2)))
+    out = np.where(centre, 1 - a + 4 * a / np.pi, out)
+    edge_value = (a / np.sqrt(2)) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * a))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * a)))
+    return np.where(edge, edge_value, out)
+
+
+@functools.lru_cache(maxsize=None)
+def pulse_table(rolloff):
+    """Pulse at TABLE_POINTS points per symbol from -(span + 1) to span + 1,
+    and the difference to the next point."""
+    points = np.arange(2 * (PULSE_SPAN + 1) * TABLE_POINTS + 2) / TABLE_POINTS - PULSE_SPAN - 1
+    values = rrc_pulse(points, rolloff)
+    return values[:-1], np.diff(values)
 
 
 def shape(levels, sample_count, symbol_rate, rolloff, timing_offset, delay_symbols=0.0):
-    """Real waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs."""
-    out = np.zeros(sample_count)
+    """Waveform sum_k levels[k] p(t Rs - k - offset) at t = n / Fs, real or
+    complex as the levels are."""
+    values, slopes = pulse_table(rolloff)
+    out = np.zeros(sample_count, dtype=levels.dtype)
     step = symbol_rate / FS
     for first in range(0, sample_count, CHUNK):
         n = np.arange(first, min(first + CHUNK, sample_count))
         u = n * step - timing_offset - delay_symbols
-        base = np.floor(u).astype(np.int64)
+        base = np.floor(u)
+        position = (u - base) * TABLE_POINTS
+        index = np.floor(position)
+        weight = position - index
+        index = index.astype(np.int64)
+        base = base.astype(np.int64)
         for tap in range(-PULSE_SPAN, PULSE_SPAN + 1):
             k = base + tap
             valid = (k >= 0) & (k < levels.size)
-            contribution = np.zeros(n.size)
-            contribution[valid] = levels[k[valid]] * rrc_pulse(u[valid] - k[valid], rolloff)
-            out[first:first + n.size] += contribution
+            level = np.where(valid, levels[np.clip(k, 0, levels.size - 1)], 0)
+            # pulse at fraction - tap, a whole number of periods into the table
+            point = index + (PULSE_SPAN + 1 - tap) * TABLE_POINTS
+            out[first:first + n.size] += level * (values[point] + weight * slopes[point])
     return out
 
 
@@ -49,9 +70,10 @@ def baseband(symbols, modulation, sample_count, symbol_rate, rolloff, timing_off
         i = shape(symbols.real, sample_count, symbol_rate, rolloff, timing_offset)
         return i + 0j
     scale = 1 / np.sqrt(2)
+    if modulation == "QPSK":
+        return shape(symbols * scale, sample_count, symbol_rate, rolloff, timing_offset)
     i = shape(symbols.real * scale, sample_count, symbol_rate, rolloff, timing_offset)
-    q_delay = 0.5 if modulation == "OQPSK" else 0.0
-    q = shape(symbols.imag * scale, sample_count, symbol_rate, rolloff, timing_offset, q_delay)
+    q = shape(symbols.imag * scale, sample_count, symbol_rate, rolloff, timing_offset, 0.5)
     return i + 1j * q
 
 

@@ -65,6 +65,27 @@ def check_change(case, got, lock_m, phase):
     return None
 
 
+def check_dropout(case, got, lock_m, phase):
+    """A turn while carrier lock is low: one mark, on the first code bit after
+    the re-resolution, old map before it and new map from it on, each run
+    starting at a window decision."""
+    marks = [j for j, (_, _, t) in enumerate(got) if t]
+    if len(marks) != 1:
+        return "%d resolution changes, want one" % len(marks)
+    j = marks[0]
+    old = expected_bits(case, case["map_before"], phase)
+    new = expected_bits(case, lock_m, phase)
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    first = [n for n in range(window + length, len(old), window) if matches(got[:SIDE_BITS], old, n)]
+    if not first or j < SIDE_BITS or not matches(got[:j], old, first[0]):
+        return "code bits before the mark are not one run of map %d" % case["map_before"]
+    after = [m for m in range(window + length, len(new), window) if matches(got[j:], new, m)]
+    if not after or after[0] < case["unlocked_symbols"] * 2:
+        return "code bits from the mark on are not one run of map %d after the turn" % lock_m
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--plan", required=True)
@@ -113,7 +134,7 @@ def main():
             counts["timeout"] += 1
             continue
         allowed = [case["map"]]
-        if case["kind"] == "sweep" and case["rate"] == "5/6" and case["mod"] != "BPSK":
+        if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] != "BPSK":
             allowed.append(3 - case["map"])
         if not lock or m not in allowed or phase != case["phase"]:
             failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
@@ -122,7 +143,13 @@ def main():
         want_slips = 1 if case["kind"] == "slip" else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
-        fault = check_change(case, got, m, phase)
+        if case["kind"] == "dropout":
+            fault = check_dropout(case, got, m, phase)
+        elif case["kind"] == "pullin":
+            # re-resolutions in pull-in mark the stream; the tail check covers the end
+            fault = None
+        else:
+            fault = check_change(case, got, m, phase)
         if fault:
             failures.append(name + ": " + fault)
         elif case["kind"] == "slip":

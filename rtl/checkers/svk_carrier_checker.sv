@@ -7,24 +7,27 @@ module svk_carrier_checker
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                timing_carrier_valid,
-    input logic                                timing_carrier_ready,
-    input svk_interp_item_t                    timing_carrier_item,
-    input logic                                carrier_resolver_valid,
-    input logic                                carrier_resolver_ready,
-    input svk_soft_item_t                      carrier_resolver_item,
-    input logic             [NUM_CARRIERS-1:0] carrier_acq_request,
-    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock,
-    input logic             [NUM_CARRIERS-1:0] carrier_regs_lock_lost,
-    input logic             [NUM_CARRIERS-1:0] regs_restart,
-    input logic                                issue_c0,
-    input svk_carrier_t                        issue_carrier_c0,
-    input logic             [             5:1] stage_valid,
-    input svk_carrier_t     [             5:1] stage_carrier,
-    input logic                                push_c6,
-    input logic             [             3:0] output_level
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     timing_carrier_valid,
+    input logic                                     timing_carrier_ready,
+    input svk_interp_item_t                         timing_carrier_item,
+    input logic                                     carrier_resolver_valid,
+    input logic                                     carrier_resolver_ready,
+    input svk_soft_item_t                           carrier_resolver_item,
+    input logic             [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock,
+    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
+    input logic             [NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                     issue_c0,
+    input svk_carrier_t                             issue_carrier_c0,
+    input logic             [             5:1]      stage_valid,
+    input svk_carrier_t     [             5:1]      stage_carrier,
+    input logic                                     push_c6,
+    input logic                                     push_ready,
+    input logic             [             3:0]      output_level,
+    input logic             [NUM_CARRIERS-1:0][3:0] queued_items,
+    input logic             [NUM_CARRIERS-1:0][3:0] stale_items
 );
 
   localparam int unsigned OUTPUT_DEPTH = 8;
@@ -52,8 +55,25 @@ module svk_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
 
   a_output_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push_c6 && (output_level == 4'(OUTPUT_DEPTH)) |-> carrier_resolver_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_c6 |-> push_ready);
+
+  // Per-carrier counts add up to the queue level
+  logic [7:0] queued_total;
+
+  always_comb begin
+    queued_total = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      queued_total = queued_total + 8'(queued_items[c]);
+    end
+  end
+
+  a_queued_total :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_total == 8'(output_level));
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_stale
+    a_stale_within_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) stale_items[c] <= queued_items[c]);
+  end
 
   // ==========================================================================
   // One symbol per carrier before retire
@@ -68,9 +88,17 @@ module svk_carrier_checker
   // Lock events
   // ==========================================================================
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    a_request_with_loss :
+    a_loss_requests :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_acq_request[c] == carrier_regs_lock_lost[c]);
+      carrier_regs_lock_lost[c] |-> carrier_acq_request[c]);
+
+    a_timer_request_unlocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] && !carrier_regs_lock_lost[c] |-> !carrier_regs_lock[c]);
+
+    a_request_is_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |=> !carrier_acq_request[c]);
 
     a_loss_after_lock :
     assert property (@(posedge clk) disable iff (!rst_n) carrier_regs_lock_lost[c] |-> $past(
@@ -115,5 +143,8 @@ bind svk_carrier svk_carrier_checker #(
       control[1].tag.carrier
     }),
     .push_c6(push_c6),
-    .output_level(output_level)
+    .push_ready(output_push_ready),
+    .output_level(output_level),
+    .queued_items(queued_items),
+    .stale_items(stale_items)
 );
