@@ -36,12 +36,16 @@ top_words  = $(subst _, ,$(call top_config,$(1)))
 top_params = -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) -GINPUT_WIDTH=$(word 2,$(call top_words,$(1))) \
              -GSOFT_WIDTH=$(word 3,$(call top_words,$(1)))
 
-# The first test of each configuration starts its build early, the others run last
+# Run order, longest first: the longest test of each configuration starts its
+# build at once, and the others run after the unit tests
+TOP_BY_LENGTH := $(shell for name in $(TOP_TESTS); do \
+                   echo "$$(sed -n 's/^samples *= *//p' $(TOP_CASE_DIR)/$$name.txt) $$name"; \
+                 done | sort -rn | cut -d' ' -f2)
 TOP_CONFIGS   := $(sort $(foreach name,$(TOP_TESTS),$(call top_config,$(name))))
 TOP_FIRST     := $(foreach config,$(TOP_CONFIGS),$(firstword \
-                   $(foreach name,$(TOP_TESTS),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
+                   $(foreach name,$(TOP_BY_LENGTH),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
 TESTS_FIRST   += $(TOP_FIRST)
-TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_BY_LENGTH))
 
 define TOP_TEST_RULE
 test-$(1): venv
