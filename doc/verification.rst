@@ -612,8 +612,6 @@ The exclusions are listed in the table below.
      - Reason
    * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
      - No simulation, so no data file is expected
-   * - ``svk_ram_pkg.sv``
-     - Macro selection functions, called only in localparams at elaboration
    * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
        (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
        (``svk_rs_chien``), ``syndrome_roots`` (``svk_rs_decoder``)

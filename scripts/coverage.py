@@ -185,7 +185,7 @@ def main():
     report.append("Exclusions")
     for entry in entries:
         note = "" if entry["used"] else " (matches nothing)"
-        report.append(f"  {entry['kind']:<5} {entry['target']:<44} {entry['reason']}{note}")
+        report.append(f"  {entry['kind']:<8} {entry['target']:<52} {entry['reason']}{note}")
 
     # Merge and summarize with verilator_coverage
     merged = out / "merged.dat"
