@@ -151,7 +151,7 @@ def run_one(row, build, timeout):
     built = any(path.is_file() and os.access(path, os.X_OK)
                 for path in (work / "build/tb").glob("*/*"))
     if not built or re.search(
-            r"^TEST FAILED build|Exiting due to \d+ error|: error:|%Error: .*\.sv:\d+:\d+:", output,
+            r"^TEST FAILED build( of \S+)?$|Exiting due to \d+ error|: error:|%Error: .*\.sv:\d+:\d+:", output,
             re.MULTILINE):
         return row, "build error"
     shutil.rmtree(work, ignore_errors=True)
