@@ -386,10 +386,11 @@ The items below are not covered by a top-level test yet.
 7. Results
 ~~~~~~~~~~
 
-The table gives the results of the last runs, with the default build, JOBS=2
-and a shared machine. Build time is the Verilator build of the whole design
-with the testbench and the bound checkers, and it dominates every test.
-Simulation speed is between 18,000 and 26,000 cycles per second.
+The table gives the results of the last runs on a shared machine with JOBS=2.
+The simulation times depend strongly on the load of the machine, which varied
+between runs, so the cycles per second are given as measured. The model
+column is the wall time of the reference model, which writes the stimulus
+before the build and the simulation.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -399,40 +400,78 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - Simulated cycles
      - Time
    * - ``make test-top_qpsk_basic``
-     - pass, bin 4 in both, first packet delivered is transmitted packet 16,
-       8 packets by cycle 955,213, no slip while they arrive
-     - 955,273
-     - 49 s simulation, 244 s with the build
+     - pass, bin 4 in both, first packet at cycle 765,345, 8 packets by
+       cycle 955,229, no slip while they arrive
+     - 955,293
+     - 70 s simulation (13,674 cycles/s)
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
-       with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 64 and 4 packets arrive by
-       cycle 2,197,333
-     - 2,197,393
-     - 117 s simulation, 306 s with the build
+       with 2 wait states, bin -3 in both acquisitions, 4 packets after the
+       restart by cycle 1,752,927
+     - 1,752,987
+     - 119 s simulation (14,768 cycles/s)
    * - ``make test-model_framing``
      - pass
      - model only
      - 15 s CPU
    * - ``make test-top_mer``
-     - pass, MER 11.92 dB against 11.91 dB in the model (+0.02 dB, limit
+     - pass, MER 11.91 dB against 11.90 dB in the model (+0.02 dB, limit
        0.3 dB), acquisition bin 15 in both
-     - 1,198,579
-     - 55 s simulation, 219 s with the build
+     - 1,197,922
+     - 90 s simulation (13,292 cycles/s)
    * - ``make test-top_oqpsk_45``
-     - pass, bin 8 in both, 8 packets by cycle 955,170
-     - 955,230
-     - 48 s simulation, 236 s with the build
+     - pass, bin 8 in both, 8 packets
+     - 955,238
+     - 112 s simulation (8,532 cycles/s)
    * - ``make test-top_identical``
      - pass, 12 packets
-     - 855,638
-     - 42 s simulation, 214 s with the build
+     - 709,909
+     - 83 s simulation (8,531 cycles/s)
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
-       Carrier 0 delivers its packets unchanged throughout, and carrier 1
+       Carrier 0 delivers 50 packets unchanged throughout, and carrier 1
        drops 5 packets at its stalled sink
      - 2,100,120
-     - 100 s simulation, 348 s with the build
+     - 163 s simulation (12,856 cycles/s)
+   * - ``make test-top_sixteen``
+     - fail. 15 of 16 carriers deliver bit-exact packets in order (13 to 36
+       each, first packets from cycle 1,789,978), with steady counters and
+       DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
+       counts as the scoreboard and the transmitter give. 14 acquisition
+       bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
+       off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
+       reaches carrier and resolver lock but no framer lock
+     - 4,981,088
+     - 427 s simulation (11,650 cycles/s), 367 s model
+   * - ``make test-top_rate_extremes``
+     - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
+       packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
+       carrier and resolver lock at cycle 3,507,000
+     - 3,507,505
+     - 367 s simulation (9,552 cycles/s)
+   * - ``make test-top_rate_extremes_long``
+     - not run
+     - 
+     - 
+   * - ``make test-top_irq``
+     - pass, 11 event sources raised and checked, no POLARITY_SLIP event
+       after the -90 degree slip, 2 uncorrectable packets with TUSER in
+       their place, 9 corrected bytes and 2 uncorrectable packets counted
+       as the transmitter put them in
+     - 1,454,568
+     - 401 s simulation (3,629 cycles/s, heavy load)
+   * - ``make test-top_corner_1_12_3``
+     - pass, bin 2 in both, 6 packets
+     - 498,476
+     - 20 s simulation (25,500 cycles/s)
+   * - ``make test-top_corner_2_16_5``
+     - pass, 9 and 4 packets
+     - 998,846
+     - 24 s simulation (41,542 cycles/s)
+   * - ``make test-top_corner_5_12_5``
+     - pass, 4, 17 and 34 packets on carriers 1, 2 and 4
+     - 1,069,398
+     - 25 s simulation (42,724 cycles/s)
 
 The ``top_reprogram`` failure is not a data error. After the reprogram,
 carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
@@ -440,3 +479,9 @@ but the framer needs about 13 sync periods to lock at this bit rate and the
 deinterleaver adds 2,244 bytes, so the first packet would leave after the
 test's cycle budget. An earlier failure of the same test, in which the
 resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+
+In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
+factor of 16, so the two carriers with phase noise have a line of several
+bins and their bins cannot be expected to match the model's to one bin.
+Carrier 9 needs 7,700 symbols to lock in the model, so it may simply run out
+of time. Neither case has been resolved.
