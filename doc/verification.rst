@@ -255,19 +255,21 @@ figure is within its limit.
        code rate on at least three carriers, R from 2 to 48 and h from 0 to
        3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
        -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
-       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
-       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+       (19 to 25 dB, about equal carrier powers), Wiener phase noise of
+       300 Hz and 150 Hz on two carriers, one acquisition frame each,
+       5,000,000 samples at 0.38 of full scale
      - Every acquisition bin within one bin of the model, three bit-exact
        packets per carrier in order, steady counters from the first packet to
        the end, and the counters of every carrier against the scoreboard
    * - ``top_rate_extremes``
      - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
-       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+       D = 512 (R = 64, h = 3, Es/N0 40 dB, about the power of the fast
+       carrier) and a 12 Msym/s carrier, 3,700,000 samples
      - Acquisition bins, 8 bit-exact packets on the two fast carriers,
        carrier and resolver lock of the slow carrier (its decoded code bits
        satisfy the inner code), counters against the scoreboard
    * - ``top_rate_extremes_long``
-     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+     - As ``top_rate_extremes`` over 40,000,000 samples, outside ``make
        test``
      - The slow carrier's MER over five windows of 2,048 symbols within
        0.3 dB of the model, two bit-exact packets and its counters
