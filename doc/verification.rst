@@ -67,15 +67,16 @@ error returned to timing with the loop closed only while locked, the lock
 detector and the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
-The loop gains of every scenario are set for a stated loop noise bandwidth,
-B_L T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707.
-The carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK,
-with A the AGC reference. The Gardner gain is taken from the S-curve slope of
-a raised-cosine pulse of the scenario's roll-off, at the signal level that
-the level plan gives (after the AGC for OQPSK). The level plan scales the
-matched filter to an RMS of 2^14 per rail within the norm limit and sets the
-output gain for an RMS of 2^12 per rail at the engine output. The testbench
-programs and the model uses the same register values.
+The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
+T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
+carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK, with
+A the AGC reference. The Gardner gain is taken from the S-curve slope of a
+raised-cosine pulse of the scenario's roll-off, at the signal level that the
+level plan gives (after the AGC for OQPSK). The level plan raises the
+compensator to its coefficient or norm limit, scales the matched filter to an
+RMS of 2^14 per rail within the norm limit and sets the output gain for an RMS
+of 2^12 per rail at the engine output, or as close as the gain field allows.
+The testbench programs and the model uses the same register values.
 
 The transmitter self-check (``make test-model_framing``) runs each rate and
 modulation through the independent inverse, with and without channel bit
