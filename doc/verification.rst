@@ -64,7 +64,8 @@ change taking effect seven samples after the on-time sample, the one-symbol
 carrier and AGC delays, the preload after the settle items and K frames plus
 the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
-detector and the MER windows. It does not round the derotation phase, the
+detector, the carrier lock timer with the acquisition that it requests, and
+the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
@@ -97,8 +98,9 @@ give the seed, the number of ADC samples, the build (NUM_CARRIERS, INPUT_WIDTH
 and SOFT_WIDTH) and the RMS level. One ``[carrier N]`` section per signal
 gives its modulation, code rate, symbol rate, R, h, roll-off, Es/N0, NCO
 frequency, carrier frequency offset, symbol-rate offset in ppm, carrier phase,
-timing offset in symbols, phase-noise linewidth and whether the payload
-repeats one packet. A section can also override the acquisition frames and
+timing offset in symbols, phase-noise linewidth, the ADC sample at which the
+signal appears (0 unless given) and whether the payload repeats one packet.
+A section can also override the acquisition frames and
 settle items, the MER window and the resolver timeout, program a code rate
 other than the transmitted one, and disturb the channel on purpose with the
 keys below.
@@ -225,13 +227,14 @@ figure is within its limit.
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
      - Register identification and refused accesses, start, acquisition bin
        within one bin of the model, 8 consecutive bit-exact packets after lock
-       by cycle 1,420,000 with sink back-pressure, no cycle slip while they
-       arrive, no drop and no overrun
+       by cycle 1,420,000 with sink back-pressure, no cycle slip counted from
+       the start to the last packet, no drop and no overrun
    * - ``top_reset``
      - As above on another NCO frequency, 2 % gaps on ``adc_valid``,
        2,450,000 samples
      - Two packets, reset while a packet is on the stream, first APB access in
-       the first cycle after release, restart, acquisition, four packets
+       the first cycle after release, restart, acquisition, four packets, no
+       cycle slip counted after either start
    * - ``top_mer``
      - QPSK, roll-off 0.35, 8 Msym/s, R = 8, h = 1, Es/N0 12 dB, 30 kHz and
        10 ppm offset, 1,700,000 samples
@@ -251,6 +254,13 @@ figure is within its limit.
        signal at another frequency and rate
      - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
        packets throughout
+   * - ``top_carrier_timeout``
+     - One QPSK carrier, rate 1/2, 20 Msym/s, silent until ADC sample 100,000,
+       after its first acquisition has ended, 1,750,000 samples
+     - The first preload misses, the carrier lock timer (reset value) asks for
+       acquisition again, the acquisition bin read after the packets is within
+       one bin of the model's second acquisition, 6 bit-exact packets, no
+       cycle slip, no drop
    * - ``top_sixteen``
      - Sixteen carriers, 79.5 Msym/s in all: BPSK, QPSK and OQPSK, every
        code rate on at least three carriers, R from 2 to 48 and h from 0 to
@@ -403,16 +413,17 @@ before the build and the simulation.
      - Simulated cycles
      - Time
    * - ``make test-top_qpsk_basic``
-     - pass, bin 4 in both, first packet at cycle 765,345, 8 packets by
-       cycle 955,229, no slip while they arrive
-     - 955,293
-     - 70 s simulation (13,674 cycles/s)
+     - pass, bin 4 in both, first packet delivered is transmitted packet 16,
+       8 packets by cycle 955,227, 0 cycle slips counted from the start
+     - 955,291
+     - 34 s simulation
    * - ``make test-top_reset``
      - pass, 2 packets before the reset, first access after each release
-       with 2 wait states, bin -3 in both acquisitions, 4 packets after the
-       restart by cycle 1,752,927
-     - 1,752,987
-     - 119 s simulation (14,768 cycles/s)
+       with 2 wait states, bin -3 in both acquisitions, after the restart the
+       first packet delivered is transmitted packet 40 and 4 packets arrive by
+       cycle 1,531,340, 0 cycle slips counted after either start
+     - 1,531,404
+     - 65 s simulation
    * - ``make test-model_framing``
      - pass
      - model only
@@ -428,8 +439,15 @@ before the build and the simulation.
      - 112 s simulation (8,532 cycles/s)
    * - ``make test-top_identical``
      - pass, 12 packets
-     - 709,909
-     - 83 s simulation (8,531 cycles/s)
+     - 855,638
+     - 42 s simulation, 214 s with the build
+   * - ``make test-top_carrier_timeout``
+     - pass, first acquisition on noise gives bin 297, the lock timer asks
+       for acquisition again and the second gives bin 7 in both, first packet
+       delivered is transmitted packet 24, 6 packets by cycle 1,119,984, no
+       lock loss, resolver timeout or cycle slip counted
+     - 1,120,056
+     - 44 s simulation
    * - ``make test-top_reprogram``
      - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
        Carrier 0 delivers 50 packets unchanged throughout, and carrier 1
@@ -488,3 +506,213 @@ factor of 16, so the two carriers with phase noise have a line of several
 bins and their bins cannot be expected to match the model's to one bin.
 Carrier 9 needs 7,700 symbols to lock in the model, so it may simply run out
 of time. Neither case has been resolved.
+
+8. Formal proofs
+~~~~~~~~~~~~~~~~
+
+The proofs run in SymbiYosys on small wrappers in ``dv/formal`` that
+instantiate the real units, with NUM_CARRIERS = 2 where a unit has carriers,
+and read their internal state by hierarchical reference. Each wrapper drives
+every input freely except for the environment rules given below. Free inputs
+are ports of the wrapper, and a free choice that holds for the whole run (a
+watched carrier or state) is a register that keeps its initial value, because
+the ``read_slang`` front end of Yosys ignores the ``anyseq`` and ``anyconst``
+attributes. Each property is also written as a concurrent SVA property in a
+bound checker, which every unit and top-level test that binds the checkers
+runs in Verilator. ``make formal`` runs the proofs side by side, prints one
+verdict line per proof and fails if any proof does not pass, including a
+time-out or an undecided induction. A single proof runs with
+``make formal-<name>``.
+
+The table gives the proofs. An unbounded proof closes by k-induction at the
+stated induction depth. A bounded proof holds for the stated number of clocks
+from reset and says nothing beyond them.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Unit and sizes
+     - Property
+     - Depth
+     - SVA property
+   * - ``deinterleave``
+     - ``svk_framer_deinterleave``, NUM_CARRIERS = 2, 12 branches of 17-byte
+       cells
+     - Every access of carrier c on branch j stays inside the cells of that
+       branch and carrier, every cell pointer stays below its branch length,
+       and a carrier's scrambler, branch, fill counter and pointers change
+       only for its own bytes or its restart
+     - unbounded, induction depth 4
+     - ``a_access_in_branch``, ``a_pointer_range``, ``a_context_isolation``
+       in ``svk_framer_deinterleave_checker``
+   * - ``deinterleave``
+     - as above
+     - A byte of either carrier taken on branch j comes back as the output of
+       exactly the 17 (11 - j)-th later byte of that carrier on branch j, and
+       a byte on branch 11 leaves at once
+     - unbounded, induction depth 4
+     - ``a_branch_delay`` in ``svk_framer_deinterleave_checker``
+   * - ``output``
+     - ``svk_output``, NUM_CARRIERS = 2, two 188-byte slots per carrier
+     - Every buffer write of carrier c lands in c's slots and every read in
+       the slots of the carrier on the bus
+     - unbounded, induction depth 6
+     - ``a_write_in_own_slots``, ``a_read_in_own_slots`` in
+       ``svk_output_packet_checker``
+   * - ``output``
+     - as above
+     - Among accepted packets nothing is lost or repeated: a new packet takes
+       only a free slot, a continued packet stays in its slot, a send takes
+       the oldest complete packet of its carrier, a slot is freed only by the
+       TLAST beat of its own packet, and the slot, pointer and counter state
+       of the unit agrees with that slot life
+     - unbounded, induction depth 6
+     - ``a_send_accepted``, ``a_packet_in_order``, ``a_accepted_in_slots`` in
+       ``svk_output_packet_checker``
+   * - ``viterbi_compare``
+     - ``svk_viterbi_acs``, NUM_CARRIERS = 2, SOFT_WIDTH = 4, W = 9
+     - A block writes back only the path-metric context of the carrier it was
+       issued for, and only while that carrier is enabled in the epoch of the
+       issue
+     - unbounded, induction depth 2
+     - ``a_context_owner`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_compare``
+     - as above
+     - In every step and every state whose two predecessor metrics differ by
+       at most the stated spread of 180, the decision equals the comparison
+       of the unbounded candidates
+     - unbounded, induction depth 2
+     - ``a_modular_compare`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_spread``
+     - as above
+     - No two path metrics differ by more than 180
+     - bounded, 12 clocks from reset, which include the first seven trellis
+       steps of a block
+     - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
+   * - ``engine_prefilter``
+     - ``svk_engine_adder_tree`` as in the prefilter lanes, 8 terms of 37 bits
+     - No adder of the accumulator leaves its bound, so none wraps, for terms
+       within the norm limit of 2^19
+     - unbounded, induction depth 5
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+   * - ``engine_matched``
+     - ``svk_engine_adder_tree`` at 37 bits, shortened to 9 terms, which has
+       pass-through adders like the 33-term matched-filter tree
+     - as above
+     - unbounded, induction depth 6
+     - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+
+The environment rules of the wrappers are the following.
+
+* Reset is low in the first clock and free afterwards.
+* ``deinterleave``: the byte queue, the output room, the carrier state and the
+  restarts are free, and the tag's carrier number is below NUM_CARRIERS.
+* ``output``: the decoder delivers whole 188-byte packets of enabled carriers
+  in their current epochs, with any interleaving of carriers and any gaps, and
+  abandons the packet in flight when its carrier restarts. Restarts are free,
+  and a carrier's state and drop policy change only in the clock after its
+  restart, which advances the epoch. TREADY and the carrier-ready bits are
+  free.
+* ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
+  idle array, and the soft values are free. In ``viterbi_spread`` every block
+  starts from zero metrics, because no block ends within 12 clocks.
+* ``engine_prefilter`` and ``engine_matched``: each term has a norm share, a
+  term's magnitude is at most its share times 2^17, and the shares add up to
+  less than the limit in every adder of the tree. This is what a coefficient
+  times a pre-added pair or a single sample gives within the norm limits of
+  the interface specification (filter engine, section 6). The multipliers
+  are not part of the proof.
+
+The last ``make formal JOBS=2`` on a shared machine passed every proof in
+2 minutes 3 seconds, and ``make formal-output`` alone takes about a minute.
+Each proof was checked against a fault in the unit that it covers, on a copy.
+A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
+taken when both are in use, a send from the tail slot or a restart that
+forgets the packet on the bus fails ``output``. An unsigned comparison of the
+candidates, or a write-back that ignores the epoch, fails
+``viterbi_compare``. In simulation, a send that leaves the
+head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
+``make test-output_stage``.
+
+The following is not proved. The spread bound beyond the first block, across
+the reload of a saved context, is checked only by ``a_metric_spread`` in
+simulation. The output proof follows slots and not bytes, so the byte order
+within a packet rests on the slot addresses and on ``a_packet_in_order`` in
+simulation. The deinterleaver byte delay is proved for the bytes written
+since the last restart of the carrier. The full 33-term matched-filter tree,
+the lane multipliers and the pre-adders are not proved. The timing,
+carrier-recovery and Reed-Solomon syndrome contexts have no ownership proof
+of their own, and the path-metric proof covers the write-back rule but not
+the separation of the carriers' metrics by a two-copy comparison.
+
+9. Coverage
+~~~~~~~~~~~
+
+Coverage is collected in the test builds themselves. Every Verilator
+testbench is built with ``--coverage-line`` and ``--coverage-user``, and every
+simulation run writes its own data file into ``build/coverage/<test>``, so
+``make test`` leaves the data and ``make coverage`` only merges and judges it.
+Line and branch counters are placed in the design only. The testbenches and
+the bound checkers are switched off by ``dv/coverage/coverage.vlt``, and their
+cover properties and covergroups are still counted.
+
+``make coverage`` merges the files with ``verilator_coverage`` after removing
+the exclusions of ``dv/coverage/exclusions.txt``. Points are merged by source
+position, so a line counts as covered when any test, instance or parameter
+set executes it. The targets are given in the table below.
+
+.. list-table:: Coverage targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Line coverage of ``rtl/`` less ``rtl/checkers`` and the exclusions
+     - at least 90 %
+   * - Branch coverage, same files
+     - at least 90 %
+   * - Cover properties of the bound checkers and the testbench checkers, and
+       covergroup bins
+     - each hit at least once, and each cover property built into at least
+       one test
+
+The target fails when a figure is below its target, when a cover point is not
+hit, when a test that passed left no data file, when a listed test has no
+result, or when a part of the report is missing. A cover point or a figure
+that is listed in ``dv/known_failures.txt`` (as ``cover:<checker>.<name>`` or
+``coverage:line``) is reported as a known issue instead. The report is written
+to ``build/coverage/report.txt``, and the sources annotated with their counts
+to ``build/coverage/annotated``.
+
+The exclusions are listed in the table below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+
+   * - Exclusion
+     - Reason
+   * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
+     - No simulation, so no data file is expected
+   * - ``svk_ram_pkg.sv``
+     - Macro selection functions, called only in localparams at elaboration
+   * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
+       (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
+       (``svk_rs_chien``), ``syndrome_roots`` (``svk_rs_decoder``)
+     - Called only in localparams at elaboration
+   * - Every branch or case arm whose last line is a ``return`` statement
+     - Verilator 5.052 places the counter of such an arm after the return, so
+       it is never counted, although the arm runs (for example the seed table
+       of ``svk_carrier_reciprocal``)
+
+10. Mutation runs
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` applies every enabled row of ``dv/mutants/table.tsv`` to its
+own copy of the tree and runs the row's test there. Only that test's
+testbench is built, and the compiler cache of the test run supplies every
+object that the mutant leaves unchanged. A row is killed only when its
+testbench builds and the test then fails. A build error, a wall-clock time-out
+or a missing line fails the row, and so does a row whose test failed
+unmutated in the last test run. Survivors marked ``eqy`` are judged by their
+equivalence proof in ``dv/mutants/eqy``, and at most two rows are waived with
+a reason.

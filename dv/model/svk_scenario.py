@@ -28,6 +28,7 @@ CARRIER_DEFAULTS = {
     "resolver_timeout": 4096,
     "timing_bandwidth": 0.005,
     "carrier_bandwidth": 0.01,
+    "onset_sample": 0,
     "seed": 1,
 }
 

@@ -12,7 +12,7 @@ import regs_map
 
 # svk_carrier_config_t, most significant field first, with widths
 CONFIG_FIELDS = [
-    ("nco_word", 32), ("cic_ratio", 7), ("halfband_count", 2), ("output_gain", 18),
+    ("nco_word", 32), ("cic_ratio", 7), ("halfband_count", 2), ("output_gain", 18), ("output_exponent", 3),
     ("timing_step", 24), ("timing_step_recip", 18), ("timing_kp", 16), ("timing_ki", 16),
     ("modulation", 2), ("carrier_kp", 16), ("carrier_ki", 16), ("agc_reference", 16),
     ("agc_shift", 5), ("lock_threshold", 16), ("lock_window_log2", 4),
@@ -119,9 +119,9 @@ class RegsModel:
         self.event_bit = {name: int(bit) for bit, name, _source, _increment in events}
         self.counter_event = [int(bit) for bit, _name, _source, increment in events
                               if increment != "none"]
-        self.counter_of = {self.counter_event.index(int(bit)): name
-                           for bit, name, _source, increment in events if increment != "none"}
-        self.counter_index = {name: index for index, name in self.counter_of.items()}
+        self.counter_index = {name: index for index, name in
+                              enumerate(name for _bit, name, _source, increment in events
+                                        if increment != "none")}
         self.event_mask = (1 << len(events)) - 1
         self.counter_mask = (1 << len(self.counter_event)) - 1
         self.by_word = {r.offset >> 2: r for r in self.carrier_regs.values()}
