@@ -68,15 +68,16 @@ detector, the carrier lock timer with the acquisition that it requests, and
 the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
-The loop gains of every scenario are set for a stated loop noise bandwidth,
-B_L T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707.
-The carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK,
-with A the AGC reference. The Gardner gain is taken from the S-curve slope of
-a raised-cosine pulse of the scenario's roll-off, at the signal level that
-the level plan gives (after the AGC for OQPSK). The level plan scales the
-matched filter to an RMS of 2^14 per rail within the norm limit and sets the
-output gain for an RMS of 2^12 per rail at the engine output. The testbench
-programs and the model uses the same register values.
+The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
+T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
+carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK, with
+A the AGC reference. The Gardner gain is taken from the S-curve slope of a
+raised-cosine pulse of the scenario's roll-off, at the signal level that the
+level plan gives (after the AGC for OQPSK). The level plan raises the
+compensator to its coefficient or norm limit, scales the matched filter to an
+RMS of 2^14 per rail within the norm limit and sets the output gain for an RMS
+of 2^12 per rail at the engine output, or as close as the gain field allows.
+The testbench programs and the model uses the same register values.
 
 The transmitter self-check (``make test-model_framing``) runs each rate and
 modulation through the independent inverse, with and without channel bit
@@ -265,19 +266,21 @@ figure is within its limit.
        code rate on at least three carriers, R from 2 to 48 and h from 0 to
        3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
        -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
-       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
-       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+       (19 to 25 dB, about equal carrier powers), Wiener phase noise of
+       300 Hz and 150 Hz on two carriers, one acquisition frame each,
+       5,000,000 samples at 0.38 of full scale
      - Every acquisition bin within one bin of the model, three bit-exact
        packets per carrier in order, steady counters from the first packet to
        the end, and the counters of every carrier against the scoreboard
    * - ``top_rate_extremes``
      - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
-       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+       D = 512 (R = 64, h = 3, Es/N0 40 dB, about the power of the fast
+       carrier) and a 12 Msym/s carrier, 3,700,000 samples
      - Acquisition bins, 8 bit-exact packets on the two fast carriers,
        carrier and resolver lock of the slow carrier (its decoded code bits
        satisfy the inner code), counters against the scoreboard
    * - ``top_rate_extremes_long``
-     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+     - As ``top_rate_extremes`` over 40,000,000 samples, outside ``make
        test``
      - The slow carrier's MER over five windows of 2,048 symbols within
        0.3 dB of the model, two bit-exact packets and its counters
@@ -396,10 +399,11 @@ The items below are not covered by a top-level test yet.
 7. Results
 ~~~~~~~~~~
 
-The table gives the results of the last runs, with the default build, JOBS=2
-and a shared machine. Build time is the Verilator build of the whole design
-with the testbench and the bound checkers, and it dominates every test.
-Simulation speed is between 18,000 and 26,000 cycles per second.
+The table gives the results of the last runs on a shared machine with JOBS=2.
+The simulation times depend strongly on the load of the machine, which varied
+between runs, so the cycles per second are given as measured. The model
+column is the wall time of the reference model, which writes the stimulus
+before the build and the simulation.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -425,14 +429,14 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
      - model only
      - 15 s CPU
    * - ``make test-top_mer``
-     - pass, MER 11.92 dB against 11.91 dB in the model (+0.02 dB, limit
+     - pass, MER 11.91 dB against 11.90 dB in the model (+0.02 dB, limit
        0.3 dB), acquisition bin 15 in both
-     - 1,198,579
-     - 55 s simulation, 219 s with the build
+     - 1,197,922
+     - 90 s simulation (13,292 cycles/s)
    * - ``make test-top_oqpsk_45``
-     - pass, bin 8 in both, 8 packets by cycle 955,170
-     - 955,230
-     - 48 s simulation, 236 s with the build
+     - pass, bin 8 in both, 8 packets
+     - 955,238
+     - 112 s simulation (8,532 cycles/s)
    * - ``make test-top_identical``
      - pass, 12 packets
      - 855,638
@@ -451,6 +455,58 @@ Simulation speed is between 18,000 and 26,000 cycles per second.
        stalled sink. Carrier 1 counts one 180 degree slip after the reprogram
      - 1,673,949
      - 88 s simulation
+   * - ``make test-top_sixteen``
+     - fail. 15 of 16 carriers deliver bit-exact packets in order (13 to 36
+       each, first packets from cycle 1,789,978), with steady counters and
+       DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
+       counts as the scoreboard and the transmitter give. 14 acquisition
+       bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
+       off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
+       reaches carrier and resolver lock but no framer lock
+     - 4,981,088
+     - 427 s simulation (11,650 cycles/s), 367 s model
+   * - ``make test-top_rate_extremes``
+     - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
+       packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
+       carrier and resolver lock at cycle 3,507,000
+     - 3,507,505
+     - 367 s simulation (9,552 cycles/s)
+   * - ``make test-top_rate_extremes_long``
+     - not run
+     - 
+     - 
+   * - ``make test-top_irq``
+     - pass, 11 event sources raised and checked, no POLARITY_SLIP event
+       after the -90 degree slip, 2 uncorrectable packets with TUSER in
+       their place, 9 corrected bytes and 2 uncorrectable packets counted
+       as the transmitter put them in
+     - 1,454,568
+     - 401 s simulation (3,629 cycles/s, heavy load)
+   * - ``make test-top_corner_1_12_3``
+     - pass, bin 2 in both, 6 packets
+     - 498,476
+     - 20 s simulation (25,500 cycles/s)
+   * - ``make test-top_corner_2_16_5``
+     - pass, 9 and 4 packets
+     - 998,846
+     - 24 s simulation (41,542 cycles/s)
+   * - ``make test-top_corner_5_12_5``
+     - pass, 4, 17 and 34 packets on carriers 1, 2 and 4
+     - 1,069,398
+     - 25 s simulation (42,724 cycles/s)
+
+The ``top_reprogram`` failure is not a data error. After the reprogram,
+carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
+but the framer needs about 13 sync periods to lock at this bit rate and the
+deinterleaver adds 2,244 bytes, so the first packet would leave after the
+test's cycle budget. An earlier failure of the same test, in which the
+resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+
+In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
+factor of 16, so the two carriers with phase noise have a line of several
+bins and their bins cannot be expected to match the model's to one bin.
+Carrier 9 needs 7,700 symbols to lock in the model, so it may simply run out
+of time. Neither case has been resolved.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
