@@ -13,7 +13,8 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
 # Every test of one configuration shares one testbench build.
 TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram \
                  top_carrier_timeout top_sixteen top_rate_extremes top_irq \
-                 top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5
+                 top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5 \
+                 top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases
 TOP_LONG      := top_rate_extremes_long
 TOP_DEFAULT   := 16_14_4
 top_corner_1_12_3_CONFIG  := 1_12_3
