@@ -449,11 +449,10 @@ before the build and the simulation.
      - 1,120,056
      - 44 s simulation
    * - ``make test-top_reprogram``
-     - fail, carrier 1 decodes nothing after it is moved to the BPSK signal.
-       Carrier 0 delivers 50 packets unchanged throughout, and carrier 1
-       drops 5 packets at its stalled sink
-     - 2,100,120
-     - 163 s simulation (12,856 cycles/s)
+     - pass, carrier 1 decodes the BPSK signal after the reprogram, carrier 0
+       delivers 42 packets throughout
+     - 1,673,949
+     - 412 s simulation (4,059 cycles/s)
    * - ``make test-top_sixteen``
      - fail. 15 of 16 carriers deliver bit-exact packets in order (13 to 36
        each, first packets from cycle 1,789,978), with steady counters and
@@ -475,31 +474,31 @@ before the build and the simulation.
      - 
      - 
    * - ``make test-top_irq``
-     - pass, 11 event sources raised and checked, no POLARITY_SLIP event
-       after the -90 degree slip, 2 uncorrectable packets with TUSER in
-       their place, 9 corrected bytes and 2 uncorrectable packets counted
-       as the transmitter put them in
-     - 1,454,568
-     - 401 s simulation (3,629 cycles/s, heavy load)
+     - fail, no CYCLE_SLIP event within 250,000 cycles of the -90 degree
+       phase jump (CYCLE_SLIP_COUNT reads 2 at the end, from the later
+       disturbances). The other 10 event sources are raised and checked, no
+       POLARITY_SLIP follows the -90 degree jump, 2 uncorrectable packets
+       arrive with TUSER in their place, and carrier 2 counts the
+       transmitter's corrected bytes and uncorrectable packets
+     - 1,454,575
+     - 370 s simulation (3,928 cycles/s)
    * - ``make test-top_corner_1_12_3``
-     - pass, bin 2 in both, 6 packets
-     - 498,476
-     - 20 s simulation (25,500 cycles/s)
+     - pass, bin 2 in both, first packet at cycle 244,276, 6 packets
+     - 305,053
+     - 26 s simulation (11,871 cycles/s)
    * - ``make test-top_corner_2_16_5``
-     - pass, 9 and 4 packets
-     - 998,846
-     - 24 s simulation (41,542 cycles/s)
+     - pass, 7 and 4 packets
+     - 796,245
+     - 104 s simulation (7,676 cycles/s)
    * - ``make test-top_corner_5_12_5``
-     - pass, 4, 17 and 34 packets on carriers 1, 2 and 4
-     - 1,069,398
-     - 25 s simulation (42,724 cycles/s)
+     - pass, 4, 17 and 35 packets on carriers 1, 2 and 4
+     - 888,080
+     - 85 s simulation (10,463 cycles/s)
 
-The ``top_reprogram`` failure is not a data error. After the reprogram,
-carrier 1 reaches carrier, resolver and framer lock with correct sync bytes,
-but the framer needs about 13 sync periods to lock at this bit rate and the
-deinterleaver adds 2,244 bytes, so the first packet would leave after the
-test's cycle budget. An earlier failure of the same test, in which the
-resolver locked BPSK on a map that reads the empty Q rail, has been fixed.
+The rows of ``top_mer``, ``top_oqpsk_45``, ``top_sixteen`` and
+``top_rate_extremes`` were measured on the design before the framer's
+parallel sync hunt and the output gain exponent. The other rows were
+measured on the design with both.
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
