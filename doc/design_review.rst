@@ -102,11 +102,12 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The resolver marks the decoded stream at every re-resolution and the
        framer does not count the polarity change that follows.
      - ``resolver_hypotheses`` and ``framer_sync``. At the top level
-       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier,
-       sees the CYCLE_SLIP event and no POLARITY_SLIP event in the 200,000
-       clocks that follow, and then sees POLARITY_SLIP for a 180 degree
-       jump. The slip counters are not compared with the model's slip
-       events.
+       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier
+       and expects the CYCLE_SLIP event and no POLARITY_SLIP event in the
+       200,000 clocks that follow, then POLARITY_SLIP for a 180 degree jump.
+       No POLARITY_SLIP follows the -90 degree jump, but no CYCLE_SLIP does
+       either (listed in the known failures). The slip counters are not
+       compared with the model's slip events.
    * - DR-09
      - major
      - Four restarts in a few microseconds wrap the 2-bit epoch while a
