@@ -454,15 +454,16 @@ before the build and the simulation.
      - 1,673,949
      - 412 s simulation (4,059 cycles/s)
    * - ``make test-top_sixteen``
-     - fail. 15 of 16 carriers deliver bit-exact packets in order (13 to 36
+     - fail. 15 of 16 carriers deliver bit-exact packets in order (19 to 37
        each, first packets from cycle 1,789,978), with steady counters and
        DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
        counts as the scoreboard and the transmitter give. 14 acquisition
        bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
        off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
-       reaches carrier and resolver lock but no framer lock
-     - 4,981,088
-     - 427 s simulation (11,650 cycles/s), 367 s model
+       reaches carrier and resolver lock but no framer lock, with no slip or
+       sync loss counted
+     - 4,981,920
+     - 759 s simulation (6,560 cycles/s), 367 s model
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
@@ -495,16 +496,20 @@ before the build and the simulation.
      - 888,080
      - 85 s simulation (10,463 cycles/s)
 
-The rows of ``top_mer``, ``top_oqpsk_45``, ``top_sixteen`` and
-``top_rate_extremes`` were measured on the design before the framer's
-parallel sync hunt and the output gain exponent. The other rows were
-measured on the design with both.
+The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
+measured on the design before the framer's parallel sync hunt and the output
+gain exponent, and the rows of ``top_sixteen``, ``top_irq``, ``top_reprogram``
+and the three build corners on the design with both. The rows of
+``top_qpsk_basic``, ``top_reset``, ``top_identical`` and
+``top_carrier_timeout`` come from earlier runs of those tests.
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
 bins and their bins cannot be expected to match the model's to one bin.
-Carrier 9 needs 7,700 symbols to lock in the model, so it may simply run out
-of time. Neither case has been resolved.
+Carrier 9 alone, with the same signal and settings in its own short run,
+delivers its first packet 2,415,786 cycles after its start, and in
+``top_sixteen`` it had 4,270,000 cycles after its acquisition. Neither case
+has been resolved.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
