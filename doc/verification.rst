@@ -506,8 +506,9 @@ and the three build corners on the design with both. The rows of
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
 bins and their bins cannot be expected to match the model's to one bin.
-Carrier 9 alone, with the same signal and settings in its own short run,
-delivers its first packet 2,415,786 cycles after its start, and in
+Carrier 9 alone, with the same signal and settings in its own short run on
+the design before the parallel sync hunt, delivered its first packet 2,415,786
+cycles after its start, and in
 ``top_sixteen`` it had 4,270,000 cycles after its acquisition. Neither case
 has been resolved.
 
