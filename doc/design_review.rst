@@ -34,8 +34,10 @@ SR-4. Where no test covers a case yet, the last column says so.
      - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset).
        ``top_sixteen`` runs OQPSK at every rate, each at one carrier phase,
        and ``top_corner_2_16_5`` and ``top_corner_5_12_5`` run OQPSK at
-       rates 2/3 and 3/4. A top-level run of every rate at each of the four
-       phases does not exist yet.
+       rates 2/3 and 3/4. ``top_oqpsk_phases`` runs OQPSK at every rate and
+       at phases 0, 45, 90, 135, 180 and 270 degrees with frequency and
+       symbol-rate offset, and its rate 5/6 carrier at 135 degrees fails to
+       reach framer lock (a listed known failure).
    * - DR-02
      - major
      - With the OQPSK rails realigned before timing recovery, the Gardner
@@ -64,7 +66,8 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The fold sign comes from the correlation of the nonlinearity of the mid
        and on-time interpolants, used within two bins of the fold.
      - ``acq_sweep`` (plus and minus Rs/8 and just inside both, within one
-       bin).
+       bin) and ``top_fold`` (offsets of plus and minus 0.99 Rs/8 through the
+       whole chain to bit-exact packets).
    * - DR-05
      - critical
      - A carrier disabled during its acquisition leaves the engine waiting for

@@ -342,6 +342,28 @@ figure is within its limit.
      - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
        1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
      - As above, 4 packets per carrier, TID 4 delivered
+   * - ``top_rolloff_020``
+     - One QPSK carrier, rate 1/2, 8 Msym/s, roll-off 0.20, Es/N0 12 dB,
+       2,400,000 samples
+     - MER over five windows within 0.3 dB of the model with the same loop
+       gains, 4 bit-exact packets after it, no cycle slip, no drop
+   * - ``top_integer_sps``
+     - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
+       QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
+       1,500,000 samples
+     - Acquisition bins, 12 and 4 bit-exact packets, steady counters and the
+       counters against the scoreboard
+   * - ``top_fold``
+     - Two QPSK carriers at 12 Msym/s with offsets of +0.99 and -0.99 times
+       Rs/8, on both sides of the fourth-power fold, 1,700,000 samples
+     - Acquisition bins 507 and -507 as the model gives, 3 bit-exact packets
+       per carrier, no cycle slip
+   * - ``top_oqpsk_phases``
+     - Six OQPSK carriers at 10 Msym/s, rates 1/2, 2/3, 3/4, 5/6, 7/8 and
+       2/3 at carrier phases 0, 45, 90, 135, 180 and 270 degrees, each with
+       its own frequency and symbol-rate offset, 1,800,000 samples
+     - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
+       counters against the scoreboard
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -566,6 +588,25 @@ before the build and the simulation.
        cycle 639,804, no slip counted
      - 639,872
      - 190 s simulation
+   * - ``make test-top_rolloff_020``
+     - pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB), bin 13
+       in both, 4 packets after lock, no cycle slip
+     - 1,574,840
+     - 483 s simulation (3,259 cycles/s)
+   * - ``make test-top_integer_sps``
+     - pass, bins 1 and -4 as the model gives, 12 and 4 packets
+     - 690,473
+     - 187 s simulation (3,690 cycles/s)
+   * - ``make test-top_fold``
+     - pass, bins 507 and -507 as the model gives, 3 packets per carrier
+     - 1,004,467
+     - 290 s simulation (3,458 cycles/s)
+   * - ``make test-top_oqpsk_phases``
+     - fail, carrier 3 (rate 5/6, 135 degrees) reaches carrier and resolver
+       lock but no framer lock, while the other five carriers deliver their
+       packets
+     - 1,780,192
+     - 478 s simulation (3,723 cycles/s)
 
 The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
 measured on the design before the framer's parallel sync hunt and the output
