@@ -68,15 +68,16 @@ detector, the carrier lock timer with the acquisition that it requests, and
 the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison.
 
-The loop gains of every scenario are set for a stated loop noise bandwidth,
-B_L T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707.
-The carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK,
-with A the AGC reference. The Gardner gain is taken from the S-curve slope of
-a raised-cosine pulse of the scenario's roll-off, at the signal level that
-the level plan gives (after the AGC for OQPSK). The level plan scales the
-matched filter to an RMS of 2^14 per rail within the norm limit and sets the
-output gain for an RMS of 2^12 per rail at the engine output. The testbench
-programs and the model uses the same register values.
+The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
+T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
+carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK, with
+A the AGC reference. The Gardner gain is taken from the S-curve slope of a
+raised-cosine pulse of the scenario's roll-off, at the signal level that the
+level plan gives (after the AGC for OQPSK). The level plan raises the
+compensator to its coefficient or norm limit, scales the matched filter to an
+RMS of 2^14 per rail within the norm limit and sets the output gain for an RMS
+of 2^12 per rail at the engine output, or as close as the gain field allows.
+The testbench programs and the model uses the same register values.
 
 The transmitter self-check (``make test-model_framing``) runs each rate and
 modulation through the independent inverse, with and without channel bit
@@ -271,19 +272,21 @@ figure is within its limit.
        code rate on at least three carriers, R from 2 to 48 and h from 0 to
        3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
        -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
-       (19 to 24 dB, equal carrier powers), Wiener phase noise of 300 Hz and
-       1 kHz on two carriers, one acquisition frame each, 5,000,000 samples
+       (19 to 25 dB, about equal carrier powers), Wiener phase noise of
+       300 Hz and 150 Hz on two carriers, one acquisition frame each,
+       5,000,000 samples at 0.38 of full scale
      - Every acquisition bin within one bin of the model, three bit-exact
        packets per carrier in order, steady counters from the first packet to
        the end, and the counters of every carrier against the scoreboard
    * - ``top_rate_extremes``
      - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
-       D = 512 (R = 64, h = 3) and a 12 Msym/s carrier, 2,900,000 samples
+       D = 512 (R = 64, h = 3, Es/N0 40 dB, about the power of the fast
+       carrier) and a 12 Msym/s carrier, 3,700,000 samples
      - Acquisition bins, 8 bit-exact packets on the two fast carriers,
        carrier and resolver lock of the slow carrier (its decoded code bits
        satisfy the inner code), counters against the scoreboard
    * - ``top_rate_extremes_long``
-     - As ``top_rate_extremes`` over 30,000,000 samples, outside ``make
+     - As ``top_rate_extremes`` over 40,000,000 samples, outside ``make
        test``
      - The slow carrier's MER over five windows of 2,048 symbols within
        0.3 dB of the model, two bit-exact packets and its counters
@@ -348,6 +351,28 @@ figure is within its limit.
      - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
        1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
      - As above, 4 packets per carrier, TID 4 delivered
+   * - ``top_rolloff_020``
+     - One QPSK carrier, rate 1/2, 8 Msym/s, roll-off 0.20, Es/N0 12 dB,
+       2,400,000 samples
+     - MER over five windows within 0.3 dB of the model with the same loop
+       gains, 4 bit-exact packets after it, no cycle slip, no drop
+   * - ``top_integer_sps``
+     - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
+       QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
+       1,500,000 samples
+     - Acquisition bins, 12 and 4 bit-exact packets, steady counters and the
+       counters against the scoreboard
+   * - ``top_fold``
+     - Two QPSK carriers at 12 Msym/s with offsets of +0.99 and -0.99 times
+       Rs/8, on both sides of the fourth-power fold, 1,700,000 samples
+     - Acquisition bins 507 and -507 as the model gives, 3 bit-exact packets
+       per carrier, no cycle slip
+   * - ``top_oqpsk_phases``
+     - Six OQPSK carriers at 10 Msym/s, rates 1/2, 2/3, 3/4, 5/6, 7/8 and
+       2/3 at carrier phases 0, 45, 90, 135, 180 and 270 degrees, each with
+       its own frequency and symbol-rate offset, 1,800,000 samples
+     - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
+       counters against the scoreboard
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -465,13 +490,11 @@ The items below are not covered by a top-level test yet.
 7. Results
 ~~~~~~~~~~
 
-The table gives the results of the last runs, with the default build, JOBS=2
-and a shared machine. Build time is the Verilator build of the whole design
-with the testbench and the bound checkers, and it dominates every test.
-Simulation speed is between 18,000 and 26,000 cycles per second on an idle
-machine. The runs of ``top_slip``, ``top_restarts``, ``top_iq_swap`` and
-``top_fades`` shared a loaded machine and reached 3,300 to 6,700 cycles per
-second.
+The table gives the results of the last runs on a shared machine with JOBS=2.
+The simulation times depend strongly on the load of the machine, which varied
+between runs, so the cycles per second are given as measured. The model
+column is the wall time of the reference model, which writes the stimulus
+before the build and the simulation.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -497,14 +520,14 @@ second.
      - model only
      - 15 s CPU
    * - ``make test-top_mer``
-     - pass, MER 11.92 dB against 11.91 dB in the model (+0.02 dB, limit
+     - pass, MER 11.91 dB against 11.90 dB in the model (+0.02 dB, limit
        0.3 dB), acquisition bin 15 in both
-     - 1,198,579
-     - 55 s simulation, 219 s with the build
+     - 1,197,922
+     - 90 s simulation (13,292 cycles/s)
    * - ``make test-top_oqpsk_45``
-     - pass, bin 8 in both, 8 packets by cycle 955,170
-     - 955,230
-     - 48 s simulation, 236 s with the build
+     - pass, bin 8 in both, 8 packets
+     - 955,238
+     - 112 s simulation (8,532 cycles/s)
    * - ``make test-top_identical``
      - pass, 12 packets
      - 855,638
@@ -523,6 +546,48 @@ second.
        stalled sink. Carrier 1 counts one 180 degree slip after the reprogram
      - 1,673,949
      - 88 s simulation
+   * - ``make test-top_sixteen``
+     - fail. 15 of 16 carriers deliver bit-exact packets in order (19 to 37
+       each, first packets from cycle 1,789,978), with steady counters and
+       DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
+       counts as the scoreboard and the transmitter give. 14 acquisition
+       bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
+       off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
+       reaches carrier and resolver lock but no framer lock, with no slip or
+       sync loss counted
+     - 4,981,920
+     - 759 s simulation (6,560 cycles/s), 367 s model
+   * - ``make test-top_rate_extremes``
+     - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
+       packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
+       carrier and resolver lock at cycle 3,507,000
+     - 3,507,505
+     - 367 s simulation (9,552 cycles/s)
+   * - ``make test-top_rate_extremes_long``
+     - not run
+     - 
+     - 
+   * - ``make test-top_irq``
+     - fail, no CYCLE_SLIP event within 250,000 cycles of the -90 degree
+       phase jump (CYCLE_SLIP_COUNT reads 2 at the end, from the later
+       disturbances). The other 10 event sources are raised and checked, no
+       POLARITY_SLIP follows the -90 degree jump, 2 uncorrectable packets
+       arrive with TUSER in their place, and carrier 2 counts the
+       transmitter's corrected bytes and uncorrectable packets
+     - 1,454,575
+     - 370 s simulation (3,928 cycles/s)
+   * - ``make test-top_corner_1_12_3``
+     - pass, bin 2 in both, first packet at cycle 244,276, 6 packets
+     - 305,053
+     - 26 s simulation (11,871 cycles/s)
+   * - ``make test-top_corner_2_16_5``
+     - pass, 7 and 4 packets
+     - 796,245
+     - 104 s simulation (7,676 cycles/s)
+   * - ``make test-top_corner_5_12_5``
+     - pass, 4, 17 and 35 packets on carriers 1, 2 and 4
+     - 888,080
+     - 85 s simulation (10,463 cycles/s)
    * - ``make test-top_slip``
      - pass, 2 cycle slips and 1 polarity slip counted, no lock or sync
        loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
@@ -546,6 +611,41 @@ second.
        slips, no index lost
      - 1,432,653
      - 172 s simulation
+   * - ``make test-top_rolloff_020``
+     - pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB), bin 13
+       in both, 4 packets after lock, no cycle slip
+     - 1,574,840
+     - 483 s simulation (3,259 cycles/s)
+   * - ``make test-top_integer_sps``
+     - pass, bins 1 and -4 as the model gives, 12 and 4 packets
+     - 690,473
+     - 187 s simulation (3,690 cycles/s)
+   * - ``make test-top_fold``
+     - pass, bins 507 and -507 as the model gives, 3 packets per carrier
+     - 1,004,467
+     - 290 s simulation (3,458 cycles/s)
+   * - ``make test-top_oqpsk_phases``
+     - fail, carrier 3 (rate 5/6, 135 degrees) reaches carrier and resolver
+       lock but no framer lock, while the other five carriers deliver their
+       packets
+     - 1,780,192
+     - 478 s simulation (3,723 cycles/s)
+
+The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
+measured on the design before the framer's parallel sync hunt and the output
+gain exponent, and the rows of ``top_sixteen``, ``top_irq``, ``top_reprogram``
+and the three build corners on the design with both. The rows of
+``top_qpsk_basic``, ``top_reset``, ``top_identical`` and
+``top_carrier_timeout`` come from earlier runs of those tests.
+
+In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
+factor of 16, so the two carriers with phase noise have a line of several
+bins and their bins cannot be expected to match the model's to one bin.
+Carrier 9 alone, with the same signal and settings in its own short run on
+the design before the parallel sync hunt, delivered its first packet 2,415,786
+cycles after its start, and in
+``top_sixteen`` it had 4,270,000 cycles after its acquisition. Neither case
+has been resolved.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
@@ -733,8 +833,6 @@ The exclusions are listed in the table below.
      - Reason
    * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
      - No simulation, so no data file is expected
-   * - ``svk_ram_pkg.sv``
-     - Macro selection functions, called only in localparams at elaboration
    * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
        (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
        (``svk_rs_chien``), ``syndrome_roots`` (``svk_rs_decoder``)

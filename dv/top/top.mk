@@ -14,7 +14,8 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
 TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top_reprogram \
                  top_slip top_restarts top_iq_swap top_fades \
                  top_carrier_timeout top_sixteen top_rate_extremes top_irq \
-                 top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5
+                 top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5 \
+                 top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
 TOP_DEFAULT   := 16_14_4
 top_corner_1_12_3_CONFIG  := 1_12_3
@@ -37,12 +38,16 @@ top_words  = $(subst _, ,$(call top_config,$(1)))
 top_params = -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) -GINPUT_WIDTH=$(word 2,$(call top_words,$(1))) \
              -GSOFT_WIDTH=$(word 3,$(call top_words,$(1)))
 
-# The first test of each configuration starts its build early, the others run last
+# Run order, longest first: the longest test of each configuration starts its
+# build at once, and the others run after the unit tests
+TOP_BY_LENGTH := $(shell for name in $(TOP_TESTS); do \
+                   echo "$$(sed -n 's/^samples *= *//p' $(TOP_CASE_DIR)/$$name.txt) $$name"; \
+                 done | sort -rn | cut -d' ' -f2)
 TOP_CONFIGS   := $(sort $(foreach name,$(TOP_TESTS),$(call top_config,$(name))))
 TOP_FIRST     := $(foreach config,$(TOP_CONFIGS),$(firstword \
-                   $(foreach name,$(TOP_TESTS),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
+                   $(foreach name,$(TOP_BY_LENGTH),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
 TESTS_FIRST   += $(TOP_FIRST)
-TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_BY_LENGTH))
 
 define TOP_TEST_RULE
 test-$(1): venv
