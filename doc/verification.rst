@@ -593,24 +593,24 @@ before the build and the simulation.
        loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
        flagged, no index lost
      - 1,252,640
-     - 164 s simulation
+     - 164 s simulation (7,641 cycles/s)
    * - ``make test-top_restarts``
      - pass, carrier 1 drops 10 packets at its stalled sink, its first
        packet after the four restarts is transmitted packet 40 and 5 follow
        in sequence. Carrier 0 delivers packets 8 to 52 with no RS correction
      - 1,163,857
-     - 272 s simulation
+     - 272 s simulation (4,275 cycles/s)
    * - ``make test-top_iq_swap``
      - pass, first packet delivered is transmitted packet 16, 12 packets by
        cycle 639,804, no slip counted
      - 639,872
-     - 190 s simulation
+     - 190 s simulation (3,368 cycles/s)
    * - ``make test-top_fades``
      - pass, 58 packets from transmitted packet 8 on, 26 bit-exact and 32
        with TUSER, UNCORRECTABLE_COUNT 32, 34 bytes corrected, 3 polarity
        slips, no index lost
      - 1,432,653
-     - 172 s simulation
+     - 172 s simulation (8,314 cycles/s)
    * - ``make test-top_rolloff_020``
      - pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB), bin 13
        in both, 4 packets after lock, no cycle slip
