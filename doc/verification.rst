@@ -765,6 +765,24 @@ The exclusions are listed in the table below.
        it is never counted, although the arm runs (for example the seed table
        of ``svk_carrier_reciprocal``)
 
+The last measurement is given in the table below. It merged the data of 41
+tests, which were every unit test and the top-level tests ``top_qpsk_basic``,
+``top_reset``, ``top_mer``, ``top_identical``, ``top_oqpsk_45`` and the three
+build corners. The other top-level tests did not run in it.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Line coverage
+     - 99.08 % (1,082 of 1,092 points)
+   * - Branch coverage
+     - 99.58 % (1,197 of 1,202 points)
+   * - Cover points
+     - 19 of 21 hit. ``c_back_to_back`` and ``c_tuser_packet`` of
+       ``svk_top_axis_checker`` are not hit and are listed as known issues
+
 10. Mutation runs
 ~~~~~~~~~~~~~~~~~
 

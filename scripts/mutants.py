@@ -214,7 +214,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("units", nargs="+")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) * 3 // 4))
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()

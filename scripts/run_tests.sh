@@ -28,9 +28,9 @@ export -f run_one
 # The venv is shared by every test, so it is made once before they start.
 make --no-print-directory venv >/dev/null
 for name in "$@"; do rm -f "$log_dir/$name.result"; done
-# Every test builds with two jobs and then simulates on one, so two tests share
-# a core pair at most.
-parallel=${TEST_PARALLEL:-$(( $(nproc) / 2 ))}
+# A test builds with two jobs and then simulates on one, so three tests per four
+# cores keep them busy without oversubscribing two cores.
+parallel=${TEST_PARALLEL:-$(( $(nproc) * 3 / 4 ))}
 [ "$parallel" -ge 1 ] || parallel=1
 # Run order: the tests that start a shared build, the others, then the tests
 # that wait for a shared build
