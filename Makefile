@@ -15,7 +15,9 @@ DESIGN_F     := rtl/svk_demod.f
 CHECKERS_F   := rtl/svk_checkers.f
 MACROS_F     := rtl/common/asap7/svk_asap7_macros.f
 
-# Simulation flags shared by every Verilator testbench
+# Simulation flags shared by every Verilator testbench. Only the per-cycle code is
+# optimized, because gcc -O1 takes many minutes on the coverage tables of the
+# top-level initialization code.
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1
 SIM_RUN_ARGS := +verilator+rand+reset+2
@@ -40,7 +42,7 @@ export CCACHE_BASEDIR := $(CURDIR)
 # Parameter corners checked by lint: NUM_CARRIERS INPUT_WIDTH SOFT_WIDTH
 LINT_BUILDS  := 16_14_4 1_12_3 16_16_5
 
-# Tests in run order hints: builds shared by many tests start first
+# Test list, and the tests that start early or late in the run
 TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
