@@ -34,8 +34,10 @@ SR-4. Where no test covers a case yet, the last column says so.
      - ``resolver_hypotheses`` (every rate, map and odd OQPSK offset).
        ``top_sixteen`` runs OQPSK at every rate, each at one carrier phase,
        and ``top_corner_2_16_5`` and ``top_corner_5_12_5`` run OQPSK at
-       rates 2/3 and 3/4. A top-level run of every rate at each of the four
-       phases does not exist yet.
+       rates 2/3 and 3/4. ``top_oqpsk_phases`` runs OQPSK at every rate and
+       at phases 0, 45, 90, 135, 180 and 270 degrees with frequency and
+       symbol-rate offset, and its rate 5/6 carrier at 135 degrees fails to
+       reach framer lock (a listed known failure).
    * - DR-02
      - major
      - With the OQPSK rails realigned before timing recovery, the Gardner
@@ -64,7 +66,8 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The fold sign comes from the correlation of the nonlinearity of the mid
        and on-time interpolants, used within two bins of the fold.
      - ``acq_sweep`` (plus and minus Rs/8 and just inside both, within one
-       bin).
+       bin) and ``top_fold`` (offsets of plus and minus 0.99 Rs/8 through the
+       whole chain to bit-exact packets).
    * - DR-05
      - critical
      - A carrier disabled during its acquisition leaves the engine waiting for
@@ -102,12 +105,13 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The resolver marks the decoded stream at every re-resolution and the
        framer does not count the polarity change that follows.
      - ``resolver_hypotheses`` and ``framer_sync``. At the top level
-       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier,
-       sees the CYCLE_SLIP event and no POLARITY_SLIP event in the 200,000
-       clocks that follow, and then sees POLARITY_SLIP for a 180 degree
-       jump. ``top_slip`` steps a locked QPSK carrier by 180, +90 and -90
-       degrees and counts exactly 2 cycle slips and 1 polarity slip, with no
-       packet index lost.
+       ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier
+       and expects the CYCLE_SLIP event and no POLARITY_SLIP event in the
+       200,000 clocks that follow, then POLARITY_SLIP for a 180 degree jump.
+       No POLARITY_SLIP follows the -90 degree jump, but no CYCLE_SLIP does
+       either (listed in the known failures). ``top_slip`` steps a locked
+       QPSK carrier by 180, +90 and -90 degrees and counts exactly 2 cycle
+       slips and 1 polarity slip, with no packet index lost.
    * - DR-09
      - major
      - Four restarts in a few microseconds wrap the 2-bit epoch while a

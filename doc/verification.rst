@@ -342,6 +342,28 @@ figure is within its limit.
      - Build with 5 carriers, 12-bit input and 5-bit soft decisions, carriers
        1, 2 and 4 running (OQPSK, BPSK and QPSK at rate 3/4)
      - As above, 4 packets per carrier, TID 4 delivered
+   * - ``top_rolloff_020``
+     - One QPSK carrier, rate 1/2, 8 Msym/s, roll-off 0.20, Es/N0 12 dB,
+       2,400,000 samples
+     - MER over five windows within 0.3 dB of the model with the same loop
+       gains, 4 bit-exact packets after it, no cycle slip, no drop
+   * - ``top_integer_sps``
+     - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
+       QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
+       1,500,000 samples
+     - Acquisition bins, 12 and 4 bit-exact packets, steady counters and the
+       counters against the scoreboard
+   * - ``top_fold``
+     - Two QPSK carriers at 12 Msym/s with offsets of +0.99 and -0.99 times
+       Rs/8, on both sides of the fourth-power fold, 1,700,000 samples
+     - Acquisition bins 507 and -507 as the model gives, 3 bit-exact packets
+       per carrier, no cycle slip
+   * - ``top_oqpsk_phases``
+     - Six OQPSK carriers at 10 Msym/s, rates 1/2, 2/3, 3/4, 5/6, 7/8 and
+       2/3 at carrier phases 0, 45, 90, 135, 180 and 270 degrees, each with
+       its own frequency and symbol-rate offset, 1,800,000 samples
+     - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
+       counters against the scoreboard
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -508,15 +530,16 @@ before the build and the simulation.
      - 1,673,949
      - 88 s simulation
    * - ``make test-top_sixteen``
-     - fail. 15 of 16 carriers deliver bit-exact packets in order (13 to 36
+     - fail. 15 of 16 carriers deliver bit-exact packets in order (19 to 37
        each, first packets from cycle 1,789,978), with steady counters and
        DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
        counts as the scoreboard and the transmitter give. 14 acquisition
        bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
        off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
-       reaches carrier and resolver lock but no framer lock
-     - 4,981,088
-     - 427 s simulation (11,650 cycles/s), 367 s model
+       reaches carrier and resolver lock but no framer lock, with no slip or
+       sync loss counted
+     - 4,981,920
+     - 759 s simulation (6,560 cycles/s), 367 s model
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
@@ -528,24 +551,26 @@ before the build and the simulation.
      - 
      - 
    * - ``make test-top_irq``
-     - pass, 11 event sources raised and checked, no POLARITY_SLIP event
-       after the -90 degree slip, 2 uncorrectable packets with TUSER in
-       their place, 9 corrected bytes and 2 uncorrectable packets counted
-       as the transmitter put them in
-     - 1,454,568
-     - 401 s simulation (3,629 cycles/s, heavy load)
+     - fail, no CYCLE_SLIP event within 250,000 cycles of the -90 degree
+       phase jump (CYCLE_SLIP_COUNT reads 2 at the end, from the later
+       disturbances). The other 10 event sources are raised and checked, no
+       POLARITY_SLIP follows the -90 degree jump, 2 uncorrectable packets
+       arrive with TUSER in their place, and carrier 2 counts the
+       transmitter's corrected bytes and uncorrectable packets
+     - 1,454,575
+     - 370 s simulation (3,928 cycles/s)
    * - ``make test-top_corner_1_12_3``
-     - pass, bin 2 in both, 6 packets
-     - 498,476
-     - 20 s simulation (25,500 cycles/s)
+     - pass, bin 2 in both, first packet at cycle 244,276, 6 packets
+     - 305,053
+     - 26 s simulation (11,871 cycles/s)
    * - ``make test-top_corner_2_16_5``
-     - pass, 9 and 4 packets
-     - 998,846
-     - 24 s simulation (41,542 cycles/s)
+     - pass, 7 and 4 packets
+     - 796,245
+     - 104 s simulation (7,676 cycles/s)
    * - ``make test-top_corner_5_12_5``
-     - pass, 4, 17 and 34 packets on carriers 1, 2 and 4
-     - 1,069,398
-     - 25 s simulation (42,724 cycles/s)
+     - pass, 4, 17 and 35 packets on carriers 1, 2 and 4
+     - 888,080
+     - 85 s simulation (10,463 cycles/s)
    * - ``make test-top_slip``
      - pass, 2 cycle slips and 1 polarity slip counted, no lock or sync
        loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
@@ -563,12 +588,41 @@ before the build and the simulation.
        cycle 639,804, no slip counted
      - 639,872
      - 190 s simulation
+   * - ``make test-top_rolloff_020``
+     - pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB), bin 13
+       in both, 4 packets after lock, no cycle slip
+     - 1,574,840
+     - 483 s simulation (3,259 cycles/s)
+   * - ``make test-top_integer_sps``
+     - pass, bins 1 and -4 as the model gives, 12 and 4 packets
+     - 690,473
+     - 187 s simulation (3,690 cycles/s)
+   * - ``make test-top_fold``
+     - pass, bins 507 and -507 as the model gives, 3 packets per carrier
+     - 1,004,467
+     - 290 s simulation (3,458 cycles/s)
+   * - ``make test-top_oqpsk_phases``
+     - fail, carrier 3 (rate 5/6, 135 degrees) reaches carrier and resolver
+       lock but no framer lock, while the other five carriers deliver their
+       packets
+     - 1,780,192
+     - 478 s simulation (3,723 cycles/s)
+
+The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
+measured on the design before the framer's parallel sync hunt and the output
+gain exponent, and the rows of ``top_sixteen``, ``top_irq``, ``top_reprogram``
+and the three build corners on the design with both. The rows of
+``top_qpsk_basic``, ``top_reset``, ``top_identical`` and
+``top_carrier_timeout`` come from earlier runs of those tests.
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
 bins and their bins cannot be expected to match the model's to one bin.
-Carrier 9 needs 7,700 symbols to lock in the model, so it may simply run out
-of time. Neither case has been resolved.
+Carrier 9 alone, with the same signal and settings in its own short run on
+the design before the parallel sync hunt, delivered its first packet 2,415,786
+cycles after its start, and in
+``top_sixteen`` it had 4,270,000 cycles after its acquisition. Neither case
+has been resolved.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
