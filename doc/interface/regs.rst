@@ -896,9 +896,12 @@ snapshot of c and marks it held. The next read of MER_SIGNAL of c returns the
 held snapshot and releases it. A read of MER_SIGNAL of c with no snapshot
 held returns the live input. Each carrier has its own snapshot, so reads of
 other carriers in between do not disturb it, and a second MER_ERROR read of c
-replaces the snapshot. A restart leaves the snapshot as it is, and reset
-releases every snapshot. Software that reads MER_ERROR and then MER_SIGNAL of
-one carrier therefore always gets a pair from one clock.
+replaces the snapshot. Every restart of c (R1 or R2, section 6) releases the
+snapshot of c, and a MER_ERROR read in the clock of the restart holds
+nothing. Reset releases every snapshot. Software that reads MER_ERROR and then
+MER_SIGNAL of one carrier with no restart in between therefore always gets a
+pair from one clock, and a MER_SIGNAL read after a restart never returns a sum
+of the previous run.
 
 10. RESTART_BUSY and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

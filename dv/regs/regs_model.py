@@ -446,6 +446,7 @@ class RegsModel:
                 k.enable = 1
             if fire:
                 k.epoch = (k.epoch + 1) % 4
+                k.mer_held = 0
             k.busy, k.busy_age = busy_next, age_next
 
         # shadow writes land at the same edge, after the active copy was taken

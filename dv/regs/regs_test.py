@@ -549,6 +549,29 @@ def scenario_events(ops, rng):
     start_and_answer(ops, last)
     ops.pulse(("aq", last, 5, 77))
     ops.read(carrier_address(last, HEADER["SVK_STATUS"]))
+    scenario_mer_restart(ops, last)
+
+
+def scenario_mer_restart(ops, last):
+    """Every restart, R1 of STOP or START and R2, releases a held snapshot."""
+    error = carrier_address(last, HEADER["SVK_MER_ERROR"])
+    signal = carrier_address(last, HEADER["SVK_MER_SIGNAL"])
+    ops.level("mer", last, 0x210, 0x8000)
+    ops.read(error)
+    ops.level("mer", last, 0x220, 0x9000)
+    expect(not command(ops, last, HEADER["SVK_COMMAND_STOP"])["error"], "STOP accepted")
+    expect(ops.read(signal)["read"] == 0x9000, "R1 of STOP releases the snapshot")
+    ops.read(error)
+    ops.level("mer", last, 0x230, 0xA000)
+    expect(not command(ops, last, HEADER["SVK_COMMAND_START"])["error"], "START accepted")
+    expect(ops.read(signal)["read"] == 0xA000, "R1 of START releases the snapshot")
+    ops.read(error)
+    ops.level("mer", last, 0x240, 0xB000)
+    ops.wait(3)
+    ops.pulse(("no", last, 0))
+    ops.wait(12)
+    expect(ops.read(signal)["read"] == 0xB000, "R2 releases the snapshot")
+    expect(ops.read(carrier_address(last, HEADER["SVK_STATUS"]))["read"] & 1, "carrier enabled")
 
 
 def scenario_mer_snapshot(ops, last):

@@ -101,13 +101,21 @@ module svk_regs_status
   assign mer_signal_word = mer_held_q[request_slot] ? mer_signal_q[request_slot] :
                            carrier_regs_mer_signal[request_slot];
 
+  // A restart releases the snapshot, so a MER_SIGNAL read after it never
+  // returns a sum of the previous run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mer_held_q <= '0;
-    end else if (mer_error_read) begin
-      mer_held_q[request_slot] <= 1'b1;
-    end else if (mer_signal_read) begin
-      mer_held_q[request_slot] <= 1'b0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (restart_fire[carrier]) begin
+          mer_held_q[carrier] <= 1'b0;
+        end else if (mer_error_read && (request_slot == SLOT_BITS'(carrier))) begin
+          mer_held_q[carrier] <= 1'b1;
+        end else if (mer_signal_read && (request_slot == SLOT_BITS'(carrier))) begin
+          mer_held_q[carrier] <= 1'b0;
+        end
+      end
     end
   end
 
