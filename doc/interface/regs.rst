@@ -666,6 +666,14 @@ and a START therefore never finds one. Every other combination of values is
 legal for svk_regs. The pair CIC_RATIO = 2 and HALFBAND_COUNT = 0 is accepted
 by the write and refused by the START (rule 3 of section 7).
 
+RESOLVER belongs with CODE_RATE. Its reset value is the rate 1/2 setting, and
+software must write the RESOLVER value that the table of settings per rate in
+the resolver chapter (section 4, Window weights) gives for the programmed
+rate whenever it writes CODE_RATE, before the START. The weight of a wrong
+hypothesis falls from about 64 per 256 code bits at rate 1/2 to 16 at rate
+7/8, so the rate 1/2 threshold of 32 left in place at rate 7/8 lets noise
+alone lock the resolver on a wrong map. svk_regs does not check the pairing.
+
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
