@@ -243,7 +243,7 @@
 #define SVK_AGC_REFERENCE_MAX           0x7FFFu
 
 #define SVK_LOCK                        0x0A4u
-#define SVK_LOCK_RESET                  0x00A84000u
+#define SVK_LOCK_RESET                  0x00A81000u
 #define SVK_LOCK_THRESHOLD_SHIFT        0u
 #define SVK_LOCK_THRESHOLD_MASK         0x0000FFFFu
 #define SVK_LOCK_LOCK_WINDOW_LOG2_SHIFT 16u

@@ -205,13 +205,14 @@ of 256 decisions. A request of the timer and a loss of lock both arrive at the
 acquisition engine as the same request, and a request for a carrier already in
 acquisition is absorbed by the running job.
 
-The timer does not see the resolver. The lock threshold must therefore be
-reachable at the lowest Es/N0 of the link, or the timer requests acquisition
-again after every preload even while the data decode. A simulation of the
-QPSK lock metric with AWGN, ideal phase and settled AGC gives a mean of about
-0.58 A at Es/N0 12 dB and 0.47 A at 10 dB, so the reset threshold of A / 2
-(0x2000 with the reset AGC reference 0x4000) suits only strong links. Software lowers lock_threshold for a weaker link or sets
-carrier_lock_timeout to 0.
+The lock threshold must be reachable at the lowest Es/N0 of the link, or the
+timer requests acquisition again after every preload even while the data
+decode. A simulation of the QPSK lock metric with AWGN, ideal phase and settled
+AGC gives a mean of about 0.58 A at Es/N0 12 dB, 0.47 A at 10 dB, 0.33 A at
+8 dB and 0.26 A at 7 dB, and a turning constellation gives about -0.22 A. The
+reset threshold is therefore A / 4 (0x1000 with the reset AGC reference
+0x4000), which is reached from about 7 dB. A link that runs lower needs a lower
+lock_threshold.
 
 7. MER and noise estimators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -550,7 +550,7 @@ own.
      - THRESHOLD
      - 15:0
      - RW
-     - 0x4000
+     - 0x1000
      - lock_threshold
    * - 0x0A4
      - LOCK

@@ -147,7 +147,7 @@ package svk_regs_pkg;
       carrier_ki: 16'h0000,
       agc_reference: 16'h4000,
       agc_shift: 5'd8,
-      lock_threshold: 16'h4000,
+      lock_threshold: 16'h1000,
       lock_window_log2: 4'd8,
       mer_window_log2: 4'd10,
       carrier_lock_timeout: 16'h0020,
