@@ -194,8 +194,9 @@ of a carrier starts at zero with every preload and counts the decisions that
 follow, including the decision of the preloaded item. It stops at the first
 decision that sets lock. When the count reaches 256 x carrier_lock_timeout
 and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
-(``carrier_regs_lock_lost[c]`` stays low), the timer stops and the loop is
-held until the next preload. A carrier_lock_timeout of 0 disables the timer.
+(``carrier_regs_lock_lost[c]`` stays low) and the timer stops. The loop is
+not held, because a slow pull-in can still reach lock before the preload
+arrives. Only a loss of lock holds the loop. A carrier_lock_timeout of 0 disables the timer.
 A start or restart leaves the timer stopped until the first preload.
 
 Lock can only be set at the end of a lock window, so the timeout should be a
