@@ -196,7 +196,9 @@ decision that sets lock. When the count reaches 256 x carrier_lock_timeout
 and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
 (``carrier_regs_lock_lost[c]`` stays low) and the timer stops. The loop is
 not held, because a slow pull-in can still reach lock before the preload
-arrives. Only a loss of lock holds the loop. A carrier_lock_timeout of 0 disables the timer.
+arrives. Only a loss of lock holds the loop. A carrier_lock_timeout of 0
+disables the timer, and the resolver timeout then retries a preload that never
+reaches lock (resolver chapter, section 7).
 A start or restart leaves the timer stopped until the first preload.
 
 Lock can only be set at the end of a lock window, so the timeout should be a

@@ -38,7 +38,10 @@ The unit reads the fields below from the carrier's active parameter set.
      - lead that a better hypothesis needs before a locked carrier switches, same unit
      - 0 to 255
    * - resolver_timeout
-     - symbols without lock under carrier lock before a timeout event; 0 disables the timeout
+     - symbols without lock before a timeout event (section 7); 0 disables the timeout
+     - 0 to 65535
+   * - carrier_lock_timeout
+     - only tested for 0, the carrier lock timer disabled (section 7)
      - 0 to 65535
 
 2. Code bits
@@ -233,9 +236,9 @@ gives each setting as one RESOLVER register value (for example
      - 4,096
      - 0x0008030A
 
-The timeout does not depend on the rate. Because it counts only under carrier
-lock, 4,096 symbols (the reset value) cover at least four windows of 2^10
-code bits even for BPSK.
+The timeout does not depend on the rate. Because it does not count before
+carrier lock while the carrier lock timer runs, 4,096 symbols (the reset
+value) cover at least four windows of 2^10 code bits even for BPSK.
 
 5. Output
 ~~~~~~~~~
@@ -309,7 +312,7 @@ pulses in the clock after the code bit that raises them.
    * - resolver_regs_slip[c]
      - cycle slip: the hypothesis of a locked carrier failed the threshold (section 4)
    * - resolver_regs_timeout[c]
-     - resolver_timeout symbols passed under carrier lock without lock
+     - resolver_timeout counted symbols passed without lock (below)
    * - resolver_acq_request[c]
      - equal to resolver_regs_timeout[c]
 
@@ -323,6 +326,12 @@ which the carrier's own lock timer covers. The event is raised by the first
 code bit of the symbol that brings the count to resolver_timeout, so timeouts
 come every resolver_timeout symbols while carrier recovery holds lock and no
 hypothesis is valid.
+
+When carrier_lock_timeout is 0 the carrier lock timer is off and nothing else
+would retry a preload that never reaches carrier lock. The counter then also
+counts while carrier recovery is out of lock, and timeouts come every
+resolver_timeout symbols while the carrier is unlocked, whatever the carrier
+lock.
 
 8. Flow control, restart and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,12 +368,15 @@ from the transform applied to the symbols, never from the unit.
      - Every codeword satisfies every check at every rate and phase
    * - ``make test-resolver_hypotheses``
      - 16 carriers, every rate, map and phase of BPSK, QPSK and OQPSK, slips,
-       flips, a timeout case, every rate at its setting of section 4 with
+       flips, a timeout case under carrier lock and one without carrier lock
+       and with the carrier lock timer disabled, every rate at its setting
+       of section 4 with
        code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK),
        pull-in cases whose constellation turns four times while carrier lock
        is low, and cases that lose carrier lock for two windows while the
        constellation turns by 90 degrees
-     - Lock, map and phase, no slip event or timeout where none is due,
+     - Lock, map and phase, one timeout per 300 symbols in both timeout
+       cases, no slip event or timeout where none is due,
        resolution marks, the last 800 code bits
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values

@@ -127,7 +127,7 @@ def main():
         lock, m, phase = state[key]
         ev = events[key]
         got = emitted[key]
-        if case["kind"] == "timeout":
+        if case["kind"] in ("timeout", "timeout_open"):
             want = (len(case["symbols"])) // 300
             if lock or got or ev["TIMEOUT"] != want:
                 failures.append(name + ": lock %d, %d bits, %d timeouts, want %d" % (lock, len(got), ev["TIMEOUT"], want))

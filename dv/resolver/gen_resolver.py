@@ -27,6 +27,8 @@ OPERATING_SIGMAS = {"QPSK": [0.25, 0.3], "BPSK": [0.25]}
 OPERATING_WINDOWS = 10
 # resolver timeout of the rate settings, long enough for two windows of 2^10 BPSK bits
 RATE_TIMEOUT = 0x1000
+# carrier lock timer of every case but one, the reset value
+CARRIER_LOCK_TIMEOUT = 32
 
 
 def rate_settings(path=HEADER):
@@ -151,6 +153,10 @@ def main():
         cases.append({"kind": "dropout", "mod": "QPSK", "rate": rate, "offset": 0, "transform": [name],
                       "turn": "R", **settings[rate]})
 
+    # no code and no carrier lock with the carrier lock timer disabled: the
+    # resolver timeout alone retries the preload
+    cases.append({"kind": "timeout_open", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
+
     # carriers run their cases one after the other, restarted between cases
     per_carrier = [[] for _ in range(args.carriers)]
     for k, case in enumerate(cases):
@@ -164,7 +170,8 @@ def main():
             bpsk = mod == "BPSK"
             case["carrier"] = c
             case["generation"] = g
-            timeout = TIMEOUT_SYMBOLS if case["kind"] == "timeout" else NO_TIMEOUT
+            timeout = TIMEOUT_SYMBOLS if case["kind"] in ("timeout", "timeout_open") else NO_TIMEOUT
+            lock_timer = 0 if case["kind"] == "timeout_open" else CARRIER_LOCK_TIMEOUT
             window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
             threshold, margin = THRESHOLD[rate], MARGIN
             if case["kind"] in ("operating", "pullin", "dropout"):
@@ -174,8 +181,8 @@ def main():
                 # two windows of symbols: would expire twice while carrier recovery is out of lock
                 timeout = 2 * ((1 << window) // 2)
             case["window_log2"] = window
-            lines.append("2 %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
-                                                      window, threshold, margin, timeout))
+            lines.append("2 %d %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
+                                                         window, threshold, margin, timeout, lock_timer))
             bits_per_symbol = 1 if bpsk else 2
             g0 = compose(case["transform"])
             if case["kind"] == "slip":
@@ -224,7 +231,7 @@ def main():
                 out = g1(*probe)
                 case["map"] = [m for m, f in enumerate(rm.MAPS)
                                if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
-            elif case["kind"] == "timeout":
+            elif case["kind"] in ("timeout", "timeout_open"):
                 n_bits = 4000
                 values = rm.vm.quantize(1.0 - 2.0 * rng.integers(0, 2, n_bits) +
                                         SIGMA * rng.standard_normal(n_bits),
@@ -237,17 +244,17 @@ def main():
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
             case["phase"] = case["offset"] % rm.LENGTH[rate]
             case["symbols"] = syms
-            lines.append("4 %d %d 0 0 0 0 0" % (c, 0 if case["kind"] == "pullin" else 1))
+            lines.append("4 %d %d 0 0 0 0 0 0" % (c, 0 if case["kind"] in ("pullin", "timeout_open") else 1))
             for k, (i, q) in enumerate(syms):
                 if case["kind"] == "flip" and k == len(syms) // 2:
-                    lines.append("3 %d 0 0 0 0 0 0" % c)
+                    lines.append("3 %d 0 0 0 0 0 0 0" % c)
                 if case["kind"] == "pullin" and k == case["unlocked_symbols"]:
-                    lines.append("4 %d 1 0 0 0 0 0" % c)
+                    lines.append("4 %d 1 0 0 0 0 0 0" % c)
                 if case["kind"] == "dropout" and k == case["unlocked_symbols"]:
-                    lines.append("4 %d 0 0 0 0 0 0" % c)
+                    lines.append("4 %d 0 0 0 0 0 0 0" % c)
                 if case["kind"] == "dropout" and k == case["relock_symbols"]:
-                    lines.append("4 %d 1 0 0 0 0 0" % c)
-                lines.append("1 %d %d %d 0 0 0 0" % (c, i, q))
+                    lines.append("4 %d 1 0 0 0 0 0 0" % c)
+                lines.append("1 %d %d %d 0 0 0 0 0" % (c, i, q))
         streams.append(lines)
 
     # interleave the carriers at random

@@ -57,15 +57,15 @@ module tb_svk_resolver;
   always #1 clk = ~clk;
 
   // ==========================================================================
-  // Stimulus: kind carrier and six fields per line
+  // Stimulus: kind carrier and seven fields per line
   //   1 symbol   c soft_i soft_q
-  //   2 restart  c modulation rate window_log2 threshold margin timeout
+  //   2 restart  c modulation rate window_log2 threshold margin timeout lock_timeout
   //   3 flip     c
   //   4 carrier  c lock
   // ==========================================================================
   int     line_kind     [           $];
   int     line_carrier  [           $];
-  int     line_field    [           $] [6];
+  int     line_field    [           $] [7];
   int     line_index;
   int     generation    [NUM_CARRIERS];
   longint cycle;
@@ -82,7 +82,7 @@ module tb_svk_resolver;
     int    fd;
     int    kind;
     int    c;
-    int    f [6];
+    int    f [7];
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 100;
     if (!$value$plusargs("valid_percent=%d", valid_percent)) valid_percent = 100;
@@ -92,8 +92,8 @@ module tb_svk_resolver;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
-        fd, "%d %d %d %d %d %d %d %d", kind, c, f[0], f[1], f[2], f[3], f[4], f[5]
-    ) == 8) begin
+        fd, "%d %d %d %d %d %d %d %d %d", kind, c, f[0], f[1], f[2], f[3], f[4], f[5], f[6]
+    ) == 9) begin
       line_kind.push_back(kind);
       line_carrier.push_back(c);
       line_field.push_back(f);
@@ -141,6 +141,7 @@ module tb_svk_resolver;
             regs_config[c].resolver_threshold   <= 8'(line_field[line_index][3]);
             regs_config[c].resolver_margin      <= 8'(line_field[line_index][4]);
             regs_config[c].resolver_timeout     <= 16'(line_field[line_index][5]);
+            regs_config[c].carrier_lock_timeout <= 16'(line_field[line_index][6]);
             regs_state[c].enable                <= 1'b1;
             regs_state[c].epoch                 <= regs_state[c].epoch + 1'b1;
             regs_restart[c]                     <= 1'b1;

@@ -232,6 +232,7 @@ module svk_resolver_select
   logic                                                       bpsk_s3;
   logic                                                       carrier_locked_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_open;
+  logic                                                       timeout_open_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_closed;
   logic                                                       steady_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_held;
@@ -251,6 +252,7 @@ module svk_resolver_select
   assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
   assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
   assign carrier_locked_s3 = carrier_resolver_lock[carrier_s3];
+  assign timeout_open_s3 = carrier_locked_s3 || (regs_config[carrier_s3].carrier_lock_timeout == '0);
   assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
 
   svk_hypothesis_t                    hypothesis_s3;
@@ -332,7 +334,9 @@ module svk_resolver_select
   always_comb begin
     timeout_next = timeout_count[carrier_s3];
     timeout_s3   = 1'b0;
-    if (locked_next || !carrier_locked_s3) begin
+    // With the carrier lock timer disabled nothing else retries a preload
+    // that never locks, so the count then runs without carrier lock as well.
+    if (locked_next || !timeout_open_s3) begin
       timeout_next = '0;
     end else if (bit_s3.symbol_first) begin
       timeout_next = timeout_count[carrier_s3] + 1'b1;
