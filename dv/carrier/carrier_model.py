@@ -90,6 +90,7 @@ class CarrierContext:
         self.pending = None
         self.timer_count = 0
         self.timer_armed = False
+        self.resolver_locked = False
 
     def preload(self, frequency):
         self.pending = frequency & PHASE_MASK
@@ -177,7 +178,7 @@ class CarrierContext:
             if self.timer_armed:
                 self.timer_count += 1
                 timeout = cfg.get("lock_timeout", 0)
-                if self.locked:
+                if self.locked or self.resolver_locked:
                     self.timer_armed = False
                 elif timeout and self.timer_count == timeout << 8:
                     self.timer_armed = False
