@@ -146,10 +146,10 @@ The tests are listed below, with the scenarios each one runs.
        states, rule 4 limit and svk_carrier_config_t
    * - regs_unit
      - 16
-     - map, rules, table, equal, busy, events, reset, random
+     - map, rules, table, equal, busy, events, reset, random, pairing
    * - regs_small
      - 3
-     - map, busy, events, reset, random
+     - map, busy, events, reset, random, pairing
    * - regs_single
      - 1
      - map, busy, events, reset, random
@@ -177,10 +177,14 @@ The scenarios cover the following.
   preset through the hierarchy), clear and W1C in the clock of an event,
   interrupt enables, live status, and the MER snapshot across a change of
   the accumulators between the two reads, a second MER_ERROR read, reads of
-  other registers and carriers in between, and a released snapshot.
+  other registers and carriers in between, a released snapshot, and a
+  snapshot released by R1 of a STOP, R1 of a START and R2.
 * reset: an access in the first clock after reset release, a write and a
   START cut by reset at several clocks, reset of a running carrier, and a
   MER snapshot released by reset.
+* pairing: at every code rate, the largest RESOLVER threshold below the
+  wrong-hypothesis weight 128 / L (accepted) and the next one (refused), the
+  header's setting of the rate and the reset value.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
 

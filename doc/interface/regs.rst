@@ -69,6 +69,9 @@ refused.
      - write of CONTROL
    * - START that breaks a rate rule (section 7)
      - write of CONTROL
+   * - START with a RESOLVER threshold that is not below the wrong-hypothesis
+       weight of CODE_RATE (section 5)
+     - write of CONTROL
 
 While ``rst_n`` is low, ``apb_pready`` and ``apb_pslverr`` are low and
 ``apb_prdata`` is 0. A transfer whose access phase has begun when reset is
@@ -672,7 +675,13 @@ the resolver chapter (section 4, Window weights) gives for the programmed
 rate whenever it writes CODE_RATE, before the START. The weight of a wrong
 hypothesis falls from about 64 per 256 code bits at rate 1/2 to 16 at rate
 7/8, so the rate 1/2 threshold of 32 left in place at rate 7/8 lets noise
-alone lock the resolver on a wrong map. svk_regs does not check the pairing.
+alone lock the resolver on a wrong map. A START is therefore refused when the
+shadow THRESHOLD of RESOLVER times the puncturing period L of the shadow
+CODE_RATE (2, 3, 4, 6 and 8 for 1/2 to 7/8) is 128 or more, that is when the
+threshold is not below the weight 128 / L of a wrong hypothesis. The check
+refuses the reset value at rates 3/4, 5/6 and 7/8. At rate 2/3 the reset value
+passes it and still leaves less room than the rate 2/3 setting, so the
+software rule above remains the one to follow.
 
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -693,8 +702,8 @@ given by the table below. START on an enabled carrier is a restart.
      - No effect, OKAY
    * - START
      - stopped or enabled, not RESTART_BUSY
-     - Rate rules of section 7. On a pass: restart R1, then STARTING. On a
-       failure: PSLVERR, no effect
+     - Rate rules of section 7 and the resolver check of section 5. On a
+       pass: restart R1, then STARTING. On a failure: PSLVERR, no effect
    * - START
      - STARTING or RESTART_BUSY
      - PSLVERR, no effect

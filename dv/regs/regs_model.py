@@ -46,6 +46,10 @@ LEGAL = {
 }
 
 
+# puncturing period L of each code rate, 1/2 to 7/8
+PERIOD = (2, 3, 4, 6, 8)
+
+
 def ratio_table(ratio):
     """T(R) = ceil(2^20 / R)."""
     return -(-(1 << 20) // ratio)
@@ -270,6 +274,7 @@ class RegsModel:
             k = self.carriers[c]
             ok = strobe == 0xF and not k.starting and not k.busy
             ok = ok and not (k.shadow["cic_ratio"] == 2 and k.shadow["halfband_count"] == 0)
+            ok = ok and k.shadow["resolver_threshold"] * PERIOD[k.shadow["code_rate"]] < 128
             if ok:
                 members = []
                 for other in range(self.n):

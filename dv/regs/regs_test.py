@@ -4,6 +4,7 @@
 """gen <dir> <scenario> <carriers> <seed>: writes ops.txt and expected.log.
 check <dir>: compares sim.log with expected.log."""
 
+import math
 import random
 import sys
 from fractions import Fraction
@@ -608,6 +609,38 @@ def scenario_mer_snapshot(ops, last):
     ops.read(signal)
 
 
+def scenario_pairing(ops, rng):
+    """START refused when the resolver threshold reaches the wrong-hypothesis weight."""
+    ops.reset()
+    carrier = ops.n - 1
+    mode = carrier_address(carrier, HEADER["SVK_MODE"])
+    resolver = carrier_address(carrier, HEADER["SVK_RESOLVER"])
+    keep = HEADER["SVK_MODE_RESET"] & ~HEADER["SVK_MODE_CODE_RATE_MASK"]
+    rates = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    weights = (64, 128 / 3, 32, 128 / 6, 16)
+    for rate, (name, weight) in enumerate(zip(rates, weights)):
+        ops.write(mode, keep | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+        setting = HEADER[f"SVK_RESOLVER_RATE_{name}_VALUE"]
+        base = setting & ~HEADER["SVK_RESOLVER_THRESHOLD_MASK"]
+        largest = math.ceil(weight) - 1
+        for threshold in (largest, largest + 1):
+            ops.write(resolver, base | (threshold << HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"]))
+            decision = start_and_answer(ops, carrier)
+            expect(decision["error"] == int(threshold >= weight),
+                   f"rate {name} threshold {threshold} against weight {weight:.1f}")
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+        # the header's setting of the rate is accepted, the reset value only at rate 1/2
+        for value in (setting, HEADER["SVK_RESOLVER_RESET"]):
+            ops.write(resolver, value)
+            decision = start_and_answer(ops, carrier)
+            threshold = (value & HEADER["SVK_RESOLVER_THRESHOLD_MASK"]) >> HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"]
+            expect(decision["error"] == int(threshold >= weight), f"rate {name} RESOLVER {value:08x}")
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+    ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
+
+
 def scenario_reset(ops, rng):
     """Access in the first clock after reset, reset in mid-access."""
     ops.reset()
@@ -686,7 +719,8 @@ def scenario_random(ops, rng):
 
 SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
              "equal": scenario_rate_equal, "busy": scenario_busy,
-             "events": scenario_events, "reset": scenario_reset, "random": scenario_random}
+             "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
+             "pairing": scenario_pairing}
 
 
 def generate(directory, names, carriers, seed):

@@ -70,6 +70,7 @@ module svk_regs_apb
   logic                                      request_coef_locked;
   logic                                      request_long;
   logic                                      request_start_allowed;
+  logic                                      request_resolver_paired;
   logic                                      request_stop_refused;
   logic                                      request_stop_effective;
   logic                                      request_error;
@@ -194,9 +195,25 @@ module svk_regs_apb
                                   (request_word == WORD_CONTROL) &&
                                   (request_command == COMMAND_START);
   assign request_start_allowed  = request_strobe_full && !carrier_starting[request_slot] &&
-                                  !carrier_busy[request_slot] &&
+                                  !carrier_busy[request_slot] && request_resolver_paired &&
                                   !((shadow[request_slot].cic_ratio == 7'd2) &&
                                     (shadow[request_slot].halfband_count == 2'd0));
+
+  // Resolver threshold times the puncturing period L must stay below 128, the
+  // weight of a wrong hypothesis per 256 code bits times L
+  always_comb begin
+    logic [10:0] threshold;
+    logic [10:0] threshold_load;
+    threshold = 11'(shadow[request_slot].resolver_threshold);
+    unique case (shadow[request_slot].code_rate)
+      RATE_1_2: threshold_load = threshold << 1;
+      RATE_2_3: threshold_load = (threshold << 1) + threshold;
+      RATE_3_4: threshold_load = threshold << 2;
+      RATE_5_6: threshold_load = (threshold << 2) + (threshold << 1);
+      default:  threshold_load = threshold << 3;
+    endcase
+    request_resolver_paired = threshold_load < 11'd128;
+  end
   assign request_stop_refused   = carrier_starting[request_slot] ||
                                   (carrier_enable[request_slot] && carrier_busy[request_slot]);
   assign request_stop_effective = carrier_enable[request_slot] && !carrier_busy[request_slot];
