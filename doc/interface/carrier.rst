@@ -205,7 +205,8 @@ and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
 not held, because a slow pull-in can still reach lock before the preload
 arrives. Only a loss of lock holds the loop. A carrier_lock_timeout of 0
 disables the timer, and the resolver timeout then retries a preload that never
-reaches lock (resolver chapter, section 7). A start or restart leaves the timer stopped until the first preload.
+reaches lock (resolver chapter, section 7). A start or restart leaves the
+timer stopped until the first preload.
 
 Lock can only be set at the end of a lock window, so the timeout should be a
 whole number of lock windows with room for the loop to pull in. The reset
@@ -293,9 +294,11 @@ chapter, written from the specification.
      - Stimulus
      - Checks
    * - ``make test-carrier_loops``
-     - Five carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
-       new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, and
-       QPSK preloaded 0.03 cycles per symbol off with a lock timer of one unit;
+     - Six carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
+       new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, QPSK
+       preloaded 0.03 cycles per symbol off with a lock timer of one unit
+       (the loop runs on after the expiry), and the same miss with
+       ``resolver_carrier_lock`` rising after 64 symbols (no request);
        a reset of the unit late in the stream; 3-bit and 5-bit soft values,
        with output stalls and with items six clocks apart
      - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
