@@ -69,6 +69,9 @@ refused.
      - write of CONTROL
    * - START that breaks a rate rule (section 7)
      - write of CONTROL
+   * - START with a RESOLVER threshold that is not below the wrong-hypothesis
+       weight of CODE_RATE (section 5)
+     - write of CONTROL
 
 While ``rst_n`` is low, ``apb_pready`` and ``apb_pslverr`` are low and
 ``apb_prdata`` is 0. A transfer whose access phase has begun when reset is
@@ -550,7 +553,7 @@ own.
      - THRESHOLD
      - 15:0
      - RW
-     - 0x4000
+     - 0x1000
      - lock_threshold
    * - 0x0A4
      - LOCK
@@ -666,6 +669,20 @@ and a START therefore never finds one. Every other combination of values is
 legal for svk_regs. The pair CIC_RATIO = 2 and HALFBAND_COUNT = 0 is accepted
 by the write and refused by the START (rule 3 of section 7).
 
+RESOLVER belongs with CODE_RATE. Its reset value is the rate 1/2 setting, and
+software must write the RESOLVER value that the table of settings per rate in
+the resolver chapter (section 4, Window weights) gives for the programmed
+rate whenever it writes CODE_RATE, before the START. The weight of a wrong
+hypothesis falls from about 64 per 256 code bits at rate 1/2 to 16 at rate
+7/8, so the rate 1/2 threshold of 32 left in place at rate 7/8 lets noise
+alone lock the resolver on a wrong map. A START is therefore refused when the
+shadow THRESHOLD of RESOLVER times the puncturing period L of the shadow
+CODE_RATE (2, 3, 4, 6 and 8 for 1/2 to 7/8) is 128 or more, that is when the
+threshold is not below the weight 128 / L of a wrong hypothesis. The check
+refuses the reset value at rates 3/4, 5/6 and 7/8. At rate 2/3 the reset value
+passes it and still leaves less room than the rate 2/3 setting, so the
+software rule above remains the one to follow.
+
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -685,8 +702,8 @@ given by the table below. START on an enabled carrier is a restart.
      - No effect, OKAY
    * - START
      - stopped or enabled, not RESTART_BUSY
-     - Rate rules of section 7. On a pass: restart R1, then STARTING. On a
-       failure: PSLVERR, no effect
+     - Rate rules of section 7 and the resolver check of section 5. On a
+       pass: restart R1, then STARTING. On a failure: PSLVERR, no effect
    * - START
      - STARTING or RESTART_BUSY
      - PSLVERR, no effect
@@ -896,9 +913,12 @@ snapshot of c and marks it held. The next read of MER_SIGNAL of c returns the
 held snapshot and releases it. A read of MER_SIGNAL of c with no snapshot
 held returns the live input. Each carrier has its own snapshot, so reads of
 other carriers in between do not disturb it, and a second MER_ERROR read of c
-replaces the snapshot. A restart leaves the snapshot as it is, and reset
-releases every snapshot. Software that reads MER_ERROR and then MER_SIGNAL of
-one carrier therefore always gets a pair from one clock.
+replaces the snapshot. Every restart of c (R1 or R2, section 6) releases the
+snapshot of c, and a MER_ERROR read in the clock of the restart holds
+nothing. Reset releases every snapshot. Software that reads MER_ERROR and then
+MER_SIGNAL of one carrier with no restart in between therefore always gets a
+pair from one clock, and a MER_SIGNAL read after a restart never returns a sum
+of the previous run.
 
 10. RESTART_BUSY and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,6 +14,7 @@ module svk_carrier_estimator
     input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
     input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input logic                [NUM_CARRIERS-1:0] regs_restart,
+    input logic                [NUM_CARRIERS-1:0] resolver_carrier_lock,
 
     input  svk_carrier_control_t                      control_c5,
     input  logic                                      decide_c5,
@@ -101,12 +102,18 @@ module svk_carrier_estimator
   // ==========================================================================
   logic [TIMER_BITS-1:0] timer_count;
   logic                  timer_expired;
+  logic                  timer_stop;
 
+  // Resolver lock stops the timer too, because decoding data prove the preload
+  // right even when the lock metric stays below its threshold.
+  assign timer_stop = locked_next || resolver_carrier_lock[carrier];
   assign timer_count = back_c5.timer_count + 1'b1;
-  assign timer_expired = decide_c5 && back_c5.timer_armed && !locked_next && (lock_timeout != '0) &&
+  assign timer_expired = decide_c5 && back_c5.timer_armed && !timer_stop && (lock_timeout != '0) &&
                          (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
 
-  assign estimator_hold_c5 = lock_lost || timer_expired;
+  // Only a lock loss holds the loop. An expiry asks for acquisition and lets
+  // the loop run on, because a slow pull-in may still succeed before the preload.
+  assign estimator_hold_c5 = lock_lost;
 
   // ==========================================================================
   // Next context
@@ -125,7 +132,7 @@ module svk_carrier_estimator
     end
     if (decide_c5 && back_c5.timer_armed) begin
       estimator_back_next_c5.timer_count = timer_count;
-      estimator_back_next_c5.timer_armed = !locked_next && !timer_expired;
+      estimator_back_next_c5.timer_armed = !timer_stop && !timer_expired;
     end
   end
 
@@ -146,7 +153,7 @@ module svk_carrier_estimator
       if (current) begin
         carrier_regs_lock[carrier]      <= locked_next;
         carrier_regs_lock_lost[carrier] <= lock_lost;
-        carrier_acq_request[carrier]    <= estimator_hold_c5;
+        carrier_acq_request[carrier]    <= lock_lost || timer_expired;
         if (estimator_mer_end_c5) begin
           carrier_regs_mer_error[carrier]  <= error_sum;
           carrier_regs_mer_signal[carrier] <= signal_sum;
