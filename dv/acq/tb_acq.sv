@@ -80,21 +80,11 @@ module tb_acq;
     $display("TB ERROR cycle %0d: %s", cycle, text);
   endtask
 
-  // Accumulator of the last pass and the fold correlation, read from inside
-  // the engine so that the model checks every bin and not only the peak
-  longint unsigned spectrum[1024];
-
-  always @(posedge clk) begin
-    if (u_dut.u_pass.pass_active_q && u_dut.u_pass.write_window) begin
-      spectrum[u_dut.u_pass.write_position] <= 64'(u_dut.u_pass.sum_q);
-    end
-  end
-
   // The frame buffer write follows the transfer of a used item by one clock
   int unsigned last_item_cycle;
 
   always @(posedge clk) begin
-    if (u_dut.u_collect.write_enable) begin
+    if (svk_acq_checker_pkg::frame_write) begin
       last_item_cycle <= cycle - 1;
     end
     if (rst_n && acq_regs_result_valid === 1'b1 && cycle - last_item_cycle != RESULT_LATENCY) begin
@@ -102,13 +92,15 @@ module tb_acq;
     end
   end
 
+  // Accumulator of the last pass and the fold correlation, published by the
+  // bound checker so that the model checks every bin and not only the peak
   always @(posedge clk) begin
     if (rst_n && acq_regs_result_valid === 1'b1) begin
       $fwrite(results_file, "A");
       for (int position = 0; position < 1024; position++) begin
-        $fwrite(results_file, " %0d", spectrum[position]);
+        $fwrite(results_file, " %0d", svk_acq_checker_pkg::spectrum[position]);
       end
-      $fdisplay(results_file, "\nK %0d", $signed(u_dut.u_pass.correlation_q));
+      $fdisplay(results_file, "\nK %0d", svk_acq_checker_pkg::fold_correlation);
     end
   end
 

@@ -214,7 +214,7 @@ module svk_output_tb;
   always @(posedge clk) begin
     regs_restart <= '0;
     if (!restart_done && axis_tvalid && axis_tid == RESTARTED && rx_count > 20 &&
-        u_dut.complete_slots[RESTARTED] != 0) begin
+        svk_output_checker_pkg::complete_slots[RESTARTED] != 0) begin
       restart_done            <= 1'b1;
       restart_cycle           <= cycle;
       restart_number          <= rx_number;

@@ -6,6 +6,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module svk_acq_checker
   import svk_pkg::*;
+  import svk_acq_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
@@ -25,7 +26,12 @@ module svk_acq_checker
     input logic                                  job_abort,
     input logic                                  frame_done,
     input logic                                  pass_active,
-    input logic                                  peak_valid
+    input logic                                  peak_valid,
+    input logic                                  spectrum_write,
+    input logic               [    FFT_BITS-1:0] spectrum_position,
+    input logic               [   ACC_WIDTH-1:0] spectrum_sum,
+    input logic signed        [  CORR_WIDTH-1:0] fold_correlation,
+    input logic                                  frame_write
 );
 
   localparam logic signed [BIN_WIDTH-1:0] LARGEST_BIN = 514;
@@ -101,6 +107,22 @@ module svk_acq_checker
   end
 
   // ==========================================================================
+  // Observations for the unit testbench
+  // ==========================================================================
+  // The spectrum copy is written like the accumulator RAM and the other values
+  // follow their signals, so the testbench samples them as it would the RTL
+  always @(posedge clk) begin
+    if (pass_active && spectrum_write) begin
+      svk_acq_checker_pkg::spectrum[spectrum_position] <= 64'(spectrum_sum);
+    end
+  end
+
+  always_comb begin
+    svk_acq_checker_pkg::fold_correlation = longint'(fold_correlation);
+    svk_acq_checker_pkg::frame_write      = frame_write;
+  end
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   c_fold_corrected :
@@ -140,5 +162,10 @@ bind svk_acq svk_acq_checker #(
     .job_abort            (job_abort),
     .frame_done           (frame_done),
     .pass_active          (u_pass.pass_active_q),
-    .peak_valid           (peak_valid)
+    .peak_valid           (peak_valid),
+    .spectrum_write       (u_pass.write_window),
+    .spectrum_position    (u_pass.write_position),
+    .spectrum_sum         (u_pass.sum_q),
+    .fold_correlation     (u_pass.correlation_q),
+    .frame_write          (u_collect.write_enable)
 );

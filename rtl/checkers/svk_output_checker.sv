@@ -69,6 +69,13 @@ module svk_output_checker
   a_events_onehot :
   assert property ($onehot0(output_regs_delivered) && $onehot0(output_regs_dropped));
 
+  // Observation for the unit testbench
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      svk_output_checker_pkg::complete_slots[carrier] = complete_slots[carrier];
+    end
+  end
+
 endmodule
 
 bind svk_output svk_output_checker #(
