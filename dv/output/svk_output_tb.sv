@@ -337,7 +337,8 @@ module svk_output_tb;
     if (!restart_done) fail("restart never happened");
     if (!reset_done || !bus_busy_at_reset) fail("reset in mid-traffic never happened");
     if (!stall_seen) fail("TREADY never stalled a beat");
-    if (failures == 0) $display("TEST PASSED output");
+    if (failures != 0) $fatal(1, "%0d failures", failures);
+    $display("TEST PASSED output");
     $finish;
   end
 
