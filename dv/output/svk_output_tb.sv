@@ -214,7 +214,7 @@ module svk_output_tb;
   always @(posedge clk) begin
     regs_restart <= '0;
     if (!restart_done && axis_tvalid && axis_tid == RESTARTED && rx_count > 20 &&
-        u_dut.complete_slots[RESTARTED] != 0) begin
+        svk_output_checker_pkg::complete_slots[RESTARTED] != 0) begin
       restart_done            <= 1'b1;
       restart_cycle           <= cycle;
       restart_number          <= rx_number;
@@ -337,7 +337,8 @@ module svk_output_tb;
     if (!restart_done) fail("restart never happened");
     if (!reset_done || !bus_busy_at_reset) fail("reset in mid-traffic never happened");
     if (!stall_seen) fail("TREADY never stalled a beat");
-    if (failures == 0) $display("TEST PASSED output");
+    if (failures != 0) $fatal(1, "%0d failures", failures);
+    $display("TEST PASSED output");
     $finish;
   end
 
