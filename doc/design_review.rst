@@ -176,3 +176,106 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The start check also bounds the sum of W/(2D), the aggregate symbol
        rate, by 80/333.33.
      - ``regs_unit`` (three 40 Msym/s carriers refused, two accepted).
+
+Review of the sync hunt, slip rule and lock timer
+-------------------------------------------------
+
+The parallel sync hunt of the framer, the resolver's slip rule under carrier
+lock, the carrier lock timer and the MER snapshot were reviewed after they
+were built, by a reviewer who took no part in them and read the requirements
+and the interface and architecture chapters but not the RTL. The reviewer
+worked cases through the chapters and recomputed the hunt queue size, the
+lock and delivery bounds and the resolver settings, which all held. The
+faults shown are listed in the table below.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - RV-01
+     - critical
+     - Two stream inversions during the hunt, the first between the first
+       sync byte and the next, the second after lock, make the framer lock on
+       a group phase one codeword off and confirm it. Every later group gives
+       two polarity slips and reloads the descrambler one codeword late, so
+       every packet is uncorrectable and sync is never lost.
+     - The group phase is confirmed only at the next group start seen as
+       0xB8 with no slip before it, and dropped on any slip before that.
+     - ``framer_sync`` (double-inversion cases) and ``framer_bounds``.
+   * - RV-02
+     - major
+     - The lock threshold reset value 0x4000 equals the AGC reference, so the
+       QPSK lock metric never reaches it in noise. The lock timer then
+       restarts acquisition every 8,192 decisions and holds the loop during
+       each job.
+     - The reset threshold is A/4 (0x1000), reached from about Es/N0 7 dB.
+       Resolver lock stops the timer, and an expiry requests acquisition
+       without holding the loop.
+     - ``regs_unit`` (reset values), ``carrier_loops`` (loop runs on after an
+       expiry, resolver lock stops the timer), ``top_carrier_timeout``.
+   * - RV-03
+     - major
+     - With CARRIER_TIMEOUT at 0 a preload that never reaches carrier lock is
+       never retried, because the resolver timeout counts only under carrier
+       lock.
+     - With the lock timer off, the resolver timeout also counts without
+       carrier lock.
+     - ``resolver_hypotheses`` and ``resolver_hypotheses_corner``
+       (``timeout_open`` case).
+   * - RV-04
+     - major
+     - A 90 degree slip in the middle of a resolver window can leave no
+       valid hypothesis for that window. The window's code bits are not sent,
+       the framer's flywheel is off by their number of bits, and sync is lost
+       and hunted again (about one slip in ten at rate 1/2).
+     - None yet. The proposed fix keeps a locked resolver sending on its best
+       hypothesis for one more window before it unlocks.
+     - Not covered. ``top_slip`` places its steps where no window is
+       dropped.
+   * - RV-05
+     - minor
+     - A slip within one and a half windows after carrier lock rises is
+       re-resolved with no event, because a slip needs two steady windows.
+     - None yet. Listed as a known issue.
+     - ``top_irq`` shows it (no CYCLE_SLIP event after its -90 degree jump),
+       a listed known failure.
+   * - RV-06
+     - minor
+     - The steady flag samples the live carrier lock when a code bit reaches
+       the resolver, so whether a slip right after lock is counted depends
+       on other carriers' traffic in the shared queues.
+     - None yet. The proposed fix carries the lock state with each symbol.
+     - Not covered.
+   * - RV-07
+     - minor
+     - A resolver timeout or lock loss from a symbol already in flight when
+       an acquisition result arrives starts a second job for the carrier.
+     - None yet. The proposed fix drops requests of a carrier while its
+       preload is outstanding.
+     - Not covered.
+   * - RV-08
+     - minor
+     - RESOLVER left at its rate-1/2 reset value with CODE_RATE 7/8 lets
+       noise lock the resolver, because a wrong hypothesis weighs 16 per 256
+       code bits.
+     - The register chapter pairs RESOLVER with CODE_RATE, and a START is
+       refused when the threshold times the puncturing period is 128 or
+       more.
+     - ``regs_unit`` and ``regs_small`` (pairing scenario at every rate).
+   * - RV-09
+     - minor
+     - At rate 5/6 with a map timeout of 2 periods and three hits needed, the
+       map flips before any candidate can lock, so lock never comes.
+     - The map flip request is held while a candidate keeps scoring.
+     - ``framer_sync``.
+   * - RV-10
+     - minor
+     - A MER snapshot held across a STOP and START makes a later MER_SIGNAL
+       read return the previous run's signal sum.
+     - Every restart of the carrier releases its snapshot.
+     - ``regs_unit``, ``regs_small`` and ``regs_single``.
