@@ -109,10 +109,16 @@ hold the majority value of a group, so they fix the polarity. If that value is
 0xB8 the polarity flag is inverted at the second of them. Once the polarity is
 known, the first sync position whose window is 0xB8 is taken as group slot 0,
 and the slot then advances by one per sync position, modulo 8. The group
-phase is confirmed by the next sync position that is a hit. If that position
-is a slip instead, the supposed group start was a majority sync after an
-inversion, so the group phase is dropped and searched again, and
-any delivery started at it is abandoned (it has delivered nothing yet).
+phase is confirmed when it comes back to group slot 0 with a hit, eight sync
+positions after the group start at the earliest. A slip at any sync position
+before that drops the group phase, which is then searched again with the
+polarity flag that the slip leaves, and any delivery started at it is
+abandoned. The supposed group start was then a majority sync read through an
+inversion. Checking only the next sync position is not enough, because a
+second inversion within the same group turns that position into a hit and
+confirms a wrong phase, which then shows two slips in every group and never
+loses lock. Delivery abandoned in this way has delivered nothing, because the
+deinterleaver needs 11 periods to fill (section 6).
 
 A slip means that the stream inverted. The polarity flag is inverted at that
 sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
@@ -166,8 +172,8 @@ The following cases follow from the rule.
   one slip at most is left uncounted.
 * Sync positions without a known group phase do not settle a mark, and the
   polarity and group search of section 4 runs on them as usual. A group start
-  found after an inversion is abandoned at the next sync position as in
-  section 4, and that slip settles the mark without being counted.
+  found after an inversion is abandoned at its first slip as in section 4,
+  and that slip settles the mark without being counted.
 * A slip at a sync position after the settling one, with no new mark, is
   counted.
 * The pending state is cleared when the carrier enters HUNT and at restart,
@@ -330,7 +336,9 @@ delivered codewords. The table gives the tests and their results.
        lost; noise with the map timeout and two restarts; inversions before
        the group phase is known and while a candidate counts 12 hits; an
        inverting re-resolution while the true candidate hunts, which its
-       first slip after lock settles
+       first slip after lock settles; two inversions within the first group
+       after a first sync at group slot 7, which place a false group start
+       that the next sync seems to confirm
      - every delivered codeword bit-exact, event counts as the model gives
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the

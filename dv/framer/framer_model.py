@@ -99,6 +99,7 @@ class SpecSync:
         self.start_bits = []
         self.overflows = 0
         self.losses = 0
+        self.slips = 0
 
     @staticmethod
     def fresh(window, invert, position):
@@ -128,7 +129,7 @@ class SpecSync:
         abandon = False
         if group:
             candidate["slot"] = slot
-            if hit:
+            if hit and slot == 0:
                 candidate["confirmed"] = True
             if slip:
                 candidate["invert"] ^= 1
@@ -193,6 +194,8 @@ class SpecSync:
         self.next_sync = position + CODEWORD * 8
         if abandon:
             self.delivering = False
+        if slip:
+            self.slips += 1
         if hit or slip:
             self.miss_count = 0
         elif self.miss_count + 1 >= self.misses:
@@ -576,6 +579,31 @@ def generate(args):
     config[9] = (3, 3, 0)
     notes.append(("X", 9, 0, tx.codewords))
 
+    # Carrier 10: the first sync is group slot 7 and the stream inverts once
+    # before slot 0 and again before slot 2. Slots 7 and 0 then fix the wrong
+    # polarity, slot 1 looks like a group start at which the carrier locks,
+    # and slot 2 is a hit there. The slips at slots 0 and 2 of the next group
+    # drop that phase, and delivery starts at the true slot 0 after them.
+    tx = Transmitter(rng, identical=False)
+    every = tx.bits(args.codewords)
+    begin = 7 * 8 * CODEWORD - 5
+    first_sync = 7 * 8 * CODEWORD + 7
+    bits = every[begin:]
+    bits = invert_from(bits, first_sync + 800 - begin)
+    bits = invert_from(bits, first_sync + 2 * 8 * CODEWORD + 800 - begin)
+    model = SpecSync(3, 3).run(bits)
+    lock = 9 * 8 * CODEWORD + 7 - begin
+    start = 24 * 8 * CODEWORD + 7 - begin
+    if model.lock_bits != [lock] or model.start_bits[-1:] != [start] or model.slips != 2:
+        raise SystemExit(f"carrier 10: the specification's search locks at {model.lock_bits},"
+                         f" starts at {model.start_bits}, {model.slips} slips")
+    items = []
+    stream(items, 0, bits)
+    carriers[10] = items
+    config[10] = (3, 3, 0)
+    notes.append(("X", 10, 0, tx.codewords))
+    double_slips = model.slips
+
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
     while any(cursors[c] < len(carriers[c]) for c in carriers):
@@ -595,7 +623,8 @@ def generate(args):
                 handle.write(f"{carrier} {epoch} {word.hex()}\n")
         for (carrier, epoch), words in spoils.items():
             handle.write(f"! {carrier} {epoch} " + " ".join(str(w) for w in words) + "\n")
-        handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}\n")
+        handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}"
+                     f" double_slips {double_slips}\n")
 
 
 def check(args):
@@ -722,7 +751,7 @@ def check(args):
     # Carrier, epoch, runs allowed, least codewords compared
     cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
              (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20),
-             (9, 0, 1, 40)]
+             (9, 0, 1, 40), (10, 0, 1, 30)]
     for carrier, epoch, runs_allowed, least in cases:
         runs, checked, last = segments((carrier, epoch))
         if runs == 0 or runs > runs_allowed:
@@ -738,7 +767,8 @@ def check(args):
     for carrier, wanted in ((0, [0, 0, 0]), (1, [0, 1, 0]), (2, [1, 0, 0]),
                             (3, [0, 0, flips_expected]), (4, [0, 1, 0]),
                             (5, [0, 0, 0]), (6, [0, 0, 0]), (7, [0, 1, 0]),
-                            (8, [0, 0, 0]), (9, [0, 0, 0])):
+                            (8, [0, 0, 0]), (9, [0, 0, 0]),
+                            (10, [0, meta["double_slips"], 0])):
         got = events.get(carrier, [0, 0, 0, 0])[:3]
         if got != wanted:
             fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")

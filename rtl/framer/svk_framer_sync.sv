@@ -211,12 +211,13 @@ module svk_framer_sync
       end
     end
 
-    // A group start holds only if the next sync is a majority one. Two
-    // minority values in a row mean that the first was a majority sync after
-    // an inversion, so the group phase is searched again.
+    // A group start holds only once a whole group has passed without a slip.
+    // Two inversions inside one group can make a majority sync look like a
+    // group start and the next sync look like a hit, so any earlier slip
+    // drops the group phase and it is searched again.
     if (candidate_now.group_known) begin
       candidate_next.group_slot = slot;
-      if (hit) begin
+      if (hit && (slot == '0)) begin
         candidate_next.group_confirmed = 1'b1;
       end
       if (slip) begin
