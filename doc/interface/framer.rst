@@ -219,9 +219,23 @@ expected value. A sync byte that was a miss is delivered as received.
 
 While the carrier is in HUNT, the unit counts its accepted bits.
 Each time the count reaches framer_map_timeout x 1,632, ``framer_resolver_flip[c]``
-pulses and the count starts again from zero. The count is cleared when the
-carrier enters LOCK and at restart. A framer_map_timeout of 0 disables the
-request. The request is raised at every code rate.
+pulses and the count starts again from zero. The pulse is held back while
+any candidate of the carrier has scored a hit or a slip at a sync position
+within the last 1,632 bits, the current bit included, and it comes at the
+first bit at which that is no longer true. The count stays at zero while the
+pulse is held back. A candidate on the right map therefore holds the request
+off from its second sync byte to lock, whatever framer_hits is. The count,
+the held pulse and the record of the last score are cleared when the carrier
+enters LOCK and at restart. A framer_map_timeout of 0 disables the request.
+The request is raised at every code rate.
+
+A candidate needs two sync bytes under one map before it can hold the
+request off, so framer_map_timeout must be at least 2 wherever the request is
+needed (rate 5/6). With random payload a false candidate scores in about one
+period in ten and rarely twice in a row, so on the wrong map the pulse is
+seldom held back for more than one period. Restarting the count at every
+score instead would let false candidates postpone the request without limit
+when framer_map_timeout is large.
 
 9. Time to lock and to the first codeword
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -259,6 +273,11 @@ a codeword travels on branch 11 and leaves 2,447 bytes after the sync byte
 that starts its delivery. The byte then takes the pipeline latency of the
 unit, which with ``framer_rs_ready`` high is a few clocks plus two clocks for
 every byte queued ahead of it.
+
+With the map timeout enabled, the bounds also need the map to stay put, which
+is the case from the second sync byte of the true candidate on (section 8).
+A flip between p0 and that byte makes the search start again under the
+other map.
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.
@@ -338,7 +357,8 @@ delivered codewords. The table gives the tests and their results.
        inverting re-resolution while the true candidate hunts, which its
        first slip after lock settles; two inversions within the first group
        after a first sync at group slot 7, which place a false group start
-       that the next sync seems to confirm
+       that the next sync seems to confirm; a map timeout of two periods
+       with the first sync byte just after a period boundary
      - every delivered codeword bit-exact, event counts as the model gives
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the

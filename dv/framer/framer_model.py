@@ -85,9 +85,15 @@ class SpecSync:
     candidate queue in hunt, the flywheel in lock, polarity and group phase.
     Re-resolution marks are not modelled; the streams given to it carry none."""
 
-    def __init__(self, hits, misses, capacity=HUNT_CAPACITY):
+    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0):
         self.hits = max(hits, 1)
         self.misses = max(misses, 1)
+        self.timeout = timeout
+        self.hunt_count = 0
+        self.score_age = None
+        self.flip_pending = False
+        self.flip_bits = []
+        self.scored = False
         self.capacity = capacity
         self.invert = 0
         self.window = 0
@@ -159,11 +165,35 @@ class SpecSync:
             if until_start and self.start_bits:
                 break
             self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
+            self.scored = False
             if self.locked is None:
                 self.hunt(position)
             elif position == self.next_sync:
                 self.flywheel(position)
+            self.map_timeout(position)
         return self
+
+    def map_timeout(self, position):
+        """Bits out of lock. A flip that falls due waits until no candidate
+        has scored at its sync position within the last period."""
+        if self.locked is not None:
+            self.hunt_count = 0
+            self.score_age = None
+            self.flip_pending = False
+            return
+        held = self.scored or (self.score_age is not None and self.score_age + 1 < CODEWORD * 8)
+        if self.scored:
+            self.score_age = 0
+        elif self.score_age is not None:
+            self.score_age += 1
+        if not self.flip_pending:
+            self.hunt_count += 1
+            if self.timeout and self.hunt_count == self.timeout * CODEWORD * 8:
+                self.flip_pending = True
+                self.hunt_count = 0
+        if self.flip_pending and not held:
+            self.flip_bits.append(position)
+            self.flip_pending = False
 
     def hunt(self, position):
         due = self.queue and self.queue[0]["due"] == position
@@ -172,6 +202,7 @@ class SpecSync:
             flip = 0xFF if candidate["invert"] != self.invert else 0
             hit, slip, _ = self.classify(candidate, self.window ^ flip)
             if hit or slip:
+                self.scored = True
                 candidate["hits"] += 1
                 if candidate["hits"] >= self.hits:
                     self.lock(candidate, position)
@@ -485,6 +516,7 @@ def generate(args):
     stream(items, 2, second_bits)
     carriers[3] = items
     config[3] = (4, 3, 2)
+    noise_flips = len(SpecSync(4, 3, timeout=2).run(noise).flip_bits)
     notes.append(("X", 3, 1, tx.codewords[:args.codewords - 20]))
     notes.append(("X", 3, 2, second.codewords))
 
@@ -604,6 +636,26 @@ def generate(args):
     notes.append(("X", 10, 0, tx.codewords))
     double_slips = model.slips
 
+    # Carrier 11: a map timeout of two periods and three hits for lock, with
+    # the first sync byte 100 bits after the count's second period begins.
+    # The candidate's second sync restarts the count, so no flip falls between
+    # it and lock, which a flip every two periods would do.
+    tx = Transmitter(rng, identical=False)
+    lead = 2 * 8 * CODEWORD + 100 - 7
+    bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+    model = SpecSync(3, 3, timeout=2).run(bits)
+    second_sync = lead + 7 + 8 * CODEWORD
+    if model.lock_bits != [second_sync + 8 * CODEWORD] or \
+            any(bit >= second_sync for bit in model.flip_bits):
+        raise SystemExit(f"carrier 11: the specification's search locks at {model.lock_bits},"
+                         f" flips at {model.flip_bits}")
+    items = []
+    stream(items, 0, bits)
+    carriers[11] = items
+    config[11] = (3, 3, 2)
+    notes.append(("X", 11, 0, tx.codewords))
+    timeout_flips = len(model.flip_bits)
+
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
     while any(cursors[c] < len(carriers[c]) for c in carriers):
@@ -624,7 +676,8 @@ def generate(args):
         for (carrier, epoch), words in spoils.items():
             handle.write(f"! {carrier} {epoch} " + " ".join(str(w) for w in words) + "\n")
         handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}"
-                     f" double_slips {double_slips}\n")
+                     f" double_slips {double_slips} noise_flips {noise_flips}"
+                     f" timeout_flips {timeout_flips}\n")
 
 
 def check(args):
@@ -747,11 +800,10 @@ def check(args):
             report.append(f"c{carrier}:{checked}")
         print("TEST PASSED framer reset: codewords checked " + " ".join(report))
         return
-    flips_expected = meta["noise"] // (8 * CODEWORD * meta["timeout"])
     # Carrier, epoch, runs allowed, least codewords compared
     cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
              (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20),
-             (9, 0, 1, 40), (10, 0, 1, 30)]
+             (9, 0, 1, 40), (10, 0, 1, 30), (11, 0, 1, 40)]
     for carrier, epoch, runs_allowed, least in cases:
         runs, checked, last = segments((carrier, epoch))
         if runs == 0 or runs > runs_allowed:
@@ -765,10 +817,11 @@ def check(args):
         report.append(f"c{carrier}e{epoch}:{checked}")
     # Event totals per carrier: losses, slips, flips
     for carrier, wanted in ((0, [0, 0, 0]), (1, [0, 1, 0]), (2, [1, 0, 0]),
-                            (3, [0, 0, flips_expected]), (4, [0, 1, 0]),
+                            (3, [0, 0, meta["noise_flips"]]), (4, [0, 1, 0]),
                             (5, [0, 0, 0]), (6, [0, 0, 0]), (7, [0, 1, 0]),
                             (8, [0, 0, 0]), (9, [0, 0, 0]),
-                            (10, [0, meta["double_slips"], 0])):
+                            (10, [0, meta["double_slips"], 0]),
+                            (11, [0, 0, meta["timeout_flips"]])):
         got = events.get(carrier, [0, 0, 0, 0])[:3]
         if got != wanted:
             fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")

@@ -6,7 +6,7 @@ module svk_framer_tb;
 
   import svk_pkg::*;
 
-  localparam int unsigned NUM_CARRIERS = 11;
+  localparam int unsigned NUM_CARRIERS = 12;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned VALID_PERCENT = 60;
   localparam int unsigned READY_PERCENT = 70;

@@ -58,6 +58,8 @@ package svk_framer_pkg;
     logic [BIT_COUNT_BITS-1:0] mark_age;
     logic [BIT_COUNT_BITS-1:0] hunt_bits;
     logic [TIMEOUT_BITS-1:0]   hunt_units;
+    logic [BIT_COUNT_BITS-1:0] score_age;
+    logic                      flip_pending;
   } svk_framer_sync_context_t;
 
   // Byte of the interleaved stream, polarity corrected, still scrambled

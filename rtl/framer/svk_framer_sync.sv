@@ -59,7 +59,9 @@ module svk_framer_sync
       delivering: 1'b0,
       mark_age: MARK_NONE,
       hunt_bits: '0,
-      hunt_units: '0
+      hunt_units: '0,
+      score_age: MARK_NONE,
+      flip_pending: 1'b0
   };
 
   // ==========================================================================
@@ -120,6 +122,9 @@ module svk_framer_sync
   logic                                          lock_lost;
   logic                                          lock_entered;
   logic                                          flip_due;
+  logic                                          flip_reached;
+  logic                                          scored;
+  logic                                          flip_held;
 
   logic                                          hunt_head_valid;
   svk_framer_hunt_entry_t                        hunt_head;
@@ -322,21 +327,39 @@ module svk_framer_sync
       emit_s0 = byte_done && context_now.delivering;
     end
 
-    // Map timeout counted in codeword lengths of bits out of lock
-    flip_due = 1'b0;
-    if (context_next.state == SYNC_LOCK) begin
+    // Map timeout counted in codeword lengths of bits out of lock. A flip
+    // that falls due waits while any candidate has scored within the last
+    // period, because a candidate that keeps scoring may be on the right map
+    // and a flip would take that map away before lock.
+    scored = due && (hit || slip);
+    flip_held = scored || (context_now.score_age < LAST_BIT);
+    flip_reached = context_now.flip_pending;
+    context_next.score_age = scored ? '0 :
+                             (context_now.score_age == MARK_NONE) ? MARK_NONE :
+                                                                    context_now.score_age + 1'b1;
+    if (context_now.flip_pending) begin
       context_next.hunt_bits  = '0;
       context_next.hunt_units = '0;
     end else if (context_now.hunt_bits == LAST_BIT) begin
       context_next.hunt_bits = '0;
       if (timeout_units != '0 && context_now.hunt_units + 1'b1 >= timeout_units) begin
         context_next.hunt_units = '0;
-        flip_due                = 1'b1;
+        flip_reached            = 1'b1;
       end else begin
         context_next.hunt_units = context_now.hunt_units + 1'b1;
       end
     end else begin
       context_next.hunt_bits = context_now.hunt_bits + 1'b1;
+    end
+    flip_due = flip_reached && !flip_held;
+    context_next.flip_pending = flip_reached && flip_held;
+
+    if (context_next.state == SYNC_LOCK) begin
+      context_next.hunt_bits    = '0;
+      context_next.hunt_units   = '0;
+      context_next.score_age    = MARK_NONE;
+      context_next.flip_pending = 1'b0;
+      flip_due                  = 1'b0;
     end
 
     hunt_overflow = hunt_push && hunt_full;
