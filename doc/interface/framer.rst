@@ -114,11 +114,11 @@ positions after the group start at the earliest. A slip at any sync position
 before that drops the group phase, which is then searched again with the
 polarity flag that the slip leaves, and any delivery started at it is
 abandoned. The supposed group start was then a majority sync read through an
-inversion. Checking only the next sync position is not enough, because a
-second inversion within the same group turns that position into a hit and
-confirms a wrong phase, which then shows two slips in every group and never
-loses lock. Delivery abandoned in this way has delivered nothing, because the
-deinterleaver needs 11 periods to fill (section 6).
+inversion, or the stream inverted within the first group. A whole group is
+needed because a second inversion can turn the sync position after a false
+group start into a hit. A wrong phase confirmed there would show two slips in
+every group and never lose lock. Delivery abandoned in this way has delivered
+nothing, because the deinterleaver needs 11 periods to fill (section 6).
 
 A slip means that the stream inverted. The polarity flag is inverted at that
 sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
@@ -268,7 +268,9 @@ random hits in a row. With random payload that happens with a probability
 of about 13 x 128^-(H - 1) per period (8e-4 for H = 3), and the first codeword
 then waits for framer_misses misses and a new search. Delivery waits for the
 candidate's polarity, which takes at most three sync positions, and then for
-the next group slot 0. The worst case is p0 at group slot 7. The last byte of
+the next group slot 0. The group phase is used from that sync position on,
+before it is confirmed, so the confirmation of section 4 does not delay
+delivery. The worst case is p0 at group slot 7. The last byte of
 a codeword travels on branch 11 and leaves 2,447 bytes after the sync byte
 that starts its delivery. The byte then takes the pipeline latency of the
 unit, which with ``framer_rs_ready`` high is a few clocks plus two clocks for
