@@ -378,3 +378,9 @@ Before it writes the stimulus of ``framer_bounds``, the model runs its own
 search on clean streams for every framer_hits from 1 to 15, every first group
 slot and both polarities. Lock comes exactly at the bit of the first row of
 the bounds table, and the largest delivery start equals the stated bound.
+
+Before it writes the stimulus of ``framer_sync``, the model runs its own search
+with two unannounced inversions in the first 11 periods after the first sync
+byte, for every first group slot and every pair of periods (66 pairs,
+framer_hits = 3). Its last delivery start is at a true group slot 0 in every
+case.

@@ -321,6 +321,28 @@ def sweep_bounds(rng):
             raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
 
 
+def sweep_double_inversions(rng):
+    """Two unannounced inversions within the first 11 periods after the first
+    sync byte, for every first group slot: the last delivery start of the
+    specification's search is at a true group slot 0."""
+    tx = Transmitter(rng, identical=False)
+    period = 8 * CODEWORD
+    sent = tx.bits(GROUP + 40)
+    for skip in range(GROUP):
+        first = (GROUP + skip) * period + 7
+        for early in range(11):
+            for late in range(early + 1, 12):
+                bits = sent[first - 12:]
+                for inversion in (early, late):
+                    at = first + inversion * period + 800 - (first - 12)
+                    bits = bits[:at] + [b ^ 1 for b in bits[at:]]
+                model = SpecSync(3, 3).run(bits)
+                starts = [bit - 12 for bit in model.start_bits]
+                if not starts or starts[-1] % period or (starts[-1] // period + skip) % GROUP:
+                    raise SystemExit(f"sweep slot {skip}, inversions {early} and {late}:"
+                                     f" delivery starts {starts}")
+
+
 def generate_bounds(args):
     """Carriers hunting in random payload, each checked against the lock and
     first-codeword bounds and against the specification's sync search."""
@@ -442,6 +464,7 @@ def generate(args):
     if args.scenario == "bounds":
         generate_bounds(args)
         return
+    sweep_double_inversions(random.Random(args.seed + 1))
     rng = random.Random(args.seed)
     carriers = {}
     config = {}
