@@ -109,10 +109,16 @@ hold the majority value of a group, so they fix the polarity. If that value is
 0xB8 the polarity flag is inverted at the second of them. Once the polarity is
 known, the first sync position whose window is 0xB8 is taken as group slot 0,
 and the slot then advances by one per sync position, modulo 8. The group
-phase is confirmed by the next sync position that is a hit. If that position
-is a slip instead, the supposed group start was a majority sync after an
-inversion, so the group phase is dropped and searched again, and
-any delivery started at it is abandoned (it has delivered nothing yet).
+phase is confirmed when it comes back to group slot 0 with a hit, eight sync
+positions after the group start at the earliest. A slip at any sync position
+before that drops the group phase, which is then searched again with the
+polarity flag that the slip leaves, and any delivery started at it is
+abandoned. The supposed group start was then a majority sync read through an
+inversion, or the stream inverted within the first group. A whole group is
+needed because a second inversion can turn the sync position after a false
+group start into a hit. A wrong phase confirmed there would show two slips in
+every group and never lose lock. Delivery abandoned in this way has delivered
+nothing, because the deinterleaver needs 11 periods to fill (section 6).
 
 A slip means that the stream inverted. The polarity flag is inverted at that
 sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
@@ -166,8 +172,8 @@ The following cases follow from the rule.
   one slip at most is left uncounted.
 * Sync positions without a known group phase do not settle a mark, and the
   polarity and group search of section 4 runs on them as usual. A group start
-  found after an inversion is abandoned at the next sync position as in
-  section 4, and that slip settles the mark without being counted.
+  found after an inversion is abandoned at its first slip as in section 4,
+  and that slip settles the mark without being counted.
 * A slip at a sync position after the settling one, with no new mark, is
   counted.
 * The pending state is cleared when the carrier enters HUNT and at restart,
@@ -213,9 +219,23 @@ expected value. A sync byte that was a miss is delivered as received.
 
 While the carrier is in HUNT, the unit counts its accepted bits.
 Each time the count reaches framer_map_timeout x 1,632, ``framer_resolver_flip[c]``
-pulses and the count starts again from zero. The count is cleared when the
-carrier enters LOCK and at restart. A framer_map_timeout of 0 disables the
-request. The request is raised at every code rate.
+pulses and the count starts again from zero. The pulse is held back while
+any candidate of the carrier has scored a hit or a slip at a sync position
+within the last 1,632 bits, the current bit included, and it comes at the
+first bit at which that is no longer true. The count stays at zero while the
+pulse is held back. A candidate on the right map therefore holds the request
+off from its second sync byte to lock, whatever framer_hits is. The count,
+the held pulse and the record of the last score are cleared when the carrier
+enters LOCK and at restart. A framer_map_timeout of 0 disables the request.
+The request is raised at every code rate.
+
+A candidate needs two sync bytes under one map before it can hold the
+request off, so framer_map_timeout must be at least 2 wherever the request is
+needed (rate 5/6). With random payload a false candidate scores in about one
+period in ten and rarely twice in a row, so on the wrong map the pulse is
+seldom held back for more than one period. Restarting the count at every
+score instead would let false candidates postpone the request without limit
+when framer_map_timeout is large.
 
 9. Time to lock and to the first codeword
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -248,11 +268,18 @@ random hits in a row. With random payload that happens with a probability
 of about 13 x 128^-(H - 1) per period (8e-4 for H = 3), and the first codeword
 then waits for framer_misses misses and a new search. Delivery waits for the
 candidate's polarity, which takes at most three sync positions, and then for
-the next group slot 0. The worst case is p0 at group slot 7. The last byte of
+the next group slot 0. The group phase is used from that sync position on,
+before it is confirmed, so the confirmation of section 4 does not delay
+delivery. The worst case is p0 at group slot 7. The last byte of
 a codeword travels on branch 11 and leaves 2,447 bytes after the sync byte
 that starts its delivery. The byte then takes the pipeline latency of the
 unit, which with ``framer_rs_ready`` high is a few clocks plus two clocks for
 every byte queued ahead of it.
+
+With the map timeout enabled, the bounds also need the map to stay put, which
+is the case from the second sync byte of the true candidate on (section 8).
+A flip between p0 and that byte makes the search start again under the
+other map.
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.
@@ -330,7 +357,10 @@ delivered codewords. The table gives the tests and their results.
        lost; noise with the map timeout and two restarts; inversions before
        the group phase is known and while a candidate counts 12 hits; an
        inverting re-resolution while the true candidate hunts, which its
-       first slip after lock settles
+       first slip after lock settles; two inversions within the first group
+       after a first sync at group slot 7, which place a false group start
+       that the next sync seems to confirm; a map timeout of two periods
+       with the first sync byte just after a period boundary
      - every delivered codeword bit-exact, event counts as the model gives
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the
@@ -348,3 +378,9 @@ Before it writes the stimulus of ``framer_bounds``, the model runs its own
 search on clean streams for every framer_hits from 1 to 15, every first group
 slot and both polarities. Lock comes exactly at the bit of the first row of
 the bounds table, and the largest delivery start equals the stated bound.
+
+Before it writes the stimulus of ``framer_sync``, the model runs its own search
+with two unannounced inversions in the first 11 periods after the first sync
+byte, for every first group slot and every pair of periods (66 pairs,
+framer_hits = 3). Its last delivery start is at a true group slot 0 in every
+case.
