@@ -273,7 +273,7 @@
 #define SVK_RESOLVER_TIMEOUT_TIMEOUT_MASK 0x0000FFFFu
 
 #define SVK_FRAMER                      0x0B4u
-#define SVK_FRAMER_RESET                0x10000033u
+#define SVK_FRAMER_RESET                0x00040033u
 #define SVK_FRAMER_HITS_SHIFT           0u
 #define SVK_FRAMER_HITS_MASK            0x0000000Fu
 #define SVK_FRAMER_MISSES_SHIFT         4u

@@ -231,8 +231,10 @@ The request is raised at every code rate.
 
 A candidate needs two sync bytes under one map before it can hold the
 request off, so framer_map_timeout must be at least 2 wherever the request is
-needed (rate 5/6). With random payload a false candidate scores in about one
-period in ten and rarely twice in a row, so on the wrong map the pulse is
+needed (rate 5/6). The reset value of 4 periods moves a rate 5/6 carrier off
+the wrong map of its pair within about 6,500 bits. With random payload a
+false candidate scores in about one period in ten and rarely twice in a row,
+so on the wrong map the pulse is
 seldom held back for more than one period. Restarting the count at every
 score instead would let false candidates postpone the request without limit
 when framer_map_timeout is large.

@@ -630,7 +630,7 @@ own.
      - MAP_TIMEOUT
      - 31:16
      - RW
-     - 0x1000
+     - 0x0004
      - framer_map_timeout
    * - 0x0B8
      - CARRIER_TIMEOUT

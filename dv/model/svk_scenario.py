@@ -26,7 +26,7 @@ CARRIER_DEFAULTS = {
     "acq_settle": 1024,
     "mer_window_log2": 12,
     "resolver_timeout": 4096,
-    "map_timeout": 4096,
+    "map_timeout": 4,
     "iq_swap": 0,
     "fades": "",
     "fade_db": 20.0,

@@ -160,7 +160,7 @@ package svk_regs_pkg;
       resolver_timeout: 16'h1000,
       framer_hits: 4'd3,
       framer_misses: 4'd3,
-      framer_map_timeout: 16'h1000,
+      framer_map_timeout: 16'h0004,
       drop_uncorrectable: 1'b0
   };
 
