@@ -36,8 +36,7 @@ SR-4. Where no test covers a case yet, the last column says so.
        and ``top_corner_2_16_5`` and ``top_corner_5_12_5`` run OQPSK at
        rates 2/3 and 3/4. ``top_oqpsk_phases`` runs OQPSK at every rate and
        at phases 0, 45, 90, 135, 180 and 270 degrees with frequency and
-       symbol-rate offset, and its rate 5/6 carrier at 135 degrees fails to
-       reach framer lock (a listed known failure).
+       symbol-rate offset, and delivers bit-exact packets at every rate.
    * - DR-02
      - major
      - With the OQPSK rails realigned before timing recovery, the Gardner

@@ -466,14 +466,10 @@ hold them as cover properties, and the testbench records the others in
 
 The items below are not covered by a top-level test yet.
 
-* An acquisition offset near plus or minus Rs/8, where the fourth power folds.
-* A symbol rate at an exact integer number of samples per symbol.
 * One carrier reprogrammed while fifteen run. ``top_sixteen_reprogram`` is
   written for it, and its model and stimulus generate without error, but its
   simulation has not been run yet.
-* OQPSK at each of the four carrier phases at every rate (``top_sixteen`` has
-  every rate at one phase each), and a restart during acquisition followed by
-  another carrier acquiring.
+* A restart during acquisition followed by another carrier acquiring.
 * An exact prediction of the RS corrections that a channel disturbance
   causes. ``top_fades`` checks the RS counters against the packets received
   and against lower bounds from the disturbances, because the model has no
@@ -625,11 +621,11 @@ before the build and the simulation.
      - 1,004,467
      - 290 s simulation (3,458 cycles/s)
    * - ``make test-top_oqpsk_phases``
-     - fail, carrier 3 (rate 5/6, 135 degrees) reaches carrier and resolver
-       lock but no framer lock, while the other five carriers deliver their
-       packets
-     - 1,780,192
-     - 478 s simulation (3,723 cycles/s)
+     - pass, six bins as the model gives, 2 packets per carrier. With the
+       earlier map timeout of 4,096 periods carrier 3 (rate 5/6, 135 degrees)
+       stayed on the wrong map of its pair for the whole run
+     - 1,189,155
+     - 148 s simulation (8,020 cycles/s)
 
 The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
 measured on the design before the framer's parallel sync hunt and the output
@@ -641,11 +637,9 @@ and the three build corners on the design with both. The rows of
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
 bins and their bins cannot be expected to match the model's to one bin.
-Carrier 9 alone, with the same signal and settings in its own short run on
-the design before the parallel sync hunt, delivered its first packet 2,415,786
-cycles after its start, and in
-``top_sixteen`` it had 4,270,000 cycles after its acquisition. Neither case
-has been resolved.
+Carrier 9 (OQPSK rate 5/6) stayed on the wrong map of its rate 5/6 pair
+while the map timeout was 4,096 periods. With the reset value of 4 periods
+the map flip comes within the hunt.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
