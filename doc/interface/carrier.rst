@@ -39,9 +39,6 @@ The unit has the ports below. All are synchronous to ``clk``.
    * - ``acq_carrier_valid``, ``_item``
      - in
      - Frequency preload (tag, phase increment per symbol, 32 bits), no ready
-   * - ``resolver_carrier_lock[c]``
-     - in
-     - Resolver lock of carrier c (``resolver_regs_lock[c]``), stops the lock timer
    * - ``carrier_timing_error_valid``, ``_item``
      - out
      - OQPSK timing error of one item (tag, 16 bits), no ready
@@ -195,11 +192,7 @@ A preload that does not lead to lock is caught by a timer in this unit, so the
 carrier asks for acquisition again without waiting for the resolver. The timer
 of a carrier starts at zero with every preload and counts the decisions that
 follow, including the decision of the preloaded item. It stops at the first
-decision that sets lock or that finds ``resolver_carrier_lock[c]`` high. A
-resolver lock proves the preload right even where the lock metric stays below
-the threshold, so a decoding carrier is never sent back to acquisition by the
-timer. The resolver lock comes from a later unit, so the decision that first
-sees it can lie a few symbols after the symbol that locked the resolver. When the count reaches 256 x carrier_lock_timeout
+decision that sets lock. When the count reaches 256 x carrier_lock_timeout
 and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
 (``carrier_regs_lock_lost[c]`` stays low) and the timer stops. The loop is
 not held, because a slow pull-in can still reach lock before the preload
@@ -215,10 +208,9 @@ of 256 decisions. A request of the timer and a loss of lock both arrive at the
 acquisition engine as the same request, and a request for a carrier already in
 acquisition is absorbed by the running job.
 
-The lock threshold should still be reachable at the lowest Es/N0 of the link,
-because slip counting and the resolver timeout rely on carrier lock (resolver
-chapter, sections 4 and 7), and a carrier whose resolver has not locked is
-sent back to acquisition after every preload. A simulation of the QPSK lock metric with AWGN, ideal phase and settled
+The lock threshold must be reachable at the lowest Es/N0 of the link, or the
+timer requests acquisition again after every preload even while the data
+decode. A simulation of the QPSK lock metric with AWGN, ideal phase and settled
 AGC gives a mean of about 0.58 A at Es/N0 12 dB, 0.47 A at 10 dB, 0.33 A at
 8 dB and 0.26 A at 7 dB, and a turning constellation gives about -0.22 A. The
 reset threshold is therefore A / 4 (0x1000 with the reset AGC reference
@@ -297,9 +289,8 @@ chapter, written from the specification.
      - Six carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
        new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, QPSK
        preloaded 0.03 cycles per symbol off with a lock timer of one unit
-       (the loop runs on after the expiry), and the same miss with
-       ``resolver_carrier_lock`` rising after 64 symbols (no request);
-       a reset of the unit late in the stream; 3-bit and 5-bit soft values,
+       (the loop runs on after the expiry); a reset of the unit late in the
+       stream; 3-bit and 5-bit soft values,
        with output stalls and with items six clocks apart
      - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
        lock losses and acquisition requests against the model, idle at the end

@@ -90,7 +90,6 @@ class CarrierContext:
         self.pending = None
         self.timer_count = 0
         self.timer_armed = False
-        self.resolver_locked = False
 
     def preload(self, frequency):
         self.pending = frequency & PHASE_MASK
@@ -178,7 +177,7 @@ class CarrierContext:
             if self.timer_armed:
                 self.timer_count += 1
                 timeout = cfg.get("lock_timeout", 0)
-                if self.locked or self.resolver_locked:
+                if self.locked:
                     self.timer_armed = False
                 elif timeout and self.timer_count == timeout << 8:
                     self.timer_armed = False

@@ -17,9 +17,6 @@ BASE = {"agc_reference": 9830, "agc_shift": 8, "lock_threshold": 5000,
         "lock_window_log2": 6, "mer_window_log2": 8, "lock_timeout": 0}
 # carrier whose first preload misses; its stream runs after the unit reset
 TIMER_CARRIER = 12
-# carrier whose first preload misses but whose resolver locks before the timer
-# expires; its stream also runs after the unit reset
-RESOLVER_CARRIER = 14
 
 
 def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
@@ -71,28 +68,17 @@ def scenario(rng):
     cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_timeout=1)
     items = interp_items(rng, cm.QPSK, 1200, 15, 10, 0.001)
     plans.append((TIMER_CARRIER, cfg, [[("P", preload_word(0.031))] + [("S", it) for it in items]], 0.001))
-
-    # The same miss, but resolver lock rises after 64 symbols: the timer stops
-    # and no acquisition is requested
-    items = interp_items(rng, cm.QPSK, 600, 15, 10, 0.001)
-    events = [("P", preload_word(0.031))] + [("S", it) for it in items]
-    events.insert(65, ("L", 1))
-    plans.append((RESOLVER_CARRIER, cfg, [events]))
     return plans
 
 
 def run_model(cfg, events, soft_width, relock_freq=None):
     """Runs one carrier run; inserts a preload after a lock loss when relock_freq is given."""
     context = cm.CarrierContext(cfg, soft_width)
-    out = {"events": [], "soft": [], "terr": [], "mer": [], "rises": 0, "losses": 0, "requests": 0}
+    out = {"events": [], "soft": [], "terr": [], "mer": [], "rises": 0, "losses": 0}
     pending_relock = None
     for event in events:
         if event[0] == "P":
             context.preload(event[1])
-            out["events"].append(event)
-            continue
-        if event[0] == "L":
-            context.resolver_locked = bool(event[1])
             out["events"].append(event)
             continue
         if pending_relock is not None:
@@ -111,7 +97,6 @@ def run_model(cfg, events, soft_width, relock_freq=None):
             out["mer"].append(result["mer"])
         out["rises"] += result["lock_rise"]
         out["losses"] += result["lock_lost"]
-        out["requests"] += result["request"]
         if result["request"] and relock_freq is not None:
             pending_relock = 40
     out["locked"] = context.locked
@@ -130,13 +115,11 @@ def main():
     config_lines = []
     configs = {}
     first_preload = {}
-    plan_events = {}
     for plan in scenario(rng):
         carrier, cfg, runs = plan[0], plan[1], plan[2]
         relock = plan[3] if len(plan) > 3 else None
         configs[carrier] = cfg
         first_preload[carrier] = runs[0][0]
-        plan_events[carrier] = runs[0]
         config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
                             f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
                             f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
@@ -160,7 +143,7 @@ def main():
     # Reset of the whole unit late in the stream, then a preload for every
     # carrier. The timer carrier runs whole after the reset, so the run that
     # the testbench checks holds its timeout and the lock that follows.
-    timer_stream = [k for k in range(len(streams)) if streams[k][0] in (TIMER_CARRIER, RESOLVER_CARRIER)]
+    timer_stream = [k for k in range(len(streams)) if streams[k][0] == TIMER_CARRIER]
     order = interleave([k for k in range(len(streams)) if k not in timer_stream])
     at = int(len(order) * RESET_AT)
     after = order[at:]
@@ -173,7 +156,6 @@ def main():
     # Model walk: a restart or the reset starts a new run of a carrier
     runs = {carrier: 0 for carrier in configs}
     models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
-    resolver_lock = {carrier: False for carrier in configs}
     tally = {}
     soft_lines, terr_lines, mer_lines = [], [], []
     for carrier, event in order:
@@ -181,11 +163,6 @@ def main():
             for other in (configs if event[0] == "X" else [carrier]):
                 runs[other] += 1
                 models[other] = cm.CarrierContext(configs[other], args.soft_width)
-                models[other].resolver_locked = resolver_lock[other]
-            continue
-        if event[0] == "L":
-            resolver_lock[carrier] = bool(event[1])
-            models[carrier].resolver_locked = resolver_lock[carrier]
             continue
         if event[0] == "P":
             models[carrier].preload(event[1])
@@ -215,11 +192,6 @@ def main():
     timer_run = tally.get((TIMER_CARRIER, 1))
     if not timer_run or timer_run["requests"] != 1 or timer_run["losses"] or not timer_run["locked"]:
         raise SystemExit("TEST FAILED the timer carrier's run does not time out once and then lock")
-    resolver_run = tally.get((RESOLVER_CARRIER, 1))
-    unheld = run_model(configs[RESOLVER_CARRIER], [e for e in plan_events[RESOLVER_CARRIER] if e[0] != "L"],
-                       args.soft_width)
-    if not resolver_run or resolver_run["requests"] or unheld["requests"] != 1:
-        raise SystemExit("TEST FAILED resolver lock does not stop the lock timer in the model")
     key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
     soft_lines.sort(key=key)
     terr_lines.sort(key=key)
@@ -235,8 +207,6 @@ def main():
                 handle.write("3 0 0 0 0 0\n")
             elif event[0] == "P":
                 handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
-            elif event[0] == "L":
-                handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
             else:
                 (mi, mq), (oi, oq) = event[1]
                 handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")

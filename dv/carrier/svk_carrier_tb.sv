@@ -20,7 +20,6 @@ module svk_carrier_tb #(
   logic                                            timing_carrier_ready;
   svk_interp_item_t                                timing_carrier_item;
   logic                                            acq_carrier_valid;
-  logic                   [NUM_CARRIERS-1:0]       resolver_carrier_lock;
   svk_preload_item_t                               acq_carrier_item;
   logic                                            carrier_timing_error_valid;
   svk_timing_error_item_t                          carrier_timing_error_item;
@@ -48,7 +47,6 @@ module svk_carrier_tb #(
       .timing_carrier_ready      (timing_carrier_ready),
       .timing_carrier_item       (timing_carrier_item),
       .acq_carrier_valid         (acq_carrier_valid),
-      .resolver_carrier_lock     (resolver_carrier_lock),
       .acq_carrier_item          (acq_carrier_item),
       .carrier_timing_error_valid(carrier_timing_error_valid),
       .carrier_timing_error_item (carrier_timing_error_item),
@@ -230,10 +228,6 @@ module svk_carrier_tb #(
         regs_restart = '0;
         continue;
       end
-      if (v[0] == 4) begin
-        resolver_carrier_lock[v[1]] = v[2][0];
-        continue;
-      end
       if (v[0] == 2) begin
         acq_carrier_valid            = 1'b1;
         acq_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
@@ -358,7 +352,6 @@ module svk_carrier_tb #(
     timing_carrier_valid   = 1'b0;
     timing_carrier_item    = '0;
     acq_carrier_valid      = 1'b0;
-    resolver_carrier_lock  = '0;
     acq_carrier_item       = '0;
     carrier_resolver_ready = 1'b0;
     lock_previous          = '0;

@@ -21,7 +21,6 @@ module svk_chain_tb;
   logic                                            timing_carrier_ready;
   svk_interp_item_t                                timing_carrier_item;
   logic                                            acq_carrier_valid;
-  logic                   [NUM_CARRIERS-1:0]       resolver_carrier_lock;
   svk_preload_item_t                               acq_carrier_item;
   logic                                            carrier_timing_error_valid;
   svk_timing_error_item_t                          carrier_timing_error_item;
@@ -70,7 +69,6 @@ module svk_chain_tb;
       .timing_carrier_ready      (timing_carrier_ready),
       .timing_carrier_item       (timing_carrier_item),
       .acq_carrier_valid         (acq_carrier_valid),
-      .resolver_carrier_lock     (resolver_carrier_lock),
       .acq_carrier_item          (acq_carrier_item),
       .carrier_timing_error_valid(carrier_timing_error_valid),
       .carrier_timing_error_item (carrier_timing_error_item),
@@ -340,7 +338,6 @@ module svk_chain_tb;
     engine_timing_item     = '0;
     acq_carrier_valid      = 1'b0;
     acq_carrier_item       = '0;
-    resolver_carrier_lock  = '0;
     carrier_resolver_ready = 1'b0;
     mer_previous           = '0;
     repeat (5) @(posedge clk);

@@ -14,7 +14,6 @@ module svk_carrier_estimator
     input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
     input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input logic                [NUM_CARRIERS-1:0] regs_restart,
-    input logic                [NUM_CARRIERS-1:0] resolver_carrier_lock,
 
     input  svk_carrier_control_t                      control_c5,
     input  logic                                      decide_c5,
@@ -102,13 +101,9 @@ module svk_carrier_estimator
   // ==========================================================================
   logic [TIMER_BITS-1:0] timer_count;
   logic                  timer_expired;
-  logic                  timer_stop;
 
-  // Resolver lock stops the timer too, because decoding data prove the preload
-  // right even when the lock metric stays below its threshold.
-  assign timer_stop = locked_next || resolver_carrier_lock[carrier];
   assign timer_count = back_c5.timer_count + 1'b1;
-  assign timer_expired = decide_c5 && back_c5.timer_armed && !timer_stop && (lock_timeout != '0) &&
+  assign timer_expired = decide_c5 && back_c5.timer_armed && !locked_next && (lock_timeout != '0) &&
                          (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
 
   // Only a lock loss holds the loop. An expiry asks for acquisition and lets
@@ -132,7 +127,7 @@ module svk_carrier_estimator
     end
     if (decide_c5 && back_c5.timer_armed) begin
       estimator_back_next_c5.timer_count = timer_count;
-      estimator_back_next_c5.timer_armed = !timer_stop && !timer_expired;
+      estimator_back_next_c5.timer_armed = !locked_next && !timer_expired;
     end
   end
 

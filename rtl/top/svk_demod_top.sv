@@ -335,7 +335,6 @@ module svk_demod_top
     .timing_carrier_ready      (timing_carrier_ready),
     .timing_carrier_item       (timing_carrier_item),
     .acq_carrier_valid         (acq_carrier_valid),
-    .resolver_carrier_lock     (resolver_regs_lock),
     .acq_carrier_item          (acq_carrier_item),
     .carrier_timing_error_valid(carrier_timing_error_valid),
     .carrier_timing_error_item (carrier_timing_error_item),

@@ -192,9 +192,12 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   decibel with the noise draw (an earlier draw gave 0.345 dB).
 - The START check refuses a RESOLVER threshold at or above the
   wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
-  so software must still write the per-rate value with CODE_RATE. The
-  top-level model does not model the stop of the carrier lock timer by
-  resolver lock.
+  so software must still write the per-rate value with CODE_RATE.
+- The carrier lock timer runs on while data decode with a carrier lock
+  threshold that the link cannot reach, and then requests acquisition after
+  every preload. Stopping it at resolver lock livelocked an OQPSK carrier
+  whose resolver locked first, so software must set LOCK.THRESHOLD for the
+  link (the reset A/4 is reached from about Es/N0 7 dB for QPSK).
 - Cover points COVER_MISSES
 - The register testbench presets counters for its saturation test with a
   hierarchical `force` on the counter flops.
