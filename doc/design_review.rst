@@ -212,14 +212,12 @@ faults shown are listed in the table below.
        QPSK lock metric never reaches it in noise. The lock timer then
        restarts acquisition every 8,192 decisions and holds the loop during
        each job.
-     - The reset threshold is A/4 (0x1000), reached from about Es/N0 7 dB,
-       and an expiry requests acquisition without holding the loop. Stopping
-       the timer at resolver lock, as also proposed, was tried and taken out,
-       because an OQPSK carrier whose resolver locked before carrier lock
-       then never acquired again (its timing loop stays open until carrier
-       lock), which ``top_corner_5_12_5`` showed.
-     - ``regs_unit`` (reset values), ``carrier_loops`` (loop runs on after an
-       expiry), ``top_carrier_timeout``.
+     - The reset threshold is A/4 (0x1000), reached from about Es/N0 7 dB.
+       The other proposals, stopping the timer at resolver lock and not
+       holding the loop after an expiry, were tried and taken out, because
+       with them an OQPSK carrier of ``top_corner_5_12_5`` never reached
+       carrier lock (its timing loop stays open until carrier lock).
+     - ``regs_unit`` (reset values), ``top_carrier_timeout``.
    * - RV-03
      - major
      - With CARRIER_TIMEOUT at 0 a preload that never reaches carrier lock is

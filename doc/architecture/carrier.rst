@@ -111,8 +111,8 @@ against ``regs_state``.
 The lock timer is a 24-bit count and an armed flag in the back context. A
 preload arms it at C3, and at C5 an armed count is compared with
 carrier_lock_timeout followed by eight zero bits, so no multiplier or divider
-is needed. An expiry only raises the acquisition request. Held is set in the
-front context written at C6 by a lock loss alone.
+is needed. An expiry sets held in the front context written at C6, exactly as a
+lock loss does.
 
 4. Output queue and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~

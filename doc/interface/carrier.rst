@@ -194,12 +194,11 @@ of a carrier starts at zero with every preload and counts the decisions that
 follow, including the decision of the preloaded item. It stops at the first
 decision that sets lock. When the count reaches 256 x carrier_lock_timeout
 and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
-(``carrier_regs_lock_lost[c]`` stays low) and the timer stops. The loop is
-not held, because a slow pull-in can still reach lock before the preload
-arrives. Only a loss of lock holds the loop. A carrier_lock_timeout of 0
-disables the timer, and the resolver timeout then retries a preload that never
-reaches lock (resolver chapter, section 7). A start or restart leaves the
-timer stopped until the first preload.
+(``carrier_regs_lock_lost[c]`` stays low), the timer stops and the loop is
+held until the next preload. A carrier_lock_timeout of 0 disables the timer,
+and the resolver timeout then retries a preload that never reaches lock
+(resolver chapter, section 7). A start or restart leaves the timer stopped
+until the first preload.
 
 Lock can only be set at the end of a lock window, so the timeout should be a
 whole number of lock windows with room for the loop to pull in. The reset
@@ -288,9 +287,8 @@ chapter, written from the specification.
    * - ``make test-carrier_loops``
      - Six carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
        new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, QPSK
-       preloaded 0.03 cycles per symbol off with a lock timer of one unit
-       (the loop runs on after the expiry); a reset of the unit late in the
-       stream; 3-bit and 5-bit soft values,
+       preloaded 0.03 cycles per symbol off with a lock timer of one unit;
+       a reset of the unit late in the stream; 3-bit and 5-bit soft values,
        with output stalls and with items six clocks apart
      - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
        lock losses and acquisition requests against the model, idle at the end

@@ -181,6 +181,7 @@ class CarrierContext:
                     self.timer_armed = False
                 elif timeout and self.timer_count == timeout << 8:
                     self.timer_armed = False
+                    self.held = True
                     out["timer"] = True
         self.phase = phase_next
         self.prev_on = on_d

@@ -179,14 +179,15 @@ class CarrierLoop:
                 self.lock_sum = 0.0
                 self.lock_count = 0
 
-        # lock timer from the preload: no lock in time asks for acquisition
-        # again, and the loop keeps running until the preload
+        # lock timer from the preload: no lock in time holds the loop and asks
+        # for acquisition again
         if self.timer is not None:
             self.timer += 1
             if self.locked:
                 self.timer = None
             elif loops.lock_timeout and self.timer == loops.lock_timeout:
                 self.timer = None
+                self.held = True
                 self.request = True
 
         ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)

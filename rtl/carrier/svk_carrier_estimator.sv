@@ -106,9 +106,7 @@ module svk_carrier_estimator
   assign timer_expired = decide_c5 && back_c5.timer_armed && !locked_next && (lock_timeout != '0) &&
                          (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
 
-  // Only a lock loss holds the loop. An expiry asks for acquisition and lets
-  // the loop run on, because a slow pull-in may still succeed before the preload.
-  assign estimator_hold_c5 = lock_lost;
+  assign estimator_hold_c5 = lock_lost || timer_expired;
 
   // ==========================================================================
   // Next context
@@ -148,7 +146,7 @@ module svk_carrier_estimator
       if (current) begin
         carrier_regs_lock[carrier]      <= locked_next;
         carrier_regs_lock_lost[carrier] <= lock_lost;
-        carrier_acq_request[carrier]    <= lock_lost || timer_expired;
+        carrier_acq_request[carrier]    <= estimator_hold_c5;
         if (estimator_mer_end_c5) begin
           carrier_regs_mer_error[carrier]  <= error_sum;
           carrier_regs_mer_signal[carrier] <= signal_sum;

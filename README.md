@@ -194,10 +194,12 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
   so software must still write the per-rate value with CODE_RATE.
 - The carrier lock timer runs on while data decode with a carrier lock
-  threshold that the link cannot reach, and then requests acquisition after
-  every preload. Stopping it at resolver lock livelocked an OQPSK carrier
-  whose resolver locked first, so software must set LOCK.THRESHOLD for the
-  link (the reset A/4 is reached from about Es/N0 7 dB for QPSK).
+  threshold that the link cannot reach, and then requests acquisition and
+  holds the loop after every preload (review finding RV-02, only its reset
+  threshold part fixed). Stopping the timer at resolver lock and running the
+  loop on after an expiry kept an OQPSK carrier from ever reaching carrier
+  lock, so both were taken out again. Software must set LOCK.THRESHOLD for
+  the link (the reset A/4 is reached from about Es/N0 7 dB for QPSK).
 - Cover points COVER_MISSES
 - The register testbench presets counters for its saturation test with a
   hierarchical `force` on the counter flops.
