@@ -466,9 +466,12 @@ hold them as cover properties, and the testbench records the others in
 
 The items below are not covered by a top-level test yet.
 
-* One carrier reprogrammed while fifteen run. ``top_sixteen_reprogram`` is
-  written for it, and its model and stimulus generate without error, but its
-  simulation has not been run yet.
+* One carrier reprogrammed while fifteen run is covered only outside ``make
+  test``. ``top_sixteen_reprogram`` ran once, on the design before the carrier
+  lock timer was returned to holding the loop after an expiry: 5,136,426
+  cycles, every carrier including the reprogrammed one delivered bit-exact
+  packets, and the test failed only on carrier 4's acquisition bin, as
+  ``top_sixteen`` does.
 * A restart during acquisition followed by another carrier acquiring.
 * An exact prediction of the RS corrections that a channel disturbance
   causes. ``top_fades`` checks the RS counters against the packets received
@@ -543,16 +546,14 @@ before the build and the simulation.
      - 1,673,949
      - 88 s simulation
    * - ``make test-top_sixteen``
-     - fail. 15 of 16 carriers deliver bit-exact packets in order (19 to 37
-       each, first packets from cycle 1,789,978), with steady counters and
-       DELIVERED, DROPPED, OVERRUN, corrected, uncorrectable and lock-loss
-       counts as the scoreboard and the transmitter give. 14 acquisition
-       bins equal the model's, carrier 10 (150 Hz phase noise) is one bin
-       off, and carrier 4 (300 Hz) two bins. Carrier 9 (OQPSK rate 5/6)
-       reaches carrier and resolver lock but no framer lock, with no slip or
-       sync loss counted
-     - 4,981,920
-     - 759 s simulation (6,560 cycles/s), 367 s model
+     - fail on carrier 4's acquisition bin (-19 against the model's -21,
+       300 Hz phase noise). Every one of the 16 carriers locks and delivers
+       bit-exact packets in order, with steady counters and DELIVERED,
+       DROPPED, OVERRUN, corrected, uncorrectable and lock-loss counts as the
+       scoreboard and the transmitter give, and the other 15 bins equal the
+       model's
+     - 3,488,098
+     - 358 s simulation (9,740 cycles/s), in the last ``.ci/run``
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in

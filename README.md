@@ -104,7 +104,7 @@ the requirements.
 | The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB) | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise on two | every packet after lock bit-exact, counters as the scoreboard saw | SIXTEEN_RESULT | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise on two | every packet after lock bit-exact, counters as the scoreboard saw | every carrier locks and delivers bit-exact packets in order with its counters as the scoreboard saw; carrier 4's bin fails the test's one-bin check under 300 Hz phase noise (known issues) | `make test-top_sixteen` |
 | 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | fast carriers bit-exact, slow carrier in carrier and resolver lock | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 12 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, 2 packets per carrier | `make test-top_oqpsk_phases` |
@@ -117,12 +117,13 @@ the requirements.
 | Cycle slips counted after every start, no slip injected | 0 | 0 | `make test-top_qpsk_basic`, `make test-top_reset` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
-| Line and branch coverage of the RTL | at least 90 % each | COVERAGE_FIGURES | `make coverage` |
-| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 7 of 7, 6 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANT_FIGURES | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % each | 99.09 % line (1,089 of 1,099 points), 99.59 % branch (1,205 of 1,210); 20 of 21 cover points hit (known issues) | `make coverage` |
+| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 6 of 6, 5 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 26 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
 | Viterbi decoder synthesized alone, 16 carriers, worst setup slack on data pins, slow corner | at least 0 ps at 3,000 ps | +844 ps (34,574 cells, 79 macros) | `make synth SYNTH_TOP=svk_viterbi` |
 | RS decoder synthesized alone, the same | at least 0 ps at 3,000 ps | +1,347 ps (20,676 cells, 13 macros) | `make synth SYNTH_TOP=svk_rs_decoder` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | CI_TIME | `.ci/run` |
+| `.ci/run` wall time, 8 cores, clean clone, empty HOME | about 30 minutes | 22.2 minutes, with a synthesis and a layout run on the same machine; 99 CPU-minutes in all | `.ci/run` |
+| `.ci/run` wall time, 2 cores | well under 100 minutes | not measured; 99 CPU-minutes give about 50 to 60 minutes (estimate) | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
@@ -158,23 +159,38 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   probability of about 8e-4 per codeword period at framer_hits = 3.
 - `top_reprogram` counts one 180 degree slip on carrier 1 after the
   reprogram while every packet is correct. The cause is not investigated.
-- The full build has not been synthesized. Two attempts were made: with the
-  flow's ABC speed script the run spent over 40 minutes in ABC on the
-  matched-filter datapath and was stopped after 73 minutes in all, and
-  SYNTH_ATTEMPT_2. The slang front end gives every instance its own module,
-  so the 16 tuner channels are mapped 16 times (one channel alone is 27,884
-  cells and about 7 minutes). Only the Viterbi and RS decoders have been
-  synthesized alone, and both meet 3,000 ps.
-- `make pnr` has not routed any unit. PNR_RESULT
+- The full build has not been timed. With the flow's ABC speed script the
+  synthesis spent over 40 minutes in ABC on the matched-filter datapath and
+  was stopped after 73 minutes in all. With the ABC area script (`make synth
+  ABC_AREA=1`) the Yosys step finished in 1 hour 35 minutes: 2,212,873
+  cells and 303,469 um2 including the macros, every array over 4,096 bits
+  on fakeram or fakeregfile macros. Its static timing report had not
+  finished when these figures were taken, so no full-build slack exists.
+  The slang front end gives every instance its own module, so the 16 tuner
+  channels are mapped 16 times (one channel alone is 27,884 cells and about
+  7 minutes with the speed script). Only the Viterbi and RS decoders have
+  been timed after synthesis, alone, and both meet 3,000 ps.
+- `make pnr` has not routed any unit to the end in two attempts. The
+  two-carrier Viterbi decoder (30,500 cells) met setup and hold after clock
+  tree synthesis (setup +980 ps at WC and +1,418 ps at BC, hold +66 ps and
+  +7 ps) and global routing with no overflow, and was stopped in detailed
+  routing. The two-carrier RS decoder (17,500 cells) reached global routing
+  with +1,175 ps worst setup slack at WC and no negative slack, and had 262
+  router violations left in its third detailed-routing iteration when it was
+  stopped (`make pnr PNR_UNITS=svk_rs_decoder`). No DRC, routed-hold or
+  gate-level figure exists.
 - Single-row wide RAMs (the matched-filter windows, 51 macros) drive every
   macro column from one address or enable net until placement buffers it.
   The carrier-context, timing-history and fourth-stage FFT arrays stay in
   flops, although each would take less area on register-file macros (the
   memories chapter, section 6).
 - The 0.25 Msym/s carrier's packets and MER are checked only by `make
-  test-top_rate_extremes_long` (40 million cycles), and one carrier
-  reprogrammed while fifteen run only by `make test-top_sixteen_reprogram`
-  (7.5 million cycles). Neither has been run.
+  test-top_rate_extremes_long` (40 million cycles), which has not been run.
+  One carrier reprogrammed while fifteen run is checked only by `make
+  test-top_sixteen_reprogram`, which ran once on the design before the last
+  carrier-recovery change: every carrier including the reprogrammed one
+  delivered bit-exact packets, and it failed only on carrier 4's bin, as
+  `top_sixteen` does.
 - The OVERRUN event cannot be raised by a legal configuration, and no test
   raises HUNT_OVERFLOW at the top level (the framer unit test does).
 - The formal proofs leave out the path-metric spread beyond the first 12
@@ -200,7 +216,9 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   loop on after an expiry kept an OQPSK carrier from ever reaching carrier
   lock, so both were taken out again. Software must set LOCK.THRESHOLD for
   the link (the reset A/4 is reached from about Es/N0 7 dB for QPSK).
-- Cover points COVER_MISSES
+- The cover point `c_back_to_back` of the top-level AXI4-Stream checker is
+  not hit by any test: the output stage may always leave a gap between two
+  packets. It is listed in `dv/known_failures.txt`.
 - The register testbench presets counters for its saturation test with a
   hierarchical `force` on the counter flops.
 - Carrier and timing recovery each hold a per-carrier context store with
