@@ -234,3 +234,10 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   waits for more input, so latency is long for slow carriers.
 - Two mutants are waived with their reasons in the table (rows 13 and 31),
   the most allowed.
+- `.ci/run` has been timed on eight cores only (22.2 minutes, beside a
+  synthesis and a layout run). The two-core time is an estimate from the 99
+  CPU-minutes of that run, not a measurement.
+- A two-copy formal proof that no path-metric state leaks between carriers
+  of the Viterbi ACS array was written but is not part of `make formal`;
+  property 1 is proved for the deinterleaver and the output stage, and for
+  the path-metric context only as its write-back rule.
