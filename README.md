@@ -237,7 +237,8 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
 - `.ci/run` has been timed on eight cores only (22.2 minutes, beside a
   synthesis and a layout run). The two-core time is an estimate from the 99
   CPU-minutes of that run, not a measurement.
-- A two-copy formal proof that no path-metric state leaks between carriers
-  of the Viterbi ACS array was written but is not part of `make formal`;
-  property 1 is proved for the deinterleaver and the output stage, and for
-  the path-metric context only as its write-back rule.
+- Formal property 1 (one owner per context slot, no state leaking between
+  carriers) is proved for the deinterleaver and the output stage, and for
+  the Viterbi path-metric context only as its write-back rule. No proof
+  compares two copies of the ACS array to show that the carriers' metrics
+  stay apart.
