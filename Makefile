@@ -132,13 +132,15 @@ SVK_FILES    = $(abspath $(shell scripts/expand_filelist.sh $(DESIGN_F)))
 FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                SVK_ROOT=$(CURDIR) SVK_FILES="$(SVK_FILES)" NUM_CORES=$(JOBS)
 SYNTH_DIR    = $(BUILD)/synth
-SYNTH_NAME   = $(SYNTH_TOP)_16c
+SYNTH_CARRIERS ?= 16
+SYNTH_NAME   = $(SYNTH_TOP)_$(SYNTH_CARRIERS)c
 
-# SYNTH_TOP names a unit to synthesize it alone with the same settings
+# SYNTH_TOP names a unit to synthesize it alone with the same settings, and
+# SYNTH_CARRIERS sets NUM_CARRIERS (16 unless given)
 synth:
 	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=16 synth-report
-	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=16 \
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 syn/synth_report.py $(SYNTH_DIR)/reports/asap7/$(SYNTH_NAME)/base \
 	  $(SYNTH_DIR)/logs/asap7/$(SYNTH_NAME)/base $(SYNTH_TOP) $(SYNTH_DIR)/$(SYNTH_NAME)_report.txt

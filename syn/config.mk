@@ -13,6 +13,10 @@ export VERILOG_FILES       = $(SVK_FILES)
 export VERILOG_DEFINES     = -D SVK_ASAP7_MACROS
 export VERILOG_TOP_PARAMS  = NUM_CARRIERS $(SVK_CARRIERS)
 export SDC_FILE            = $(SVK_ROOT)/syn/constraint.sdc
+# Unit runs budget 1,500 ps (half the period) to each side of the unit boundary
+ifneq ($(SVK_TOP),svk_demod_top)
+export SVK_IO_DELAY        = 1500
+endif
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

@@ -9,6 +9,14 @@ set input_delay_min     50
 set output_delay_max    600
 set output_delay_min    50
 
+# A unit synthesized or laid out alone (SVK_IO_DELAY set by the flow config)
+# sees every input arrive and every output required at half the period, so
+# that two units meeting this budget also meet the clock across their boundary
+if {[info exists ::env(SVK_IO_DELAY)]} {
+  set input_delay_max  $::env(SVK_IO_DELAY)
+  set output_delay_max $::env(SVK_IO_DELAY)
+}
+
 create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [all_inputs -no_clocks]
