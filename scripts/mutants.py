@@ -54,11 +54,30 @@ def read_rows():
     return rows
 
 
-def candidate_lines(unit_dirs):
+def parse_file_ranges(specs):
+    """Map each file to its allowed line ranges, from path or path:first-last."""
+    ranges = {}
+    for spec in specs:
+        path, _, span = spec.partition(":")
+        if span:
+            first, _, last = span.partition("-")
+            ranges.setdefault(path, []).append((int(first), int(last)))
+        else:
+            ranges.setdefault(path, []).append((1, sys.maxsize))
+    return ranges
+
+
+def candidate_lines(unit_dirs, file_ranges=None):
     lines = []
     for directory in unit_dirs:
         for path in sorted((ROOT / "rtl" / directory).glob("*.sv")):
+            relative = path.relative_to(ROOT).as_posix()
+            if file_ranges is not None and relative not in file_ranges:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if file_ranges is not None and not any(
+                        first <= number <= last for first, last in file_ranges[relative]):
+                    continue
                 stripped = text.strip()
                 if not stripped or stripped.startswith("//"):
                     continue
@@ -94,7 +113,15 @@ def shuffled(items, count):
 def draw(arguments):
     rows = read_rows()
     taken = {(row["file"], row["line"]) for row in rows}
-    lines = [line for line in candidate_lines(arguments.units) if (line[1], str(line[2])) not in taken]
+    file_ranges = None
+    if arguments.files:
+        file_ranges = parse_file_ranges(arguments.files)
+        missing = [path for path in file_ranges if not (ROOT / path).is_file()]
+        if missing:
+            print(f"mutants: no such file {', '.join(missing)}")
+            return 1
+    candidates = candidate_lines(arguments.units, file_ranges)
+    lines = [line for line in candidates if (line[1], str(line[2])) not in taken]
     control = [line for line in lines if CONTROL_WORDS.search(line[3])]
     datapath = [line for line in lines if not CONTROL_WORDS.search(line[3])]
     half = arguments.count // 2
@@ -212,6 +239,8 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--files", nargs="+", metavar="PATH[:FIRST-LAST]",
+                             help="draw only from these files of the units, or line ranges of them")
     draw_parser.add_argument("units", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) * 3 // 4))
