@@ -15,6 +15,15 @@ module svk_output_tb;
   localparam int unsigned TREADY_PERCENT = 85;
   localparam int unsigned RESTART_PACKET = 150;
   localparam int unsigned RESET_PACKET = 400;
+  localparam int unsigned BURST_SPACING = 20;
+
+  typedef enum int {
+    SINK_RANDOM,
+    SINK_HOLD,
+    SINK_TAKE
+  } sink_mode_e;
+
+  typedef int carrier_counts_t[NUM_CARRIERS];
 
   logic                                   clk;
   logic                                   rst_n;
@@ -192,15 +201,128 @@ module svk_output_tb;
         repeat ($urandom_range(60, 250)) @(posedge clk);
       end
     end
+
+    // Bursts once the random traffic has drained
+    draining = 1'b1;
+    repeat (5000) @(posedge clk);
+    run_burst('{2, 2, 1, 2});
+    repeat (500) @(posedge clk);
+    run_burst('{0, 0, 0, 2});
     source_done = 1'b1;
   end
+
+  task automatic send_packet(input int carrier);
+    int number;
+    number = sent[carrier];
+    flag_of[carrier][number] = 1'b0;
+    sent[carrier]++;
+    for (int index = 0; index < PACKET_BYTES; index++) begin
+      @(posedge clk);
+      rs_output_valid <= 1'b1;
+      rs_output_item.tag.carrier <= svk_carrier_t'(carrier);
+      rs_output_item.tag.epoch <= svk_epoch_t'(epochs[carrier]);
+      rs_output_item.data <= packet_byte(carrier, number, index);
+      rs_output_item.first <= (index == 0);
+      rs_output_item.last <= (index == PACKET_BYTES - 1);
+      rs_output_item.uncorrectable <= 1'b0;
+    end
+    @(posedge clk);
+    rs_output_valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Back-to-back bursts
+  // ==========================================================================
+  // The sink holds TREADY low while whole packets of several carriers are
+  // stored, then takes every beat. Only the first packet is granted before
+  // the release, so the model orders the rest by round robin from its carrier.
+  sink_mode_e sink_mode = SINK_RANDOM;
+  bit         burst_open = 1'b0;
+  int         burst_expected[$];
+  int         burst_seen[$];
+  longint     burst_first_cycle;
+  longint     burst_last_cycle;
+  int         bursts_checked = 0;
+
+  function automatic void model_burst_order(input int first, input carrier_counts_t queued,
+                                            ref int order[$]);
+    int last;
+    bit found;
+    order.delete();
+    order.push_back(first);
+    last = first;
+    do begin
+      found = 1'b0;
+      for (int offset = 1; offset <= NUM_CARRIERS && !found; offset++) begin
+        int carrier;
+        carrier = (last + offset) % NUM_CARRIERS;
+        if (queued[carrier] != 0) begin
+          queued[carrier]--;
+          order.push_back(carrier);
+          last  = carrier;
+          found = 1'b1;
+        end
+      end
+    end while (found);
+  endfunction
+
+  task automatic run_burst(input carrier_counts_t counts);
+    carrier_counts_t queued;
+    int first;
+    int total;
+    int longest;
+    first   = -1;
+    total   = 0;
+    longest = 0;
+    queued  = '{default: 0};
+    sink_mode = SINK_HOLD;
+    repeat (2) @(posedge clk);
+
+    // Packets in rounds over the carriers, so every carrier is queued
+    foreach (counts[carrier]) longest = (counts[carrier] > longest) ? counts[carrier] : longest;
+    for (int round = 0; round < longest; round++) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (counts[carrier] > round) begin
+          send_packet(carrier);
+          if (first < 0) first = carrier;
+          else queued[carrier]++;
+          total++;
+          repeat (BURST_SPACING) @(posedge clk);
+        end
+      end
+    end
+
+    // Release, then every beat up to the last TLAST in consecutive clocks
+    model_burst_order(first, queued, burst_expected);
+    burst_seen.delete();
+    burst_open = 1'b1;
+    sink_mode  = SINK_TAKE;
+    wait (burst_seen.size() == total);
+    @(posedge clk);
+    burst_open = 1'b0;
+    sink_mode  = SINK_RANDOM;
+    if (burst_seen != burst_expected) begin
+      fail($sformatf("burst order %p, model %p", burst_seen, burst_expected));
+    end
+    if (burst_last_cycle - burst_first_cycle + 1 != longint'(total * PACKET_BYTES)) begin
+      fail($sformatf("burst of %0d packets took %0d clocks, model %0d", total,
+                     burst_last_cycle - burst_first_cycle + 1, total * PACKET_BYTES));
+    end
+    $display("burst of %0d packets in order %p, %0d clocks", total, burst_seen,
+             burst_last_cycle - burst_first_cycle + 1);
+    bursts_checked++;
+  endtask
 
   // ==========================================================================
   // Sink: random TREADY, carrier 0 stalled in long windows
   // ==========================================================================
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    axis_tready <= ($urandom_range(99) < TREADY_PERCENT);
+    case (sink_mode)
+      SINK_HOLD: axis_tready <= 1'b0;
+      SINK_TAKE: axis_tready <= 1'b1;
+      default:   axis_tready <= ($urandom_range(99) < TREADY_PERCENT);
+    endcase
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       if (carrier == STALLED) begin
         axis_carrier_ready[carrier] <= draining || ((cycle / 4000) % 3 == 2);
@@ -248,6 +370,13 @@ module svk_output_tb;
     if (!rst_n && axis_tvalid) fail("TVALID in reset");
     if (rst_n && axis_tvalid && !axis_tready) begin
       stall_seen = 1'b1;
+    end
+    if (rst_n && axis_tvalid && axis_tready && burst_open) begin
+      if (rx_count == 0 && burst_seen.size() == 0) burst_first_cycle = cycle;
+      if (axis_tlast) begin
+        burst_seen.push_back(int'(axis_tid));
+        burst_last_cycle = cycle;
+      end
     end
     if (rst_n && axis_tvalid && axis_tready) begin
       if (rx_count == 0) begin
@@ -337,6 +466,7 @@ module svk_output_tb;
     if (!restart_done) fail("restart never happened");
     if (!reset_done || !bus_busy_at_reset) fail("reset in mid-traffic never happened");
     if (!stall_seen) fail("TREADY never stalled a beat");
+    if (bursts_checked != 2) fail("bursts not run");
     if (failures != 0) $fatal(1, "%0d failures", failures);
     $display("TEST PASSED output");
     $finish;

@@ -7,24 +7,35 @@
 module svk_output_checker
   import svk_pkg::*;
 #(
-    parameter int unsigned NUM_CARRIERS = 16
+    parameter  int unsigned NUM_CARRIERS       = 16,
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
     // A checker looks at a few fields of each item
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         axis_tvalid,
-    input logic                         axis_tready,
-    input logic [             7:0]      axis_tdata,
-    input logic                         axis_tlast,
-    input logic [CARRIER_BITS-1:0]      axis_tid,
-    input logic                         axis_tuser,
-    input logic [NUM_CARRIERS-1:0]      output_regs_delivered,
-    input logic [NUM_CARRIERS-1:0]      output_regs_dropped,
-    input logic                         stream_push,
-    input logic                         stream_push_ready,
-    input logic [NUM_CARRIERS-1:0][1:0] used_slots,
-    input logic [NUM_CARRIERS-1:0][1:0] complete_slots
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      axis_tvalid,
+    input logic                                      axis_tready,
+    input logic             [                  7:0]  axis_tdata,
+    input logic                                      axis_tlast,
+    input logic             [CARRIER_BITS-1:0]       axis_tid,
+    input logic                                      axis_tuser,
+    input logic             [NUM_CARRIERS-1:0]       output_regs_delivered,
+    input logic             [NUM_CARRIERS-1:0]       output_regs_dropped,
+    input logic                                      stream_push,
+    input logic                                      stream_push_ready,
+    input logic             [NUM_CARRIERS-1:0][1:0]  used_slots,
+    input logic             [NUM_CARRIERS-1:0][1:0]  complete_slots,
+    input logic             [NUM_CARRIERS-1:0]       regs_restart,
+    input logic                                      input_write,
+    input logic                                      input_complete,
+    input logic             [CARRIER_INDEX_BITS-1:0] input_carrier,
+    input svk_packet_byte_t                          input_item,
+    input logic                                      send_start,
+    input logic             [CARRIER_INDEX_BITS-1:0] send_carrier,
+    input logic                                      send_handover,
+    input logic                                      bus_active,
+    input logic                                      drain_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -69,6 +80,75 @@ module svk_output_checker
   a_events_onehot :
   assert property ($onehot0(output_regs_delivered) && $onehot0(output_regs_dropped));
 
+  // Back-to-back sending: at most one packet drains behind the one being read
+  a_drain_behind_bus :
+  assert property (drain_active |-> bus_active);
+  a_handover_drain_free :
+  assert property (send_handover |-> !drain_active);
+
+  // ==========================================================================
+  // Byte order
+  // ==========================================================================
+  // Every stored packet is kept byte by byte at the index it was accepted at,
+  // counted here from its first byte. A send takes the carrier's oldest, and
+  // each beat must carry the byte of that index in the packet on the stream.
+  typedef logic [PACKET_BYTES-1:0][7:0] packet_t;
+  typedef logic [$clog2(PACKET_BYTES)-1:0] byte_index_t;
+
+  packet_t     assembling   [NUM_CARRIERS];
+  byte_index_t input_index  [NUM_CARRIERS];
+  packet_t     accepted     [NUM_CARRIERS][$];
+  packet_t     sending      [$];
+  byte_index_t beat_index;
+  byte_index_t item_index;
+  logic        beat_known;
+  logic [7:0]  beat_expected;
+
+  assign item_index = input_item.first ? '0 : input_index[input_carrier] + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        accepted[carrier].delete();
+      end
+      sending.delete();
+      beat_index <= '0;
+    end else begin
+      if (input_write) begin
+        input_index[input_carrier]             <= item_index;
+        assembling[input_carrier][item_index] <= input_item.data;
+      end
+      if (input_complete) begin
+        packet_t complete;
+        complete             = assembling[input_carrier];
+        complete[item_index] = input_item.data;
+        accepted[input_carrier].push_back(complete);
+      end
+      if (axis_tvalid && axis_tready) begin
+        beat_index <= axis_tlast ? '0 : beat_index + 1'b1;
+        if (axis_tlast && sending.size() != 0) begin
+          void'(sending.pop_front());
+        end
+      end
+      if (send_start && accepted[send_carrier].size() != 0) begin
+        sending.push_back(accepted[send_carrier].pop_front());
+      end
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (regs_restart[carrier]) begin
+          accepted[carrier].delete();
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    beat_known    = (sending.size() != 0);
+    beat_expected = beat_known ? sending[0][beat_index] : 8'h00;
+  end
+
+  a_byte_at_index :
+  assert property (axis_tvalid |-> beat_known && axis_tdata == beat_expected);
+
   // Observation for the unit testbench
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
@@ -94,5 +174,15 @@ bind svk_output svk_output_checker #(
     .stream_push          (read_inflight),
     .stream_push_ready    (stream_push_ready),
     .used_slots           (used_slots),
-    .complete_slots       (complete_slots)
+    .complete_slots       (complete_slots),
+    .regs_restart         (regs_restart),
+    .input_write          (input_write),
+    .input_complete       (input_complete),
+    .input_carrier        (carrier_in),
+    .input_item           (item_in),
+    .send_start           (send_start),
+    .send_carrier         (grant_carrier),
+    .send_handover        (send_handover),
+    .bus_active           (bus_active),
+    .drain_active         (drain_active)
 );

@@ -56,8 +56,9 @@ module svk_output_packet_checker
   // Packet order
   // ==========================================================================
   // Each stored packet leaves a signature of its flag and bytes in its
-  // carrier's queue. A send takes the oldest, and the packet on the stream
-  // must match it, so a lost, repeated, reordered or altered packet fails.
+  // carrier's queue. A send takes the oldest, and the packets on the stream
+  // must match the sends in order, so a lost, repeated, reordered or altered
+  // packet fails.
   typedef logic [31:0] signature_t;
 
   function automatic signature_t next_signature(input signature_t signature,
@@ -67,7 +68,7 @@ module svk_output_packet_checker
 
   signature_t                         stored_signature[NUM_CARRIERS];
   signature_t                         accepted        [NUM_CARRIERS][$];
-  signature_t                         expected;
+  signature_t                         expected        [$];
   signature_t                         sent_signature;
   signature_t                         sent_next;
   logic                               in_packet;
@@ -83,6 +84,7 @@ module svk_output_packet_checker
         accepted[lane].delete();
         accepted_count[lane] <= 0;
       end
+      expected.delete();
       in_packet       <= 1'b0;
       send_unaccepted <= 1'b0;
     end else begin
@@ -100,7 +102,7 @@ module svk_output_packet_checker
         if (accepted[send_carrier].size() == 0) begin
           send_unaccepted <= 1'b1;
         end else begin
-          expected <= accepted[send_carrier].pop_front();
+          expected.push_back(accepted[send_carrier].pop_front());
         end
       end
       for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
@@ -112,6 +114,9 @@ module svk_output_packet_checker
       if (axis_tvalid && axis_tready) begin
         in_packet      <= !axis_tlast;
         sent_signature <= sent_next;
+        if (axis_tlast && expected.size() != 0) begin
+          void'(expected.pop_front());
+        end
       end
     end
   end
@@ -120,7 +125,8 @@ module svk_output_packet_checker
   assert property (!send_unaccepted);
 
   a_packet_in_order :
-  assert property (axis_tvalid && axis_tready && axis_tlast |-> sent_next == expected);
+  assert property (axis_tvalid && axis_tready && axis_tlast |->
+      expected.size() != 0 && sent_next == expected[0]);
 
   for (genvar lane = 0; lane < NUM_CARRIERS; lane++) begin : g_lane
     a_accepted_in_slots :

@@ -43,10 +43,14 @@ module svk_output
   typedef logic [INDEX_BITS-1:0] byte_index_t;
 
   typedef struct packed {
-    logic [7:0]              data;
     logic                    last;
     logic [CARRIER_BITS-1:0] id;
     logic                    user;
+  } svk_output_tag_t;
+
+  typedef struct packed {
+    logic [7:0]      data;
+    svk_output_tag_t tag;
   } svk_output_beat_t;
 
   function automatic logic [BUFFER_ADDRESS_BITS-1:0] buffer_address(
@@ -149,15 +153,24 @@ module svk_output
   logic                                     bus_uncorrectable;
   byte_index_t                              read_index;
   logic                                     reads_done;
+  logic                                     read_last;
   logic                                     read_inflight;
-  logic                                     read_last_inflight;
+  svk_output_tag_t                          read_tag_inflight;
   carrier_index_t                           last_grant;
+
+  logic                                     drain_active;
+  carrier_index_t                           drain_carrier;
+  svk_epoch_t                               drain_epoch;
 
   logic             [     NUM_CARRIERS-1:0] candidates;
   logic                                     grant_valid;
   carrier_index_t                           grant_carrier;
   logic                                     send_start;
+  logic                                     send_handover;
   logic                                     send_end;
+  logic                                     bus_end;
+  logic                                     drain_end;
+  carrier_index_t                           end_carrier;
 
   // Read credits keep the stream buffer from overflowing, which the checker watches
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,8 +205,16 @@ module svk_output
     end
   end
 
-  assign send_start = !bus_active && grant_valid;
+  // A packet is granted as soon as the one on the bus has its last byte read,
+  // so its beats follow in the stream buffer without an idle clock. The older
+  // packet then moves to the drain registers until its TLAST is taken.
+  assign read_last = buffer_read && (read_index == INDEX_BITS'(LAST_INDEX));
+  assign send_start = grant_valid && (!bus_active || reads_done || read_last);
   assign send_end = axis_tvalid && axis_tready && axis_tlast;
+  assign drain_end = send_end && drain_active;
+  assign bus_end = send_end && !drain_active;
+  assign send_handover = send_start && bus_active && !bus_end;
+  assign end_carrier = drain_active ? drain_carrier : bus_carrier;
   assign buffer_read = bus_active && !reads_done &&
                        ((STREAM_LEVEL_BITS + 1)'(stream_level) + read_inflight <
                         (STREAM_LEVEL_BITS + 1)'(STREAM_DEPTH));
@@ -205,17 +226,23 @@ module svk_output
       reads_done    <= 1'b0;
       read_inflight <= 1'b0;
       last_grant    <= '0;
+      drain_active  <= 1'b0;
     end else begin
       read_inflight <= buffer_read;
+      if (read_last) begin
+        reads_done <= 1'b1;
+      end
       if (send_start) begin
         bus_active <= 1'b1;
         reads_done <= 1'b0;
         last_grant <= grant_carrier;
-      end else if (send_end) begin
+      end else if (bus_end) begin
         bus_active <= 1'b0;
       end
-      if (buffer_read && read_index == INDEX_BITS'(LAST_INDEX)) begin
-        reads_done <= 1'b1;
+      if (send_handover) begin
+        drain_active <= 1'b1;
+      end else if (drain_end) begin
+        drain_active <= 1'b0;
       end
     end
   end
@@ -230,8 +257,14 @@ module svk_output
     end else if (buffer_read) begin
       read_index <= read_index + 1'b1;
     end
+    if (send_handover) begin
+      drain_carrier <= bus_carrier;
+      drain_epoch   <= bus_epoch;
+    end
     if (buffer_read) begin
-      read_last_inflight <= (read_index == INDEX_BITS'(LAST_INDEX));
+      read_tag_inflight.last <= (read_index == INDEX_BITS'(LAST_INDEX));
+      read_tag_inflight.id   <= CARRIER_BITS'(bus_carrier);
+      read_tag_inflight.user <= bus_uncorrectable;
     end
   end
 
@@ -254,7 +287,7 @@ module svk_output
         count_t complete_next;
         here          = (carrier_in == carrier_index_t'(carrier));
         starts        = send_start && (grant_carrier == carrier_index_t'(carrier));
-        ends          = send_end && (bus_carrier == carrier_index_t'(carrier));
+        ends          = send_end && (end_carrier == carrier_index_t'(carrier));
         used_next     = used_slots[carrier];
         complete_next = complete_slots[carrier];
         if (here && input_new_slot) begin
@@ -275,13 +308,15 @@ module svk_output
           write_active[carrier] <= !input_complete;
         end
 
-        // Restart keeps only the packet on the bus
+        // Restart keeps only the packets on the bus
         if (regs_restart[carrier]) begin
           write_active[carrier] <= 1'b0;
           tail_slot[carrier]    <= head_slot[carrier];
           complete_next = '0;
-          used_next             = (bus_active && bus_carrier == carrier_index_t'(carrier) &&
-                                   !ends) ? COUNT_BITS'(1) : '0;
+          used_next = COUNT_BITS'(bus_active && bus_carrier == carrier_index_t'(carrier) &&
+                                  !bus_end) +
+                      COUNT_BITS'(drain_active && drain_carrier == carrier_index_t'(carrier) &&
+                                  !drain_end);
         end
         used_slots[carrier]     <= used_next;
         complete_slots[carrier] <= complete_next;
@@ -304,9 +339,7 @@ module svk_output
   // ==========================================================================
   always_comb begin
     stream_push_beat.data = buffer_read_data;
-    stream_push_beat.last = read_last_inflight;
-    stream_push_beat.id   = CARRIER_BITS'(bus_carrier);
-    stream_push_beat.user = bus_uncorrectable;
+    stream_push_beat.tag  = read_tag_inflight;
   end
 
   svk_fifo #(
@@ -327,9 +360,9 @@ module svk_output
 
   assign axis_tvalid = stream_pop_valid;
   assign axis_tdata  = stream_pop_beat.data;
-  assign axis_tlast  = stream_pop_beat.last;
-  assign axis_tid    = stream_pop_beat.id;
-  assign axis_tuser  = stream_pop_beat.user;
+  assign axis_tlast  = stream_pop_beat.tag.last;
+  assign axis_tid    = stream_pop_beat.tag.id;
+  assign axis_tuser  = stream_pop_beat.tag.user;
 
   // ==========================================================================
   // Events and idle
@@ -339,13 +372,16 @@ module svk_output
     output_regs_dropped   = '0;
     output_regs_idle      = '1;
     if (send_end) begin
-      output_regs_delivered[bus_carrier] = 1'b1;
+      output_regs_delivered[end_carrier] = 1'b1;
     end
     if (input_drop_full) begin
       output_regs_dropped[carrier_in] = 1'b1;
     end
     if (bus_active && bus_epoch != regs_state[bus_carrier].epoch) begin
       output_regs_idle[bus_carrier] = 1'b0;
+    end
+    if (drain_active && drain_epoch != regs_state[drain_carrier].epoch) begin
+      output_regs_idle[drain_carrier] = 1'b0;
     end
     if (valid_in && item_in.tag.epoch != regs_state[carrier_in].epoch) begin
       output_regs_idle[carrier_in] = 1'b0;
