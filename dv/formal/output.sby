@@ -1,5 +1,5 @@
 # ============================================================================
-# output.sby : output slot ownership and packet bookkeeping
+# output.sby : output slot ownership, packet bookkeeping and byte order
 # ============================================================================
 
 [options]

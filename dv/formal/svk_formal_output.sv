@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_formal_output.sv : output slot ownership and packet bookkeeping proofs
+// svk_formal_output.sv : output slot, packet and byte order proofs
 // ============================================================================
 
 module svk_formal_output
@@ -22,6 +22,8 @@ module svk_formal_output
   localparam int unsigned SLOTS = 2;
   localparam int unsigned CARRIER_BYTES = SLOTS * PACKET_BYTES;
   localparam int unsigned INDEX_BITS = $clog2(PACKET_BYTES);
+  localparam int unsigned LAST_INDEX = PACKET_BYTES - 1;
+  localparam int unsigned STREAM_DEPTH = 3;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
 
@@ -57,6 +59,15 @@ module svk_formal_output
   assign rs_carrier = rs_output_item.tag.carrier[CARRIER_INDEX_BITS-1:0];
   assign rs_current = rs_output_valid && regs_state[rs_carrier].enable &&
                       rs_output_item.tag.epoch == regs_state[rs_carrier].epoch;
+
+  // Position of the registered input item in its packet
+  position_t item_position;
+
+  always @(posedge clk) begin
+    if (rs_output_valid) begin
+      item_position <= position[rs_carrier];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,16 +145,30 @@ module svk_formal_output
   carrier_index_t input_carrier;
   carrier_index_t send_carrier;
   carrier_index_t end_carrier;
+  carrier_index_t bus_carrier;
   logic           input_slot;
   logic           send_slot;
   logic           end_slot;
+  logic           bus_slot;
+  logic           drain_slot;
+  logic           drain_uncorrectable;
+
+  // The unit keeps no slot for the draining packet, so it is recorded here
+  always @(posedge clk) begin
+    if (u_dut.send_handover) begin
+      drain_slot          <= u_dut.bus_slot;
+      drain_uncorrectable <= u_dut.bus_uncorrectable;
+    end
+  end
 
   assign input_carrier = u_dut.carrier_in;
   assign input_slot    = u_dut.input_slot;
   assign send_carrier  = u_dut.grant_carrier;
   assign send_slot     = u_dut.head_slot[send_carrier];
-  assign end_carrier   = u_dut.bus_carrier;
-  assign end_slot      = u_dut.bus_slot;
+  assign bus_carrier   = u_dut.bus_carrier;
+  assign bus_slot      = u_dut.bus_slot;
+  assign end_carrier   = u_dut.drain_active ? u_dut.drain_carrier : bus_carrier;
+  assign end_slot      = u_dut.drain_active ? drain_slot : bus_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -180,16 +205,76 @@ module svk_formal_output
     end
   end
 
-  // Beats of the packet on the bus taken so far
+  // Beats taken of the packet at the head of the stream
   logic [INDEX_BITS:0] sent_beats;
 
   always @(posedge clk) begin
-    if (!rst_n || u_dut.send_start) begin
+    if (!rst_n) begin
       sent_beats <= '0;
     end else if (u_dut.axis_tvalid && axis_tready) begin
-      sent_beats <= sent_beats + 1'b1;
+      sent_beats <= u_dut.axis_tlast ? '0 : sent_beats + 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Byte order
+  // ==========================================================================
+  // One byte index is tracked, chosen freely. The byte accepted at that
+  // position of each stored packet is kept per slot, and the beat of that
+  // index must carry it when the slot's packet is sent.
+  logic [INDEX_BITS-1:0]                   tracked_index;
+  logic [NUM_CARRIERS-1:0][SLOTS-1:0][7:0] tracked_byte;
+
+  // A flop that only holds itself starts at any value and keeps it
+  always @(posedge clk) begin
+    tracked_index <= tracked_index;
+  end
+
+  always_comb begin
+    assume (tracked_index < INDEX_BITS'(PACKET_BYTES));
+  end
+
+  always @(posedge clk) begin
+    if (u_dut.input_write && item_position == position_t'(tracked_index)) begin
+      tracked_byte[input_carrier][input_slot] <= u_dut.item_in.data;
+    end
+  end
+
+  localparam int unsigned ADDRESS_BITS = $clog2(NUM_CARRIERS * SLOTS * PACKET_BYTES);
+  localparam int unsigned BEAT_BITS = 8 + CARRIER_BITS + 2;
+
+  function automatic logic [7:0] stored_byte(input carrier_index_t carrier, input logic slot);
+    logic [ADDRESS_BITS-1:0] address;
+    address = ADDRESS_BITS'(({carrier, slot} * PACKET_BYTES) + tracked_index);
+    return u_dut.u_packet_buffer.g_flop.memory[address];
+  endfunction
+
+  // Packet at the head of the stream, draining or being read
+  carrier_index_t stream_carrier;
+  logic           stream_slot;
+  logic           stream_uncorrectable;
+
+  assign stream_carrier       = end_carrier;
+  assign stream_slot          = end_slot;
+  assign stream_uncorrectable = u_dut.drain_active ? drain_uncorrectable : u_dut.bus_uncorrectable;
+
+  // A beat some places behind the head belongs to the next packet once the
+  // count passes index 187
+  function automatic logic beat_is_tracked(input int unsigned behind);
+    int unsigned index;
+    index = int'(sent_beats) + behind;
+    if (index > LAST_INDEX) begin
+      index = index - PACKET_BYTES;
+    end
+    return index == int'(tracked_index);
+  endfunction
+
+  function automatic logic [7:0] beat_expected(input int unsigned behind);
+    if (int'(sent_beats) + behind > LAST_INDEX) begin
+      return tracked_byte[bus_carrier][bus_slot];
+    end
+    return tracked_byte[stream_carrier][stream_slot];
+  endfunction
 
   // ==========================================================================
   // Properties
@@ -221,8 +306,8 @@ module svk_formal_output
                 (int'(input_carrier) + 1) * CARRIER_BYTES);
       end
       if (u_dut.buffer_read) begin
-        assert (int'(u_dut.buffer_read_address) >= int'(end_carrier) * CARRIER_BYTES &&
-                int'(u_dut.buffer_read_address) < (int'(end_carrier) + 1) * CARRIER_BYTES);
+        assert (int'(u_dut.buffer_read_address) >= int'(bus_carrier) * CARRIER_BYTES &&
+                int'(u_dut.buffer_read_address) < (int'(bus_carrier) + 1) * CARRIER_BYTES);
       end
 
       // A new packet never overwrites a stored one, and a continued packet
@@ -244,25 +329,57 @@ module svk_formal_output
         assert (slot_state[end_carrier][end_slot] == SLOT_SENDING);
       end
 
-      // Read side: every beat read is in the beat buffer, in flight or sent,
-      // and only the beat of index 187 carries TLAST
+      // Read side: every beat read is in the beat buffer, in flight or
+      // sent. A draining packet holds its last beats ahead of the first
+      // beats of the packet being read.
       if (!u_dut.bus_active) begin
-        assert (u_dut.u_stream.level == '0 && !u_dut.read_inflight);
-      end else begin
+        assert (u_dut.u_stream.level == '0 && !u_dut.read_inflight && !u_dut.drain_active);
+        assert (sent_beats == '0);
+      end else if (!u_dut.drain_active) begin
         assert ((u_dut.reads_done ? (INDEX_BITS + 1)'(PACKET_BYTES) :
                                     (INDEX_BITS + 1)'(u_dut.read_index)) ==
                 sent_beats + (INDEX_BITS + 1)'(u_dut.u_stream.level) +
                 (INDEX_BITS + 1)'(u_dut.read_inflight));
+      end else begin
+        assert (!u_dut.reads_done);
+        assert ((INDEX_BITS + 1)'(PACKET_BYTES) - sent_beats + (INDEX_BITS + 1)'(u_dut.read_index) ==
+                (INDEX_BITS + 1)'(u_dut.u_stream.level) + (INDEX_BITS + 1)'(u_dut.read_inflight));
+      end
+      if (u_dut.bus_active) begin
         assert (u_dut.read_index < INDEX_BITS'(PACKET_BYTES) || u_dut.reads_done);
-        if (u_dut.read_inflight) begin
-          assert (u_dut.read_last_inflight ==
-                  (sent_beats + (INDEX_BITS + 1)'(u_dut.u_stream.level) ==
-                   (INDEX_BITS + 1)'(PACKET_BYTES - 1)));
+      end
+      assert (sent_beats < (INDEX_BITS + 1)'(PACKET_BYTES));
+
+      // Tags of the beats read: only index 187 carries TLAST, and TID and
+      // TUSER are those of the beat's packet
+      if (u_dut.read_inflight) begin
+        assert (u_dut.read_tag_inflight.last ==
+                (int'(sent_beats) + int'(u_dut.u_stream.level) == LAST_INDEX));
+        if (int'(sent_beats) + int'(u_dut.u_stream.level) > LAST_INDEX) begin
+          assert (u_dut.read_tag_inflight.id == CARRIER_BITS'(bus_carrier) &&
+                  u_dut.read_tag_inflight.user == u_dut.bus_uncorrectable);
+        end else begin
+          assert (u_dut.read_tag_inflight.id == CARRIER_BITS'(stream_carrier) &&
+                  u_dut.read_tag_inflight.user == stream_uncorrectable);
         end
-        for (int entry = 0; entry < 3; entry++) begin
-          if (entry < int'(u_dut.u_stream.level)) begin
-            assert (u_dut.u_stream.storage[(int'(u_dut.u_stream.read_pointer) + entry) % 3][CARRIER_BITS+1] ==
-                    (sent_beats + (INDEX_BITS + 1)'(entry) == (INDEX_BITS + 1)'(PACKET_BYTES - 1)));
+        if (beat_is_tracked(int'(u_dut.u_stream.level))) begin
+          assert (u_dut.buffer_read_data == beat_expected(int'(u_dut.u_stream.level)));
+        end
+      end
+      for (int entry = 0; entry < STREAM_DEPTH; entry++) begin
+        if (entry < int'(u_dut.u_stream.level)) begin
+          logic [BEAT_BITS-1:0] beat;
+          beat = u_dut.u_stream.storage[(int'(u_dut.u_stream.read_pointer) + entry) % STREAM_DEPTH];
+          assert (beat[CARRIER_BITS+1] == (int'(sent_beats) + entry == LAST_INDEX));
+          if (int'(sent_beats) + entry > LAST_INDEX) begin
+            assert (beat[CARRIER_BITS:1] == CARRIER_BITS'(bus_carrier) &&
+                    beat[0] == u_dut.bus_uncorrectable);
+          end else begin
+            assert (beat[CARRIER_BITS:1] == CARRIER_BITS'(stream_carrier) &&
+                    beat[0] == stream_uncorrectable);
+          end
+          if (beat_is_tracked(entry)) begin
+            assert (beat[CARRIER_BITS+9:CARRIER_BITS+2] == beat_expected(entry));
           end
         end
       end
@@ -270,19 +387,47 @@ module svk_formal_output
               u_dut.u_stream.write_pointer <= 2'd2);
       assert ((u_dut.u_stream.read_pointer + u_dut.u_stream.level) % 3 == u_dut.u_stream.write_pointer);
 
-      // The unit's counters agree with the slots
-      assert (sending_count == 3'(u_dut.bus_active));
-      if (u_dut.bus_active) begin
-        assert (slot_state[end_carrier][end_slot] == SLOT_SENDING);
+      // Byte order: the beat at the tracked index carries the byte accepted
+      // at that index of the packet on the stream
+      if (u_dut.axis_tvalid && sent_beats == (INDEX_BITS + 1)'(tracked_index)) begin
+        assert (u_dut.axis_tdata == tracked_byte[stream_carrier][stream_slot]);
       end
-      // Slot pointers: the head follows the packet on the bus, the tail
+
+      // Every stored byte at the tracked index stays in its slot until sent
+      for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot_state[lane][slot] == SLOT_COMPLETE || slot_state[lane][slot] == SLOT_SENDING ||
+              (slot_state[lane][slot] == SLOT_WRITING &&
+               u_dut.write_index[lane] >= tracked_index)) begin
+            assert (stored_byte(carrier_index_t'(lane), slot[0]) == tracked_byte[lane][slot]);
+          end
+        end
+      end
+      if (u_dut.input_write) begin
+        assert (position_t'(u_dut.input_index) == item_position);
+      end
+
+      // The unit's counters agree with the slots
+      assert (sending_count == 3'(u_dut.bus_active) + 3'(u_dut.drain_active));
+      if (u_dut.bus_active) begin
+        assert (slot_state[bus_carrier][bus_slot] == SLOT_SENDING);
+      end
+      if (u_dut.drain_active) begin
+        assert (slot_state[u_dut.drain_carrier][drain_slot] == SLOT_SENDING);
+        assert (u_dut.drain_carrier != bus_carrier || drain_slot != bus_slot);
+      end
+      // Slot pointers: the head follows the packets on the bus, the tail
       // follows the newest stored packet
       if (u_dut.bus_active) begin
-        assert (u_dut.head_slot[end_carrier] != end_slot);
+        assert (u_dut.head_slot[bus_carrier] != bus_slot);
+      end
+      if (u_dut.drain_active && u_dut.drain_carrier != bus_carrier) begin
+        assert (u_dut.head_slot[u_dut.drain_carrier] != drain_slot);
       end
       for (int lane = 0; lane < NUM_CARRIERS; lane++) begin
         logic [1:0] stored;
-        stored = used_count[lane] - 2'(u_dut.bus_active && int'(end_carrier) == lane);
+        stored = used_count[lane] - 2'(u_dut.bus_active && int'(bus_carrier) == lane) -
+                 2'(u_dut.drain_active && int'(u_dut.drain_carrier) == lane);
         assert ((stored == 2'd1) == (u_dut.tail_slot[lane] != u_dut.head_slot[lane]));
         if (u_dut.write_active[lane]) begin
           assert (u_dut.write_slot[lane] != u_dut.tail_slot[lane]);
