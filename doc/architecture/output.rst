@@ -2,7 +2,7 @@ Output stage
 ------------
 
 The output stage has a write side that stores packets in per-carrier slots
-and a read side that sends one packet at a time on AXI4-Stream. Both sides
+and a read side that sends them on AXI4-Stream. Both sides
 work on one packet buffer, ``svk_ram_1r1w`` of NUM_CARRIERS x 2 x 188 bytes,
 where slot s of carrier c starts at (2c + s) x 188.
 
@@ -18,16 +18,29 @@ in one process, so they can meet in any combination.
 2. Read side
 ~~~~~~~~~~~~
 
-The round-robin arbiter picks a carrier when the bus is idle. Reads then
-issue one per clock into a three-entry beat buffer (``svk_fifo``) with a
-credit check that counts the read in flight, which sustains one beat per
-clock under continuous TREADY. The beat buffer output drives the AXI4-Stream
-signals, so a presented beat stays stable. The slot is freed when the beat
-with TLAST is taken.
+The round-robin arbiter picks a carrier when the bus is idle, when the
+packet on the bus has issued all of its reads, or in the clock of its last
+read. Reads then issue one per clock into a three-entry beat buffer
+(``svk_fifo``) with a credit check that counts the read in flight, which
+sustains one beat per clock under continuous TREADY. Each read carries the
+TLAST, TID and TUSER of its own packet into the beat buffer, because the
+bus registers move on to the next packet before the last beats leave. The
+beat buffer output drives the AXI4-Stream signals, so a presented beat
+stays stable.
+
+A grant made while a packet still has beats to send hands that packet to
+the drain registers (carrier and epoch), and the bus registers take the new
+packet. At most one packet drains, because the new packet cannot read its
+third byte before the older one's TLAST has left the three-entry buffer. A
+slot is freed when the beat with TLAST of its packet is taken, and the
+drained packet ends before the packet on the bus. The clock of the last
+read reaches the grant through the credit check, a path of a few gates
+from flops beside the arbiter's own input path.
 
 3. Restart
 ~~~~~~~~~~
 
 A restart sets the carrier's tail pointer to its head pointer and its
-counters to the packet on the bus, if any. The bus packet keeps its slot
-until TLAST, then the slot returns to the free pool.
+counters to its packets in the bus and drain registers, if any. Each of
+these keeps its slot until its TLAST, then the slot returns to the free
+pool.

@@ -29,12 +29,22 @@ Items of a disabled carrier or of an earlier epoch are discarded.
 
 A carrier is eligible when it has a complete packet, is enabled and has its
 ``axis_carrier_ready`` bit high. The bit means that the sink of that carrier
-can take a whole packet, and it is sampled only when a packet starts. When no
-packet is on the bus, the arbiter grants the first eligible carrier after
-the carrier granted last, in increasing carrier number, wrapping at
-NUM_CARRIERS. The granted carrier's oldest complete packet is then sent
-whole. A carrier's packets are sent in arrival order. At least three clocks
-separate the last beat of one packet from the first beat of the next.
+can take a whole packet, and it is sampled only when the packet is granted.
+The arbiter grants the first eligible carrier after the carrier granted last,
+in increasing carrier number, wrapping at NUM_CARRIERS. The granted carrier's
+oldest complete packet is then sent whole. A carrier's packets are sent in
+arrival order.
+
+A grant is made when no packet is on the bus, or once every byte of the
+packet on the bus has been read from the packet buffer, which is at the
+earliest in the clock of its last read. A packet granted in that clock
+follows the TLAST beat of the one before without an idle clock, so packets
+that are ready together leave at one beat per clock while TREADY is high.
+This holds for packets of different carriers and for two packets of one
+carrier. A packet granted while no packet is on the bus presents its first
+beat three clocks after the grant. A packet granted behind another presents
+it once the beats ahead of it are taken, so a low TREADY can hold it for
+longer after its ``axis_carrier_ready`` bit was sampled.
 
 4. AXI4-Stream
 ~~~~~~~~~~~~~~
@@ -65,8 +75,8 @@ TLAST is taken.
 ~~~~~~~~~~~~~~~~~~~~
 
 A restart of carrier c discards its partial packet and every stored packet
-of c that has not started. A packet of c already on the bus is sent to the
-end. ``output_regs_idle[c]`` is low while that packet, or any item of an
-earlier epoch of c, is held. A reset empties every slot, ends the packet on
+of c that has not been granted. Packets of c already granted are sent to
+the end. ``output_regs_idle[c]`` is low while such a packet, or any item of
+an earlier epoch of c, is held. A reset empties every slot, ends the packet on
 the bus without its remaining beats, and holds ``axis_tvalid`` low. A packet
 whose byte 0 arrives in the first clock after reset is stored normally.
