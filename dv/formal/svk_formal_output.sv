@@ -222,7 +222,7 @@ module svk_formal_output
   // One byte index is tracked, chosen freely. The byte accepted at that
   // position of each stored packet is kept per slot, and the beat of that
   // index must carry it when the slot's packet is sent.
-  logic [INDEX_BITS-1:0]                   tracked_index;
+  logic [  INDEX_BITS-1:0]                 tracked_index;
   logic [NUM_CARRIERS-1:0][SLOTS-1:0][7:0] tracked_byte;
 
   // A flop that only holds itself starts at any value and keeps it

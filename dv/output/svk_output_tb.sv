@@ -238,8 +238,8 @@ module svk_output_tb;
   // the release, so the model orders the rest by round robin from its carrier.
   sink_mode_e sink_mode = SINK_RANDOM;
   bit         burst_open = 1'b0;
-  int         burst_expected[$];
-  int         burst_seen[$];
+  int         burst_expected          [$];
+  int         burst_seen              [$];
   longint     burst_first_cycle;
   longint     burst_last_cycle;
   int         bursts_checked = 0;
@@ -271,10 +271,10 @@ module svk_output_tb;
     int first;
     int total;
     int longest;
-    first   = -1;
-    total   = 0;
+    first = -1;
+    total = 0;
     longest = 0;
-    queued  = '{default: 0};
+    queued = '{default: 0};
     sink_mode = SINK_HOLD;
     repeat (2) @(posedge clk);
 
@@ -305,8 +305,12 @@ module svk_output_tb;
       fail($sformatf("burst order %p, model %p", burst_seen, burst_expected));
     end
     if (burst_last_cycle - burst_first_cycle + 1 != longint'(total * PACKET_BYTES)) begin
-      fail($sformatf("burst of %0d packets took %0d clocks, model %0d", total,
-                     burst_last_cycle - burst_first_cycle + 1, total * PACKET_BYTES));
+      fail($sformatf(
+           "burst of %0d packets took %0d clocks, model %0d",
+           total,
+           burst_last_cycle - burst_first_cycle + 1,
+           total * PACKET_BYTES
+           ));
     end
     $display("burst of %0d packets in order %p, %0d clocks", total, burst_seen,
              burst_last_cycle - burst_first_cycle + 1);

@@ -12,30 +12,30 @@ module svk_output_checker
 ) (
     // A checker looks at a few fields of each item
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      axis_tvalid,
-    input logic                                      axis_tready,
-    input logic             [                  7:0]  axis_tdata,
-    input logic                                      axis_tlast,
-    input logic             [CARRIER_BITS-1:0]       axis_tid,
-    input logic                                      axis_tuser,
-    input logic             [NUM_CARRIERS-1:0]       output_regs_delivered,
-    input logic             [NUM_CARRIERS-1:0]       output_regs_dropped,
-    input logic                                      stream_push,
-    input logic                                      stream_push_ready,
-    input logic             [NUM_CARRIERS-1:0][1:0]  used_slots,
-    input logic             [NUM_CARRIERS-1:0][1:0]  complete_slots,
-    input logic             [NUM_CARRIERS-1:0]       regs_restart,
-    input logic                                      input_write,
-    input logic                                      input_complete,
-    input logic             [CARRIER_INDEX_BITS-1:0] input_carrier,
-    input svk_packet_byte_t                          input_item,
-    input logic                                      send_start,
-    input logic             [CARRIER_INDEX_BITS-1:0] send_carrier,
-    input logic                                      send_handover,
-    input logic                                      bus_active,
-    input logic                                      drain_active
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           axis_tvalid,
+    input logic                                           axis_tready,
+    input logic             [                   7:0]      axis_tdata,
+    input logic                                           axis_tlast,
+    input logic             [      CARRIER_BITS-1:0]      axis_tid,
+    input logic                                           axis_tuser,
+    input logic             [      NUM_CARRIERS-1:0]      output_regs_delivered,
+    input logic             [      NUM_CARRIERS-1:0]      output_regs_dropped,
+    input logic                                           stream_push,
+    input logic                                           stream_push_ready,
+    input logic             [      NUM_CARRIERS-1:0][1:0] used_slots,
+    input logic             [      NUM_CARRIERS-1:0][1:0] complete_slots,
+    input logic             [      NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                           input_write,
+    input logic                                           input_complete,
+    input logic             [CARRIER_INDEX_BITS-1:0]      input_carrier,
+    input svk_packet_byte_t                               input_item,
+    input logic                                           send_start,
+    input logic             [CARRIER_INDEX_BITS-1:0]      send_carrier,
+    input logic                                           send_handover,
+    input logic                                           bus_active,
+    input logic                                           drain_active
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -95,14 +95,14 @@ module svk_output_checker
   typedef logic [PACKET_BYTES-1:0][7:0] packet_t;
   typedef logic [$clog2(PACKET_BYTES)-1:0] byte_index_t;
 
-  packet_t     assembling   [NUM_CARRIERS];
-  byte_index_t input_index  [NUM_CARRIERS];
-  packet_t     accepted     [NUM_CARRIERS][$];
-  packet_t     sending      [$];
-  byte_index_t beat_index;
-  byte_index_t item_index;
-  logic        beat_known;
-  logic [7:0]  beat_expected;
+  packet_t           assembling    [NUM_CARRIERS];
+  byte_index_t       input_index   [NUM_CARRIERS];
+  packet_t           accepted      [NUM_CARRIERS] [$];
+  packet_t           sending       [           $];
+  byte_index_t       beat_index;
+  byte_index_t       item_index;
+  logic              beat_known;
+  logic        [7:0] beat_expected;
 
   assign item_index = input_item.first ? '0 : input_index[input_carrier] + 1'b1;
 
@@ -115,7 +115,7 @@ module svk_output_checker
       beat_index <= '0;
     end else begin
       if (input_write) begin
-        input_index[input_carrier]             <= item_index;
+        input_index[input_carrier]            <= item_index;
         assembling[input_carrier][item_index] <= input_item.data;
       end
       if (input_complete) begin
