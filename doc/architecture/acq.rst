@@ -13,8 +13,11 @@ advances only while a pass runs.
 1. Job control
 ~~~~~~~~~~~~~~
 
-The pending vector, the round-robin grant and the job registers (tag, P, K)
-sit in ``svk_acq``. The grant is a pair of priority encoders, one over the
+The request OR, the pending and preloading vectors, the round-robin grant and
+the job registers (tag, P, K) sit in ``svk_acq``. A request is taken into the
+pending vector only when its carrier has no bit set in the pending vector, the
+job tag or the preloading vector. The result of a job sets the carrier's
+preloading bit, and ``carrier_acq_preloaded`` clears it. The grant is a pair of priority encoders, one over the
 pending carriers above the last one served and one over all of them. The
 abort compares the run state of the carrier in service with the job tag in
 the same clock and resets the control state of the collection and the pass.

@@ -23,7 +23,7 @@ lists them.
    * - svk_carrier_context
      - Front and back context RAMs and their valid flops
    * - svk_carrier_estimator
-     - Lock detector, lock timer, MER and noise windows, status outputs
+     - Lock state machine, lock detector, lock timer, MER and noise windows, status outputs
    * - svk_carrier_rotator, svk_carrier_sine
      - Derotation by the table sine and cosine
    * - svk_carrier_soft, svk_carrier_reciprocal
@@ -44,7 +44,7 @@ The table lists the stages.
    * - C0
      - Issue (carrier not busy, output credit); front context RAM read; capture a pending preload
    * - C1
-     - Front context (phase, frequency, gain, held) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
+     - Front context (phase, frequency, gain) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
    * - C2
      - Complex multiply of both interpolants; back context RAM read
    * - C3
@@ -52,7 +52,7 @@ The table lists the stages.
    * - C4
      - Loop gain products, error and signal powers, OQPSK Gardner products
    * - C5
-     - NCO and frequency update, AGC update, MER and lock windows, lock timer, lock flop and status outputs; soft products
+     - Lock state read, NCO and frequency update, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
    * - C6
      - Context write-back; soft quantization into the output queue; timing error out
    * - R1 to R4
@@ -76,11 +76,11 @@ must be carried through the pipeline.
      - Read
      - Write
    * - Front context
-     - 16 x 89 bits (phase, frequency, gain, held)
+     - 16 x 88 bits (phase, frequency, gain)
      - C0
      - C6
    * - Back context
-     - 16 x 234 bits (lock and MER sums and counts, lock timer, OQPSK history)
+     - 16 x 233 bits (lock and MER sums and counts, lock timer, OQPSK history)
      - C2
      - C6
    * - Preload
@@ -91,6 +91,14 @@ must be carried through the pipeline.
      - 16 x 21 bits, flops
      - C5
      - R4
+   * - Lock state
+     - 16 x 2 bits, flops
+     - C5
+     - end of C5
+   * - Decoding
+     - 16 x 1 bit, flops
+     - C5
+     - every clock
 
 Both RAMs go through svk_ram_1r1w with read-during-write bypass and share one
 valid flop per carrier, because they are always written together. The front
@@ -102,17 +110,27 @@ flop, and an invalid read returns the start values.
 3. Events and status
 ~~~~~~~~~~~~~~~~~~~~
 
-The lock flop, the lock-loss and acquisition-request pulses and the MER and
-noise outputs are written at the end of C5, in the same edge that registers the
-OQPSK timing error. Timing recovery therefore sees the lock state after a
-symbol together with that symbol's error. Every write checks the item's epoch
-against ``regs_state``.
+The lock state, the lock-loss, acquisition-request and preload pulses and the
+MER and noise outputs are written at the end of C5, in the same edge that
+registers the OQPSK timing error. Timing recovery therefore sees the lock
+state after a symbol together with that symbol's error. Every write checks the
+item's epoch against ``regs_state``.
 
-The lock timer is a 24-bit count and an armed flag in the back context. A
-preload arms it at C3, and at C5 an armed count is compared with
-carrier_lock_timeout followed by eight zero bits, so no multiplier or divider
-is needed. An expiry sets held in the front context written at C6, exactly as a
-lock loss does.
+The lock state of a carrier lives in flops and not in the context, because
+``carrier_regs_lock`` and ``carrier_timing_lock`` decode it for every carrier
+in every clock. A symbol reads it at C5 through a 16 to 1 multiplexer, with a
+preload at C5 read as pull-in. The previous symbol of the carrier wrote it at
+least six clocks earlier, so no forwarding is needed. The loop-closed signal of
+the NCO update comes from the same read. The resolver and framer locks are
+registered at the input, ANDed, so that no path runs through the unit from its
+inputs to ``carrier_timing_lock``.
+
+The lock timer is a 24-bit count in the back context. A preload clears it at
+C3, and at C5 the count plus one is compared with carrier_lock_timeout
+followed by eight zero bits, so no multiplier or divider is needed. The count
+is written back as zero unless the carrier is in pull-in and not decoding. An
+expiry and a loss of lock without decoding write the acquire state, which
+holds the loop from the next symbol on.
 
 4. Output queue and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~

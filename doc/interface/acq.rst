@@ -31,12 +31,17 @@ The unit has the ports below. All are synchronous to ``clk``.
    * - ``regs_restart[c]``
      - in
      - One-clock restart pulse of carrier c
-   * - ``acq_request[c]``
+   * - ``regs_acq_request[c]``, ``carrier_acq_request[c]``, ``resolver_acq_request[c]``
      - in
-     - One-clock acquisition request for carrier c
-   * - ``timing_acq_valid``, ``timing_acq_item``
+     - One-clock acquisition requests for carrier c from the registers,
+       carrier recovery and the resolver
+   * - ``carrier_acq_preloaded[c]``
      - in
-     - Transfer of one interpolant item of any carrier (tag, mid, on-time)
+     - One-clock pulse when carrier recovery has applied a preload of carrier c
+   * - ``timing_carrier_valid``, ``_ready``, ``_item``
+     - in
+     - Interpolant stream from timing recovery to carrier recovery (tag, mid,
+       on-time). An item is transferred when valid and ready are both high
    * - ``acq_carrier_valid``, ``acq_carrier_item``
      - out
      - One-clock preload to carrier recovery, tag {carrier, epoch of the job}
@@ -80,12 +85,23 @@ restart, which ends the job.
 3. Requests and scheduling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine keeps one pending bit per carrier. The bit of carrier c is set in
-the clock after ``acq_request[c]`` or ``regs_restart[c]`` is high while
-``regs_state[c].enable`` is high, and cleared when carrier c is disabled or
-its job starts. A request for the carrier in service is absorbed by the
-running job, so repeated requests and a restart that comes with a request
-give one job.
+A carrier has at most one acquisition request outstanding. Its request is
+pending until its job starts, in service while the job runs, and preloading
+from the clock of its result until ``carrier_acq_preloaded[c]``. The three
+request inputs are ORed. A request of carrier c in a clock where it is
+pending, in service or preloading is merged into the outstanding one, and is
+not counted or answered again. Such requests come from symbols decided before
+the preload took effect, for example a resolver timeout or a loss of lock from
+a symbol still in flight when the result arrives. A request in the clock of
+``carrier_acq_preloaded[c]`` is merged too.
+
+The pending bit of carrier c is set in the clock after a request that is not
+merged, or after ``regs_restart[c]``, while ``regs_state[c].enable`` is high.
+It is cleared when carrier c is disabled or its job starts. The preloading bit
+is high from the clock of the result and cleared in the clock after
+``carrier_acq_preloaded[c]``, a restart of c or its disable. A restart with a
+request, and repeated requests, therefore give one job, and a restart while
+preloading gives a new job for the new epoch.
 
 A job starts in the first clock in which no job runs and a pending bit of an
 enabled carrier is set. The carrier served is the first pending one in
@@ -232,6 +248,12 @@ the make targets that run them.
        block exponents that differ between frames, one item at 30 times the
        level of the others, items of the carrier every third clock
      - expected jobs only, all within 0.4 bin
+   * - ``make test-acq_merge``
+     - requests from each source while a preload is outstanding (applied 600
+       clocks after its result), with items of the carrier streaming; a
+       request after the preload; a restart while preloading; all three
+       sources in one clock
+     - exactly four jobs started and four results, each equal to the model
    * - ``make test-acq_random``
      - three carriers streaming, random requests, restarts, disables and a
        reset, then a last request of each carrier

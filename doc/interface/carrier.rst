@@ -39,6 +39,9 @@ The unit has the ports below. All are synchronous to ``clk``.
    * - ``acq_carrier_valid``, ``_item``
      - in
      - Frequency preload (tag, phase increment per symbol, 32 bits), no ready
+   * - ``resolver_carrier_lock[c]``, ``framer_carrier_lock[c]``
+     - in
+     - Resolver lock and frame sync lock of carrier c. Both high means the carrier decodes
    * - ``carrier_timing_error_valid``, ``_item``
      - out
      - OQPSK timing error of one item (tag, 16 bits), no ready
@@ -47,13 +50,19 @@ The unit has the ports below. All are synchronous to ``clk``.
      - One soft item per symbol (tag, soft_i, soft_q)
    * - ``carrier_regs_lock[c]``
      - out
-     - Carrier lock of carrier c (also ``carrier_timing_lock`` of timing recovery)
+     - Carrier c is in the locked state (section 6)
+   * - ``carrier_timing_lock[c]``
+     - out
+     - Carrier c is locked, or in pull-in while it decodes. Closes the OQPSK timing loop
    * - ``carrier_regs_lock_lost[c]``
      - out
-     - One-clock pulse when carrier c loses lock
+     - One-clock pulse when carrier c leaves the locked state
    * - ``carrier_acq_request[c]``
      - out
-     - One-clock pulse when carrier c loses lock or its lock timer expires
+     - One-clock pulse when carrier c enters the acquire state
+   * - ``carrier_acq_preloaded[c]``
+     - out
+     - One-clock pulse when a preload of carrier c has been applied
    * - ``carrier_regs_mer_error[c]``, ``carrier_regs_mer_signal[c]``
      - out
      - MER accumulators of the last complete window, 32 bits each
@@ -119,13 +128,13 @@ of 2^-15 of full scale.
 ~~~~~~~~~~~~~~~~~~~~
 
 The context of a carrier holds the NCO phase P and frequency F (32-bit phase
-words, 2^32 = one cycle), the gain G (U4.20) and a held flag. A start or
-restart sets P = 0, F = 0, G = 1.0 (2^20) and held. The steps below run once
-per item, in this order.
+words, 2^32 = one cycle), the gain G (U4.20) and the lock state of section 6.
+A start or restart sets P = 0, F = 0, G = 1.0 (2^20) and the acquire state.
+The steps below run once per item, in this order.
 
 1. Preload. If a preload arrived since the previous item of the carrier, F is
-   set to the preload word, held is cleared, the lock detector window restarts,
-   the lock is cleared and the lock timer starts from zero.
+   set to the preload word, the carrier enters pull-in, the lock detector
+   window restarts and the lock timer starts from zero.
 2. AGC. With g = floor(G / 2^8) (U4.12), each rail of both interpolants becomes
    sat16(floor(x g / 2^12)).
 3. Phases. The on-time phase is P. The mid phase is P - floor(F_s / 2), where F_s
@@ -143,8 +152,9 @@ per item, in this order.
    estimator update, and no soft item.
 6. Costas error, with sgn(0) = +1. BPSK: e = sat16(d_Q sgn d_I). QPSK and OQPSK:
    e = sat16(d_Q sgn d_I - d_I sgn d_Q).
-7. Loop. Unless held: F = F + floor(carrier_ki x e / 2^5) and then
-   P = P + F + 2 x carrier_kp x e, both modulo 2^32. While held, P = P + F.
+7. Loop. In pull-in and locked: F = F + floor(carrier_ki x e / 2^5) and then
+   P = P + F + 2 x carrier_kp x e, both modulo 2^32. In the acquire state the
+   loop is held and P = P + F.
 8. AGC update. With a = abs(d_I) for BPSK and a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
    G = clamp(G + floor(32 (A - a) / 2^agc_shift), 0, 2^24 - 1).
 
@@ -170,53 +180,126 @@ shows the lock state after item m.
 5. Lock detector
 ~~~~~~~~~~~~~~~~
 
-While the loop is not held, each decision adds a metric to the window sum S:
-abs(d_I) - abs(d_Q) for BPSK, and 2 min(abs(d_I), abs(d_Q)) - max(abs(d_I), abs(d_Q)) for QPSK
-and OQPSK. A locked loop gives about A, and an unlocked one a mean near or
-below zero. After 2^lock_window_log2 decisions the mean floor(S /
-2^lock_window_log2) is compared with T = lock_threshold:
+While the loop runs, each decision adds a metric to the window sum S:
+abs(d_I) - abs(d_Q) for BPSK, and 2 min(abs(d_I), abs(d_Q)) - max(abs(d_I), abs(d_Q))
+for QPSK and OQPSK. A locked loop gives about A, and an unlocked one a mean
+near or below zero. After 2^lock_window_log2 decisions the mean
+floor(S / 2^lock_window_log2) is compared with T = lock_threshold, and S is
+cleared. A mean of at least T is a good window, and a mean below floor(T / 2)
+is a bad window. The lock state machine acts on them.
 
-* not locked and mean >= T: lock is set
-* locked and mean < floor(T / 2): lock is cleared, ``carrier_regs_lock_lost[c]``
-  and ``carrier_acq_request[c]`` pulse, and the loop is held until the next
-  preload
+The lock threshold should be reachable at the lowest Es/N0 of the link. A
+simulation of the QPSK lock metric with AWGN, ideal phase and settled AGC
+gives a mean of about 0.58 A at Es/N0 12 dB, 0.47 A at 10 dB, 0.33 A at 8 dB
+and 0.26 A at 7 dB, and a turning constellation gives about -0.22 A. The reset
+threshold is therefore A / 4 (0x1000 with the reset AGC reference 0x4000),
+which is reached from about 7 dB. A carrier whose link stays below the
+threshold still decodes, because the state machine keeps it in pull-in, but
+it never shows carrier lock.
 
-S is then cleared. Acquisition requests from the registers or the resolver
-are not visible to this unit, so the loop keeps running until their preload
-arrives.
+6. Lock state machine
+~~~~~~~~~~~~~~~~~~~~~
 
-6. Lock timer
+Each carrier has one state machine for its acquisition, pull-in, lock and
+re-acquisition. A carrier decodes when ``resolver_carrier_lock[c]`` and
+``framer_carrier_lock[c]`` are both high. Both are registered at the unit's
+input and read by the decision of each item. The transitions are listed
+below. A preload, a start and a restart act in every state and take
+precedence over the rows of the table.
+
+.. list-table:: Lock state transitions
+   :header-rows: 1
+   :widths: 12 40 12 36
+
+   * - State
+     - Condition
+     - Next state
+     - Loop and outputs
+   * - any
+     - start or restart
+     - acquire
+     - Loop held, lock low, no request
+   * - any
+     - preload applied to an item
+     - pull-in
+     - Loop runs from the preload word, window and timer restart,
+       ``carrier_acq_preloaded[c]`` pulses
+   * - acquire
+     - no preload
+     - acquire
+     - Loop held (P = P + F), no lock window, timer stopped
+   * - pull-in
+     - good window
+     - locked
+     - Lock rises
+   * - pull-in
+     - timer reaches its period, and the same decision gives no good window
+     - acquire
+     - ``carrier_acq_request[c]`` pulses, loop held
+   * - pull-in
+     - otherwise
+     - pull-in
+     - Loop runs, timer counts decisions without decoding
+   * - locked
+     - bad window while the carrier decodes
+     - pull-in
+     - ``carrier_regs_lock_lost[c]`` pulses, loop runs on, timer from zero
+   * - locked
+     - bad window while the carrier does not decode
+     - acquire
+     - ``carrier_regs_lock_lost[c]`` and ``carrier_acq_request[c]`` pulse,
+       loop held
+   * - locked
+     - otherwise
+     - locked
+     - Loop runs
+
+The machine requests acquisition only on its way into the acquire state, so a
+carrier that decodes is never sent back to acquisition by its own lock timer
+or by a low lock metric. Requests from the registers or the resolver are not
+visible to this unit, and the loop keeps running until their preload arrives.
+The acquisition engine merges every request of a carrier, from any source,
+into the outstanding one until ``carrier_acq_preloaded[c]`` (acquisition
+engine chapter, section 3). A request of this unit that follows one of the
+resolver therefore starts no second job, and the preload that answers the
+first one also ends the acquire state.
+
+``carrier_timing_lock[c]`` is high in the locked state and in pull-in while
+the carrier decodes. A decoding carrier tracks its phase, so the OQPSK timing
+error of section 4 is valid. Timing recovery closes its OQPSK loop on it,
+which lets a carrier whose open-loop sampling point keeps the lock metric
+below T converge in timing and then reach lock. If timing were closed on lock
+alone, such a carrier could decode without ever locking, and with the timer
+held by decoding it would drift until it lost the signal.
+
+7. Lock timer
 ~~~~~~~~~~~~~
 
-A preload that does not lead to lock is caught by a timer in this unit, so the
-carrier asks for acquisition again without waiting for the resolver. The timer
-of a carrier starts at zero with every preload and counts the decisions that
-follow, including the decision of the preloaded item. It stops at the first
-decision that sets lock. When the count reaches 256 x carrier_lock_timeout
-and that decision has not set lock, ``carrier_acq_request[c]`` pulses alone
-(``carrier_regs_lock_lost[c]`` stays low), the timer stops and the loop is
-held until the next preload. A carrier_lock_timeout of 0 disables the timer,
-and the resolver timeout then retries a preload that never reaches lock
-(resolver chapter, section 7). A start or restart leaves the timer stopped
-until the first preload.
+The timer catches a preload that does not lead to lock, and a signal that is
+lost in pull-in, so that the carrier asks for acquisition again without
+waiting for the resolver. It is a count of decisions in pull-in. Every
+decision in pull-in while the carrier does not decode adds one. A decision
+while the carrier decodes, and every decision in another state, sets it to
+zero, and a preload sets it to zero before the decision of the preloaded item,
+which therefore counts as the first. When the count reaches
+256 x carrier_lock_timeout and that decision does not raise lock, the carrier
+enters the acquire state. A carrier_lock_timeout of 0 disables the timer, and
+the resolver timeout then retries a preload that never reaches lock (resolver
+chapter, section 7).
 
 Lock can only be set at the end of a lock window, so the timeout should be a
 whole number of lock windows with room for the loop to pull in. The reset
 value of 32 units (8,192 decisions) is 32 windows at the default lock window
-of 256 decisions. A request of the timer and a loss of lock both arrive at the
-acquisition engine as the same request, and a request for a carrier already in
-acquisition is absorbed by the running job.
+of 256 decisions. A carrier that has lost its signal while locked first needs
+a bad window. If it still decodes then, it enters pull-in, and it is requested
+again one timer period after decoding stops.
 
-The lock threshold must be reachable at the lowest Es/N0 of the link, or the
-timer requests acquisition again after every preload even while the data
-decode. A simulation of the QPSK lock metric with AWGN, ideal phase and settled
-AGC gives a mean of about 0.58 A at Es/N0 12 dB, 0.47 A at 10 dB, 0.33 A at
-8 dB and 0.26 A at 7 dB, and a turning constellation gives about -0.22 A. The
-reset threshold is therefore A / 4 (0x1000 with the reset AGC reference
-0x4000), which is reached from about 7 dB. A link that runs lower needs a lower
-lock_threshold.
+A link that stays below the lock threshold is held only by decoding. Its
+resolver and framer must therefore both lock within one timer period of the
+preload, and the timeout must be set with room for the frame sync hunt at the
+carrier's code rate.
 
-7. MER and noise estimators
+8. MER and noise estimators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The MER estimator works on the decision point (d_I, d_Q) after AGC and
@@ -236,7 +319,7 @@ absolute error per rail, is latched into ``carrier_regs_noise[c]``. The sums
 then restart. MER in dB is 10 log10(signal / error). A restart clears the three
 outputs.
 
-8. Soft quantizer
+9. Soft quantizer
 ~~~~~~~~~~~~~~~~~
 
 Each decision gives soft_i from d_I and soft_q from d_Q (BPSK: soft_q = 0),
@@ -254,8 +337,8 @@ The soft value is v = clamp(floor(d x1 / 2^(31 - z)), -2^(SOFT_WIDTH-1),
 first window of a start completes, x1 = 65,536 and z = 3 (D = 4,096). A new step
 applies from the symbol after the one that completed the window.
 
-9. Flow control, preloads and restart
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10. Flow control, preloads and restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both streams are valid/ready. An item of a carrier is held while the previous
 item of the same carrier is still being processed (six clocks) or while the
@@ -272,7 +355,7 @@ and noise outputs are cleared. Items of the old epoch already in the output
 buffer are delivered with their old tag, and ``carrier_regs_idle[c]`` stays
 low until they have left.
 
-10. Unit tests
+11. Unit tests
 ~~~~~~~~~~~~~~
 
 The unit tests compare the unit bit-exactly with a Python model of this
@@ -285,13 +368,19 @@ chapter, written from the specification.
      - Stimulus
      - Checks
    * - ``make test-carrier_loops``
-     - Six carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
+     - Seven carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
        new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, QPSK
-       preloaded 0.03 cycles per symbol off with a lock timer of one unit;
-       a reset of the unit late in the stream; 3-bit and 5-bit soft values,
-       with output stalls and with items six clocks apart
+       preloaded 0.03 cycles per symbol off with a lock timer of one unit,
+       QPSK with a threshold above A that decodes, then has resolver lock
+       alone, then decodes again, and QPSK that loses lock to a frequency
+       step while it decodes and then has framer lock alone; a reset of the
+       unit late in the stream; 3-bit and 5-bit soft values, with output
+       stalls and with items six clocks apart
      - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
-       lock losses and acquisition requests against the model, idle at the end
+       lock losses, acquisition requests and applied preloads against the
+       model, idle at the end. The last three carriers must show one timer
+       request, two timer requests and no lock, and one loss without a
+       request followed by one timer request and a new lock
    * - ``make test-carrier_chain``
      - Timing and carrier recovery together on several carriers, OQPSK among
        them

@@ -17,6 +17,8 @@ MODULATION_CODE = {"bpsk": 0, "qpsk": 1, "oqpsk": 2}
 SYMBOL_RATE = 8.0e6
 PERIOD = 9
 EXTRA_ITEMS = 16
+# Clocks from a result to the preload's use in carrier recovery, as the testbench plays it
+APPLY_CLOCKS = 10
 
 
 class Scenario:
@@ -29,6 +31,7 @@ class Scenario:
         self.epoch = [0] * 16
         self.enable = [False] * 16
         self.config = {}
+        self.jobs = None
 
     def mark(self, text):
         self.lines.append("M " + text)
@@ -43,11 +46,16 @@ class Scenario:
         self.enable[carrier] = enable
         self.lines.append("S %d %d %d %d" % (carrier, int(enable), self.epoch[carrier], int(restart)))
 
-    def request(self, carriers):
+    def request(self, carriers, sources=("regs",)):
+        """Request of the carriers from each named source in the same clock."""
         mask = 0
         for carrier in carriers:
             mask |= 1 << carrier
-        self.lines.append("R %x" % mask)
+        masks = [mask if name in sources else 0 for name in ("regs", "carrier", "resolver")]
+        self.lines.append("R %x %x %x" % tuple(masks))
+
+    def preload_delay(self, clocks):
+        self.lines.append("P %d" % clocks)
 
     def idle(self, clocks):
         self.lines.append("T %d" % clocks)
@@ -59,7 +67,9 @@ class Scenario:
         self.lines.append("B %d" % carrier)
 
     def wait_results(self):
+        """Waits for the last expected result and for carrier recovery to apply it."""
         self.lines.append("W %d" % len(self.expected))
+        self.lines.append("T %d" % (APPLY_CLOCKS + 2))
 
     def filler(self, served, count, protected=()):
         """Items of other carriers, and stale items of the served and protected ones."""
@@ -72,11 +82,16 @@ class Scenario:
             self.lines.append("I %d %d %d %d %d %d 0" % (carrier, epoch, *values))
 
     def stream(self, carrier, items, period=PERIOD):
-        """Items of the served carrier every period clocks, with filler between."""
+        """Items of the served carrier every period clocks, with filler between.
+        Some slots present an item of the carrier that the sink does not take."""
         for row in items:
             self.lines.append("I %d %d %d %d %d %d 0" % (carrier, self.epoch[carrier], *row))
             others = int(self.rng.integers(0, period))
             self.filler(carrier, others)
+            if period - 1 - others > 0 and self.rng.random() < 0.1:
+                values = self.rng.integers(-32768, 32768, 4)
+                self.lines.append("N %d %d %d %d %d %d 0" % (carrier, self.epoch[carrier], *values))
+                others += 1
             if period - 1 - others > 0:
                 self.lines.append("T %d" % (period - 1 - others))
 
@@ -125,6 +140,9 @@ class Scenario:
             handle.write("\n".join(self.lines) + "\n")
         with open(os.path.join(directory, "expected.json"), "w") as handle:
             json.dump(self.expected, handle, indent=1)
+        if self.jobs is not None:
+            with open(os.path.join(directory, "jobs.json"), "w") as handle:
+                json.dump({str(carrier): count for carrier, count in self.jobs.items()}, handle)
 
 
 # ----------------------------------------------------------------------------
@@ -334,7 +352,49 @@ def check_random(directory, expected):
     return 0
 
 
-CASES = {"target": case_target, "sweep": case_sweep, "control": case_control, "random": case_random}
+def case_merge(scenario):
+    """One request outstanding per carrier until carrier recovery applies its preload."""
+    carrier = 4
+    scenario.jobs = {carrier: 4}
+    scenario.configure(carrier, "qpsk", 1, 8)
+    scenario.state(carrier, True, False)
+    scenario.preload_delay(600)
+
+    scenario.mark(" request from the registers")
+    scenario.request([carrier])
+    scenario.job(carrier, 0.021, 8.0, 701, "first")
+
+    scenario.mark(" window")
+    scenario.request([carrier], sources=("resolver",))
+    scenario.idle(20)
+    scenario.request([carrier], sources=("carrier",))
+    scenario.idle(20)
+    scenario.request([carrier], sources=("regs", "carrier", "resolver"))
+    filler = acq_model.transmit("qpsk", 1200, 0.021, 8.0, 702)
+    scenario.stream(carrier, filler)
+    scenario.idle(2500)
+
+    scenario.mark(" after")
+    scenario.request([carrier], sources=("resolver",))
+    scenario.idle(3)
+    scenario.request([carrier], sources=("carrier",))
+    scenario.job(carrier, -0.043, 8.0, 703, "resolver request after the preload")
+
+    scenario.mark(" restart while the preload is outstanding")
+    scenario.request([carrier], sources=("carrier",))
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.065, 8.0, 704, "restart")
+
+    scenario.mark(" all three sources in one clock")
+    scenario.preload_delay(APPLY_CLOCKS)
+    scenario.idle(700)
+    scenario.request([carrier], sources=("regs", "carrier", "resolver"))
+    scenario.job(carrier, -0.09, 8.0, 705, "three sources")
+    scenario.idle(50)
+
+
+CASES = {"target": case_target, "sweep": case_sweep, "control": case_control, "random": case_random,
+         "merge": case_merge}
 
 
 # ----------------------------------------------------------------------------
@@ -365,6 +425,20 @@ def check(directory):
         failures.append("testbench did not finish")
     elif tb_errors:
         failures.append("%d testbench errors" % tb_errors)
+    jobs_path = os.path.join(directory, "jobs.json")
+    if os.path.exists(jobs_path):
+        with open(jobs_path) as handle:
+            jobs = {int(carrier): count for carrier, count in json.load(handle).items()}
+        started = {carrier: 0 for carrier in jobs}
+        with open(os.path.join(directory, "results.txt")) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and fields[0] == "J" and int(fields[2]) in started:
+                    started[int(fields[2])] += 1
+        print("job starts %s, expected %s" % (started, jobs))
+        for carrier, count in jobs.items():
+            if started[carrier] != count:
+                failures.append("carrier %d: %d jobs started, expected %d" % (carrier, started[carrier], count))
     if len(got) != len(expected):
         failures.append("%d results, expected %d" % (len(got), len(expected)))
     if len(spectra) != len(got) or len(correlations) != len(got):

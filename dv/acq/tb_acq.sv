@@ -17,8 +17,12 @@ module tb_acq;
   svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config;
   svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state;
   logic                [NUM_CARRIERS-1:0] regs_restart;
-  logic                [NUM_CARRIERS-1:0] acq_request;
+  logic                [NUM_CARRIERS-1:0] regs_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_request;
+  logic                [NUM_CARRIERS-1:0] resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                                   timing_acq_valid;
+  logic                                   timing_acq_ready;
   svk_interp_item_t                       timing_acq_item;
   logic                                   acq_carrier_valid;
   svk_preload_item_t                      acq_carrier_item;
@@ -36,9 +40,13 @@ module tb_acq;
       .regs_config          (regs_config),
       .regs_state           (regs_state),
       .regs_restart         (regs_restart),
-      .acq_request          (acq_request),
-      .timing_acq_valid     (timing_acq_valid),
-      .timing_acq_item      (timing_acq_item),
+      .regs_acq_request     (regs_acq_request),
+      .carrier_acq_request  (carrier_acq_request),
+      .resolver_acq_request (resolver_acq_request),
+      .carrier_acq_preloaded(carrier_acq_preloaded),
+      .timing_carrier_valid (timing_acq_valid),
+      .timing_carrier_ready (timing_acq_ready),
+      .timing_carrier_item  (timing_acq_item),
       .acq_carrier_valid    (acq_carrier_valid),
       .acq_carrier_item     (acq_carrier_item),
       .acq_regs_result_valid(acq_regs_result_valid),
@@ -151,14 +159,36 @@ module tb_acq;
   end
 
   // ==========================================================================
+  // Carrier recovery applies each preload a set number of clocks after it
+  // ==========================================================================
+  int unsigned preload_delay;
+  int unsigned apply_count[NUM_CARRIERS];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      carrier_acq_preloaded[c] <= rst_n && apply_count[c] == 1;
+      if (!rst_n) begin
+        apply_count[c] = 0;
+      end else if (acq_carrier_valid === 1'b1 && acq_carrier_item.tag.carrier == CARRIER_BITS'(c)) begin
+        apply_count[c] = preload_delay;
+      end else if (apply_count[c] != 0) begin
+        apply_count[c]--;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Command replay
   // ==========================================================================
   task automatic step();
     @(posedge clk);
     #1;
-    timing_acq_valid = 1'b0;
-    acq_request      = '0;
-    regs_restart     = '0;
+    timing_acq_valid     = 1'b0;
+    timing_acq_ready     = 1'b1;
+    regs_acq_request     = '0;
+    carrier_acq_request  = '0;
+    resolver_acq_request = '0;
+    regs_restart         = '0;
   endtask
 
   initial begin
@@ -184,16 +214,21 @@ module tb_acq;
       $fatal(1);
     end
 
-    cycle            = 0;
-    errors           = 0;
-    results          = 0;
-    rst_n            = 1'b0;
-    regs_config      = '0;
-    regs_state       = '0;
-    regs_restart     = '0;
-    acq_request      = '0;
-    timing_acq_valid = 1'b0;
-    timing_acq_item  = '0;
+    cycle                 = 0;
+    errors                = 0;
+    results               = 0;
+    rst_n                 = 1'b0;
+    regs_config           = '0;
+    regs_state            = '0;
+    regs_restart          = '0;
+    regs_acq_request      = '0;
+    carrier_acq_request   = '0;
+    resolver_acq_request  = '0;
+    carrier_acq_preloaded = '0;
+    preload_delay         = 10;
+    timing_acq_valid      = 1'b0;
+    timing_acq_ready      = 1'b1;
+    timing_acq_item       = '0;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -216,11 +251,17 @@ module tb_acq;
           step();
         end
         "R": begin
-          count = $fscanf(file, "%h", a);
-          acq_request = NUM_CARRIERS'(a);
+          count                = $fscanf(file, "%h %h %h", a, b, c);
+          regs_acq_request     = NUM_CARRIERS'(a);
+          carrier_acq_request  = NUM_CARRIERS'(b);
+          resolver_acq_request = NUM_CARRIERS'(c);
           step();
         end
-        "I": begin
+        "P": begin
+          count = $fscanf(file, "%d", a);
+          preload_delay = a;
+        end
+        "I", "N": begin
           count = $fscanf(file, "%d %d %d %d %d %d %d", carrier, a, b, c, d, e, wait_start);
           timing_acq_valid = 1'b1;
           timing_acq_item.tag.carrier = CARRIER_BITS'(carrier);
@@ -229,6 +270,7 @@ module tb_acq;
           timing_acq_item.mid.q = 16'(c);
           timing_acq_item.on_time.i = 16'(d);
           timing_acq_item.on_time.q = 16'(e);
+          timing_acq_ready = (op == "I");
           step();
           repeat (wait_start) step();
         end

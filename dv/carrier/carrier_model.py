@@ -9,6 +9,7 @@ GAIN_MAX = (1 << 24) - 1
 TABLE_BITS = 10
 SEED_BITS = 6
 INITIAL_SCALE = (65536, 3)
+ACQUIRE, PULL_IN, LOCKED = 0, 1, 2
 
 
 def sat(value, bits):
@@ -75,8 +76,8 @@ class CarrierContext:
         self.phase = 0
         self.freq = 0
         self.gain = GAIN_ONE
-        self.held = True
-        self.locked = False
+        self.state = ACQUIRE
+        self.decoding = False
         self.lock_sum = 0
         self.lock_count = 0
         self.err_acc = 0
@@ -89,7 +90,10 @@ class CarrierContext:
         self.scale = INITIAL_SCALE
         self.pending = None
         self.timer_count = 0
-        self.timer_armed = False
+
+    @property
+    def locked(self):
+        return self.state == LOCKED
 
     def preload(self, frequency):
         self.pending = frequency & PHASE_MASK
@@ -98,16 +102,17 @@ class CarrierContext:
         """One item. Returns dict with soft, timing_error, events, mer."""
         cfg = self.cfg
         out = {"soft": None, "timing_error": None, "mer": None, "lock_rise": False, "lock_lost": False,
-               "timer": False}
+               "timer": False, "preloaded": False}
         if self.pending is not None:
             self.freq = self.pending
-            self.held = False
-            self.locked = False
+            self.state = PULL_IN
             self.lock_sum = 0
             self.lock_count = 0
             self.timer_count = 0
-            self.timer_armed = True
             self.pending = None
+            out["preloaded"] = True
+        state = self.state
+        held = state == ACQUIRE
         g16 = self.gain >> 8
 
         def agc(point):
@@ -136,7 +141,7 @@ class CarrierContext:
                 error = sat(d_q * sign(d_i) - d_i * sign(d_q), 16)
                 amplitude = (abs(d_i) + abs(d_q)) >> 1
                 metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
-            if not self.held:
+            if not held:
                 self.freq = (self.freq + ((cfg["ki"] * error) >> 5)) & PHASE_MASK
                 phase_next = (self.phase + self.freq + ((cfg["kp"] * error) << 1)) & PHASE_MASK
             ref = cfg["agc_reference"]
@@ -158,35 +163,33 @@ class CarrierContext:
                 self.scale = reciprocal(noise)
                 self.err_acc = self.sig_acc = self.noise_acc = self.mer_count = 0
 
-            if not self.held:
+            if not held:
                 self.lock_sum += metric
                 self.lock_count += 1
                 if self.lock_count == 1 << cfg["lock_window_log2"]:
                     mean = self.lock_sum >> cfg["lock_window_log2"]
-                    if self.locked and mean < (cfg["lock_threshold"] >> 1):
-                        self.locked = False
-                        self.held = True
+                    if state == LOCKED and mean < (cfg["lock_threshold"] >> 1):
+                        self.state = PULL_IN if self.decoding else ACQUIRE
                         out["lock_lost"] = True
-                    elif not self.locked and mean >= cfg["lock_threshold"]:
-                        self.locked = True
+                    elif state == PULL_IN and mean >= cfg["lock_threshold"]:
+                        self.state = LOCKED
                         out["lock_rise"] = True
                     self.lock_sum = 0
                     self.lock_count = 0
 
-            # lock timer: 256 symbols per unit of lock_timeout after a preload
-            if self.timer_armed:
+            # lock timer: 256 pull-in decisions without decoding per unit of lock_timeout
+            timeout = cfg.get("lock_timeout", 0)
+            if state == PULL_IN and not self.decoding and timeout:
                 self.timer_count += 1
-                timeout = cfg.get("lock_timeout", 0)
-                if self.locked:
-                    self.timer_armed = False
-                elif timeout and self.timer_count == timeout << 8:
-                    self.timer_armed = False
-                    self.held = True
+                if not out["lock_rise"] and self.timer_count == timeout << 8:
+                    self.state = ACQUIRE
                     out["timer"] = True
+            else:
+                self.timer_count = 0
         self.phase = phase_next
         self.prev_on = on_d
         self.prev_mid_q = mid_d[1]
         self.have_prev = True
         out["locked"] = self.locked
-        out["request"] = out["lock_lost"] or out["timer"]
+        out["request"] = state != ACQUIRE and self.state == ACQUIRE
         return out

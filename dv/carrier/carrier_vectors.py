@@ -15,8 +15,13 @@ import timing_model as tm  # noqa: E402
 RESET_AT = 0.85
 BASE = {"agc_reference": 9830, "agc_shift": 8, "lock_threshold": 5000,
         "lock_window_log2": 6, "mer_window_log2": 8, "lock_timeout": 0}
-# carrier whose first preload misses; its stream runs after the unit reset
+# carriers whose lock sequence is checked; their streams run after the unit reset
 TIMER_CARRIER = 12
+DECODING_CARRIER = 14
+LOSS_CARRIER = 7
+LATE_CARRIERS = (TIMER_CARRIER, DECODING_CARRIER, LOSS_CARRIER)
+# decoding flags: bit 0 resolver lock, bit 1 framer lock
+DECODING = 3
 
 
 def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
@@ -68,6 +73,23 @@ def scenario(rng):
     cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_timeout=1)
     items = interp_items(rng, cm.QPSK, 1200, 15, 10, 0.001)
     plans.append((TIMER_CARRIER, cfg, [[("P", preload_word(0.031))] + [("S", it) for it in items]], 0.001))
+
+    # QPSK whose lock threshold is above the reference. The timer is held at
+    # zero while resolver and framer are locked, runs on resolver lock alone,
+    # and requests acquisition after 256 such decisions.
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_threshold=20000, lock_timeout=1)
+    items = [("S", it) for it in interp_items(rng, cm.QPSK, 2400, 15, -40, 0.0007)]
+    events = ([("P", preload_word(0.0007))] + items[:150] + [("D", DECODING)] + items[150:1150] +
+              [("D", 1)] + items[1150:1850] + [("D", DECODING)] + items[1850:])
+    plans.append((DECODING_CARRIER, cfg, [events], 0.0007))
+
+    # QPSK locked and decoding when a frequency step breaks its lock: the loop
+    # runs on in pull-in with no request, until decoding stops for the timer period
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, lock_timeout=2)
+    items = [("S", it) for it in interp_items(rng, cm.QPSK, 2800, 15, 20, 0.0006, jumps=[(1200, 0, 0.05)])]
+    events = ([("P", preload_word(0.0006))] + items[:500] + [("D", DECODING)] + items[500:1700] +
+              [("D", 2)] + items[1700:])
+    plans.append((LOSS_CARRIER, cfg, [events], 0.0506))
     return plans
 
 
@@ -79,6 +101,10 @@ def run_model(cfg, events, soft_width, relock_freq=None):
     for event in events:
         if event[0] == "P":
             context.preload(event[1])
+            out["events"].append(event)
+            continue
+        if event[0] == "D":
+            context.decoding = event[1] == DECODING
             out["events"].append(event)
             continue
         if pending_relock is not None:
@@ -141,9 +167,9 @@ def main():
         return merged
 
     # Reset of the whole unit late in the stream, then a preload for every
-    # carrier. The timer carrier runs whole after the reset, so the run that
-    # the testbench checks holds its timeout and the lock that follows.
-    timer_stream = [k for k in range(len(streams)) if streams[k][0] == TIMER_CARRIER]
+    # carrier. The late carriers run whole after the reset, so the run that
+    # the testbench checks holds their whole lock sequence.
+    timer_stream = [k for k in range(len(streams)) if streams[k][0] in LATE_CARRIERS]
     order = interleave([k for k in range(len(streams)) if k not in timer_stream])
     at = int(len(order) * RESET_AT)
     after = order[at:]
@@ -167,9 +193,13 @@ def main():
         if event[0] == "P":
             models[carrier].preload(event[1])
             continue
+        if event[0] == "D":
+            models[carrier].decoding = event[1] == DECODING
+            continue
         result = models[carrier].step(*event[1])
         run = runs[carrier]
-        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "soft": 0, "mer": 0})
+        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "preloads": 0,
+                                                  "soft": 0, "mer": 0})
         if result["soft"] is not None:
             soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]}")
             entry["soft"] += 1
@@ -181,17 +211,27 @@ def main():
         entry["rises"] += result["lock_rise"]
         entry["losses"] += result["lock_lost"]
         entry["requests"] += result["request"]
+        entry["preloads"] += result["preloaded"]
         entry["locked"] = int(result["locked"])
     status_lines = []
     for (carrier, run), entry in sorted(tally.items()):
         status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
-                            f"{entry['requests']}")
+                            f"{entry['requests']} {entry['preloads']}")
         print(f"carrier {carrier} run {run}: {entry['soft']} soft, {entry['mer']} MER windows, "
               f"{entry['rises']} lock rises, {entry['losses']} losses, {entry['requests']} requests, "
+              f"{entry['preloads']} preloads, "
               f"locked {bool(entry['locked'])}")
     timer_run = tally.get((TIMER_CARRIER, 1))
     if not timer_run or timer_run["requests"] != 1 or timer_run["losses"] or not timer_run["locked"]:
         raise SystemExit("TEST FAILED the timer carrier's run does not time out once and then lock")
+    decoding_run = tally.get((DECODING_CARRIER, 1))
+    if not decoding_run or decoding_run["rises"] or decoding_run["requests"] != 2:
+        raise SystemExit("TEST FAILED the decoding carrier's run does not request exactly while "
+                         "resolver lock alone is set")
+    loss_run = tally.get((LOSS_CARRIER, 1))
+    if not loss_run or loss_run["losses"] != 1 or loss_run["requests"] != 1 or not loss_run["locked"]:
+        raise SystemExit("TEST FAILED the lock loss carrier's run does not lose lock while decoding, "
+                         "time out once and lock again")
     key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
     soft_lines.sort(key=key)
     terr_lines.sort(key=key)
@@ -207,6 +247,8 @@ def main():
                 handle.write("3 0 0 0 0 0\n")
             elif event[0] == "P":
                 handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+            elif event[0] == "D":
+                handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
             else:
                 (mi, mq), (oi, oq) = event[1]
                 handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")

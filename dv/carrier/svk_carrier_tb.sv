@@ -21,12 +21,16 @@ module svk_carrier_tb #(
   svk_interp_item_t                                timing_carrier_item;
   logic                                            acq_carrier_valid;
   svk_preload_item_t                               acq_carrier_item;
+  logic                   [NUM_CARRIERS-1:0]       resolver_carrier_lock;
+  logic                   [NUM_CARRIERS-1:0]       framer_carrier_lock;
   logic                                            carrier_timing_error_valid;
   svk_timing_error_item_t                          carrier_timing_error_item;
   logic                                            carrier_resolver_valid;
   logic                                            carrier_resolver_ready;
   svk_soft_item_t                                  carrier_resolver_item;
   logic                   [NUM_CARRIERS-1:0]       carrier_acq_request;
+  logic                   [NUM_CARRIERS-1:0]       carrier_acq_preloaded;
+  logic                   [NUM_CARRIERS-1:0]       carrier_timing_lock;
   logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock;
   logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock_lost;
   logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error;
@@ -48,12 +52,16 @@ module svk_carrier_tb #(
       .timing_carrier_item       (timing_carrier_item),
       .acq_carrier_valid         (acq_carrier_valid),
       .acq_carrier_item          (acq_carrier_item),
+      .resolver_carrier_lock     (resolver_carrier_lock),
+      .framer_carrier_lock       (framer_carrier_lock),
       .carrier_timing_error_valid(carrier_timing_error_valid),
       .carrier_timing_error_item (carrier_timing_error_item),
       .carrier_resolver_valid    (carrier_resolver_valid),
       .carrier_resolver_ready    (carrier_resolver_ready),
       .carrier_resolver_item     (carrier_resolver_item),
       .carrier_acq_request       (carrier_acq_request),
+      .carrier_acq_preloaded     (carrier_acq_preloaded),
+      .carrier_timing_lock       (carrier_timing_lock),
       .carrier_regs_lock         (carrier_regs_lock),
       .carrier_regs_lock_lost    (carrier_regs_lock_lost),
       .carrier_regs_mer_error    (carrier_regs_mer_error),
@@ -76,9 +84,11 @@ module svk_carrier_tb #(
   int                        status_losses  [NUM_CARRIERS] [    MAX_RUNS];
   int                        status_locked  [NUM_CARRIERS] [    MAX_RUNS];
   int                        status_requests[NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_preloads[NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_rises     [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_losses    [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_requests  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_preloads  [NUM_CARRIERS] [    MAX_RUNS];
   int                        run_now        [NUM_CARRIERS];
   logic   [NUM_CARRIERS-1:0] active;
   int                        errors;
@@ -151,12 +161,13 @@ module svk_carrier_tb #(
     load_stream(2, "mer.txt", 3);
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
-        file, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]
-    ) == 6) begin
+        file, "%d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]
+    ) == 7) begin
       status_rises[v[0]][v[1]]    = v[2];
       status_losses[v[0]][v[1]]   = v[3];
       status_locked[v[0]][v[1]]   = v[4];
       status_requests[v[0]][v[1]] = v[5];
+      status_preloads[v[0]][v[1]] = v[6];
     end
     $fclose(file);
   endtask
@@ -212,6 +223,8 @@ module svk_carrier_tb #(
       if (v[0] == 3) begin
         // Reset of the whole unit in mid-traffic; every carrier starts a new run
         rst_n = 1'b0;
+        resolver_carrier_lock = '0;
+        framer_carrier_lock = '0;
         for (int c = 0; c < NUM_CARRIERS; c++) begin
           regs_state[c].epoch = regs_state[c].epoch + 1'b1;
           run_now[c]++;
@@ -221,11 +234,20 @@ module svk_carrier_tb #(
         continue;
       end
       if (v[0] == 1) begin
-        regs_restart[v[1]]     = 1'b1;
-        regs_state[v[1]].epoch = regs_state[v[1]].epoch + 1'b1;
+        regs_restart[v[1]]          = 1'b1;
+        regs_state[v[1]].epoch      = regs_state[v[1]].epoch + 1'b1;
+        resolver_carrier_lock[v[1]] = 1'b0;
+        framer_carrier_lock[v[1]]   = 1'b0;
         run_now[v[1]]++;
         @(negedge clk);
         regs_restart = '0;
+        continue;
+      end
+      if (v[0] == 4) begin
+        // Decoding flags change once every item of the carrier has passed C5
+        repeat (8) @(negedge clk);
+        resolver_carrier_lock[v[1]] = v[2][0];
+        framer_carrier_lock[v[1]]   = v[2][1];
         continue;
       end
       if (v[0] == 2) begin
@@ -303,8 +325,11 @@ module svk_carrier_tb #(
         if (carrier_regs_lock[c] && !lock_previous[c]) seen_rises[c][run_now[c]]++;
         if (carrier_regs_lock_lost[c]) seen_losses[c][run_now[c]]++;
         if (carrier_acq_request[c]) seen_requests[c][run_now[c]]++;
-        if (carrier_regs_lock_lost[c] && !carrier_acq_request[c]) begin
-          $display("carrier %0d: lock loss without an acquisition request", c);
+        if (carrier_acq_preloaded[c]) seen_preloads[c][run_now[c]]++;
+        if (carrier_regs_lock_lost[c] &&
+            (carrier_acq_request[c] == (resolver_carrier_lock[c] && framer_carrier_lock[c]))) begin
+          $display("carrier %0d: lock loss with request %0d while decoding %0d", c,
+                   carrier_acq_request[c], resolver_carrier_lock[c] && framer_carrier_lock[c]);
           errors++;
         end
       end
@@ -341,6 +366,8 @@ module svk_carrier_tb #(
         status_losses[c][r] = 0;
         status_locked[c][r] = 0;
         status_requests[c][r] = 0;
+        status_preloads[c][r] = 0;
+        seen_preloads[c][r] = 0;
         seen_rises[c][r]    = 0;
         seen_losses[c][r]   = 0;
         seen_requests[c][r] = 0;
@@ -353,6 +380,8 @@ module svk_carrier_tb #(
     timing_carrier_item    = '0;
     acq_carrier_valid      = 1'b0;
     acq_carrier_item       = '0;
+    resolver_carrier_lock  = '0;
+    framer_carrier_lock    = '0;
     carrier_resolver_ready = 1'b0;
     lock_previous          = '0;
     mer_previous           = '0;
@@ -392,12 +421,14 @@ module svk_carrier_tb #(
       if (seen_rises[c][run_now[c]] != status_rises[c][run_now[c]] ||
           seen_losses[c][run_now[c]] != status_losses[c][run_now[c]] ||
           seen_requests[c][run_now[c]] != status_requests[c][run_now[c]] ||
+          seen_preloads[c][run_now[c]] != status_preloads[c][run_now[c]] ||
           int'(carrier_regs_lock[c]) != status_locked[c][run_now[c]]) begin
         $display(
-            "carrier %0d: lock rises %0d losses %0d requests %0d locked %0d, model %0d %0d %0d %0d",
+            "carrier %0d: lock rises %0d losses %0d requests %0d preloads %0d locked %0d, model %0d %0d %0d %0d %0d",
             c, seen_rises[c][run_now[c]], seen_losses[c][run_now[c]], seen_requests[c][run_now[c]],
-            carrier_regs_lock[c], status_rises[c][run_now[c]], status_losses[c][run_now[c]],
-            status_requests[c][run_now[c]], status_locked[c][run_now[c]]);
+            seen_preloads[c][run_now[c]], carrier_regs_lock[c], status_rises[c][run_now[c]],
+            status_losses[c][run_now[c]], status_requests[c][run_now[c]],
+            status_preloads[c][run_now[c]], status_locked[c][run_now[c]]);
         errors++;
       end
     end

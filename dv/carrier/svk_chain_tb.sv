@@ -28,6 +28,8 @@ module svk_chain_tb;
   logic                                            carrier_resolver_ready;
   svk_soft_item_t                                  carrier_resolver_item;
   logic                   [NUM_CARRIERS-1:0]       carrier_acq_request;
+  logic                   [NUM_CARRIERS-1:0]       carrier_acq_preloaded;
+  logic                   [NUM_CARRIERS-1:0]       carrier_timing_lock;
   logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock;
   logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock_lost;
   logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error;
@@ -47,7 +49,7 @@ module svk_chain_tb;
       .engine_timing_valid       (engine_timing_valid),
       .engine_timing_ready       (engine_timing_ready),
       .engine_timing_item        (engine_timing_item),
-      .carrier_timing_lock       (carrier_regs_lock),
+      .carrier_timing_lock       (carrier_timing_lock),
       .carrier_timing_error_valid(carrier_timing_error_valid),
       .carrier_timing_error_item (carrier_timing_error_item),
       .timing_carrier_valid      (timing_carrier_valid),
@@ -70,12 +72,16 @@ module svk_chain_tb;
       .timing_carrier_item       (timing_carrier_item),
       .acq_carrier_valid         (acq_carrier_valid),
       .acq_carrier_item          (acq_carrier_item),
+      .resolver_carrier_lock     ('0),
+      .framer_carrier_lock       ('0),
       .carrier_timing_error_valid(carrier_timing_error_valid),
       .carrier_timing_error_item (carrier_timing_error_item),
       .carrier_resolver_valid    (carrier_resolver_valid),
       .carrier_resolver_ready    (carrier_resolver_ready),
       .carrier_resolver_item     (carrier_resolver_item),
       .carrier_acq_request       (carrier_acq_request),
+      .carrier_acq_preloaded     (carrier_acq_preloaded),
+      .carrier_timing_lock       (carrier_timing_lock),
       .carrier_regs_lock         (carrier_regs_lock),
       .carrier_regs_lock_lost    (carrier_regs_lock_lost),
       .carrier_regs_mer_error    (carrier_regs_mer_error),

@@ -13,9 +13,13 @@ module svk_acq
     input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
     input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input  logic                [NUM_CARRIERS-1:0] regs_restart,
-    input  logic                [NUM_CARRIERS-1:0] acq_request,
-    input  logic                                   timing_acq_valid,
-    input  svk_interp_item_t                       timing_acq_item,
+    input  logic                [NUM_CARRIERS-1:0] regs_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] carrier_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] resolver_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded,
+    input  logic                                   timing_carrier_valid,
+    input  logic                                   timing_carrier_ready,
+    input  svk_interp_item_t                       timing_carrier_item,
     output logic                                   acq_carrier_valid,
     output svk_preload_item_t                      acq_carrier_item,
     output logic                                   acq_regs_result_valid,
@@ -33,7 +37,11 @@ module svk_acq
   // Requests and arbitration
   logic               [    NUM_CARRIERS-1:0] enabled;
   logic               [    NUM_CARRIERS-1:0] serving;
+  logic               [    NUM_CARRIERS-1:0] acq_request;
+  logic               [    NUM_CARRIERS-1:0] outstanding;
+  logic               [    NUM_CARRIERS-1:0] delivered;
   logic               [    NUM_CARRIERS-1:0] pending_q;
+  logic               [    NUM_CARRIERS-1:0] preloading_q;
   logic               [    NUM_CARRIERS-1:0] eligible;
   logic               [    NUM_CARRIERS-1:0] eligible_after;
   logic               [    NUM_CARRIERS-1:0] grant;
@@ -55,6 +63,7 @@ module svk_acq
   logic               [    FRAMES_WIDTH-1:0] grant_frames;
 
   // Collection and pass
+  logic                                      timing_acq_valid;
   logic                                      frame_done;
   logic                                      frame_first;
   logic                                      frame_last;
@@ -94,18 +103,32 @@ module svk_acq
 
   // A job ends as soon as its carrier restarts or is disabled, so the engine
   // never waits for symbols that will not come.
-  assign job_abort = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
+  assign job_abort   = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
 
   // ==========================================================================
-  // Pending requests
+  // Requests, one outstanding per carrier
   // ==========================================================================
-  // A restart of an enabled carrier counts as a request. A request for the
-  // carrier in service is absorbed by the running job.
+  // A carrier's request stays outstanding while pending, in service, and until
+  // carrier recovery applies its preload. Requests raised meanwhile come from
+  // symbols decided on the old frequency, so they are merged into it.
+  assign acq_request = regs_acq_request | carrier_acq_request | resolver_acq_request;
+  assign outstanding = pending_q | serving | preloading_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      delivered[c] = result_valid & serving[c];
+    end
+  end
+
+  // A restart of an enabled carrier counts as a request and withdraws an
+  // undelivered preload, whose tag is stale from then on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
+      pending_q    <= '0;
+      preloading_q <= '0;
     end else begin
-      pending_q <= enabled & ~grant & (pending_q | (acq_request & ~serving) | regs_restart);
+      pending_q <= enabled & ~grant & (pending_q | (acq_request & ~outstanding) | regs_restart);
+      preloading_q <= enabled & ~regs_restart & ~carrier_acq_preloaded & (preloading_q | delivered);
     end
   end
 
@@ -190,6 +213,8 @@ module svk_acq
   // ==========================================================================
   // Collection
   // ==========================================================================
+  assign timing_acq_valid = timing_carrier_valid & timing_carrier_ready;
+
   svk_acq_collect u_collect (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -200,7 +225,7 @@ module svk_acq
       .job_settle        (grant_settle),
       .job_frames        (job_frames_q),
       .timing_acq_valid  (timing_acq_valid),
-      .timing_acq_item   (timing_acq_item),
+      .timing_acq_item   (timing_carrier_item),
       .frame_done        (frame_done),
       .frame_first       (frame_first),
       .frame_last        (frame_last),

@@ -19,12 +19,16 @@ module svk_carrier
     input  svk_interp_item_t                                timing_carrier_item,
     input  logic                                            acq_carrier_valid,
     input  svk_preload_item_t                               acq_carrier_item,
+    input  logic                   [NUM_CARRIERS-1:0]       resolver_carrier_lock,
+    input  logic                   [NUM_CARRIERS-1:0]       framer_carrier_lock,
     output logic                                            carrier_timing_error_valid,
     output svk_timing_error_item_t                          carrier_timing_error_item,
     output logic                                            carrier_resolver_valid,
     input  logic                                            carrier_resolver_ready,
     output svk_soft_item_t                                  carrier_resolver_item,
     output logic                   [NUM_CARRIERS-1:0]       carrier_acq_request,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_acq_preloaded,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_timing_lock,
     output logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock,
     output logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
     output logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
@@ -195,7 +199,6 @@ module svk_carrier
     front_c1 = front_read_c1;
     if (control[1].preload) begin
       front_c1.frequency = preload_frequency_c1;
-      front_c1.held      = 1'b0;
     end
   end
 
@@ -260,7 +263,6 @@ module svk_carrier
       back_c3.lock_sum    = '0;
       back_c3.lock_count  = '0;
       back_c3.timer_count = '0;
-      back_c3.timer_armed = 1'b1;
     end
   end
 
@@ -388,7 +390,6 @@ module svk_carrier
   end
 
   // ==========================================================================
-  // ==========================================================================
   // C5: loop and AGC
   // ==========================================================================
   logic               [         15:0] reference_c5;
@@ -396,7 +397,6 @@ module svk_carrier
   index_t                             carrier_c5;
   logic                               stale_c5;
   logic                               loop_closed_c5;
-  logic                               hold_c5;
   logic                               mer_end_c5;
   logic               [         15:0] noise_c5;
   svk_carrier_front_t                 front_next_c5;
@@ -408,7 +408,6 @@ module svk_carrier
   assign reference_c5 = regs_config[carrier_c5].agc_reference;
   assign agc_shift_c5 = regs_config[carrier_c5].agc_shift;
   assign stale_c5 = stale(control[5].tag, regs_state);
-  assign loop_closed_c5 = decide_c5 && !front_c5.held;
 
   assign gain_sum_c5 = $signed(
       {2'b00, front_c5.gain}
@@ -432,37 +431,37 @@ module svk_carrier
         front_next_c5.gain = gain_sum_c5[GAIN_BITS-1:0];
       end
     end
-    if (hold_c5) begin
-      front_next_c5.held = 1'b1;
-    end
   end
 
   svk_carrier_estimator #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_estimator (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_config            (regs_config),
-      .regs_state             (regs_state),
-      .regs_restart           (regs_restart),
-      .control_c5             (control[5]),
-      .decide_c5              (decide_c5),
-      .loop_closed_c5         (loop_closed_c5),
-      .back_c5                (back_c5),
-      .metric_c5              (metric_c5),
-      .error_power_c5         (error_power_c5),
-      .signal_power_c5        (signal_power_c5),
-      .error_magnitude_c5     (error_magnitude_c5),
-      .estimator_back_next_c5 (estimator_back_c5),
-      .estimator_hold_c5      (hold_c5),
-      .estimator_mer_end_c5   (mer_end_c5),
-      .estimator_noise_c5     (noise_c5),
-      .carrier_acq_request    (carrier_acq_request),
-      .carrier_regs_lock      (carrier_regs_lock),
-      .carrier_regs_lock_lost (carrier_regs_lock_lost),
-      .carrier_regs_mer_error (carrier_regs_mer_error),
-      .carrier_regs_mer_signal(carrier_regs_mer_signal),
-      .carrier_regs_noise     (carrier_regs_noise)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_config             (regs_config),
+      .regs_state              (regs_state),
+      .regs_restart            (regs_restart),
+      .resolver_carrier_lock   (resolver_carrier_lock),
+      .framer_carrier_lock     (framer_carrier_lock),
+      .control_c5              (control[5]),
+      .decide_c5               (decide_c5),
+      .back_c5                 (back_c5),
+      .metric_c5               (metric_c5),
+      .error_power_c5          (error_power_c5),
+      .signal_power_c5         (signal_power_c5),
+      .error_magnitude_c5      (error_magnitude_c5),
+      .estimator_back_next_c5  (estimator_back_c5),
+      .estimator_loop_closed_c5(loop_closed_c5),
+      .estimator_mer_end_c5    (mer_end_c5),
+      .estimator_noise_c5      (noise_c5),
+      .carrier_acq_request     (carrier_acq_request),
+      .carrier_acq_preloaded   (carrier_acq_preloaded),
+      .carrier_timing_lock     (carrier_timing_lock),
+      .carrier_regs_lock       (carrier_regs_lock),
+      .carrier_regs_lock_lost  (carrier_regs_lock_lost),
+      .carrier_regs_mer_error  (carrier_regs_mer_error),
+      .carrier_regs_mer_signal (carrier_regs_mer_signal),
+      .carrier_regs_noise      (carrier_regs_noise)
   );
 
   always_comb begin

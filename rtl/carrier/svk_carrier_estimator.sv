@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_carrier_estimator.sv : lock detector, lock timer, MER and noise
+// svk_carrier_estimator.sv : lock state machine, lock timer, MER and noise
 // ============================================================================
 
 module svk_carrier_estimator
@@ -14,21 +14,24 @@ module svk_carrier_estimator
     input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
     input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input logic                [NUM_CARRIERS-1:0] regs_restart,
+    input logic                [NUM_CARRIERS-1:0] resolver_carrier_lock,
+    input logic                [NUM_CARRIERS-1:0] framer_carrier_lock,
 
     input  svk_carrier_control_t                      control_c5,
     input  logic                                      decide_c5,
-    input  logic                                      loop_closed_c5,
     input  svk_carrier_back_t                         back_c5,
     input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c5,
     input  logic                 [2*SYMBOL_WIDTH+3:0] error_power_c5,
     input  logic                 [2*SYMBOL_WIDTH+3:0] signal_power_c5,
     input  logic                 [  SYMBOL_WIDTH+2:0] error_magnitude_c5,
     output svk_carrier_back_t                         estimator_back_next_c5,
-    output logic                                      estimator_hold_c5,
+    output logic                                      estimator_loop_closed_c5,
     output logic                                      estimator_mer_end_c5,
     output logic                 [              15:0] estimator_noise_c5,
 
     output logic [NUM_CARRIERS-1:0]       carrier_acq_request,
+    output logic [NUM_CARRIERS-1:0]       carrier_acq_preloaded,
+    output logic [NUM_CARRIERS-1:0]       carrier_timing_lock,
     output logic [NUM_CARRIERS-1:0]       carrier_regs_lock,
     output logic [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
     output logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
@@ -69,44 +72,84 @@ module svk_carrier_estimator
   end
 
   // ==========================================================================
+  // Decoding, registered at the unit boundary
+  // ==========================================================================
+  logic [NUM_CARRIERS-1:0] decoding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoding_q <= '0;
+    end else begin
+      decoding_q <= resolver_carrier_lock & framer_carrier_lock;
+    end
+  end
+
+  // ==========================================================================
+  // Lock state of the item's carrier
+  // ==========================================================================
+  svk_carrier_lock_e [NUM_CARRIERS-1:0] lock_state_q;
+  svk_carrier_lock_e                    state_now;
+  svk_carrier_lock_e                    state_next;
+  logic                                 decoding;
+
+  // A preload restarts the pull-in from any state
+  assign state_now = control_c5.preload ? LOCK_PULL_IN : lock_state_q[carrier];
+  assign decoding = decoding_q[carrier];
+  assign estimator_loop_closed_c5 = decide_c5 && (state_now != LOCK_ACQUIRE);
+
+  // ==========================================================================
   // Lock window
   // ==========================================================================
   logic signed [SUM_BITS-1:0] lock_sum;
   logic signed [SUM_BITS-1:0] lock_mean;
   logic                       lock_end;
-  logic                       locked_now;
-  logic                       locked_next;
+  logic                       lock_rise;
   logic                       lock_lost;
 
-  assign locked_now = carrier_regs_lock[carrier] && !control_c5.preload;
   assign lock_sum = back_c5.lock_sum + SUM_BITS'(metric_c5);
-  assign lock_end   = loop_closed_c5 && ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window));
+  assign lock_end  = estimator_loop_closed_c5 && ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window));
   assign lock_mean = lock_sum >>> lock_window;
-
-  always_comb begin
-    locked_next = locked_now;
-    lock_lost   = 1'b0;
-    if (lock_end) begin
-      if (locked_now && (lock_mean < $signed(SUM_BITS'(lock_threshold >> 1)))) begin
-        locked_next = 1'b0;
-        lock_lost   = 1'b1;
-      end else if (!locked_now && (lock_mean >= $signed(SUM_BITS'(lock_threshold)))) begin
-        locked_next = 1'b1;
-      end
-    end
-  end
+  assign lock_rise = lock_end && (state_now == LOCK_PULL_IN) && (lock_mean >= $signed(
+      SUM_BITS'(lock_threshold)
+  ));
+  assign lock_lost = lock_end && (state_now == LOCK_LOCKED) && (lock_mean < $signed(
+      SUM_BITS'(lock_threshold >> 1)
+  ));
 
   // ==========================================================================
-  // Lock timer, armed by a preload and stopped by lock or expiry
+  // Lock timer, counting pull-in decisions without decoding
   // ==========================================================================
+  logic                  timer_run;
   logic [TIMER_BITS-1:0] timer_count;
   logic                  timer_expired;
 
+  assign timer_run = decide_c5 && (state_now == LOCK_PULL_IN) && !decoding && (lock_timeout != '0);
   assign timer_count = back_c5.timer_count + 1'b1;
-  assign timer_expired = decide_c5 && back_c5.timer_armed && !locked_next && (lock_timeout != '0) &&
-                         (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
+  assign timer_expired = timer_run && !lock_rise && (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
 
-  assign estimator_hold_c5 = lock_lost || timer_expired;
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always_comb begin
+    state_next = state_now;
+    unique case (state_now)
+      LOCK_PULL_IN: begin
+        if (lock_rise) begin
+          state_next = LOCK_LOCKED;
+        end else if (timer_expired) begin
+          state_next = LOCK_ACQUIRE;
+        end
+      end
+      LOCK_LOCKED: begin
+        if (lock_lost) begin
+          state_next = decoding ? LOCK_PULL_IN : LOCK_ACQUIRE;
+        end
+      end
+      default: begin
+        state_next = LOCK_ACQUIRE;
+      end
+    endcase
+  end
 
   // ==========================================================================
   // Next context
@@ -119,13 +162,12 @@ module svk_carrier_estimator
       estimator_back_next_c5.noise_sum  = estimator_mer_end_c5 ? '0 : noise_sum;
       estimator_back_next_c5.mer_count  = estimator_mer_end_c5 ? '0 : back_c5.mer_count + 1'b1;
     end
-    if (loop_closed_c5) begin
+    if (estimator_loop_closed_c5) begin
       estimator_back_next_c5.lock_sum   = lock_end ? '0 : lock_sum;
       estimator_back_next_c5.lock_count = lock_end ? '0 : back_c5.lock_count + 1'b1;
     end
-    if (decide_c5 && back_c5.timer_armed) begin
-      estimator_back_next_c5.timer_count = timer_count;
-      estimator_back_next_c5.timer_armed = !locked_next && !timer_expired;
+    if (decide_c5) begin
+      estimator_back_next_c5.timer_count = timer_run ? timer_count : '0;
     end
   end
 
@@ -134,19 +176,46 @@ module svk_carrier_estimator
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carrier_regs_lock       <= '0;
+      lock_state_q <= {NUM_CARRIERS{LOCK_ACQUIRE}};
+    end else begin
+      if (current) begin
+        lock_state_q[carrier] <= state_next;
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          lock_state_q[c] <= LOCK_ACQUIRE;
+        end
+      end
+    end
+  end
+
+  // A decoding carrier tracks its phase, so an OQPSK timing loop may close
+  // before carrier lock. Its lock metric can stay below the threshold until
+  // timing has converged.
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      carrier_regs_lock[c] = (lock_state_q[c] == LOCK_LOCKED);
+      carrier_timing_lock[c] = carrier_regs_lock[c] || ((lock_state_q[c] == LOCK_PULL_IN) && decoding_q[c]);
+    end
+  end
+
+  // An expiry or a loss without decoding is the only way into acquisition
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       carrier_regs_lock_lost  <= '0;
       carrier_acq_request     <= '0;
+      carrier_acq_preloaded   <= '0;
       carrier_regs_mer_error  <= '0;
       carrier_regs_mer_signal <= '0;
       carrier_regs_noise      <= '0;
     end else begin
       carrier_regs_lock_lost <= '0;
       carrier_acq_request    <= '0;
+      carrier_acq_preloaded  <= '0;
       if (current) begin
-        carrier_regs_lock[carrier]      <= locked_next;
         carrier_regs_lock_lost[carrier] <= lock_lost;
-        carrier_acq_request[carrier]    <= estimator_hold_c5;
+        carrier_acq_request[carrier] <= (state_now != LOCK_ACQUIRE) && (state_next == LOCK_ACQUIRE);
+        carrier_acq_preloaded[carrier] <= control_c5.preload;
         if (estimator_mer_end_c5) begin
           carrier_regs_mer_error[carrier]  <= error_sum;
           carrier_regs_mer_signal[carrier] <= signal_sum;
@@ -155,7 +224,6 @@ module svk_carrier_estimator
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (regs_restart[c]) begin
-          carrier_regs_lock[c]       <= 1'b0;
           carrier_regs_mer_error[c]  <= '0;
           carrier_regs_mer_signal[c] <= '0;
           carrier_regs_noise[c]      <= '0;

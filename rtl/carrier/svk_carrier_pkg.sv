@@ -26,7 +26,6 @@ package svk_carrier_pkg;
     logic [PHASE_WIDTH-1:0] phase;
     logic [PHASE_WIDTH-1:0] frequency;
     logic [GAIN_BITS-1:0]   gain;
-    logic                   held;
   } svk_carrier_front_t;
 
   // Estimator state and decision history, read two clocks later
@@ -34,7 +33,6 @@ package svk_carrier_pkg;
     logic signed [SUM_BITS-1:0] lock_sum;
     logic [COUNT_BITS-1:0]      lock_count;
     logic [TIMER_BITS-1:0]      timer_count;
-    logic                       timer_armed;
     logic [SUM_BITS-1:0]        error_sum;
     logic [SUM_BITS-1:0]        signal_sum;
     logic [SUM_BITS-1:0]        noise_sum;
@@ -44,12 +42,14 @@ package svk_carrier_pkg;
     rail_t                      previous_mid_q;
   } svk_carrier_back_t;
 
-  localparam svk_carrier_front_t FRONT_INITIAL = '{
-      phase: '0,
-      frequency: '0,
-      gain: GAIN_ONE,
-      held: 1'b1
-  };
+  localparam svk_carrier_front_t FRONT_INITIAL = '{phase: '0, frequency: '0, gain: GAIN_ONE};
+
+  // Acquisition and lock sequence of a carrier
+  typedef enum logic [1:0] {
+    LOCK_ACQUIRE = 2'd0,
+    LOCK_PULL_IN = 2'd1,
+    LOCK_LOCKED  = 2'd2
+  } svk_carrier_lock_e;
 
   typedef struct packed {
     logic     valid;

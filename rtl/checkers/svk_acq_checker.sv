@@ -22,6 +22,8 @@ module svk_acq_checker
     input svk_carrier_t                          acq_regs_carrier,
     input logic               [NUM_CARRIERS-1:0] acq_regs_idle,
     input logic               [NUM_CARRIERS-1:0] pending,
+    input logic               [NUM_CARRIERS-1:0] preloading,
+    input logic               [NUM_CARRIERS-1:0] serving,
     input logic               [NUM_CARRIERS-1:0] grant,
     input logic                                  job_abort,
     input logic                                  frame_done,
@@ -87,6 +89,9 @@ module svk_acq_checker
   a_pending_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (pending & ~$past(enabled)) == '0);
 
+  a_preloading_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (preloading & (pending | serving)) == '0);
+
   a_abort_ends_job :
   assert property (@(posedge clk) disable iff (!rst_n) job_abort |=> !acq_regs_busy);
 
@@ -104,6 +109,14 @@ module svk_acq_checker
 
     a_disabled_never_served :
     assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> enabled[c]);
+
+    a_preloading_from_result :
+    assert property (@(posedge clk) disable iff (!rst_n) preloading[c] && !$past(
+        preloading[c]
+    ) |-> acq_carrier_valid && acq_carrier_item.tag.carrier == CARRIER_BITS'(c));
+
+    a_no_grant_while_preloading :
+    assert property (@(posedge clk) disable iff (!rst_n) preloading[c] |-> !grant[c]);
   end
 
   // ==========================================================================
@@ -138,6 +151,9 @@ module svk_acq_checker
   c_request_absorbed :
   cover property (@(posedge clk) disable iff (!rst_n) acq_regs_busy && (request_in_service != '0) && !job_abort);
 
+  c_request_merged_preloading :
+  cover property (@(posedge clk) disable iff (!rst_n) (acq_request & preloading) != '0);
+
   c_grant_of_several :
   cover property (@(posedge clk) disable iff (!rst_n) (grant != '0) && !$onehot(pending));
 
@@ -158,6 +174,8 @@ bind svk_acq svk_acq_checker #(
     .acq_regs_carrier     (acq_regs_carrier),
     .acq_regs_idle        (acq_regs_idle),
     .pending              (pending_q),
+    .preloading           (preloading_q),
+    .serving              (serving),
     .grant                (grant),
     .job_abort            (job_abort),
     .frame_done           (frame_done),

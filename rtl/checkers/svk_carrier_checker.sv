@@ -4,30 +4,35 @@
 
 module svk_carrier_checker
   import svk_pkg::*;
+  import svk_carrier_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     timing_carrier_valid,
-    input logic                                     timing_carrier_ready,
-    input svk_interp_item_t                         timing_carrier_item,
-    input logic                                     carrier_resolver_valid,
-    input logic                                     carrier_resolver_ready,
-    input svk_soft_item_t                           carrier_resolver_item,
-    input logic             [NUM_CARRIERS-1:0]      carrier_acq_request,
-    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock,
-    input logic             [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
-    input logic             [NUM_CARRIERS-1:0]      regs_restart,
-    input logic                                     issue_c0,
-    input svk_carrier_t                             issue_carrier_c0,
-    input logic             [             5:1]      stage_valid,
-    input svk_carrier_t     [             5:1]      stage_carrier,
-    input logic                                     push_c6,
-    input logic                                     push_ready,
-    input logic             [             3:0]      output_level,
-    input logic             [NUM_CARRIERS-1:0][3:0] queued_items,
-    input logic             [NUM_CARRIERS-1:0][3:0] stale_items
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      timing_carrier_valid,
+    input logic                                      timing_carrier_ready,
+    input svk_interp_item_t                          timing_carrier_item,
+    input logic                                      carrier_resolver_valid,
+    input logic                                      carrier_resolver_ready,
+    input svk_soft_item_t                            carrier_resolver_item,
+    input logic              [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic              [NUM_CARRIERS-1:0]      carrier_acq_preloaded,
+    input logic              [NUM_CARRIERS-1:0]      decoding,
+    input logic              [NUM_CARRIERS-1:0]      carrier_timing_lock,
+    input svk_carrier_lock_e [NUM_CARRIERS-1:0]      lock_state,
+    input logic              [NUM_CARRIERS-1:0]      carrier_regs_lock,
+    input logic              [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
+    input logic              [NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                      issue_c0,
+    input svk_carrier_t                              issue_carrier_c0,
+    input logic              [             5:1]      stage_valid,
+    input svk_carrier_t      [             5:1]      stage_carrier,
+    input logic                                      push_c6,
+    input logic                                      push_ready,
+    input logic              [             3:0]      output_level,
+    input logic              [NUM_CARRIERS-1:0][3:0] queued_items,
+    input logic              [NUM_CARRIERS-1:0][3:0] stale_items
 );
 
   localparam int unsigned OUTPUT_DEPTH = 8;
@@ -88,13 +93,36 @@ module svk_carrier_checker
   // Lock events
   // ==========================================================================
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    a_loss_requests :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_regs_lock_lost[c] |-> carrier_acq_request[c]);
+    a_state_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) lock_state[c] != svk_carrier_lock_e'(2'd3));
 
-    a_timer_request_unlocked :
+    a_lock_is_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_acq_request[c] && !carrier_regs_lock_lost[c] |-> !carrier_regs_lock[c]);
+      carrier_regs_lock[c] == (lock_state[c] == LOCK_LOCKED));
+
+    a_loss_requests_unless_decoding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_regs_lock_lost[c] |-> carrier_acq_request[c] == !$past(
+        decoding[c]
+    ));
+
+    a_timing_closed_when_tracking :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_timing_lock[c] |-> lock_state[c] != LOCK_ACQUIRE);
+
+    a_request_enters_acquire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |-> lock_state[c] == LOCK_ACQUIRE);
+
+    a_request_from_tracking :
+    assert property (@(posedge clk) disable iff (!rst_n) carrier_acq_request[c] |-> $past(
+        lock_state[c] != LOCK_ACQUIRE
+    ));
+
+    a_preload_leaves_acquire :
+    assert property (@(posedge clk) disable iff (!rst_n) carrier_acq_preloaded[c] && !$past(
+        regs_restart[c]
+    ) |-> lock_state[c] != LOCK_ACQUIRE);
 
     a_request_is_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,6 +139,10 @@ module svk_carrier_checker
 
     a_restart_clears_lock :
     assert property (@(posedge clk) disable iff (!rst_n) regs_restart[c] |=> !carrier_regs_lock[c]);
+
+    c_loss_while_decoding :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      carrier_regs_lock_lost[c] && !carrier_acq_request[c]);
   end
 
 endmodule
@@ -127,6 +159,10 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_resolver_ready(carrier_resolver_ready),
     .carrier_resolver_item(carrier_resolver_item),
     .carrier_acq_request(carrier_acq_request),
+    .carrier_acq_preloaded(carrier_acq_preloaded),
+    .decoding(u_estimator.decoding_q),
+    .carrier_timing_lock(carrier_timing_lock),
+    .lock_state(u_estimator.lock_state_q),
     .carrier_regs_lock(carrier_regs_lock),
     .carrier_regs_lock_lost(carrier_regs_lock_lost),
     .regs_restart(regs_restart),

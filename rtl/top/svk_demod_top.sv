@@ -78,7 +78,6 @@ module svk_demod_top
   logic                                   timing_carrier_valid;
   logic                                   timing_carrier_ready;
   svk_interp_item_t                       timing_carrier_item;
-  logic                                   timing_acq_valid;
 
   logic                                   carrier_timing_error_valid;
   svk_timing_error_item_t                 carrier_timing_error_item;
@@ -109,8 +108,8 @@ module svk_demod_top
   // Feedback, status and events
   // ==========================================================================
   logic                [NUM_CARRIERS-1:0] carrier_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                [NUM_CARRIERS-1:0] resolver_acq_request;
-  logic                [NUM_CARRIERS-1:0] acq_request;
   logic                [NUM_CARRIERS-1:0] framer_resolver_flip;
 
   logic                                   engine_regs_norm_valid;
@@ -123,6 +122,7 @@ module svk_demod_top
   logic                                   acq_regs_busy;
   svk_carrier_t                           acq_regs_carrier;
 
+  logic                [NUM_CARRIERS-1:0] carrier_timing_lock;
   logic                [NUM_CARRIERS-1:0] carrier_regs_lock;
   logic                [NUM_CARRIERS-1:0] carrier_regs_lock_lost;
   logic [NUM_CARRIERS-1:0][31:0]          carrier_regs_mer_error;
@@ -161,11 +161,9 @@ module svk_demod_top
   // ==========================================================================
   // Glue
   // ==========================================================================
-  assign timing_acq_valid = timing_carrier_valid & timing_carrier_ready;
-  assign acq_request      = regs_acq_request | carrier_acq_request | resolver_acq_request;
-  assign units_regs_idle  = engine_regs_idle & timing_regs_idle & acq_regs_idle &
-                            carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
-                            framer_regs_idle & rs_regs_idle & output_regs_idle;
+  assign units_regs_idle = engine_regs_idle & timing_regs_idle & acq_regs_idle &
+                           carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
+                           framer_regs_idle & rs_regs_idle & output_regs_idle;
 
   // ==========================================================================
   // Register file
@@ -287,7 +285,7 @@ module svk_demod_top
     .engine_timing_valid       (engine_timing_valid),
     .engine_timing_ready       (engine_timing_ready),
     .engine_timing_item        (engine_timing_item),
-    .carrier_timing_lock       (carrier_regs_lock),
+    .carrier_timing_lock       (carrier_timing_lock),
     .carrier_timing_error_valid(carrier_timing_error_valid),
     .carrier_timing_error_item (carrier_timing_error_item),
     .timing_carrier_valid      (timing_carrier_valid),
@@ -307,9 +305,13 @@ module svk_demod_top
     .regs_config          (regs_config),
     .regs_state           (regs_state),
     .regs_restart         (regs_restart),
-    .acq_request          (acq_request),
-    .timing_acq_valid     (timing_acq_valid),
-    .timing_acq_item      (timing_carrier_item),
+    .regs_acq_request     (regs_acq_request),
+    .carrier_acq_request  (carrier_acq_request),
+    .resolver_acq_request (resolver_acq_request),
+    .carrier_acq_preloaded(carrier_acq_preloaded),
+    .timing_carrier_valid (timing_carrier_valid),
+    .timing_carrier_ready (timing_carrier_ready),
+    .timing_carrier_item  (timing_carrier_item),
     .acq_carrier_valid    (acq_carrier_valid),
     .acq_carrier_item     (acq_carrier_item),
     .acq_regs_result_valid(acq_regs_result_valid),
@@ -336,12 +338,16 @@ module svk_demod_top
     .timing_carrier_item       (timing_carrier_item),
     .acq_carrier_valid         (acq_carrier_valid),
     .acq_carrier_item          (acq_carrier_item),
+    .resolver_carrier_lock     (resolver_regs_lock),
+    .framer_carrier_lock       (framer_regs_lock),
     .carrier_timing_error_valid(carrier_timing_error_valid),
     .carrier_timing_error_item (carrier_timing_error_item),
     .carrier_resolver_valid    (carrier_resolver_valid),
     .carrier_resolver_ready    (carrier_resolver_ready),
     .carrier_resolver_item     (carrier_resolver_item),
     .carrier_acq_request       (carrier_acq_request),
+    .carrier_acq_preloaded     (carrier_acq_preloaded),
+    .carrier_timing_lock       (carrier_timing_lock),
     .carrier_regs_lock         (carrier_regs_lock),
     .carrier_regs_lock_lost    (carrier_regs_lock_lost),
     .carrier_regs_mer_error    (carrier_regs_mer_error),
