@@ -151,7 +151,7 @@
 /* Counter clear bits, one per counter in counter address order */
 #define SVK_COUNTER_CLEAR               0x028u
 #define SVK_COUNTER_CLEAR_RESET         0x00000000u
-#define SVK_COUNTER_CLEAR_ALL_MASK      0x000007FFu
+#define SVK_COUNTER_CLEAR_ALL_MASK      0x00000FFFu
 
 #define SVK_OVERRUN_COUNT               0x040u
 #define SVK_LOCK_LOSS_COUNT             0x044u
@@ -164,8 +164,9 @@
 #define SVK_DELIVERED_COUNT             0x060u
 #define SVK_DROPPED_COUNT               0x064u
 #define SVK_HUNT_OVERFLOW_COUNT         0x068u
+#define SVK_ACQ_DONE_COUNT              0x06Cu
 #define SVK_COUNTER_FIRST               0x040u
-#define SVK_COUNTER_NUMBER              11u
+#define SVK_COUNTER_NUMBER              12u
 #define SVK_COUNTER_RESET               0x00000000u
 
 /* Shadow parameter set */

@@ -115,7 +115,7 @@ is cleared by the first access clock of a MER_SIGNAL read of that carrier.
 ~~~~~~~~~~
 
 All state is in flops. The largest arrays are the shadow and active sets
-(NUM_CARRIERS x 316 bits each), the eleven counter arrays of NUM_CARRIERS x
+(NUM_CARRIERS x 316 bits each), the twelve counter arrays of NUM_CARRIERS x
 32 bits, each a separate array of 512 bits in the default build, and the
 NUM_CARRIERS x 32 bits of MER snapshot. Counters
 update from a 33-bit sum of the old value (or 0 on a clear) and the increment,

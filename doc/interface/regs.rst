@@ -355,7 +355,7 @@ own.
    * - 0x028
      - COUNTER_CLEAR
      - COUNTERS
-     - 10:0
+     - 11:0
      - WO
      - 0x000
      - Writing 1 to bit i clears counter i (section 8)
@@ -436,6 +436,13 @@ own.
      - RO
      - 0x00000000
      - Counter 10, sync candidates dropped by a full hunt queue
+   * - 0x06C
+     - ACQ_DONE_COUNT
+     - VALUE
+     - 31:0
+     - RO
+     - 0x00000000
+     - Counter 11, acquisition results stored for the carrier
    * - 0x080
      - NCO_WORD
      - WORD
@@ -818,8 +825,8 @@ leaves S during the check (a failed norm check) is still counted.
 
 Every event input is a one-clock pulse per carrier. An event of carrier c sets
 its bit in EVENT_STATUS of c and, where the table gives an increment, adds it
-to a counter of c. Events 0 to 9 feed counters 0 to 9, and event 12 feeds
-counter 10. The table below gives the sources.
+to a counter of c. Events 0 to 9 feed counters 0 to 9, event 12 feeds
+counter 10 and event 11 feeds counter 11. The table below gives the sources.
 
 .. list-table:: Events and counters
    :header-rows: 1
@@ -876,7 +883,7 @@ counter 10. The table below gives the sources.
    * - 11
      - ACQ_DONE
      - ``acq_regs_result_valid`` with ``acq_regs_result.carrier`` = c
-     - none
+     - 1
    * - 12
      - HUNT_OVERFLOW
      - ``framer_regs_hunt_overflow[c]``

@@ -118,14 +118,16 @@ class RegsModel:
         self.params = {"NUM_CARRIERS": num_carriers, "INPUT_WIDTH": input_width,
                        "SOFT_WIDTH": soft_width}
         self.global_regs, self.carrier_regs = regs_map.load_doc()
-        # Event bits and counters from the event table, counters in event order
+        # Event bits and counters from the event table. Counters are in address
+        # order, and each counter register is named after its event.
         events = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Events and counters")
         self.event_bit = {name: int(bit) for bit, name, _source, _increment in events}
-        self.counter_event = [int(bit) for bit, _name, _source, increment in events
-                              if increment != "none"]
-        self.counter_index = {name: index for index, name in
-                              enumerate(name for _bit, name, _source, increment in events
-                                        if increment != "none")}
+        counted = [name for _bit, name, _source, increment in events if increment != "none"]
+        registers = sorted((r for r in self.carrier_regs.values() if r.name.endswith("_COUNT")),
+                           key=lambda r: r.offset)
+        order = [next(name for name in counted if r.name.startswith(name + "_")) for r in registers]
+        self.counter_event = [self.event_bit[name] for name in order]
+        self.counter_index = {name: index for index, name in enumerate(order)}
         self.event_mask = (1 << len(events)) - 1
         self.counter_mask = (1 << len(self.counter_event)) - 1
         self.by_word = {r.offset >> 2: r for r in self.carrier_regs.values()}
@@ -341,6 +343,8 @@ class RegsModel:
                 norm_answer = (a, b)
             elif name == "aq":
                 acq = (a, b, cc)
+                if a < n:
+                    increments[a][self.counter_index["ACQ_DONE"]] += 1
         for c in range(n):
             for i in range(counters):
                 if increments[c][i]:
@@ -382,8 +386,6 @@ class RegsModel:
         idle = self.levels["idle"]
         for c, k in enumerate(self.carriers):
             fire = command_restart[c] or enable_restart[c]
-            if acq is not None and acq[0] == c:
-                sets[c] |= 1 << self.event_bit["ACQ_DONE"]
             if norm_fail[c]:
                 sets[c] |= 1 << self.event_bit["NORM_ERROR"]
             # registers written by the completing transfer

@@ -493,7 +493,7 @@ def scenario_events(ops, rng):
     ops.pulse(("ov", 1), ("co", 0, 3), ("aq", last, 1500, 0xCAFEF00D))
     ops.pulse(("aq", 0, 0x3FF, 0x12345678))
     for carrier in sorted({0, last}):
-        for offset in range(0x40, 0x6C, 4):
+        for offset in range(HEADER["SVK_COUNTER_FIRST"], HEADER["SVK_COUNTER_FIRST"] + 4 * HEADER["SVK_COUNTER_NUMBER"], 4):
             ops.read(carrier_address(carrier, offset))
         for register in ("EVENT_STATUS", "ACQ_BIN", "ACQ_FREQUENCY", "STATUS"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
@@ -507,20 +507,26 @@ def scenario_events(ops, rng):
               pulses=[("ov", 1), ("co", 0, 5), ("ho", 1)])
     ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), HEADER["SVK_EVENT_ALL_MASK"],
               pulses=[("ll", 1)])
-    for offset in range(0x40, 0x6C, 4):
+    for offset in range(HEADER["SVK_COUNTER_FIRST"], HEADER["SVK_COUNTER_FIRST"] + 4 * HEADER["SVK_COUNTER_NUMBER"], 4):
         ops.read(carrier_address(0, offset))
     ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))
     # saturation
     ops.force(0, 0xFFFFFFFE)
     ops.force(6, 0xFFFFFFF0)
     ops.force(10, 0xFFFFFFFF)
-    ops.pulse(("ov", 1), ("co", last, 15))
+    ops.force(11, 0xFFFFFFFE)
+    ops.pulse(("ov", 1), ("co", last, 15), ("aq", last, 7, 0x700000))
     ops.pulse(("ov", 1), ("co", last, 15), ("ho", 1 << last))
     ops.pulse(("ov", 1))
     ops.read(carrier_address(0, HEADER["SVK_OVERRUN_COUNT"]))
     ops.read(carrier_address(last, HEADER["SVK_OVERRUN_COUNT"]))
     ops.read(carrier_address(last, HEADER["SVK_CORRECTED_BYTE_COUNT"]))
     ops.read(carrier_address(last, HEADER["SVK_HUNT_OVERFLOW_COUNT"]))
+    ops.pulse(("aq", last, 8, 0x800000))
+    ops.read(carrier_address(last, HEADER["SVK_ACQ_DONE_COUNT"]))
+    ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 11,
+              pulses=[("aq", last, 9, 0x900000)])
+    ops.read(carrier_address(last, HEADER["SVK_ACQ_DONE_COUNT"]))
     ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 10)
     ops.read(carrier_address(last, HEADER["SVK_HUNT_OVERFLOW_COUNT"]))
     ops.write(carrier_address(last, HEADER["SVK_COUNTER_CLEAR"]), 1 << 6)

@@ -366,7 +366,8 @@ module tb_regs
       7: force u_dut.u_events.g_counter[7].count_q = force_value;
       8: force u_dut.u_events.g_counter[8].count_q = force_value;
       9: force u_dut.u_events.g_counter[9].count_q = force_value;
-      default: force u_dut.u_events.g_counter[10].count_q = force_value;
+      10: force u_dut.u_events.g_counter[10].count_q = force_value;
+      default: force u_dut.u_events.g_counter[11].count_q = force_value;
     endcase
   endtask
 
@@ -382,7 +383,8 @@ module tb_regs
       7: release u_dut.u_events.g_counter[7].count_q;
       8: release u_dut.u_events.g_counter[8].count_q;
       9: release u_dut.u_events.g_counter[9].count_q;
-      default: release u_dut.u_events.g_counter[10].count_q;
+      10: release u_dut.u_events.g_counter[10].count_q;
+      default: release u_dut.u_events.g_counter[11].count_q;
     endcase
   endtask
 

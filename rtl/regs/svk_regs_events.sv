@@ -67,14 +67,14 @@ module svk_regs_events
       counter_increment[carrier][EVENT_DROPPED] = INCREMENT_BITS'(output_regs_dropped[carrier]);
       counter_increment[carrier][COUNTER_HUNT_OVERFLOW] =
           INCREMENT_BITS'(framer_regs_hunt_overflow[carrier]);
+      counter_increment[carrier][COUNTER_ACQ_DONE] =
+          INCREMENT_BITS'(acq_regs_result_valid && (acq_regs_result_carrier == svk_carrier_t'(carrier)));
 
       event_set[carrier] = '0;
       for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
         event_set[carrier][counter_event(counter)] = (counter_increment[carrier][counter] != '0);
       end
       event_set[carrier][EVENT_NORM_ERROR] = norm_fail[carrier];
-      event_set[carrier][EVENT_ACQ_DONE] = acq_regs_result_valid &&
-                                           (acq_regs_result_carrier == svk_carrier_t'(carrier));
 
       status_clear[carrier] = '0;
       counter_clear[carrier] = '0;

@@ -79,7 +79,7 @@ package svk_regs_pkg;
   // Events and counters
   // --------------------------------------------------------------------------
   localparam int unsigned EVENT_COUNT = 13;
-  localparam int unsigned COUNTER_COUNT = 11;
+  localparam int unsigned COUNTER_COUNT = 12;
 
   localparam int unsigned EVENT_OVERRUN = 0;
   localparam int unsigned EVENT_LOCK_LOSS = 1;
@@ -95,8 +95,9 @@ package svk_regs_pkg;
   localparam int unsigned EVENT_ACQ_DONE = 11;
   localparam int unsigned EVENT_HUNT_OVERFLOW = 12;
 
-  // Counters 0 to 9 share the number of their event, counter 10 counts event 12
+  // Counters 0 to 9 and 11 share the number of their event, counter 10 counts event 12
   localparam int unsigned COUNTER_HUNT_OVERFLOW = 10;
+  localparam int unsigned COUNTER_ACQ_DONE = 11;
 
   function automatic int unsigned counter_event(input int unsigned counter);
     return (counter == COUNTER_HUNT_OVERFLOW) ? EVENT_HUNT_OVERFLOW : counter;
