@@ -213,11 +213,18 @@ faults shown are listed in the table below.
        restarts acquisition every 8,192 decisions and holds the loop during
        each job.
      - The reset threshold is A/4 (0x1000), reached from about Es/N0 7 dB.
-       The other proposals, stopping the timer at resolver lock and not
-       holding the loop after an expiry, were tried and taken out, because
-       with them an OQPSK carrier of ``top_corner_5_12_5`` never reached
-       carrier lock (its timing loop stays open until carrier lock).
-     - ``regs_unit`` (reset values), ``top_carrier_timeout``.
+       Each carrier runs one lock state machine (acquire, pull-in, locked).
+       Its timer counts only pull-in decisions while resolver and framer are
+       not both locked, and a decoding carrier that loses lock returns to
+       pull-in with no request. Stopping the timer at resolver lock had
+       livelocked an OQPSK carrier of ``top_corner_5_12_5``, because its
+       timing loop closed on carrier lock alone. It decoded at an open-loop
+       sampling point whose lock metric stayed below the threshold, so it
+       never locked, and nothing retried it once it drifted off. OQPSK timing
+       now also closes in pull-in while the carrier decodes.
+     - ``regs_unit`` (reset values), ``carrier_loops`` (a decoding carrier
+       below its threshold, a lock loss while decoding), ``top_lock_fsm``,
+       ``top_carrier_timeout`` and ``top_corner_5_12_5``.
    * - RV-03
      - major
      - With CARRIER_TIMEOUT at 0 a preload that never reaches carrier lock is
@@ -255,9 +262,11 @@ faults shown are listed in the table below.
      - minor
      - A resolver timeout or lock loss from a symbol already in flight when
        an acquisition result arrives starts a second job for the carrier.
-     - None yet. The proposed fix drops requests of a carrier while its
-       preload is outstanding.
-     - Not covered.
+     - A carrier has at most one request outstanding, from the request
+       until carrier recovery applies its preload. Requests from any source
+       in that time are merged into it.
+     - ``acq_merge`` (jobs started and results per request source), and
+       ``top_acq_single`` (ACQ_DONE event and ACQ_DONE_COUNT).
    * - RV-08
      - minor
      - RESOLVER left at its rate-1/2 reset value with CODE_RATE 7/8 lets
