@@ -97,7 +97,7 @@ package svk_regs_pkg;
 
   // Counters 0 to 9 and 11 share the number of their event, counter 10 counts event 12
   localparam int unsigned COUNTER_HUNT_OVERFLOW = 10;
-  localparam int unsigned COUNTER_ACQ_DONE = 11;
+  localparam int unsigned COUNTER_ACQ_DONE = EVENT_ACQ_DONE;
 
   function automatic int unsigned counter_event(input int unsigned counter);
     return (counter == COUNTER_HUNT_OVERFLOW) ? EVENT_HUNT_OVERFLOW : counter;
