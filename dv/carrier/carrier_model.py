@@ -95,6 +95,11 @@ class CarrierContext:
     def locked(self):
         return self.state == LOCKED
 
+    @property
+    def timing_lock(self):
+        """Closes the OQPSK timing loop: locked, or in pull-in while decoding."""
+        return self.state == LOCKED or (self.state == PULL_IN and self.decoding)
+
     def preload(self, frequency):
         self.pending = frequency & PHASE_MASK
 

@@ -194,12 +194,18 @@ def main():
             models[carrier].preload(event[1])
             continue
         if event[0] == "D":
+            before = models[carrier].timing_lock
             models[carrier].decoding = event[1] == DECODING
+            entry = tally.setdefault((carrier, runs[carrier]), {"rises": 0, "losses": 0, "requests": 0,
+                                                                "preloads": 0, "timing_rises": 0,
+                                                                "soft": 0, "mer": 0})
+            entry["timing_rises"] += int(models[carrier].timing_lock and not before)
             continue
+        before = models[carrier].timing_lock
         result = models[carrier].step(*event[1])
         run = runs[carrier]
         entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "preloads": 0,
-                                                  "soft": 0, "mer": 0})
+                                                  "timing_rises": 0, "soft": 0, "mer": 0})
         if result["soft"] is not None:
             soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]}")
             entry["soft"] += 1
@@ -212,14 +218,15 @@ def main():
         entry["losses"] += result["lock_lost"]
         entry["requests"] += result["request"]
         entry["preloads"] += result["preloaded"]
+        entry["timing_rises"] += int(models[carrier].timing_lock and not before)
         entry["locked"] = int(result["locked"])
     status_lines = []
     for (carrier, run), entry in sorted(tally.items()):
         status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
-                            f"{entry['requests']} {entry['preloads']}")
+                            f"{entry['requests']} {entry['preloads']} {entry['timing_rises']}")
         print(f"carrier {carrier} run {run}: {entry['soft']} soft, {entry['mer']} MER windows, "
               f"{entry['rises']} lock rises, {entry['losses']} losses, {entry['requests']} requests, "
-              f"{entry['preloads']} preloads, "
+              f"{entry['preloads']} preloads, {entry['timing_rises']} timing lock rises, "
               f"locked {bool(entry['locked'])}")
     timer_run = tally.get((TIMER_CARRIER, 1))
     if not timer_run or timer_run["requests"] != 1 or timer_run["losses"] or not timer_run["locked"]:

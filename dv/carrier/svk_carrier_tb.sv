@@ -85,10 +85,12 @@ module svk_carrier_tb #(
   int                        status_locked  [NUM_CARRIERS] [    MAX_RUNS];
   int                        status_requests[NUM_CARRIERS] [    MAX_RUNS];
   int                        status_preloads[NUM_CARRIERS] [    MAX_RUNS];
+  int                        status_timing  [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_rises     [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_losses    [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_requests  [NUM_CARRIERS] [    MAX_RUNS];
   int                        seen_preloads  [NUM_CARRIERS] [    MAX_RUNS];
+  int                        seen_timing    [NUM_CARRIERS] [    MAX_RUNS];
   int                        run_now        [NUM_CARRIERS];
   logic   [NUM_CARRIERS-1:0] active;
   int                        errors;
@@ -161,13 +163,14 @@ module svk_carrier_tb #(
     load_stream(2, "mer.txt", 3);
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
-        file, "%d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]
-    ) == 7) begin
+        file, "%d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]
+    ) == 8) begin
       status_rises[v[0]][v[1]]    = v[2];
       status_losses[v[0]][v[1]]   = v[3];
       status_locked[v[0]][v[1]]   = v[4];
       status_requests[v[0]][v[1]] = v[5];
       status_preloads[v[0]][v[1]] = v[6];
+      status_timing[v[0]][v[1]]   = v[7];
     end
     $fclose(file);
   endtask
@@ -285,6 +288,7 @@ module svk_carrier_tb #(
   // Monitors
   // ==========================================================================
   logic [NUM_CARRIERS-1:0]       lock_previous;
+  logic [NUM_CARRIERS-1:0]       timing_previous;
   logic [NUM_CARRIERS-1:0][79:0] mer_previous;
 
   always @(posedge clk) begin
@@ -323,6 +327,7 @@ module svk_carrier_tb #(
           carrier_regs_mer_error[c], carrier_regs_mer_signal[c], carrier_regs_noise[c]
         };
         if (carrier_regs_lock[c] && !lock_previous[c]) seen_rises[c][run_now[c]]++;
+        if (carrier_timing_lock[c] && !timing_previous[c]) seen_timing[c][run_now[c]]++;
         if (carrier_regs_lock_lost[c]) seen_losses[c][run_now[c]]++;
         if (carrier_acq_request[c]) seen_requests[c][run_now[c]]++;
         if (carrier_acq_preloaded[c]) seen_preloads[c][run_now[c]]++;
@@ -333,7 +338,8 @@ module svk_carrier_tb #(
           errors++;
         end
       end
-      lock_previous <= carrier_regs_lock;
+      lock_previous   <= carrier_regs_lock;
+      timing_previous <= carrier_timing_lock;
     end
   end
 
@@ -367,6 +373,8 @@ module svk_carrier_tb #(
         status_locked[c][r] = 0;
         status_requests[c][r] = 0;
         status_preloads[c][r] = 0;
+        status_timing[c][r] = 0;
+        seen_timing[c][r] = 0;
         seen_preloads[c][r] = 0;
         seen_rises[c][r]    = 0;
         seen_losses[c][r]   = 0;
@@ -384,6 +392,7 @@ module svk_carrier_tb #(
     framer_carrier_lock    = '0;
     carrier_resolver_ready = 1'b0;
     lock_previous          = '0;
+    timing_previous        = '0;
     mer_previous           = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -422,6 +431,7 @@ module svk_carrier_tb #(
           seen_losses[c][run_now[c]] != status_losses[c][run_now[c]] ||
           seen_requests[c][run_now[c]] != status_requests[c][run_now[c]] ||
           seen_preloads[c][run_now[c]] != status_preloads[c][run_now[c]] ||
+          seen_timing[c][run_now[c]] != status_timing[c][run_now[c]] ||
           int'(carrier_regs_lock[c]) != status_locked[c][run_now[c]]) begin
         $display(
             "carrier %0d: lock rises %0d losses %0d requests %0d preloads %0d locked %0d, model %0d %0d %0d %0d %0d",
@@ -429,6 +439,8 @@ module svk_carrier_tb #(
             seen_preloads[c][run_now[c]], carrier_regs_lock[c], status_rises[c][run_now[c]],
             status_losses[c][run_now[c]], status_requests[c][run_now[c]],
             status_preloads[c][run_now[c]], status_locked[c][run_now[c]]);
+        $display("carrier %0d: timing lock rises %0d, model %0d", c, seen_timing[c][run_now[c]],
+                 status_timing[c][run_now[c]]);
         errors++;
       end
     end
