@@ -377,8 +377,8 @@ chapter, written from the specification.
        unit late in the stream; 3-bit and 5-bit soft values, with output
        stalls and with items six clocks apart
      - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
-       lock losses, acquisition requests and applied preloads against the
-       model, idle at the end. The last three carriers must show one timer
+       lock losses, acquisition requests, applied preloads and timing lock
+       rises against the model, idle at the end. The last three carriers must show one timer
        request, two timer requests and no lock, and one loss without a
        request followed by one timer request and a new lock
    * - ``make test-carrier_chain``
