@@ -4,7 +4,8 @@
 
 # Four carriers: pull-in, cycle slip, lock loss and re-acquisition, OQPSK, restart
 CARRIER_SOURCES := -f rtl/common/svk_common.f -f rtl/carrier/svk_carrier.f \
-                   -f rtl/checkers/svk_carrier_checkers.f dv/carrier/svk_carrier_tb.sv
+                   -f rtl/checkers/svk_common_checkers.f -f rtl/checkers/svk_carrier_checkers.f \
+                   dv/carrier/svk_carrier_tb.sv
 
 # Built at the two ends of the soft-width range; the chain test covers the default width
 TESTS += carrier_loops
@@ -27,8 +28,8 @@ test-carrier_loops: venv
 	done; echo "TEST PASSED"
 
 CHAIN_SOURCES := -f rtl/common/svk_common.f -f rtl/timing/svk_timing.f -f rtl/carrier/svk_carrier.f \
-                 -f rtl/checkers/svk_timing_checkers.f -f rtl/checkers/svk_carrier_checkers.f \
-                 dv/carrier/svk_chain_tb.sv
+                 -f rtl/checkers/svk_common_checkers.f -f rtl/checkers/svk_timing_checkers.f \
+                 -f rtl/checkers/svk_carrier_checkers.f dv/carrier/svk_chain_tb.sv
 
 TESTS += carrier_chain
 .PHONY: test-carrier_chain

@@ -3,7 +3,8 @@
 # ============================================================================
 
 TIMING_SOURCES := -f rtl/common/svk_common.f -f rtl/timing/svk_timing.f \
-                  -f rtl/checkers/svk_timing_checkers.f dv/timing/svk_timing_tb.sv
+                  -f rtl/checkers/svk_common_checkers.f -f rtl/checkers/svk_timing_checkers.f \
+                  dv/timing/svk_timing_tb.sv
 
 # Passes, as vector case and run arguments:
 #   mixed: five carriers interleaved (one disabled), restart and reset in mid-traffic,

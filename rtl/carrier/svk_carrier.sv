@@ -162,22 +162,35 @@ module svk_carrier
 
   assign context_write_c6 = control[6].valid && !stale(control[6].tag, regs_state);
 
-  svk_carrier_context #(
-      .NUM_CARRIERS(NUM_CARRIERS)
-  ) u_context (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_restart    (regs_restart),
-      .front_read_c0   (issue_c0),
-      .front_carrier_c0(carrier_c0),
-      .context_front_c1(front_read_c1),
-      .back_read_c2    (control[2].valid),
-      .back_carrier_c2 (carrier_index(control[2].tag.carrier)),
-      .context_back_c3 (back_read_c3),
-      .write_c6        (context_write_c6),
-      .write_carrier_c6(carrier_index(control[6].tag.carrier)),
-      .write_front_c6  (front_next_c6),
-      .write_back_c6   (back_next_c6)
+  svk_context_store #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .WIDTH       ($bits(svk_carrier_front_t)),
+      .INITIAL     (FRONT_INITIAL)
+  ) u_front_context (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_restart (regs_restart),
+      .read_enable  (issue_c0),
+      .read_carrier (carrier_c0),
+      .read_data    (front_read_c1),
+      .write_enable (context_write_c6),
+      .write_carrier(carrier_index(control[6].tag.carrier)),
+      .write_data   (front_next_c6)
+  );
+
+  svk_context_store #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .WIDTH       ($bits(svk_carrier_back_t))
+  ) u_back_context (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_restart (regs_restart),
+      .read_enable  (control[2].valid),
+      .read_carrier (carrier_index(control[2].tag.carrier)),
+      .read_data    (back_read_c3),
+      .write_enable (context_write_c6),
+      .write_carrier(carrier_index(control[6].tag.carrier)),
+      .write_data   (back_next_c6)
   );
 
   // ==========================================================================

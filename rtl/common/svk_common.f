@@ -4,3 +4,4 @@ rtl/common/svk_reset_sync.sv
 rtl/common/svk_fifo.sv
 rtl/common/svk_ram_1r1w.sv
 rtl/common/svk_ram_1rw.sv
+rtl/common/svk_context_store.sv

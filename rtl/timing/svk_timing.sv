@@ -151,7 +151,7 @@ module svk_timing
   end
 
   // Window oldest first: x(m-3), x(m-2), x(m-1), x(m)
-  svk_timing_context #(
+  svk_context_store #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .WIDTH       (HISTORY_BITS)
   ) u_window (
@@ -227,7 +227,7 @@ module svk_timing
   assign control_t7 = control_pipe[7];
   assign carrier_t7 = carrier_index(control_t7.tag.carrier);
 
-  svk_timing_context #(
+  svk_context_store #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .WIDTH       (GARDNER_BITS)
   ) u_history (
