@@ -11,7 +11,9 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   viterbi_compare:viterbi_compare: \
                   viterbi_spread:viterbi_spread: \
                   engine_prefilter:engine_accumulator:prefilter \
-                  engine_matched:engine_accumulator:matched
+                  engine_matched:engine_accumulator:matched \
+                  context_store:context_store:latency1 \
+                  context_store_latency2:context_store:latency2
 
 FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
 

@@ -16,7 +16,7 @@ module svk_acq_butterfly
 );
 
   localparam int unsigned DELAY_BITS = $clog2(DELAY);
-  localparam int unsigned RAM_MIN_DELAY = 64;
+  localparam int unsigned RAM_MIN_DELAY = 32;
   localparam int unsigned SUM_WIDTH = FFT_WIDTH + 1;
 
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
@@ -87,10 +87,13 @@ module svk_acq_butterfly
     // Reading one word ahead of the write pointer gives a delay of exactly DELAY
     assign read_address = position[DELAY_BITS-1:0] + 1'b1;
 
+    // Lines of 32 words and more go on macros, which are smaller than flops
+    // from that depth. Shorter lines stay shift registers.
     svk_ram_1r1w #(
-        .DEPTH (DELAY),
-        .WIDTH ($bits(fft_complex_t)),
-        .BYPASS(1'b0)
+        .DEPTH       (DELAY),
+        .WIDTH       ($bits(fft_complex_t)),
+        .BYPASS      (1'b0),
+        .FORCE_MACROS(1'b1)
     ) u_line (
         .clk          (clk),
         .write_enable (advance),
