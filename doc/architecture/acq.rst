@@ -88,7 +88,9 @@ can overflow, and the block shift of the input sets the level of the frame.
 ~~~~~~~~~~~
 
 All memories use the wrappers, as the table below lists for the default
-build. Delay lines of 64 words and more use RAM, and shorter ones use flops.
+build. Delay lines of 32 words and more use RAM, and shorter ones are shift
+registers. The 32- and 64-word lines set FORCE_MACROS, so they are placed on
+register-file macros in synthesis (memories chapter, section 6).
 
 .. list-table:: Memories
    :header-rows: 1
@@ -102,11 +104,11 @@ build. Delay lines of 64 words and more use RAM, and shorter ones use flops.
    * - Accumulator
      - 1,024 x 36
      - svk_ram_1r1w
-   * - Delay lines 512, 256, 128, 64
-     - 960 x 36 in four RAMs
+   * - Delay lines 512, 256, 128, 64, 32
+     - 992 x 36 in five RAMs
      - svk_ram_1r1w
-   * - Delay lines 32 to 1
-     - 63 x 36
+   * - Delay lines 16 to 1
+     - 31 x 36
      - flops
 
 The frame buffer is twice the width of an on-time frame because the fold

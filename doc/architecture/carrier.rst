@@ -20,8 +20,8 @@ lists them.
      - Contents
    * - svk_carrier
      - Issue, preloads, AGC and derotation datapath, decisions, loop update, output queue, idle
-   * - svk_carrier_context
-     - Front and back context RAMs and their valid flops
+   * - svk_context_store (shared)
+     - Front and back contexts, one instance each
    * - svk_carrier_estimator
      - Lock detector, lock timer, MER and noise windows, status outputs
    * - svk_carrier_rotator, svk_carrier_sine
@@ -92,12 +92,16 @@ must be carried through the pipeline.
      - C5
      - R4
 
-Both RAMs go through svk_ram_1r1w with read-during-write bypass and share one
-valid flop per carrier, because they are always written together. The front
+Each context is an instance of the shared context store (memories chapter,
+section 7) with a read latency of one clock, ``u_front_context`` and
+``u_back_context``. Both are written at C6 with the same carrier. The front
 read of a symbol issued in the clock of the previous symbol's write-back is
-served by the bypass, and its valid flop is forwarded the same way. The back
-read happens two clocks later, after the write. A restart clears the valid
-flop, and an invalid read returns the start values.
+served by the store's forwarding, and the back read happens two clocks later,
+after the write. A restart returns both words to their start values, the
+front word to FRONT_INITIAL (gain one, loop held) and the back word to zeros.
+The store takes the width of the context types, so fields can be added to
+them without changing it. In the default build both contexts are placed on
+``fakeregfile_32x46`` macros, two for the front and six for the back.
 
 3. Events and status
 ~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,8 @@ define ``SVK_ASAP7_MACROS``, which maps every array of more than 4,096 bits
 onto ASAP7 macros. Arrays of 4,096 bits or less are flops in both views unless
 the instance sets FORCE_MACROS, which places a smaller array on macros in the
 synthesis view where the macros take less area than the flops (section 6).
+The per-carrier context stores of carrier and timing recovery are built on
+``svk_ram_1r1w`` by one shared module, ``svk_context_store`` (section 7).
 The two views behave identically at the wrapper ports, including the
 read-during-write bypass.
 
@@ -202,6 +204,31 @@ default build and to the arrays that set FORCE_MACROS.
      - 512, 256 and 128 x 36
      - 1
      - 4, 2 and 1 ``fakeregfile_128x64``
+   * - FFT delay line, fourth stage (FORCE_MACROS)
+     - 64 x 36
+     - 1
+     - 1 ``fakeregfile_64x64``
+   * - FFT delay line, fifth stage (FORCE_MACROS)
+     - 32 x 36
+     - 1
+     - 1 ``fakeregfile_32x46``
+   * - Carrier front context (context store)
+     - 16 x 89
+     - 1
+     - 1 x 2 ``fakeregfile_32x46``
+   * - Carrier back context (context store)
+     - 16 x 234
+     - 1
+     - 1 x 6 ``fakeregfile_32x46``
+   * - Timing sample window (context store)
+     - 16 x 96
+     - 1
+     - 1 ``fakeregfile_64x64`` for 64 bits, 1 ``fakeregfile_32x46`` for the
+       other 32
+   * - Timing Gardner history (context store)
+     - 16 x 64
+     - 1
+     - 1 ``fakeregfile_64x64``
    * - Resolver counts
      - 128 x 60
      - 1
@@ -248,7 +275,7 @@ No macro is wider than 256 bits, and no 1R1W macro wider than 64, so the wide
 and shallow windows need many narrow macros with half their words unused.
 Folding a wide word over several macro rows would need more than one clock per
 access, so the wrappers do not do it. With the forced arrays of section 6
-the default build uses 249 macros.
+and the context stores of section 7 the default build uses 262 macros.
 
 3. Macro input drive
 ~~~~~~~~~~~~~~~~~~~~
@@ -330,16 +357,22 @@ ratio tables) are not listed because they synthesize to logic.
      - 3 ``fakeregfile_32x46``, FORCE_MACROS
      - 3,277
      - 629
-   * - Carrier context, back half (``u_back_ram``)
-     - 16 x 209
-     - 3,344
+   * - Carrier back context
+     - 16 x 234
+     - 3,744
+     - 6 ``fakeregfile_32x46``, context store
+     - 2,995
+     - 1,258
+   * - Timing step queues
+     - 16 x 8 x 28
+     - 3,584
      - flops
-     - 2,675
-     - 1,048
+     - 2,867
+     - none
    * - FFT delay line, fourth stage
      - 64 x 36
      - 2,304
-     - flops
+     - 1 ``fakeregfile_64x64``, FORCE_MACROS
      - 1,843
      - 396
    * - RS running syndromes
@@ -348,22 +381,28 @@ ratio tables) are not listed because they synthesize to logic.
      - 3 ``fakeregfile_32x46``, FORCE_MACROS
      - 1,638
      - 629
-   * - Timing sample history (``u_window_ram``)
+   * - Timing sample window
      - 16 x 96
      - 1,536
-     - flops
+     - 1 ``fakeregfile_64x64`` and 1 ``fakeregfile_32x46``, context store
      - 1,229
      - 605
-   * - Carrier context, front half (``u_front_ram``)
+   * - Carrier front context
      - 16 x 89
      - 1,424
-     - flops
+     - 2 ``fakeregfile_32x46``, context store
      - 1,139
      - 419
-   * - Timing Gardner history (``u_history_ram``)
+   * - FFT delay line, fifth stage
+     - 32 x 36
+     - 1,152
+     - 1 ``fakeregfile_32x46``, FORCE_MACROS
+     - 922
+     - 210
+   * - Timing Gardner history
      - 16 x 64
      - 1,024
-     - flops
+     - 1 ``fakeregfile_64x64``, context store
      - 819
      - 396
    * - Viterbi release banks
@@ -374,12 +413,103 @@ ratio tables) are not listed because they synthesize to logic.
      - 210
 
 The RS decoder places both syndrome arrays on macros from 2,048 bits up, so
-builds of eight carriers or more use them. The carrier, timing and FFT arrays
-that stay in flops would each be smaller on macros. Their owners decide,
-because a macro adds a placement obstruction and a fixed read delay of
-218 ps at the slow corner.
+builds of eight carriers or more use them. The context stores apply the rule
+of section 7, which puts all four stores of the default build on macros and
+keeps them in flops in the 2-carrier build. The FFT delay lines of 32 and 64
+words set FORCE_MACROS. The macro read delay of 218 ps at the slow corner
+lands on the butterfly adders and on the AGC multiply of carrier recovery,
+and the unit synthesis runs meet the clock with it.
 
-7. FIFO
+Two groups of arrays stay in flops. The timing step queues are read in the
+issue clock, where the controller recursion selects the head entry of the
+sample's carrier with no clock to spare, and the two loop paths can fill
+entries of two carriers in the clock of an issue. A 1R1W macro has one write
+port and would add a clock to the recursion, so the queues remain flops. The FFT delay lines of 16 words
+and less (576 bits and less) are shift registers with no address decode or
+read multiplexer, at about 0.45 um^2 a bit (a flop and its enable
+multiplexer). The 16-word line would save about 50 um^2 on a half-empty
+``fakeregfile_32x46``, which does not pay for another placement obstruction
+and the macro read delay in the butterfly path, and the shorter lines are
+smaller than any macro.
+
+7. Context store
+~~~~~~~~~~~~~~~~
+
+``svk_context_store`` holds one word per carrier for a pipeline that reads a
+carrier's word at one stage and writes it back at a later one. It is used
+four times: the front and back contexts of carrier recovery and the sample
+window and Gardner history of timing recovery. The word is a plain vector of
+WIDTH bits, so a unit can add fields to its context type without touching
+the store. The parameters are listed below.
+
+.. list-table:: Context store parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - NUM_CARRIERS
+     - 16
+     - Words, one per carrier
+   * - WIDTH
+     - 32
+     - Bits per word (``$bits`` of the unit's context type)
+   * - INITIAL
+     - 0
+     - Word returned for a carrier not written since its restart or reset
+   * - READ_LATENCY
+     - 1
+     - Clocks from ``read_enable`` to ``read_data``
+
+The ports are given in the next table.
+
+.. list-table:: Context store ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and active-low asynchronous reset
+   * - ``regs_restart``
+     - in
+     - NUM_CARRIERS
+     - Restart of each carrier, returns its word to INITIAL
+   * - ``read_enable``, ``read_carrier``
+     - in
+     - 1, log2 NUM_CARRIERS
+     - Read request and its carrier
+   * - ``read_data``
+     - out
+     - WIDTH
+     - The carrier's word, READ_LATENCY clocks after the request
+   * - ``write_enable``, ``write_carrier``, ``write_data``
+     - in
+     - 1, log2 NUM_CARRIERS, WIDTH
+     - Write-back of a carrier's word
+
+The words are kept in one ``svk_ram_1r1w`` with BYPASS = 1, addressed by the
+carrier number, so every word has exactly one owner. A written flop per
+carrier is set by a write and cleared by a restart, and a restart in the
+clock of a write wins. A read whose carrier is not written returns INITIAL,
+so the RAM needs no clearing. A read returns the word as it stands at the end
+of the clock before ``read_data`` is valid. A write or restart of the same
+carrier in any clock from the request to that clock is therefore seen by the
+read. For READ_LATENCY = 1 the RAM bypass does this for the write, and each
+further read stage compares its carrier with the write and the restarts of
+its clock. Every unit uses READ_LATENCY = 1 today, so the read timing is that
+of the wrapper.
+
+The store sets FORCE_MACROS when the footprint of the best single-type tiling
+of section 2 is below the flop estimate of 0.8 um^2 a bit. In the default
+build this places all four stores on macros. The number of macros is set by
+the word width, not by the carrier count, so in the 2-carrier build the flops
+are smaller and the stores stay in flops.
+
+8. FIFO
 ~~~~~~~
 
 ``svk_fifo`` is a flop FIFO with a combinational output from its storage. It
@@ -387,13 +517,22 @@ must stay within 4,096 bits, since it has no macro view. ``flush`` empties it
 at the end of the clock and discards a push in the same clock. A pop accepted
 in a flush clock delivers the head item as usual.
 
-8. Verification
+9. Verification
 ~~~~~~~~~~~~~~~
 
 The bound checker of ``svk_fifo`` asserts the level bounds, the ready and
 valid flags against the level, no accepted push when full and no pop when
 empty, the level update, the flush and a stable head while the consumer
-stalls. The RAM checkers assert the address range. The table lists the tests.
+stalls. The RAM checkers assert the address range. The bound checker of
+``svk_context_store`` keeps a shadow word per carrier, written only by that
+carrier's writes and set to INITIAL by its restart, and asserts that every
+read returns exactly the shadow word of its own carrier, whatever the other
+carriers do. The same property is proved on the store at two carriers (8-bit
+words, INITIAL = 0x5a) with READ_LATENCY = 1 and 2. The proof follows one
+freely chosen carrier while the other reads, writes and restarts freely, and
+also asserts the stored word and every read stage of that carrier, so that
+k-induction closes at depth 4 and the proof is unbounded. The table lists
+the tests.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -410,3 +549,11 @@ stalls. The RAM checkers assert the address range. The table lists the tests.
        same-address read and write, read data checked every clock against a
        model in each view, the read traces of the two views compared and the
        chosen tiling checked against the rule above
+   * - ``common_context_store``
+     - Four shapes of the context store (16 x 89 and 16 x 209 on macros in
+       the macro view, 5 x 12 with READ_LATENCY = 2, 2 x 8 with
+       READ_LATENCY = 3) in both views. Random reads, writes that hit the
+       carrier being read in a third of the clocks, restarts and a reset in
+       mid-traffic, every read checked against a per-carrier model, and the
+       run fails unless forwarded reads, reads of an initial word and
+       restarts all occur

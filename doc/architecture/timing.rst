@@ -19,9 +19,8 @@ idle report.
      - Contents
    * - svk_timing_control
      - T0 controller recursion on per-carrier flops and the step queues
-   * - svk_timing_context
-     - One per-carrier history RAM with its valid flops and forwarding, used
-       for the window and for the Gardner history
+   * - svk_context_store (shared)
+     - Per-carrier window and Gardner history, one instance each
    * - svk_timing_farrow
      - One Farrow lane, T2 to T7
    * - svk_timing_detector
@@ -90,8 +89,9 @@ returns, and this is the only way that back-pressure reaches the engine.
 
 The state that the per-sample recursion needs in the same clock (eta, W, the
 mid/on-time phase, the sample count, the queue and the integrator) is in
-flops. The rest is in two 1R1W RAMs through svk_ram_1r1w with read-during-write
-bypass.
+flops. The rest is in two instances of the shared context store (memories
+chapter, section 7), ``u_window`` and ``u_history``, each with a read latency
+of one clock. In the default build both are placed on register-file macros.
 
 .. list-table:: Timing memories, default build
    :header-rows: 1
@@ -117,11 +117,10 @@ bypass.
      - T0
      - T0, P3
 
-Each RAM is read one stage before it is written. A sample of the same carrier
-in the next clock reads in the clock of the write, and the wrapper bypass
-returns the new word. The valid flop of each carrier and RAM is forwarded in
-the same way. A restart clears the valid flops, and a read of an invalid word
-returns zeros.
+Each store is read one stage before it is written. A sample of the same
+carrier in the next clock reads in the clock of the write, and the store
+forwards the new word. A restart returns the carrier's words to zeros, which
+is also what a carrier reads before its first write.
 
 4. Restart and epochs
 ~~~~~~~~~~~~~~~~~~~~~
