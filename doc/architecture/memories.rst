@@ -275,7 +275,7 @@ No macro is wider than 256 bits, and no 1R1W macro wider than 64, so the wide
 and shallow windows need many narrow macros with half their words unused.
 Folding a wide word over several macro rows would need more than one clock per
 access, so the wrappers do not do it. With the forced arrays of section 6
-and the context stores of section 7 the default build uses 262 macros.
+and the context stores of section 7 the default build uses 264 macros.
 
 3. Macro input drive
 ~~~~~~~~~~~~~~~~~~~~
