@@ -416,21 +416,56 @@ The RS decoder places both syndrome arrays on macros from 2,048 bits up, so
 builds of eight carriers or more use them. The context stores apply the rule
 of section 7, which puts all four stores of the default build on macros and
 keeps them in flops in the 2-carrier build. The FFT delay lines of 32 and 64
-words set FORCE_MACROS. The macro read delay of 218 ps at the slow corner
-lands on the butterfly adders and on the AGC multiply of carrier recovery,
-and the unit synthesis runs meet the clock with it.
+words set FORCE_MACROS.
+
+A macro adds a read delay of 218 ps at the slow corner, so the paths around
+the new macros were checked in the unit synthesis runs of the default build
+at the slow corner. The table gives the worst slack of the paths that start
+at and end on each group of macros.
+
+.. list-table:: Slack of the paths at the new macros, unit synthesis
+   :header-rows: 1
+
+   * - Macros
+     - From the macro (ps)
+     - Into the macro (ps)
+     - Worst path from the macro
+   * - Carrier front context
+     - 663
+     - 893
+     - Mid phase and sine table of C1
+   * - Carrier back context
+     - 1,322
+     - 971
+     - Lock metric of C3
+   * - Timing sample window
+     - 2,625
+     - 593
+     - Write-back of the window at T1
+   * - Timing Gardner history
+     - 1,951
+     - 1,065
+     - Gardner detector input
+   * - FFT delay line, fourth stage
+     - 1,899
+     - 1,402
+     - Butterfly and write-back of the line
+   * - FFT delay line, fifth stage
+     - 1,812
+     - 1,812
+     - Butterfly and write-back of the line
 
 Two groups of arrays stay in flops. The timing step queues are read in the
 issue clock, where the controller recursion selects the head entry of the
 sample's carrier with no clock to spare, and the two loop paths can fill
 entries of two carriers in the clock of an issue. A 1R1W macro has one write
-port and would add a clock to the recursion, so the queues remain flops. The FFT delay lines of 16 words
-and less (576 bits and less) are shift registers with no address decode or
-read multiplexer, at about 0.45 um^2 a bit (a flop and its enable
-multiplexer). The 16-word line would save about 50 um^2 on a half-empty
-``fakeregfile_32x46``, which does not pay for another placement obstruction
-and the macro read delay in the butterfly path, and the shorter lines are
-smaller than any macro.
+port and would add a clock to the recursion, so the queues remain flops. The
+FFT delay lines of 16 words and less (576 bits and less) are shift registers
+with no address decode or read multiplexer, at about 0.45 um^2 a bit from the
+library areas of a flop and its enable multiplexer. The 16-word line would
+save about 50 um^2 on a half-empty ``fakeregfile_32x46``, which does not pay
+for another placement obstruction and the macro read delay in the butterfly
+path, and the shorter lines are smaller than any macro.
 
 7. Context store
 ~~~~~~~~~~~~~~~~
