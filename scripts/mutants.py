@@ -243,7 +243,7 @@ def main():
                              help="draw only from these files of the units, or line ranges of them")
     draw_parser.add_argument("units", nargs="+")
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) * 3 // 4))
+    run_parser.add_argument("--parallel", type=int, default=max(1, (len(os.sched_getaffinity(0)) * 3 + 3) // 4))
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()

@@ -29,8 +29,8 @@ export -f run_one
 make --no-print-directory venv >/dev/null
 for name in "$@"; do rm -f "$log_dir/$name.result"; done
 # A test builds with two jobs and then simulates on one, so three tests per four
-# cores keep them busy without oversubscribing two cores.
-parallel=${TEST_PARALLEL:-$(( $(nproc) * 3 / 4 ))}
+# cores, rounded up, keep them busy; two cores still run two simulations.
+parallel=${TEST_PARALLEL:-$(( ($(nproc) * 3 + 3) / 4 ))}
 [ "$parallel" -ge 1 ] || parallel=1
 # Run order: the tests that start a shared build, the others, then the tests
 # that wait for a shared build
