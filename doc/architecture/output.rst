@@ -44,3 +44,18 @@ A restart sets the carrier's tail pointer to its head pointer and its
 counters to its packets in the bus and drain registers, if any. Each of
 these keeps its slot until its TLAST, then the slot returns to the free
 pool.
+
+4. Events and idle
+~~~~~~~~~~~~~~~~~~
+
+The DELIVERED and DROPPED pulses and the idle bits are computed in the clock
+of the event and registered, so that no path runs from a unit input to a unit
+output. Without this register the restart inputs and TREADY reached these
+outputs through the epoch compare and the TLAST handshake, and the unit missed
+its half-period budget at each boundary. The register delays the idle report
+by one clock. An item of an earlier epoch that the RS decoder presents in
+clock k sits in the input register in clock k + 1, where the decoder no longer
+reports it, so the idle flop also clears for an item of an earlier epoch on
+``rs_output_item``. The register file ignores idle in the first two clocks
+after a restart, and from then on the registered report is exact for the
+clock in which it is sampled.

@@ -20,7 +20,8 @@ is 0, such a packet is stored and sent with TUSER high.
 A packet is stored when its byte 0 arrives and one of its carrier's two slots
 is free. A slot is taken from byte 0 until the last byte of the packet has
 left on the bus. When no slot is free the packet is dropped whole and
-``output_regs_dropped[c]`` pulses in the clock after its byte 0 arrives. A
+``output_regs_dropped[c]`` pulses two clocks after the clock in which its
+byte 0 arrives. A
 packet is complete, and can be sent, once byte 187 with ``last`` has arrived.
 Items of a disabled carrier or of an earlier epoch are discarded.
 
@@ -68,15 +69,22 @@ until ``axis_tready`` takes it, so a low TREADY inside a packet only waits.
    * - ``axis_tuser``
      - Uncorrectable flag of the packet, constant in a packet
 
-``output_regs_delivered[c]`` pulses in the clock in which the beat with
-TLAST is taken.
+``output_regs_delivered[c]`` pulses in the clock after the one in which the
+beat with TLAST is taken. Both event outputs are driven from flops, so every
+event gives exactly one pulse, and a reset in the clock after the event
+removes the pulse together with the counters it feeds.
 
 5. Restart and reset
 ~~~~~~~~~~~~~~~~~~~~
 
 A restart of carrier c discards its partial packet and every stored packet
 of c that has not been granted. Packets of c already granted are sent to
-the end. ``output_regs_idle[c]`` is low while such a packet, or any item of
-an earlier epoch of c, is held. A reset empties every slot, ends the packet on
+the end. ``output_regs_idle[c]`` is driven from a flop and reports the
+clock before. It is low in the clock after any clock in which such a packet
+is held, an item of an earlier epoch of c is held in the input register, or
+such an item is presented on ``rs_output_item``. The last term covers the
+item that enters the input register in the clock of the report, so a high
+``output_regs_idle[c]`` from the second clock after the restart on means that
+the unit holds nothing of an earlier epoch of c in that same clock. A reset empties every slot, ends the packet on
 the bus without its remaining beats, and holds ``axis_tvalid`` low. A packet
 whose byte 0 arrives in the first clock after reset is stored normally.

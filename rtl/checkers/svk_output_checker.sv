@@ -35,7 +35,14 @@ module svk_output_checker
     input logic             [CARRIER_INDEX_BITS-1:0]      send_carrier,
     input logic                                           send_handover,
     input logic                                           bus_active,
-    input logic                                           drain_active
+    input logic                                           drain_active,
+    input logic             [CARRIER_INDEX_BITS-1:0]      bus_carrier,
+    input svk_epoch_t                                     bus_epoch,
+    input logic             [CARRIER_INDEX_BITS-1:0]      drain_carrier,
+    input svk_epoch_t                                     drain_epoch,
+    input logic                                           input_valid,
+    input svk_carrier_state_t [   NUM_CARRIERS-1:0]       regs_state,
+    input logic             [      NUM_CARRIERS-1:0]      output_regs_idle
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -79,6 +86,38 @@ module svk_output_checker
 
   a_events_onehot :
   assert property ($onehot0(output_regs_delivered) && $onehot0(output_regs_dropped));
+
+  // Registered events and idle
+  logic [NUM_CARRIERS-1:0] delivered_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_expected <= '0;
+    end else begin
+      delivered_expected <= '0;
+      if (axis_tvalid && axis_tready && axis_tlast) begin
+        delivered_expected[axis_tid[CARRIER_INDEX_BITS-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_delivered_after_last :
+  assert property (output_regs_delivered == delivered_expected);
+
+  // The epoch moves in the clock of the restart, which the idle flop sees a
+  // clock late, so the report is checked from the next clock on
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_idle
+    a_idle_no_old_packet :
+    assert property (output_regs_idle[carrier] && !regs_restart[carrier] |->
+        !(bus_active && bus_carrier == CARRIER_INDEX_BITS'(carrier) &&
+          bus_epoch != regs_state[carrier].epoch) &&
+        !(drain_active && drain_carrier == CARRIER_INDEX_BITS'(carrier) &&
+          drain_epoch != regs_state[carrier].epoch));
+    a_idle_no_old_item :
+    assert property (output_regs_idle[carrier] && !regs_restart[carrier] |->
+        !(input_valid && input_carrier == CARRIER_INDEX_BITS'(carrier) &&
+          input_item.tag.epoch != regs_state[carrier].epoch));
+  end
 
   // Back-to-back sending: at most one packet drains behind the one being read
   a_drain_behind_bus :
@@ -184,5 +223,12 @@ bind svk_output svk_output_checker #(
     .send_carrier         (grant_carrier),
     .send_handover        (send_handover),
     .bus_active           (bus_active),
-    .drain_active         (drain_active)
+    .drain_active         (drain_active),
+    .bus_carrier          (bus_carrier),
+    .bus_epoch            (bus_epoch),
+    .drain_carrier        (drain_carrier),
+    .drain_epoch          (drain_epoch),
+    .input_valid          (valid_in),
+    .regs_state           (regs_state),
+    .output_regs_idle     (output_regs_idle)
 );

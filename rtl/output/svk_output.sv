@@ -367,30 +367,64 @@ module svk_output
   // ==========================================================================
   // Events and idle
   // ==========================================================================
+  logic             [NUM_CARRIERS-1:0] delivered_next;
+  logic             [NUM_CARRIERS-1:0] dropped_next;
+  logic             [NUM_CARRIERS-1:0] idle_next;
+  logic             [NUM_CARRIERS-1:0] delivered_q;
+  logic             [NUM_CARRIERS-1:0] dropped_q;
+  logic             [NUM_CARRIERS-1:0] idle_q;
+  carrier_index_t                      arriving_carrier;
+
+  assign arriving_carrier = rs_output_item.tag.carrier[CARRIER_INDEX_BITS-1:0];
+
   always_comb begin
-    output_regs_delivered = '0;
-    output_regs_dropped   = '0;
-    output_regs_idle      = '1;
+    delivered_next = '0;
+    dropped_next   = '0;
+    idle_next      = '1;
     if (send_end) begin
-      output_regs_delivered[end_carrier] = 1'b1;
+      delivered_next[end_carrier] = 1'b1;
     end
     if (input_drop_full) begin
-      output_regs_dropped[carrier_in] = 1'b1;
+      dropped_next[carrier_in] = 1'b1;
     end
     if (bus_active && bus_epoch != regs_state[bus_carrier].epoch) begin
-      output_regs_idle[bus_carrier] = 1'b0;
+      idle_next[bus_carrier] = 1'b0;
     end
     if (drain_active && drain_epoch != regs_state[drain_carrier].epoch) begin
-      output_regs_idle[drain_carrier] = 1'b0;
+      idle_next[drain_carrier] = 1'b0;
     end
     if (valid_in && item_in.tag.epoch != regs_state[carrier_in].epoch) begin
-      output_regs_idle[carrier_in] = 1'b0;
+      idle_next[carrier_in] = 1'b0;
     end
+
+    // Idle leaves a clock late, so an item of an old run crossing into the
+    // input register is counted here while the decoder no longer reports it
+    if (rs_output_valid && rs_output_item.tag.epoch != regs_state[arriving_carrier].epoch) begin
+      idle_next[arriving_carrier] = 1'b0;
+    end
+
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       if (regs_restart[carrier] && (write_active[carrier] || complete_slots[carrier] != '0)) begin
-        output_regs_idle[carrier] = 1'b0;
+        idle_next[carrier] = 1'b0;
       end
     end
   end
+
+  // Registered so that no path runs from a unit input to a unit output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_q <= '0;
+      dropped_q   <= '0;
+      idle_q      <= '1;
+    end else begin
+      delivered_q <= delivered_next;
+      dropped_q   <= dropped_next;
+      idle_q      <= idle_next;
+    end
+  end
+
+  assign output_regs_delivered = delivered_q;
+  assign output_regs_dropped   = dropped_q;
+  assign output_regs_idle      = idle_q;
 
 endmodule
