@@ -208,6 +208,8 @@ module svk_output_tb;
     run_burst('{2, 2, 1, 2});
     repeat (500) @(posedge clk);
     run_burst('{0, 0, 0, 2});
+    repeat (500) @(posedge clk);
+    restart_with_old_items();
     source_done = 1'b1;
   end
 
@@ -336,9 +338,80 @@ module svk_output_tb;
     end
   end
 
-  // Restart of one carrier while its packet is on the bus
+  // ==========================================================================
+  // Restart with items of the old epoch still arriving
+  // ==========================================================================
+  // The decoder can still present items of the old epoch after a restart.
+  // They come one every few clocks here, so each enters the input register
+  // after clocks in which the unit held nothing of the old epoch. Idle must be
+  // low in the two clocks after every clock in which such an item is presented.
+  localparam int unsigned OLD_NUMBER = 16'hFFFF;
+  localparam int unsigned OLD_ITEMS = 6;
+  localparam int unsigned OLD_SPACING = 4;
+  localparam int unsigned OLD_LEAD_BYTES = 10;
+
+  bit late_restart_request = 1'b0;
+  bit late_restart_done = 1'b0;
+  int late_clock = -1;
+  bit old_presented[2] = '{1'b0, 1'b0};
+  int idle_checks = 0;
+
+  task automatic restart_with_old_items();
+    int old_epoch;
+    int index;
+    old_epoch = int'(epochs[RESTARTED]);
+    for (index = 0; index < OLD_LEAD_BYTES; index++) begin
+      @(posedge clk);
+      present_old_byte(old_epoch, index);
+    end
+    @(negedge clk);
+    late_restart_request = 1'b1;
+    for (int item = 0; item < OLD_ITEMS; item++) begin
+      @(posedge clk);
+      present_old_byte(old_epoch, index);
+      index++;
+      @(posedge clk);
+      rs_output_valid <= 1'b0;
+      repeat (OLD_SPACING - 2) @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    late_restart_done = 1'b1;
+  endtask
+
+  task automatic present_old_byte(input int epoch, input int index);
+    rs_output_valid <= 1'b1;
+    rs_output_item.tag.carrier <= svk_carrier_t'(RESTARTED);
+    rs_output_item.tag.epoch <= svk_epoch_t'(epoch);
+    rs_output_item.data <= packet_byte(RESTARTED, OLD_NUMBER, index);
+    rs_output_item.first <= (index == 0);
+    rs_output_item.last <= 1'b0;
+    rs_output_item.uncorrectable <= 1'b0;
+  endtask
+
+  // Restart of one carrier while its packet is on the bus, and the late
+  // restart above. Clock 0 of the late restart is the one with regs_restart.
   always @(posedge clk) begin
+    bit presented;
+    presented = rs_output_valid && (int'(rs_output_item.tag.carrier) == RESTARTED) &&
+                (rs_output_item.tag.epoch != svk_epoch_t'(epochs[RESTARTED]));
+    if (rst_n && late_clock >= 2 && (old_presented[0] || old_presented[1])) begin
+      idle_checks++;
+      if (output_regs_idle[RESTARTED]) begin
+        fail($sformatf("idle in clock %0d after the restart with an item of the old epoch held",
+                       late_clock));
+      end
+    end
+    if (late_clock >= 0) late_clock++;
+    old_presented[1] = old_presented[0];
+    old_presented[0] = presented;
+
     regs_restart <= '0;
+    if (late_restart_request) begin
+      late_restart_request = 1'b0;
+      late_clock = 0;
+      regs_restart[RESTARTED] <= 1'b1;
+      epochs[RESTARTED] = epochs[RESTARTED] + 1;
+    end
     if (!restart_done && axis_tvalid && axis_tid == RESTARTED && rx_count > 20 &&
         svk_output_checker_pkg::complete_slots[RESTARTED] != 0) begin
       restart_done            <= 1'b1;
@@ -418,6 +491,9 @@ module svk_output_tb;
     end
     if (flag_of[rx_carrier][rx_number] != rx_user) fail("TUSER does not match the flag");
     if (rx_user && rx_carrier == POLICY) fail("uncorrectable packet sent despite drop policy");
+    if (rx_carrier == RESTARTED && rx_number == OLD_NUMBER) begin
+      fail("packet of the old epoch delivered after the late restart");
+    end
     if (restart_done && rx_carrier == RESTARTED && rx_number < restart_number) begin
       fail("packet buffered before the restart was delivered after it");
     end
@@ -468,6 +544,9 @@ module svk_output_tb;
     end
     if (dropped_events[STALLED] == 0) fail("stalled carrier never dropped");
     if (!restart_done) fail("restart never happened");
+    if (!late_restart_done || idle_checks != 2 * OLD_ITEMS - 1) begin
+      fail($sformatf("late restart checked idle in %0d clocks", idle_checks));
+    end
     if (!reset_done || !bus_busy_at_reset) fail("reset in mid-traffic never happened");
     if (!stall_seen) fail("TREADY never stalled a beat");
     if (bursts_checked != 2) fail("bursts not run");
