@@ -50,12 +50,15 @@ pool.
 
 The DELIVERED and DROPPED pulses and the idle bits are computed in the clock
 of the event and registered, so that no path runs from a unit input to a unit
-output. Without this register the restart inputs and TREADY reached these
-outputs through the epoch compare and the TLAST handshake, and the unit missed
-its half-period budget at each boundary. The register delays the idle report
-by one clock. An item of an earlier epoch that the RS decoder presents in
-clock k sits in the input register in clock k + 1, where the decoder no longer
-reports it, so the idle flop also clears for an item of an earlier epoch on
-``rs_output_item``. The register file ignores idle in the first two clocks
-after a restart, and from then on the registered report is exact for the
-clock in which it is sampled.
+output. Without this register the epoch and restart inputs and TREADY reached
+these outputs through the epoch compare and the TLAST handshake, and the unit
+missed its half-period budget at the boundary.
+
+The register delays the idle report by one clock. An item of an earlier epoch
+that the RS decoder presents in clock k sits in the input register in clock
+k + 1, where the decoder no longer reports it, so the idle flop also clears for
+an item of an earlier epoch on ``rs_output_item``. The epoch moves in the clock
+of ``regs_restart``, which the idle flop reports one clock later. From the
+next clock on, a high idle bit means that nothing of an earlier epoch is held
+in the clock in which it is sampled. The register file ignores idle in the
+clock of the restart and the clock after, so the delay needs no change there.

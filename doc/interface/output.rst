@@ -70,9 +70,8 @@ until ``axis_tready`` takes it, so a low TREADY inside a packet only waits.
      - Uncorrectable flag of the packet, constant in a packet
 
 ``output_regs_delivered[c]`` pulses in the clock after the one in which the
-beat with TLAST is taken. Both event outputs are driven from flops, so every
-event gives exactly one pulse, and a reset in the clock after the event
-removes the pulse together with the counters it feeds.
+beat with TLAST is taken. Both event outputs are driven from flops and pulse
+once for every event.
 
 5. Restart and reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -83,8 +82,10 @@ the end. ``output_regs_idle[c]`` is driven from a flop and reports the
 clock before. It is low in the clock after any clock in which such a packet
 is held, an item of an earlier epoch of c is held in the input register, or
 such an item is presented on ``rs_output_item``. The last term covers the
-item that enters the input register in the clock of the report, so a high
-``output_regs_idle[c]`` from the second clock after the restart on means that
-the unit holds nothing of an earlier epoch of c in that same clock. A reset empties every slot, ends the packet on
-the bus without its remaining beats, and holds ``axis_tvalid`` low. A packet
-whose byte 0 arrives in the first clock after reset is stored normally.
+item that enters the input register in the clock of the report. From the
+clock after the one with ``regs_restart[c]`` on, a high
+``output_regs_idle[c]`` therefore means that the unit holds nothing of an
+earlier epoch of c in that same clock. A reset empties every slot, ends the
+packet on the bus without its remaining beats, and holds ``axis_tvalid`` low.
+A packet whose byte 0 arrives in the first clock after reset is stored
+normally.
