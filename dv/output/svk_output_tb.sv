@@ -397,8 +397,8 @@ module svk_output_tb;
     if (rst_n && late_clock >= 2 && (old_presented[0] || old_presented[1])) begin
       idle_checks++;
       if (output_regs_idle[RESTARTED]) begin
-        fail($sformatf("idle in clock %0d after the restart with an item of the old epoch held",
-                       late_clock));
+        fail($sformatf(
+             "idle in clock %0d after the restart with an item of the old epoch held", late_clock));
       end
     end
     if (late_clock >= 0) late_clock++;

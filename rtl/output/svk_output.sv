@@ -367,13 +367,13 @@ module svk_output
   // ==========================================================================
   // Events and idle
   // ==========================================================================
-  logic             [NUM_CARRIERS-1:0] delivered_next;
-  logic             [NUM_CARRIERS-1:0] dropped_next;
-  logic             [NUM_CARRIERS-1:0] idle_next;
-  logic             [NUM_CARRIERS-1:0] delivered_q;
-  logic             [NUM_CARRIERS-1:0] dropped_q;
-  logic             [NUM_CARRIERS-1:0] idle_q;
-  carrier_index_t                      arriving_carrier;
+  logic           [NUM_CARRIERS-1:0] delivered_next;
+  logic           [NUM_CARRIERS-1:0] dropped_next;
+  logic           [NUM_CARRIERS-1:0] idle_next;
+  logic           [NUM_CARRIERS-1:0] delivered_q;
+  logic           [NUM_CARRIERS-1:0] dropped_q;
+  logic           [NUM_CARRIERS-1:0] idle_q;
+  carrier_index_t                    arriving_carrier;
 
   assign arriving_carrier = rs_output_item.tag.carrier[CARRIER_INDEX_BITS-1:0];
 
