@@ -10,6 +10,7 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   output:output: \
                   viterbi_compare:viterbi_compare: \
                   viterbi_spread:viterbi_spread: \
+                  viterbi_separation:viterbi_separation: \
                   engine_prefilter:engine_accumulator:prefilter \
                   engine_matched:engine_accumulator:matched
 
