@@ -11,6 +11,7 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   viterbi_compare:viterbi_compare: \
                   viterbi_spread:viterbi_spread: \
                   viterbi_separation:viterbi_separation: \
+                  rs_syndromes:rs_syndromes: \
                   engine_prefilter:engine_accumulator:prefilter \
                   engine_matched:engine_accumulator:matched
 
