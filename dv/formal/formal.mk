@@ -12,6 +12,7 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   viterbi_spread:viterbi_spread: \
                   viterbi_separation:viterbi_separation: \
                   rs_syndromes:rs_syndromes: \
+                  framer_separation:framer_separation: \
                   engine_prefilter:engine_accumulator:prefilter \
                   engine_matched:engine_accumulator:matched
 
