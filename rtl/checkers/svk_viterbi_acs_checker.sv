@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_viterbi_acs_checker.sv : modular metric comparison and spread
+// svk_viterbi_acs_checker.sv : context reload, metric comparison and spread
 // ============================================================================
 
 // disable iff reads the asynchronous reset by design of SVA
@@ -14,18 +14,21 @@ module svk_viterbi_acs_checker
     localparam int unsigned METRIC_WIDTH       = metric_width(SOFT_WIDTH),
     localparam int unsigned BRANCH_WIDTH       = SOFT_WIDTH + 1
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input svk_carrier_state_t [NUM_CARRIERS-1:0]  regs_state,
-    input logic                                   issue,
-    input logic [CARRIER_INDEX_BITS-1:0]          issue_carrier,
-    input logic                                   context_write,
-    input logic [CARRIER_INDEX_BITS-1:0]          context_address,
-    input logic                                   step_load,
-    input logic                                   step_valid,
-    input logic [STATES-1:0][METRIC_WIDTH-1:0]    metric,
-    input logic [       3:0][BRANCH_WIDTH-1:0]    branch_metric,
-    input logic [STATES-1:0]                      decision
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input svk_carrier_state_t [      NUM_CARRIERS-1:0]                   regs_state,
+    input logic                                                          issue,
+    input logic               [CARRIER_INDEX_BITS-1:0]                   issue_carrier,
+    input logic                                                          context_write,
+    input logic               [CARRIER_INDEX_BITS-1:0]                   context_address,
+    input logic               [            STATES-1:0][METRIC_WIDTH-1:0] context_data,
+    input logic               [CARRIER_INDEX_BITS-1:0]                   block_carrier,
+    input logic                                                          block_metrics_valid,
+    input logic                                                          step_load,
+    input logic                                                          step_valid,
+    input logic               [            STATES-1:0][METRIC_WIDTH-1:0] metric,
+    input logic               [                   3:0][BRANCH_WIDTH-1:0] branch_metric,
+    input logic               [            STATES-1:0]                   decision
 );
 
   default clocking @(posedge clk);
@@ -49,8 +52,8 @@ module svk_viterbi_acs_checker
   // ==========================================================================
   // A block writes back only the context of the carrier it was issued for,
   // and only while that carrier still runs in the epoch of the issue.
-  logic [CARRIER_INDEX_BITS-1:0] owner;
-  svk_epoch_t                    owner_epoch;
+  logic       [CARRIER_INDEX_BITS-1:0] owner;
+  svk_epoch_t                          owner_epoch;
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -62,6 +65,37 @@ module svk_viterbi_acs_checker
   a_context_owner :
   assert property (context_write |-> context_address == owner &&
                    regs_state[owner].enable && regs_state[owner].epoch == owner_epoch);
+
+  // ==========================================================================
+  // Path-metric separation
+  // ==========================================================================
+  // A block starts from exactly the metrics that its own carrier saved last,
+  // or from zero, whatever the other carriers ran in between
+  logic [      STATES-1:0][METRIC_WIDTH-1:0] saved   [NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0]                   written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (context_write) begin
+      written[context_address] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (context_write) begin
+      saved[context_address] <= context_data;
+    end
+  end
+
+  a_context_saved :
+  assert property (step_load && block_metrics_valid |-> written[block_carrier]);
+  a_context_reload :
+  assert property (step_load |=> metric == (($past(
+      block_metrics_valid
+  )) ? saved[$past(
+      block_carrier
+  )] : '0));
 
   // ==========================================================================
   // Decision against the true comparison
@@ -123,16 +157,19 @@ bind svk_viterbi_acs svk_viterbi_acs_checker #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .SOFT_WIDTH  (SOFT_WIDTH)
 ) u_acs_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .regs_state     (regs_state),
-    .issue          (schedule_acs_issue),
-    .issue_carrier  (schedule_acs_carrier),
-    .context_write  (u_metrics.write_enable),
-    .context_address(u_metrics.write_address),
-    .step_load      (step_valid_s1 && step_first_s1),
-    .step_valid     (step_valid_s2),
-    .metric         (metric),
-    .branch_metric  (branch_s2),
-    .decision       (decision)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_state         (regs_state),
+    .issue              (schedule_acs_issue),
+    .issue_carrier      (schedule_acs_carrier),
+    .context_write      (u_metrics.write_enable),
+    .context_address    (u_metrics.write_address),
+    .context_data       (u_metrics.write_data),
+    .block_carrier      (block_carrier),
+    .block_metrics_valid(block_metrics_valid),
+    .step_load          (step_valid_s1 && step_first_s1),
+    .step_valid         (step_valid_s2),
+    .metric             (metric),
+    .branch_metric      (branch_s2),
+    .decision           (decision)
 );
