@@ -1,1 +1,2 @@
 rtl/checkers/svk_rs_decoder_checker.sv
+rtl/checkers/svk_rs_syndrome_checker.sv
