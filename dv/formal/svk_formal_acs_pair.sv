@@ -11,16 +11,16 @@ module svk_formal_acs_pair
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
     localparam int unsigned STEP_WIDTH = 2 * SOFT_WIDTH + 3
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input svk_carrier_state_t [      NUM_CARRIERS-1:0]   regs_state,
-    input svk_carrier_state_t [      NUM_CARRIERS-1:0]   lone_other_state,
-    input logic               [      NUM_CARRIERS-1:0]   restart,
-    input logic                                          issue,
-    input logic               [CARRIER_INDEX_BITS-1:0]   issue_carrier,
-    input logic               [        INPUT_BITS-1:0]   input_base,
-    input logic               [         RING_BITS-1:0]   ring_base,
-    input logic               [        STEP_WIDTH-1:0]   step
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input svk_carrier_state_t [      NUM_CARRIERS-1:0] regs_state,
+    input svk_carrier_state_t [      NUM_CARRIERS-1:0] lone_other_state,
+    input logic               [      NUM_CARRIERS-1:0] restart,
+    input logic                                        issue,
+    input logic               [CARRIER_INDEX_BITS-1:0] issue_carrier,
+    input logic               [        INPUT_BITS-1:0] input_base,
+    input logic               [         RING_BITS-1:0] ring_base,
+    input logic               [        STEP_WIDTH-1:0] step
 );
 
   typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
@@ -50,8 +50,7 @@ module svk_formal_acs_pair
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
-      assume (u_lone.u_metrics.g_flop.memory[watched] ==
-              u_shared.u_metrics.g_flop.memory[watched]);
+      assume (u_lone.u_metrics.g_flop.memory[watched] == u_shared.u_metrics.g_flop.memory[watched]);
     end
     assume (int'(watched) < NUM_CARRIERS);
     assume (int'(issue_carrier) < NUM_CARRIERS);
@@ -78,37 +77,37 @@ module svk_formal_acs_pair
   // ==========================================================================
   // Shared copy, every carrier, and lone copy, the watched carrier only
   // ==========================================================================
-  carrier_index_t         shared_carrier;
-  svk_epoch_t             shared_epoch;
-  logic                   shared_done;
-  logic                   shared_input_read;
-  carrier_index_t         shared_input_carrier;
-  logic [INPUT_BITS-1:0]  shared_input_address;
-  logic                   shared_ring_write;
-  carrier_index_t         shared_ring_carrier;
-  logic [ RING_BITS-1:0]  shared_ring_slot;
-  logic [    STATES:0]    shared_ring_decisions;
-  logic [STATE_BITS-1:0]  shared_best_state;
+  carrier_index_t                    shared_carrier;
+  svk_epoch_t                        shared_epoch;
+  logic                              shared_done;
+  logic                              shared_input_read;
+  carrier_index_t                    shared_input_carrier;
+  logic           [  INPUT_BITS-1:0] shared_input_address;
+  logic                              shared_ring_write;
+  carrier_index_t                    shared_ring_carrier;
+  logic           [   RING_BITS-1:0] shared_ring_slot;
+  logic           [        STATES:0] shared_ring_decisions;
+  logic           [  STATE_BITS-1:0] shared_best_state;
 
-  logic                   lone_issue;
-  logic                   lone_busy;
-  carrier_index_t         lone_carrier;
-  svk_epoch_t             lone_epoch;
-  logic                   lone_done;
-  logic                   lone_input_read;
-  carrier_index_t         lone_input_carrier;
-  logic [INPUT_BITS-1:0]  lone_input_address;
-  logic                   lone_ring_write;
-  carrier_index_t         lone_ring_carrier;
-  logic [ RING_BITS-1:0]  lone_ring_slot;
-  logic [    STATES:0]    lone_ring_decisions;
-  logic [STATE_BITS-1:0]  lone_best_state;
+  logic                              lone_issue;
+  logic                              lone_busy;
+  carrier_index_t                    lone_carrier;
+  svk_epoch_t                        lone_epoch;
+  logic                              lone_done;
+  logic                              lone_input_read;
+  carrier_index_t                    lone_input_carrier;
+  logic           [  INPUT_BITS-1:0] lone_input_address;
+  logic                              lone_ring_write;
+  carrier_index_t                    lone_ring_carrier;
+  logic           [   RING_BITS-1:0] lone_ring_slot;
+  logic           [        STATES:0] lone_ring_decisions;
+  logic           [  STATE_BITS-1:0] lone_best_state;
 
   // Saved-metrics flags as the scheduler keeps them
-  logic [NUM_CARRIERS-1:0] metrics_valid;
-  logic                    shared_current;
+  logic           [NUM_CARRIERS-1:0] metrics_valid;
+  logic                              shared_current;
 
-  assign lone_issue     = issue && issue_carrier == watched;
+  assign lone_issue = issue && issue_carrier == watched;
   assign shared_current = shared_done && regs_state[shared_carrier].enable &&
                           regs_state[shared_carrier].epoch == shared_epoch;
 

@@ -80,24 +80,24 @@ module svk_formal_framer_pair
   // ==========================================================================
   // Shared copy, every carrier, and lone copy, the watched carrier only
   // ==========================================================================
-  logic                    shared_ready;
-  logic                    shared_queue_valid;
-  svk_framer_byte_t        shared_queue_item;
-  logic [NUM_CARRIERS-1:0] shared_flip;
-  logic [NUM_CARRIERS-1:0] shared_lock;
-  logic [NUM_CARRIERS-1:0] shared_sync_loss;
-  logic [NUM_CARRIERS-1:0] shared_polarity_slip;
-  logic [NUM_CARRIERS-1:0] shared_hunt_overflow;
+  logic                                shared_ready;
+  logic                                shared_queue_valid;
+  svk_framer_byte_t                    shared_queue_item;
+  logic             [NUM_CARRIERS-1:0] shared_flip;
+  logic             [NUM_CARRIERS-1:0] shared_lock;
+  logic             [NUM_CARRIERS-1:0] shared_sync_loss;
+  logic             [NUM_CARRIERS-1:0] shared_polarity_slip;
+  logic             [NUM_CARRIERS-1:0] shared_hunt_overflow;
 
-  logic                    lone_valid;
-  logic                    lone_ready;
-  logic                    lone_queue_valid;
-  svk_framer_byte_t        lone_queue_item;
-  logic [NUM_CARRIERS-1:0] lone_flip;
-  logic [NUM_CARRIERS-1:0] lone_lock;
-  logic [NUM_CARRIERS-1:0] lone_sync_loss;
-  logic [NUM_CARRIERS-1:0] lone_polarity_slip;
-  logic [NUM_CARRIERS-1:0] lone_hunt_overflow;
+  logic                                lone_valid;
+  logic                                lone_ready;
+  logic                                lone_queue_valid;
+  svk_framer_byte_t                    lone_queue_item;
+  logic             [NUM_CARRIERS-1:0] lone_flip;
+  logic             [NUM_CARRIERS-1:0] lone_lock;
+  logic             [NUM_CARRIERS-1:0] lone_sync_loss;
+  logic             [NUM_CARRIERS-1:0] lone_polarity_slip;
+  logic             [NUM_CARRIERS-1:0] lone_hunt_overflow;
 
   // The lone copy gets the watched carrier's bits when the shared copy takes them
   assign lone_valid = bit_valid && shared_ready && bit_item.tag.carrier == CARRIER_BITS'(watched);

@@ -84,16 +84,16 @@ module svk_formal_rs_syndromes
   // ==========================================================================
   // Shadow of the watched carrier, from its own bytes only
   // ==========================================================================
-  logic                               take;
-  logic                               shadow_active;
-  svk_rs_position_t                   shadow_index;
-  svk_rs_position_t                   take_index;
-  logic                               shadow_half;
-  svk_rs_syndromes_t                  shadow_running;
-  svk_rs_syndromes_t                  shadow_previous;
-  logic              [    HALVES-1:0] final_valid = '0;
-  svk_rs_syndromes_t [    HALVES-1:0] final_syndromes;
-  logic                               stage_watched;
+  logic                           take;
+  logic                           shadow_active;
+  svk_rs_position_t               shadow_index;
+  svk_rs_position_t               take_index;
+  logic                           shadow_half;
+  svk_rs_syndromes_t              shadow_running;
+  svk_rs_syndromes_t              shadow_previous;
+  logic              [HALVES-1:0] final_valid = '0;
+  svk_rs_syndromes_t [HALVES-1:0] final_syndromes;
+  logic                           stage_watched;
 
   assign take = framer_rs_valid && framer_rs_ready &&
                 framer_rs_item.tag.carrier == CARRIER_BITS'(watched) &&
@@ -134,8 +134,7 @@ module svk_formal_rs_syndromes
     if (!rst_n) begin
       read_watched <= 1'b0;
     end else begin
-      read_watched <= u_dut.syndrome_read &&
-                      u_dut.syndrome_read_address[SLOT_BITS-1:1] == watched;
+      read_watched <= u_dut.syndrome_read && u_dut.syndrome_read_address[SLOT_BITS-1:1] == watched;
     end
     read_half           <= u_dut.syndrome_read_address[0];
     read_expected_valid <= final_valid[u_dut.syndrome_read_address[0]];
