@@ -34,6 +34,9 @@ module svk_framer_sync_checker
     input logic                     [CARRIER_INDEX_BITS-1:0]                 refill_carrier
 );
 
+  // One spare bit, so the shift stays inside the operand at one carrier
+  localparam int unsigned WIDE_ADDRESS_BITS = ADDRESS_BITS + 1;
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -91,7 +94,8 @@ module svk_framer_sync_checker
   // A candidate word is written into the writing carrier's own part of the RAM
   a_entry_own :
   assert property (push_memory |=>
-                   entry_write && (entry_address >> SLOT_BITS) == ADDRESS_BITS'(carrier_past));
+                   entry_write && (WIDE_ADDRESS_BITS'(entry_address) >> SLOT_BITS) ==
+                   WIDE_ADDRESS_BITS'(carrier_past));
 
 endmodule
 
