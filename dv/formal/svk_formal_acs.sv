@@ -18,7 +18,8 @@ module svk_formal_acs
     input logic               [CARRIER_INDEX_BITS-1:0]             issue_carrier,
     input logic               [        INPUT_BITS-1:0]             input_base,
     input logic               [         RING_BITS-1:0]             ring_base,
-    input logic               [        STEP_WIDTH-1:0]             step
+    input logic               [        STEP_WIDTH-1:0]             step,
+    input logic                                                   load_saved
 );
 
   localparam int unsigned METRIC_WIDTH = metric_width(SOFT_WIDTH);
@@ -35,8 +36,6 @@ module svk_formal_acs
   // ==========================================================================
   logic                                                            busy;
   logic                                                            done;
-  logic [NUM_CARRIERS-1:0]                                         context_written;
-  svk_epoch_t [NUM_CARRIERS-1:0]                                   context_epoch;
   logic [NUM_CARRIERS-1:0]                                         context_valid;
   logic                                                            first_cycle = 1'b1;
 
@@ -44,8 +43,7 @@ module svk_formal_acs
     first_cycle <= 1'b0;
   end
 
-  // The scheduler issues only to an idle array and marks a context valid
-  // once the array has written it back in the carrier's current epoch.
+  // The scheduler issues only to an idle array
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
@@ -54,28 +52,16 @@ module svk_formal_acs
     assume (int'(issue_carrier) < NUM_CARRIERS);
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      context_written <= '0;
-    end else begin
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        if (u_dut.final_s3 && u_dut.metrics_current && int'(u_dut.block_carrier) == carrier) begin
-          context_written[carrier] <= 1'b1;
-          context_epoch[carrier]   <= regs_state[carrier].epoch;
-        end
-      end
-    end
-  end
-
   // No block ends within the depth of the spread proof, so every block
-  // there starts from zero metrics and the context RAM is left out.
+  // there starts from zero metrics and the context RAM is left out. The
+  // comparison proof loads any saved word, so its first step sees every set
+  // of metrics the RAM can hold.
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
 `ifdef SVK_FORMAL_SPREAD
       context_valid[carrier] = 1'b0;
 `else
-      context_valid[carrier] = context_written[carrier] && regs_state[carrier].enable &&
-                               regs_state[carrier].epoch == context_epoch[carrier];
+      context_valid[carrier] = load_saved;
 `endif
     end
   end
