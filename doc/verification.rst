@@ -652,16 +652,30 @@ every input freely except for the environment rules given below. Free inputs
 are ports of the wrapper, and a free choice that holds for the whole run (a
 watched carrier or state) is a register that keeps its initial value, because
 the ``read_slang`` front end of Yosys ignores the ``anyseq`` and ``anyconst``
-attributes. Each property is also written as a concurrent SVA property in a
-bound checker, which every unit and top-level test that binds the checkers
-runs in Verilator. ``make formal`` runs the proofs side by side, prints one
-verdict line per proof and fails if any proof does not pass, including a
-time-out or an undecided induction. A single proof runs with
-``make formal-<name>``.
+attributes. ``make formal`` runs the proofs side by side, prints one verdict
+line per proof and fails if any proof does not pass, including a time-out or
+an undecided induction. A single proof runs with ``make formal-<name>``.
 
-The table gives the proofs. An unbounded proof closes by k-induction at the
-stated induction depth. A bounded proof holds for the stated number of clocks
-from reset and says nothing beyond them.
+Separation of the carriers is proved in one of two ways. A two-copy proof
+runs two instances of the unit on the same clock. The shared copy serves both
+carriers, and the lone copy receives only the watched carrier's work, in the
+same clocks as the shared copy and with the other carrier's settings free.
+The proof asserts that the watched carrier's state and results are equal in
+both copies, whatever the other carrier does. Both copies power up with the
+same RAM contents for the watched carrier, and the other carrier's words are
+free in each. A shadow proof keeps the watched carrier's state in the
+wrapper, computed from that carrier's own inputs only, and compares the unit
+against it.
+
+Every property is also written as a concurrent SVA property in a bound
+checker, which every unit and top-level test that binds the checkers runs in
+Verilator. A two-copy property cannot be checked on one instance, so its
+checker asserts instead that a carrier's state changes only through that
+carrier's own work, or that a carrier reads back exactly what it last wrote.
+
+The proofs are listed in the table below. An unbounded proof closes by
+k-induction at the stated induction depth. The run time is the processor
+time of ``make formal-<name>`` on one core, elaboration included.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -670,6 +684,7 @@ from reset and says nothing beyond them.
      - Unit and sizes
      - Property
      - Depth
+     - Run time
      - SVA property
    * - ``deinterleave``
      - ``svk_framer_deinterleave``, NUM_CARRIERS = 2, 12 branches of 17-byte
@@ -679,6 +694,7 @@ from reset and says nothing beyond them.
        and a carrier's scrambler, branch, fill counter and pointers change
        only for its own bytes or its restart
      - unbounded, induction depth 4
+     - 11 s
      - ``a_access_in_branch``, ``a_pointer_range``, ``a_context_isolation``
        in ``svk_framer_deinterleave_checker``
    * - ``deinterleave``
@@ -687,22 +703,25 @@ from reset and says nothing beyond them.
        exactly the 17 (11 - j)-th later byte of that carrier on branch j, and
        a byte on branch 11 leaves at once
      - unbounded, induction depth 4
+     - as above
      - ``a_branch_delay`` in ``svk_framer_deinterleave_checker``
    * - ``output``
      - ``svk_output``, NUM_CARRIERS = 2, two 188-byte slots per carrier
      - Every buffer write of carrier c lands in c's slots and every read in
        the slots of the carrier on the bus
      - unbounded, induction depth 6
+     - 3 s
      - ``a_write_in_own_slots``, ``a_read_in_own_slots`` in
        ``svk_output_packet_checker``
    * - ``output``
      - as above
-     - Among accepted packets nothing is lost or repeated: a new packet takes
+     - Among accepted packets nothing is lost or repeated. A new packet takes
        only a free slot, a continued packet stays in its slot, a send takes
        the oldest complete packet of its carrier, a slot is freed only by the
        TLAST beat of its own packet, and the slot, pointer and counter state
        of the unit agrees with that slot life
      - unbounded, induction depth 6
+     - as above
      - ``a_send_accepted``, ``a_packet_in_order``, ``a_accepted_in_slots`` in
        ``svk_output_packet_checker``
    * - ``viterbi_compare``
@@ -711,31 +730,67 @@ from reset and says nothing beyond them.
        issued for, and only while that carrier is enabled in the epoch of the
        issue
      - unbounded, induction depth 2
+     - 49 s
      - ``a_context_owner`` in ``svk_viterbi_acs_checker``
    * - ``viterbi_compare``
      - as above
-     - In every step and every state whose two predecessor metrics differ by
-       at most the stated spread of 180, the decision equals the comparison
-       of the unbounded candidates
+     - For every pair of predecessor metrics that differ by at most the
+       stated spread of 180, in every step and state, the decision equals
+       the comparison of the unbounded candidates. A block may load any word
+       the context RAM holds, so the first step already sees every pair
      - unbounded, induction depth 2
+     - as above
      - ``a_modular_compare`` in ``svk_viterbi_acs_checker``
    * - ``viterbi_spread``
      - as above
      - No two path metrics differ by more than 180
      - bounded, 12 clocks from reset, which include the first seven trellis
        steps of a block
+     - 42 s
      - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_separation``
+     - two copies of ``svk_viterbi_acs`` as above
+     - The watched carrier's blocks read the same steps, write the same
+       decisions, best state and saved metrics, and run on equal path
+       metrics in both copies, while the shared copy interleaves the other
+       carrier's blocks, restarts and context loads and stores
+     - unbounded, induction depth 3
+     - 97 s
+     - ``a_context_saved``, ``a_context_reload`` in
+       ``svk_viterbi_acs_checker``
+   * - ``rs_syndromes``
+     - ``svk_rs_decoder``, NUM_CARRIERS = 2, with the whole decoding chain
+     - The decoder takes exactly the watched carrier's bytes that the shadow
+       takes. Its receive state, the running syndromes read and written for
+       each byte and the final syndromes written and read for each buffer
+       half equal the shadow's Horner sums over the carrier's own bytes
+     - unbounded, induction depth 3
+     - 31 s
+     - ``a_running_own``, ``a_running_next``, ``a_final_own`` in
+       ``svk_rs_syndrome_checker``
+   * - ``framer_separation``
+     - two copies of ``svk_framer_sync`` with ``svk_framer_hunt_queue``,
+       NUM_CARRIERS = 2, 32 candidates per carrier
+     - For the watched carrier's bits both copies take the same bits, emit
+       the same bytes and events, and hold the same sync context, candidate
+       heads, pointers, levels and candidate words
+     - unbounded, induction depth 3
+     - 57 s
+     - ``a_context_own``, ``a_queue_own``, ``a_head_own``, ``a_entry_own`` in
+       ``svk_framer_sync_checker``
    * - ``engine_prefilter``
      - ``svk_engine_adder_tree`` as in the prefilter lanes, 8 terms of 37 bits
      - No adder of the accumulator leaves its bound, so none wraps, for terms
        within the norm limit of 2^19
      - unbounded, induction depth 5
+     - 28 s
      - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
    * - ``engine_matched``
      - ``svk_engine_adder_tree`` at 37 bits, shortened to 9 terms, which has
        pass-through adders like the 33-term matched-filter tree
      - as above
      - unbounded, induction depth 6
+     - 34 s
      - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
 
 The environment rules of the wrappers are the following.
@@ -750,8 +805,19 @@ The environment rules of the wrappers are the following.
   restart, which advances the epoch. TREADY and the carrier-ready bits are
   free.
 * ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
-  idle array, and the soft values are free. In ``viterbi_spread`` every block
-  starts from zero metrics, because no block ends within 12 clocks.
+  idle array, and the soft values and carrier state are free. In
+  ``viterbi_compare`` the saved-metrics flag of a block is free, so a block
+  can start from any word of the context RAM. In ``viterbi_spread`` every
+  block starts from zero metrics, because no block ends within 12 clocks.
+* ``viterbi_separation``: as above, and a carrier's state changes only with
+  its restart, which advances the epoch by one. The saved-metrics flag is
+  kept as the scheduler keeps it, set by a block that ends in its carrier's
+  current epoch and cleared by a restart.
+* ``rs_syndromes``: bytes, carrier state and restarts are free, and the
+  tag's carrier number is below NUM_CARRIERS.
+* ``framer_separation``: bits, carrier state, parameters, restarts and the
+  byte-queue ready are free, and the tag's carrier number is below
+  NUM_CARRIERS.
 * ``engine_prefilter`` and ``engine_matched``: each term has a norm share, a
   term's magnitude is at most its share times 2^17, and the shares add up to
   less than the limit in every adder of the tree. This is what a coefficient
@@ -759,27 +825,37 @@ The environment rules of the wrappers are the following.
   the interface specification (filter engine, section 6). The multipliers
   are not part of the proof.
 
-The last ``make formal JOBS=2`` on a shared machine passed every proof in
-2 minutes 3 seconds, and ``make formal-output`` alone takes about a minute.
+Each proof was timed alone with ``make formal-<name>`` on a machine shared
+with other jobs. The processor times of the table add up to about six
+minutes, so ``make formal JOBS=2`` needs about three minutes on two free
+cores. The wall times on the shared machine were two to four times the
+processor times.
+
 Each proof was checked against a fault in the unit that it covers, on a copy.
 A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
 taken when both are in use, a send from the tail slot or a restart that
 forgets the packet on the bus fails ``output``. An unsigned comparison of the
-candidates, or a write-back that ignores the epoch, fails
-``viterbi_compare``. In simulation, a send that leaves the
-head slot in place, and so repeats a packet, fails ``a_packet_in_order`` in
-``make test-output_stage``.
+candidates, or a write-back that ignores the epoch, fails ``viterbi_compare``.
+A block that keeps the previous block's metrics instead of starting from zero
+fails ``viterbi_separation`` at the first step of a block, four clocks from
+reset. A running-syndrome write addressed by the carrier at the input instead
+of the carrier in stage A fails ``rs_syndromes`` three clocks from reset. A
+restart that clears the sync context of the carrier in the input register
+instead of its own fails ``framer_separation`` three clocks from reset. In
+simulation, a send that leaves the head slot in place, and so repeats a
+packet, fails ``a_packet_in_order`` in ``make test-output_stage``.
 
-The following is not proved. The spread bound beyond the first block, across
-the reload of a saved context, is checked only by ``a_metric_spread`` in
-simulation. The output proof follows slots and not bytes, so the byte order
-within a packet rests on the slot addresses and on ``a_packet_in_order`` in
-simulation. The deinterleaver byte delay is proved for the bytes written
-since the last restart of the carrier. The full 33-term matched-filter tree,
-the lane multipliers and the pre-adders are not proved. The timing,
-carrier-recovery and Reed-Solomon syndrome contexts have no ownership proof
-of their own, and the path-metric proof covers the write-back rule but not
-the separation of the carriers' metrics by a two-copy comparison.
+The following is not proved. The output proof follows slots and not bytes, so
+the byte order within a packet rests on the slot addresses and on
+``a_packet_in_order`` in simulation. The deinterleaver byte delay is proved
+for the bytes written since the last restart of the carrier. The full 33-term
+matched-filter tree, the lane multipliers and the pre-adders are not proved.
+The timing and carrier-recovery contexts have no separation proof of their
+own. The path-metric spread is proved only for the first 12 clocks of a block,
+so beyond them and across the reload of a saved context it is checked by
+``a_metric_spread`` in simulation alone. The RS proof takes the choice of
+buffer half from the decoder, so it shows that a carrier's syndromes stay its
+own but not that a half is reused only after its release.
 
 9. Coverage
 ~~~~~~~~~~~
