@@ -828,8 +828,9 @@ The environment rules of the wrappers are the following.
 Each proof was timed alone with ``make formal-<name>`` on a machine shared
 with other jobs. The processor times of the table add up to about six
 minutes, so ``make formal JOBS=2`` needs about three minutes on two free
-cores. The wall times on the shared machine were two to four times the
-processor times.
+cores. The wall times on the shared machine were two to five times the
+processor times, and the last ``make formal JOBS=2`` there passed all nine
+proofs in 19 minutes of wall time and 5.9 minutes of processor time.
 
 Each proof was checked against a fault in the unit that it covers, on a copy.
 A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
