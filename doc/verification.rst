@@ -745,7 +745,8 @@ time of ``make formal-<name>`` on one core, elaboration included.
      - as above
      - No two path metrics differ by more than 180
      - bounded, 12 clocks from reset, which include the first seven trellis
-       steps of a block
+       steps of a block. Each further clock costs the solver more than a
+       minute, so a whole block of 128 steps is out of reach
      - 42 s
      - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
    * - ``viterbi_separation``
