@@ -10,6 +10,9 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   output:output: \
                   viterbi_compare:viterbi_compare: \
                   viterbi_spread:viterbi_spread: \
+                  viterbi_separation:viterbi_separation: \
+                  rs_syndromes:rs_syndromes: \
+                  framer_separation:framer_separation: \
                   engine_prefilter:engine_accumulator:prefilter \
                   engine_matched:engine_accumulator:matched \
                   context_store:context_store:latency1 \
