@@ -12,6 +12,11 @@ import resolver_model as rm
 TAIL_BITS = 800
 # code bits compared on each side of a map change
 SIDE_BITS = 64
+# code bits that a restart at the end of a case can drop from the pipeline
+DROPPED_AT_END = 8
+# cases whose flip request reaches the unit at a time that the stimulus does
+# not fix, so the reference does not model them
+UNMODELLED = ("flip", "flipstep")
 
 
 def expected_bits(case, m, phase):
@@ -86,6 +91,55 @@ def check_dropout(case, got, lock_m, phase):
     return None
 
 
+def run_reference(case):
+    """The resolver reference run over the case's symbols and carrier lock."""
+    model = rm.Resolver(case["mod"], case["rate"], case["window_log2"], case["threshold"], case["margin"],
+                        case["timeout"], case["lock_timeout"])
+    changes = dict((k, v) for k, v in case["lock_changes"])
+    lock = 0
+    for k, (i, q) in enumerate(case["symbols"]):
+        lock = changes.get(k, lock)
+        model.symbol(i, q, lock)
+    return model
+
+
+def compare(case, model, state, ev, got):
+    """Unit against the reference: state, events and every code bit sent."""
+    slips = sum(1 for kind, _ in model.events if kind == "SLIP")
+    timeouts = sum(1 for kind, _ in model.events if kind == "TIMEOUT")
+    if tuple(state) != model.status():
+        return "state %s, reference %s" % (tuple(state), model.status())
+    if ev["SLIP"] != slips or ev["TIMEOUT"] != timeouts:
+        return "%d slips and %d timeouts, reference %d and %d" % (ev["SLIP"], ev["TIMEOUT"], slips, timeouts)
+    want = model.emitted
+    if len(got) > len(want) or len(got) < len(want) - DROPPED_AT_END:
+        return "%d code bits sent, reference %d" % (len(got), len(want))
+    for n, (a, b) in enumerate(zip(got, want)):
+        if tuple(a) != tuple(b):
+            return "code bit %d of those sent is %s, reference %s" % (n, tuple(a), tuple(b))
+    return None
+
+
+def check_step(case, model):
+    """The rules for a 90 degree step after resolver lock: one slip, no code bit
+    dropped, the map that undoes the turn."""
+    slips = [n for kind, n in model.events if kind == "SLIP"]
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    total = 2 * len(case["symbols"])
+    if len(slips) != 1:
+        return "reference counts %d slips" % len(slips)
+    if slips[0] < 2 * case["switch_symbol"]:
+        return "reference slip at code bit %d before the step" % slips[0]
+    if slips[0] > 2 * case["switch_symbol"] + 2 * window + length:
+        return "reference slip at code bit %d, more than two windows after the step" % slips[0]
+    if len(model.emitted) != total - window - length:
+        return "reference sends %d code bits, want every bit after the first decision" % len(model.emitted)
+    if model.status() != (1, case["map"], case["phase"]):
+        return "reference ends in %s" % (model.status(),)
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--plan", required=True)
@@ -127,6 +181,18 @@ def main():
         lock, m, phase = state[key]
         ev = events[key]
         got = emitted[key]
+        if case["kind"] not in UNMODELLED:
+            model = run_reference(case)
+            fault = compare(case, model, state[key], ev, got)
+            if case["kind"] == "step":
+                fault = check_step(case, model) or fault
+            if fault:
+                failures.append(name + ": " + fault)
+                continue
+            counts["modelled"] += 1
+            if case["kind"] == "step":
+                counts["step"] += 1
+                continue
         if case["kind"] in ("timeout", "timeout_open"):
             want = (len(case["symbols"])) // 300
             if lock or got or ev["TIMEOUT"] != want:
@@ -140,13 +206,14 @@ def main():
             failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
                             % (lock, m, phase, allowed, case["phase"]))
             continue
-        want_slips = 1 if case["kind"] == "slip" else 0
+        want_slips = 1 if case["kind"] in ("slip", "flipstep") else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
         if case["kind"] == "dropout":
             fault = check_dropout(case, got, m, phase)
-        elif case["kind"] == "pullin":
-            # re-resolutions in pull-in mark the stream; the tail check covers the end
+        elif case["kind"] in ("pullin", "flipstep"):
+            # re-resolutions in pull-in mark the stream, and so do the flip and
+            # the step; the tail check covers the end
             fault = None
         else:
             fault = check_change(case, got, m, phase)

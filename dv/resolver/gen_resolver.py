@@ -29,6 +29,13 @@ OPERATING_WINDOWS = 10
 RATE_TIMEOUT = 0x1000
 # carrier lock timer of every case but one, the reset value
 CARRIER_LOCK_TIMEOUT = 32
+# 90 degree steps at every symbol of one window, at the settings of the
+# header: rate, transform and turn
+STEP_PLAN = [("1/2", "I", "R"), ("2/3", "RS", "R3"), ("3/4", "S", "R3"), ("5/6", "I", "R"), ("7/8", "R", "R")]
+# the step falls in the window after the one that locks, and the case runs on
+# for two windows after the step's own
+STEP_WINDOW = 1
+STEP_CASE_WINDOWS = 4
 
 
 def rate_settings(path=HEADER):
@@ -83,6 +90,7 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--soft-width", type=int, default=4)
     parser.add_argument("--window-log2", type=int, default=WINDOW_LOG2)
+    parser.add_argument("--steps", action="store_true", help="the 90 degree step plan alone")
     parser.add_argument("--stimulus", required=True)
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
@@ -90,6 +98,22 @@ def main():
     # the rate-setting cases draw from their own generator, so the other cases
     # keep their stimulus
     rate_rng = np.random.default_rng(args.seed + 1000)
+    cases = []
+    settings = rate_settings()
+    if args.steps:
+        for rate, name, turn in STEP_PLAN:
+            phases = [2 * j for j in range(rm.QPSK_PHASES[rate])]
+            for symbol in range(1 << (settings[rate]["window_log2"] - 1)):
+                cases.append({"kind": "step", "mod": "QPSK", "rate": rate, "transform": [name], "turn": turn,
+                              "offset": phases[int(rng.integers(0, len(phases)))], "step_symbol": symbol,
+                              **settings[rate]})
+    else:
+        cases = plan(args, rng, rate_rng, settings)
+    write(args, rng, rate_rng, cases)
+
+
+def plan(args, rng, rate_rng, settings):
+    """The hypothesis, slip, flip, timeout and carrier lock cases."""
     cases = []
 
     # every rate, map and phase
@@ -130,7 +154,6 @@ def main():
     cases.append({"kind": "timeout", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
 
     # every rate at the settings of the header, at and past the operating point
-    settings = rate_settings()
     for rate in rm.RATES:
         for mod, sigmas in OPERATING_SIGMAS.items():
             for sigma in sigmas:
@@ -157,6 +180,16 @@ def main():
     # resolver timeout alone retries the preload
     cases.append({"kind": "timeout_open", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
 
+    # at 5/6 a step after a flip onto the swapped map of a pair keeps the swap
+    for name in ["S", "R3S"]:
+        cases.append({"kind": "flipstep", "mod": "QPSK", "rate": "5/6", "offset": 2, "transform": [name],
+                      "turn": "R", "window_log2": 7, "threshold": THRESHOLD["5/6"], "margin": MARGIN})
+    return cases
+
+
+def write(args, rng, rate_rng, cases):
+    """Symbols of every case, one carrier after another, interleaved at random."""
+
     # carriers run their cases one after the other, restarted between cases
     per_carrier = [[] for _ in range(args.carriers)]
     for k, case in enumerate(cases):
@@ -174,13 +207,15 @@ def main():
             lock_timer = 0 if case["kind"] == "timeout_open" else CARRIER_LOCK_TIMEOUT
             window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
             threshold, margin = THRESHOLD[rate], MARGIN
-            if case["kind"] in ("operating", "pullin", "dropout"):
+            if case["kind"] in ("operating", "pullin", "dropout", "step", "flipstep"):
                 window, threshold, margin = case["window_log2"], case["threshold"], case["margin"]
                 timeout = RATE_TIMEOUT
             if case["kind"] == "pullin":
                 # two windows of symbols: would expire twice while carrier recovery is out of lock
                 timeout = 2 * ((1 << window) // 2)
             case["window_log2"] = window
+            case["threshold"], case["margin"] = threshold, margin
+            case["timeout"], case["lock_timeout"] = timeout, lock_timer
             lines.append("2 %d %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
                                                          window, threshold, margin, timeout, lock_timer))
             bits_per_symbol = 1 if bpsk else 2
@@ -205,6 +240,23 @@ def main():
                 syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
                 case["switch_symbol"] = switch
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
+            elif case["kind"] in ("step", "flipstep"):
+                symbols_per_window = (1 << window) // bits_per_symbol
+                n_bits = STEP_CASE_WINDOWS << window
+                if case["kind"] == "step":
+                    switch = STEP_WINDOW * symbols_per_window + case["step_symbol"]
+                else:
+                    # flip at window 2, step at window 4, and a tail long enough to check
+                    switch = 4 * symbols_per_window + symbols_per_window // 3
+                    n_bits = 14 << window
+                g1 = compose(case["transform"] + [case["turn"]])
+                syms = symbols(rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
+                case["switch_symbol"] = switch
+                case["map_before"] = rm.expected_map(case["transform"][0], bpsk)
+                probe = (3, -6)
+                out = g1(*probe)
+                case["map"] = [m for m, f in enumerate(rm.MAPS)
+                               if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
             elif case["kind"] == "operating":
                 n_bits = OPERATING_WINDOWS << window
                 syms = symbols(rate_rng, mod, rate, case["offset"], n_bits, [g0], None, args.soft_width,
@@ -244,16 +296,19 @@ def main():
                 case["map"] = rm.expected_map(case["transform"][0], bpsk)
             case["phase"] = case["offset"] % rm.LENGTH[rate]
             case["symbols"] = syms
-            lines.append("4 %d %d 0 0 0 0 0 0" % (c, 0 if case["kind"] in ("pullin", "timeout_open") else 1))
+            # carrier lock carried by each symbol, from symbol k on
+            case["lock_changes"] = [[0, 0 if case["kind"] in ("pullin", "timeout_open") else 1]]
+            if case["kind"] == "pullin":
+                case["lock_changes"].append([case["unlocked_symbols"], 1])
+            if case["kind"] == "dropout":
+                case["lock_changes"] += [[case["unlocked_symbols"], 0], [case["relock_symbols"], 1]]
+            changes = dict((k, v) for k, v in case["lock_changes"])
+            flip_symbol = {"flip": len(syms) // 2, "flipstep": 2 * ((1 << window) // bits_per_symbol)}
             for k, (i, q) in enumerate(syms):
-                if case["kind"] == "flip" and k == len(syms) // 2:
+                if k == flip_symbol.get(case["kind"]):
                     lines.append("3 %d 0 0 0 0 0 0 0" % c)
-                if case["kind"] == "pullin" and k == case["unlocked_symbols"]:
-                    lines.append("4 %d 1 0 0 0 0 0 0" % c)
-                if case["kind"] == "dropout" and k == case["unlocked_symbols"]:
-                    lines.append("4 %d 0 0 0 0 0 0 0" % c)
-                if case["kind"] == "dropout" and k == case["relock_symbols"]:
-                    lines.append("4 %d 1 0 0 0 0 0 0" % c)
+                if k in changes:
+                    lines.append("4 %d %d 0 0 0 0 0 0" % (c, changes[k]))
                 lines.append("1 %d %d %d 0 0 0 0 0" % (c, i, q))
         streams.append(lines)
 

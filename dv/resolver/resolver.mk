@@ -34,3 +34,15 @@ test-resolver_hypotheses_corner: venv
 	  +stimulus=$(BUILD)/resolver_hypotheses_corner/stimulus.txt +log=$(BUILD)/resolver_hypotheses_corner/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_hypotheses_corner/plan.json \
 	  --log $(BUILD)/resolver_hypotheses_corner/events.log
+
+TESTS += resolver_steps
+.PHONY: test-resolver_steps
+test-resolver_steps: venv
+	mkdir -p $(BUILD)/resolver_steps
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 16 --seed 9 --steps \
+	  --stimulus $(BUILD)/resolver_steps/stimulus.txt --plan $(BUILD)/resolver_steps/plan.json
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=9 +ready_percent=90 +valid_percent=100 \
+	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_steps/stimulus.txt +log=$(BUILD)/resolver_steps/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_steps/plan.json \
+	  --log $(BUILD)/resolver_steps/events.log

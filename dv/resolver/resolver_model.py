@@ -85,3 +85,151 @@ def read_checks(package_path):
         m = re.search(r"CHECK_%s\s*=\s*50'h([0-9a-fA-F_]+)" % name, text)
         masks[rate] = int(m.group(1).replace("_", ""), 16)
     return masks
+
+
+
+# ----------------------------------------------------------------------------
+# Resolver reference for one carrier, from the resolver chapter of the
+# interface specification. Flip requests are not modelled.
+# ----------------------------------------------------------------------------
+CHECK_END = 1
+CHECK_SPAN = 50
+MIN_WINDOW_LOG2 = 3
+# check taps as the resolver chapter lists them
+TAPS = {
+    "1/2": [0, 1, 2, 4, 5, 6, 7, 11, 12, 13],
+    "2/3": [0, 1, 2, 5, 7, 8, 10, 12, 16, 17, 18, 19],
+    "3/4": [0, 1, 2, 3, 4, 7, 9, 12, 13, 15, 16, 18, 20, 21, 22, 23, 24, 25],
+    "5/6": [0, 1, 2, 3, 4, 5, 6, 14, 15, 16, 17, 18, 19, 20, 23, 26, 27, 28, 30, 32, 34, 35, 36, 37],
+    "7/8": [0, 1, 2, 3, 4, 5, 6, 13, 15, 16, 18, 20, 21, 22, 23, 24, 28, 29, 30, 31, 35, 37, 39, 40,
+            41, 42, 43, 45, 46, 47, 48, 49],
+}
+
+
+class Resolver:
+    def __init__(self, mod, rate, window_log2, threshold, margin, timeout, lock_timeout):
+        self.mod = mod
+        self.rate = rate
+        self.length = LENGTH[rate]
+        self.check = sum(1 << t for t in TAPS[rate])
+        self.window_log2 = max(window_log2, MIN_WINDOW_LOG2)
+        self.threshold = threshold
+        self.margin = margin
+        self.timeout = timeout
+        self.lock_timeout = lock_timeout
+        self.maps = [0] if mod == "BPSK" else [0, 1, 2, 3]
+        even_only = mod == "QPSK" and self.length % 2 == 0
+        self.phases = [p for p in range(self.length) if not (even_only and p % 2)]
+        self.history = {m: 0 for m in self.maps}
+        self.span_mask = (1 << CHECK_SPAN) - 1
+        self.n = 0
+        self.filling = {}
+        self.closed = {}
+        self.locked = False
+        self.ever_locked = False
+        self.confirmed = False
+        self.holdover = False
+        self.hypothesis = (0, 0)
+        self.change_pending = False
+        self.steady_open = False
+        self.steady_closed = False
+        self.timeout_count = 0
+        self.emitted = []
+        self.events = []
+
+    def valid(self, count):
+        return count * 256 <= self.threshold << self.window_log2
+
+    def leads(self, current, best):
+        return current > best and (current - best) * 256 > self.margin << self.window_log2
+
+    def mapped(self, m, i, q):
+        return (i,) if self.mod == "BPSK" else MAPS[m](i, q)
+
+    def symbol(self, i, q, carrier_lock):
+        for second in range(1 if self.mod == "BPSK" else 2):
+            self.code_bit(i, q, second, carrier_lock)
+
+    def code_bit(self, i, q, second, carrier_lock):
+        n = self.n
+        window_bits = 1 << self.window_log2
+        window_position = n % window_bits
+
+        # syndromes of every hypothesis that completes a check at this bit
+        if window_position == 0:
+            self.closed = self.filling
+            self.filling = {}
+        # bit t of a history is the hard bit t code bits back
+        for m in self.maps:
+            hard = int(self.mapped(m, i, q)[second] < 0)
+            self.history[m] = ((self.history[m] << 1) | hard) & self.span_mask
+        if n >= CHECK_SPAN - 1:
+            for p in self.phases:
+                if (n + p) % self.length == CHECK_END:
+                    for m in self.maps:
+                        syndrome = bin(self.history[m] & self.check).count("1") & 1
+                        self.filling[(m, p)] = self.filling.get((m, p), 0) + syndrome
+
+        # sent under the state held before this bit's own decision
+        before = self.hypothesis
+        locked_before = self.locked
+        if locked_before:
+            value = self.mapped(before[0], i, q)[second]
+            self.emitted.append((value, (n + before[1]) % self.length, int(self.change_pending)))
+
+        steady = self.steady_closed and carrier_lock
+        confirmed = self.confirmed and carrier_lock
+        if window_position == 0:
+            self.steady_closed = self.steady_open
+            self.steady_open = carrier_lock
+        else:
+            self.steady_open = self.steady_open and carrier_lock
+
+        take = hold = lose = valid_after = False
+        if n >= window_bits and window_position == self.length - 1:
+            weights = self.closed
+            best_count, best_number = min((weights.get((m, p), 0), m * 8 + p)
+                                          for m in self.maps for p in self.phases)
+            best = (best_number // 8, best_number % 8)
+            current = weights.get(before, 0)
+            if not self.locked:
+                take = valid_after = self.valid(best_count)
+            elif self.valid(current):
+                take = self.leads(current, best_count)
+                valid_after = True
+            elif self.valid(best_count):
+                take = valid_after = True
+            else:
+                hold = not self.holdover
+                lose = self.holdover
+            self.holdover = hold
+            if take:
+                if self.locked and self.rate == "5/6" and self.mod != "BPSK" and \
+                        (best[0] >> 1) != (before[0] >> 1):
+                    best = (3 - best[0], best[1])
+                self.hypothesis = best
+            if take and self.locked and confirmed:
+                self.events.append(("SLIP", n))
+        self.locked = (self.locked or take) and not lose
+        self.confirmed = confirmed and self.locked
+        if valid_after and steady:
+            self.confirmed = True
+
+        if self.ever_locked and self.hypothesis[0] != before[0]:
+            self.change_pending = True
+        elif locked_before:
+            self.change_pending = False
+        self.ever_locked = self.ever_locked or self.locked
+
+        # timeout, counted per symbol
+        if self.locked or not (carrier_lock or self.lock_timeout == 0):
+            self.timeout_count = 0
+        elif second == 0:
+            self.timeout_count += 1
+            if self.timeout and self.timeout_count == self.timeout:
+                self.events.append(("TIMEOUT", n))
+                self.timeout_count = 0
+        self.n += 1
+
+    def status(self):
+        return int(self.confirmed), self.hypothesis[0], self.hypothesis[1]

@@ -17,7 +17,7 @@ module tb_svk_resolver;
   logic                                        carrier_resolver_ready;
   svk_soft_item_t                              carrier_resolver_item;
   logic                [NUM_CARRIERS-1:0]      framer_resolver_flip;
-  logic                [NUM_CARRIERS-1:0]      carrier_resolver_lock;
+  logic                [NUM_CARRIERS-1:0]      carrier_lock;
   logic                                        resolver_viterbi_valid;
   logic                                        resolver_viterbi_ready;
   svk_code_bit_item_t                          resolver_viterbi_item;
@@ -41,7 +41,6 @@ module tb_svk_resolver;
       .carrier_resolver_ready  (carrier_resolver_ready),
       .carrier_resolver_item   (carrier_resolver_item),
       .framer_resolver_flip    (framer_resolver_flip),
-      .carrier_resolver_lock   (carrier_resolver_lock),
       .resolver_viterbi_valid  (resolver_viterbi_valid),
       .resolver_viterbi_ready  (resolver_viterbi_ready),
       .resolver_viterbi_item   (resolver_viterbi_item),
@@ -61,7 +60,7 @@ module tb_svk_resolver;
   //   1 symbol   c soft_i soft_q
   //   2 restart  c modulation rate window_log2 threshold margin timeout lock_timeout
   //   3 flip     c
-  //   4 carrier  c lock
+  //   4 carrier  c lock, carried by the symbols that follow
   // ==========================================================================
   int     line_kind     [           $];
   int     line_carrier  [           $];
@@ -119,7 +118,7 @@ module tb_svk_resolver;
       carrier_resolver_valid <= 1'b0;
       regs_restart           <= '0;
       framer_resolver_flip   <= '0;
-      carrier_resolver_lock  <= '1;
+      carrier_lock           <= '1;
     end else begin
       regs_restart         <= '0;
       framer_resolver_flip <= '0;
@@ -150,7 +149,7 @@ module tb_svk_resolver;
             framer_resolver_flip[c] <= 1'b1;
             $fdisplay(log_fd, "FLIP %0d %0d", c, generation[c]);
           end else if (line_kind[line_index] == 4) begin
-            carrier_resolver_lock[c] <= line_field[line_index][0][0];
+            carrier_lock[c] <= line_field[line_index][0][0];
           end else begin
             carrier_resolver_valid            <= 1'b1;
             carrier_resolver_item             <= '0;
@@ -158,6 +157,7 @@ module tb_svk_resolver;
             carrier_resolver_item.tag.epoch   <= regs_state[c].epoch;
             carrier_resolver_item.soft_i      <= MAX_SOFT_WIDTH'(line_field[line_index][0]);
             carrier_resolver_item.soft_q      <= MAX_SOFT_WIDTH'(line_field[line_index][1]);
+            carrier_resolver_item.carrier_lock <= carrier_lock[c];
           end
         end
       end

@@ -510,6 +510,7 @@ module svk_carrier
 
   assign bpsk_c6 = regs_config[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
   assign soft_item_c6.tag = control[6].tag;
+  assign soft_item_c6.carrier_lock = carrier_regs_lock[carrier_index(control[6].tag.carrier)];
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),

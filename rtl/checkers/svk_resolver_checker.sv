@@ -14,7 +14,6 @@ module svk_resolver_checker
     input svk_carrier_config_t [      NUM_CARRIERS-1:0]      regs_config,
     input svk_carrier_state_t  [      NUM_CARRIERS-1:0]      regs_state,
     input logic                [      NUM_CARRIERS-1:0]      regs_restart,
-    input logic                [      NUM_CARRIERS-1:0]      carrier_resolver_lock,
     input logic                                              carrier_resolver_valid,
     input logic                                              carrier_resolver_ready,
     input svk_soft_item_t                                    carrier_resolver_item,
@@ -47,6 +46,10 @@ module svk_resolver_checker
       carrier_resolver_item
   ))
   else $error("carrier_resolver item changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    carrier_resolver_valid |-> !$isunknown(carrier_resolver_item.carrier_lock))
+  else $error("carrier lock of a symbol unknown");
 
   // Events and requests travel together
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,12 +86,9 @@ module svk_resolver_checker
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
-    // Slips only on windows decided under carrier lock
-    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] |-> $past(
-        carrier_resolver_lock[c]
-    ) && $past(
-        resolver_regs_lock[c]
-    ))
+    // Slips only on a carrier that was in resolver lock and stays there
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_slip[c] && !$past(regs_restart[c]) |-> $past(resolver_regs_lock[c]) && resolver_regs_lock[c])
     else $error("slip of carrier %0d outside lock", c);
 
     // BPSK holds the identity map once its restart clock has passed
@@ -113,7 +113,6 @@ bind svk_resolver svk_resolver_checker #(
     .regs_config             (regs_config),
     .regs_state              (regs_state),
     .regs_restart            (regs_restart),
-    .carrier_resolver_lock   (carrier_resolver_lock),
     .carrier_resolver_valid  (carrier_resolver_valid),
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),

@@ -185,6 +185,7 @@ package svk_pkg;
     svk_tag_t                         tag;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_i;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_q;
+    logic                             carrier_lock;
   } svk_soft_item_t;
 
   typedef struct packed {

@@ -187,6 +187,7 @@ module svk_resolver_front
                            (window_position == BIT_COUNT_BITS'(length - 1'b1));
     bit_s0.symbol_first = !item_second;
     bit_s0.second = item_second;
+    bit_s0.carrier_lock = item.carrier_lock;
     bit_s0.position_base = position;
     bit_s0.soft_i = item.soft_i;
     bit_s0.soft_q = item.soft_q;

@@ -90,6 +90,7 @@ package svk_resolver_pkg;
     logic                             decide;
     logic                             symbol_first;
     logic                             second;
+    logic                             carrier_lock;
     logic [PHASE_BITS-1:0]            position_base;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_i;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_q;

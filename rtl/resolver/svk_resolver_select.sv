@@ -15,7 +15,6 @@ module svk_resolver_select
     input svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
     input logic                [NUM_CARRIERS-1:0] regs_restart,
     input logic                [NUM_CARRIERS-1:0] framer_resolver_flip,
-    input logic                [NUM_CARRIERS-1:0] carrier_resolver_lock,
 
     output logic                                       select_advance,
     input  svk_resolver_bit_t                          front_select_bit_s1,
@@ -235,7 +234,9 @@ module svk_resolver_select
   logic                                                       timeout_open_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_closed;
   logic                                                       steady_s3;
-  logic            [      NUM_CARRIERS-1:0]                   steady_held;
+  logic            [      NUM_CARRIERS-1:0]                   confirmed;
+  logic                                                       confirmed_s3;
+  logic            [      NUM_CARRIERS-1:0]                   holdover;
   logic            [      NUM_CARRIERS-1:0]                   locked;
   logic            [      NUM_CARRIERS-1:0]                   ever_locked;
   svk_hypothesis_t [      NUM_CARRIERS-1:0]                   hypothesis;
@@ -251,9 +252,10 @@ module svk_resolver_select
   assign rate_s3 = regs_config[carrier_s3].code_rate;
   assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
   assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
-  assign carrier_locked_s3 = carrier_resolver_lock[carrier_s3];
+  assign carrier_locked_s3 = bit_s3.carrier_lock;
   assign timeout_open_s3 = carrier_locked_s3 || (regs_config[carrier_s3].carrier_lock_timeout == '0);
   assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
+  assign confirmed_s3 = confirmed[carrier_s3] && carrier_locked_s3;
 
   svk_hypothesis_t                    hypothesis_s3;
   logic                               locked_s3;
@@ -265,11 +267,15 @@ module svk_resolver_select
   count_t                             lead_count;
   logic                               decide_s3;
   logic                               take_best;
+  logic                               hold_s3;
   logic                               lose_lock;
+  logic                               valid_next;
   logic                               slip_s3;
   logic                               flip_s3;
+  logic                               keep_class;
   svk_hypothesis_t                    hypothesis_next;
   logic                               locked_next;
+  logic                               confirmed_next;
   logic                               change_s3;
   logic            [TIMEOUT_BITS-1:0] timeout_next;
   logic                               timeout_s3;
@@ -287,28 +293,34 @@ module svk_resolver_select
   assign best_leads     = final_best_s3.found && (current_value > final_best_s3.count) &&
                           (lead_count > margin_limit_s3);
 
-  // A window with a code bit seen while carrier recovery was out of lock is
-  // pull-in, and so is the first steady window after it, because its
-  // hypothesis still comes from pull-in. A failed hypothesis there is
-  // re-resolved like a slip but raises no event. Lock itself does not wait
-  // for carrier lock, to keep decoding where the lock detector cannot reach
-  // its threshold.
+  // A locked carrier with no valid hypothesis keeps sending on the one it holds
+  // for one more window, so a slip in mid-window never drops code bits. Lock
+  // itself does not wait for carrier lock, to keep decoding where the lock
+  // detector cannot reach its threshold.
   always_comb begin
-    take_best = 1'b0;
-    lose_lock = 1'b0;
-    slip_s3   = 1'b0;
+    take_best  = 1'b0;
+    hold_s3    = 1'b0;
+    lose_lock  = 1'b0;
+    valid_next = 1'b0;
     if (decide_s3) begin
-      if (locked_s3 && over_threshold) begin
-        slip_s3   = steady_s3 && steady_held[carrier_s3];
-        take_best = best_valid;
-        lose_lock = !best_valid;
-      end else if (locked_s3) begin
-        take_best = best_leads;
+      if (!locked_s3) begin
+        take_best  = best_valid;
+        valid_next = best_valid;
+      end else if (!over_threshold) begin
+        take_best  = best_leads;
+        valid_next = 1'b1;
+      end else if (best_valid) begin
+        take_best  = 1'b1;
+        valid_next = 1'b1;
       end else begin
-        take_best = best_valid;
+        hold_s3   = !holdover[carrier_s3];
+        lose_lock = holdover[carrier_s3];
       end
     end
   end
+
+  // Every re-resolution of a confirmed carrier is a slip
+  assign slip_s3 = take_best && locked_s3 && confirmed_s3;
 
   // At 5/6 a map and its pair with Q inverted give the same syndromes, so the
   // framer's flip request is the only way to leave the wrong one of a pair.
@@ -316,16 +328,33 @@ module svk_resolver_select
   assign flip_s3 = current_s3 && flip_pending[carrier_s3] && !take_best && !lose_lock && locked_s3 &&
                    (rate_s3 == RATE_5_6) && !bpsk_s3;
 
+  // A slip never swaps I and Q, so at 5/6 a locked carrier takes the map of
+  // the tied pair that keeps its own swap state.
+  assign keep_class = locked_s3 && (rate_s3 == RATE_5_6) && !bpsk_s3 &&
+                      (final_best_s3.hypothesis.map[1] != hypothesis_s3.map[1]);
+
   always_comb begin
     hypothesis_next = hypothesis_s3;
     if (take_best) begin
       hypothesis_next = final_best_s3.hypothesis;
+      if (keep_class) begin
+        hypothesis_next.map = svk_resolver_map_e'(~final_best_s3.hypothesis.map);
+      end
     end else if (flip_s3) begin
       hypothesis_next.map = svk_resolver_map_e'(~hypothesis_s3.map);
     end
   end
 
   assign locked_next = (locked_s3 || take_best) && !lose_lock;
+
+  // Confirmed on a steady window that leaves a valid hypothesis, dropped by any
+  // code bit without carrier lock
+  always_comb begin
+    confirmed_next = confirmed_s3 && locked_next;
+    if (decide_s3 && steady_s3 && valid_next) begin
+      confirmed_next = 1'b1;
+    end
+  end
 
   // Announce every map change after the first lock. The slip direction, and
   // so the stream polarity, is not observable here.
@@ -362,7 +391,8 @@ module svk_resolver_select
         change_pending[c] <= 1'b0;
         steady_open[c]    <= 1'b0;
         steady_closed[c]  <= 1'b0;
-        steady_held[c]    <= 1'b0;
+        confirmed[c]      <= 1'b0;
+        holdover[c]       <= 1'b0;
       end else if (regs_restart[c]) begin
         locked[c]         <= 1'b0;
         ever_locked[c]    <= 1'b0;
@@ -372,11 +402,13 @@ module svk_resolver_select
         change_pending[c] <= 1'b0;
         steady_open[c]    <= 1'b0;
         steady_closed[c]  <= 1'b0;
-        steady_held[c]    <= 1'b0;
+        confirmed[c]      <= 1'b0;
+        holdover[c]       <= 1'b0;
       end else if (here) begin
         if (decide_s3) begin
-          steady_held[c] <= steady_s3 && locked_next;
+          holdover[c] <= hold_s3;
         end
+        confirmed[c] <= confirmed_next;
         if (bit_s3.sweep_first) begin
           steady_closed[c] <= steady_open[c];
           steady_open[c]   <= carrier_locked_s3;
@@ -427,7 +459,7 @@ module svk_resolver_select
   end
 
   assign resolver_acq_request = resolver_regs_timeout;
-  assign resolver_regs_lock   = locked;
+  assign resolver_regs_lock   = confirmed;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_status
     assign resolver_regs_hypothesis[c] = hypothesis[c];

@@ -366,7 +366,6 @@ module svk_demod_top
     .carrier_resolver_ready  (carrier_resolver_ready),
     .carrier_resolver_item   (carrier_resolver_item),
     .framer_resolver_flip    (framer_resolver_flip),
-    .carrier_resolver_lock   (carrier_regs_lock),
     .resolver_viterbi_valid  (resolver_viterbi_valid),
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
