@@ -233,24 +233,39 @@ faults shown are listed in the table below.
        valid hypothesis for that window. The window's code bits are not sent,
        the framer's flywheel is off by their number of bits, and sync is lost
        and hunted again (about one slip in ten at rate 1/2).
-     - None yet. The proposed fix keeps a locked resolver sending on its best
-       hypothesis for one more window before it unlocks.
-     - Not covered. ``top_slip`` places its steps where no window is
-       dropped.
+     - A locked carrier with no valid hypothesis keeps sending on the one it
+       holds for one more window (a hold-over), and only a second such window
+       in a row unlocks it, so no code bit of a step is dropped. The resolver
+       chapter bounds the packets flagged per step at each rate (14 or 15,
+       none lost) from the window, the re-resolution time and the
+       deinterleaver spread.
+     - ``resolver_steps`` (a 90 degree step at every symbol of a window at
+       every rate, one slip and every code bit sent), ``top_slip``. The bound
+       is to be checked by ``top_slip_random`` (twenty or more 90, -90 and 180
+       degree steps at pseudo-random code-bit positions at rates 1/2, 3/4 and
+       7/8, QPSK and OQPSK), which is not yet in the suite.
    * - RV-05
      - minor
      - A slip within one and a half windows after carrier lock rises is
        re-resolved with no event, because a slip needs two steady windows.
-     - None yet. Listed as a known issue.
-     - ``top_irq`` shows it (no CYCLE_SLIP event after its -90 degree jump),
-       a listed known failure.
+     - Slips are counted in resolver lock, which RESOLVER_LOCK shows. It is
+       entered at a decision on a steady window and left at any code bit
+       without carrier lock, and every switch in it is a cycle slip, a leading
+       hypothesis included. Every 90 degree step after resolver lock is
+       therefore counted once, and the events table states that rule.
+     - ``resolver_steps``, ``resolver_hypotheses`` (pull-in and carrier lock
+       dropout with no slip), ``top_irq`` (CYCLE_SLIP after the -90 degree
+       jump).
    * - RV-06
      - minor
      - The steady flag samples the live carrier lock when a code bit reaches
        the resolver, so whether a slip right after lock is counted depends
        on other carriers' traffic in the shared queues.
-     - None yet. The proposed fix carries the lock state with each symbol.
-     - Not covered.
+     - Every symbol carries the carrier lock taken after its own lock update,
+       and the resolver reads the lock of a code bit from it alone.
+     - ``resolver_hypotheses`` (the reference follows the flags of the
+       stimulus whatever the interleaving of 16 carriers). ``top_determinism``
+       is to cover it at the top level and is not yet in the suite.
    * - RV-07
      - minor
      - A resolver timeout or lock loss from a symbol already in flight when

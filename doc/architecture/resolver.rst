@@ -18,7 +18,7 @@ The table gives the work of each stage.
    * - Stage
      - Work
    * - symbol register
-     - holds one symbol for one clock per code bit
+     - holds one symbol for one clock per code bit, with its carrier lock flag
    * - s0
      - hard bit into the direct and swapped 50-bit histories, the check mask of
        the rate, two syndromes and the rail-parity constant, the phase that
@@ -28,8 +28,8 @@ The table gives the work of each stage.
    * - s2
      - running best hypothesis over the L words swept after a window boundary
    * - s3
-     - current weight, steady flags, window decision, flip, timeout, map and
-       position of the code bit, output register
+     - current weight, steady flags, window decision, hold-over, resolver
+       lock, flip, timeout, map and position of the code bit, output register
 
 The direct history holds the hard bits in the order (I, Q) and the swapped
 history in the order (Q, I). Maps 1 and 3 differ from maps 2 and 0 by an
@@ -62,13 +62,30 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 ~~~~~~~~~~
 
 Per carrier the flops hold the code bit count, the position in the period,
-two 50-bit histories, the sweep best, the hypothesis, lock, current weight,
-timeout count, three steady flags and the pending resolution change and
-flip, about 200 bits.
+two 50-bit histories, the sweep best, the hypothesis, lock, resolver lock,
+hold-over, current weight, timeout count, two steady flags and the pending
+resolution change and flip, about 200 bits.
 
-The steady flags are kept at s3, where the carrier lock is sampled. The open
-flag is set by the first code bit of a window when carrier recovery is locked
-and cleared by any later bit of the window seen out of lock. The first bit of
-the next window copies it into the closed flag, which the decision L - 1 bits
-later reads. The held flag records whether the last decision was on a steady
-window and left the carrier locked, and a slip event needs it.
+The carrier lock flag travels with its symbol through the symbol register and
+with each code bit through s1 and s2, and s3 reads it from the code bit. No
+state of the unit samples the live lock of carrier recovery, so queueing of
+other carriers' symbols cannot move a carrier's lock relative to its code
+bits.
+
+The steady flags are kept at s3. The open flag is set by the first code bit of
+a window that carries carrier lock and cleared by any later bit of the window
+without it. The first bit of the next window copies it into the closed flag,
+which the decision L - 1 bits later reads together with the flag of its own
+bit.
+
+The resolver lock flop is set by a decision on a steady window that leaves a
+valid hypothesis and cleared by any code bit without carrier lock, by an
+unlock and by a restart. A switch raises the slip event when the flop was set
+and the decision's own bit carries carrier lock. The hold-over flop is written
+by every decision, set when neither the current nor the best hypothesis is
+valid and the flop was clear, so the next such decision unlocks. At rate 5/6
+the switch complements the best map when its swap bit (map bit 1) differs
+from that of the current map, which picks the other map of the tied pair.
+
+The status output resolver_regs_lock is the resolver lock flop, while the
+lock flop alone gates the code bits and the timeout counter.

@@ -379,7 +379,7 @@ own.
      - 31:0
      - RO
      - 0x00000000
-     - Counter 2, resolver cycle slips
+     - Counter 2, cycle slips, one per 90 degree step in resolver lock
    * - 0x04C
      - RESOLVER_TIMEOUT_COUNT
      - VALUE
@@ -393,7 +393,7 @@ own.
      - 31:0
      - RO
      - 0x00000000
-     - Counter 4, 180 degree slips
+     - Counter 4, polarity slips, one per 180 degree step in framer lock
    * - 0x054
      - SYNC_LOSS_COUNT
      - VALUE
@@ -838,7 +838,8 @@ counter 10. The table below gives the sources.
      - 1
    * - 2
      - CYCLE_SLIP
-     - ``resolver_regs_slip[c]``
+     - ``resolver_regs_slip[c]``, a switch of hypothesis in resolver lock
+       (resolver chapter, section 5)
      - 1
    * - 3
      - RESOLVER_TIMEOUT
@@ -846,7 +847,8 @@ counter 10. The table below gives the sources.
      - 1
    * - 4
      - POLARITY_SLIP
-     - ``framer_regs_polarity_slip[c]``
+     - ``framer_regs_polarity_slip[c]``, an inversion seen at a sync position
+       in LOCK with no re-resolution pending (framer chapter, section 4)
      - 1
    * - 5
      - SYNC_LOSS

@@ -6,10 +6,10 @@ code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
 the puncturing phase by counting hard-decision syndrome weights for every
 hypothesis over a window of code bits, locks on the lightest one, and watches
 the weight of the hypothesis in use to detect cycle slips. Slips are counted
-only on windows received while carrier recovery is locked, so the turning
-constellation of a carrier loop in pull-in never counts as a slip. The 180
-degree ambiguity is left to the framer. The unit holds one context per carrier
-and processes symbols of all carriers interleaved.
+only in resolver lock, which needs a window received under carrier lock, so
+the turning constellation of a carrier loop in pull-in never counts as a slip.
+The 180 degree ambiguity is left to the framer. The unit holds one context per
+carrier and processes symbols of all carriers interleaved.
 
 1. Configuration
 ~~~~~~~~~~~~~~~~
@@ -38,10 +38,10 @@ The unit reads the fields below from the carrier's active parameter set.
      - lead that a better hypothesis needs before a locked carrier switches, same unit
      - 0 to 255
    * - resolver_timeout
-     - symbols without lock before a timeout event (section 7); 0 disables the timeout
+     - symbols without lock before a timeout event (section 9); 0 disables the timeout
      - 0 to 65535
    * - carrier_lock_timeout
-     - only tested for 0, the carrier lock timer disabled (section 7)
+     - only tested for 0, the carrier lock timer disabled (section 9)
      - 0 to 65535
 
 2. Code bits
@@ -53,6 +53,13 @@ before the second. Every symbol that the unit accepts with the current epoch
 counts, whether the carrier is locked or not. The hard decision of a soft value
 v is 1 when v is negative. Inverting a soft value means v becomes -v - 1
 (bitwise complement), which negates the level (v + 1/2).
+
+Each symbol carries the carrier lock of carrier recovery in its
+``carrier_lock`` field, taken after the symbol's own update of the lock
+detector. Both code bits of a symbol carry that flag, and the rules below
+read the carrier lock of a code bit from it alone. A carrier's decisions,
+events and code bits therefore depend only on its own symbols, whatever the
+other carriers send and however long its symbols wait in the queue.
 
 The four maps take a QPSK or OQPSK symbol (I, Q) to its code bits (first,
 second) as the table shows. Map 1 undoes a rotation of the received
@@ -147,10 +154,10 @@ T is resolver_threshold and M is resolver_margin.
 * The best one leads the current one when C_current > C_best and
   (C_current - C_best) x 256 > M x 2^w.
 
-A window is steady when ``carrier_resolver_lock[c]`` was high at every code
-bit of the window and is still high at the code bit of its decision. The
-weights of window k are evaluated at code bit (k + 1) x 2^w + L - 1, for k of 0
-or more. The rules below apply at that bit, in order.
+A window is steady when every code bit of the window and the code bit of its
+decision carry carrier lock. The weights of window k are evaluated at code bit
+(k + 1) x 2^w + L - 1, for k of 0 or more. The rules below apply at that bit,
+in order.
 
 .. list-table:: Window decision
    :header-rows: 1
@@ -162,29 +169,37 @@ or more. The rules below apply at that bit, in order.
      - best valid
      - lock on the best hypothesis
    * - locked
-     - current hypothesis not valid
-     - slip event if the window is steady and the decision before it was on
-       a steady window and left the carrier locked, then switch to the best
-       hypothesis if it is valid, otherwise unlock
+     - current hypothesis valid and best leads current
+     - switch to the best hypothesis
    * - locked
-     - best leads current
-     - switch to the best hypothesis, no event
+     - current hypothesis not valid and best valid
+     - switch to the best hypothesis
+   * - locked
+     - neither valid, the decision before was not a hold-over
+     - hold-over, keep the current hypothesis and keep sending
+   * - locked
+     - neither valid, the decision before was a hold-over
+     - unlock
    * - any
      - otherwise
      - no change
 
 A decision takes effect from the code bit after the one at which it is made.
-After a restart the carrier is unlocked with hypothesis 0.
+After a restart the carrier is unlocked with hypothesis 0. The resolver locks
+and re-resolves whether or not carrier recovery is locked, so decoding never
+waits for the lock detector.
 
-A cycle slip is a slip event of the table. The resolver locks and re-resolves
-whether or not carrier recovery is locked, so decoding never waits for the
-lock detector. A re-resolution is counted only when the window just decided
-and the one before it are both steady and the carrier was locked after the
-earlier one. Re-resolutions while carrier recovery pulls in after a start or
-after a loss of carrier lock, and the first one after carrier lock, whose
-hypothesis still comes from pull-in, are therefore not slips. Every change of
-map is marked in the stream as section 5 states, counted or not. A switch to a
-leading hypothesis is never counted.
+A locked carrier sends every code bit (section 7). A hold-over keeps it
+sending through one window in which no hypothesis is valid, which is what a
+90 degree step in mid-window can leave, so a step never stops the code bits.
+Only a second such window in a row unlocks the carrier.
+
+At rate 5/6 a QPSK or OQPSK map ties with the other map of its pair (section
+8). A switch of a locked carrier there takes, of the best map and the other
+map of its pair, the one that swaps I and Q exactly when the current map does
+(maps 2 and 3 swap, maps 0 and 1 do not), at the best phase. A phase step
+turns the constellation but never mirrors it. The first lock after a restart
+or after an unlock takes the lower map.
 
 A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
 7/8, and one hard-decision error adds several ones under the right one, so the
@@ -240,12 +255,125 @@ The timeout does not depend on the rate. Because it does not count before
 carrier lock while the carrier lock timer runs, 4,096 symbols (the reset
 value) cover at least four windows of 2^10 code bits even for BPSK.
 
-5. Output
+5. Resolver lock and cycle slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A locked carrier enters resolver lock at a decision on a steady window that
+leaves it on a valid hypothesis, which is a lock, a switch, or a current
+hypothesis that is valid. It leaves resolver lock when it unlocks, at a
+restart, and at every code bit that does not carry carrier lock. Resolver lock
+therefore follows carrier lock by one to two windows after the carrier loop
+settles, and the hypothesis held in it was found on code bits received under
+carrier lock.
+
+A decision that switches the hypothesis of a carrier in resolver lock is a
+cycle slip. Resolver lock is taken as it stands before the decision, after the
+decision's own code bit has been checked for carrier lock. Switches outside
+resolver lock (carrier pull-in, the first steady window after carrier lock,
+the first lock) and changes of map by a flip (section 8) are never counted.
+
+The rule that follows for a phase step of the received constellation is
+given below for the settings of section 4 at the operating point.
+
+* A 90 degree step in either direction changes the map. Every such step that
+  happens in resolver lock gives exactly one cycle slip, at the decision of
+  the window that holds the step or of the next one.
+* A 180 degree step changes no syndrome, so the resolver neither sees nor
+  counts it. The framer counts it as a polarity slip at the next sync
+  position, from framer lock on.
+* A step that happens outside resolver lock is re-resolved with no cycle slip.
+* Steps are counted one by one when at least three windows and three sync
+  periods of the decoded stream separate them. Two 90 degree steps within one
+  window can cancel, and a 180 degree step before the framer has settled the
+  mark of a 90 degree one is not counted (framer chapter, section 5).
+* A timing slip of a whole symbol moves the puncturing phase. Its
+  re-resolution is counted as a cycle slip like a change of map.
+
+A 90 degree step of an OQPSK carrier also moves its symbol timing by half a
+symbol, which the code bits see as one code bit gained or lost. The resolver
+counts the slip and follows the odd phase, but the decoded stream is then one
+trellis step long or short, so the framer loses sync and hunts again. The
+bound below holds for BPSK and QPSK, and for OQPSK only at 180 degree steps.
+
+6. Code bits in error after a step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a 90 degree step at code bit s in window k the hypothesis changes at
+the decision of window k or k + 1, so at most 2 x 2^w + L code bits are mapped
+with the old hypothesis. They decode to at most R x (2 x 2^w + L) bits in
+error, where R is the code rate, and the traceback of the decoder, at least 97
+steps, can spread the errors by up to 97 bits on each side. If the new map
+inverts the decoded stream, the framer then delivers the bytes up to the next
+sync position with the old polarity, at most 204 bytes. These spans follow one
+another, so the bytes in error form one run of at most B bytes in the
+interleaved stream.
+
+A run of B bytes reaches at most 12 + ceil(B / 204) codewords after
+deinterleaving (12 branches of 17 bytes), and only those can be flagged. The
+run covers at most two sync positions, so at framer_misses of 3 or more the
+framer stays in LOCK and no packet is lost. The table gives the bound per
+step at the settings of section 4.
+
+.. list-table:: Packets flagged per step
+   :header-rows: 1
+
+   * - Rate
+     - Window (code bits)
+     - Code bits on the old hypothesis
+     - Bytes in error, B
+     - Packets flagged, 90 degree step
+     - Packets flagged, 180 degree step
+     - Packets lost
+   * - 1/2
+     - 256
+     - 514
+     - 262
+     - 14
+     - 14
+     - 0
+   * - 2/3
+     - 512
+     - 1,027
+     - 315
+     - 14
+     - 14
+     - 0
+   * - 3/4
+     - 1,024
+     - 2,052
+     - 422
+     - 15
+     - 14
+     - 0
+   * - 5/6
+     - 1,024
+     - 2,054
+     - 444
+     - 15
+     - 14
+     - 0
+   * - 7/8
+     - 1,024
+     - 2,056
+     - 455
+     - 15
+     - 14
+     - 0
+
+B is ceil((R x (2 x 2^w + L) + 194) / 8) + 1 bytes of decoded errors, the
+last byte for a run that starts inside a byte, plus the 204 bytes of the old
+polarity. A 180 degree step has no code bits on an old hypothesis, so its run
+is the 204 bytes of the old polarity and the 25 bytes of the traceback, and
+it reaches at most 14 codewords at every rate. The bound needs the steps to be
+spaced as section 5 states and carrier recovery to stay locked through them.
+
+7. Output
 ~~~~~~~~~
 
-While the carrier is locked, every code bit leaves on resolver_viterbi as one
-svk_code_bit_item_t. A bit is sent when the carrier was locked before the bit's
-own decision, and it is mapped with the hypothesis held before that decision.
+While the carrier is locked, hold-overs included, every code bit leaves on
+resolver_viterbi as one svk_code_bit_item_t. A bit is sent when the carrier was
+locked before the bit's own decision, and it is mapped with the hypothesis held
+before that decision.
 
 .. list-table:: Code bit item
    :header-rows: 1
@@ -267,13 +395,13 @@ after one of them only. The unit cannot observe the direction of a slip and
 therefore leaves the polarity to the framer. It sets resolution_change on the
 first code bit sent after every change of map, whatever caused it: a window
 decision of a locked carrier (a switch, or a slip followed by the best
-hypothesis), a flip (section 6), and a lock that follows a lost lock on a map
+hypothesis), a flip (section 8), and a lock that follows a lost lock on a map
 other than the one last held. The first lock after a restart and a change of
 phase alone set no mark. Because a decision takes effect from the next code
 bit, the marked bit is the code bit after the decision when the carrier stays
 locked, and the first code bit sent after a new lock otherwise.
 
-6. Rate 5/6 pairs
+8. Rate 5/6 pairs
 ~~~~~~~~~~~~~~~~~
 
 At rate 5/6 the input 1, 1, 0, 1, 0 repeated encodes to X1 Y1 Y2 X3 Y4 X5 =
@@ -294,7 +422,7 @@ constellation, and the map that would hold it is not available to BPSK. The
 flip is therefore dropped for BPSK at every rate, and the carrier stays on
 map 0.
 
-7. Events and status
+9. Events and status
 ~~~~~~~~~~~~~~~~~~~~
 
 The outputs to svk_regs and svk_acq are listed below. Events are one-clock
@@ -306,35 +434,32 @@ pulses in the clock after the code bit that raises them.
    * - Output
      - Meaning
    * - resolver_regs_lock[c]
-     - carrier locked
+     - resolver lock (section 5)
    * - resolver_regs_hypothesis[c]
      - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
    * - resolver_regs_slip[c]
-     - cycle slip: the hypothesis of a locked carrier failed the threshold (section 4)
+     - cycle slip, a switch in resolver lock (section 5)
    * - resolver_regs_timeout[c]
      - resolver_timeout counted symbols passed without lock (below)
    * - resolver_acq_request[c]
      - equal to resolver_regs_timeout[c]
 
-The unit reads ``carrier_resolver_lock[c]``, the carrier lock of carrier
-recovery, at every code bit of carrier c.
-
-The timeout counter counts symbols while the carrier is unlocked and carrier
-recovery is locked. It restarts from zero at every timeout, at every lock, at
-a restart and at every code bit seen while carrier recovery is out of lock,
-which the carrier's own lock timer covers. The event is raised by the first
+The timeout counter counts symbols while the carrier is unlocked and their
+code bits carry carrier lock. It restarts from zero at every timeout, at every
+lock, at a restart and at every code bit without carrier lock, a time that the
+carrier's own lock timer covers. The event is raised by the first
 code bit of the symbol that brings the count to resolver_timeout, so timeouts
 come every resolver_timeout symbols while carrier recovery holds lock and no
 hypothesis is valid.
 
 When carrier_lock_timeout is 0 the carrier lock timer is off and nothing else
 would retry a preload that never reaches carrier lock. The counter then also
-counts while carrier recovery is out of lock, and timeouts come every
+counts code bits without carrier lock, and timeouts come every
 resolver_timeout symbols while the carrier is unlocked, whatever the carrier
 lock.
 
-8. Flow control, restart and idle
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10. Flow control, restart and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 carrier_resolver_ready is high when the symbol register is empty, and a symbol
 stays there for one clock per code bit, so the unit takes a QPSK symbol every
@@ -342,20 +467,24 @@ three clocks and a BPSK symbol every two. Code bits advance through the unit
 only while resolver_viterbi is not stalled.
 
 On a restart of carrier c the unit clears c's code bit count, weights, lock,
-hypothesis, timeout, steady state and pending flip. Symbols and code bits of c whose epoch
+resolver lock, hold-over, hypothesis, timeout, steady state and pending flip. Symbols and code bits of c whose epoch
 differs from the current one, or of a disabled carrier, are dropped, and so is
 a symbol of c that arrives in the clock of its restart. A stale code bit that
 already sits in the output register stays there until resolver_viterbi
 accepts it. resolver_regs_idle[c] is high when no symbol or code bit of c with
 an old epoch is held.
 
-9. Unit tests
-~~~~~~~~~~~~~
+11. Unit tests
+~~~~~~~~~~~~~~
 
 The unit tests drive the resolver with soft symbols from the encoder and
 channel of the test model and compare the final state, the events and the
 emitted code bits with the transmitted stream. The expected map and phase come
-from the transform applied to the symbols, never from the unit.
+from the transform applied to the symbols, never from the unit. A reference of
+the rules of sections 2 to 9, written from this chapter, runs every case
+except the flips, whose pulse reaches the unit at a time that the stimulus
+does not fix, and every code bit sent, every event and the final state must
+equal its own.
 
 .. list-table:: Resolver unit tests
    :header-rows: 1
@@ -373,11 +502,18 @@ from the transform applied to the symbols, never from the unit.
        of section 4 with
        code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK),
        pull-in cases whose constellation turns four times while carrier lock
-       is low, and cases that lose carrier lock for two windows while the
-       constellation turns by 90 degrees
+       is low, cases that lose carrier lock for two windows while the
+       constellation turns by 90 degrees, and rate 5/6 steps after a flip
+       onto a map that swaps I and Q
      - Lock, map and phase, one timeout per 300 symbols in both timeout
        cases, no slip event or timeout where none is due,
-       resolution marks, the last 800 code bits
+       resolution marks, the last 800 code bits, the reference
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above
+   * - ``make test-resolver_steps``
+     - A 90 degree step at every symbol of a window after resolver lock,
+       every rate at its setting of section 4, code-bit noise deviation 0.25
+     - The reference counts exactly one slip within two windows of the step
+       and sends every code bit from the first decision on, and the unit
+       equals the reference
