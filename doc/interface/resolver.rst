@@ -262,9 +262,8 @@ A locked carrier enters resolver lock at a decision on a steady window that
 leaves it on a valid hypothesis, which is a lock, a switch, or a current
 hypothesis that is valid. It leaves resolver lock when it unlocks, at a
 restart, and at every code bit that does not carry carrier lock. Resolver lock
-therefore follows carrier lock by one to two windows after the carrier loop
-settles, and the hypothesis held in it was found on code bits received under
-carrier lock.
+therefore comes one to two windows after carrier lock, and the hypothesis held
+in it was found on code bits received under carrier lock.
 
 A decision that switches the hypothesis of a carrier in resolver lock is a
 cycle slip. Resolver lock is taken as it stands before the decision, after the
@@ -280,8 +279,10 @@ given below for the settings of section 4 at the operating point.
   the window that holds the step or of the next one.
 * A 180 degree step changes no syndrome, so the resolver neither sees nor
   counts it. The framer counts it as a polarity slip at the next sync
-  position, from framer lock on.
-* A step that happens outside resolver lock is re-resolved with no cycle slip.
+  position once it is in LOCK and has settled the polarity after resolver
+  lock (section 7), one to nine sync periods after both locks.
+* A step before resolver lock is counted at most once, and never while its
+  code bits lack carrier lock.
 * Steps are counted one by one when at least three windows and three sync
   periods of the decoded stream separate them. Two 90 degree steps within one
   window can cancel, and a 180 degree step before the framer has settled the
@@ -291,9 +292,9 @@ given below for the settings of section 4 at the operating point.
 
 A 90 degree step of an OQPSK carrier also moves its symbol timing by half a
 symbol, which the code bits see as one code bit gained or lost. The resolver
-counts the slip and follows the odd phase, but the decoded stream is then one
-trellis step long or short, so the framer loses sync and hunts again. The
-bound below holds for BPSK and QPSK, and for OQPSK only at 180 degree steps.
+counts the slip and follows the new phase, but the decoder can then gain or
+lose a decoded bit, and the framer then loses sync and hunts again. The bound
+of section 6 holds for BPSK and QPSK, and for OQPSK only at 180 degree steps.
 
 6. Code bits in error after a step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,7 +388,8 @@ before that decision.
    * - position
      - (n + p) mod L, 0 to L - 1
    * - resolution_change
-     - 1 on the first code bit sent after a change of map
+     - 1 on the first code bit sent after a change of map, and on every code
+       bit sent outside resolver lock
 
 Maps are defined modulo 180 degrees, so a +90 degree and a -90 degree slip
 from the same map lead to the same new map, and the decoded stream is inverted
@@ -400,6 +402,13 @@ other than the one last held. The first lock after a restart and a change of
 phase alone set no mark. Because a decision takes effect from the next code
 bit, the marked bit is the code bit after the decision when the carrier stays
 locked, and the first code bit sent after a new lock otherwise.
+
+Every code bit sent outside resolver lock is marked as well, because the
+carrier loop can still turn by 180 degrees there. The framer therefore
+settles the polarity again at its first sync byte with a known group phase
+after resolver lock, and an inversion from before that byte is never counted
+as a polarity slip. The state before the bit's own decision applies, and a
+bit without carrier lock is outside resolver lock.
 
 8. Rate 5/6 pairs
 ~~~~~~~~~~~~~~~~~

@@ -71,23 +71,25 @@ def check_change(case, got, lock_m, phase):
 
 
 def check_dropout(case, got, lock_m, phase):
-    """A turn while carrier lock is low: one mark, on the first code bit after
-    the re-resolution, old map before it and new map from it on, each run
-    starting at a window decision."""
+    """A turn while carrier lock is low: one run of the old map from the first
+    lock, marks on every bit from the first one without carrier lock until
+    resolver lock returns, and the new map from the last mark on."""
     marks = [j for j, (_, _, t) in enumerate(got) if t]
-    if len(marks) != 1:
-        return "%d resolution changes, want one" % len(marks)
-    j = marks[0]
+    if not marks:
+        return "no resolution change"
     old = expected_bits(case, case["map_before"], phase)
     new = expected_bits(case, lock_m, phase)
     window = 1 << case["window_log2"]
     length = rm.LENGTH[case["rate"]]
     first = [n for n in range(window + length, len(old), window) if matches(got[:SIDE_BITS], old, n)]
-    if not first or j < SIDE_BITS or not matches(got[:j], old, first[0]):
-        return "code bits before the mark are not one run of map %d" % case["map_before"]
-    after = [m for m in range(window + length, len(new), window) if matches(got[j:], new, m)]
-    if not after or after[0] < case["unlocked_symbols"] * 2:
-        return "code bits from the mark on are not one run of map %d after the turn" % lock_m
+    if not first or not matches(got[:marks[0]], old, first[0]):
+        return "code bits before the first mark are not one run of map %d" % case["map_before"]
+    if first[0] + marks[0] != 2 * case["unlocked_symbols"]:
+        return "first mark not on the first code bit without carrier lock"
+    if marks != list(range(marks[0], marks[-1] + 1)):
+        return "marks not on one run of code bits"
+    if first[0] + marks[-1] < 2 * case["relock_symbols"] or not matches(got[marks[-1]:], new, first[0] + marks[-1]):
+        return "code bits from the last mark on are not one run of map %d after the turn" % lock_m
     return None
 
 

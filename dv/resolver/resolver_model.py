@@ -170,15 +170,16 @@ class Resolver:
                         syndrome = bin(self.history[m] & self.check).count("1") & 1
                         self.filling[(m, p)] = self.filling.get((m, p), 0) + syndrome
 
-        # sent under the state held before this bit's own decision
+        # sent under the state held before this bit's own decision, marked
+        # after a change of map and outside resolver lock
         before = self.hypothesis
         locked_before = self.locked
-        if locked_before:
-            value = self.mapped(before[0], i, q)[second]
-            self.emitted.append((value, (n + before[1]) % self.length, int(self.change_pending)))
-
         steady = self.steady_closed and carrier_lock
         confirmed = self.confirmed and carrier_lock
+        if locked_before:
+            value = self.mapped(before[0], i, q)[second]
+            mark = self.change_pending or not confirmed
+            self.emitted.append((value, (n + before[1]) % self.length, int(mark)))
         if window_position == 0:
             self.steady_closed = self.steady_open
             self.steady_open = carrier_lock

@@ -47,8 +47,9 @@ module svk_resolver_checker
   ))
   else $error("carrier_resolver item changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    carrier_resolver_valid |-> !$isunknown(carrier_resolver_item.carrier_lock))
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_resolver_valid |-> !$isunknown(
+      carrier_resolver_item.carrier_lock
+  ))
   else $error("carrier lock of a symbol unknown");
 
   // Events and requests travel together
@@ -87,8 +88,11 @@ module svk_resolver_checker
     else $error("slip event of carrier %0d longer than a clock", c);
 
     // Slips only on a carrier that was in resolver lock and stays there
-    assert property (@(posedge clk) disable iff (!rst_n)
-      resolver_regs_slip[c] && !$past(regs_restart[c]) |-> $past(resolver_regs_lock[c]) && resolver_regs_lock[c])
+    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] && !$past(
+        regs_restart[c]
+    ) |-> $past(
+        resolver_regs_lock[c]
+    ) && resolver_regs_lock[c])
     else $error("slip of carrier %0d outside lock", c);
 
     // BPSK holds the identity map once its restart clock has passed

@@ -358,7 +358,7 @@ module svk_resolver_select
 
   // Announce every map change after the first lock. The slip direction, and
   // so the stream polarity, is not observable here.
-  assign change_s3   = ever_locked[carrier_s3] && (hypothesis_next.map != hypothesis_s3.map);
+  assign change_s3 = ever_locked[carrier_s3] && (hypothesis_next.map != hypothesis_s3.map);
 
   always_comb begin
     timeout_next = timeout_count[carrier_s3];
@@ -468,6 +468,9 @@ module svk_resolver_select
   // ==========================================================================
   // Mapped code bit, emitted under the hypothesis held before this bit
   // ==========================================================================
+  // Outside resolver lock the carrier loop can still turn by 180 degrees, so
+  // every bit sent there is marked and the framer settles the polarity again
+  // before it counts an inversion.
   logic signed        [MAX_SOFT_WIDTH-1:0] value_s3;
   logic                                    invert_s3;
   logic               [   LENGTH_BITS-1:0] position_sum;
@@ -503,7 +506,7 @@ module svk_resolver_select
     output_item.tag.epoch         = bit_s3.epoch;
     output_item.value             = value_s3;
     output_item.position          = position_s3;
-    output_item.resolution_change = change_pending[carrier_s3];
+    output_item.resolution_change = change_pending[carrier_s3] || !confirmed_s3;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
