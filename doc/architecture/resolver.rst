@@ -78,10 +78,10 @@ without it. The first bit of the next window copies it into the closed flag,
 which the decision L - 1 bits later reads together with the flag of its own
 bit.
 
-The resolver lock flop is set by a decision on a steady window that leaves a
+The resolver lock flop (``confirmed``) is set by a decision on a steady window that leaves a
 valid hypothesis and cleared by any code bit without carrier lock, by an
 unlock and by a restart. A switch raises the slip event when the flop was set
-and the decision's own bit carries carrier lock. The hold-over flop is written
+and the decision's own bit carries carrier lock. The hold-over flop (``holdover``) is written
 by every decision, set when neither the current nor the best hypothesis is
 valid and the flop was clear, so the next such decision unlocks. At rate 5/6
 the switch complements the best map when its swap bit (map bit 1) differs
