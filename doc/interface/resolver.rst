@@ -262,8 +262,9 @@ A locked carrier enters resolver lock at a decision on a steady window that
 leaves it on a valid hypothesis, which is a lock, a switch, or a current
 hypothesis that is valid. It leaves resolver lock when it unlocks, at a
 restart, and at every code bit that does not carry carrier lock. Resolver lock
-therefore comes one to two windows after carrier lock, and the hypothesis held
-in it was found on code bits received under carrier lock.
+therefore comes one to two windows after carrier lock when a hypothesis is
+valid, and the hypothesis held in it was found on code bits received under
+carrier lock.
 
 A decision that switches the hypothesis of a carrier in resolver lock is a
 cycle slip. Resolver lock is taken as it stands before the decision, after the
