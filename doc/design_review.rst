@@ -254,8 +254,11 @@ faults shown are listed in the table below.
        hypothesis included. Every 90 degree step after resolver lock is
        therefore counted once, and the events table states that rule.
      - ``resolver_steps``, ``resolver_hypotheses`` (pull-in and carrier lock
-       dropout with no slip), ``top_irq`` (CYCLE_SLIP after the -90 degree
-       jump).
+       dropout with no slip), ``top_slip``. ``top_irq`` is to check the
+       CYCLE_SLIP event of its -90 degree jump, but its poll ends at cycle
+       707,903, before the jump at sample 800,000, and the event comes at cycle
+       811,977, so the test stays a listed known failure until its sequence
+       waits for the jump.
    * - RV-06
      - minor
      - The steady flag samples the live carrier lock when a code bit reaches
