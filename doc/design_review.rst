@@ -252,9 +252,14 @@ faults shown are listed in the table below.
        entered at a decision on a steady window and left at any code bit
        without carrier lock, and every switch in it is a cycle slip, a leading
        hypothesis included. Every 90 degree step after resolver lock is
-       therefore counted once, and the events table states that rule.
+       therefore counted once, and the events table states that rule. Code
+       bits sent outside resolver lock are marked, so the framer settles the
+       polarity again before it counts a 180 degree inversion, and a turn of
+       the carrier loop at the end of pull-in is no longer counted as a
+       polarity slip.
      - ``resolver_steps``, ``resolver_hypotheses`` (pull-in and carrier lock
-       dropout with no slip), ``top_slip``. ``top_irq`` is to check the
+       dropout with no slip), ``top_slip``, ``top_reprogram`` (no polarity
+       slip on the reprogrammed BPSK carrier). ``top_irq`` is to check the
        CYCLE_SLIP event of its -90 degree jump, but its poll ends at cycle
        707,903, before the jump at sample 800,000, and the event comes at cycle
        811,977, so the test stays a listed known failure until its sequence
