@@ -258,8 +258,8 @@ faults shown are listed in the table below.
        the carrier loop at the end of pull-in is no longer counted as a
        polarity slip.
      - ``resolver_steps``, ``resolver_hypotheses`` (pull-in and carrier lock
-       dropout with no slip), ``top_slip``, ``top_reprogram`` (no polarity
-       slip on the reprogrammed BPSK carrier). ``top_irq`` is to check the
+       dropout with no slip), ``top_slip``. ``top_reprogram`` reads no polarity
+       slip on its reprogrammed BPSK carrier, which it is yet to check. ``top_irq`` is to check the
        CYCLE_SLIP event of its -90 degree jump, but its poll ends at cycle
        707,903, before the jump at sample 800,000, and the event comes at cycle
        811,977, so the test stays a listed known failure until its sequence
