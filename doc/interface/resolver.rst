@@ -513,11 +513,13 @@ equal its own.
        code-bit noise deviations of 0.25 and 0.3 (QPSK) and 0.25 (BPSK),
        pull-in cases whose constellation turns four times while carrier lock
        is low, cases that lose carrier lock for two windows while the
-       constellation turns by 90 degrees, and rate 5/6 steps after a flip
-       onto a map that swaps I and Q
+       constellation turns by 90 degrees, rate 5/6 steps after a flip onto a
+       map that swaps I and Q, and a signal lost after lock at rates 1/2 and
+       3/4
      - Lock, map and phase, one timeout per 300 symbols in both timeout
        cases, no slip event or timeout where none is due,
-       resolution marks, the last 800 code bits, the reference
+       resolution marks, the last 800 code bits, the reference, and a lost
+       signal sent through one hold-over window and unlocked at the second
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above

@@ -142,6 +142,28 @@ def check_step(case, model):
     return None
 
 
+def check_loss(case, model):
+    """The signal lost after lock: sending goes on through the hold-over window
+    and stops at the decision on the second window of noise, with no slip."""
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    if any(kind == "SLIP" for kind, _ in model.events):
+        return "reference counts a slip"
+    if model.status()[0] or model.locked:
+        return "reference still locked"
+    # first bit sent after the decision on window 0, last one at the decision
+    # on the second window of noise
+    last = (gen_windows(case) + 2) * window + length - 1
+    if len(model.emitted) != last - (window + length - 1):
+        return "reference sends %d code bits, want %d" % (len(model.emitted), last - window - length + 1)
+    return None
+
+
+def gen_windows(case):
+    """Windows of code before the noise of a loss case."""
+    return (len(case["symbols"]) * 2 >> case["window_log2"]) // 2
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--plan", required=True)
@@ -188,12 +210,14 @@ def main():
             fault = compare(case, model, state[key], ev, got)
             if case["kind"] == "step":
                 fault = check_step(case, model) or fault
+            if case["kind"] == "loss":
+                fault = check_loss(case, model) or fault
             if fault:
                 failures.append(name + ": " + fault)
                 continue
             counts["modelled"] += 1
-            if case["kind"] == "step":
-                counts["step"] += 1
+            if case["kind"] in ("step", "loss"):
+                counts[case["kind"]] += 1
                 continue
         if case["kind"] in ("timeout", "timeout_open"):
             want = (len(case["symbols"])) // 300

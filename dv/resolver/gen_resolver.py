@@ -36,6 +36,8 @@ STEP_PLAN = [("1/2", "I", "R"), ("2/3", "RS", "R3"), ("3/4", "S", "R3"), ("5/6",
 # for two windows after the step's own
 STEP_WINDOW = 1
 STEP_CASE_WINDOWS = 4
+# windows of code before the signal is lost, and as many of noise after
+LOSS_CODE_WINDOWS = 4
 
 
 def rate_settings(path=HEADER):
@@ -180,6 +182,11 @@ def plan(args, rng, rate_rng, settings):
     # resolver timeout alone retries the preload
     cases.append({"kind": "timeout_open", "mod": "QPSK", "rate": "1/2", "offset": 0, "transform": ["I"]})
 
+    # the signal lost after lock: one hold-over window, then unlock
+    for rate in ["1/2", "3/4"]:
+        cases.append({"kind": "loss", "mod": "QPSK", "rate": rate, "offset": 0, "transform": ["RS"],
+                      **settings[rate]})
+
     # at 5/6 a step after a flip onto the swapped map of a pair keeps the swap
     for name in ["S", "R3S"]:
         cases.append({"kind": "flipstep", "mod": "QPSK", "rate": "5/6", "offset": 2, "transform": [name],
@@ -207,7 +214,7 @@ def write(args, rng, rate_rng, cases):
             lock_timer = 0 if case["kind"] == "timeout_open" else CARRIER_LOCK_TIMEOUT
             window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
             threshold, margin = THRESHOLD[rate], MARGIN
-            if case["kind"] in ("operating", "pullin", "dropout", "step", "flipstep"):
+            if case["kind"] in ("operating", "pullin", "dropout", "step", "flipstep", "loss"):
                 window, threshold, margin = case["window_log2"], case["threshold"], case["margin"]
                 timeout = RATE_TIMEOUT
             if case["kind"] == "pullin":
@@ -257,6 +264,15 @@ def write(args, rng, rate_rng, cases):
                 out = g1(*probe)
                 case["map"] = [m for m, f in enumerate(rm.MAPS)
                                if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
+            elif case["kind"] == "loss":
+                # code for four windows, then random bits for four
+                n_bits = LOSS_CODE_WINDOWS << window
+                syms = symbols(rate_rng, mod, rate, case["offset"], n_bits, [g0], None, args.soft_width)
+                values = rm.vm.quantize(1.0 - 2.0 * rate_rng.integers(0, 2, n_bits) +
+                                        SIGMA * rate_rng.standard_normal(n_bits),
+                                        2.0 / (1 << (args.soft_width - 1)), args.soft_width)
+                syms += [(int(values[2 * k]), int(values[2 * k + 1])) for k in range(n_bits // 2)]
+                case["map"] = rm.expected_map(case["transform"][0], bpsk)
             elif case["kind"] == "operating":
                 n_bits = OPERATING_WINDOWS << window
                 syms = symbols(rate_rng, mod, rate, case["offset"], n_bits, [g0], None, args.soft_width,
