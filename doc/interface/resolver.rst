@@ -396,11 +396,10 @@ Maps are defined modulo 180 degrees, so a +90 degree and a -90 degree slip
 from the same map lead to the same new map, and the decoded stream is inverted
 after one of them only. The unit cannot observe the direction of a slip and
 therefore leaves the polarity to the framer. It sets resolution_change on the
-first code bit sent after every change of map, whatever caused it: a window
-decision of a locked carrier (a switch, or a slip followed by the best
-hypothesis), a flip (section 8), and a lock that follows a lost lock on a map
-other than the one last held. The first lock after a restart and a change of
-phase alone set no mark. Because a decision takes effect from the next code
+first code bit sent after every change of map, whatever caused it: a switch
+of a locked carrier, a flip (section 8), and a lock that follows a lost lock
+on a map other than the one last held. The first lock after a restart and a
+change of phase alone do not count as a change of map. Because a decision takes effect from the next code
 bit, the marked bit is the code bit after the decision when the carrier stays
 locked, and the first code bit sent after a new lock otherwise.
 
