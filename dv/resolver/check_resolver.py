@@ -12,6 +12,11 @@ import resolver_model as rm
 TAIL_BITS = 800
 # code bits compared on each side of a map change
 SIDE_BITS = 64
+# code bits that a restart at the end of a case can drop from the pipeline
+DROPPED_AT_END = 8
+# cases whose flip request reaches the unit at a time that the stimulus does
+# not fix, so the reference does not model them
+UNMODELLED = ("flip", "flipstep")
 
 
 def expected_bits(case, m, phase):
@@ -66,24 +71,97 @@ def check_change(case, got, lock_m, phase):
 
 
 def check_dropout(case, got, lock_m, phase):
-    """A turn while carrier lock is low: one mark, on the first code bit after
-    the re-resolution, old map before it and new map from it on, each run
-    starting at a window decision."""
+    """A turn while carrier lock is low: one run of the old map from the first
+    lock, marks on every bit from the first one without carrier lock until
+    resolver lock returns, and the new map from the last mark on."""
     marks = [j for j, (_, _, t) in enumerate(got) if t]
-    if len(marks) != 1:
-        return "%d resolution changes, want one" % len(marks)
-    j = marks[0]
+    if not marks:
+        return "no resolution change"
     old = expected_bits(case, case["map_before"], phase)
     new = expected_bits(case, lock_m, phase)
     window = 1 << case["window_log2"]
     length = rm.LENGTH[case["rate"]]
     first = [n for n in range(window + length, len(old), window) if matches(got[:SIDE_BITS], old, n)]
-    if not first or j < SIDE_BITS or not matches(got[:j], old, first[0]):
-        return "code bits before the mark are not one run of map %d" % case["map_before"]
-    after = [m for m in range(window + length, len(new), window) if matches(got[j:], new, m)]
-    if not after or after[0] < case["unlocked_symbols"] * 2:
-        return "code bits from the mark on are not one run of map %d after the turn" % lock_m
+    if not first or not matches(got[:marks[0]], old, first[0]):
+        return "code bits before the first mark are not one run of map %d" % case["map_before"]
+    if first[0] + marks[0] != 2 * case["unlocked_symbols"]:
+        return "first mark not on the first code bit without carrier lock"
+    if marks != list(range(marks[0], marks[-1] + 1)):
+        return "marks not on one run of code bits"
+    if first[0] + marks[-1] < 2 * case["relock_symbols"] or not matches(got[marks[-1]:], new, first[0] + marks[-1]):
+        return "code bits from the last mark on are not one run of map %d after the turn" % lock_m
     return None
+
+
+def run_reference(case):
+    """The resolver reference run over the case's symbols and carrier lock."""
+    model = rm.Resolver(case["mod"], case["rate"], case["window_log2"], case["threshold"], case["margin"],
+                        case["timeout"], case["lock_timeout"])
+    changes = dict((k, v) for k, v in case["lock_changes"])
+    lock = 0
+    for k, (i, q) in enumerate(case["symbols"]):
+        lock = changes.get(k, lock)
+        model.symbol(i, q, lock)
+    return model
+
+
+def compare(case, model, state, ev, got):
+    """Unit against the reference: state, events and every code bit sent."""
+    slips = sum(1 for kind, _ in model.events if kind == "SLIP")
+    timeouts = sum(1 for kind, _ in model.events if kind == "TIMEOUT")
+    if tuple(state) != model.status():
+        return "state %s, reference %s" % (tuple(state), model.status())
+    if ev["SLIP"] != slips or ev["TIMEOUT"] != timeouts:
+        return "%d slips and %d timeouts, reference %d and %d" % (ev["SLIP"], ev["TIMEOUT"], slips, timeouts)
+    want = model.emitted
+    if len(got) > len(want) or len(got) < len(want) - DROPPED_AT_END:
+        return "%d code bits sent, reference %d" % (len(got), len(want))
+    for n, (a, b) in enumerate(zip(got, want)):
+        if tuple(a) != tuple(b):
+            return "code bit %d of those sent is %s, reference %s" % (n, tuple(a), tuple(b))
+    return None
+
+
+def check_step(case, model):
+    """The rules for a 90 degree step after resolver lock: one slip, no code bit
+    dropped, the map that undoes the turn."""
+    slips = [n for kind, n in model.events if kind == "SLIP"]
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    total = 2 * len(case["symbols"])
+    if len(slips) != 1:
+        return "reference counts %d slips" % len(slips)
+    if slips[0] < 2 * case["switch_symbol"]:
+        return "reference slip at code bit %d before the step" % slips[0]
+    if slips[0] > 2 * case["switch_symbol"] + 2 * window + length:
+        return "reference slip at code bit %d, more than two windows after the step" % slips[0]
+    if len(model.emitted) != total - window - length:
+        return "reference sends %d code bits, want every bit after the first decision" % len(model.emitted)
+    if model.status() != (1, case["map"], case["phase"]):
+        return "reference ends in %s" % (model.status(),)
+    return None
+
+
+def check_loss(case, model):
+    """The signal lost after lock: sending goes on through the hold-over window
+    and stops at the decision on the second window of noise, with no slip."""
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    if any(kind == "SLIP" for kind, _ in model.events):
+        return "reference counts a slip"
+    if model.status()[0] or model.locked:
+        return "reference still locked"
+    # first bit sent after the decision on window 0, last one at the decision
+    # on the second window of noise
+    last = (gen_windows(case) + 2) * window + length - 1
+    if len(model.emitted) != last - (window + length - 1):
+        return "reference sends %d code bits, want %d" % (len(model.emitted), last - window - length + 1)
+    return None
+
+
+def gen_windows(case):
+    """Windows of code before the noise of a loss case."""
+    return (len(case["symbols"]) * 2 >> case["window_log2"]) // 2
 
 
 def main():
@@ -127,6 +205,20 @@ def main():
         lock, m, phase = state[key]
         ev = events[key]
         got = emitted[key]
+        if case["kind"] not in UNMODELLED:
+            model = run_reference(case)
+            fault = compare(case, model, state[key], ev, got)
+            if case["kind"] == "step":
+                fault = check_step(case, model) or fault
+            if case["kind"] == "loss":
+                fault = check_loss(case, model) or fault
+            if fault:
+                failures.append(name + ": " + fault)
+                continue
+            counts["modelled"] += 1
+            if case["kind"] in ("step", "loss"):
+                counts[case["kind"]] += 1
+                continue
         if case["kind"] in ("timeout", "timeout_open"):
             want = (len(case["symbols"])) // 300
             if lock or got or ev["TIMEOUT"] != want:
@@ -140,13 +232,14 @@ def main():
             failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
                             % (lock, m, phase, allowed, case["phase"]))
             continue
-        want_slips = 1 if case["kind"] == "slip" else 0
+        want_slips = 1 if case["kind"] in ("slip", "flipstep") else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
         if case["kind"] == "dropout":
             fault = check_dropout(case, got, m, phase)
-        elif case["kind"] == "pullin":
-            # re-resolutions in pull-in mark the stream; the tail check covers the end
+        elif case["kind"] in ("pullin", "flipstep"):
+            # re-resolutions in pull-in mark the stream, and so do the flip and
+            # the step; the tail check covers the end
             fault = None
         else:
             fault = check_change(case, got, m, phase)
