@@ -48,7 +48,7 @@ so no sample of an ended run is seen by the engine under the new epoch.
      - Work
    * - t
      - input
-     - Shared input register with left alignment, channel acceptance flop
+     - Shared input register, channel acceptance flop
    * - t + 1
      - s1
      - Phase accumulator (32-bit add, advances on accepted samples only)
@@ -70,7 +70,7 @@ so no sample of an ended run is seen by the engine under the new epoch.
    * - t + 7
      - s7
      - Mixer pre-adds (x_I + x_Q, cos + sin, cos - sin) and three products,
-       17 x 18 and two 16 x 19
+       15 x 18 and two 14 x 19
    * - t + 8
      - s8
      - Mixer sums with rounding
@@ -111,8 +111,11 @@ sharing relies on.
 4. Arithmetic cost
 ~~~~~~~~~~~~~~~~~~
 
-The table counts the multipliers of one channel. The build with 16 carriers has
-16 times as many.
+The table counts the multipliers of one channel at the default input width of
+14 bits. The build with 16 carriers has 16 times as many. The mixer multiplies
+the input before its left alignment to 16 bits and rounds at bit INPUT_WIDTH
+instead of bit 16. The products then carry no constant zero bits, and the
+rounded sums are those of the aligned input.
 
 .. list-table:: Multipliers per channel
    :header-rows: 1
@@ -122,7 +125,7 @@ The table counts the multipliers of one channel. The build with 16 carriers has
      - Size
    * - Mixer
      - 3
-     - 17 x 18, 16 x 19
+     - 15 x 18, 14 x 19
    * - Gain mantissa
      - 1
      - 24 x 18

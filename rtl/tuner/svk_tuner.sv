@@ -23,8 +23,6 @@ module svk_tuner
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int unsigned DATA_WIDTH = MAX_INPUT_WIDTH;
-  localparam int unsigned ALIGN_BITS = DATA_WIDTH - INPUT_WIDTH;
   // Clocks from input register to mixer, matching the NCO pipeline
   localparam int unsigned DATA_STAGES = 7;
   // Clocks from an accepted sample to the output it completes
@@ -33,7 +31,7 @@ module svk_tuner
   localparam int unsigned LATENCY = 23;
   /* verilator lint_on UNUSEDPARAM */
 
-  typedef logic signed [DATA_WIDTH-1:0] data_t;
+  typedef logic signed [INPUT_WIDTH-1:0] data_t;
 
   // ==========================================================================
   // Channel control
@@ -71,11 +69,11 @@ module svk_tuner
     end
   end
 
-  // Left-aligned to 16 bits, so every input width has the same full scale
+  // The channels align the input to 16 bits after the mixer products
   always_ff @(posedge clk) begin
     if (adc_valid) begin
-      data_i[1] <= data_t'(adc_i) <<< ALIGN_BITS;
-      data_q[1] <= data_t'(adc_q) <<< ALIGN_BITS;
+      data_i[1] <= adc_i;
+      data_q[1] <= adc_q;
     end
   end
 
@@ -95,7 +93,7 @@ module svk_tuner
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_channel
     svk_tuner_channel #(
-        .DATA_WIDTH(DATA_WIDTH)
+        .INPUT_WIDTH(INPUT_WIDTH)
     ) u_channel (
         .clk          (clk),
         .rst_n        (rst_n),

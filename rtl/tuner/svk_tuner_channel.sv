@@ -5,7 +5,7 @@
 module svk_tuner_channel
   import svk_pkg::*;
 #(
-    parameter int unsigned DATA_WIDTH = 16
+    parameter int unsigned INPUT_WIDTH = 14
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -13,8 +13,8 @@ module svk_tuner_channel
     input  logic                              adc_valid,
     input  logic        [    PHASE_WIDTH-1:0] nco_word,
     input  logic        [CIC_RATIO_WIDTH-1:0] cic_ratio,
-    input  logic signed [     DATA_WIDTH-1:0] data_i_s7,
-    input  logic signed [     DATA_WIDTH-1:0] data_q_s7,
+    input  logic signed [    INPUT_WIDTH-1:0] data_i_s7,
+    input  logic signed [    INPUT_WIDTH-1:0] data_q_s7,
     output logic                              output_valid,
     output svk_sample_t                       output_sample
 );
@@ -24,9 +24,12 @@ module svk_tuner_channel
   // ==========================================================================
   localparam int unsigned NCO_WIDTH = 18;
   localparam int unsigned MIXER_WIDTH = 18;
-  localparam int unsigned PRODUCT_WIDTH = DATA_WIDTH + NCO_WIDTH;
+  localparam int unsigned PRODUCT_WIDTH = INPUT_WIDTH + NCO_WIDTH;
   localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 2;
-  localparam int unsigned MIXER_SHIFT = DATA_WIDTH;
+  // The products of the unaligned input carry MAX_INPUT_WIDTH - INPUT_WIDTH
+  // fewer zero bits, so the rounding shift drops by as much. The rounded sums
+  // equal those of an input left-aligned to 16 bits.
+  localparam int unsigned MIXER_SHIFT = INPUT_WIDTH;
 
   // ==========================================================================
   // Acceptance
@@ -71,7 +74,7 @@ module svk_tuner_channel
   // Every product is exact, so the rounded sums equal the four-product form.
   logic                          valid_s8;
   logic                          valid_s9;
-  logic signed [   DATA_WIDTH:0] data_sum_s7;
+  logic signed [  INPUT_WIDTH:0] data_sum_s7;
   logic signed [    NCO_WIDTH:0] difference_s7;
   logic signed [    NCO_WIDTH:0] sum_s7;
   logic signed [PRODUCT_WIDTH:0] common_s8;
@@ -92,7 +95,7 @@ module svk_tuner_channel
     end
   end
 
-  assign data_sum_s7   = (DATA_WIDTH + 1)'(data_i_s7) + (DATA_WIDTH + 1)'(data_q_s7);
+  assign data_sum_s7   = (INPUT_WIDTH + 1)'(data_i_s7) + (INPUT_WIDTH + 1)'(data_q_s7);
   assign difference_s7 = (NCO_WIDTH + 1)'(cosine_s7) - (NCO_WIDTH + 1)'(sine_s7);
   assign sum_s7        = (NCO_WIDTH + 1)'(cosine_s7) + (NCO_WIDTH + 1)'(sine_s7);
 
@@ -104,7 +107,7 @@ module svk_tuner_channel
     end
   end
 
-  // |sum| stays below 2^32.5, so the rounded value always fits 18 bits
+  // |sum| stays below 2^(INPUT_WIDTH + 16.5), so the rounded value always fits 18 bits
   assign sum_i_s8 = MIXER_WIDTH'((SUM_WIDTH'(common_s8) - SUM_WIDTH'(quadrature_s8)
                   + SUM_WIDTH'(1 << (MIXER_SHIFT - 1))) >>> MIXER_SHIFT);
   assign sum_q_s8 = MIXER_WIDTH'((SUM_WIDTH'(common_s8) - SUM_WIDTH'(in_phase_s8)
