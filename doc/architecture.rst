@@ -70,6 +70,64 @@ file shows the carrier busy until every unit has reported. Contexts that
 exceed 4,096 bits are kept in RAM behind the wrappers, with a valid flop per
 carrier and word, so nothing depends on RAM contents after reset.
 
+Timing budget
+-------------
+
+The block runs on one clock of 3,000 ps (333.33 MHz), and timing is closed unit
+by unit. A unit synthesized or laid out alone sees every data input arrive
+1,500 ps after the clock edge and must deliver every output 1,500 ps before
+the next edge. A path from a flop in one unit to a flop in another thus has
+half the period on each side of the boundary, so two units that each meet the
+budget also meet the clock across it. Paths that start and end in one unit
+have the full period. The table gives the budget of each kind of path.
+
+.. list-table:: Path budgets in a unit run
+   :header-rows: 1
+
+   * - Path
+     - Budget
+   * - Flop to flop inside the unit
+     - 3,000 ps
+   * - Input port to flop
+     - 1,500 ps
+   * - Flop to output port
+     - 1,500 ps
+   * - Input port to output port
+     - 0 ps
+
+A combinational path from an input to an output of the same unit has no
+budget, so every such path (a ready that follows the downstream ready, for
+example) must pass through a flop. The unit runs use the same SDC as the full
+build with the two boundary delays raised from 600 ps to 1,500 ps
+(``SVK_IO_DELAY`` in the flow configuration). ``rst_n`` is asynchronous and
+feeds only the reset synchronizer, so it is a false path. Recovery and removal
+of the synchronized reset at the unit flops are outside the unit runs. They
+must be checked on the full build after placement, because the reset net is
+buffered only there.
+
+The budget composes only if nothing lies between the units. ``svk_demod_top``
+must therefore contain the unit instances, their connections and the reset
+synchronizer, and no other logic. It still computes the three terms below,
+each one gate level deep, which fall outside the budget until each moves into
+the unit that receives it.
+
+.. list-table:: Logic left in svk_demod_top
+   :header-rows: 1
+
+   * - Signal
+     - Term
+     - Receiving unit
+   * - ``timing_acq_valid``
+     - ``timing_carrier_valid`` AND ``timing_carrier_ready``
+     - ``svk_acq``
+   * - ``acq_request``
+     - OR of the requests of ``svk_regs``, ``svk_carrier`` and
+       ``svk_resolver``
+     - ``svk_acq``
+   * - ``units_regs_idle``
+     - AND of the idle flags of nine units
+     - ``svk_regs``
+
 Memories
 --------
 
