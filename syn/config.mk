@@ -33,6 +33,10 @@ export ADDITIONAL_LIBS     = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*
 export GDS_ALLOW_EMPTY     = fake.*
 
 export CORE_UTILIZATION    = 40
+# A macro taller than the square core of a small unit needs a larger core
+ifneq ($(filter $(SVK_TOP),svk_output),)
+export CORE_UTILIZATION    = 20
+endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export HOLD_SLACK_MARGIN   = 10
