@@ -51,5 +51,29 @@ set handle [open $drc_file r]
 set violations [regexp -all -line {^\s*violation type:} [read $handle]]
 close $handle
 puts $output "drc_violations $violations"
-puts $output "instances [llength [[ord::get_db_block] getInsts]]"
+
+# Cells and area without fill and tap cells, macros counted apart
+set cells 0
+set macros 0
+set area 0.0
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[string match "CORE_SPACER" $type] || [string match "CORE_WELLTAP" $type] ||
+      [string match "ENDCAP*" $type]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts $output "cells $cells"
+puts $output "macros $macros"
+puts $output [format "area_um2 %.1f" $area]
+puts $output "instances [llength [$block getInsts]]"
 close $output
