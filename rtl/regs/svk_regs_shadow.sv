@@ -22,90 +22,86 @@ module svk_regs_shadow
 );
 
   svk_carrier_config_t [NUM_CARRIERS-1:0] shadow_q;
-  svk_carrier_config_t                    write_old;
-  svk_carrier_config_t                    write_new;
   svk_carrier_config_t                    read_set;
 
   // ==========================================================================
   // Write, one register word into the fields it holds
   // ==========================================================================
-  assign write_old = shadow_q[write_slot];
-
-  always_comb begin
-    write_new = write_old;
-    unique case (write_word)
-      WORD_NCO_WORD: begin
-        write_new.nco_word = write_data;
-      end
-      WORD_DECIMATION: begin
-        write_new.cic_ratio      = write_data[6:0];
-        write_new.halfband_count = write_data[9:8];
-      end
-      WORD_OUTPUT_GAIN: begin
-        write_new.output_gain     = write_data[17:0];
-        write_new.output_exponent = write_data[20:18];
-      end
-      WORD_TIMING_STEP: begin
-        write_new.timing_step = write_data[23:0];
-      end
-      WORD_TIMING_STEP_RECIP: begin
-        write_new.timing_step_recip = write_data[17:0];
-      end
-      WORD_TIMING_GAIN: begin
-        write_new.timing_kp = write_data[15:0];
-        write_new.timing_ki = write_data[31:16];
-      end
-      WORD_MODE: begin
-        write_new.modulation         = svk_modulation_e'(write_data[1:0]);
-        write_new.code_rate          = svk_code_rate_e'(write_data[6:4]);
-        write_new.drop_uncorrectable = write_data[8];
-      end
-      WORD_CARRIER_GAIN: begin
-        write_new.carrier_kp = write_data[15:0];
-        write_new.carrier_ki = write_data[31:16];
-      end
-      WORD_AGC: begin
-        write_new.agc_reference = write_data[15:0];
-        write_new.agc_shift     = write_data[20:16];
-      end
-      WORD_LOCK: begin
-        write_new.lock_threshold   = write_data[15:0];
-        write_new.lock_window_log2 = write_data[19:16];
-        write_new.mer_window_log2  = write_data[23:20];
-      end
-      WORD_ACQUISITION: begin
-        write_new.acq_frames = write_data[4:0];
-        write_new.acq_settle = write_data[31:16];
-      end
-      WORD_RESOLVER: begin
-        write_new.resolver_window_log2 = write_data[3:0];
-        write_new.resolver_margin      = write_data[15:8];
-        write_new.resolver_threshold   = write_data[23:16];
-      end
-      WORD_RESOLVER_TIMEOUT: begin
-        write_new.resolver_timeout = write_data[15:0];
-      end
-      WORD_FRAMER: begin
-        write_new.framer_hits        = write_data[3:0];
-        write_new.framer_misses      = write_data[7:4];
-        write_new.framer_map_timeout = write_data[31:16];
-      end
-      WORD_CARRIER_TIMEOUT: begin
-        write_new.carrier_lock_timeout = write_data[15:0];
-      end
-      default: begin
-        write_new = write_old;
-      end
-    endcase
-  end
-
+  // Each field takes the write data under its own enable, so no carrier's
+  // set is read back through a slot multiplexer to be merged with the data.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         shadow_q[carrier] <= CONFIG_RESET;
       end
     end else if (write_enable) begin
-      shadow_q[write_slot] <= write_new;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (write_slot == SLOT_BITS'(carrier)) begin
+          unique case (write_word)
+            WORD_NCO_WORD: begin
+              shadow_q[carrier].nco_word <= write_data;
+            end
+            WORD_DECIMATION: begin
+              shadow_q[carrier].cic_ratio      <= write_data[6:0];
+              shadow_q[carrier].halfband_count <= write_data[9:8];
+            end
+            WORD_OUTPUT_GAIN: begin
+              shadow_q[carrier].output_gain     <= write_data[17:0];
+              shadow_q[carrier].output_exponent <= write_data[20:18];
+            end
+            WORD_TIMING_STEP: begin
+              shadow_q[carrier].timing_step <= write_data[23:0];
+            end
+            WORD_TIMING_STEP_RECIP: begin
+              shadow_q[carrier].timing_step_recip <= write_data[17:0];
+            end
+            WORD_TIMING_GAIN: begin
+              shadow_q[carrier].timing_kp <= write_data[15:0];
+              shadow_q[carrier].timing_ki <= write_data[31:16];
+            end
+            WORD_MODE: begin
+              shadow_q[carrier].modulation         <= svk_modulation_e'(write_data[1:0]);
+              shadow_q[carrier].code_rate          <= svk_code_rate_e'(write_data[6:4]);
+              shadow_q[carrier].drop_uncorrectable <= write_data[8];
+            end
+            WORD_CARRIER_GAIN: begin
+              shadow_q[carrier].carrier_kp <= write_data[15:0];
+              shadow_q[carrier].carrier_ki <= write_data[31:16];
+            end
+            WORD_AGC: begin
+              shadow_q[carrier].agc_reference <= write_data[15:0];
+              shadow_q[carrier].agc_shift     <= write_data[20:16];
+            end
+            WORD_LOCK: begin
+              shadow_q[carrier].lock_threshold   <= write_data[15:0];
+              shadow_q[carrier].lock_window_log2 <= write_data[19:16];
+              shadow_q[carrier].mer_window_log2  <= write_data[23:20];
+            end
+            WORD_ACQUISITION: begin
+              shadow_q[carrier].acq_frames <= write_data[4:0];
+              shadow_q[carrier].acq_settle <= write_data[31:16];
+            end
+            WORD_RESOLVER: begin
+              shadow_q[carrier].resolver_window_log2 <= write_data[3:0];
+              shadow_q[carrier].resolver_margin      <= write_data[15:8];
+              shadow_q[carrier].resolver_threshold   <= write_data[23:16];
+            end
+            WORD_RESOLVER_TIMEOUT: begin
+              shadow_q[carrier].resolver_timeout <= write_data[15:0];
+            end
+            WORD_FRAMER: begin
+              shadow_q[carrier].framer_hits        <= write_data[3:0];
+              shadow_q[carrier].framer_misses      <= write_data[7:4];
+              shadow_q[carrier].framer_map_timeout <= write_data[31:16];
+            end
+            WORD_CARRIER_TIMEOUT: begin
+              shadow_q[carrier].carrier_lock_timeout <= write_data[15:0];
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
     end
   end
 
