@@ -119,9 +119,7 @@ All state is in flops. The largest arrays are the shadow and active sets
 32 bits, each a separate array of 512 bits in the default build, and the
 NUM_CARRIERS x 32 bits of MER snapshot. Counters
 update from a 33-bit sum of the old value (or 0 on a clear) and the increment,
-and saturate on its carry. Above the four increment bits the carry ripples,
-because a prefix adder per counter would cost several times the cells for
-delay that the counters do not need. A register write loads the fields of
+and saturate on its carry. A register write loads the fields of
 its word in the addressed shadow set under their own enables, so no set is
 read back to be merged with the write data.
 

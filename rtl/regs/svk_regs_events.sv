@@ -142,25 +142,6 @@ module svk_regs_events
   // ==========================================================================
   // Counters, one flop array of NUM_CARRIERS x 32 bits per counter
   // ==========================================================================
-  // The carry of the increment ripples through the bits above the increment
-  // width. A counter path has most of the period to spare, and an adder
-  // operator would be mapped onto a parallel-prefix tree several times larger.
-  function automatic logic [COUNTER_WIDTH:0] counter_add(
-      input logic [COUNTER_WIDTH-1:0] count, input logic [INCREMENT_BITS-1:0] increment);
-    logic [INCREMENT_BITS:0] low_sum;
-    logic                    carry;
-
-    counter_add = '0;
-    low_sum = {1'b0, count[INCREMENT_BITS-1:0]} + {1'b0, increment};
-    counter_add[INCREMENT_BITS-1:0] = low_sum[INCREMENT_BITS-1:0];
-    carry = low_sum[INCREMENT_BITS];
-    for (int bit_index = INCREMENT_BITS; bit_index < COUNTER_WIDTH; bit_index++) begin
-      counter_add[bit_index] = count[bit_index] ^ carry;
-      carry = carry & count[bit_index];
-    end
-    counter_add[COUNTER_WIDTH] = carry;
-  endfunction
-
   for (genvar counter = 0; counter < COUNTER_COUNT; counter++) begin : g_counter
     logic [NUM_CARRIERS-1:0][COUNTER_WIDTH-1:0] count_q;
     logic [NUM_CARRIERS-1:0][  COUNTER_WIDTH:0] count_sum;
@@ -171,10 +152,9 @@ module svk_regs_events
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         count_update[carrier] = counter_clear[carrier][counter] ||
                                 (counter_increment[carrier][counter] != '0);
-        count_sum[carrier] = counter_add(
-          counter_clear[carrier][counter] ? '0 : count_q[carrier],
-          counter_increment[carrier][counter]
-        );
+        count_sum[carrier]    = (counter_clear[carrier][counter] ? '0 :
+                                 {1'b0, count_q[carrier]}) +
+                                (COUNTER_WIDTH + 1)'(counter_increment[carrier][counter]);
       end
     end
 
