@@ -120,10 +120,64 @@ the requirements.
 | Line and branch coverage of the RTL | at least 90 % each | 99.09 % line (1,089 of 1,099 points), 99.59 % branch (1,205 of 1,210); 20 of 21 cover points hit (known issues) | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 6 of 6, 5 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 26 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
-| Viterbi decoder synthesized alone, 16 carriers, worst setup slack on data pins, slow corner | at least 0 ps at 3,000 ps | +844 ps (34,574 cells, 79 macros) | `make synth SYNTH_TOP=svk_viterbi` |
-| RS decoder synthesized alone, the same | at least 0 ps at 3,000 ps | +1,347 ps (20,676 cells, 13 macros) | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `.ci/run` wall time, 8 cores, clean clone, empty HOME | about 30 minutes | 22.2 minutes, with a synthesis and a layout run on the same machine; 99 CPU-minutes in all | `.ci/run` |
 | `.ci/run` wall time, 2 cores | well under 100 minutes | not measured; 99 CPU-minutes give about 50 to 60 minutes (estimate) | `taskset -c 0,1 .ci/run` |
+
+## Synthesis and layout
+
+Timing is closed unit by unit. A unit synthesized or laid out alone sees
+every input arrive and every output required at 1,500 ps, half the 3,000 ps
+period, so two units that meet this budget also meet the clock across their
+boundary (architecture document, section Timing budget). The target for every
+row is a worst setup slack of at least 0 ps at the slow corner. Areas include
+the macros.
+
+The table below gives each unit synthesized alone at 16 carriers with the
+flow's ABC speed script, unless the row says otherwise.
+
+| Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
+|---|---|---|---|---|---|
+| `svk_regs` | 119,157 | 15,513.4 | 0 | +484.5 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_tuner` (ABC area script) | 688,169 | 78,378.6 | 0 | -45.0 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
+| `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
+| `svk_filter_engine` | not run | | | | `make synth SYNTH_TOP=svk_filter_engine` |
+| `svk_timing` | not run | | | | `make synth SYNTH_TOP=svk_timing` |
+| `svk_acq` | not run | | | | `make synth SYNTH_TOP=svk_acq` |
+| `svk_carrier` | not run | | | | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_resolver` | 23,091 | 3,288.8 | 1 | -310.7 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_viterbi` (input and output delays of 600 ps) | 34,574 | | 79 | +844 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_framer` | not run | | | | `make synth SYNTH_TOP=svk_framer` |
+| `svk_rs_decoder` (input and output delays of 600 ps) | 20,676 | | 13 | +1,347 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
+| `svk_output` | 4,746 | 2,198.7 | 6 | -500.0 ps | `make synth SYNTH_TOP=svk_output` |
+| `svk_demod_top`, two carriers (ABC area script) | not finished | | | | `make synth SYNTH_CARRIERS=2 ABC_AREA=1` |
+
+Every failing endpoint above is a path from a unit input straight to a unit
+output, which has no budget: `regs_restart` to `tuner_engine_valid` in the
+tuner, `regs_state` to `resolver_regs_idle` in the resolver, and
+`regs_state` and `axis_tready` to the delivered, dropped and idle flags of
+the output stage. Each of these units meets the clock on every other path.
+The register file was 128,136 cells and 16,316.5 um2 (+466.6 ps) before its
+shadow sets were changed to load each field under its own enable. The run
+in the table also carried a rippled counter carry, which saved 532 cells
+and no area and was taken out again, so the counters of the present RTL are
+those of the earlier run (35,874 cells, 4,958.8 um2). One tuner channel went
+from 30,167 cells and 3,788.8 um2 to the figures in the table when the mixer
+moved ahead of the input alignment. Its data ports are driven by flops
+inside the tuner, so the 1,500 ps budget on them is stricter than in the
+tuner. The
+16-carrier tuner was mapped with the ABC area script to finish in the time
+available, and that script gives larger channels here (42,971 cells against
+29,331 with the speed script). Its timing report was run from the flow's
+netlist after the flow's metrics step had been stopped.
+
+The table below gives the layout of each unit at two carriers, after
+detailed routing, with the slack of the worst path at each corner.
+
+| Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `svk_output` | 970 | 406.1 | 1 | -295.8 ps | +20.9 ps | -139.7 ps | +25.1 ps | 0 | `make pnr PNR_UNITS=svk_output` |
+| `svk_resolver` | not finished | | | | | | | | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_framer` | not finished | | | | | | | | `make pnr PNR_UNITS=svk_framer` |
 
 ## Known issues
 
@@ -159,26 +213,42 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   probability of about 8e-4 per codeword period at framer_hits = 3.
 - `top_reprogram` counts one 180 degree slip on carrier 1 after the
   reprogram while every packet is correct. The cause is not investigated.
-- The full build has not been timed. With the flow's ABC speed script the
-  synthesis spent over 40 minutes in ABC on the matched-filter datapath and
-  was stopped after 73 minutes in all. With the ABC area script (`make synth
-  ABC_AREA=1`) the Yosys step finished in 1 hour 35 minutes: 2,212,873
-  cells and 303,469 um2 including the macros, every array over 4,096 bits
-  on fakeram or fakeregfile macros. Its static timing report had not
-  finished when these figures were taken, so no full-build slack exists.
-  The slang front end gives every instance its own module, so the 16 tuner
-  channels are mapped 16 times (one channel alone is 27,884 cells and about
-  7 minutes with the speed script). Only the Viterbi and RS decoders have
-  been timed after synthesis, alone, and both meet 3,000 ps.
-- `make pnr` has not routed any unit to the end in two attempts. The
-  two-carrier Viterbi decoder (30,500 cells) met setup and hold after clock
-  tree synthesis (setup +980 ps at WC and +1,418 ps at BC, hold +66 ps and
-  +7 ps) and global routing with no overflow, and was stopped in detailed
-  routing. The two-carrier RS decoder (17,500 cells) reached global routing
-  with +1,175 ps worst setup slack at WC and no negative slack, and had 262
-  router violations left in its third detailed-routing iteration when it was
-  stopped (`make pnr PNR_UNITS=svk_rs_decoder`). No DRC, routed-hold or
-  gate-level figure exists.
+- The full build has not been timed. Its run at two carriers with the ABC
+  area script (`make synth SYNTH_CARRIERS=2 ABC_AREA=1`) was still in ABC,
+  on the matched-filter datapath, three hours after it started, so the
+  composition of the units is not yet checked. At 16 carriers the timing,
+  acquisition, carrier-recovery and framer units and the filter engine have
+  no figure under the 1,500 ps budget, and the Viterbi and RS figures date
+  from boundary delays of 600 ps. The slang front end gives every instance
+  its own module, so the 16 tuner channels are mapped 16 times (70 minutes
+  of Yosys with the ABC area script).
+- Three units fail the timing budget, each only on paths from an input
+  straight to an output. The tuner gates `tuner_engine_valid` with
+  `regs_restart` and the enable in the same clock (-45.0 ps). That gate can
+  move into the filter engine, which sees the same restart, but the tuner's
+  output timing then changes. The resolver's `resolver_regs_idle`
+  (-310.7 ps) and the output stage's `output_regs_delivered`,
+  `output_regs_dropped` and `output_regs_idle` (-500.0 ps) need an output
+  flop. The register file ignores the idle flags for two clocks after a
+  restart, which covers one extra clock of delay on them.
+- `svk_demod_top` still holds three terms of logic outside the budget: the
+  AND that forms `timing_acq_valid`, the OR of the three acquisition
+  requests and the AND of the nine idle flags. Each should move into the
+  unit that receives it (`svk_acq`, `svk_acq` and `svk_regs`).
+- No run checks recovery and removal of the synchronized reset. The unit
+  runs treat `rst_n` as a false path, the synthesis timing script skips
+  recovery checks, and the full build has not been placed.
+- Yosys maps every flop without reset onto DFFHQx4 (0.36 um2), the only
+  ASAP7 flop with a true output, and every flop with reset onto
+  DFFASRHQNx1, whose output is inverted. These flops are 28 % of the area of a tuner
+  CIC. All figures above are with this mapping.
+- `make pnr` has routed only the output stage, with no DRC violation and
+  positive hold slack at both corners. It fails setup only on the
+  input-to-output paths of its flags (-295.8 ps at WC). The resolver and
+  framer layouts had not finished, and the other units were not laid out
+  in the time available. Cells and area in the layout table leave out fill
+  and tap cells. The output stage gets a core at 20 % utilization because its
+  packet-buffer macro is taller than a square core at 40 %.
 - Single-row wide RAMs (the matched-filter windows, 51 macros) drive every
   macro column from one address or enable net until placement buffers it.
   The carrier-context, timing-history and fourth-stage FFT arrays stay in
