@@ -164,11 +164,10 @@ those of the earlier run (35,874 cells, 4,958.8 um2). One tuner channel went
 from 30,167 cells and 3,788.8 um2 to the figures in the table when the mixer
 moved ahead of the input alignment. Its data ports are driven by flops
 inside the tuner, so the 1,500 ps budget on them is stricter than in the
-tuner. The
-16-carrier tuner was mapped with the ABC area script to finish in the time
-available, and that script gives larger channels here (42,971 cells against
-29,331 with the speed script). Its timing report was run from the flow's
-netlist after the flow's metrics step had been stopped.
+tuner. The 16-carrier tuner was mapped with the ABC area script to finish
+in the time available, and that script gives larger channels here (42,971
+cells against 29,331 with the speed script). Its timing report was run from
+the flow's netlist after the flow's metrics step had been stopped.
 
 The table below gives the layout of each unit at two carriers, after
 detailed routing, with the slack of the worst path at each corner.
