@@ -108,7 +108,7 @@ buffered only there.
 The budget composes only if nothing lies between the units. ``svk_demod_top``
 must therefore contain the unit instances, their connections and the reset
 synchronizer, and no other logic. It still computes the three terms below,
-each one gate level deep, which fall outside the budget until each moves into
+each a gate or two deep, which fall outside the budget until each moves into
 the unit that receives it.
 
 .. list-table:: Logic left in svk_demod_top
