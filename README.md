@@ -146,14 +146,14 @@ flow's ABC speed script, unless the row says otherwise.
 | `svk_carrier` | not run | | | | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 23,091 | 3,288.8 | 1 | -310.7 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` (input and output delays of 600 ps) | 34,574 | | 79 | +844 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` | not run | | | | `make synth SYNTH_TOP=svk_framer` |
+| `svk_framer` | 28,635 | 10,572.3 | 38 | -232.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` (input and output delays of 600 ps) | 20,676 | | 13 | +1,347 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 4,746 | 2,198.7 | 6 | -500.0 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers (ABC area script) | not finished | | | | `make synth SYNTH_CARRIERS=2 ABC_AREA=1` |
 
 Every failing endpoint above is a path from a unit input straight to a unit
 output, which has no budget: `regs_restart` to `tuner_engine_valid` in the
-tuner, `regs_state` to `resolver_regs_idle` in the resolver, and
+tuner, `regs_state` to the idle flags in the resolver and the framer, and
 `regs_state` and `axis_tready` to the delivered, dropped and idle flags of
 the output stage. Each of these units meets the clock on every other path.
 The register file was 128,136 cells and 16,316.5 um2 (+466.6 ps) before its
@@ -216,17 +216,18 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   area script (`make synth SYNTH_CARRIERS=2 ABC_AREA=1`) was still in ABC,
   on the matched-filter datapath, three hours after it started, so the
   composition of the units is not yet checked. At 16 carriers the timing,
-  acquisition, carrier-recovery and framer units and the filter engine have
+  acquisition and carrier-recovery units and the filter engine have
   no figure under the 1,500 ps budget, and the Viterbi and RS figures date
   from boundary delays of 600 ps. The slang front end gives every instance
   its own module, so the 16 tuner channels are mapped 16 times (70 minutes
   of Yosys with the ABC area script).
-- Three units fail the timing budget, each only on paths from an input
+- Four units fail the timing budget, each only on paths from an input
   straight to an output. The tuner gates `tuner_engine_valid` with
   `regs_restart` and the enable in the same clock (-45.0 ps). That gate can
   move into the filter engine, which sees the same restart, but the tuner's
   output timing then changes. The resolver's `resolver_regs_idle`
-  (-310.7 ps) and the output stage's `output_regs_delivered`,
+  (-310.7 ps), the framer's `framer_regs_idle` (-232.3 ps) and the output
+  stage's `output_regs_delivered`,
   `output_regs_dropped` and `output_regs_idle` (-500.0 ps) need an output
   flop. The register file ignores the idle flags for two clocks after a
   restart, which covers one extra clock of delay on them.
