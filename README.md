@@ -223,9 +223,10 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   of Yosys with the ABC area script).
 - Four units fail the timing budget, each only on paths from an input
   straight to an output. The tuner gates `tuner_engine_valid` with
-  `regs_restart` and the enable in the same clock (-45.0 ps). That gate can
-  move into the filter engine, which sees the same restart, but the tuner's
-  output timing then changes. The resolver's `resolver_regs_idle`
+  `regs_restart` and the enable in the same clock (-45.0 ps). The filter
+  engine's input already drops a sample in the clock of its carrier's
+  restart and while the carrier is disabled, so the tuner's gate can go once
+  the tuner interface and its checker no longer require it. The resolver's `resolver_regs_idle`
   (-310.7 ps), the framer's `framer_regs_idle` (-232.3 ps) and the output
   stage's `output_regs_delivered`,
   `output_regs_dropped` and `output_regs_idle` (-500.0 ps) need an output
