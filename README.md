@@ -175,8 +175,8 @@ detailed routing, with the slack of the worst path at each corner.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output` | 970 | 406.1 | 1 | -295.8 ps | +20.9 ps | -139.7 ps | +25.1 ps | 0 | `make pnr PNR_UNITS=svk_output` |
-| `svk_resolver` | not finished | | | | | | | | `make pnr PNR_UNITS=svk_resolver` |
-| `svk_framer` | not finished | | | | | | | | `make pnr PNR_UNITS=svk_framer` |
+| `svk_resolver` | not routed | | 1 | | | | | | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_framer` | not routed | | 5 | | | | | | `make pnr PNR_UNITS=svk_framer` |
 
 ## Known issues
 
@@ -245,9 +245,13 @@ tests stay in `make test` and are listed in `dv/known_failures.txt`.
   CIC. All figures above are with this mapping.
 - `make pnr` has routed only the output stage, with no DRC violation and
   positive hold slack at both corners. It fails setup only on the
-  input-to-output paths of its flags (-295.8 ps at WC). The resolver and
-  framer layouts had not finished, and the other units were not laid out
-  in the time available. Cells and area in the layout table leave out fill
+  input-to-output paths of its flags (-295.8 ps at WC). The resolver was
+  still in detailed routing when these figures were taken. After global
+  routing it held 11,227 instances including tap cells and 1,499.3 um2, with
+  a worst setup slack of -268.4 ps (its idle flags) and a worst hold slack
+  of +20.3 ps over both corners. The framer had passed clock tree synthesis
+  with 14,032 instances and 2,778.6 um2, setup -234.7 ps and hold +10.6 ps.
+  The other units were not laid out in the time available. Cells and area in the layout table leave out fill
   and tap cells. The output stage gets a core at 20 % utilization because its
   packet-buffer macro is taller than a square core at 40 %.
 - Single-row wide RAMs (the matched-filter windows, 51 macros) drive every
