@@ -175,7 +175,7 @@ detailed routing, with the slack of the worst path at each corner.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output` | 970 | 406.1 | 1 | -295.8 ps | +20.9 ps | -139.7 ps | +25.1 ps | 0 | `make pnr PNR_UNITS=svk_output` |
-| `svk_resolver` | not routed | | 1 | | | | | | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_resolver` | not routed | | 0 | | | | | | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_framer` | not routed | | 5 | | | | | | `make pnr PNR_UNITS=svk_framer` |
 
 ## Known issues
