@@ -30,6 +30,7 @@ package svk_top_scoreboard_pkg;
     int unsigned bad_limit;
     int unsigned errors;
     string       first_error;
+    int          last_index;
 
     function new(int unsigned carrier_number);
       carrier         = carrier_number;
@@ -46,6 +47,7 @@ package svk_top_scoreboard_pkg;
       skipped         = 0;
       lost            = 0;
       extra           = 0;
+      last_index      = -1;
       resync();
     endfunction
 
@@ -122,8 +124,11 @@ package svk_top_scoreboard_pkg;
       $fclose(fd);
     endfunction
 
+    // Places one packet. last_index is left at the transmitted index that the
+    // packet takes, or -1 where it takes none.
     function void receive(input packet_t received, bit uncorrectable);
       int index;
+      last_index = -1;
       if (expected.size() == 0) begin
         fail("packet on a carrier with no expected stream");
         return;
@@ -131,6 +136,7 @@ package svk_top_scoreboard_pkg;
       if (uncorrectable) begin
         if (aligned && tuser_expected.exists(next_index)) begin
           tuser_seen++;
+          last_index = int'(next_index);
           next_index++;
         end else if (gaps_allowed) begin
           gaps++;
@@ -151,6 +157,7 @@ package svk_top_scoreboard_pkg;
         else begin
           aligned = 1'b1;
           good_aligned++;
+          last_index = 0;
         end
         return;
       end
@@ -168,6 +175,7 @@ package svk_top_scoreboard_pkg;
           // flagged packets that took no index of the sequence were inserted
           extra += flagged_pending;
           flagged_pending = 0;
+          last_index = int'(next_index);
           next_index++;
           good_aligned++;
           return;
@@ -185,6 +193,7 @@ package svk_top_scoreboard_pkg;
           flagged_pending = 0;
           next_index = index + 1;
           good_aligned++;
+          last_index = index;
           return;
         end
         if (index < 0)
@@ -204,6 +213,7 @@ package svk_top_scoreboard_pkg;
       $display("[%0t] scoreboard carrier %0d: aligned at packet %0d after %0d TUSER packets",
                $time, carrier, index, bad_before_lock);
       aligned      = 1'b1;
+      last_index   = index;
       first_index  = index;
       next_index   = index + 1;
       good_aligned = 1;

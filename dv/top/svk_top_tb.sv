@@ -159,6 +159,8 @@ module svk_top_tb
           delivered[axis_tid]++;
           if (rx_tuser) delivered_tuser[axis_tid]++;
           scoreboard[axis_tid].receive(rx_packet, rx_tuser);
+          $fdisplay(results_fd, "rx %0d %0d %0b %0d %08h", axis_tid, cycle, rx_tuser,
+                    scoreboard[axis_tid].last_index, packet_checksum(rx_packet));
         end else begin
           fail($sformatf("packet of %0d bytes on TID %0d", rx_count, axis_tid));
         end
@@ -166,6 +168,14 @@ module svk_top_tb
       end
     end
   end
+
+  // FNV-1a over the packet bytes, so that runs can compare flagged packets too
+  function automatic logic [31:0] packet_checksum(packet_t packet);
+    logic [31:0] hash;
+    hash = 32'h811C_9DC5;
+    for (int unsigned k = 0; k < PACKET_BYTES; k++) hash = (hash ^ 32'(packet[k])) * 32'h0100_0193;
+    return hash;
+  endfunction
 
   always @(negedge clk) begin
     if (stall_left != 0) begin
@@ -322,7 +332,9 @@ module svk_top_tb
                            address[15:0], rdata, data, mask));
         end
         "poll": begin
-          fields = $sscanf(line, "%s %h %h %h %d", op, address, data, mask, limit);
+          int unsigned interval;
+          fields = $sscanf(line, "%s %h %h %h %d %d", op, address, data, mask, limit, interval);
+          if (fields < 6) interval = 64;
           start = longint'(cycle);
           forever begin
             apb_read(address[15:0], rdata, 1'b0);
@@ -332,7 +344,7 @@ module svk_top_tb
                              address[15:0], rdata, limit, data, mask));
               break;
             end
-            repeat (64) @(posedge clk);
+            repeat (interval) @(posedge clk);
           end
         end
         "capture": begin
@@ -411,6 +423,41 @@ module svk_top_tb
         "wait": begin
           fields = $sscanf(line, "%s %d", op, count);
           repeat (count) @(posedge clk);
+        end
+        "at_cycle": begin
+          // the next operation starts at a planned cycle, the same in every run
+          fields = $sscanf(line, "%s %d", op, count);
+          if (longint'(cycle) > count)
+            fail($sformatf("program line %0d: cycle %0d already past at %0d", line_number,
+                           count, cycle));
+          while (longint'(cycle) < count) @(posedge clk);
+          at_falling_edge = 1'b0;
+        end
+        "mark": begin
+          fields = $sscanf(line, "%s %s", op, name);
+          $fdisplay(results_fd, "mark %s %0d", name, cycle);
+        end
+        "event_count": begin
+          // Counts the events of one carrier over a span of cycles, each bit of
+          // the mask on its own. A pending bit is counted and cleared by W1C at
+          // every poll, so events of one kind must be more than a poll apart.
+          int unsigned event_counts[32];
+          int unsigned waits;
+          fields = $sscanf(line, "%s %h %h %d %d %s", op, address, mask, limit, waits, name);
+          foreach (event_counts[k]) event_counts[k] = 0;
+          start = longint'(cycle);
+          while (longint'(cycle) - start <= limit) begin
+            apb_read(address[15:0], rdata, 1'b0);
+            for (int unsigned k = 0; k < 32; k++) begin
+              if (mask[k] && rdata[k]) event_counts[k]++;
+            end
+            if ((rdata & mask) != 0) apb_write(address[15:0], rdata & mask, 1'b0, waits);
+            repeat (64) @(posedge clk);
+          end
+          for (int unsigned k = 0; k < 32; k++) begin
+            if (mask[k]) $fdisplay(results_fd, "event_count %s %0d %0d %0d", name, k,
+                                   event_counts[k], cycle);
+          end
         end
         "budget": begin
           fields = $sscanf(line, "%s %d", op, count);
