@@ -41,7 +41,7 @@ def filter_chain(stream, settings):
 def acquire(on_time, modulation, frames, settle=0):
     """Peak bin of the accumulated spectrum of the nonlinearity of K frames of
     on-time symbols, starting after the settle items. Returns the phase
-    increment per symbol in cycles and the bin."""
+    increment per symbol in cycles, the bin and the spectrum in FFT order."""
     power = 2 if modulation == "BPSK" else 4
     spectrum = np.zeros(ACQ_POINTS)
     for frame in range(frames):
@@ -49,7 +49,7 @@ def acquire(on_time, modulation, frames, settle=0):
         spectrum += np.abs(np.fft.fft(block)) ** 2
     k = int(np.argmax(spectrum))
     k = k - ACQ_POINTS if k >= ACQ_POINTS // 2 else k
-    return k / (ACQ_POINTS * power), k
+    return k / (ACQ_POINTS * power), k, spectrum
 
 
 # ----------------------------------------------------------------------------
@@ -220,7 +220,7 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
     acq_start = loops.acq_settle
     acq_end = acq_start + loops.acq_frames * ACQ_POINTS
     preload_item = None
-    result = {"bin": None, "cycles": None, "acquisitions": 0}
+    result = {"bin": None, "cycles": None, "acquisitions": 0, "spectrum": None}
     for m in range(samples.size):
         while pending and pending[0][0] <= m:
             w = pending.pop(0)[1]
@@ -241,8 +241,8 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
             index = len(on_time)
             on_time.append(value)
             if index + 1 == acq_end:
-                result["cycles"], result["bin"] = acquire(np.array(on_time), modulation,
-                                                          loops.acq_frames, acq_start)
+                result["cycles"], result["bin"], result["spectrum"] = acquire(
+                    np.array(on_time), modulation, loops.acq_frames, acq_start)
                 result["acquisitions"] += 1
                 preload_item = index + 1 + preload_delay_items
             if preload_item is not None and index == preload_item:
@@ -313,6 +313,7 @@ class ModelRun:
         self.on_time, self.carrier, acquisition = demodulate(
             samples, self.loops, modulation, settings.preload_delay_items())
         self.bin = acquisition["bin"]
+        self.spectrum = acquisition["spectrum"]
         self.frequency = acquisition["cycles"]
         self.acquisitions = acquisition["acquisitions"]
         self.decided = np.array(self.carrier.decisions)

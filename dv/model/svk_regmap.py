@@ -71,8 +71,9 @@ class Program:
         self.lines.append(f"read {address:04x} {expect & 0xFFFFFFFF:08x} {mask:08x} "
                           f"{'ERROR' if error else 'OKAY'}")
 
-    def poll(self, address, value, mask, timeout):
-        self.lines.append(f"poll {address:04x} {value:08x} {mask:08x} {int(timeout)}")
+    def poll(self, address, value, mask, timeout, interval=None):
+        self.lines.append(f"poll {address:04x} {value:08x} {mask:08x} {int(timeout)}"
+                          + ("" if interval is None else f" {interval}"))
 
     def capture(self, address, name):
         self.lines.append(f"capture {address:04x} {name}")

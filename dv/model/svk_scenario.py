@@ -33,6 +33,13 @@ CARRIER_DEFAULTS = {
     "timing_bandwidth": 0.005,
     "carrier_bandwidth": 0.01,
     "onset_sample": 0,
+    "silences": "",
+    "slip_steps": 0,
+    "lock_jumps": "",
+    "lock_threshold": 0,
+    "carrier_timeout": -1,
+    "slip_first": 0,
+    "slip_spacing": 0,
     "seed": 1,
 }
 
@@ -44,6 +51,8 @@ GLOBAL_DEFAULTS = {
     "soft_width": 4,
     "rms_fraction": 0.2,
     "adc_gap_percent": 0,
+    "runs": "",
+    "compare_carriers": "",
 }
 
 

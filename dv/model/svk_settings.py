@@ -66,6 +66,10 @@ class CarrierSettings:
             ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
             ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
         }
+        if config["lock_threshold"]:
+            self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
+        if config["carrier_timeout"] >= 0:
+            self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = config["carrier_timeout"]
 
     # ------------------------------------------------------------------------
     # Filters
@@ -299,14 +303,17 @@ def register_checks(regmap, program, build=(16, 14, 4)):
     program.read(regmap.carrier(0, "DECIMATION"), regmap["DECIMATION_RESET"])
 
 
-def start(regmap, program, carrier):
+def start(regmap, program, carrier, interval=None):
+    """START of a carrier and the wait for its enable, polled every interval
+    cycles where given."""
     status = regmap.carrier(carrier, "STATUS")
     program.comment(f"carrier {carrier}: start")
     program.write(regmap.carrier(carrier, "CONTROL"),
                   regmap.pack("CONTROL", COMMAND=regmap["COMMAND_START"]),
                   waits=program.start_waits)
     program.poll(status, regmap["STATUS_ENABLE_MASK"],
-                 regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"], START_TIMEOUT)
+                 regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"], START_TIMEOUT,
+                 interval)
     program.read(status, 0, regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_NORM_TIMEOUT_MASK"])
 
 

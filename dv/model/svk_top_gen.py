@@ -28,6 +28,27 @@ MER_TOLERANCE_DB = 0.3
 MODEL_CHECK_ESN0_DB = 18.0
 MODEL_SER_LIMIT = 1e-4
 
+# ADC sample 0 reaches the block at testbench cycle 9, and a START written from
+# cycle N restarts its carrier after the setup, access and wait-state cycles
+ADC_FIRST_CYCLE = 9
+START_ACCESS_CYCLES = 2
+
+# clocks from the end of the START write to the enable, most of them the norm
+# check of the matched filter by the engine
+START_ENABLE_CYCLES = 40
+
+# Bytes that one step can spoil: two resolver windows of code bits, one sync
+# period with the old polarity and the traceback (Verification, section 4)
+SLIP_POLARITY_BYTES = fr.CODEWORD_BYTES
+SLIP_TRACEBACK_BYTES = 12
+SLIP_FLAGGED_LIMIT = 14
+
+# symbols that a resolver timeout must keep from the end of an acquisition job
+ACQ_TRACE_MARGIN = 60
+
+# lock threshold of the model's own receiver where a test programs one out of reach
+MODEL_LOCK_THRESHOLD = 0x2000
+
 
 # ----------------------------------------------------------------------------
 # Transmitted carriers
@@ -62,6 +83,8 @@ def build_carrier(number, config, samples, rng):
     wave[:config["onset_sample"]] = 0
     if config["off_at"] > 0:
         wave[config["off_at"]:] = 0
+    for first, length in svk_scenario.pairs(config["silences"]):
+        wave[first:first + length] = 0
     return tx, wave
 
 
@@ -150,11 +173,16 @@ def irq_event(regmap, program, carrier, event, timeout, ready=None):
     program.write(enable, 0)
 
 
-def translate(scenario, settings, regmap, program, model):
-    """Scenario sequence steps to testbench operations."""
+def translate(scenario, settings, regmap, program, model, run=""):
+    """Scenario sequence steps to testbench operations. A step that starts with
+    a run name and a colon belongs to that run alone."""
     source_of = {}
     build = (scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     for step_number, step in enumerate(scenario.sequence):
+        if step[0].endswith(":"):
+            if step[0][:-1] != run:
+                continue
+            step = step[1:]
         op, args = step[0], step[1:]
         if op == "check_registers":
             svk_settings.register_checks(regmap, program, build)
@@ -169,6 +197,19 @@ def translate(scenario, settings, regmap, program, model):
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "start":
             svk_settings.start(regmap, program, int(args[0]))
+        elif op == "start_at":
+            # start_at C CYCLE: the START of C is written from a planned cycle,
+            # which the model's receiver of that carrier also starts from
+            program.op("at_cycle", int(float(args[1])))
+            svk_settings.start(regmap, program, int(args[0]), interval=1)
+            program.op("mark", f"enable_{int(args[0])}")
+        elif op == "event_count":
+            # event_C C CYCLES: every event of C counted over a span of cycles
+            carrier = int(args[0])
+            program.op("event_count", f"{regmap.carrier(carrier, 'EVENT_STATUS'):04x}",
+                       f"{regmap['EVENT_ALL_MASK']:08x}", int(float(args[1])),
+                       regmap["WAIT_STATES"], f"events_{carrier}")
+            model.append(f"event_record {carrier} events_{carrier}")
         elif op == "restart":
             # a START is refused while RESTART_BUSY, so wait for it to clear
             carrier = int(args[0])
@@ -222,6 +263,30 @@ def translate(scenario, settings, regmap, program, model):
             expected = int(args[1]) if op == "slip_check" and len(args) > 1 else 0
             polarity = args[2] if op == "slip_check" and len(args) > 2 else "-"
             model.append(f"{op} {carrier} {name} {expected} {polarity}")
+        elif op == "slip_check_plan":
+            # the cycle and polarity slips of the carrier's planned steps
+            carrier = int(args[0])
+            kinds = scenario.carriers[source_of.get(carrier, carrier)]["planned_kinds"]
+            name = f"slip_check_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+            program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
+            cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
+            model.append(f"slip_check {carrier} {name} {cycle} {len(kinds) - cycle}")
+        elif op == "loss_check_plan":
+            # no index lost, and the flagged packets of every planned step
+            carrier = int(args[0])
+            kinds = scenario.carriers[source_of.get(carrier, carrier)]["planned_kinds"]
+            model.append(f"loss_check {carrier} 0 {SLIP_FLAGGED_LIMIT * len(kinds)}")
+        elif op == "good_after":
+            # good_after C SAMPLE N: N good packets sent after the given ADC sample
+            carrier = int(args[0])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            rate = symbol_rate_of(config)
+            bits = fr.BITS_PER_SYMBOL[config["modulation"]] * fr.CODE_RATE_VALUE[config["rate"]]
+            info_byte = int(int(float(args[1])) * rate / ch.FS * bits) // 8
+            # every byte of codeword i lies at interleaved position 204 i or later
+            first = info_byte // fr.CODEWORD_BYTES + 1
+            model.append(f"good_after {carrier} {first} {int(args[2])}")
         elif op == "expect_count":
             # expect_count C NAME VALUE: a counter register read against its value
             program.read(regmap.carrier(int(args[0]), args[1]), int(args[2]))
@@ -273,6 +338,49 @@ def translate(scenario, settings, regmap, program, model):
             program.op("irq_expect", 0)
         elif op == "norm_error":
             svk_settings.start_norm_error(regmap, program, int(args[0]))
+        elif op == "decode_lock":
+            # resolver and framer lock, whatever the carrier lock
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            lock = regmap["STATUS_RESOLVER_LOCK_MASK"] | regmap["STATUS_FRAMER_LOCK_MASK"]
+            program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
+        elif op == "event_range":
+            # event_range C EVENT LOW HIGH: the count of the last event_count of C
+            model.append(f"event_range {int(args[0])} events_{int(args[0])} "
+                         f"{EVENT_BITS[args[1]]} {int(args[2])} {int(args[3])}")
+        elif op == "acq_trace":
+            # acq_trace C CYCLES STEP: ACQ_DONE events of C in consecutive spans of
+            # STEP cycles, and the period that the request rules give while every
+            # job is started by a resolver timeout (carrier lock timer off)
+            carrier, span, step = int(args[0]), int(float(args[1])), int(float(args[2]))
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            setting = settings[source_of.get(carrier, carrier)]
+            clocks = ch.FS / symbol_rate_of(config)
+            timeout = config["resolver_timeout"]
+            if setting.fields[("CARRIER_TIMEOUT", "TIMEOUT")] != 0 or not timeout:
+                raise ValueError("acq_trace needs the lock timer off and a resolver timeout")
+            # request to job start and the first used item, the used items, and
+            # the result latency
+            job = (2 + config["acq_settle"] + 1024 * max(config["acq_frames"], 1)
+                   + svk_settings.ACQ_RESULT_CLOCKS / clocks)
+            period = timeout * int(np.ceil(job / timeout))
+            margin = min(period - job, job - (period - timeout))
+            if margin < ACQ_TRACE_MARGIN:
+                raise ValueError(f"acq_trace: a resolver timeout falls {margin:.0f} symbols "
+                                 "from a job's end, too close to tell merged from new")
+            # the per-carrier job counter, where the register header has one
+            counter = "SVK_ACQ_DONE_COUNT" in regmap.values
+            if counter:
+                program.capture(regmap.carrier(carrier, "ACQ_DONE_COUNT"),
+                                f"acq_count_before_{carrier}")
+            for index in range(-(-span // step)):
+                program.op("event_count", f"{regmap.carrier(carrier, 'EVENT_STATUS'):04x}",
+                           f"{1 << EVENT_BITS['ACQ_DONE']:08x}", step, regmap["WAIT_STATES"],
+                           f"acq_trace_{carrier}_{index}")
+            if counter:
+                program.capture(regmap.carrier(carrier, "ACQ_DONE_COUNT"),
+                                f"acq_count_after_{carrier}")
+            model.append(f"acq_trace {carrier} acq_trace_{carrier}_ {period * clocks:.0f} "
+                         f"{job * clocks:.0f} {step} {int(counter)}")
         elif op == "resolver_lock":
             carrier, timeout = int(args[0]), int(float(args[1]))
             lock = regmap["STATUS_CARRIER_LOCK_MASK"] | regmap["STATUS_RESOLVER_LOCK_MASK"]
@@ -288,12 +396,171 @@ def translate(scenario, settings, regmap, program, model):
             carrier, name = int(args[0]), args[1]
             program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
         elif op in ("reset", "reset_in_packet", "wait", "budget", "sink", "carrier_ready",
-                    "resync", "adc_gap", "irq_expect", "gaps"):
+                    "resync", "adc_gap", "irq_expect", "gaps", "at_cycle"):
             program.op(op, *args)
         else:
             raise ValueError(f"{scenario.path}: unknown sequence step {op}")
 
 
+# ----------------------------------------------------------------------------
+# Start samples and phase steps
+# ----------------------------------------------------------------------------
+def start_samples(scenario, regmap):
+    """ADC sample at which each scenario carrier's receiver starts: the restart
+    of a start_at step, or sample 0 for a carrier started at no planned cycle."""
+    waits = scenario["num_carriers"] + regmap["START_WAIT_STATES_BASE"]
+    source_of = {}
+    starts = {}
+    for step in scenario.sequence:
+        if step[0].endswith(":"):
+            step = step[1:]
+        if step[0] == "configure":
+            source_of[int(step[1])] = int(step[2]) if len(step) > 2 else int(step[1])
+        elif step[0] == "start_at":
+            carrier = int(step[1])
+            cycle = int(float(step[2])) + START_ACCESS_CYCLES + waits + START_ENABLE_CYCLES
+            starts.setdefault(source_of.get(carrier, carrier), cycle - ADC_FIRST_CYCLE)
+    return starts
+
+
+def window_bits(regmap, rate):
+    value = regmap[f"RESOLVER_RATE_{rate.replace('/', '_')}_VALUE"]
+    return 1 << ((value & regmap["RESOLVER_WINDOW_LOG2_MASK"])
+                 >> regmap["RESOLVER_WINDOW_LOG2_SHIFT"])
+
+
+def symbol_rate_of(config):
+    return config["symbol_rate"] * (1 + config["rate_offset_ppm"] * 1e-6)
+
+
+def plan_slips(number, config, regmap, start, delay):
+    """Phase steps of 90, -90 and 180 degrees at pseudo-random positions within
+    the resolver window. The first two steps take the first and the last symbol
+    of a window, the others are drawn. Returns the jumps and one record per step.
+
+    Decision d of the block, counted from its start, carries transmitted symbol
+    k0 + d - delay, so a step half a symbol ahead of symbol k lands on code bit
+    n = bits per symbol x (k - k0 + delay) of the resolver."""
+    rng = np.random.default_rng([config["seed"], number, 90])
+    window = window_bits(regmap, config["rate"])
+    bits = fr.BITS_PER_SYMBOL[config["modulation"]]
+    rate = symbol_rate_of(config)
+    k0 = int(np.floor(start * rate / ch.FS))
+    kinds = []
+    while len(kinds) < config["slip_steps"]:
+        kinds += list(rng.permutation([90, -90, 180]))
+    positions = [0, window - bits]
+    while len(positions) < config["slip_steps"]:
+        positions.append(int(rng.integers(0, window // bits)) * bits)
+    jumps = []
+    records = []
+    for index in range(config["slip_steps"]):
+        sample = config["slip_first"] + index * config["slip_spacing"]
+        symbol = int(np.ceil(sample * rate / ch.FS - config["timing_offset"]))
+        bit = bits * (symbol - k0 + delay)
+        bit += (positions[index] - bit) % window
+        symbol = bit // bits + k0 - delay
+        step_sample = int(round((symbol - 0.5 + config["timing_offset"]) * ch.FS / rate))
+        jumps.append((step_sample, kinds[index]))
+        info_byte = int(bits * symbol * fr.CODE_RATE_VALUE[config["rate"]]) // 8
+        records.append((step_sample, kinds[index], bit, bit // window, bit % window, info_byte))
+    return jumps, records
+
+
+def slip_packets(config, regmap, info_byte):
+    """Transmitted packets that a step at an interleaved byte can spoil. A byte
+    at interleaved position p left codeword (p - 204 (p mod 12)) / 204."""
+    window = window_bits(regmap, config["rate"])
+    spoiled = 2 * window * fr.CODE_RATE_VALUE[config["rate"]] / 8
+    last = info_byte + int(max(spoiled, SLIP_POLARITY_BYTES)) + SLIP_TRACEBACK_BYTES
+    first_packet = info_byte // fr.CODEWORD_BYTES - (fr.INTERLEAVER_BRANCHES - 1)
+    return first_packet, last // fr.CODEWORD_BYTES + 1
+
+
+def receive_carrier(received, setting, start, tx):
+    """The model's receiver of one carrier from its start sample, with the
+    symbol error rate against the transmitted symbols from that sample on."""
+    # A lock threshold that the link cannot reach is a test of the block's lock
+    # rules. The model then locks at the usual threshold, so that it still
+    # checks the stimulus.
+    programmed = setting.fields[("LOCK", "THRESHOLD")]
+    if setting.config["lock_threshold"]:
+        setting.fields[("LOCK", "THRESHOLD")] = MODEL_LOCK_THRESHOLD
+    run = rx.ModelRun(received[start:], setting)
+    setting.fields[("LOCK", "THRESHOLD")] = programmed
+    if run.lock_item is None:
+        raise RuntimeError(f"carrier {setting.number}: the model's own receiver never locks")
+    k0 = int(np.floor(start * symbol_rate_of(setting.config) / ch.FS))
+    # a slow carrier may have few symbols after lock in a short test
+    settle = run.lock_item + 1024
+    if run.decided.size - settle < 1000:
+        settle = run.lock_item + 64
+    ser, delay = rx.align(run.decided[settle:settle + 8192], tx.symbols[k0 + settle:],
+                          tx.modulation)
+    if delay is None:
+        raise RuntimeError(f"carrier {setting.number}: too few symbols after lock to check "
+                           "the model")
+    return run, ser, delay
+
+
+def compose_received(scenario, settings):
+    stream, transmissions = compose(scenario, settings)
+    i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"])
+    received = (i + 1j * q).astype(complex)
+    for setting in settings.values():
+        setting.set_levels(received, scenario["input_width"])
+    return i, q, scale, clipped, received, transmissions
+
+
+def place_slips(scenario, regmap, starts, model):
+    """Phase steps of the carriers with slip_steps, placed with the chain delay
+    of a first model run over the stimulus without them."""
+    planned = [number for number, config in scenario.carriers.items()
+               if config["slip_steps"] or config["lock_jumps"]]
+    if not planned:
+        return
+    settings = {number: svk_settings.CarrierSettings(number, config)
+                for number, config in scenario.carriers.items()}
+    *_, received, transmissions = compose_received(scenario, settings)
+    for number in planned:
+        config = scenario.carriers[number]
+        start = starts.get(number, 0)
+        run, _, delay = receive_carrier(received, settings[number], start,
+                                        transmissions[number])
+        if config["lock_jumps"]:
+            # symbols after the model's carrier lock to ADC samples, through the
+            # transmitted symbol that the decision carries
+            rate = symbol_rate_of(config)
+            k0 = int(np.floor(start * rate / ch.FS))
+            jumps = []
+            for after, degrees in svk_scenario.pairs(config["lock_jumps"], float):
+                symbol = k0 + run.lock_item + after - delay
+                sample = int(round((symbol - 0.5 + config["timing_offset"]) * ch.FS / rate))
+                print(f"model carrier {number}: {degrees:+g} degree step at sample {sample}, "
+                      f"{after} symbols after the model's carrier lock")
+                jumps.append(f"{sample}:{degrees:g}")
+            config["jumps"] = ",".join([config["jumps"]] * bool(config["jumps"]) + jumps)
+        if not config["slip_steps"]:
+            continue
+        jumps, records = plan_slips(number, config, regmap, start, delay)
+        config["planned_kinds"] = [degrees for _, degrees in jumps]
+        text = ",".join(f"{sample}:{degrees}" for sample, degrees in jumps)
+        config["jumps"] = ",".join(part for part in (config["jumps"], text) if part)
+        window = window_bits(regmap, config["rate"])
+        for sample, degrees, bit, window_index, position, info_byte in records:
+            first, last = slip_packets(config, regmap, info_byte)
+            print(f"model carrier {number}: {degrees:+d} degree step at sample {sample}, "
+                  f"code bit {bit}, window {window_index} of {window} bits, position {position}, "
+                  f"packets {first} to {last}")
+            model.append(f"slip_step {number} {sample} {degrees} {bit} {window} {position} "
+                         f"{first} {last} {symbol_rate_of(config):.6f} "
+                         f"{fr.BITS_PER_SYMBOL[config['modulation']]} "
+                         f"{start + ADC_FIRST_CYCLE}")
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario")
@@ -304,20 +571,19 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     scenario = svk_scenario.Scenario(options.scenario)
     regmap = svk_regmap.RegisterMap(options.header)
+    starts = start_samples(scenario, regmap)
+    model = [f"samples {scenario['samples']}"]
+    place_slips(scenario, regmap, starts, model)
+
     settings = {number: svk_settings.CarrierSettings(number, config)
                 for number, config in scenario.carriers.items()}
-
-    stream, transmissions = compose(scenario, settings)
-    i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"])
+    i, q, scale, clipped, received, transmissions = compose_received(scenario, settings)
     write_stimulus(os.path.join(options.out, "stimulus.txt"), i, q)
     np.save(os.path.join(options.out, "stream.npy"), (i + 1j * q).astype(np.complex64))
+    model += [f"adc_scale {scale:.6g}", f"adc_clipped {clipped:.3g}"]
 
-    model = [f"samples {scenario['samples']}", f"adc_scale {scale:.6g}",
-             f"adc_clipped {clipped:.3g}"]
-    received = (i + 1j * q).astype(complex)
     mer_runs = {}
     for number, setting in settings.items():
-        setting.set_levels(received, scenario["input_width"])
         print(f"model carrier {number}: matched-filter rms {setting.level['matched_rms']:.0f}, "
               f"output rms {setting.level['output_rms']:.0f}, "
               f"output gain 0x{setting.fields[('OUTPUT_GAIN', 'GAIN')]:05x}")
@@ -330,22 +596,14 @@ def main():
             model.append(f"corrupted {number} {index} {count} 1")
         for index in tx.uncorrectable:
             model.append(f"corrupted {number} {index} 0 0")
-        run = rx.ModelRun(received, settings[number])
-        if run.lock_item is None:
-            raise RuntimeError(f"carrier {number}: the model's own receiver never locks")
-        # a slow carrier may have few symbols after lock in a short test
-        settle = run.lock_item + 1024
-        if run.decided.size - settle < 1000:
-            settle = run.lock_item + 64
-        ser, delay = rx.align(run.decided[settle:settle + 8192], tx.symbols[settle:], tx.modulation)
-        if delay is None:
-            raise RuntimeError(f"carrier {number}: too few symbols after lock to check the model")
+        start = starts.get(number, 0)
+        run, ser, delay = receive_carrier(received, settings[number], start, tx)
         mer = run.mer_windows(MER_WINDOWS)
         mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
-        print(f"model carrier {number}: {run.decided.size} symbols, acquisition bin {run.bin}, "
-              f"lock at symbol {run.lock_item}, symbol error rate {ser:.2e} at delay {delay}, "
-              f"MER {mer_text} over {MER_WINDOWS} windows of {run.loops.mer_window}, "
-              f"{run.acquisitions} acquisitions")
+        print(f"model carrier {number}: start at sample {start}, {run.decided.size} symbols, "
+              f"acquisition bin {run.bin}, lock at symbol {run.lock_item}, symbol error rate "
+              f"{ser:.2e} at delay {delay}, MER {mer_text} over {MER_WINDOWS} windows of "
+              f"{run.loops.mer_window}, {run.acquisitions} acquisitions")
         if mer is not None:
             model.append(f"model_mer {number} {mer:.3f}")
         mer_runs[number] = mer
@@ -357,6 +615,11 @@ def main():
         model.append(f"model_clean {number} "
                      f"{int(ser == 0 and scenario.carriers[number]['esn0_db'] >= MODEL_CHECK_ESN0_DB)}")
         model.append(f"model_ser {number} {ser:.3e}")
+        model.append(f"model_lock_item {number} {run.lock_item} {start}")
+        if scenario.carriers[number]["phase_noise_hz"] > 0:
+            np.savetxt(os.path.join(options.out, f"spectrum_c{number}.txt"), run.spectrum,
+                       fmt="%.6e")
+            model.append(f"phase_noise {number} {scenario.carriers[number]['phase_noise_hz']:g}")
 
     for number, setting in settings.items():
         with open(os.path.join(options.out, f"coefficients_c{number}.txt"), "w") as output:
@@ -364,14 +627,26 @@ def main():
             for bank, index, word in setting.coefficient_words():
                 output.write(f"{bank} {index:2d} {word:05x}\n")
 
-    program = svk_regmap.Program(regmap, scenario["num_carriers"])
-    program.op("build", scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
-    program.op("adc_gap", scenario["adc_gap_percent"])
-    translate(scenario, settings, regmap, program, model)
-    program.save(os.path.join(options.out, "program.txt"))
-
-    with open(os.path.join(options.out, "model.txt"), "w") as output:
-        output.write("\n".join(model) + "\n")
+    # one program per run, each in its own folder that shares the stimulus
+    runs = [word for word in scenario["runs"].replace(",", " ").split()] or [""]
+    shared = sorted(os.listdir(options.out))
+    for run in runs:
+        folder = os.path.join(options.out, run) if run else options.out
+        os.makedirs(folder, exist_ok=True)
+        if run:
+            for name in shared:
+                link = os.path.join(folder, name)
+                if not os.path.exists(link):
+                    os.symlink(os.path.join("..", name), link)
+        program = svk_regmap.Program(regmap, scenario["num_carriers"])
+        program.op("build", scenario["num_carriers"], scenario["input_width"],
+                   scenario["soft_width"])
+        program.op("adc_gap", scenario["adc_gap_percent"])
+        lines = list(model)
+        translate(scenario, settings, regmap, program, lines, run)
+        program.save(os.path.join(folder, "program.txt"))
+        with open(os.path.join(folder, "model.txt"), "w") as output:
+            output.write("\n".join(lines) + "\n")
     print(f"model: {scenario['samples']} samples, {len(transmissions)} carriers, "
           f"clipped fraction {clipped:.2g}")
 

@@ -15,6 +15,17 @@ def read_lines(path):
         return [line.split() for line in text if line.strip()]
 
 
+# The block may read any bin whose power is within the rounding error of its
+# transform of the peak's, so under phase noise its bin must hold at least this
+# fraction of the model's peak power (Verification, section 4)
+PHASE_NOISE_PEAK_FRACTION = 0.6
+ACQ_POINTS = 1024
+
+# Packets flagged per phase step, and indices lost (Verification, section 4)
+SLIP_FLAGGED_LIMIT = 14
+SLIP_LOST_LIMIT = 0
+
+
 def mer_db(error, signal):
     if error <= 0 or signal <= 0:
         return None
@@ -101,7 +112,213 @@ def check_counters(model, results, captures, failures):
                             f"{low_words} to {high_words} expected from TUSER and the transmitter")
 
 
+EVENT_NAMES = {0: "OVERRUN", 1: "LOCK_LOSS", 2: "CYCLE_SLIP", 3: "RESOLVER_TIMEOUT",
+               4: "POLARITY_SLIP", 5: "SYNC_LOSS", 6: "CORRECTED", 7: "UNCORRECTABLE",
+               8: "DELIVERED", 9: "DROPPED", 10: "NORM_ERROR", 11: "ACQ_DONE",
+               12: "HUNT_OVERFLOW"}
+
+
+def event_counts(results, name):
+    return {int(line[2]): int(line[3]) for line in results
+            if line[0] == "event_count" and line[1] == name}
+
+
+def check_noisy_bin(test_dir, carrier, source, measured, expected, failures):
+    """Under phase noise the line spans several bins of near-equal power, so
+    the block's bin is judged by the model's power in it."""
+    path = os.path.join(test_dir, f"spectrum_c{source}.txt")
+    if not os.path.exists(path):
+        failures.append(f"carrier {carrier}: model spectrum missing")
+        return
+    with open(path) as text:
+        spectrum = [float(word) for word in text.read().split()]
+    if len(spectrum) != ACQ_POINTS:
+        failures.append(f"carrier {carrier}: model spectrum has {len(spectrum)} bins")
+        return
+    peak = max(spectrum)
+    fraction = spectrum[measured % ACQ_POINTS] / peak if peak > 0 else 0.0
+    print(f"acquisition carrier {carrier}: block bin {measured}, model bin {expected}, model "
+          f"power in the block's bin {fraction:.3f} of its peak (limit "
+          f"{PHASE_NOISE_PEAK_FRACTION}, phase noise)")
+    if fraction < PHASE_NOISE_PEAK_FRACTION:
+        failures.append(f"carrier {carrier}: acquisition bin {measured} holds {fraction:.3f} of "
+                        f"the model's peak at bin {expected}")
+
+
+def placed_packets(results, carrier):
+    """Good packets with their indices and flagged packets placed into the
+    indices missing before the next good one. Returns (good, flagged, lost)
+    index lists."""
+    good, flagged, lost = [], [], []
+    pending = 0
+    previous = None
+    for line in results:
+        if line[0] != "rx" or line[1] != carrier:
+            continue
+        index = int(line[4])
+        if line[3] == "1" and index < 0:
+            pending += 1
+            continue
+        if index < 0:
+            continue
+        if previous is not None and index > previous + 1:
+            missing = list(range(previous + 1, index))
+            flagged += missing[:pending]
+            lost += missing[pending:]
+        pending = 0
+        if line[3] == "1":
+            flagged.append(index)
+        else:
+            good.append(index)
+        previous = index
+    return good, flagged, lost
+
+
+def check_slips(model, results, failures):
+    """Flagged and lost packets of each planned phase step, counted over the
+    transmitted packets that the step can spoil."""
+    steps = {}
+    for line in model:
+        if line[0] == "slip_step":
+            steps.setdefault(line[1], []).append(line[2:])
+    marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
+    for carrier, records in steps.items():
+        good, flagged, lost = placed_packets(results, carrier)
+        if not good:
+            failures.append(f"carrier {carrier}: no packet received around the phase steps")
+            continue
+        # the code bits of the block count from its enable, which the model
+        # planned and the testbench saw
+        rate, bits, planned = float(records[0][8]), int(records[0][9]), int(records[0][10])
+        enable = marks.get(f"enable_{carrier}")
+        if enable is None:
+            failures.append(f"carrier {carrier}: enable cycle not recorded")
+            continue
+        shift = bits * round((enable - planned) * rate * 3e-9)
+        window = int(records[0][3])
+        positions = sorted({(int(record[2]) - shift) % window for record in records})
+        print(f"carrier {carrier}: enabled at cycle {enable}, planned {planned}, {len(records)} "
+              f"steps at window positions {' '.join(str(position) for position in positions)} "
+              f"of {window} code bits")
+        claimed = set()
+        for record in records:
+            sample, degrees, bit = (int(word) for word in record[:3])
+            first, last = int(record[5]), int(record[6])
+            bit -= shift
+            position = bit % window
+            span = range(max(first, good[0]), last + 1)
+            step_flagged = [index for index in flagged if index in span]
+            step_lost = [index for index in lost if index in span]
+            claimed.update(step_flagged + step_lost)
+            print(f"carrier {carrier}: {degrees:+d} degree step at sample {sample}, code bit "
+                  f"{bit}, position {position}: {len(step_flagged)} packets flagged, "
+                  f"{len(step_lost)} lost among packets {first} to {last}")
+            # packets ahead of the first delivered one were never to be delivered
+            if good[-1] < last or last < good[0]:
+                failures.append(f"carrier {carrier}: packets {first} to {last} of the step at "
+                                f"sample {sample} not all received")
+            if len(step_flagged) > SLIP_FLAGGED_LIMIT or len(step_lost) > SLIP_LOST_LIMIT:
+                failures.append(f"carrier {carrier}: step at sample {sample} flagged "
+                                f"{len(step_flagged)} and lost {len(step_lost)} packets, limits "
+                                f"{SLIP_FLAGGED_LIMIT} and {SLIP_LOST_LIMIT}")
+        stray = sorted(set(flagged + lost) - claimed)
+        if stray:
+            failures.append(f"carrier {carrier}: packets {stray[:8]} flagged or lost away from "
+                            "every step")
+
+
+def check_acq_trace(line, results, captures, failures):
+    """ACQ_DONE events traced in spans of a few thousand cycles. Once every job
+    is started by a resolver timeout, the jobs follow one another at the period
+    that the request rules give, and no job may start within one job length of
+    the one before, as a request left over from the previous job would."""
+    carrier, prefix, period, job, step, counter = line[1], line[2], *map(int, line[3:7])
+    spans = [(int(record[4]), int(record[3])) for record in results
+             if record[0] == "event_count" and record[1].startswith(prefix)]
+    if not spans:
+        failures.append(f"carrier {carrier}: ACQ_DONE not traced")
+        return
+    times = [end for end, count in spans for _ in range(count)]
+    intervals = [later - earlier for earlier, later in zip(times, times[1:])]
+    # one span of resolution, a poll and two symbols of item jitter
+    tolerance = step + 200
+    print(f"carrier {carrier}: {len(times)} acquisition results, intervals "
+          f"{' '.join(str(interval) for interval in intervals)} cycles, period {period} and job "
+          f"{job} cycles expected")
+    if len(times) < 4:
+        failures.append(f"carrier {carrier}: {len(times)} acquisition results traced")
+    if any(count > 1 for _, count in spans):
+        failures.append(f"carrier {carrier}: two acquisition results within {step} cycles")
+    if any(interval < job - tolerance for interval in intervals):
+        failures.append(f"carrier {carrier}: an acquisition job started within one job length "
+                        "of the previous result")
+    if any(abs(interval - period) > tolerance for interval in intervals[1:]):
+        failures.append(f"carrier {carrier}: acquisition results not {period} cycles apart")
+    if counter:
+        before = captures.get(f"acq_count_before_{carrier}")
+        after = captures.get(f"acq_count_after_{carrier}")
+        if before is None or after is None:
+            failures.append(f"carrier {carrier}: ACQ_DONE_COUNT not read")
+        else:
+            print(f"carrier {carrier}: ACQ_DONE_COUNT moved by {after - before}")
+            if not len(times) <= after - before <= len(times) + 1:
+                failures.append(f"carrier {carrier}: ACQ_DONE_COUNT moved by {after - before}, "
+                                f"{len(times)} results traced")
+    else:
+        print(f"carrier {carrier}: the register header has no ACQ_DONE_COUNT, so the jobs are "
+              "counted from the ACQ_DONE event alone")
+
+
+def compare_runs(first_dir, second_dir, carriers):
+    """Delivered stream, counters and events of the given carriers in two runs."""
+    failures = []
+    runs = [read_lines(os.path.join(folder, "results.txt")) for folder in (first_dir, second_dir)]
+    for carrier in carriers:
+        streams = [[tuple(line[3:6]) for line in results if line[0] == "rx" and line[1] == carrier]
+                   for results in runs]
+        counters = [{line[1]: line[2] for line in results if line[0] == "capture"
+                     and line[1].endswith(f"_{carrier}") and not line[1].startswith("acq_bin")}
+                    for results in runs]
+        events = [event_counts(results, f"events_{carrier}") for results in runs]
+        print(f"carrier {carrier}: {len(streams[0])} and {len(streams[1])} packets, "
+              f"{len(counters[0])} registers, {sum(events[0].values())} and "
+              f"{sum(events[1].values())} events")
+        if not streams[0] or not counters[0] or not events[0]:
+            failures.append(f"carrier {carrier}: nothing recorded in the first run")
+        # the shorter run may end while the other still delivers
+        length = min(len(streams[0]), len(streams[1]))
+        if streams[0][:length] != streams[1][:length]:
+            where = next(k for k in range(length) if streams[0][k] != streams[1][k])
+            failures.append(f"carrier {carrier}: packet {where} differs, {streams[0][where]} "
+                            f"against {streams[1][where]}")
+        if abs(len(streams[0]) - len(streams[1])) > 1:
+            failures.append(f"carrier {carrier}: {len(streams[0])} and {len(streams[1])} packets")
+        for name in sorted(set(counters[0]) | set(counters[1])):
+            # a packet may complete in one run during the read that the other has sent
+            if (name.startswith("delivered_count") and None not in (counters[0].get(name),
+                                                                    counters[1].get(name))
+                    and abs(int(counters[0][name], 16) - int(counters[1][name], 16)) <= 1):
+                continue
+            if counters[0].get(name) != counters[1].get(name):
+                failures.append(f"carrier {carrier}: {name} {counters[0].get(name)} against "
+                                f"{counters[1].get(name)}")
+        for bit in sorted(set(events[0]) | set(events[1])):
+            if bit == 8:
+                continue
+            if events[0].get(bit) != events[1].get(bit):
+                failures.append(f"carrier {carrier}: {EVENT_NAMES.get(bit, bit)} events "
+                                f"{events[0].get(bit)} against {events[1].get(bit)}")
+    if failures:
+        print("TEST FAILED " + "; ".join(failures))
+        sys.exit(1)
+    print(f"TEST PASSED runs of {os.path.basename(os.path.normpath(first_dir))} and "
+          f"{os.path.basename(os.path.normpath(second_dir))} agree")
+
+
 def main():
+    if sys.argv[1] == "compare":
+        compare_runs(sys.argv[2], sys.argv[3], sys.argv[4:])
+        return
     test_dir = sys.argv[1]
     results = read_lines(os.path.join(test_dir, "results.txt"))
     model = read_lines(os.path.join(test_dir, "model.txt"))
@@ -150,6 +367,7 @@ def main():
                                 f"{expected:.2f} dB")
 
     model_bins = {int(line[1]): int(line[2]) for line in model if line[0] == "model_bin"}
+    noisy = {int(line[1]) for line in model if line[0] == "phase_noise"}
     for line in model:
         if line[0] == "acq_check":
             carrier, source = int(line[1]), int(line[2])
@@ -159,6 +377,9 @@ def main():
                 continue
             measured = word - (1 << 32) if word >> 31 else word
             expected = model_bins[source]
+            if source in noisy:
+                check_noisy_bin(test_dir, carrier, source, measured, expected, failures)
+                continue
             print(f"acquisition carrier {carrier}: block bin {measured}, model bin {expected}")
             if abs(measured - expected) > 1:
                 failures.append(f"carrier {carrier}: acquisition bin {measured}, model {expected}")
@@ -243,6 +464,35 @@ def main():
                                 f"{8 * (packets - flagged)} expected")
 
     check_counters(model, results, captures, failures)
+    check_slips(model, results, failures)
+    for line in model:
+        if line[0] == "acq_trace":
+            check_acq_trace(line, results, captures, failures)
+        if line[0] == "event_range":
+            count = event_counts(results, line[2]).get(int(line[3]))
+            low, high = int(line[4]), int(line[5])
+            name = EVENT_NAMES.get(int(line[3]), line[3])
+            print(f"carrier {line[1]}: {count} {name} events counted, {low} to {high} expected")
+            if count is None or not low <= count <= high:
+                failures.append(f"carrier {line[1]}: {count} {name} events, {low} to {high} "
+                                "expected")
+        if line[0] == "good_after":
+            good, _, _ = placed_packets(results, line[1])
+            after = [index for index in good if index >= int(line[2])]
+            print(f"carrier {line[1]}: {len(after)} good packets from transmitted packet "
+                  f"{line[2]} on, {line[3]} required")
+            if len(after) < int(line[3]):
+                failures.append(f"carrier {line[1]}: {len(after)} good packets from packet "
+                                f"{line[2]} on, {line[3]} required")
+    for line in model:
+        if line[0] == "event_record":
+            counts = event_counts(results, line[2])
+            if not counts:
+                failures.append(f"carrier {line[1]}: events not counted")
+            else:
+                print(f"carrier {line[1]}: events " + ", ".join(
+                    f"{EVENT_NAMES.get(bit, bit)} {count}" for bit, count in sorted(counts.items())
+                    if count))
 
     cycles = next((int(line[1]) for line in results if line[0] == "cycles"), 0)
     timing = read_lines(os.path.join(test_dir, "sim.time"))

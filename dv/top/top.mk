@@ -15,8 +15,10 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_slip top_restarts top_iq_swap top_fades \
                  top_carrier_timeout top_sixteen top_rate_extremes top_irq \
                  top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5 \
-                 top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases
+                 top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases \
+                 top_slip_random top_determinism top_acq_single top_lock_fsm
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
+TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
 top_corner_1_12_3_CONFIG  := 1_12_3
 top_corner_2_16_5_CONFIG  := 2_16_5
@@ -63,4 +65,34 @@ test-$(1): venv
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(BUILD)/$(1)
 endef
 
-$(foreach name,$(TOP_TESTS) $(TOP_LONG),$(eval $(call TOP_TEST_RULE,$(name))))
+# A test with two runs of one stimulus, each in its own folder and judged on
+# its own, and then the two compared for the carriers that the scenario names
+define TOP_PAIR_RULE
+test-$(1): venv
+	rm -rf $(BUILD)/$(1)
+	mkdir -p $(BUILD)/$(1)
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
+	status=0; \
+	for run in $(subst $(comma), ,$(call top_key,$(1),runs)); do \
+	  date +%s.%N > $(BUILD)/$(1)/$$$$run/sim.time; \
+	  $(BUILD)/tb/top_$(call top_config,$(1))/svk_top_tb $(SIM_RUN_ARGS) \
+	    +test_dir=$(BUILD)/$(1)/$$$$run > $(BUILD)/$(1)/$$$$run/sim.log 2>&1; \
+	  echo $$$$? > $(BUILD)/$(1)/$$$$run/sim.rc; \
+	  date +%s.%N >> $(BUILD)/$(1)/$$$$run/sim.time; \
+	  tail -n 5 $(BUILD)/$(1)/$$$$run/sim.log; \
+	  echo "run $$$$run"; \
+	  $(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(BUILD)/$(1)/$$$$run || status=1; \
+	done; \
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py compare \
+	  $(addprefix $(BUILD)/$(1)/,$(subst $(comma), ,$(call top_key,$(1),runs))) \
+	  $(call top_key,$(1),compare_carriers) || status=1; \
+	if [ $$$$status -ne 0 ]; then echo "TEST FAILED $(1)"; exit 1; fi; \
+	echo "TEST PASSED $(1)"
+endef
+
+comma   := ,
+top_key  = $(shell sed -n 's/^$(2) *= *//p' $(TOP_CASE_DIR)/$(1).txt)
+
+$(foreach name,$(filter-out $(TOP_PAIRED),$(TOP_TESTS) $(TOP_LONG)),$(eval $(call TOP_TEST_RULE,$(name))))
+$(foreach name,$(TOP_PAIRED),$(eval $(call TOP_PAIR_RULE,$(name))))
