@@ -477,6 +477,29 @@ def slip_packets(config, regmap, info_byte):
     return first_packet, last // fr.CODEWORD_BYTES + 1
 
 
+def quiet_span(number, config, start, settle, size, length=8192, guard=64):
+    """Decisions from settle on that no phase step, silence, fade or switch-off
+    touches, up to length of them: the first such span of 1,000 decisions or
+    more, or else the longest. Sample times become decision indices to within
+    the guard, which covers the chain delay."""
+    rate = symbol_rate_of(config) / ch.FS
+    spans = [(sample, sample) for sample, _ in svk_scenario.pairs(config["jumps"], float)]
+    spans += [(first, first + length) for first, length in
+              svk_scenario.pairs(config["silences"]) + svk_scenario.pairs(config["fades"])]
+    if config["off_at"] > 0:
+        spans.append((config["off_at"], config["off_at"] + 10 ** 12))
+    quiet = [settle]
+    for first, last in sorted(spans):
+        quiet += [int((first - start) * rate) - guard, int((last - start) * rate) + guard]
+    quiet.append(size)
+    pieces = [(max(begin, settle), min(end, size)) for begin, end in zip(quiet[0::2], quiet[1::2])]
+    pieces = [(begin, min(end, begin + length)) for begin, end in pieces if end - begin >= 100]
+    if not pieces:
+        raise RuntimeError(f"carrier {number}: no undisturbed decisions after lock")
+    long_pieces = [piece for piece in pieces if piece[1] - piece[0] >= 1000]
+    return long_pieces[0] if long_pieces else max(pieces, key=lambda piece: piece[1] - piece[0])
+
+
 def receive_carrier(received, setting, start, tx):
     """The model's receiver of one carrier from its start sample, with the
     symbol error rate against the transmitted symbols from that sample on."""
@@ -495,8 +518,8 @@ def receive_carrier(received, setting, start, tx):
     settle = run.lock_item + 1024
     if run.decided.size - settle < 1000:
         settle = run.lock_item + 64
-    ser, delay = rx.align(run.decided[settle:settle + 8192], tx.symbols[k0 + settle:],
-                          tx.modulation)
+    first, last = quiet_span(setting.number, setting.config, start, settle, run.decided.size)
+    ser, delay = rx.align(run.decided[first:last], tx.symbols[k0 + first:], tx.modulation)
     if delay is None:
         raise RuntimeError(f"carrier {setting.number}: too few symbols after lock to check "
                            "the model")
