@@ -88,7 +88,10 @@ corrected and that the first scrambler byte after a load is 0x03.
 Before any simulation the model receives its own stimulus. It reports the
 symbol error rate against the transmitted symbols, over every rotation, the
 I/Q swap and the chain delay, the acquisition bin and the MER, so a faulty
-stimulus is seen before the block is blamed.
+stimulus is seen before the block is blamed. The symbol error rate is taken
+over up to 8,192 decisions after lock that no phase step, silence, fade or
+switch-off touches. A carrier started at a planned cycle is received from the
+sample at which the block enables it.
 
 2. Scenario files
 ~~~~~~~~~~~~~~~~~
@@ -127,9 +130,28 @@ one, and disturb the channel on purpose with the keys below.
    * - ``fades``, ``fade_db``
      - The carrier attenuated by ``fade_db`` (20 dB unless given) over each
        span, as first sample and length pairs
+   * - ``silences``
+     - The carrier switched off (zero amplitude) over each span, as first
+       sample and length pairs
+   * - ``slip_steps``, ``slip_first``, ``slip_spacing``
+     - Phase steps of 90, -90 and 180 degrees placed in the resolver window
+       (section 4), the first near ``slip_first`` and the others
+       ``slip_spacing`` samples apart
+   * - ``lock_jumps``
+     - Carrier phase steps as pairs of symbols after the model's carrier lock
+       and degrees
+
+A section can also program a lock threshold (``lock_threshold``) and a
+carrier lock timeout (``carrier_timeout``) other than the model's. Where the
+threshold is out of reach, the model's own receiver still locks at its usual
+threshold, so that it checks the stimulus.
 
 The ``[sequence]`` section lists the steps of the test, which the model turns
-into the operations that the testbench executes. The model writes the
+into the operations that the testbench executes. A ``start_at`` step writes
+the START at a planned cycle, and the model's receiver of that carrier starts
+at the sample at which the block enables it. A global ``runs`` key names
+several runs of one stimulus, and a step prefixed with a run name and a colon
+belongs to that run alone. The model writes the
 stimulus, the expected packets and the program into the test's build folder,
 and nothing large is committed.
 
@@ -169,6 +191,13 @@ contains the following parts.
   test, its overrun, lock-loss, slip, timeout, sync-loss, drop and RS counters
   must not move, the RS counters only where the model sees no symbol error
   at an Es/N0 of 18 dB or more and the transmitter adds none.
+* Packet record. Every packet received is written to ``results.txt`` with
+  its carrier, cycle, TUSER, the transmitted index that the scoreboard gave it
+  and a checksum of its bytes, so the verdict can place flagged packets and
+  compare runs.
+* Event counts. A step polls EVENT_STATUS of a carrier over a span of cycles
+  and clears each event it sees, so it counts every event that is more than
+  one poll (about 70 cycles) after the one before.
 * Interrupt checks. For each event the testbench waits until the bit is
   pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
   event masked, enabled, masked again, after a W1C write of zeros, enabled
@@ -259,7 +288,8 @@ figure is within its limit.
      - Carriers 0 and 1 running, carrier 1 stopped and restarted on a BPSK
        signal at another frequency and rate
      - Carrier 1 decodes the new signal, carrier 0 delivers 20 consecutive
-       packets throughout
+       packets throughout, and neither carrier counts a cycle or polarity
+       slip in either run of carrier 1, because no phase step is sent
    * - ``top_carrier_timeout``
      - One QPSK carrier, rate 1/2, 20 Msym/s, silent until ADC sample 100,000,
        after its first acquisition has ended, 1,750,000 samples
@@ -273,11 +303,14 @@ figure is within its limit.
        3, both prefilter lanes loaded (0.97 and 0.85 of a lane), NCOs from
        -145 to +131 MHz, each carrier with its own offsets, phase and Es/N0
        (19 to 25 dB, about equal carrier powers), Wiener phase noise of
-       300 Hz and 150 Hz on two carriers, one acquisition frame each,
-       5,000,000 samples at 0.38 of full scale
-     - Every acquisition bin within one bin of the model, three bit-exact
-       packets per carrier in order, steady counters from the first packet to
-       the end, and the counters of every carrier against the scoreboard
+       300 Hz on carrier 4 and 1,000 Hz on carrier 10, one acquisition frame
+       each, 5,000,000 samples at 0.38 of full scale. Carriers 4 and 10
+       start first, each while no acquisition runs
+     - Every acquisition bin within one bin of the model, except on the two
+       carriers with phase noise, whose bin must hold at least 0.6 of the
+       model's peak power. Three bit-exact packets per carrier in order,
+       steady counters from the first packet to the end, and the counters of
+       every carrier against the scoreboard
    * - ``top_rate_extremes``
      - 40 Msym/s QPSK at D = 3 (R = 3, h = 0), 0.25 Msym/s QPSK rate 7/8 at
        D = 512 (R = 64, h = 3, Es/N0 40 dB, about the power of the fast
@@ -307,6 +340,48 @@ figure is within its limit.
        packets to the end, no lock loss and no sync loss, every packet
        without TUSER bit-exact and in order, no packet index missing and at
        most 14 packets flagged per step, 12 bit-exact packets in all
+   * - ``top_slip_random``
+     - Six carriers at 10 Msym/s, QPSK and OQPSK at rates 1/2, 3/4 and 7/8,
+       Es/N0 20 dB, with 26 phase steps of 90, -90 and 180 degrees in all
+       (three per rate 1/2 carrier, five on the others) at drawn positions of
+       the resolver window, each carrier's first two on the first and last
+       symbol of a window, 3,200,000 samples
+     - Every 90 degree step counted once in CYCLE_SLIP_COUNT and every 180
+       degree step once in POLARITY_SLIP_COUNT, no sync or lock loss, every
+       packet without TUSER bit-exact and in order, and for each step no
+       index lost and at most 14 packets flagged among the packets that the
+       step can reach. The test prints the window positions that it covered
+   * - ``top_determinism``
+     - The carriers of ``top_sixteen`` on one stimulus of 1,350,000
+       samples, with carrier 4 at rate 7/8, no phase noise and phase steps
+       of 90 and -90 degrees one and three resolver windows after the
+       model's carrier lock and 180 degrees later. Two runs of the same
+       build, carrier 4 alone and beside the fifteen others, started at the
+       same cycle
+     - Each run against the model (acquisition bin, bit-exact packets, no
+       index lost). Between the runs the same packets of carrier 4 in the
+       same order with the same TUSER and bytes, the same counters and
+       status, and the same count of every event but DELIVERED, counted
+       from cycle 130,000 to 1,280,000
+   * - ``top_acq_single``
+     - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
+       resolver timeout 600 symbols, switched off at sample 400,000 after
+       it decodes, 1,000,000 samples
+     - ACQ_DONE traced in spans of 2,000 cycles over 560,000 cycles. No
+       job within one job length of the previous result, and from the second
+       result on one result every three timeouts (30,000 cycles) as the
+       request rules give, with the tolerance of one span and 200 cycles.
+       Where the register header has ACQ_DONE_COUNT, it must move by the
+       results traced
+   * - ``top_lock_fsm``
+     - Two QPSK carriers at 20 Msym/s. Carrier 0 (rate 1/2) has a lock
+       threshold of 32,767, above the AGC reference, and a lock timeout of
+       64 units. Carrier 1 (rate 3/4) is switched off for 150,000 samples
+       from sample 500,000, 1,450,000 samples
+     - Carrier 0 reaches resolver and framer lock, then no ACQ_DONE event
+       over 600,000 cycles, 12 bit-exact packets in order, no lock or sync
+       loss counted. Carrier 1 delivers 6 good packets sent after its
+       signal returns
    * - ``top_restarts``
      - Two QPSK carriers at 20 Msym/s, rate 3/4 and 2/3
      - Carrier 1's sink unready for 250,000 clocks while carrier 0 delivers
@@ -400,6 +475,55 @@ start together. A run of at most 216 consecutive bytes, traceback included,
 reaches at most 12 + ceil(216 / 204) = 14 codewords after deinterleaving, so
 at most 14 packets are flagged per step or fade.
 
+The per-step bound of ``top_slip_random`` is the one above, counted over the
+transmitted packets that a step can reach. A step at interleaved byte p can
+spoil the bytes from p to p plus two resolver windows of code bits, the sync
+period of 204 bytes and 12 bytes of traceback, whichever is longer, and a
+byte at interleaved position q came from codeword (q - 204 (q mod 12)) / 204.
+The step therefore reaches packets from p / 204 - 11 to the last spoiled
+byte's codeword plus one. The steps of a carrier are about 15 codewords
+apart, so these ranges do not overlap, and a packet flagged or lost outside every range
+fails the test. Packets ahead of the first one delivered are not counted,
+because the framer delivers none of them.
+
+The position of a step is the resolver code bit of the first symbol after
+it, counted from the carrier's enable, taken modulo the window of 2^w code
+bits (resolver chapter of the interface specification, section 4). The model
+places each step through the chain delay of its own receiver, started at the
+planned enable, and the verdict corrects the positions by the enable cycle
+that the testbench records. The model's symbol count matches the block's to
+within about two symbols, so the top-level test covers positions 0 and
+2^w - 2 (the last symbol of a window, code bits 2^w - 2 and 2^w - 1) to
+within about four code bits, and the drawn positions between. The resolver's
+unit test covers every exact position. The steps are far more than the two
+windows apart that the resolver needs to re-resolve.
+
+Under phase noise the fourth-power line spans several bins of nearly equal
+power, and the block and the model may pick different ones. For a carrier
+with phase noise the acquisition check therefore takes the model's
+accumulated spectrum at the bin that the block reports, which must hold at
+least 0.6 of the model's peak power. The fraction comes from the arithmetic
+of the acquisition chapter of the interface specification (section 5). The
+block shift keeps the mean rail magnitude of a frame at 2^12 or more, so the
+fourth-power line has an amplitude of at least 16 LSB at the transform
+output. The ten halving butterfly stages and the four rotations leave a
+rounding error of about 0.4 LSB RMS on each rail of an output, about 0.5 LSB
+on the complex value. A bin that holds a quarter of the line power has an
+amplitude of 8 LSB or more, so its power is known to within 2 x 2 x 0.5 / 8
+= 25 % at two standard deviations, and the bin that the block reads can hold
+as little as (1 - 0.25) / (1 + 0.25) = 0.6 of the peak. Every carrier
+without phase noise keeps the one-bin check. The model's frames must begin
+where the block's do, so the carriers with phase noise start at planned
+cycles while no other acquisition runs.
+
+In ``top_acq_single`` the job length is the settle items, the 1,024 items of
+the frame, two items of request and start latency and the 2,087-clock result
+latency (1,407 symbols), and the timeouts that fall 207 symbols before and 393
+symbols after the end of a job keep the expected period independent of the
+block's internal latencies. A request inside the short time between a result
+and the applied preload cannot be placed from the top, so that case is left
+to the unit test of the acquisition engine.
+
 Every top-level test except ``top_rate_extremes_long`` and
 ``top_sixteen_reprogram`` runs in ``make test``,
 with one testbench build per build configuration.
@@ -456,6 +580,18 @@ hold them as cover properties, and the testbench records the others in
        and cleared, with ``irq``
      - program step ``irq_event``
      - ``top_irq``
+   * - Phase steps of 90, -90 and 180 degrees at the first, the last and
+       drawn symbols of a resolver window, QPSK and OQPSK at rates 1/2, 3/4
+       and 7/8
+     - scenario keys ``slip_steps``, printed positions
+     - ``top_slip_random``
+   * - One carrier alone and beside fifteen busy carriers
+     - two runs of one stimulus
+     - ``top_determinism``
+   * - Signal switched off and on, a lock threshold out of reach, the carrier
+       lock timer off
+     - scenario keys ``silences``, ``lock_threshold``, ``carrier_timeout``
+     - ``top_lock_fsm``, ``top_acq_single``
    * - NUM_CARRIERS of 1, 2, 5 and 16, INPUT_WIDTH of 12, 14 and 16,
        SOFT_WIDTH of 3, 4 and 5
      - build configurations
@@ -473,6 +609,8 @@ The items below are not covered by a top-level test yet.
   packets, and the test failed only on carrier 4's acquisition bin, as
   ``top_sixteen`` does.
 * A restart during acquisition followed by another carrier acquiring.
+* An acquisition request inside the time between a result and its applied
+  preload, which ``top_acq_single`` cannot time from the top (section 4).
 * An exact prediction of the RS corrections that a channel disturbance
   causes. ``top_fades`` checks the RS counters against the packets received
   and against lower bounds from the disturbances, because the model has no
