@@ -347,10 +347,12 @@ figure is within its limit.
        the resolver window, each carrier's first two on the first and last
        symbol of a window, 3,200,000 samples
      - Every 90 degree step counted once in CYCLE_SLIP_COUNT and every 180
-       degree step once in POLARITY_SLIP_COUNT, no sync or lock loss, every
-       packet without TUSER bit-exact and in order, and for each step no
-       index lost and at most 14 packets flagged among the packets that the
-       step can reach. The test prints the window positions that it covered
+       degree step once in POLARITY_SLIP_COUNT, no lock loss, every packet
+       without TUSER bit-exact and in order. For each QPSK step and each
+       OQPSK step of 180 degrees no sync loss, no index lost and at most the
+       packets flagged that the resolver chapter allows (14 or 15) among the
+       packets that the step can reach. The test prints the window positions
+       that it covered
    * - ``top_determinism``
      - The carriers of ``top_sixteen`` on one stimulus of 1,350,000
        samples, with carrier 4 at rate 7/8, no phase noise and phase steps
@@ -475,13 +477,19 @@ start together. A run of at most 216 consecutive bytes, traceback included,
 reaches at most 12 + ceil(216 / 204) = 14 codewords after deinterleaving, so
 at most 14 packets are flagged per step or fade.
 
-The per-step bound of ``top_slip_random`` is the one above, counted over the
-transmitted packets that a step can reach. A step at interleaved byte p can
-spoil the bytes from p to p plus two resolver windows of code bits, the sync
-period of 204 bytes and 12 bytes of traceback, whichever is longer, and a
+The per-step bound of ``top_slip_random`` is the one of the resolver chapter
+of the interface specification (section 6), 14 packets flagged at rate 1/2
+and after every 180 degree step, 15 after a 90 degree step at rates 3/4 to
+7/8, and none lost. It is counted over the transmitted packets that a step
+can reach. A step at interleaved byte p spoils a run of bytes that starts up
+to 13 bytes of traceback before p and is as long as the chapter's B, and a
 byte at interleaved position q came from codeword (q - 204 (q mod 12)) / 204.
-The step therefore reaches packets from p / 204 - 11 to the last spoiled
-byte's codeword plus one. The steps of a carrier are about 15 codewords
+The step therefore reaches packets from (p - 13) / 204 - 11 to the codeword
+of the run's last byte plus one. The chapter bounds an OQPSK step of 90
+degrees only by its count, because it also moves the symbol timing by half a
+symbol and the framer hunts again. For such a step the test checks the count
+and at most one sync loss, takes every packet up to the next step as the
+step's own, and reports the packets that it flagged and lost. The steps of a carrier are about 15 codewords
 apart, so these ranges do not overlap, and a packet flagged or lost outside every range
 fails the test. Packets ahead of the first one delivered are not counted,
 because the framer delivers none of them.

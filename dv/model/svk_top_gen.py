@@ -38,10 +38,9 @@ START_ACCESS_CYCLES = 2
 START_ENABLE_CYCLES = 40
 
 # Bytes that one step can spoil: two resolver windows of code bits, one sync
-# period with the old polarity and the traceback (Verification, section 4)
+# period with the old polarity and 97 traceback steps on each side
 SLIP_POLARITY_BYTES = fr.CODEWORD_BYTES
-SLIP_TRACEBACK_BYTES = 12
-SLIP_FLAGGED_LIMIT = 14
+SLIP_TRACEBACK_BITS = 194
 
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
@@ -273,10 +272,24 @@ def translate(scenario, settings, regmap, program, model, run=""):
             cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
             model.append(f"slip_check {carrier} {name} {cycle} {len(kinds) - cycle}")
         elif op == "loss_check_plan":
-            # no index lost, and the flagged packets of every planned step
+            # no packet inserted, no index lost and the flagged packets of every
+            # planned step, where the chapter bounds every step of the carrier
             carrier = int(args[0])
-            kinds = scenario.carriers[source_of.get(carrier, carrier)]["planned_kinds"]
-            model.append(f"loss_check {carrier} 0 {SLIP_FLAGGED_LIMIT * len(kinds)}")
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            limits = config["planned_limits"]
+            if min(limits) < 0:
+                model.append(f"loss_check {carrier} {config['planned_packets']} "
+                             f"{config['planned_packets']}")
+            else:
+                model.append(f"loss_check {carrier} 0 {sum(limits)}")
+        elif op == "sync_check_plan":
+            # no sync loss, or at most one per step that the chapter lets hunt
+            carrier = int(args[0])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            hunts = sum(1 for limit in config["planned_limits"] if limit < 0)
+            name = f"sync_loss_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
+            model.append(f"count_limit {carrier} {name} 0 {hunts} SYNC_LOSS_COUNT")
         elif op == "good_after":
             # good_after C SAMPLE N: N good packets sent after the given ADC sample
             carrier = int(args[0])
@@ -467,14 +480,25 @@ def plan_slips(number, config, regmap, start, delay):
     return jumps, records
 
 
-def slip_packets(config, regmap, info_byte):
-    """Transmitted packets that a step at an interleaved byte can spoil. A byte
-    at interleaved position p left codeword (p - 204 (p mod 12)) / 204."""
+def slip_packets(config, regmap, info_byte, degrees):
+    """Transmitted packets that a step at an interleaved byte can spoil, and the
+    packets that may be flagged for it (resolver chapter of the interface
+    specification, section 6). The run of bytes in error starts up to the
+    traceback before the step. A byte at interleaved position p left codeword
+    (p - 204 (p mod 12)) / 204."""
     window = window_bits(regmap, config["rate"])
-    spoiled = 2 * window * fr.CODE_RATE_VALUE[config["rate"]] / 8
-    last = info_byte + int(max(spoiled, SLIP_POLARITY_BYTES)) + SLIP_TRACEBACK_BYTES
-    first_packet = info_byte // fr.CODEWORD_BYTES - (fr.INTERLEAVER_BRANCHES - 1)
-    return first_packet, last // fr.CODEWORD_BYTES + 1
+    rate = fr.CODE_RATE_VALUE[config["rate"]]
+    period = len(fr.PUNCTURE_ORDERS[config["rate"]])
+    if abs(degrees) == 90:
+        decoded = int(np.ceil((rate * (2 * window + period) + SLIP_TRACEBACK_BITS) / 8)) + 1
+    else:
+        decoded = int(np.ceil(SLIP_TRACEBACK_BITS / 8))
+    run = decoded + SLIP_POLARITY_BYTES
+    begin = info_byte - int(np.ceil(SLIP_TRACEBACK_BITS / 2 / 8))
+    first_packet = begin // fr.CODEWORD_BYTES - (fr.INTERLEAVER_BRANCHES - 1)
+    last_packet = (begin + run) // fr.CODEWORD_BYTES + 1
+    flagged = fr.INTERLEAVER_BRANCHES + int(np.ceil(run / fr.CODEWORD_BYTES))
+    return first_packet, last_packet, flagged
 
 
 def quiet_span(number, config, start, settle, size, length=8192, guard=64):
@@ -567,18 +591,25 @@ def place_slips(scenario, regmap, starts, model):
             continue
         jumps, records = plan_slips(number, config, regmap, start, delay)
         config["planned_kinds"] = [degrees for _, degrees in jumps]
+        config["planned_limits"] = []
+        config["planned_packets"] = transmissions[number].packets.shape[0]
         text = ",".join(f"{sample}:{degrees}" for sample, degrees in jumps)
         config["jumps"] = ",".join(part for part in (config["jumps"], text) if part)
         window = window_bits(regmap, config["rate"])
         for sample, degrees, bit, window_index, position, info_byte in records:
-            first, last = slip_packets(config, regmap, info_byte)
+            first, last, flagged = slip_packets(config, regmap, info_byte, degrees)
+            # an OQPSK step of 90 degrees also moves the timing by half a symbol,
+            # and the framer then hunts again, so the chapter bounds only its count
+            bounded = int(config["modulation"] != "OQPSK" or abs(degrees) == 180)
             print(f"model carrier {number}: {degrees:+d} degree step at sample {sample}, "
                   f"code bit {bit}, window {window_index} of {window} bits, position {position}, "
-                  f"packets {first} to {last}")
+                  f"packets {first} to {last}, " + (f"at most {flagged} flagged and none lost"
+                                                    if bounded else "count only"))
             model.append(f"slip_step {number} {sample} {degrees} {bit} {window} {position} "
                          f"{first} {last} {symbol_rate_of(config):.6f} "
                          f"{fr.BITS_PER_SYMBOL[config['modulation']]} "
-                         f"{start + ADC_FIRST_CYCLE}")
+                         f"{start + ADC_FIRST_CYCLE} {flagged if bounded else -1}")
+            config["planned_limits"].append(flagged if bounded else -1)
 
 
 # ----------------------------------------------------------------------------

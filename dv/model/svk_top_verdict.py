@@ -21,8 +21,7 @@ def read_lines(path):
 PHASE_NOISE_PEAK_FRACTION = 0.6
 ACQ_POINTS = 1024
 
-# Packets flagged per phase step, and indices lost (Verification, section 4)
-SLIP_FLAGGED_LIMIT = 14
+# Indices lost per phase step (resolver chapter of the interface specification)
 SLIP_LOST_LIMIT = 0
 
 
@@ -201,9 +200,12 @@ def check_slips(model, results, failures):
               f"steps at window positions {' '.join(str(position) for position in positions)} "
               f"of {window} code bits")
         claimed = set()
-        for record in records:
+        for number, record in enumerate(records):
             sample, degrees, bit = (int(word) for word in record[:3])
-            first, last = int(record[5]), int(record[6])
+            first, last, limit = int(record[5]), int(record[6]), int(record[11])
+            # a step whose count alone is bounded owns every packet up to the next step
+            if limit < 0:
+                last = int(records[number + 1][5]) - 1 if number + 1 < len(records) else good[-1]
             bit -= shift
             position = bit % window
             span = range(max(first, good[0]), last + 1)
@@ -212,15 +214,17 @@ def check_slips(model, results, failures):
             claimed.update(step_flagged + step_lost)
             print(f"carrier {carrier}: {degrees:+d} degree step at sample {sample}, code bit "
                   f"{bit}, position {position}: {len(step_flagged)} packets flagged, "
-                  f"{len(step_lost)} lost among packets {first} to {last}")
+                  f"{len(step_lost)} lost among packets {first} to {last}"
+                  + (f" (limits {limit} and {SLIP_LOST_LIMIT})" if limit >= 0 else
+                     " (no bound, the framer hunts again)"))
             # packets ahead of the first delivered one were never to be delivered
             if good[-1] < last or last < good[0]:
                 failures.append(f"carrier {carrier}: packets {first} to {last} of the step at "
                                 f"sample {sample} not all received")
-            if len(step_flagged) > SLIP_FLAGGED_LIMIT or len(step_lost) > SLIP_LOST_LIMIT:
+            if limit >= 0 and (len(step_flagged) > limit or len(step_lost) > SLIP_LOST_LIMIT):
                 failures.append(f"carrier {carrier}: step at sample {sample} flagged "
                                 f"{len(step_flagged)} and lost {len(step_lost)} packets, limits "
-                                f"{SLIP_FLAGGED_LIMIT} and {SLIP_LOST_LIMIT}")
+                                f"{limit} and {SLIP_LOST_LIMIT}")
         stray = sorted(set(flagged + lost) - claimed)
         if stray:
             failures.append(f"carrier {carrier}: packets {stray[:8]} flagged or lost away from "
@@ -466,6 +470,12 @@ def main():
     check_counters(model, results, captures, failures)
     check_slips(model, results, failures)
     for line in model:
+        if line[0] == "count_limit":
+            value = captures.get(line[2])
+            low, high = int(line[3]), int(line[4])
+            print(f"carrier {line[1]}: {line[5]} {value}, {low} to {high} allowed")
+            if value is None or not low <= value <= high:
+                failures.append(f"carrier {line[1]}: {line[5]} {value}, {low} to {high} allowed")
         if line[0] == "acq_trace":
             check_acq_trace(line, results, captures, failures)
         if line[0] == "event_range":
