@@ -332,9 +332,15 @@ module svk_top_tb
                            address[15:0], rdata, data, mask));
         end
         "poll": begin
+          // an optional sixth field sets the poll interval, 64 cycles unless given
           int unsigned interval;
-          fields = $sscanf(line, "%s %h %h %h %d %d", op, address, data, mask, limit, interval);
-          if (fields < 6) interval = 64;
+          int unsigned given;
+          string       ignored;
+          fields = $sscanf(line, "%s %h %h %h %d", op, address, data, mask, limit);
+          interval = 64;
+          if ($sscanf(line, "%s %h %h %h %d %d", ignored, address, data, mask, limit,
+                      given) == 6)
+            interval = given;
           start = longint'(cycle);
           forever begin
             apb_read(address[15:0], rdata, 1'b0);
