@@ -685,12 +685,29 @@ before the build and the simulation.
      - 901,861
      - 238 s simulation with coverage
    * - ``make test-top_reprogram``
-     - pass, carrier 1 delivers 3 packets of the BPSK signal by cycle
-       1,673,829 against a deadline of 2,100,000, carrier 0 delivers 20
-       consecutive packets throughout, and carrier 1 drops 6 packets at its
-       stalled sink. Carrier 1 counts one 180 degree slip after the reprogram
-     - 1,673,949
-     - 88 s simulation
+     - fail, carrier 1 counts one polarity slip in its run on the BPSK signal,
+       where no phase step is sent. Otherwise as before: carrier 1 delivers
+       3 packets of the BPSK signal by cycle 1,673,829 against a deadline of
+       2,100,000, carrier 0 delivers 20 consecutive packets throughout and
+       counts no slip, and carrier 1 drops 6 packets at its stalled sink
+     - 1,673,965
+     - 1,432 s simulation (1,169 cycles/s on a heavily loaded machine)
+   * - ``make test-top_lock_fsm``
+     - fail, carrier 0 (threshold out of reach) delivers transmitted packets
+       8 to 39 bit-exact and in order with no lock or sync loss, but two
+       ACQ_DONE events follow its resolver and framer lock. Carrier 1
+       delivers 18 good packets sent after its signal returns. Bins 3 and -4
+       as the model gives
+     - 1,400,120
+     - 1,302 s simulation (1,076 cycles/s, loaded)
+   * - ``make test-top_acq_single``
+     - pass, bin 2 as the model gives, 18 acquisition results over 560,000
+       cycles after the signal loss, every interval 28,144 or 30,154 cycles
+       (14 or 15 spans of the trace) against the period of 30,000 and the job
+       of 23,453 cycles. The register header of this design has no
+       ACQ_DONE_COUNT, so the jobs were counted from the ACQ_DONE event alone
+     - 962,936
+     - 896 s simulation (1,074 cycles/s, loaded)
    * - ``make test-top_sixteen``
      - fail on carrier 4's acquisition bin (-19 against the model's -21,
        300 Hz phase noise). Every one of the 16 carriers locks and delivers
