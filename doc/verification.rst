@@ -341,30 +341,36 @@ figure is within its limit.
        without TUSER bit-exact and in order, no packet index missing and at
        most 14 packets flagged per step, 12 bit-exact packets in all
    * - ``top_slip_random``
-     - Six carriers at 10 Msym/s, QPSK and OQPSK at rates 1/2, 3/4 and 7/8,
-       Es/N0 20 dB, with 26 phase steps of 90, -90 and 180 degrees in all
-       (three per rate 1/2 carrier, five on the others) at drawn positions of
-       the resolver window, each carrier's first two on the first and last
-       symbol of a window, 3,200,000 samples
+     - Three QPSK carriers at 20 Msym/s, rates 1/2, 3/4 and 7/8, Es/N0
+       20 dB, with 5, 7 and 8 phase steps of 90, -90 and 180 degrees at
+       drawn positions of the resolver window, each carrier's first two on
+       the first and last symbol of a window, from the time the carriers
+       deliver packets, 3,000,000 samples
      - Every 90 degree step counted once in CYCLE_SLIP_COUNT and every 180
-       degree step once in POLARITY_SLIP_COUNT, no lock loss, every packet
-       without TUSER bit-exact and in order. For each QPSK step and each
-       OQPSK step of 180 degrees no sync loss, no index lost and at most the
-       packets flagged that the resolver chapter allows (14 or 15) among the
-       packets that the step can reach. The test prints the window positions
-       that it covered
+       degree step once in POLARITY_SLIP_COUNT, no lock or sync loss, every
+       packet without TUSER bit-exact and in order, and for each step no
+       index lost and at most the packets flagged that the resolver chapter
+       allows (14 or 15) among the packets that the step can reach. The test
+       prints the window positions that it covered
+   * - ``top_slip_random_oqpsk``
+     - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
+       starting later, because OQPSK pulls in more slowly
+     - As ``top_slip_random``, except that the chapter bounds an OQPSK step
+       of 90 degrees by its count alone, so the test allows one sync loss
+       for each such step and only reports the packets that it flagged or
+       lost
    * - ``top_determinism``
-     - The carriers of ``top_sixteen`` on one stimulus of 1,350,000
+     - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
        samples, with carrier 4 at rate 7/8, no phase noise and phase steps
        of 90 and -90 degrees one and three resolver windows after the
-       model's carrier lock and 180 degrees later. Two runs of the same
+       model's carrier lock and 180 degrees 3,000 symbols after it. Two runs of the same
        build, carrier 4 alone and beside the fifteen others, started at the
        same cycle
      - Each run against the model (acquisition bin, bit-exact packets, no
        index lost). Between the runs the same packets of carrier 4 in the
        same order with the same TUSER and bytes, the same counters and
        status, and the same count of every event but DELIVERED, counted
-       from cycle 130,000 to 1,280,000
+       from cycle 130,000 to 1,630,000
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -476,6 +482,12 @@ polarity up to the next sync position (at most 204 bytes), and the two spans
 start together. A run of at most 216 consecutive bytes, traceback included,
 reaches at most 12 + ceil(216 / 204) = 14 codewords after deinterleaving, so
 at most 14 packets are flagged per step or fade.
+
+Phase steps must come after a carrier delivers packets. A step before that,
+while the framer confirms its group phase and fills its deinterleaver, delays
+the first packet by up to about 19 codeword periods, and steps at the
+spacing of these tests would then keep a rate 1/2 carrier from delivering at
+all.
 
 The per-step bound of ``top_slip_random`` is the one of the resolver chapter
 of the interface specification (section 6), 14 packets flagged at rate 1/2
@@ -592,7 +604,7 @@ hold them as cover properties, and the testbench records the others in
        drawn symbols of a resolver window, QPSK and OQPSK at rates 1/2, 3/4
        and 7/8
      - scenario keys ``slip_steps``, printed positions
-     - ``top_slip_random``
+     - ``top_slip_random``, ``top_slip_random_oqpsk``
    * - One carrier alone and beside fifteen busy carriers
      - two runs of one stimulus
      - ``top_determinism``

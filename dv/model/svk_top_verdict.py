@@ -188,7 +188,7 @@ def check_slips(model, results, failures):
             continue
         # the code bits of the block count from its enable, which the model
         # planned and the testbench saw
-        rate, bits, planned = float(records[0][8]), int(records[0][9]), int(records[0][10])
+        rate, bits, planned = float(records[0][7]), int(records[0][8]), int(records[0][9])
         enable = marks.get(f"enable_{carrier}")
         if enable is None:
             failures.append(f"carrier {carrier}: enable cycle not recorded")
@@ -202,7 +202,7 @@ def check_slips(model, results, failures):
         claimed = set()
         for number, record in enumerate(records):
             sample, degrees, bit = (int(word) for word in record[:3])
-            first, last, limit = int(record[5]), int(record[6]), int(record[11])
+            first, last, limit = int(record[5]), int(record[6]), int(record[10])
             # a step whose count alone is bounded owns every packet up to the next step
             if limit < 0:
                 last = int(records[number + 1][5]) - 1 if number + 1 < len(records) else good[-1]
