@@ -721,14 +721,18 @@ before the build and the simulation.
      - 962,936
      - 896 s simulation (1,074 cycles/s, loaded)
    * - ``make test-top_sixteen``
-     - fail on carrier 4's acquisition bin (-19 against the model's -21,
-       300 Hz phase noise). Every one of the 16 carriers locks and delivers
-       bit-exact packets in order, with steady counters and DELIVERED,
-       DROPPED, OVERRUN, corrected, uncorrectable and lock-loss counts as the
-       scoreboard and the transmitter give, and the other 15 bins equal the
-       model's
-     - 3,488,098
-     - 358 s simulation (9,740 cycles/s), in the last ``.ci/run``
+     - fail. Every acquisition bin equals the model's, and the two carriers
+       with phase noise read the model's peak bin (1.0 of its power).
+       Carrier 0 (BPSK rate 7/8, R = 2, h = 3, lane 0), started at cycle
+       182,000 after carriers 4 and 10, counts 79,168 overruns and delivers
+       no packet, although the start rules accepted the set. Carrier 10
+       (1,000 Hz phase noise) loses carrier lock four times (the model's
+       receiver once) and frame sync twice, and delivers 7 uncorrectable
+       packets after 8 good ones. The other 14 carriers deliver bit-exact
+       packets in order with steady counters and counts as the scoreboard
+       gives
+     - 4,981,920
+     - 2,456 s simulation (2,028 cycles/s, loaded)
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
@@ -812,7 +816,10 @@ and the three build corners on the design with both. The rows of
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
-bins and their bins cannot be expected to match the model's to one bin.
+bins. With the model's frames aligned to the block's, both bins matched the
+model's exactly in the last run. At 1,000 Hz the carrier loop of carrier 10
+(B_L T = 0.01, 38 kHz) leaves a phase error of about 0.2 rad RMS, and both
+the model and the block lose lock.
 Carrier 9 (OQPSK rate 5/6) stayed on the wrong map of its rate 5/6 pair
 while the map timeout was 4,096 periods. With the reset value of 4 periods
 the map flip comes within the hunt.
