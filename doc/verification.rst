@@ -648,7 +648,10 @@ The items below are not covered by a top-level test yet.
 ~~~~~~~~~~
 
 The table gives the results of the last runs on a shared machine with JOBS=2.
-The simulation times depend strongly on the load of the machine, which varied
+The rows marked loaded were run with JOBS=3 on a machine so busy that one
+simulation got about a sixth of a core, which the single-thread simulation
+rate of about 8,000 to 9,500 cycles per second of CPU time confirms. The
+simulation times depend strongly on the load of the machine, which varied
 between runs, so the cycles per second are given as measured. The model
 column is the wall time of the reference model, which writes the stimulus
 before the build and the simulation.
@@ -704,6 +707,34 @@ before the build and the simulation.
        counts no slip, and carrier 1 drops 6 packets at its stalled sink
      - 1,673,965
      - 1,432 s simulation (1,169 cycles/s on a heavily loaded machine)
+   * - ``make test-top_slip_random``
+     - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), no
+       lock or sync loss, at most 12 packets flagged per step and none lost,
+       132 flagged in all. With the enable taken 15 cycles later than the
+       block's, the steps aimed at the last symbol of a window landed on the
+       first of the next, so the positions covered were 0, 2 and drawn ones
+     - 2,950,228
+     - 1,747 s simulation (1,689 cycles/s, loaded)
+   * - ``make test-top_slip_random_oqpsk``
+     - fail. Carriers 0, 1 and 2 lose carrier lock 2, 4 and 5 times, and
+       count 2 of 2, 2 of 4 and 1 of 5 cycle slips. Every 90 degree step
+       costs frame sync and 12 to 20 packets. Three of the six 180 degree
+       steps lose 14 packets each, one carrier 0 sync loss more than its
+       90 degree steps allow, and carriers 1 and 2 lose 10 packets away from
+       every step. Polarity slips counted exactly, bins as the model gives
+     - 2,950,228
+     - 1,688 s simulation (1,748 cycles/s, loaded)
+   * - ``make test-top_determinism``
+     - pass, both runs deliver transmitted packets 8 to 19 of carrier 4
+       bit-exact, with the same checksums, counters (one cycle slip, no
+       polarity slip) and events (CYCLE_SLIP 1, ACQ_DONE 1). The fifteen
+       other carriers were enabled and acquiring or decoding, but none
+       delivered a packet before the end of the run, so the framer, decoder
+       and output queues were less busy than in ``top_sixteen``. The design
+       without the RV-06 fix gave the same result, so this stimulus does not
+       show that finding
+     - 1,630,120 per run
+     - 985 s and 666 s simulation (loaded)
    * - ``make test-top_lock_fsm``
      - fail, carrier 0 (threshold out of reach) delivers transmitted packets
        8 to 39 bit-exact and in order with no lock or sync loss, but two

@@ -35,7 +35,7 @@ START_ACCESS_CYCLES = 2
 
 # clocks from the end of the START write to the enable, most of them the norm
 # check of the matched filter by the engine
-START_ENABLE_CYCLES = 40
+START_ENABLE_CYCLES = 24
 
 # Bytes that one step can spoil: two resolver windows of code bits, one sync
 # period with the old polarity and 97 traceback steps on each side
