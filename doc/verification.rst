@@ -710,11 +710,12 @@ before the build and the simulation.
    * - ``make test-top_slip_random``
      - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), no
        lock or sync loss, at most 12 packets flagged per step and none lost,
-       132 flagged in all. With the enable taken 15 cycles later than the
-       block's, the steps aimed at the last symbol of a window landed on the
-       first of the next, so the positions covered were 0, 2 and drawn ones
+       133 flagged in all. Window positions covered: 0, 14, 40, 116 and 254
+       of 256 code bits at rate 1/2, and 0, 158, 258, 284, 828, 890, 1022
+       and 0, 116, 164, 508, 710, 728, 940, 1022 of 1,024 at rates 3/4 and
+       7/8
      - 2,950,228
-     - 1,747 s simulation (1,689 cycles/s, loaded)
+     - 358 s simulation (8,251 cycles/s)
    * - ``make test-top_slip_random_oqpsk``
      - fail. Carriers 0, 1 and 2 lose carrier lock 2, 4 and 5 times, and
        count 2 of 2, 2 of 4 and 1 of 5 cycle slips. Every 90 degree step
