@@ -724,7 +724,8 @@ before the build and the simulation.
        90 degree steps allow, and carriers 1 and 2 lose 10 packets away from
        every step. Polarity slips counted exactly, bins as the model gives
      - 2,950,228
-     - 1,688 s simulation (1,748 cycles/s, loaded)
+     - 1,688 s simulation (1,748 cycles/s, loaded), with a start-to-enable
+       estimate of 40 clocks, so the positions came out one symbol late
    * - ``make test-top_determinism``
      - pass, both runs deliver transmitted packets 8 to 19 of carrier 4
        bit-exact, with the same checksums, counters (one cycle slip, no
@@ -764,7 +765,9 @@ before the build and the simulation.
        packets in order with steady counters and counts as the scoreboard
        gives
      - 4,981,920
-     - 2,456 s simulation (2,028 cycles/s, loaded)
+     - 2,456 s simulation (2,028 cycles/s, loaded), with a start-to-enable
+       estimate of 40 clocks in the model. The rerun with the measured 24
+       clocks did not finish in time
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
