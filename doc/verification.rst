@@ -717,15 +717,15 @@ before the build and the simulation.
      - 2,950,228
      - 358 s simulation (8,251 cycles/s)
    * - ``make test-top_slip_random_oqpsk``
-     - fail. Carriers 0, 1 and 2 lose carrier lock 2, 4 and 5 times, and
-       count 2 of 2, 2 of 4 and 1 of 5 cycle slips. Every 90 degree step
-       costs frame sync and 12 to 20 packets. Three of the six 180 degree
-       steps lose 14 packets each, one carrier 0 sync loss more than its
-       90 degree steps allow, and carriers 1 and 2 lose 10 packets away from
-       every step. Polarity slips counted exactly, bins as the model gives
+     - fail. Carriers 0, 1 and 2 lose carrier lock 2, 3 and 5 times, and
+       count 2 of 2, 3 of 4 and 1 of 5 cycle slips. Every 90 degree step
+       costs frame sync and 12 to 20 packets. Some 180 degree steps lose 14
+       packets, carrier 0 has one sync loss more than its 90 degree steps
+       allow, and packets are lost away from every step. Polarity slips
+       counted exactly, bins as the model gives. Positions covered include
+       the first and last symbol of a window on every carrier
      - 2,950,228
-     - 1,688 s simulation (1,748 cycles/s, loaded), with a start-to-enable
-       estimate of 40 clocks, so the positions came out one symbol late
+     - 985 s simulation (2,994 cycles/s, loaded)
    * - ``make test-top_determinism``
      - pass, both runs deliver transmitted packets 8 to 19 of carrier 4
        bit-exact, with the same checksums, counters (one cycle slip, no
@@ -736,7 +736,7 @@ before the build and the simulation.
        without the RV-06 fix gave the same result, so this stimulus does not
        show that finding
      - 1,630,120 per run
-     - 985 s and 666 s simulation (loaded)
+     - 526 s and 426 s simulation (loaded)
    * - ``make test-top_lock_fsm``
      - fail, carrier 0 (threshold out of reach) delivers transmitted packets
        8 to 39 bit-exact and in order with no lock or sync loss, but two
