@@ -309,9 +309,15 @@ module svk_acq
   assign acq_regs_busy              = job_active_q;
   assign acq_regs_carrier           = job_tag_q.carrier;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      acq_regs_idle[c] = ~(serving[c] & (regs_state[c].epoch != job_tag_q.epoch));
+  // Idle is registered to keep regs_state off a path to an output. The registers
+  // ignore it in the restart clock and the next, which covers the clock of delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_regs_idle <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        acq_regs_idle[c] <= ~(serving[c] & (regs_state[c].epoch != job_tag_q.epoch));
+      end
     end
   end
 

@@ -44,6 +44,7 @@ module svk_carrier
   localparam int unsigned OUTPUT_DEPTH = 8;
   localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
+  localparam int unsigned INPUT_SLOTS = 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
 
@@ -58,6 +59,36 @@ module svk_carrier
                                  input svk_carrier_state_t [NUM_CARRIERS-1:0] state);
     return is_stale(tag, state[carrier_index(tag.carrier)]);
   endfunction
+
+  // ==========================================================================
+  // Input buffer and configuration copy
+  // ==========================================================================
+  // The configuration only changes in a restart clock, and a symbol that is not
+  // stale reaches it no earlier than the second restart of a start, so a copy
+  // one clock late keeps regs_config off the loop and AGC paths.
+  svk_carrier_config_t [NUM_CARRIERS-1:0] config_q;
+  logic                                   symbol_valid;
+  logic                                   symbol_ready;
+  svk_interp_item_t                       symbol_item;
+  logic                [ INPUT_SLOTS-1:0] input_slot_valid;
+  svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
+
+  always_ff @(posedge clk) begin
+    config_q <= regs_config;
+  end
+
+  svk_carrier_input u_input (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .timing_carrier_valid(timing_carrier_valid),
+      .timing_carrier_ready(timing_carrier_ready),
+      .timing_carrier_item (timing_carrier_item),
+      .symbol_valid        (symbol_valid),
+      .symbol_ready        (symbol_ready),
+      .symbol_item         (symbol_item),
+      .slot_valid          (input_slot_valid),
+      .slot_tag            (input_slot_tag)
+  );
 
   // ==========================================================================
   // Preloads
@@ -84,15 +115,15 @@ module svk_carrier
   svk_carrier_control_t [      STAGES:1] control;
   logic                                  context_write_c6;
 
-  assign carrier_c0 = carrier_index(timing_carrier_item.tag.carrier);
-  assign stale_c0 = stale(timing_carrier_item.tag, regs_state);
+  assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
+  assign stale_c0 = stale(symbol_item.tag, regs_state);
   assign retire_hit_c0 = control[6].valid && (carrier_index(control[6].tag.carrier) == carrier_c0);
   assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
 
   // One symbol of a carrier in flight; the next may issue while the last retires
-  assign timing_carrier_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0);
-  assign issue_c0             = timing_carrier_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
-                                credit_ok_c0;
+  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0);
+  assign issue_c0     = symbol_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
+                        credit_ok_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,7 +173,7 @@ module svk_carrier
       control <= '0;
     end else begin
       control[1].valid   <= issue_c0;
-      control[1].tag     <= timing_carrier_item.tag;
+      control[1].tag     <= symbol_item.tag;
       control[1].preload <= preload_pending_q[carrier_c0];
       for (int stage = 2; stage <= STAGES; stage++) begin
         control[stage] <= control[stage-1];
@@ -152,8 +183,8 @@ module svk_carrier
 
   always_ff @(posedge clk) begin
     preload_frequency_c1 <= preload_frequency_q[carrier_c0];
-    mid_c1               <= timing_carrier_item.mid;
-    on_time_c1           <= timing_carrier_item.on_time;
+    mid_c1               <= symbol_item.mid;
+    on_time_c1           <= symbol_item.on_time;
   end
 
   // ==========================================================================
@@ -267,8 +298,8 @@ module svk_carrier
   logic signed       [SYMBOL_WIDTH+1:0] costas_c3;
   logic signed       [SYMBOL_WIDTH+1:0] metric_c3;
 
-  assign modulation_c3 = regs_config[carrier_index(control[3].tag.carrier)].modulation;
-  assign reference_c3  = regs_config[carrier_index(control[3].tag.carrier)].agc_reference;
+  assign modulation_c3 = config_q[carrier_index(control[3].tag.carrier)].modulation;
+  assign reference_c3  = config_q[carrier_index(control[3].tag.carrier)].agc_reference;
 
   always_comb begin
     back_c3 = back_read_c3;
@@ -378,8 +409,8 @@ module svk_carrier
   svk_symbol_t                                   on_time_c5;
   rail_t                                         mid_q_c5;
 
-  assign kp_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_kp;
-  assign ki_c4 = regs_config[carrier_index(control[4].tag.carrier)].carrier_ki;
+  assign kp_c4 = config_q[carrier_index(control[4].tag.carrier)].carrier_kp;
+  assign ki_c4 = config_q[carrier_index(control[4].tag.carrier)].carrier_ki;
 
   always_ff @(posedge clk) begin
     proportional_c5 <= $signed({1'b0, kp_c4}) * costas_c4;
@@ -418,8 +449,8 @@ module svk_carrier
   logic signed        [GAIN_BITS+1:0] gain_sum_c5;
 
   assign carrier_c5 = carrier_index(control[5].tag.carrier);
-  assign reference_c5 = regs_config[carrier_c5].agc_reference;
-  assign agc_shift_c5 = regs_config[carrier_c5].agc_shift;
+  assign reference_c5 = config_q[carrier_c5].agc_reference;
+  assign agc_shift_c5 = config_q[carrier_c5].agc_shift;
   assign stale_c5 = stale(control[5].tag, regs_state);
 
   assign gain_sum_c5 = $signed(
@@ -451,7 +482,7 @@ module svk_carrier
   ) u_estimator (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .regs_config             (regs_config),
+      .regs_config             (config_q),
       .regs_state              (regs_state),
       .regs_restart            (regs_restart),
       .resolver_carrier_lock   (resolver_carrier_lock),
@@ -505,7 +536,7 @@ module svk_carrier
       carrier_timing_error_valid <= 1'b0;
     end else begin
       carrier_timing_error_valid <= control[5].valid && !stale_c5 &&
-                                    (regs_config[carrier_c5].modulation == MOD_OQPSK);
+                                    (config_q[carrier_c5].modulation == MOD_OQPSK);
     end
   end
 
@@ -520,7 +551,7 @@ module svk_carrier
   logic                              bpsk_c6;
   logic           [NUM_CARRIERS-1:0] soft_stale;
 
-  assign bpsk_c6 = regs_config[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
+  assign bpsk_c6 = config_q[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
   assign soft_item_c6.tag = control[6].tag;
 
   svk_carrier_soft #(
@@ -610,16 +641,44 @@ module svk_carrier
     end
   end
 
+  // Idle is registered to keep regs_state and the input item off a path to an
+  // output. It counts the symbol accepted in the clock, which is held in the
+  // next, and the registers ignore it in the restart clock and the one after.
+  localparam int unsigned HELD_ITEMS = STAGES + INPUT_SLOTS + 1;
+
+  logic     [  HELD_ITEMS-1:0] held_valid;
+  svk_tag_t [  HELD_ITEMS-1:0] held_tag;
+  logic     [NUM_CARRIERS-1:0] idle_next;
+
+  always_comb begin
+    held_valid[INPUT_SLOTS-1:0] = input_slot_valid;
+    held_tag[INPUT_SLOTS-1:0]   = input_slot_tag;
+    held_valid[INPUT_SLOTS]     = timing_carrier_valid && timing_carrier_ready;
+    held_tag[INPUT_SLOTS]       = timing_carrier_item.tag;
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      held_valid[INPUT_SLOTS+stage] = control[stage].valid;
+      held_tag[INPUT_SLOTS+stage]   = control[stage].tag;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      carrier_regs_idle[c] = (stale_items[c] == '0) && !soft_stale[c];
-      for (int stage = 1; stage <= STAGES; stage++) begin
-        if (control[stage].valid && (carrier_index(
-                control[stage].tag.carrier
-            ) == index_t'(c)) && (control[stage].tag.epoch != regs_state[c].epoch)) begin
-          carrier_regs_idle[c] = 1'b0;
+      idle_next[c] = (stale_items[c] == '0) && !soft_stale[c];
+      for (int item = 0; item < HELD_ITEMS; item++) begin
+        if (held_valid[item] && (carrier_index(
+                held_tag[item].carrier
+            ) == index_t'(c)) && (held_tag[item].epoch != regs_state[c].epoch)) begin
+          idle_next[c] = 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_regs_idle <= '1;
+    end else begin
+      carrier_regs_idle <= idle_next;
     end
   end
 

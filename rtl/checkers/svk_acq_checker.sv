@@ -101,8 +101,9 @@ module svk_acq_checker
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     a_idle_without_job :
-    assert property (@(posedge clk) disable iff (!rst_n) !acq_regs_idle[c] |->
-                     acq_regs_busy && acq_regs_carrier == CARRIER_BITS'(c));
+    assert property (@(posedge clk) disable iff (!rst_n) !acq_regs_idle[c] |-> $past(
+        acq_regs_busy && acq_regs_carrier == CARRIER_BITS'(c)
+    ));
 
     a_stale_one_clock :
     assert property (@(posedge clk) disable iff (!rst_n) !acq_regs_idle[c] |=> acq_regs_idle[c]);

@@ -9,6 +9,7 @@ module svk_carrier_checker
     parameter int unsigned NUM_CARRIERS = 16
 ) (
     input logic                                      clk,
+    input logic              [             1:0]      input_slot_valid,
     input logic                                      rst_n,
     input logic                                      timing_carrier_valid,
     input logic                                      timing_carrier_ready,
@@ -46,6 +47,13 @@ module svk_carrier_checker
                                                           $stable(
       carrier_resolver_item
   ));
+
+  // Input buffer slots fill from the head
+  a_input_slots_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) input_slot_valid[1] |-> input_slot_valid[0]);
+
+  a_input_ready_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_carrier_ready == !input_slot_valid[1]);
 
   a_input_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,6 +159,7 @@ bind svk_carrier svk_carrier_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_checker (
     .clk(clk),
+    .input_slot_valid(input_slot_valid),
     .rst_n(rst_n),
     .timing_carrier_valid(timing_carrier_valid),
     .timing_carrier_ready(timing_carrier_ready),
@@ -167,7 +176,7 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_regs_lock_lost(carrier_regs_lock_lost),
     .regs_restart(regs_restart),
     .issue_c0(issue_c0),
-    .issue_carrier_c0(timing_carrier_item.tag.carrier),
+    .issue_carrier_c0(symbol_item.tag.carrier),
     .stage_valid({
       control[5].valid, control[4].valid, control[3].valid, control[2].valid, control[1].valid
     }),

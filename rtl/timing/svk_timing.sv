@@ -38,6 +38,7 @@ module svk_timing
   localparam int unsigned DETECT_STAGES = 3;
   localparam int unsigned LOOP_STAGES = 3 * PI_PATHS;
   localparam logic [STEP_BITS:0] STEP_ONE = (STEP_BITS + 1)'(1 << (STEP_BITS - 1));
+  localparam int unsigned INPUT_SLOTS = 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
   typedef logic [STEP_BITS-1:0] step_t;
@@ -58,6 +59,36 @@ module svk_timing
                                     input svk_carrier_state_t [NUM_CARRIERS-1:0] state);
     return epoch_stale(tag.epoch, state[carrier_index(tag.carrier)]);
   endfunction
+
+  // ==========================================================================
+  // Input buffer and configuration copy
+  // ==========================================================================
+  // The configuration only changes in a restart clock, and an item that is not
+  // stale reaches it no earlier than the second restart of a start, so a copy
+  // one clock late keeps regs_config off the controller and multiplier paths.
+  svk_carrier_config_t [NUM_CARRIERS-1:0] config_q;
+  logic                                   sample_valid;
+  logic                                   sample_ready;
+  svk_mf_item_t                           sample_item;
+  logic                [ INPUT_SLOTS-1:0] input_slot_valid;
+  svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
+
+  always_ff @(posedge clk) begin
+    config_q <= regs_config;
+  end
+
+  svk_timing_input u_input (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .engine_timing_valid(engine_timing_valid),
+      .engine_timing_ready(engine_timing_ready),
+      .engine_timing_item (engine_timing_item),
+      .sample_valid       (sample_valid),
+      .sample_ready       (sample_ready),
+      .sample_item        (sample_item),
+      .slot_valid         (input_slot_valid),
+      .slot_tag           (input_slot_tag)
+  );
 
   // ==========================================================================
   // T0: controller
@@ -81,11 +112,11 @@ module svk_timing
   logic                      push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign carrier_t0 = carrier_index(engine_timing_item.tag.carrier);
+  assign carrier_t0 = carrier_index(sample_item.tag.carrier);
 
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      step_nominal[carrier] = regs_config[carrier].timing_step;
+      step_nominal[carrier] = config_q[carrier].timing_step;
     end
   end
 
@@ -103,11 +134,11 @@ module svk_timing
       .rst_n           (rst_n),
       .step_nominal    (step_nominal),
       .regs_restart    (regs_restart),
-      .sample_valid    (engine_timing_valid),
-      .sample_stale    (is_stale(engine_timing_item.tag, regs_state)),
+      .sample_valid    (sample_valid),
+      .sample_stale    (is_stale(sample_item.tag, regs_state)),
       .sample_carrier  (carrier_t0),
       .credit_ok       (credit_ok_t0),
-      .sample_ready    (engine_timing_ready),
+      .sample_ready    (sample_ready),
       .issue_t0        (issue_t0),
       .strobes_t0      (strobes_t0),
       .emits_t0        (emits_t0),
@@ -137,7 +168,7 @@ module svk_timing
       control_t1 <= '0;
     end else begin
       control_t1.valid         <= issue_t0;
-      control_t1.tag           <= engine_timing_item.tag;
+      control_t1.tag           <= sample_item.tag;
       control_t1.strobes       <= strobes_t0;
       control_t1.first_on_time <= first_on_time_t0;
       control_t1.emits         <= emits_t0;
@@ -145,9 +176,9 @@ module svk_timing
   end
 
   always_ff @(posedge clk) begin
-    sample_t1 <= '{i: engine_timing_item.i, q: engine_timing_item.q};
+    sample_t1 <= '{i: sample_item.i, q: sample_item.q};
     eta_t1    <= eta_t0;
-    recip_t1  <= regs_config[carrier_t0].timing_step_recip;
+    recip_t1  <= config_q[carrier_t0].timing_step_recip;
   end
 
   // Window oldest first: x(m-3), x(m-2), x(m-1), x(m)
@@ -285,7 +316,7 @@ module svk_timing
   svk_timing_detector u_detector (
       .clk        (clk),
       .rst_n      (rst_n),
-      .detect_t7  (push_t7 && (regs_config[carrier_t7].modulation != MOD_OQPSK)),
+      .detect_t7  (push_t7 && (config_q[carrier_t7].modulation != MOD_OQPSK)),
       .tag_t7     (control_t7.tag),
       .previous_t7(detector_previous_t7),
       .mid_t7     (item_t7.mid),
@@ -308,7 +339,7 @@ module svk_timing
   ) u_loop (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .regs_config               (regs_config),
+      .regs_config               (config_q),
       .regs_state                (regs_state),
       .regs_restart              (regs_restart),
       .detect_valid              (error_valid),
@@ -376,16 +407,38 @@ module svk_timing
     pipe_tag[7+DETECT_STAGES+:LOOP_STAGES]   = loop_stage_tag;
   end
 
+  // Idle is registered to keep regs_state and the input item off a path to an
+  // output. It counts the item accepted in the clock, which is held in the next,
+  // and the registers ignore it in the restart clock and the one after.
+  localparam int unsigned HELD_ITEMS = PIPE_STAGES + INPUT_SLOTS + 1;
+
+  logic     [  HELD_ITEMS-1:0] held_valid;
+  svk_tag_t [  HELD_ITEMS-1:0] held_tag;
+  logic     [NUM_CARRIERS-1:0] idle_next;
+
+  always_comb begin
+    held_valid = {engine_timing_valid && engine_timing_ready, input_slot_valid, pipe_valid};
+    held_tag   = {engine_timing_item.tag, input_slot_tag, pipe_tag};
+  end
+
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      timing_regs_idle[carrier] = !output_stale[carrier];
-      for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-        if (pipe_valid[stage] && (carrier_index(
-                pipe_tag[stage].carrier
-            ) == index_t'(carrier)) && (pipe_tag[stage].epoch != regs_state[carrier].epoch)) begin
-          timing_regs_idle[carrier] = 1'b0;
+      idle_next[carrier] = !output_stale[carrier];
+      for (int item = 0; item < HELD_ITEMS; item++) begin
+        if (held_valid[item] && (carrier_index(
+                held_tag[item].carrier
+            ) == index_t'(carrier)) && (held_tag[item].epoch != regs_state[carrier].epoch)) begin
+          idle_next[carrier] = 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_regs_idle <= '1;
+    end else begin
+      timing_regs_idle <= idle_next;
     end
   end
 
