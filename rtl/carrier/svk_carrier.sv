@@ -69,6 +69,8 @@ module svk_carrier
   svk_carrier_config_t [NUM_CARRIERS-1:0] config_q;
   logic                                   symbol_valid;
   logic                                   symbol_ready;
+  svk_carrier_input_t                     input_entry;
+  svk_carrier_input_t                     symbol_entry;
   svk_interp_item_t                       symbol_item;
   logic                [ INPUT_SLOTS-1:0] input_slot_valid;
   svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
@@ -82,25 +84,41 @@ module svk_carrier
       .rst_n               (rst_n),
       .timing_carrier_valid(timing_carrier_valid),
       .timing_carrier_ready(timing_carrier_ready),
-      .timing_carrier_item (timing_carrier_item),
+      .input_entry         (input_entry),
       .symbol_valid        (symbol_valid),
       .symbol_ready        (symbol_ready),
-      .symbol_item         (symbol_item),
+      .symbol_entry        (symbol_entry),
       .slot_valid          (input_slot_valid),
       .slot_tag            (input_slot_tag)
   );
 
+  assign symbol_item = symbol_entry.symbol;
+
   // ==========================================================================
   // Preloads
   // ==========================================================================
+  // A preload goes to the first current symbol accepted after it, so it is
+  // taken into the input buffer with that symbol rather than at issue.
   logic   [NUM_CARRIERS-1:0]                  preload_pending_q;
   logic   [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] preload_frequency_q;
   logic   [NUM_CARRIERS-1:0]                  busy_q;
   logic                                       preload_ok;
   index_t                                     preload_carrier;
+  index_t                                     accept_carrier;
+  logic                                       accept_current;
 
   assign preload_carrier = carrier_index(acq_carrier_item.tag.carrier);
-  assign preload_ok      = acq_carrier_valid && !stale(acq_carrier_item.tag, regs_state);
+  assign preload_ok = acq_carrier_valid && !stale(acq_carrier_item.tag, regs_state);
+  assign accept_carrier = carrier_index(timing_carrier_item.tag.carrier);
+  assign accept_current = timing_carrier_valid && timing_carrier_ready && !stale(
+      timing_carrier_item.tag, regs_state
+  );
+
+  always_comb begin
+    input_entry.symbol    = timing_carrier_item;
+    input_entry.preload   = preload_pending_q[accept_carrier];
+    input_entry.frequency = preload_frequency_q[accept_carrier];
+  end
 
   // ==========================================================================
   // C0: issue
@@ -134,8 +152,10 @@ module svk_carrier
         busy_q[carrier_index(control[6].tag.carrier)] <= 1'b0;
       end
       if (issue_c0) begin
-        busy_q[carrier_c0]            <= 1'b1;
-        preload_pending_q[carrier_c0] <= 1'b0;
+        busy_q[carrier_c0] <= 1'b1;
+      end
+      if (accept_current) begin
+        preload_pending_q[accept_carrier] <= 1'b0;
       end
       if (preload_ok) begin
         preload_pending_q[preload_carrier] <= 1'b1;
@@ -174,7 +194,7 @@ module svk_carrier
     end else begin
       control[1].valid   <= issue_c0;
       control[1].tag     <= symbol_item.tag;
-      control[1].preload <= preload_pending_q[carrier_c0];
+      control[1].preload <= symbol_entry.preload;
       for (int stage = 2; stage <= STAGES; stage++) begin
         control[stage] <= control[stage-1];
       end
@@ -182,7 +202,7 @@ module svk_carrier
   end
 
   always_ff @(posedge clk) begin
-    preload_frequency_c1 <= preload_frequency_q[carrier_c0];
+    preload_frequency_c1 <= symbol_entry.frequency;
     mid_c1               <= symbol_item.mid;
     on_time_c1           <= symbol_item.on_time;
   end

@@ -4,31 +4,32 @@
 
 module svk_carrier_input
   import svk_pkg::*;
+  import svk_carrier_pkg::*;
 #(
     localparam int unsigned SLOTS = 2
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         timing_carrier_valid,
-    output logic                         timing_carrier_ready,
-    input  svk_interp_item_t             timing_carrier_item,
-    output logic                         symbol_valid,
-    input  logic                         symbol_ready,
-    output svk_interp_item_t             symbol_item,
-    output logic             [SLOTS-1:0] slot_valid,
-    output svk_tag_t         [SLOTS-1:0] slot_tag
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           timing_carrier_valid,
+    output logic                           timing_carrier_ready,
+    input  svk_carrier_input_t             input_entry,
+    output logic                           symbol_valid,
+    input  logic                           symbol_ready,
+    output svk_carrier_input_t             symbol_entry,
+    output logic               [SLOTS-1:0] slot_valid,
+    output svk_tag_t           [SLOTS-1:0] slot_tag
 );
 
-  logic             [SLOTS-1:0] valid_q;
-  svk_interp_item_t [SLOTS-1:0] item_q;
-  logic                         push;
-  logic                         pop;
+  logic               [SLOTS-1:0] valid_q;
+  svk_carrier_input_t [SLOTS-1:0] item_q;
+  logic                           push;
+  logic                           pop;
 
   // Handshakes
   assign timing_carrier_ready = !valid_q[1];
   assign push                 = timing_carrier_valid && timing_carrier_ready;
   assign symbol_valid         = valid_q[0];
-  assign symbol_item          = item_q[0];
+  assign symbol_entry         = item_q[0];
   assign pop                  = symbol_valid && symbol_ready;
 
   // Slot 0 is the head, slot 1 fills only behind it
@@ -43,10 +44,10 @@ module svk_carrier_input
 
   always_ff @(posedge clk) begin
     if (pop || !valid_q[0]) begin
-      item_q[0] <= valid_q[1] ? item_q[1] : timing_carrier_item;
+      item_q[0] <= valid_q[1] ? item_q[1] : input_entry;
     end
     if (push) begin
-      item_q[1] <= timing_carrier_item;
+      item_q[1] <= input_entry;
     end
   end
 
@@ -54,7 +55,7 @@ module svk_carrier_input
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_valid[slot] = valid_q[slot];
-      slot_tag[slot]   = item_q[slot].tag;
+      slot_tag[slot]   = item_q[slot].symbol.tag;
     end
   end
 

@@ -18,6 +18,13 @@ package svk_carrier_pkg;
   typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
   typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
 
+  // Input buffer entry, with the preload decided at acceptance
+  typedef struct packed {
+    svk_interp_item_t       symbol;
+    logic                   preload;
+    logic [PHASE_WIDTH-1:0] frequency;
+  } svk_carrier_input_t;
+
   // --------------------------------------------------------------------------
   // Per-carrier contexts
   // --------------------------------------------------------------------------
