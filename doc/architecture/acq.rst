@@ -24,6 +24,12 @@ the same clock and resets the control state of the collection and the pass.
 Data-path registers keep their contents, and the next job overwrites them
 before it reads them.
 
+``acq_regs_idle[c]`` is registered, so it is low in the clock after an abort
+of a job of carrier c and not in the abort clock itself. The registers ignore
+it in the restart clock and the one after (interface specification, register
+chapter, section 10), and the flop keeps ``regs_state`` off a path to an
+output.
+
 2. Collection
 ~~~~~~~~~~~~~
 

@@ -20,6 +20,8 @@ lists them.
      - Contents
    * - svk_carrier
      - Issue, preloads, AGC and derotation datapath, decisions, loop update, output queue, idle
+   * - svk_carrier_input
+     - Two-entry input buffer with a registered ready
    * - svk_context_store (shared)
      - Front and back contexts, one instance each
    * - svk_carrier_estimator
@@ -34,7 +36,13 @@ lists them.
 1. Pipeline
 ~~~~~~~~~~~
 
-The table lists the stages.
+Symbols enter through svk_carrier_input, a two-entry buffer whose
+``timing_carrier_ready`` is high exactly when its second entry is empty, so
+the ready comes from a flop and C0 issues from the buffer head. A pending
+preload of the carrier and its frequency are taken into the buffer with the
+first current symbol accepted after the preload, and the carrier's pending bit
+is cleared at that acceptance. A preload therefore goes to the same symbol as
+when it was captured at issue. The table lists the stages.
 
 .. list-table:: Symbol pipeline
    :header-rows: 1
@@ -42,7 +50,7 @@ The table lists the stages.
    * - Stage
      - Work
    * - C0
-     - Issue (carrier not busy, output credit); front context RAM read; capture a pending preload
+     - Issue from the input buffer head (carrier not busy, output credit); front context RAM read
    * - C1
      - Front context (phase, frequency, gain) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
    * - C2
@@ -85,7 +93,7 @@ must be carried through the pipeline.
      - C6
    * - Preload
      - 16 x 33 bits, flops
-     - C0
+     - symbol acceptance
      - preload arrival
    * - Soft scale
      - 16 x 21 bits, flops
@@ -145,5 +153,20 @@ meets a full queue. Per carrier, a 4-bit count holds the items of the carrier
 in the queue, and a second count takes its value at a restart of the carrier.
 Because the queue keeps order, the items counted at the restart are the first
 of that carrier to leave, and each of them decrements the second count.
-``carrier_regs_idle[c]`` is high when that count is zero and no stage or scale
-pipeline holds an item of carrier c with a stale epoch.
+``carrier_regs_idle[c]`` is high when that count is zero and neither the input
+buffer, the symbol accepted in the clock, a stage nor the scale pipeline holds
+an item of carrier c with a stale epoch. The result is registered, so the
+output shows the previous clock. The registers ignore it in the restart clock
+and the one after (interface specification, register chapter, section 10),
+and counting the accepted symbol keeps an item that crosses from timing
+recovery in view.
+
+5. Configuration copy
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit reads its configuration from a copy of ``regs_config`` that is one
+clock late. The configuration only changes in a restart clock, and a symbol
+of an enabled carrier can only follow the second restart of a start, which
+comes at least three clocks after the first. The copy therefore always holds
+the new set when a current symbol uses it, and ``regs_config`` no longer
+reaches the AGC update, the loop gain products or the decision logic.

@@ -17,6 +17,8 @@ idle report.
 
    * - Module
      - Contents
+   * - svk_timing_input
+     - Two-entry input buffer with a registered ready
    * - svk_timing_control
      - T0 controller recursion on per-carrier flops and the step queues
    * - svk_context_store (shared)
@@ -35,7 +37,12 @@ idle report.
 1. Pipeline
 ~~~~~~~~~~~
 
-The table lists the stages of the sample path.
+Samples enter through svk_timing_input, a two-entry buffer whose
+``engine_timing_ready`` is high exactly when its second entry is empty. The
+ready therefore comes from a flop, and the issue decision of T0 works on the
+buffer head. A sample that issues in the clock after it is accepted keeps one
+entry free, so an unheld stream passes with one clock of extra latency and no
+gap. The table lists the stages of the sample path.
 
 .. list-table:: Sample pipeline
    :header-rows: 1
@@ -80,7 +87,8 @@ For BPSK and QPSK the result of sample k is written at T0 + 14 clocks and
 needed at sample k + 7, which is 21 clocks later at the per-carrier limit of
 one sample per three clocks. For OQPSK the error returns from carrier
 recovery, whose pipeline sits in the loop. With carrier recovery accepting
-the item at once, the step is ready 18 clocks after T0, still inside the 21.
+the item into its input buffer at once, the step is ready 19 clocks after T0,
+still inside the 21.
 A carrier that is back-pressured downstream holds its samples until the error
 returns, and this is the only way that back-pressure reaches the engine.
 
@@ -127,9 +135,20 @@ is also what a carrier reads before its first write.
 
 Every write-back (window, history, integrator, queue fill, output push) checks
 the item's epoch against ``regs_state``, so an item issued before a restart
-leaves no trace in the new context. ``timing_regs_idle[c]`` scans every
-pipeline stage for an item of carrier c with a stale epoch, and takes the
-output queue from its stale count (section 5).
+leaves no trace in the new context. ``timing_regs_idle[c]`` scans the input
+buffer, the sample accepted in the clock and every pipeline stage for an item
+of carrier c with a stale epoch, and takes the output queue from its stale
+count (section 5). The result is registered, so the output shows the previous
+clock. The registers ignore it in the restart clock and the one after
+(interface specification, register chapter, section 10), and counting the
+accepted sample keeps an item that crosses from the engine in view.
+
+The unit reads its configuration from a copy of ``regs_config`` that is one
+clock late. The configuration only changes in a restart clock, and an item of
+an enabled carrier can only follow the second restart of a start, which comes
+at least three clocks after the first. The copy therefore always holds the
+new set when a current item uses it, and ``regs_config`` no longer reaches
+the T0 recursion or the loop-filter products.
 
 5. Output queue
 ~~~~~~~~~~~~~~~
@@ -173,11 +192,12 @@ on one build with the bound checkers.
 
 The testbench also checks that ``timing_regs_idle`` is high for every
 carrier that has not restarted since the last reset, and high for all at the
-end. The bound checkers assert the handshakes, that a push never meets a full
-queue, that every loop-filter result finds its reserved queue entry, that the
-step queue never holds more than seven entries, and that an item of an
-earlier epoch at the head of the output queue keeps ``timing_regs_idle`` of
-its carrier low.
+end. The bound checkers assert the handshakes, that the input buffer fills
+from its head and is ready exactly when its second entry is free, that a push
+never meets a full queue, that every loop-filter result finds its reserved
+queue entry, that the step queue never holds more than seven entries, and
+that an item of an earlier epoch at the head of the output queue keeps
+``timing_regs_idle`` of its carrier low from the clock after a restart.
 
 7. Known limits
 ~~~~~~~~~~~~~~~

@@ -53,7 +53,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - A job is in progress, and its carrier
    * - ``acq_regs_idle[c]``
      - out
-     - No job of carrier c with a stale epoch is held
+     - No job of carrier c with a stale epoch was held in the previous clock
 
 2. Configuration
 ~~~~~~~~~~~~~~~~
@@ -117,8 +117,9 @@ which the carrier's ``regs_state`` shows a different epoch or enable low.
 ``acq_regs_busy`` is low in the following clock and the next job can start
 there. No result is produced for a dropped job. A restart of the carrier in
 service therefore ends the job and, with the carrier enabled, sets its pending
-bit again. ``acq_regs_idle[c]`` is low only in that one clock, in which the
-engine still holds a job of c with a stale epoch. A reset drops the job and
+bit again. ``acq_regs_idle[c]`` is registered and is low only in the clock
+after that one, which reports that the engine held a job of c with a stale
+epoch. A reset drops the job and
 every pending bit.
 
 4. Items used

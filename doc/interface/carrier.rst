@@ -71,7 +71,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - Noise estimate of the last complete window, 16 bits
    * - ``carrier_regs_idle[c]``
      - out
-     - No item of carrier c with a stale epoch is held
+     - No item of carrier c with a stale epoch was held or accepted in the previous clock
 
 2. Configuration
 ~~~~~~~~~~~~~~~~
@@ -344,7 +344,10 @@ Both streams are valid/ready. An item of a carrier is held while the previous
 item of the same carrier is still being processed (six clocks) or while the
 output buffer cannot take every item under way. Items of one carrier spaced
 six or more clocks apart are never held when the output is ready. An item
-with a stale epoch, or of a disabled carrier, is accepted and discarded.
+with a stale epoch, or of a disabled carrier, is accepted and discarded. The
+unit takes items into a two-entry input buffer, so ``timing_carrier_ready``
+comes from a flop and never depends on the offered item. A held item waits in
+the buffer, and the ready falls once a second item has been taken behind it.
 
 A preload applies to the first item of its carrier accepted after the clock in
 which it arrives. An item accepted in the same clock as the preload does not

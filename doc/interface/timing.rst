@@ -53,7 +53,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - One item per symbol: tag, mid interpolant, on-time interpolant
    * - ``timing_regs_idle[c]``
      - out
-     - No item of carrier c with a stale epoch is held
+     - No item of carrier c with a stale epoch was held or accepted in the previous clock
 
 2. Configuration
 ~~~~~~~~~~~~~~~~
@@ -178,7 +178,10 @@ returned) is held with ``engine_timing_ready`` low. The unit also holds
 samples while its output queue cannot take every item already under way.
 Samples of one carrier spaced three or more clocks apart are never held for a
 BPSK or QPSK carrier when the output is ready. Holding a sample holds the
-whole input stream, since it is shared by all carriers.
+whole input stream, since it is shared by all carriers. The unit takes samples
+into a two-entry input buffer, so ``engine_timing_ready`` comes from a flop
+and never depends on the offered sample. A held sample waits in the buffer,
+and the ready falls once a second sample has been taken behind it.
 
 A sample whose tag epoch differs from ``regs_state[c].epoch``, or whose carrier
 is disabled, is accepted and discarded. In the clock of ``regs_restart[c]``
