@@ -80,8 +80,9 @@ module tb_acq;
   // ==========================================================================
   // Output monitor
   // ==========================================================================
-  int unsigned stale_clocks[NUM_CARRIERS];
-  logic        busy_q;
+  int unsigned  stale_clocks[NUM_CARRIERS];
+  logic         busy_q;
+  svk_carrier_t carrier_q;
 
   task automatic error(input string text);
     errors++;
@@ -114,7 +115,8 @@ module tb_acq;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      busy_q <= acq_regs_busy;
+      busy_q    <= acq_regs_busy;
+      carrier_q <= acq_regs_carrier;
       if (acq_regs_busy && !busy_q) begin
         $fdisplay(results_file, "J %0d %0d", cycle, acq_regs_carrier);
       end
@@ -145,7 +147,8 @@ module tb_acq;
         end
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (!acq_regs_idle[c] && !(acq_regs_busy && acq_regs_carrier == c)) begin
+        // Idle is registered and reports the job of the previous clock
+        if (!acq_regs_idle[c] && !(busy_q && carrier_q == c)) begin
           error($sformatf("carrier %0d not idle without a job", c));
         end
         stale_clocks[c] <= acq_regs_idle[c] ? 0 : stale_clocks[c] + 1;

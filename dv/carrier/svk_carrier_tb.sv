@@ -247,7 +247,10 @@ module svk_carrier_tb #(
         continue;
       end
       if (v[0] == 4) begin
-        // Decoding flags change once every item of the carrier has passed C5
+        // Decoding flags change once every item of the carrier has passed C5. An
+        // accepted item can wait in the input buffer, so the count starts when
+        // the buffer is empty.
+        while (u_dut.input_slot_valid != '0) @(negedge clk);
         repeat (8) @(negedge clk);
         resolver_carrier_lock[v[1]] = v[2][0];
         framer_carrier_lock[v[1]]   = v[2][1];
