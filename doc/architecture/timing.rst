@@ -199,10 +199,13 @@ queue entry, that the step queue never holds more than seven entries, and
 that an item of an earlier epoch at the head of the output queue keeps
 ``timing_regs_idle`` of its carrier low from the clock after a restart.
 
-7. Known limits
-~~~~~~~~~~~~~~~
+7. Timing closure
+~~~~~~~~~~~~~~~~~
 
-``engine_timing_ready`` depends combinationally on the carrier of the offered
-item. The T0 path (carrier select, queue head compare, 25-bit subtract, strobe
-decode) is the longest in the unit and has not yet been timed at the slow
-corner.
+The unit is synthesized alone with every input arriving and every output
+required at 1,500 ps of the 3,000 ps period, so that it also meets the clock
+next to a unit that does the same. No path runs from an input to an output, because
+``engine_timing_ready`` comes from the input buffer and ``timing_regs_idle``
+from a flop. The T0 path (carrier select, queue head compare, 25-bit subtract,
+strobe decode) starts at the buffer head and the configuration copy, and
+``regs_state`` only enters it through the staleness test of the head.
