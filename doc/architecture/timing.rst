@@ -208,4 +208,6 @@ next to a unit that does the same. No path runs from an input to an output, beca
 ``engine_timing_ready`` comes from the input buffer and ``timing_regs_idle``
 from a flop. The T0 path (carrier select, queue head compare, 25-bit subtract,
 strobe decode) starts at the buffer head and the configuration copy, and
-``regs_state`` only enters it through the staleness test of the head.
+``regs_state`` only enters it through the staleness test of the head. With
+16 carriers at the slow corner, synthesis of the unit alone gives a worst setup
+slack of 641 ps on data pins and no failing endpoint.
