@@ -7,6 +7,7 @@ module svk_engine_matched_datapath
   import svk_engine_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SLOTS = MATCHED_SLOTS,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
     input logic                                  clk,
@@ -34,14 +35,17 @@ module svk_engine_matched_datapath
     output logic signed [MF_WIDTH-1:0] retire_q
 );
 
-  localparam int unsigned PAIRS = MATCHED_SLOTS - 1;
-  localparam int unsigned TREE_LEVELS = $clog2(MATCHED_SLOTS);
+  localparam int unsigned PAIRS = SLOTS - 1;
+  localparam int unsigned TREE_LEVELS = $clog2(SLOTS);
   localparam int unsigned CENTRE = PAIRS;
+  localparam int unsigned WINDOW = 2 * SLOTS - 1;
+  localparam int unsigned STORED = WINDOW - 1;
+  localparam int unsigned WINDOW_BITS = STORED * SAMPLE_BITS;
 
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_value_t;
   typedef logic signed [PRESUM_WIDTH-1:0] presum_t;
-  typedef logic signed [COEF_WIDTH-1:0] coef_t;
   typedef logic signed [GAIN_PRODUCT_WIDTH-1:0] gain_product_t;
+  typedef logic signed [PRESUM_WIDTH+COEF_WIDTH-1:0] tap_product_t;
 
   typedef struct packed {
     logic     norm;
@@ -105,13 +109,13 @@ module svk_engine_matched_datapath
   // ==========================================================================
   // Memories
   // ==========================================================================
-  logic [ MATCHED_BITS-1:0]                 window_read_data;
-  logic [ MATCHED_BITS-1:0]                 window_write_data;
-  logic [MATCHED_SLOTS-1:0][COEF_WIDTH-1:0] coef_read_data;
+  logic [WINDOW_BITS-1:0]                 window_read_data;
+  logic [WINDOW_BITS-1:0]                 window_write_data;
+  logic [      SLOTS-1:0][COEF_WIDTH-1:0] coef_read_data;
 
   svk_ram_1r1w #(
       .DEPTH (NUM_CARRIERS),
-      .WIDTH (MATCHED_BITS),
+      .WIDTH (WINDOW_BITS),
       .BYPASS(1'b1)
   ) u_window_ram (
       .clk          (clk),
@@ -123,7 +127,7 @@ module svk_engine_matched_datapath
       .read_data    (window_read_data)
   );
 
-  for (genvar slot = 0; slot < MATCHED_SLOTS; slot++) begin : g_coef
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_coef
     svk_ram_1r1w #(
         .DEPTH (NUM_CARRIERS),
         .WIDTH (COEF_WIDTH),
@@ -142,11 +146,11 @@ module svk_engine_matched_datapath
   // ==========================================================================
   // Window update and pre-add
   // ==========================================================================
-  svk_sample_t [MATCHED_STORED-1:0] stored;
-  svk_sample_t [MATCHED_WINDOW-1:0] window;
-  logic                             p1_current;
-  presum_t     [ MATCHED_SLOTS-1:0] presum_i;
-  presum_t     [ MATCHED_SLOTS-1:0] presum_q;
+  svk_sample_t [STORED-1:0] stored;
+  svk_sample_t [WINDOW-1:0] window;
+  logic                     p1_current;
+  presum_t     [ SLOTS-1:0] presum_i;
+  presum_t     [ SLOTS-1:0] presum_q;
 
   assign p1_current = regs_state[carrier_index(
       p1_tag.tag.carrier
@@ -158,7 +162,7 @@ module svk_engine_matched_datapath
   // An invalid word reads as an all-zero window
   assign stored = p1_window_valid ? window_read_data : '0;
   assign window = {p1_sample, stored};
-  assign window_write_data = window[MATCHED_WINDOW-1:1];
+  assign window_write_data = window[WINDOW-1:1];
 
   always_comb begin
     for (int unsigned slot = 0; slot < PAIRS; slot++) begin
@@ -166,8 +170,8 @@ module svk_engine_matched_datapath
         presum_i[slot] = coef_read_data[slot][COEF_WIDTH-1] ? presum_t'(-2) : presum_t'(2);
         presum_q[slot] = presum_i[slot];
       end else begin
-        presum_i[slot] = presum_t'(window[slot].i) + presum_t'(window[MATCHED_WINDOW-1-slot].i);
-        presum_q[slot] = presum_t'(window[slot].q) + presum_t'(window[MATCHED_WINDOW-1-slot].q);
+        presum_i[slot] = presum_t'(window[slot].i) + presum_t'(window[WINDOW-1-slot].i);
+        presum_q[slot] = presum_t'(window[slot].q) + presum_t'(window[WINDOW-1-slot].q);
       end
     end
     if (p1_tag.norm) begin
@@ -182,18 +186,20 @@ module svk_engine_matched_datapath
   // ==========================================================================
   // Multiply and sum
   // ==========================================================================
-  logic                                             p2_valid;
-  matched_tag_t                                     p2_tag;
-  presum_t      [MATCHED_SLOTS-1:0]                 p2_presum_i;
-  presum_t      [MATCHED_SLOTS-1:0]                 p2_presum_q;
-  logic         [MATCHED_SLOTS-1:0][COEF_WIDTH-1:0] p2_coef;
+  logic                                         p2_valid;
+  matched_tag_t                                 p2_tag;
+  presum_t      [    SLOTS-1:0]                 p2_presum_i;
+  presum_t      [    SLOTS-1:0]                 p2_presum_q;
+  logic         [    SLOTS-1:0][COEF_WIDTH-1:0] p2_coef;
 
-  logic         [    TREE_LEVELS:0]                 tag_valid;
-  matched_tag_t [    TREE_LEVELS:0]                 tag_data;
-  logic         [MATCHED_SLOTS-1:0][ ACC_WIDTH-1:0] p3_terms_i;
-  logic         [MATCHED_SLOTS-1:0][ ACC_WIDTH-1:0] p3_terms_q;
-  logic         [    ACC_WIDTH-1:0]                 sum_i;
-  logic         [    ACC_WIDTH-1:0]                 sum_q;
+  logic         [TREE_LEVELS:0]                 tag_valid;
+  matched_tag_t [TREE_LEVELS:0]                 tag_data;
+  tap_product_t [    SLOTS-1:0]                 product_i;
+  tap_product_t [    SLOTS-1:0]                 product_q;
+  logic         [    SLOTS-1:0][ ACC_WIDTH-1:0] p3_terms_i;
+  logic         [    SLOTS-1:0][ ACC_WIDTH-1:0] p3_terms_q;
+  logic         [ACC_WIDTH-1:0]                 sum_i;
+  logic         [ACC_WIDTH-1:0]                 sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,12 +220,32 @@ module svk_engine_matched_datapath
     end
   end
 
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tap
+    svk_engine_multiplier #(
+        .MULTIPLICAND_WIDTH(PRESUM_WIDTH),
+        .MULTIPLIER_WIDTH  (COEF_WIDTH)
+    ) u_multiplier_i (
+        .multiplicand(p2_presum_i[slot]),
+        .multiplier  (p2_coef[slot]),
+        .product     (product_i[slot])
+    );
+
+    svk_engine_multiplier #(
+        .MULTIPLICAND_WIDTH(PRESUM_WIDTH),
+        .MULTIPLIER_WIDTH  (COEF_WIDTH)
+    ) u_multiplier_q (
+        .multiplicand(p2_presum_q[slot]),
+        .multiplier  (p2_coef[slot]),
+        .product     (product_q[slot])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       tag_data[0] <= p2_tag;
-      for (int unsigned slot = 0; slot < MATCHED_SLOTS; slot++) begin
-        p3_terms_i[slot] <= ACC_WIDTH'(p2_presum_i[slot] * coef_t'(p2_coef[slot]));
-        p3_terms_q[slot] <= ACC_WIDTH'(p2_presum_q[slot] * coef_t'(p2_coef[slot]));
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        p3_terms_i[slot] <= ACC_WIDTH'(product_i[slot]);
+        p3_terms_q[slot] <= ACC_WIDTH'(product_q[slot]);
       end
     end
   end
@@ -233,7 +259,7 @@ module svk_engine_matched_datapath
   end
 
   svk_engine_adder_tree #(
-      .TERMS(MATCHED_SLOTS),
+      .TERMS(SLOTS),
       .WIDTH(ACC_WIDTH)
   ) u_tree_i (
       .clk         (clk),
@@ -243,7 +269,7 @@ module svk_engine_matched_datapath
   );
 
   svk_engine_adder_tree #(
-      .TERMS(MATCHED_SLOTS),
+      .TERMS(SLOTS),
       .WIDTH(ACC_WIDTH)
   ) u_tree_q (
       .clk         (clk),
@@ -293,11 +319,32 @@ module svk_engine_matched_datapath
   end
 
   // Output gain mantissa
+  gain_product_t gain_product_i;
+  gain_product_t gain_product_q;
+
+  svk_engine_multiplier #(
+      .MULTIPLICAND_WIDTH(SAMPLE_WIDTH),
+      .MULTIPLIER_WIDTH  (COEF_WIDTH)
+  ) u_gain_i (
+      .multiplicand(g1_i),
+      .multiplier  (g1_gain.mantissa),
+      .product     (gain_product_i)
+  );
+
+  svk_engine_multiplier #(
+      .MULTIPLICAND_WIDTH(SAMPLE_WIDTH),
+      .MULTIPLIER_WIDTH  (COEF_WIDTH)
+  ) u_gain_q (
+      .multiplicand(g1_q),
+      .multiplier  (g1_gain.mantissa),
+      .product     (gain_product_q)
+  );
+
   always_ff @(posedge clk) begin
     if (g1_valid) begin
       g2_tag       <= g1_tag;
-      g2_product_i <= g1_i * coef_t'(g1_gain.mantissa);
-      g2_product_q <= g1_q * coef_t'(g1_gain.mantissa);
+      g2_product_i <= gain_product_i;
+      g2_product_q <= gain_product_q;
       g2_exponent  <= g1_gain.exponent;
     end
   end

@@ -18,14 +18,11 @@ package svk_engine_pkg;
 
   localparam int unsigned PREFILTER_WINDOW = 27;
   localparam int unsigned PREFILTER_STORED = 25;
-  localparam int unsigned MATCHED_WINDOW = 65;
-  localparam int unsigned MATCHED_STORED = 64;
   localparam int unsigned HALFBAND_CENTRE = 13;
   localparam int unsigned COMPENSATOR_FIRST = 14;
 
   localparam int unsigned SAMPLE_BITS = 2 * SAMPLE_WIDTH;
   localparam int unsigned PREFILTER_BITS = PREFILTER_STORED * SAMPLE_BITS;
-  localparam int unsigned MATCHED_BITS = MATCHED_STORED * SAMPLE_BITS;
 
   // --------------------------------------------------------------------------
   // Arithmetic

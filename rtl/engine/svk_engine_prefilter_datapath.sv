@@ -38,7 +38,7 @@ module svk_engine_prefilter_datapath
 
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_value_t;
   typedef logic signed [PRESUM_WIDTH-1:0] presum_t;
-  typedef logic signed [COEF_WIDTH-1:0] coef_t;
+  typedef logic signed [PRESUM_WIDTH+COEF_WIDTH-1:0] tap_product_t;
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
 
   function automatic logic [WORD_BITS-1:0] word_address(input svk_carrier_t carrier,
@@ -262,12 +262,35 @@ module svk_engine_prefilter_datapath
   end
 
   // Multiply
+  tap_product_t [PREFILTER_SLOTS-1:0] product_i;
+  tap_product_t [PREFILTER_SLOTS-1:0] product_q;
+
+  for (genvar slot = 0; slot < PREFILTER_SLOTS; slot++) begin : g_tap
+    svk_engine_multiplier #(
+        .MULTIPLICAND_WIDTH(PRESUM_WIDTH),
+        .MULTIPLIER_WIDTH  (COEF_WIDTH)
+    ) u_multiplier_i (
+        .multiplicand(p2_presum_i[slot]),
+        .multiplier  (p2_coef[slot]),
+        .product     (product_i[slot])
+    );
+
+    svk_engine_multiplier #(
+        .MULTIPLICAND_WIDTH(PRESUM_WIDTH),
+        .MULTIPLIER_WIDTH  (COEF_WIDTH)
+    ) u_multiplier_q (
+        .multiplicand(p2_presum_q[slot]),
+        .multiplier  (p2_coef[slot]),
+        .product     (product_q[slot])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       tag_job[0] <= p2_job;
       for (int unsigned slot = 0; slot < PREFILTER_SLOTS; slot++) begin
-        p3_terms_i[slot] <= ACC_WIDTH'(p2_presum_i[slot] * coef_t'(p2_coef[slot]));
-        p3_terms_q[slot] <= ACC_WIDTH'(p2_presum_q[slot] * coef_t'(p2_coef[slot]));
+        p3_terms_i[slot] <= ACC_WIDTH'(product_i[slot]);
+        p3_terms_q[slot] <= ACC_WIDTH'(product_q[slot]);
       end
       p3_terms_i[TERMS-1] <= ACC_WIDTH'(acc_t'(p2_centre_i) <<< CENTRE_SHIFT);
       p3_terms_q[TERMS-1] <= ACC_WIDTH'(acc_t'(p2_centre_q) <<< CENTRE_SHIFT);

@@ -1,5 +1,6 @@
 rtl/engine/svk_engine_pkg.sv
 rtl/engine/svk_engine_adder_tree.sv
+rtl/engine/svk_engine_multiplier.sv
 rtl/engine/svk_engine_input.sv
 rtl/engine/svk_engine_prefilter_datapath.sv
 rtl/engine/svk_engine_prefilter_lane.sv
