@@ -48,65 +48,73 @@ module svk_engine_multiplier
   // Rows are sign-extended to the product width and summed modulo
   // 2^PRODUCT_WIDTH, which still holds every product exactly.
   logic [2*DIGITS:0] digit_bits;
+  logic [DIGITS-1:0] negate;
   row_t              single;
   row_t              double;
+  row_t              correction;
   row_t [  ROWS-1:0] rows;
 
   assign digit_bits = {(2 * DIGITS)'(multiplier), 1'b0};
   assign single     = PRODUCT_WIDTH'(multiplicand);
   assign double     = single << 1;
 
+  for (genvar digit = 0; digit < DIGITS; digit++) begin : g_digit
+    logic low;
+    logic middle;
+    logic high;
+    row_t partial;
+
+    assign low = digit_bits[2*digit];
+    assign middle = digit_bits[2*digit+1];
+    assign high = digit_bits[2*digit+2];
+    assign partial = (middle != low) ? single : ((high != middle) ? double : '0);
+    assign rows[digit] = (high ? ~partial : partial) << (2 * digit);
+    assign negate[digit] = high;
+  end
+
   // The last row holds the +1 of every negated partial product
   always_comb begin
-    rows[ROWS-1] = '0;
+    correction = '0;
     for (int unsigned digit = 0; digit < DIGITS; digit++) begin
-      logic low;
-      logic middle;
-      logic high;
-      row_t partial;
-      low    = digit_bits[2*digit];
-      middle = digit_bits[2*digit+1];
-      high   = digit_bits[2*digit+2];
-      if (middle != low) begin
-        partial = single;
-      end else if (high != middle) begin
-        partial = double;
-      end else begin
-        partial = '0;
-      end
-      rows[digit] = (high ? ~partial : partial) << (2 * digit);
-      rows[ROWS-1][2*digit] = high;
+      correction[2*digit] = negate[digit];
     end
   end
+
+  assign rows[ROWS-1] = correction;
 
   // ==========================================================================
   // 3:2 compressor rows and final add
   // ==========================================================================
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int unsigned INPUTS = level_rows(level);
-    row_t [INPUTS-1:0] operand;
+  row_t [LEVELS:0][ROWS-1:0] tree;
 
-    if (level == 0) begin : g_first
-      assign operand = rows;
-    end else begin : g_next
-      localparam int unsigned GROUPS = level_rows(level - 1) / 3;
-      localparam int unsigned PASSED = level_rows(level - 1) % 3;
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        row_t first;
-        row_t second;
-        row_t third;
-        assign first = g_level[level-1].operand[3*group];
-        assign second = g_level[level-1].operand[3*group+1];
-        assign third = g_level[level-1].operand[3*group+2];
-        assign operand[2*group] = first ^ second ^ third;
-        assign operand[2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
-      end
-      for (genvar index = 0; index < PASSED; index++) begin : g_pass
-        assign operand[2*GROUPS+index] = g_level[level-1].operand[3*GROUPS+index];
-      end
+  assign tree[0] = rows;
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned GROUPS = level_rows(level - 1) / 3;
+    localparam int unsigned PASSED = level_rows(level - 1) % 3;
+    localparam int unsigned OUTPUTS = level_rows(level);
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      row_t first;
+      row_t second;
+      row_t third;
+
+      assign first = tree[level-1][3*group];
+      assign second = tree[level-1][3*group+1];
+      assign third = tree[level-1][3*group+2];
+      assign tree[level][2*group] = first ^ second ^ third;
+      assign tree[level][2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
+    end
+
+    for (genvar index = 0; index < PASSED; index++) begin : g_pass
+      assign tree[level][2*GROUPS+index] = tree[level-1][3*GROUPS+index];
+    end
+
+    for (genvar index = OUTPUTS; index < ROWS; index++) begin : g_unused
+      assign tree[level][index] = '0;
     end
   end
 
-  assign product = g_level[LEVELS].operand[0] + g_level[LEVELS].operand[1];
+  assign product = tree[LEVELS][0] + tree[LEVELS][1];
 
 endmodule
