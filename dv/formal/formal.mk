@@ -11,7 +11,10 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   viterbi_compare:viterbi_compare: \
                   viterbi_spread:viterbi_spread: \
                   engine_prefilter:engine_accumulator:prefilter \
-                  engine_matched:engine_accumulator:matched
+                  engine_matched:engine_accumulator:matched \
+                  engine_datapath:engine_datapath:datapath \
+                  $(foreach task,pair_pp pair_pn pair_np pair_nn centre_pp centre_pn centre_np centre_nn,\
+                    engine_multiplier_$(task):engine_datapath:$(task))
 
 FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
 
