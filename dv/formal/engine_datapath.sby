@@ -17,10 +17,14 @@ centre_pn centre
 centre_np centre
 centre_nn centre
 
+# The multiplier harness holds no state, so one step checks every operand
+# pair, and a single solver run replaces the base case and induction pair.
 [options]
-mode prove
+datapath: mode prove
 datapath: depth 6
+pair: mode bmc
 pair: depth 1
+centre: mode bmc
 centre: depth 1
 
 [engines]
