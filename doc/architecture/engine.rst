@@ -31,12 +31,22 @@ The table lists the modules of rtl/engine.
      - Lane arbiter, output credits, output queue, stale drop
    * - svk_engine_matched_datapath
      - Window and coefficient RAMs, 66 multipliers, trees, 2 gain multipliers
+   * - svk_engine_multiplier
+     - One signed product, instanced for every tap and gain multiplier
    * - svk_engine_adder_tree
      - Pipelined adder tree, one level per clock
    * - svk_engine_norm
      - Pending bits and the measurement sequencer
    * - svk_engine_idle
      - Per-carrier counts of held and stale items
+
+Every multiplier is a separate svk_engine_multiplier instance between two
+pipeline registers, and every adder tree is a separate svk_engine_adder_tree.
+Hierarchical synthesis keeps these modules apart, so ABC maps one multiplier
+or tree at a time. ABC does not finish in reasonable time on the matched-filter
+datapath mapped as one netlist. The multiplier recodes the coefficient into
+nine radix-4 Booth digits. Their partial products and a row of negation
+carries pass through five levels of 3:2 compressors into one 37-bit adder.
 
 2. Prefilter lane
 ~~~~~~~~~~~~~~~~~
@@ -264,5 +274,65 @@ below.
      - none
 
 All runs start from random flop and RAM contents, with the bound checkers
-active. The design has not been synthesized, so the timing of the scheduler
-and of the window read-modify-write stage at 333 MHz is not measured.
+active. In the matched-filter datapath, the checker compares the adder-tree
+output of every carrier job whose coefficient norm is below the limit with the
+exact sum of its window and coefficients. It also compares the result of every
+norm job with the exact norm and its over-limit flag.
+
+The proofs in the table below run with ``make formal``. A proof by k-induction
+holds in every reachable state.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - Proof
+     - Design under proof
+     - Assumptions
+     - Method
+   * - engine_prefilter, engine_matched
+     - svk_engine_adder_tree with 8 and 9 terms
+     - Every term within its share of the norm limit
+     - k-induction
+   * - engine_datapath
+     - svk_engine_matched_datapath with 2 carriers and 3 slots (5 taps),
+       including its RAMs, pre-adders and multipliers
+     - Coefficient norm of every carrier job below 2^19, product bound of
+       every multiplier
+     - k-induction, depth 6
+   * - engine_multiplier_pair_*, engine_multiplier_centre_*
+     - svk_engine_multiplier, 19 x 18 bits
+     - Multiplicand within 2^18 (pair) or 2^17 (centre), one task per sign
+       combination of the operands
+     - One step of a harness without state, which covers every operand pair
+
+The datapath proof shows that the accumulator of every carrier job equals the
+exact sum of its products, and that every pre-adder is exact. The product bound
+it assumes, |product| <= |coefficient| x 2^18 for a pair and x 2^17 for a centre
+sample, is what the multiplier proofs establish. A filter of 5 taps can exceed
+the norm limit (5 x 2^17 > 2^19), so the assumption is needed. Without it a
+bounded run finds an accumulator wrap 9 clocks after reset.
+
+9. Synthesis
+~~~~~~~~~~~~
+
+The table below gives the synthesis results at the slow corner with the ABC
+speed script. A unit synthesized alone sees its inputs arrive and its outputs
+required at 1,500 ps, so the path of a combinational unit is its negative slack.
+
+.. list-table:: Synthesis results
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area (um^2)
+     - Worst path
+   * - svk_engine_multiplier, 19 x 18 bits
+     - 2,166
+     - 251.0
+     - 1,178 ps from input to output
+
+In the engine the multiplier is the only logic between the pre-add and product
+registers, so this path leaves about 1.8 ns of the 3 ns clock for register
+overhead. ABC needs up to 20 s of CPU time for each of the 96 multipliers. The
+synthesis of svk_filter_engine as a whole has not yet completed, so its area
+and worst slack are not given here.
