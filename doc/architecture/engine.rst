@@ -330,9 +330,15 @@ required at 1,500 ps, so the path of a combinational unit is its negative slack.
      - 2,166
      - 251.0
      - 1,178 ps from input to output
+   * - svk_filter_engine, 16 carriers, 91 fakeregfile_32x46 macros
+     - 515,901
+     - 75,274.7
+     - Worst slack -1,446 ps
 
 In the engine the multiplier is the only logic between the pre-add and product
 registers, so this path leaves about 1.8 ns of the 3 ns clock for register
-overhead. ABC needs up to 20 s of CPU time for each of the 96 multipliers. The
-synthesis of svk_filter_engine as a whole has not yet completed, so its area
-and worst slack are not given here.
+overhead. ABC needs up to 20 s of CPU time for each of the 96 multipliers, and
+the engine synthesis took 44 minutes of CPU time. Its worst path starts at
+``regs_state``, passes the matched-filter arbiter and drives the issue enable,
+which fans out unbuffered to the 2,304 bypass flops of the window RAM wrapper.
+The engine therefore misses timing by 1,446 ps before any buffering.
