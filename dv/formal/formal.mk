@@ -15,26 +15,8 @@ FORMAL_PROOFS  := deinterleave:deinterleave: \
                   framer_separation:framer_separation: \
                   engine_prefilter:engine_accumulator:prefilter \
                   engine_matched:engine_accumulator:matched \
-# formal.mk : SymbiYosys proofs on wrappers of the real units
-# ============================================================================
-
-SBY            ?= sby
-FORMAL_TIMEOUT ?= 900
-
-# name, sby file and task
-FORMAL_PROOFS  := deinterleave:deinterleave: \
-                  output:output: \
-                  viterbi_compare:viterbi_compare: \
-                  viterbi_spread:viterbi_spread: \
-                  viterbi_separation:viterbi_separation: \
-                  rs_syndromes:rs_syndromes: \
-                  framer_separation:framer_separation: \
-                  engine_prefilter:engine_accumulator:prefilter \
-                  engine_matched:engine_accumulator:matched \
-<<<<<<< HEAD
                   context_store:context_store:latency1 \
-                  context_store_latency2:context_store:latency2
-=======
+                  context_store_latency2:context_store:latency2 \
                   engine_datapath:engine_datapath:datapath \
                   $(foreach task,pair_pp pair_pn pair_np pair_nn centre_pp centre_pn centre_np centre_nn,\
                     engine_multiplier_$(task):engine_datapath:$(task))
