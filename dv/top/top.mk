@@ -19,15 +19,20 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_slip_random top_slip_random_oqpsk top_determinism top_acq_single \
                  top_lock_fsm
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
+# Long cases, outside make test so that CI fits two cores; make test-extended
+# runs them side by side with the known-failure list
+TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_oqpsk \
+                 top_rolloff_020 top_determinism
+TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
 top_corner_1_12_3_CONFIG  := 1_12_3
 top_corner_2_16_5_CONFIG  := 2_16_5
 top_corner_5_12_5_CONFIG  := 5_12_5
 
-TESTS         += model_framing $(TOP_TESTS)
+TESTS         += model_framing $(TOP_CI)
 
-.PHONY: test-model_framing $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
+.PHONY: test-model_framing test-extended $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
 	mkdir -p $(BUILD)/model_framing
@@ -43,14 +48,19 @@ top_params = -GNUM_CARRIERS=$(word 1,$(call top_words,$(1))) -GINPUT_WIDTH=$(wor
 
 # Run order, longest first: the longest test of each configuration starts its
 # build at once, and the others run after the unit tests
-TOP_BY_LENGTH := $(shell for name in $(TOP_TESTS); do \
+top_by_length = $(shell for name in $(1); do \
                    echo "$$(sed -n 's/^samples *= *//p' $(TOP_CASE_DIR)/$$name.txt) $$name"; \
                  done | sort -rn | cut -d' ' -f2)
-TOP_CONFIGS   := $(sort $(foreach name,$(TOP_TESTS),$(call top_config,$(name))))
+TOP_BY_LENGTH := $(call top_by_length,$(TOP_CI))
+TOP_CONFIGS   := $(sort $(foreach name,$(TOP_CI),$(call top_config,$(name))))
 TOP_FIRST     := $(foreach config,$(TOP_CONFIGS),$(firstword \
                    $(foreach name,$(TOP_BY_LENGTH),$(if $(filter $(config),$(call top_config,$(name))),$(name)))))
 TESTS_FIRST   += $(TOP_FIRST)
 TESTS_LAST    += $(filter-out $(TOP_FIRST),$(TOP_BY_LENGTH))
+
+test-extended: venv
+	BUILD=$(BUILD) TESTS_FIRST="$(call top_by_length,$(TOP_EXTENDED))" \
+	  scripts/run_tests.sh $(call top_by_length,$(TOP_EXTENDED))
 
 define TOP_TEST_RULE
 test-$(1): venv
