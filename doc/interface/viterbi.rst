@@ -159,5 +159,9 @@ metrics as zero and its written-step count as zero, and starts a new ring. A
 block or traceback of c that is in progress runs to its end, but it writes
 nothing back and its decoded bits are dropped. Bits of c that already sit in
 the two-entry output queue leave with their old epoch. viterbi_regs_idle[c] is
-high when no step, block, traceback or decoded bit of c with an old epoch is
-held.
+driven from a flop and reports the clock before. It is low in the clock after
+any clock in which a step, block, traceback or decoded bit of c with an old
+epoch is held, or such a code bit is presented on resolver_viterbi_item. From
+the clock after the one with regs_restart[c] on, a high viterbi_regs_idle[c]
+therefore means that the unit holds nothing of an earlier epoch of c in that
+same clock.

@@ -26,7 +26,9 @@ module svk_viterbi_checker
     input logic               [CARRIER_INDEX_BITS-1:0]                       traceback_carrier,
     input logic               [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
     input logic               [      NUM_CARRIERS-1:0][         RING_BITS:0] written_steps,
-    input logic               [      NUM_CARRIERS-1:0]                       viterbi_regs_idle
+    input logic               [      NUM_CARRIERS-1:0]                       regs_restart,
+    input logic               [      NUM_CARRIERS-1:0]                       viterbi_regs_idle,
+    input logic               [      NUM_CARRIERS-1:0]                       current_idle
 );
 
   // Output stream holds while stalled
@@ -77,6 +79,13 @@ module svk_viterbi_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(viterbi_regs_idle[c]))
     else $error("idle of carrier %0d unknown", c);
+
+    // The epoch moves in the clock of the restart, which the idle flop sees a
+    // clock late, so the report is checked from the next clock on
+    a_idle_no_old_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      viterbi_regs_idle[c] && !regs_restart[c] |-> current_idle[c])
+    else $error("idle reported with an old item of carrier %0d inside", c);
   end
 
 endmodule
@@ -101,5 +110,7 @@ bind svk_viterbi svk_viterbi_checker #(
     .traceback_carrier     (traceback_schedule_carrier),
     .input_level           (u_input.level),
     .written_steps         (written_steps),
-    .viterbi_regs_idle     (viterbi_regs_idle)
+    .regs_restart          (regs_restart),
+    .viterbi_regs_idle     (viterbi_regs_idle),
+    .current_idle          (current_idle)
 );

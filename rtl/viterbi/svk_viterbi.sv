@@ -265,6 +265,10 @@ module svk_viterbi
   // ==========================================================================
   // Idle per carrier
   // ==========================================================================
+  logic [NUM_CARRIERS-1:0] current_idle;
+  logic [NUM_CARRIERS-1:0] idle_next;
+  logic [NUM_CARRIERS-1:0] idle_q;
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
     logic block_old;
     logic job_old;
@@ -273,7 +277,31 @@ module svk_viterbi
                        (acs_schedule_epoch != regs_state[c].epoch);
     assign job_old   = job_valid && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
                        (job_epoch != regs_state[c].epoch);
-    assign viterbi_regs_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old;
+    assign current_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old;
   end
+
+  // Idle leaves a clock late, so a code bit of an old run arriving at the
+  // input is counted here before the input buffer holds it
+  always_comb begin
+    idle_next = current_idle;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (resolver_viterbi_valid &&
+          (resolver_viterbi_item.tag.carrier == svk_carrier_t'(carrier)) &&
+          (resolver_viterbi_item.tag.epoch != regs_state[carrier].epoch)) begin
+        idle_next[carrier] = 1'b0;
+      end
+    end
+  end
+
+  // Registered so that no path runs from a unit input to a unit output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '1;
+    end else begin
+      idle_q <= idle_next;
+    end
+  end
+
+  assign viterbi_regs_idle = idle_q;
 
 endmodule
