@@ -83,5 +83,7 @@ A restart of carrier c discards its partial codeword, frees both of its
 buffers and purges its codewords from the queue and from every stage of the
 chain in the same clock. A packet of c being sent stops, and no byte of an
 earlier epoch of c leaves after the clock of the restart.
-``rs_regs_idle[c]`` is low only in that clock, when the unit still holds such
-items. The decoder reads no field of the parameter set.
+``rs_regs_idle[c]`` is driven from a flop and reports the clock before. It is
+low in the clock after the restart clock when the unit held such items then,
+and in the clock after any clock in which a byte of an earlier epoch of c is
+presented on ``framer_rs_item``. The decoder reads no field of the parameter set.

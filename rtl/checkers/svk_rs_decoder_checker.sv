@@ -25,6 +25,8 @@ module svk_rs_decoder_checker
     input logic                                rs_regs_corrected_valid,
     input svk_count_event_t                    rs_regs_corrected,
     input logic             [NUM_CARRIERS-1:0] rs_regs_uncorrectable,
+    input logic             [NUM_CARRIERS-1:0] rs_regs_idle,
+    input logic             [NUM_CARRIERS-1:0] current_idle,
     input logic                                queue_push,
     input logic                                queue_full
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +69,12 @@ module svk_rs_decoder_checker
   a_event_exclusive :
   assert property (!(rs_regs_corrected_valid && (rs_regs_uncorrectable != '0)));
 
+  // The epoch moves in the clock of the restart, which the idle flop sees a
+  // clock late, so the report is checked from the next clock on
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_idle
+    a_idle_no_old_item :
+    assert property (rs_regs_idle[carrier] && !regs_restart[carrier] |-> current_idle[carrier]);
+  end
 
 endmodule
 
@@ -87,6 +95,8 @@ bind svk_rs_decoder svk_rs_decoder_checker #(
     .rs_regs_corrected_valid(rs_regs_corrected_valid),
     .rs_regs_corrected      (rs_regs_corrected),
     .rs_regs_uncorrectable  (rs_regs_uncorrectable),
+    .rs_regs_idle           (rs_regs_idle),
+    .current_idle           (current_idle),
     .queue_push             (last_a),
     .queue_full             (32'(u_queue.level) == SLOT_COUNT)
 );

@@ -368,6 +368,10 @@ module svk_rs_decoder
   // ==========================================================================
   // Idle per carrier: no stored item of an earlier epoch
   // ==========================================================================
+  logic [NUM_CARRIERS-1:0] current_idle;
+  logic [NUM_CARRIERS-1:0] idle_next;
+  logic [NUM_CARRIERS-1:0] idle_q;
+
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       logic stale;
@@ -385,8 +389,28 @@ module svk_rs_decoder
                         '(carrier) && chien_job.tag.epoch != regs_state[carrier].epoch);
       stale = stale || (emit_busy && carrier_index(emit_tag.carrier) == carrier_index_t'(carrier) &&
                         emit_tag.epoch != regs_state[carrier].epoch);
-      rs_regs_idle[carrier] = !stale;
+      current_idle[carrier] = !stale;
     end
   end
+
+  // Idle leaves a clock late, so a byte of an old run arriving at the input
+  // is counted here before stage A holds it
+  always_comb begin
+    idle_next = current_idle;
+    if (framer_rs_valid && framer_rs_item.tag.epoch != regs_state[input_carrier].epoch) begin
+      idle_next[input_carrier] = 1'b0;
+    end
+  end
+
+  // Registered so that no path runs from a unit input to a unit output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '1;
+    end else begin
+      idle_q <= idle_next;
+    end
+  end
+
+  assign rs_regs_idle = idle_q;
 
 endmodule
