@@ -37,8 +37,11 @@ A sample accepted in clock t passes the stages below. The clear of a carrier
 (``regs_restart``, enable low or the first clock after reset) zeroes the
 valid bits of every stage of that channel, the phase accumulator, the
 integrators, the comb delays and the decimation counter at the end of the
-clock. ``tuner_engine_valid`` is also gated with the clear in its own clock,
-so no sample of an ended run is seen by the engine under the new epoch.
+clock. ``tuner_engine_valid`` is not gated with the clear, so a sample leaving
+in a restart or disabled clock is still presented. The engine input drops
+every sample of such a clock, so no sample of an ended run is seen by the
+engine under the new epoch, and no path runs from ``regs_restart`` to the
+tuner output.
 
 .. list-table:: Channel pipeline
    :header-rows: 1

@@ -89,10 +89,12 @@ Output m of a run (m = 0, 1, 2 and so on) is complete when sample
 n = m R + R - 1 is accepted. If that sample was accepted in clock t,
 ``tuner_engine_valid[c]`` is high in clock t + 23 with output m on
 ``tuner_engine_sample[c]``. The output is suppressed when carrier c is
-restarted, disabled or reset in any clock from t to t + 23, and the run then
-ends without it. Outputs of a carrier therefore leave in order, one for every R
-accepted samples and never in two adjacent clocks. A disabled carrier produces
-no output.
+restarted, disabled or reset in any clock from t to t + 22, or reset in clock
+t + 23, and the run then ends without it. An output leaving in a clock in which
+c is restarted or disabled is still presented, and the engine input drops it.
+Outputs of a carrier therefore leave in order, one for every R accepted samples
+and never in two adjacent clocks. A carrier that stays disabled produces no
+output.
 
 4. NCO
 ~~~~~~

@@ -170,7 +170,10 @@ def run(valid, sample_i, sample_q, events, num_carriers, input_width, cycles):
                 out_i, out_q = channel(sample_i[taken], sample_q[taken], word, ratio, input_width)
                 for m in range(len(out_i)):
                     cycle = int(taken[m * ratio + ratio - 1]) + LATENCY
-                    if cycle < end and cycle < cycles:
+                    # the output leaving in a restart or disabled clock is
+                    # still presented, and the engine input drops it
+                    ends_here = cycle == end and not in_reset[min(end, cycles - 1)]
+                    if (cycle < end or ends_here) and cycle < cycles:
                         expected.append((cycle, carrier, int(out_i[m]), int(out_q[m])))
             start = end + 1
     expected.sort()

@@ -51,6 +51,8 @@ module svk_tuner_checker
     logic                   window_clean;
     logic [COUNT_WIDTH-1:0] pending_count;
     logic [COUNT_WIDTH-1:0] ratio;
+    logic [COUNT_WIDTH-1:0] ratio_before;
+    logic [COUNT_WIDTH-1:0] ratio_of_output;
 
     assign carrier_stop = regs_restart[carrier] | ~regs_state[carrier].enable | ~tuner_started;
     assign ratio        = COUNT_WIDTH'(regs_config[carrier].cic_ratio);
@@ -88,21 +90,33 @@ module svk_tuner_checker
         (regs_config[carrier].cic_ratio >= CIC_RATIO_WIDTH'(MIN_CIC_RATIO)) &&
         (regs_config[carrier].cic_ratio <= CIC_RATIO_WIDTH'(MAX_CIC_RATIO)));
 
-    // Nothing leaves a stopped or restarting channel
+    // Nothing leaves a channel in the clock after a stop
     a_no_output_when_stopped :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_stop |-> !tuner_engine_valid[carrier]);
+      stop_window[1] |-> !tuner_engine_valid[carrier]);
 
     // The output is never emitted in two adjacent clocks
     a_output_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
       tuner_engine_valid[carrier] |=> !tuner_engine_valid[carrier]);
 
+    // An output leaving in a restart clock belongs to the run before, whose
+    // ratio the parameter set held in the clock before
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ratio_before <= '0;
+      end else begin
+        ratio_before <= ratio;
+      end
+    end
+
+    assign ratio_of_output = carrier_stop ? ratio_before : ratio;
+
     // Exactly R accepted samples stand behind every output
     a_output_ratio :
     assert property (@(posedge clk) disable iff (!rst_n)
       tuner_engine_valid[carrier] |->
-        (pending_count + COUNT_WIDTH'(accepted_delay[LATENCY-1][carrier]) == ratio));
+        (pending_count + COUNT_WIDTH'(accepted_delay[LATENCY-1][carrier]) == ratio_of_output));
 
     // Every R-th accepted sample of an undisturbed run produces an output
     a_output_complete :

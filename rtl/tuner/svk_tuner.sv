@@ -108,7 +108,8 @@ module svk_tuner
     );
   end
 
-  // A restart or disable also drops the sample leaving in that clock
-  assign tuner_engine_valid = channel_valid & ~channel_clear;
+  // The engine input drops the sample leaving in a restart or disabled clock,
+  // so the output carries no gate from regs_restart and no input-to-output path
+  assign tuner_engine_valid = channel_valid;
 
 endmodule
