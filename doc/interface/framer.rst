@@ -335,8 +335,12 @@ its polarity flag, pending re-resolution, counters and map timeout count, and
 stops its delivery. Items of c that
 carry an earlier epoch are discarded wherever they are, except the bytes
 already in the two-entry output buffer, which leave under the handshake and
-are discarded by the RS decoder. ``framer_regs_idle[c]`` is low while such an
-item is held.
+are discarded by the RS decoder. ``framer_regs_idle[c]`` is driven from a flop
+and reports the clock before. It is low in the clock after any clock in which
+such an item is held or a bit of an earlier epoch of c is presented on
+``viterbi_framer_item``. From the clock after the one with ``regs_restart[c]``
+on, a high ``framer_regs_idle[c]`` therefore means that the unit holds nothing
+of an earlier epoch of c in that same clock.
 
 12. Unit tests
 ~~~~~~~~~~~~~~

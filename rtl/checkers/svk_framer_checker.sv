@@ -13,6 +13,9 @@ module svk_framer_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                              clk,
     input logic                              rst_n,
+    input logic           [NUM_CARRIERS-1:0] regs_restart,
+    input logic           [NUM_CARRIERS-1:0] framer_regs_idle,
+    input logic           [NUM_CARRIERS-1:0] current_idle,
     input logic                              viterbi_framer_valid,
     input svk_bit_item_t                     viterbi_framer_item,
     input logic                              framer_rs_valid,
@@ -60,6 +63,12 @@ module svk_framer_checker
       framer_resolver_flip | framer_regs_sync_loss | framer_regs_polarity_slip
   ));
 
+  // The epoch moves in the clock of the restart, which the idle flop sees a
+  // clock late, so the report is checked from the next clock on
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_idle
+    a_idle_no_old_item :
+    assert property (framer_regs_idle[carrier] && !regs_restart[carrier] |-> current_idle[carrier]);
+  end
 
 endmodule
 
@@ -68,6 +77,9 @@ bind svk_framer svk_framer_checker #(
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
+    .regs_restart             (regs_restart),
+    .framer_regs_idle         (framer_regs_idle),
+    .current_idle             (current_idle),
     .viterbi_framer_valid     (viterbi_framer_valid),
     .viterbi_framer_item      (viterbi_framer_item),
     .framer_rs_valid          (framer_rs_valid),

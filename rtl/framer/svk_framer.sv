@@ -161,6 +161,10 @@ module svk_framer
     return (tag.carrier[CARRIER_INDEX_BITS-1:0] == carrier) && (tag.epoch != epoch);
   endfunction
 
+  logic [NUM_CARRIERS-1:0] current_idle;
+  logic [NUM_CARRIERS-1:0] idle_next;
+  logic [NUM_CARRIERS-1:0] idle_q;
+
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       logic held;
@@ -176,8 +180,32 @@ module svk_framer
         held = held || (output_entry_valid[entry] && stale(output_entry[entry].tag, carrier_index_t
                                                            '(carrier), regs_state[carrier].epoch));
       end
-      framer_regs_idle[carrier] = !held;
+      current_idle[carrier] = !held;
     end
   end
+
+  // Idle leaves a clock late, so a bit of an old run arriving at the input
+  // is counted here before the sync search holds it
+  always_comb begin
+    idle_next = current_idle;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (viterbi_framer_valid && stale(
+              viterbi_framer_item.tag, carrier_index_t'(carrier), regs_state[carrier].epoch
+          )) begin
+        idle_next[carrier] = 1'b0;
+      end
+    end
+  end
+
+  // Registered so that no path runs from a unit input to a unit output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '1;
+    end else begin
+      idle_q <= idle_next;
+    end
+  end
+
+  assign framer_regs_idle = idle_q;
 
 endmodule
