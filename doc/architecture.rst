@@ -106,27 +106,10 @@ must be checked on the full build after placement, because the reset net is
 buffered only there.
 
 The budget composes only if nothing lies between the units. ``svk_demod_top``
-must therefore contain the unit instances, their connections and the reset
-synchronizer, and no other logic. It still computes the three terms below,
-each a gate or two deep, which fall outside the budget until each moves into
-the unit that receives it.
-
-.. list-table:: Logic left in svk_demod_top
-   :header-rows: 1
-
-   * - Signal
-     - Term
-     - Receiving unit
-   * - ``timing_acq_valid``
-     - ``timing_carrier_valid`` AND ``timing_carrier_ready``
-     - ``svk_acq``
-   * - ``acq_request``
-     - OR of the requests of ``svk_regs``, ``svk_carrier`` and
-       ``svk_resolver``
-     - ``svk_acq``
-   * - ``units_regs_idle``
-     - AND of the idle flags of nine units
-     - ``svk_regs``
+therefore contains the unit instances, their connections and the reset
+synchronizer, and no other logic. A term that combines the outputs of several
+units is formed in the unit that receives it. The AND of the nine idle flags,
+for example, is placed in ``svk_regs``, which takes one idle input per unit.
 
 Memories
 --------

@@ -932,7 +932,9 @@ of the previous run.
 10. RESTART_BUSY and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-RESTART_BUSY of c is set in the clock of every restart of c (R1 or R2). With
+RESTART_BUSY of c is set in the clock of every restart of c (R1 or R2). The
+unit forms ``units_regs_idle[c]`` as the AND of the nine idle inputs of c
+(section 13), each of which comes from a flop in its own unit. With
 the restart in clock P, ``units_regs_idle[c]`` is ignored in clocks P and
 P + 1. RESTART_BUSY is cleared after the first clock k of P + 2 or later in
 which ``units_regs_idle[c]`` is high, so it reads 0 from clock k + 1. It is
@@ -1057,9 +1059,12 @@ a flop.
    * - Status inputs
      - in
      - Levels shown by the live fields (section 9)
-   * - ``units_regs_idle[c]``
+   * - ``engine_regs_idle[c]``, ``timing_regs_idle[c]``,
+       ``acq_regs_idle[c]``, ``carrier_regs_idle[c]``,
+       ``resolver_regs_idle[c]``, ``viterbi_regs_idle[c]``,
+       ``framer_regs_idle[c]``, ``rs_regs_idle[c]``, ``output_regs_idle[c]``
      - in
-     - No unit holds an item of c with an epoch other than the current one
+     - The unit holds no item of c with an epoch other than the current one
    * - ``irq``
      - out
      - Level interrupt (section 8)

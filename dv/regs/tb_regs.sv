@@ -63,6 +63,20 @@ module tb_regs
   logic                [NUM_CARRIERS-1:0]       units_regs_idle;
   logic                                         irq;
 
+  // Each carrier's idle level is carried by one unit input in turn, so every
+  // input of the AND in the register file is exercised
+  localparam int unsigned UNITS = 9;
+
+  logic [UNITS-1:0][NUM_CARRIERS-1:0] unit_idle;
+
+  always_comb begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        unit_idle[unit][carrier] = (carrier % UNITS == unit) ? units_regs_idle[carrier] : 1'b1;
+      end
+    end
+  end
+
   svk_regs #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .INPUT_WIDTH (INPUT_WIDTH),
@@ -115,7 +129,15 @@ module tb_regs
       .rs_regs_uncorrectable    (rs_regs_uncorrectable),
       .output_regs_delivered    (output_regs_delivered),
       .output_regs_dropped      (output_regs_dropped),
-      .units_regs_idle          (units_regs_idle),
+      .engine_regs_idle         (unit_idle[0]),
+      .timing_regs_idle         (unit_idle[1]),
+      .acq_regs_idle            (unit_idle[2]),
+      .carrier_regs_idle        (unit_idle[3]),
+      .resolver_regs_idle       (unit_idle[4]),
+      .viterbi_regs_idle        (unit_idle[5]),
+      .framer_regs_idle         (unit_idle[6]),
+      .rs_regs_idle             (unit_idle[7]),
+      .output_regs_idle         (unit_idle[8]),
       .irq                      (irq)
   );
 

@@ -63,7 +63,15 @@ module svk_regs
     input  logic                [NUM_CARRIERS-1:0]       rs_regs_uncorrectable,
     input  logic                [NUM_CARRIERS-1:0]       output_regs_delivered,
     input  logic                [NUM_CARRIERS-1:0]       output_regs_dropped,
-    input  logic                [NUM_CARRIERS-1:0]       units_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       engine_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       timing_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       acq_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       carrier_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       viterbi_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       framer_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       rs_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]       output_regs_idle,
     output logic                                         irq
 );
 
@@ -72,6 +80,7 @@ module svk_regs
   // ==========================================================================
   // Interconnect
   // ==========================================================================
+  logic                [ NUM_CARRIERS-1:0]                                      units_regs_idle;
   svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow;
   svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      active;
   logic                [ NUM_CARRIERS-1:0]                                      carrier_enable;
@@ -216,6 +225,11 @@ module svk_regs
   // ==========================================================================
   // Restarts and start sequence
   // ==========================================================================
+  // Idle of every unit
+  assign units_regs_idle = engine_regs_idle & timing_regs_idle & acq_regs_idle &
+                           carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
+                           framer_regs_idle & rs_regs_idle & output_regs_idle;
+
   svk_regs_sequencer #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_sequencer (

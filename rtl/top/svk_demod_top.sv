@@ -156,14 +156,6 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_idle;
   logic                [NUM_CARRIERS-1:0] rs_regs_idle;
   logic                [NUM_CARRIERS-1:0] output_regs_idle;
-  logic                [NUM_CARRIERS-1:0] units_regs_idle;
-
-  // ==========================================================================
-  // Glue
-  // ==========================================================================
-  assign units_regs_idle = engine_regs_idle & timing_regs_idle & acq_regs_idle &
-                           carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
-                           framer_regs_idle & rs_regs_idle & output_regs_idle;
 
   // ==========================================================================
   // Register file
@@ -220,7 +212,15 @@ module svk_demod_top
     .rs_regs_uncorrectable    (rs_regs_uncorrectable),
     .output_regs_delivered    (output_regs_delivered),
     .output_regs_dropped      (output_regs_dropped),
-    .units_regs_idle          (units_regs_idle),
+    .engine_regs_idle         (engine_regs_idle),
+    .timing_regs_idle         (timing_regs_idle),
+    .acq_regs_idle            (acq_regs_idle),
+    .carrier_regs_idle        (carrier_regs_idle),
+    .resolver_regs_idle       (resolver_regs_idle),
+    .viterbi_regs_idle        (viterbi_regs_idle),
+    .framer_regs_idle         (framer_regs_idle),
+    .rs_regs_idle             (rs_regs_idle),
+    .output_regs_idle         (output_regs_idle),
     .irq                      (irq)
   );
 
