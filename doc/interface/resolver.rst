@@ -480,8 +480,12 @@ resolver lock, hold-over, hypothesis, timeout, steady state and pending flip. Sy
 differs from the current one, or of a disabled carrier, are dropped, and so is
 a symbol of c that arrives in the clock of its restart. A stale code bit that
 already sits in the output register stays there until resolver_viterbi
-accepts it. resolver_regs_idle[c] is high when no symbol or code bit of c with
-an old epoch is held.
+accepts it. resolver_regs_idle[c] is driven from a flop and reports the clock
+before. It is low in the clock after any clock in which a symbol or code bit of
+c with an old epoch is held, or such a symbol is presented on
+carrier_resolver_item. From the clock after the one with regs_restart[c] on, a
+high resolver_regs_idle[c] therefore means that the unit holds nothing of an
+earlier epoch of c in that same clock.
 
 11. Unit tests
 ~~~~~~~~~~~~~~

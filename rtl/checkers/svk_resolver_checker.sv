@@ -26,6 +26,8 @@ module svk_resolver_checker
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_slip,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_timeout,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_idle,
+    input logic                [      NUM_CARRIERS-1:0]      front_idle,
+    input logic                [      NUM_CARRIERS-1:0]      select_idle,
     input logic                                              count_read,
     input logic                [CARRIER_INDEX_BITS-1:0]      count_read_carrier,
     input logic                [        PHASE_BITS-1:0]      count_read_phase,
@@ -105,6 +107,13 @@ module svk_resolver_checker
         {resolver_regs_lock[c], resolver_regs_hypothesis[c], resolver_regs_idle[c]}
     ))
     else $error("status of carrier %0d unknown", c);
+
+    // The epoch moves in the clock of the restart, which the idle flop sees a
+    // clock late, so the report is checked from the next clock on
+    a_idle_no_old_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_idle[c] && !regs_restart[c] |-> front_idle[c] && select_idle[c])
+    else $error("idle reported with an old item of carrier %0d inside", c);
   end
 
 endmodule
@@ -129,6 +138,8 @@ bind svk_resolver svk_resolver_checker #(
     .resolver_regs_slip      (resolver_regs_slip),
     .resolver_regs_timeout   (resolver_regs_timeout),
     .resolver_regs_idle      (resolver_regs_idle),
+    .front_idle              (front_regs_idle),
+    .select_idle             (select_regs_idle),
     .count_read              (front_count_read),
     .count_read_carrier      (front_count_carrier),
     .count_read_phase        (front_count_phase),

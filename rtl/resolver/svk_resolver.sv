@@ -107,6 +107,34 @@ module svk_resolver
       .select_regs_idle        (select_regs_idle)
   );
 
-  assign resolver_regs_idle = front_regs_idle & select_regs_idle;
+  // ==========================================================================
+  // Idle per carrier
+  // ==========================================================================
+  logic [NUM_CARRIERS-1:0] idle_next;
+  logic [NUM_CARRIERS-1:0] idle_q;
+
+  // Idle leaves a clock late, so an item of an old run arriving at the input
+  // is counted here before the front holds it
+  always_comb begin
+    idle_next = front_regs_idle & select_regs_idle;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      if (carrier_resolver_valid &&
+          (carrier_resolver_item.tag.carrier == svk_carrier_t'(carrier)) &&
+          (carrier_resolver_item.tag.epoch != regs_state[carrier].epoch)) begin
+        idle_next[carrier] = 1'b0;
+      end
+    end
+  end
+
+  // Registered so that no path runs from a unit input to a unit output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '1;
+    end else begin
+      idle_q <= idle_next;
+    end
+  end
+
+  assign resolver_regs_idle = idle_q;
 
 endmodule
