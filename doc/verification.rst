@@ -544,9 +544,14 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
-Every top-level test except ``top_rate_extremes_long`` and
-``top_sixteen_reprogram`` runs in ``make test``,
-with one testbench build per build configuration.
+The six longest cases (``top_sixteen``, ``top_rate_extremes``,
+``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020`` and
+``top_determinism``) run in ``make test-extended``, side by side and with the
+known-failure list, so that CI stays well within its time on two cores.
+``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
+Every other top-level test runs in ``make test``, with one testbench build per
+build configuration. A release runs ``make test``, ``make test-extended`` and
+the two long tests.
 The figures measured so far are given in section 7.
 
 5. Cover points
@@ -1010,6 +1015,41 @@ time of ``make formal-<name>`` on one core, elaboration included.
      - unbounded, induction depth 6
      - 34 s
      - ``a_accumulator_exact`` in ``svk_engine_adder_tree_checker``
+   * - ``engine_datapath``
+     - ``svk_engine_matched_datapath`` with its RAMs, pre-adders and Booth
+       multipliers, NUM_CARRIERS = 2, 3 slots (5 taps)
+     - The accumulator equals the exact sum of the products and every
+       pre-adder is exact, for coefficient banks whose norm is below 2^19
+     - unbounded, induction depth 6
+     - 220 s
+     - ``a_accumulator_exact``, ``a_norm_exact`` in
+       ``svk_engine_matched_datapath_checker``
+   * - ``engine_multiplier_*`` (eight tasks)
+     - ``svk_engine_multiplier`` for pair and centre taps, one task per sign
+       combination of its operands
+     - The product stays within the bound that the datapath proof assumes
+     - one-step check of a harness without state, so it holds in every
+       clock
+     - 35 to 90 s each
+     - none, the harness is combinational
+   * - ``context_store``, ``context_store_latency2``
+     - ``svk_context_store``, NUM_CARRIERS = 2, 8-bit words, read latency 1
+       and 2, flop view of the RAM wrapper
+     - Every read of the watched carrier returns exactly its last written
+       word, or the initial word after a reset or its own restart, whatever
+       the other carrier does, also with a write forwarded while the read is
+       in flight
+     - unbounded, induction depth 4
+     - 3 s each
+     - ``a_read_owned`` in ``svk_common_checker_context_store``
+   * - ``output`` (byte order)
+     - ``svk_output`` as above
+     - For a freely chosen index, the beat of that index in every packet
+       sent carries the byte accepted at that index of the packet in its
+       slot, also with two packets in the stream buffer back to back
+     - unbounded, induction depth 6
+     - with ``output``
+     - ``a_byte_at_index`` in ``svk_output_checker``
 
 The environment rules of the wrappers are the following.
 
@@ -1036,6 +1076,10 @@ The environment rules of the wrappers are the following.
 * ``framer_separation``: bits, carrier state, parameters, restarts and the
   byte-queue ready are free, and the tag's carrier number is below
   NUM_CARRIERS.
+* ``engine_datapath``: coefficients, samples and jobs are free, and each
+  carrier's coefficient bank has a norm below 2^19, the limit that the norm
+  measurement enforces before a start (filter engine, section 6).
+* ``context_store``: reads, writes, restarts and write data are free.
 * ``engine_prefilter`` and ``engine_matched``: each term has a norm share, a
   term's magnitude is at most its share times 2^17, and the shares add up to
   less than the limit in every adder of the tree. This is what a coefficient
@@ -1064,13 +1108,11 @@ instead of its own fails ``framer_separation`` three clocks from reset. In
 simulation, a send that leaves the head slot in place, and so repeats a
 packet, fails ``a_packet_in_order`` in ``make test-output_stage``.
 
-The following is not proved. The output proof follows slots and not bytes, so
-the byte order within a packet rests on the slot addresses and on
-``a_packet_in_order`` in simulation. The deinterleaver byte delay is proved
-for the bytes written since the last restart of the carrier. The full 33-term
-matched-filter tree, the lane multipliers and the pre-adders are not proved.
-The timing and carrier-recovery contexts have no separation proof of their
-own. The path-metric spread is proved only for the first 12 clocks of a block,
+The following is not proved. The deinterleaver byte delay is proved
+for the bytes written since the last restart of the carrier. The matched-filter datapath is proved at 5 taps and
+the prefilter datapath only through its adder tree. The context-store proof
+reads the flop view of the RAM wrapper, and the macro view is covered by
+``common_context_store`` in simulation. The path-metric spread is proved only for the first 12 clocks of a block,
 so beyond them and across the reload of a saved context it is checked by
 ``a_metric_spread`` in simulation alone. The RS proof takes the choice of
 buffer half from the decoder, so it shows that a carrier's syndromes stay its
