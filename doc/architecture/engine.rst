@@ -42,7 +42,7 @@ The table lists the modules of rtl/engine.
 ~~~~~~~~~~~~~~~~~
 
 Each carrier of a lane has an input FIFO of HB1 pairs (or single samples when
-h = 0) and three stage buffers of four samples, which hold the inputs of HB2,
+h = 0) and three stage buffers of eight samples, which hold the inputs of HB2,
 HB3 and the compensator. A stage k job of carrier c is eligible when its inputs
 are present (a FIFO entry, two buffered samples for a halfband, one for the
 compensator) and its destination has room for the result. The destination is
@@ -145,8 +145,8 @@ default build of 16 carriers.
 Coefficients sit in one RAM per slot because the wrapper has no write mask and
 svk_regs writes one coefficient at a time. The input FIFOs (8 x 74 bits), the
 matched-filter and output queues (16 x 42 and 16 x 38 bits) and the stage
-buffers (8 carriers x 3 x 4 x 36 bits per lane) are flop arrays of at most
-3,456 bits each.
+buffers (8 carriers x 3 x 8 x 36 bits per lane) are flop arrays of at most
+6,912 bits each.
 
 5. Window hazards
 ~~~~~~~~~~~~~~~~~
@@ -178,9 +178,9 @@ The table lists each credit loop and the latency that its depth covers.
      - Counted against
      - Round trip
    * - Stage buffer
-     - 4 samples
+     - 8 samples
      - stored plus in-flight results of the feeding stage
-     - 8 clocks, against one result per 4 clocks at most on average
+     - 8 clocks at up to one result per clock
    * - Matched-filter queue
      - 16
      - stored plus compensator jobs in flight on the lane
@@ -189,6 +189,12 @@ The table lists each credit loop and the latency that its depth covers.
      - 16
      - stored plus matched-filter jobs in flight
      - 12 clocks at one job per clock
+
+A carrier that has left its slots to the other carriers of its lane must then
+catch up at up to one job per clock. The stage buffers therefore cover the
+whole round trip at that rate. With four samples, HB1 jobs of a carrier with
+R = 2 stop while their results are in flight, the lane idles with work in the
+input FIFO, and a lane loaded near its rate rule overflows.
 
 In-flight counts are not cleared by a restart. Stale jobs keep their credit
 until they retire, which takes at most 12 clocks.

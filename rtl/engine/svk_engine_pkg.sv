@@ -45,8 +45,8 @@ package svk_engine_pkg;
   // Queue sizes
   // --------------------------------------------------------------------------
   localparam int unsigned INPUT_DEPTH = 8;
-  localparam int unsigned BUFFER_DEPTH = 4;
-  localparam int unsigned BUFFER_COUNT_BITS = 3;
+  localparam int unsigned BUFFER_DEPTH = 8;
+  localparam int unsigned BUFFER_COUNT_BITS = 4;
   localparam int unsigned MATCHED_QUEUE_DEPTH = 16;
   localparam int unsigned OUTPUT_DEPTH = 16;
 
