@@ -5,7 +5,10 @@
 ENGINE_SOURCES := -f rtl/common/svk_common.f -f rtl/engine/svk_filter_engine.f \
                   -f rtl/checkers/svk_common_checkers.f -f rtl/checkers/svk_engine_checkers.f \
                   dv/engine/tb_svk_filter_engine.sv
-ENGINE_TESTS   := engine_filters engine_control engine_small
+ENGINE_TESTS   := engine_filters engine_control engine_small engine_rate
+
+# case files outside the shared case folder
+ENGINE_CASE_engine_rate := dv/engine/engine_rate.txt
 
 # the small build has two carriers on lane 0 and one on lane 1
 ENGINE_FLAGS_engine_small := -GNUM_CARRIERS=3
@@ -18,7 +21,7 @@ TESTS += $(1)
 test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
-	$(PYTHON) dv/engine/engine_gen.py dv/tests/cases/$(1).txt $(BUILD)/$(1)/cases || \
+	$(PYTHON) dv/engine/engine_gen.py $(or $(ENGINE_CASE_$(1)),dv/tests/cases/$(1).txt) $(BUILD)/$(1)/cases || \
 	  { echo "TEST FAILED $(1): stimulus generation"; exit 1; }
 	$(call sim_build,engine$(ENGINE_BUILD_$(1)),tb_svk_filter_engine,$(ENGINE_FLAGS_$(1)) $(ENGINE_SOURCES))
 	@for scenario in $$$$(cat $(BUILD)/$(1)/cases/scenarios.txt); do \
