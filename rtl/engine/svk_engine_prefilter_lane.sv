@@ -117,10 +117,10 @@ module svk_engine_prefilter_lane
       end
 
       eligible[carrier][0] = run && (halfbands != 2'd0) && input_lane_valid[carrier] && credit[0];
-      eligible[carrier][1] = run && (halfbands >= 2'd2) && (buffer_count[carrier][0] >= 3'd2) &&
-                             credit[1];
-      eligible[carrier][2] = run && (halfbands == 2'd3) && (buffer_count[carrier][1] >= 3'd2) &&
-                             credit[2];
+      eligible[carrier][1] = run && (halfbands >= 2'd2) &&
+                             (buffer_count[carrier][0] >= BUFFER_COUNT_BITS'(2)) && credit[1];
+      eligible[carrier][2] = run && (halfbands == 2'd3) &&
+                             (buffer_count[carrier][1] >= BUFFER_COUNT_BITS'(2)) && credit[2];
       eligible[carrier][3] = run && matched_credit &&
                              ((halfbands == 2'd0) ? input_lane_valid[carrier] :
                                                     (buffer_count[carrier][2] != '0));
