@@ -145,8 +145,9 @@ default build of 16 carriers.
 Coefficients sit in one RAM per slot because the wrapper has no write mask and
 svk_regs writes one coefficient at a time. The input FIFOs (8 x 74 bits), the
 matched-filter and output queues (16 x 42 and 16 x 38 bits) and the stage
-buffers (8 carriers x 3 x 8 x 36 bits per lane) are flop arrays of at most
-6,912 bits each.
+buffers (8 carriers x 3 x 8 x 36 bits per lane, 6,912 bits) are flop arrays.
+Each stage buffer is read at two entries in one clock, so it cannot sit behind
+a RAM wrapper.
 
 5. Window hazards
 ~~~~~~~~~~~~~~~~~
