@@ -8,7 +8,6 @@ ENGINE_SOURCES := -f rtl/common/svk_common.f -f rtl/engine/svk_filter_engine.f \
 ENGINE_TESTS   := engine_filters engine_control engine_small engine_rate
 
 # case files outside the shared case folder
-ENGINE_CASE_engine_rate := dv/engine/engine_rate.txt
 
 # the small build has two carriers on lane 0 and one on lane 1
 ENGINE_FLAGS_engine_small := -GNUM_CARRIERS=3
