@@ -7,8 +7,6 @@ ENGINE_SOURCES := -f rtl/common/svk_common.f -f rtl/engine/svk_filter_engine.f \
                   dv/engine/tb_svk_filter_engine.sv
 ENGINE_TESTS   := engine_filters engine_control engine_small engine_rate
 
-# case files outside the shared case folder
-
 # the small build has two carriers on lane 0 and one on lane 1
 ENGINE_FLAGS_engine_small := -GNUM_CARRIERS=3
 ENGINE_BUILD_engine_small := _3
