@@ -1,0 +1,25 @@
+# ============================================================================
+# m49.eqy : mutant 49, delivered loop bound
+# ============================================================================
+# The extra iteration writes delivered[NUM_CARRIERS], outside the vector, and
+# elaboration drops an out-of-range write. The mutated loop is in svk_acq
+# itself, so its two submodules, the same in gold and gate, are left as black
+# boxes and only the logic of svk_acq is compared, at two carriers.
+
+[gold]
+read_slang --keep-hierarchy -f rtl/common/svk_common.f -f rtl/acq/svk_acq.f --top svk_acq -G NUM_CARRIERS=2
+blackbox svk_acq_collect$* svk_acq_pass$*
+prep -top svk_acq
+opt_clean -purge
+memory -nomap
+
+[gate]
+read_slang --keep-hierarchy -f rtl/common/svk_common.f -f build/eqy/m49/gate.f --top svk_acq -G NUM_CARRIERS=2
+blackbox svk_acq_collect$* svk_acq_pass$*
+prep -top svk_acq
+opt_clean -purge
+memory -nomap
+
+[strategy sat]
+use sat
+depth 5
