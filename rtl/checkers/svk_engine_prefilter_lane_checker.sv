@@ -29,7 +29,7 @@ module svk_engine_prefilter_lane_checker
     input logic window_forward_cold
 );
 
-  localparam int unsigned PREFILTER_LATENCY = 6;
+  localparam int unsigned PREFILTER_LATENCY = 7;
 
   // --------------------------------------------------------------------------
   // Issue
@@ -129,8 +129,8 @@ bind svk_engine_prefilter_lane svk_engine_prefilter_lane_checker #(
     .buffer_count(buffer_count),
     .inflight(inflight),
     .window_forward(
-        u_datapath.issue_valid && u_datapath.writeback_enable &&
-        (u_datapath.p1_address == u_datapath.issue_address)
+        u_datapath.p0_valid && u_datapath.writeback_enable &&
+        (u_datapath.p1_address == u_datapath.p0_address)
     ),
-    .window_forward_cold(!u_datapath.window_valid[u_datapath.issue_address])
+    .window_forward_cold(!u_datapath.window_valid[u_datapath.p0_address])
 );

@@ -41,7 +41,7 @@ module svk_filter_engine_checker
     input logic [NUM_CARRIERS-1:0][6:0] idle_stale
 );
 
-  localparam int unsigned MATCHED_LATENCY = 11;
+  localparam int unsigned MATCHED_LATENCY = 12;
 
   // A window word read in the clock its first write-back completes
   logic matched_window_forward_cold;
@@ -54,7 +54,7 @@ module svk_filter_engine_checker
       end
     end
   end
-  localparam int unsigned MATCHED_NORM_LATENCY = 9;
+  localparam int unsigned MATCHED_NORM_LATENCY = 10;
 
   // --------------------------------------------------------------------------
   // Output stream
@@ -199,10 +199,10 @@ bind svk_filter_engine svk_filter_engine_checker #(
     .norm_urgent(u_norm.norm_urgent),
     .lane_norm_ready(lane_norm_ready),
     .matched_window_forward(
-        u_matched.u_datapath.issue_valid && u_matched.u_datapath.writeback_enable &&
-        (u_matched.u_datapath.p1_tag.tag.carrier == u_matched.u_datapath.issue_tag.carrier)
+        u_matched.u_datapath.p0_valid && u_matched.u_datapath.writeback_enable &&
+        (u_matched.u_datapath.p1_tag.tag.carrier == u_matched.u_datapath.p0_tag.tag.carrier)
     ),
-    .matched_issue_carrier(u_matched.u_datapath.issue_tag.carrier),
+    .matched_issue_carrier(u_matched.u_datapath.p0_tag.tag.carrier),
     .matched_window_valid(u_matched.u_datapath.window_valid),
     .idle_held(u_idle.held),
     .idle_stale(u_idle.stale)

@@ -60,7 +60,60 @@ module svk_engine_matched_datapath
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Issue
+  // Issue register
+  // ==========================================================================
+  // The arbiter decision is registered here, and each RAM column group gets a
+  // copy of its read enable and address. The copies are kept apart in
+  // synthesis so each one drives only its own group.
+  localparam int unsigned GROUP_SAMPLES = 8;
+  localparam int unsigned WINDOW_GROUPS = (STORED + GROUP_SAMPLES - 1) / GROUP_SAMPLES;
+  localparam int unsigned COEF_GROUP_SLOTS = 8;
+  localparam int unsigned COEF_GROUPS = (SLOTS + COEF_GROUP_SLOTS - 1) / COEF_GROUP_SLOTS;
+  localparam int unsigned READ_COPIES = WINDOW_GROUPS + COEF_GROUPS;
+
+  typedef struct packed {
+    logic                          enable;
+    logic [CARRIER_INDEX_BITS-1:0] address;
+  } read_port_t;
+
+  logic                           p0_valid;
+  matched_tag_t                   p0_tag;
+  svk_sample_t                    p0_sample;
+  read_port_t   [READ_COPIES-1:0] p0_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else begin
+      p0_valid <= issue_valid;
+    end
+  end
+
+  // Loaded every clock to keep the arbiter decision off their enables
+  always_ff @(posedge clk) begin
+    p0_tag.norm <= issue_norm;
+    p0_tag.tag  <= issue_tag;
+    p0_sample   <= issue_sample;
+  end
+
+  for (genvar copy = 0; copy < READ_COPIES; copy++) begin : g_read_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        p0_read[copy].enable <= 1'b0;
+      end else begin
+        p0_read[copy].enable <= issue_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      p0_read[copy].address <= carrier_index(issue_tag.carrier);
+    end
+  end
+
+  // ==========================================================================
+  // Window read
   // ==========================================================================
   logic                            p1_valid;
   matched_tag_t                    p1_tag;
@@ -71,22 +124,21 @@ module svk_engine_matched_datapath
   logic                            writeback_enable;
   logic                            issue_forward;
 
-  assign issue_forward = writeback_enable && (p1_tag.tag.carrier == issue_tag.carrier);
+  assign issue_forward = writeback_enable && (p1_tag.tag.carrier == p0_tag.tag.carrier);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
     end else begin
-      p1_valid <= issue_valid;
+      p1_valid <= p0_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      p1_tag.norm     <= issue_norm;
-      p1_tag.tag      <= issue_tag;
-      p1_sample       <= issue_sample;
-      p1_window_valid <= window_valid[carrier_index(issue_tag.carrier)] | issue_forward;
+    if (p0_valid) begin
+      p1_tag          <= p0_tag;
+      p1_sample       <= p0_sample;
+      p1_window_valid <= window_valid[carrier_index(p0_tag.tag.carrier)] | issue_forward;
     end
   end
 
@@ -113,21 +165,30 @@ module svk_engine_matched_datapath
   logic [WINDOW_BITS-1:0]                 window_write_data;
   logic [      SLOTS-1:0][COEF_WIDTH-1:0] coef_read_data;
 
-  svk_ram_1r1w #(
-      .DEPTH (NUM_CARRIERS),
-      .WIDTH (WINDOW_BITS),
-      .BYPASS(1'b1)
-  ) u_window_ram (
-      .clk          (clk),
-      .write_enable (writeback_enable),
-      .write_address(carrier_index(p1_tag.tag.carrier)),
-      .write_data   (window_write_data),
-      .read_enable  (issue_valid),
-      .read_address (carrier_index(issue_tag.carrier)),
-      .read_data    (window_read_data)
-  );
+  for (genvar group = 0; group < WINDOW_GROUPS; group++) begin : g_window
+    localparam int unsigned FIRST = group * GROUP_SAMPLES;
+    localparam int unsigned COUNT = (STORED - FIRST < GROUP_SAMPLES) ? STORED - FIRST : GROUP_SAMPLES;
+    localparam int unsigned LSB = FIRST * SAMPLE_BITS;
+    localparam int unsigned GROUP_BITS = COUNT * SAMPLE_BITS;
+
+    svk_ram_1r1w #(
+        .DEPTH (NUM_CARRIERS),
+        .WIDTH (GROUP_BITS),
+        .BYPASS(1'b1)
+    ) u_window_ram (
+        .clk          (clk),
+        .write_enable (writeback_enable),
+        .write_address(carrier_index(p1_tag.tag.carrier)),
+        .write_data   (window_write_data[LSB+:GROUP_BITS]),
+        .read_enable  (p0_read[group].enable),
+        .read_address (p0_read[group].address),
+        .read_data    (window_read_data[LSB+:GROUP_BITS])
+    );
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_coef
+    localparam int unsigned COPY = WINDOW_GROUPS + slot / COEF_GROUP_SLOTS;
+
     svk_ram_1r1w #(
         .DEPTH (NUM_CARRIERS),
         .WIDTH (COEF_WIDTH),
@@ -137,8 +198,8 @@ module svk_engine_matched_datapath
         .write_enable (coef_write_valid && (coef_write_slot == COEF_INDEX_BITS'(slot))),
         .write_address(carrier_index(coef_write_carrier)),
         .write_data   (coef_write_data),
-        .read_enable  (issue_valid),
-        .read_address (carrier_index(issue_tag.carrier)),
+        .read_enable  (p0_read[COPY].enable),
+        .read_address (p0_read[COPY].address),
         .read_data    (coef_read_data[slot])
     );
   end

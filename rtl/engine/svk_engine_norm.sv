@@ -54,7 +54,9 @@ module svk_engine_norm
   logic                             matched_done;
   logic         [              2:0] received;
   logic         [              2:0] arriving;
+  logic         [              2:0] received_next;
   logic                             error;
+  logic                             error_next;
   logic                             last_issue;
   logic                             prefilter_accept;
   logic                             issue_complete;
@@ -118,6 +120,13 @@ module svk_engine_norm
                             (matched_done || matched_norm_ready);
   assign arriving = 3'(lane_norm_valid[0]) + 3'(lane_norm_valid[1]) + 3'(matched_norm_valid);
 
+  // The answer counts the results of its own clock, which saves the clock
+  // that the matched-filter issue register adds.
+  assign received_next = received + arriving;
+  assign error_next = error | (lane_norm_valid[0] & lane_norm_over[0]) |
+                      (lane_norm_valid[1] & lane_norm_over[1]) |
+                      (matched_norm_valid & matched_norm_over);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state                    <= NORM_IDLE;
@@ -166,11 +175,11 @@ module svk_engine_norm
           end
         end
         NORM_WAIT: begin
-          if (received == 3'(halfbands) + 3'd2) begin
+          if (received_next == 3'(halfbands) + 3'd2) begin
             state                    <= NORM_IDLE;
             engine_regs_norm_valid   <= 1'b1;
             engine_regs_norm_carrier <= carrier;
-            engine_regs_norm_error   <= error;
+            engine_regs_norm_error   <= error_next;
           end
         end
         default: begin
@@ -180,9 +189,8 @@ module svk_engine_norm
 
       // Results
       if (state != NORM_IDLE) begin
-        received <= received + arriving;
-        error <= error | (lane_norm_valid[0] & lane_norm_over[0]) |
-                 (lane_norm_valid[1] & lane_norm_over[1]) | (matched_norm_valid & matched_norm_over);
+        received <= received_next;
+        error    <= error_next;
       end
     end
   end

@@ -47,7 +47,63 @@ module svk_engine_prefilter_datapath
   endfunction
 
   // ==========================================================================
-  // Issue
+  // Issue register
+  // ==========================================================================
+  // The grant is registered here, and each RAM column group gets a copy of
+  // its read enable and address. The copies are kept apart in synthesis so
+  // each one drives only its own group.
+  localparam int unsigned GROUP_SAMPLES = 5;
+  localparam int unsigned WINDOW_GROUPS = (PREFILTER_STORED + GROUP_SAMPLES - 1) / GROUP_SAMPLES;
+  localparam int unsigned COEF_GROUP_SLOTS = 4;
+  localparam int unsigned COEF_GROUPS = (PREFILTER_SLOTS + COEF_GROUP_SLOTS - 1) / COEF_GROUP_SLOTS;
+  localparam int unsigned READ_COPIES = WINDOW_GROUPS + COEF_GROUPS;
+
+  typedef struct packed {
+    logic                 enable;
+    logic [WORD_BITS-1:0] address;
+  } read_port_t;
+
+  logic                              p0_valid;
+  svk_engine_job_t                   p0_job;
+  svk_sample_t                       p0_first;
+  svk_sample_t                       p0_second;
+  logic            [  WORD_BITS-1:0] p0_address;
+  read_port_t      [READ_COPIES-1:0] p0_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else begin
+      p0_valid <= issue_valid;
+    end
+  end
+
+  // Loaded every clock to keep the grant off their enables
+  always_ff @(posedge clk) begin
+    p0_job     <= issue_job;
+    p0_first   <= issue_first;
+    p0_second  <= issue_second;
+    p0_address <= word_address(issue_job.carrier, issue_job.stage);
+  end
+
+  for (genvar copy = 0; copy < READ_COPIES; copy++) begin : g_read_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        p0_read[copy].enable <= 1'b0;
+      end else begin
+        p0_read[copy].enable <= issue_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      p0_read[copy].address <= word_address(issue_job.carrier, issue_job.stage);
+    end
+  end
+
+  // ==========================================================================
+  // Window read
   // ==========================================================================
   logic                            p1_valid;
   svk_engine_job_t                 p1_job;
@@ -57,31 +113,29 @@ module svk_engine_prefilter_datapath
   logic            [    WORDS-1:0] window_valid;
   logic            [    WORDS-1:0] window_valid_next;
   logic                            writeback_enable;
-  logic            [WORD_BITS-1:0] issue_address;
   logic            [WORD_BITS-1:0] p1_address;
   logic                            issue_forward;
 
-  assign issue_address = word_address(issue_job.carrier, issue_job.stage);
-  assign p1_address    = word_address(p1_job.carrier, p1_job.stage);
+  assign p1_address = word_address(p1_job.carrier, p1_job.stage);
 
   // A job that follows one of the same word sees the word valid as soon as
   // the earlier job writes it back, matching the RAM bypass.
-  assign issue_forward = writeback_enable && (p1_address == issue_address);
+  assign issue_forward = writeback_enable && (p1_address == p0_address);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
     end else begin
-      p1_valid <= issue_valid;
+      p1_valid <= p0_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      p1_job          <= issue_job;
-      p1_first        <= issue_first;
-      p1_second       <= issue_second;
-      p1_window_valid <= window_valid[issue_address] | issue_forward;
+    if (p0_valid) begin
+      p1_job          <= p0_job;
+      p1_first        <= p0_first;
+      p1_second       <= p0_second;
+      p1_window_valid <= window_valid[p0_address] | issue_forward;
     end
   end
 
@@ -116,23 +170,33 @@ module svk_engine_prefilter_datapath
   logic [PREFILTER_SLOTS-1:0][COEF_WIDTH-1:0] coef_read_data;
   logic [      WORD_BITS-1:0]                 coef_write_address;
 
-  svk_ram_1r1w #(
-      .DEPTH (WORDS),
-      .WIDTH (PREFILTER_BITS),
-      .BYPASS(1'b1)
-  ) u_window_ram (
-      .clk          (clk),
-      .write_enable (writeback_enable),
-      .write_address(p1_address),
-      .write_data   (window_write_data),
-      .read_enable  (issue_valid),
-      .read_address (issue_address),
-      .read_data    (window_read_data)
-  );
+  for (genvar group = 0; group < WINDOW_GROUPS; group++) begin : g_window
+    localparam int unsigned FIRST = group * GROUP_SAMPLES;
+    localparam int unsigned COUNT = (PREFILTER_STORED - FIRST < GROUP_SAMPLES) ?
+        PREFILTER_STORED - FIRST : GROUP_SAMPLES;
+    localparam int unsigned LSB = FIRST * SAMPLE_BITS;
+    localparam int unsigned GROUP_BITS = COUNT * SAMPLE_BITS;
+
+    svk_ram_1r1w #(
+        .DEPTH (WORDS),
+        .WIDTH (GROUP_BITS),
+        .BYPASS(1'b1)
+    ) u_window_ram (
+        .clk          (clk),
+        .write_enable (writeback_enable),
+        .write_address(p1_address),
+        .write_data   (window_write_data[LSB+:GROUP_BITS]),
+        .read_enable  (p0_read[group].enable),
+        .read_address (p0_read[group].address),
+        .read_data    (window_read_data[LSB+:GROUP_BITS])
+    );
+  end
 
   assign coef_write_address = word_address(coef_write_carrier, coef_write_stage);
 
   for (genvar slot = 0; slot < PREFILTER_SLOTS; slot++) begin : g_coef
+    localparam int unsigned COPY = WINDOW_GROUPS + slot / COEF_GROUP_SLOTS;
+
     svk_ram_1r1w #(
         .DEPTH (WORDS),
         .WIDTH (COEF_WIDTH),
@@ -142,8 +206,8 @@ module svk_engine_prefilter_datapath
         .write_enable (coef_write_valid && (coef_write_slot == 3'(slot))),
         .write_address(coef_write_address),
         .write_data   (coef_write_data),
-        .read_enable  (issue_valid),
-        .read_address (issue_address),
+        .read_enable  (p0_read[COPY].enable),
+        .read_address (p0_read[COPY].address),
         .read_data    (coef_read_data[slot])
     );
   end

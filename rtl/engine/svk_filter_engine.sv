@@ -74,17 +74,38 @@ module svk_filter_engine
   // ==========================================================================
   // Coefficient writes
   // ==========================================================================
-  logic prefilter_coef_valid;
-  logic matched_coef_valid;
+  // The write port is registered once for each lane, so the unit inputs drive
+  // only these flops and each copy drives the RAMs of one lane. The copies
+  // carry the keep attribute to stop synthesis from merging them.
+  localparam int unsigned COEF_COPIES = LANES + 1;
+  localparam int unsigned MATCHED_COPY = LANES;
 
-  assign prefilter_coef_valid = regs_engine_coef_valid &&
-                                (32'(regs_engine_coef_address.carrier) < NUM_CARRIERS) &&
-                                (regs_engine_coef_address.bank <= BANK_COMPENSATOR) &&
-                                (32'(regs_engine_coef_address.index) < PREFILTER_SLOTS);
-  assign matched_coef_valid   = regs_engine_coef_valid &&
-                                (32'(regs_engine_coef_address.carrier) < NUM_CARRIERS) &&
-                                (regs_engine_coef_address.bank == BANK_MATCHED) &&
-                                (32'(regs_engine_coef_address.index) < MATCHED_SLOTS);
+  typedef struct packed {
+    logic                  valid;
+    svk_coef_address_t     address;
+    logic [COEF_WIDTH-1:0] data;
+  } coef_write_t;
+
+  coef_write_t [COEF_COPIES-1:0] coef_write;
+  logic                          matched_coef_valid;
+
+  for (genvar copy = 0; copy < COEF_COPIES; copy++) begin : g_coef_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        coef_write[copy] <= '0;
+      end else begin
+        coef_write[copy].valid   <= regs_engine_coef_valid;
+        coef_write[copy].address <= regs_engine_coef_address;
+        coef_write[copy].data    <= regs_engine_coef_data;
+      end
+    end
+  end
+
+  assign matched_coef_valid = coef_write[MATCHED_COPY].valid &&
+      (32'(coef_write[MATCHED_COPY].address.carrier) < NUM_CARRIERS) &&
+      (coef_write[MATCHED_COPY].address.bank == BANK_MATCHED) &&
+      (32'(coef_write[MATCHED_COPY].address.index) < MATCHED_SLOTS);
 
   // ==========================================================================
   // Norm measurement
@@ -155,8 +176,11 @@ module svk_filter_engine
       svk_engine_input_item_t [LANE_CARRIERS-1:0]      lane_item;
       logic                                            lane_coef_valid;
 
-      assign lane_coef_valid = prefilter_coef_valid &&
-                               (regs_engine_coef_address.carrier[0] == 1'(lane));
+      assign lane_coef_valid = coef_write[lane].valid &&
+          (32'(coef_write[lane].address.carrier) < NUM_CARRIERS) &&
+          (coef_write[lane].address.carrier[0] == 1'(lane)) &&
+          (coef_write[lane].address.bank <= BANK_COMPENSATOR) &&
+          (32'(coef_write[lane].address.index) < PREFILTER_SLOTS);
 
       for (genvar index = 0; index < LANE_CARRIERS; index++) begin : g_carrier
         assign lane_state[index]              = regs_state[2*index+lane];
@@ -180,10 +204,10 @@ module svk_filter_engine
           .lane_input_ready(lane_ready),
           .input_lane_item(lane_item),
           .coef_write_valid(lane_coef_valid),
-          .coef_write_carrier(regs_engine_coef_address.carrier >> 1),
-          .coef_write_stage(regs_engine_coef_address.bank[STAGE_BITS-1:0]),
-          .coef_write_slot(regs_engine_coef_address.index[2:0]),
-          .coef_write_data(regs_engine_coef_data),
+          .coef_write_carrier(coef_write[lane].address.carrier >> 1),
+          .coef_write_stage(coef_write[lane].address.bank[STAGE_BITS-1:0]),
+          .coef_write_slot(coef_write[lane].address.index[2:0]),
+          .coef_write_data(coef_write[lane].data),
           .norm_lane_valid(norm_lane_valid[lane]),
           .norm_lane_urgent(norm_urgent),
           .lane_norm_ready(lane_norm_ready[lane]),
@@ -234,9 +258,9 @@ module svk_filter_engine
       .matched_lane_ready       (matched_lane_ready),
       .lane_matched_item        (lane_matched_item),
       .coef_write_valid         (matched_coef_valid),
-      .coef_write_carrier       (regs_engine_coef_address.carrier),
-      .coef_write_slot          (regs_engine_coef_address.index),
-      .coef_write_data          (regs_engine_coef_data),
+      .coef_write_carrier       (coef_write[MATCHED_COPY].address.carrier),
+      .coef_write_slot          (coef_write[MATCHED_COPY].address.index),
+      .coef_write_data          (coef_write[MATCHED_COPY].data),
       .norm_matched_valid       (norm_matched_valid),
       .norm_matched_urgent      (norm_urgent),
       .matched_norm_ready       (matched_norm_ready),
