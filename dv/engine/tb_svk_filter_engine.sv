@@ -467,6 +467,10 @@ module tb_svk_filter_engine
       regs_config[carrier].output_exponent = EXPONENT_WIDTH'($urandom);
       regs_config[carrier].halfband_count = 2'($urandom);
     end
+    // Reset is asserted with an edge ahead of the first clock, as in hardware,
+    // so no reset flop is sampled at its random start value
+    rst_n = 1'b1;
+    #1;
     rst_n             = 1'b0;
     cycle             = 0;
     norm_latency_max  = 0;
