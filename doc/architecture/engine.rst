@@ -20,7 +20,7 @@ The table lists the modules of rtl/engine.
    * - Module
      - Content
    * - svk_filter_engine
-     - Top level, field slicing, coefficient write decode, lane wiring
+     - Top level, field slicing, coefficient write registers and decode, lane wiring
    * - svk_engine_input
      - Pair holding register, input FIFO, overrun pulse (one per carrier)
    * - svk_engine_prefilter_lane
@@ -71,14 +71,16 @@ sequencer flags it urgent. The datapath pipeline is given below.
    * - Clock
      - Work
    * - 0
-     - Schedule, pop inputs, read window and coefficient RAMs
+     - Schedule, pop inputs
    * - 1
-     - Zero an invalid window, shift in one or two samples, write back, pre-add
+     - Issue register, read window and coefficient RAMs
    * - 2
+     - Zero an invalid window, shift in one or two samples, write back, pre-add
+   * - 3
      - 14 multiplies of 19 x 18 bits, centre term as a shift
-   * - 3 to 5
+   * - 4 to 6
      - Adder tree, 8 terms to 1, 37 bits
-   * - 6
+   * - 7
      - Round and saturate, push to a stage buffer or the matched-filter queue
 
 The window RAM holds one 900-bit word (25 samples of I and Q) per carrier and
@@ -103,18 +105,20 @@ has a head to pop, or the next clock once it is urgent.
    * - Clock
      - Work
    * - 0
-     - Arbitrate, read window and coefficient RAMs
+     - Arbitrate
    * - 1
-     - Zero an invalid window, shift in one sample, write back, pre-add
+     - Issue register, read window and coefficient RAMs
    * - 2
+     - Zero an invalid window, shift in one sample, write back, pre-add
+   * - 3
      - 66 multiplies of 19 x 18 bits
-   * - 3 to 8
+   * - 4 to 9
      - Adder tree, 33 terms to 1, 37 bits
-   * - 9
-     - Round and saturate to 18 bits, norm compare
    * - 10
-     - Output gain mantissa, 2 multiplies of 18 x 18 bits
+     - Round and saturate to 18 bits, norm compare
    * - 11
+     - Output gain mantissa, 2 multiplies of 18 x 18 bits
+   * - 12
      - Left shift by the exponent (0 to 7), round and saturate to 16 bits,
        push to the output queue
 
@@ -136,21 +140,31 @@ default build of 16 carriers.
      - Words x bits
      - Bypass
    * - Prefilter windows
-     - 1 per lane
-     - 32 x 900
+     - 5 per lane, one per column group of 5 samples
+     - 32 x 180
      - yes
    * - Prefilter coefficients
      - 7 per lane, one per slot
      - 32 x 18
      - no
    * - Matched-filter windows
-     - 1
-     - 16 x 2,304
+     - 8, one per column group of 8 samples
+     - 16 x 288
      - yes
    * - Matched-filter coefficients
      - 33, one per slot
      - 16 x 18
      - no
+
+Each datapath registers the scheduler's or arbiter's decision in an issue
+register before it reaches a RAM. The register keeps one copy of the read
+enable and read address per window column group and per group of coefficient
+slots (8 slots in the matched filter, 4 in a prefilter lane). The copies carry
+the keep attribute, because synthesis would otherwise merge them back into one
+flop that drives every bypass flop of the window. Every column group is wide
+enough to be mapped to macros. The coefficient write port is registered in the
+same way, with one copy for each of the three lanes, and is decoded after the
+register. A coefficient therefore lands in its RAM one clock after the write.
 
 Coefficients sit in one RAM per slot because the wrapper has no write mask and
 svk_regs writes one coefficient at a time. The input FIFOs (8 x 74 bits), the
@@ -161,12 +175,12 @@ buffers (8 carriers x 3 x 4 x 36 bits per lane) are flop arrays of at most
 5. Window hazards
 ~~~~~~~~~~~~~~~~~
 
-A job reads its window in clock 0 and writes it back in clock 1. A job of the
-same carrier and stage issued in clock 1 reads the same word while it is
+A job reads its window in clock 1 and writes it back in clock 2. A job of the
+same carrier and stage that reads in clock 2 sees the word while it is
 written, and the wrapper's bypass returns the new word. Each word has a valid
 flop that a restart clears and a write-back sets. The valid bit is sampled at
-issue, together with a forward of the write-back in progress, so a job that
-follows the first write of a word sees it as valid. A word read as invalid
+the RAM read, together with a forward of the write-back in progress, so a job
+that follows the first write of a word sees it as valid. A word read as invalid
 gives an all-zero window.
 
 A write-back happens only when the job's epoch matches the carrier's current
@@ -190,18 +204,18 @@ The table lists each credit loop and the latency that its depth covers.
    * - Stage buffer
      - 4 samples
      - stored plus in-flight results of the feeding stage
-     - 8 clocks, against one result per 4 clocks at most on average
+     - 9 clocks, against one result per 4 clocks at most on average
    * - Matched-filter queue
      - 16
      - stored plus compensator jobs in flight on the lane
-     - about 8 clocks at up to one job per clock
+     - about 9 clocks at up to one job per clock
    * - Output queue
      - 16
      - stored plus matched-filter jobs in flight
-     - 12 clocks at one job per clock
+     - 13 clocks at one job per clock
 
 In-flight counts are not cleared by a restart. Stale jobs keep their credit
-until they retire, which takes at most 12 clocks.
+until they retire, which takes at most 13 clocks.
 
 7. Norm sequencer and idle counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,7 +233,9 @@ lane is then free. A norm job replaces each
 pre-added pair by plus or minus 2 and each single centre sample by plus or
 minus 1, taking the sign of the slot's coefficient, so the accumulator holds
 the L1 norm. The halfband centre term gives 2^16. Each job compares its sum
-with its stage limit, and the sequencer answers when all h + 2 results are in.
+with its stage limit, and the sequencer answers in the clock after the last of
+the h + 2 results arrives. It counts that result and its limit flag in the same
+clock, which takes back the clock added by the issue registers.
 
 svk_engine_idle counts, per carrier, the items held between prefilter issue and
 the point where they land in a stage buffer, are dropped or are accepted by
@@ -262,7 +278,7 @@ below.
      - gain outputs clip on the noise bursts
    * - restart, restart_running, reset
      - restarts with and without a stop, reset in traffic
-     - idle low for at most 11 clocks
+     - idle low for at most 12 clocks
    * - overflow
      - lane 0 at 1.5 jobs per clock
      - overruns on lane 0 only
@@ -338,7 +354,19 @@ required at 1,500 ps, so the path of a combinational unit is its negative slack.
 In the engine the multiplier is the only logic between the pre-add and product
 registers, so this path leaves about 1.8 ns of the 3 ns clock for register
 overhead. ABC needs up to 20 s of CPU time for each of the 96 multipliers, and
-the engine synthesis took 44 minutes of CPU time. Its worst path starts at
-``regs_state``, passes the matched-filter arbiter and drives the issue enable,
-which fans out unbuffered to the 2,304 bypass flops of the window RAM wrapper.
-The engine therefore misses timing by 1,446 ps before any buffering.
+the engine synthesis took 44 minutes of CPU time.
+
+The engine figures in the table were measured before the issue registers and
+the coefficient write registers were added. Its worst path then started at
+``regs_state``, passed the matched-filter arbiter and drove the issue enable,
+which fanned out unbuffered to the 2,304 bypass flops of the window RAM
+wrapper, so the engine missed timing by 1,446 ps before any buffering. The
+registers of section 4 end every path from the arbiters and from the
+coefficient write port at a flop ahead of the RAMs.
+
+Three paths from ``regs_state`` still pass logic in the clock in which the
+input arrives. The stale check of the output queue head drives
+``engine_timing_valid`` directly, so it runs from a unit input to a unit
+output. The current-epoch checks of clock 2 drive the window write enables,
+and those of the retire stages drive the stage buffer and output queue pushes.
+Each is a carrier multiplexer and an epoch compare.
