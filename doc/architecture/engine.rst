@@ -362,7 +362,8 @@ the coefficient write registers were added. Its worst path then started at
 which fanned out unbuffered to the 2,304 bypass flops of the window RAM
 wrapper, so the engine missed timing by 1,446 ps before any buffering. The
 registers of section 4 end every path from the arbiters and from the
-coefficient write port at a flop ahead of the RAMs.
+coefficient write port at a flop ahead of the RAMs. No synthesis result of
+the engine with these registers is given yet.
 
 Three paths from ``regs_state`` still pass logic in the clock in which the
 input arrives. The stale check of the output queue head drives
