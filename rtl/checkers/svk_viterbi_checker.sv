@@ -38,7 +38,7 @@ module svk_viterbi_checker
   ))
   else $error("viterbi_framer item changed while stalled");
 
-  // Upstream obeys the same rule
+  // Input buffer head obeys the same rule
   assert property (@(posedge clk) disable iff (!rst_n)
     resolver_viterbi_valid && !resolver_viterbi_ready |=> resolver_viterbi_valid && $stable(
       resolver_viterbi_item
@@ -95,9 +95,9 @@ bind svk_viterbi svk_viterbi_checker #(
 ) u_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .resolver_viterbi_valid(resolver_viterbi_valid),
-    .resolver_viterbi_ready(resolver_viterbi_ready),
-    .resolver_viterbi_item (resolver_viterbi_item),
+    .resolver_viterbi_valid(buffer_input_valid),
+    .resolver_viterbi_ready(buffer_input_ready),
+    .resolver_viterbi_item (buffer_input_item),
     .viterbi_framer_valid  (viterbi_framer_valid),
     .viterbi_framer_ready  (viterbi_framer_ready),
     .viterbi_framer_item   (viterbi_framer_item),

@@ -187,6 +187,27 @@ module svk_viterbi
   // ==========================================================================
   // Units
   // ==========================================================================
+  logic                     buffer_input_valid;
+  logic                     buffer_input_ready;
+  svk_code_bit_item_t       buffer_input_item;
+  logic               [1:0] buffer_slot_valid;
+  svk_code_bit_item_t [1:0] buffer_slot_item;
+
+  svk_input_buffer #(
+      .item_t(svk_code_bit_item_t)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(resolver_viterbi_valid),
+      .push_ready(resolver_viterbi_ready),
+      .push_item (resolver_viterbi_item),
+      .pop_valid (buffer_input_valid),
+      .pop_ready (buffer_input_ready),
+      .pop_item  (buffer_input_item),
+      .slot_valid(buffer_slot_valid),
+      .slot_item (buffer_slot_item)
+  );
+
   svk_viterbi_input #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .SOFT_WIDTH  (SOFT_WIDTH)
@@ -196,9 +217,9 @@ module svk_viterbi
       .regs_config            (regs_config),
       .regs_state             (regs_state),
       .regs_restart           (regs_restart),
-      .resolver_viterbi_valid (resolver_viterbi_valid),
-      .resolver_viterbi_ready (resolver_viterbi_ready),
-      .resolver_viterbi_item  (resolver_viterbi_item),
+      .resolver_viterbi_valid (buffer_input_valid),
+      .resolver_viterbi_ready (buffer_input_ready),
+      .resolver_viterbi_item  (buffer_input_item),
       .input_schedule_eligible(input_schedule_eligible),
       .schedule_input_issue   (schedule_issue),
       .schedule_input_carrier (schedule_carrier),
@@ -272,12 +293,26 @@ module svk_viterbi
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
     logic block_old;
     logic job_old;
+    logic buffer_old;
 
     assign block_old = acs_schedule_busy && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c)) &&
                        (acs_schedule_epoch != regs_state[c].epoch);
     assign job_old   = job_valid && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
                        (job_epoch != regs_state[c].epoch);
-    assign current_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old;
+
+    always_comb begin
+      buffer_old = 1'b0;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (buffer_slot_valid[slot] &&
+            (buffer_slot_item[slot].tag.carrier == svk_carrier_t'(c)) &&
+            (buffer_slot_item[slot].tag.epoch != regs_state[c].epoch)) begin
+          buffer_old = 1'b1;
+        end
+      end
+    end
+
+    assign current_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old &&
+                             !buffer_old;
   end
 
   // Idle leaves a clock late, so a code bit of an old run arriving at the
