@@ -95,11 +95,17 @@ module svk_formal_rs_syndromes
   svk_rs_syndromes_t [HALVES-1:0] final_syndromes;
   logic                           stage_watched;
 
-  assign take = framer_rs_valid && framer_rs_ready &&
-                framer_rs_item.tag.carrier == CARRIER_BITS'(watched) &&
-                regs_state[watched].enable && regs_state[watched].epoch == framer_rs_item.tag.epoch &&
-                !regs_restart[watched] && (framer_rs_item.first || shadow_active);
-  assign take_index = framer_rs_item.first ? '0 : shadow_index + 1'b1;
+  // Bytes are followed where they leave the input buffer
+  logic                           offer_valid;
+  svk_byte_item_t                 offer_item;
+
+  assign offer_valid = u_dut.buffer_input_valid && u_dut.buffer_input_ready;
+  assign offer_item = u_dut.buffer_input_item;
+
+  assign take = offer_valid && offer_item.tag.carrier == CARRIER_BITS'(watched) &&
+                regs_state[watched].enable && regs_state[watched].epoch == offer_item.tag.epoch &&
+                !regs_restart[watched] && (offer_item.first || shadow_active);
+  assign take_index = offer_item.first ? '0 : shadow_index + 1'b1;
   assign stage_watched = u_dut.valid_a && u_dut.carrier_a == watched;
 
   always @(posedge clk) begin
@@ -112,7 +118,7 @@ module svk_formal_rs_syndromes
         shadow_index    <= take_index;
         shadow_half     <= u_dut.input_half;
         shadow_previous <= shadow_running;
-        shadow_running  <= horner(framer_rs_item.first ? '0 : shadow_running, framer_rs_item.data);
+        shadow_running  <= horner(offer_item.first ? '0 : shadow_running, offer_item.data);
       end
       if (regs_restart[watched]) begin
         shadow_active <= 1'b0;
@@ -171,6 +177,11 @@ module svk_formal_rs_syndromes
       end
 
       // Supporting invariants
+      for (int slot = 0; slot < 2; slot++) begin
+        if (u_dut.buffer_slot_valid[slot]) begin
+          assert (u_dut.buffer_slot_item[slot].tag.carrier < CARRIER_BITS'(NUM_CARRIERS));
+        end
+      end
       if (shadow_active && !stage_watched) begin
         assert (u_dut.u_running_syndromes.g_flop.memory[watched] == shadow_running);
       end

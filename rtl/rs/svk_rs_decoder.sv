@@ -67,6 +67,30 @@ module svk_rs_decoder
   localparam svk_rs_syndromes_t SYNDROME_ROOTS = syndrome_roots();
 
   // ==========================================================================
+  // Input buffer
+  // ==========================================================================
+  logic                 buffer_input_valid;
+  logic                 buffer_input_ready;
+  svk_byte_item_t       buffer_input_item;
+  logic           [1:0] buffer_slot_valid;
+  svk_byte_item_t [1:0] buffer_slot_item;
+
+  svk_input_buffer #(
+      .item_t(svk_byte_item_t)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(framer_rs_valid),
+      .push_ready(framer_rs_ready),
+      .push_item (framer_rs_item),
+      .pop_valid (buffer_input_valid),
+      .pop_ready (buffer_input_ready),
+      .pop_item  (buffer_input_item),
+      .slot_valid(buffer_slot_valid),
+      .slot_item (buffer_slot_item)
+  );
+
+  // ==========================================================================
   // Input acceptance and per-carrier receive control
   // ==========================================================================
   carrier_index_t                                  input_carrier;
@@ -86,18 +110,18 @@ module svk_rs_decoder
   logic                                            release_valid;
   svk_rs_job_t                                     release_job;
 
-  assign input_carrier = carrier_index(framer_rs_item.tag.carrier);
+  assign input_carrier = carrier_index(buffer_input_item.tag.carrier);
   assign input_current    = regs_state[input_carrier].enable &&
-                            (regs_state[input_carrier].epoch == framer_rs_item.tag.epoch) &&
+                            (regs_state[input_carrier].epoch == buffer_input_item.tag.epoch) &&
                             !regs_restart[input_carrier];
-  assign input_needs_half = framer_rs_item.first && !receive_active[input_carrier];
+  assign input_needs_half = buffer_input_item.first && !receive_active[input_carrier];
 
   // Stall only a new codeword of a carrier whose two buffers are both taken
   assign input_blocked = input_current && input_needs_half && (&half_busy[input_carrier]);
-  assign framer_rs_ready = !(framer_rs_valid && input_blocked);
-  assign input_accept = framer_rs_valid && framer_rs_ready;
+  assign buffer_input_ready = !(buffer_input_valid && input_blocked);
+  assign input_accept = buffer_input_valid && buffer_input_ready;
   assign input_take       = input_accept && input_current &&
-                            (framer_rs_item.first || receive_active[input_carrier]);
+                            (buffer_input_item.first || receive_active[input_carrier]);
 
   always_comb begin
     if (!input_needs_half) begin
@@ -105,7 +129,7 @@ module svk_rs_decoder
     end else begin
       input_half = half_busy[input_carrier][0];
     end
-    input_index = framer_rs_item.first ? '0 : receive_index[input_carrier] + 1'b1;
+    input_index = buffer_input_item.first ? '0 : receive_index[input_carrier] + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,11 +186,11 @@ module svk_rs_decoder
 
   always_ff @(posedge clk) begin
     if (input_take) begin
-      tag_a   <= framer_rs_item.tag;
+      tag_a   <= buffer_input_item.tag;
       half_a  <= input_half;
       index_a <= input_index;
-      data_a  <= framer_rs_item.data;
-      first_a <= framer_rs_item.first;
+      data_a  <= buffer_input_item.data;
+      first_a <= buffer_input_item.first;
     end
   end
 
@@ -378,6 +402,11 @@ module svk_rs_decoder
       stale = valid_a && (carrier_a == carrier_index_t'(carrier)) &&
               (tag_a.epoch != regs_state[carrier].epoch);
       stale = stale || (receive_active[carrier] && regs_restart[carrier]);
+      for (int slot = 0; slot < 2; slot++) begin
+        stale = stale || (buffer_slot_valid[slot] && carrier_index(
+                          buffer_slot_item[slot].tag.carrier) == carrier_index_t'(carrier) &&
+                          buffer_slot_item[slot].tag.epoch != regs_state[carrier].epoch);
+      end
       for (int entry = 0; entry < SLOT_COUNT; entry++) begin
         stale = stale || (queue_entry_valid[entry] && carrier_index(
                           queue_entry_job[entry].tag.carrier) == carrier_index_t'(carrier) &&
@@ -394,11 +423,15 @@ module svk_rs_decoder
   end
 
   // Idle leaves a clock late, so a byte of an old run arriving at the input
-  // is counted here before stage A holds it
+  // is counted here before the input buffer holds it
+  carrier_index_t port_carrier;
+
+  assign port_carrier = carrier_index(framer_rs_item.tag.carrier);
+
   always_comb begin
     idle_next = current_idle;
-    if (framer_rs_valid && framer_rs_item.tag.epoch != regs_state[input_carrier].epoch) begin
-      idle_next[input_carrier] = 1'b0;
+    if (framer_rs_valid && framer_rs_item.tag.epoch != regs_state[port_carrier].epoch) begin
+      idle_next[port_carrier] = 1'b0;
     end
   end
 
