@@ -9,10 +9,14 @@ stages work on three different codewords at once.
 1. Input stage
 ~~~~~~~~~~~~~~
 
-The buffer allocation is decided in the clock in which a byte is accepted,
-from per-carrier flags (codeword in progress, buffer half, byte index and two
-busy bits), so ``framer_rs_ready`` depends only on these flags and the
-presented item. The byte is registered and, in the next clock, written to the
+Bytes enter through svk_input_buffer, a two-entry buffer whose
+``framer_rs_ready`` is high exactly when its second entry is empty, so the
+ready comes from a flop. An unheld stream passes with one clock of extra
+latency and no gap. The buffer allocation is decided in the clock in which
+the buffer head is taken, from per-carrier flags (codeword in progress, buffer
+half, byte index and two busy bits). The head stalls only for the first byte
+of a codeword whose carrier has both halves busy. The byte is registered and,
+in the next clock, written to the
 codeword buffer and folded into the carrier's sixteen syndromes by a Horner
 step (S_i times alpha^i plus the byte, constant multipliers). The running
 syndromes, 128 bits per carrier, sit in a 1R1W array that is read in the
@@ -80,4 +84,6 @@ after its last read.
 Every stage compares the carrier of its job with ``regs_restart`` and drops
 the job in the restart clock. A stage also refuses to start a job of a
 carrier that restarts in that clock, because the queue purge and the hand-off
-happen in the same clock.
+happen in the same clock. A byte of the old run still waiting in the input buffer
+carries the old epoch, so it is taken from the buffer and dropped, and the
+carrier is not reported idle while such a byte is held.

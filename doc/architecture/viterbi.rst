@@ -44,6 +44,12 @@ Per-carrier pointers, levels, ring base, written-step count (saturating at
 2. Pipeline
 ~~~~~~~~~~~
 
+Code bits enter through svk_input_buffer, a two-entry buffer whose
+``resolver_viterbi_ready`` is high exactly when its second entry is empty, so
+the ready comes from a flop. Step assembly works on the buffer head, whose
+stall still depends on the carrier's buffer level. An unheld stream passes
+with one clock of extra latency and no gap.
+
 Step assembly registers one step per clock into the input buffer. A block
 issue reads the carrier's path-metric word and starts 128 consecutive buffer
 reads. The array pipeline is:
