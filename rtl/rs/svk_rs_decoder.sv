@@ -33,6 +33,7 @@ module svk_rs_decoder
   localparam int unsigned BUFFER_DEPTH = SLOT_COUNT * CODEWORD_BYTES;
   localparam int unsigned BUFFER_ADDRESS_BITS = $clog2(BUFFER_DEPTH);
   localparam int unsigned LAST_INDEX = CODEWORD_BYTES - 1;
+  localparam int unsigned BUFFER_SLOTS = 2;
 
   // Syndrome storage goes on macros from half the flop limit up. Flops cost
   // about 0.8 um^2 a bit against 629 um^2 for the three register-file macros
@@ -69,11 +70,11 @@ module svk_rs_decoder
   // ==========================================================================
   // Input buffer
   // ==========================================================================
-  logic                 buffer_input_valid;
-  logic                 buffer_input_ready;
-  svk_byte_item_t       buffer_input_item;
-  logic           [1:0] buffer_slot_valid;
-  svk_byte_item_t [1:0] buffer_slot_item;
+  logic                              buffer_input_valid;
+  logic                              buffer_input_ready;
+  svk_byte_item_t                    buffer_input_item;
+  logic           [BUFFER_SLOTS-1:0] buffer_slot_valid;
+  svk_byte_item_t [BUFFER_SLOTS-1:0] buffer_slot_item;
 
   svk_input_buffer #(
       .item_t(svk_byte_item_t)
@@ -402,7 +403,7 @@ module svk_rs_decoder
       stale = valid_a && (carrier_a == carrier_index_t'(carrier)) &&
               (tag_a.epoch != regs_state[carrier].epoch);
       stale = stale || (receive_active[carrier] && regs_restart[carrier]);
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int slot = 0; slot < BUFFER_SLOTS; slot++) begin
         stale = stale || (buffer_slot_valid[slot] && carrier_index(
                           buffer_slot_item[slot].tag.carrier) == carrier_index_t'(carrier) &&
                           buffer_slot_item[slot].tag.epoch != regs_state[carrier].epoch);
@@ -422,12 +423,12 @@ module svk_rs_decoder
     end
   end
 
-  // Idle leaves a clock late, so a byte of an old run arriving at the input
-  // is counted here before the input buffer holds it
   carrier_index_t port_carrier;
 
   assign port_carrier = carrier_index(framer_rs_item.tag.carrier);
 
+  // Idle leaves a clock late, so a byte of an old run arriving at the input
+  // is counted here before the input buffer holds it
   always_comb begin
     idle_next = current_idle;
     if (framer_rs_valid && framer_rs_item.tag.epoch != regs_state[port_carrier].epoch) begin

@@ -26,6 +26,7 @@ module svk_viterbi
   localparam int unsigned STEP_WIDTH = 2 * SOFT_WIDTH + 3;
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam int unsigned WRITTEN_BITS = RING_BITS + 1;
+  localparam int unsigned BUFFER_SLOTS = 2;
 
   // ==========================================================================
   // Internal connections
@@ -187,11 +188,11 @@ module svk_viterbi
   // ==========================================================================
   // Units
   // ==========================================================================
-  logic                     buffer_input_valid;
-  logic                     buffer_input_ready;
-  svk_code_bit_item_t       buffer_input_item;
-  logic               [1:0] buffer_slot_valid;
-  svk_code_bit_item_t [1:0] buffer_slot_item;
+  logic                                  buffer_input_valid;
+  logic                                  buffer_input_ready;
+  svk_code_bit_item_t                    buffer_input_item;
+  logic               [BUFFER_SLOTS-1:0] buffer_slot_valid;
+  svk_code_bit_item_t [BUFFER_SLOTS-1:0] buffer_slot_item;
 
   svk_input_buffer #(
       .item_t(svk_code_bit_item_t)
@@ -302,7 +303,7 @@ module svk_viterbi
 
     always_comb begin
       buffer_old = 1'b0;
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int slot = 0; slot < BUFFER_SLOTS; slot++) begin
         if (buffer_slot_valid[slot] &&
             (buffer_slot_item[slot].tag.carrier == svk_carrier_t'(c)) &&
             (buffer_slot_item[slot].tag.epoch != regs_state[c].epoch)) begin
