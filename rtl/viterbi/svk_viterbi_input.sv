@@ -53,6 +53,7 @@ module svk_viterbi_input
   logic           [CARRIER_INDEX_BITS-1:0]                       item_carrier;
   logic                                                          item_current;
   logic                                                          item_full;
+  logic                                                          item_take;
   logic                                                          item_fire;
   logic                                                          item_hold;
   logic                                                          item_step;
@@ -94,9 +95,10 @@ module svk_viterbi_input
   end
 
   assign resolver_viterbi_ready = !item_current || !item_full;
-  assign item_fire = resolver_viterbi_valid && resolver_viterbi_ready && item_current &&
-                     !regs_restart[item_carrier] && item_in_period;
-  assign item_hold = item_fire && (item_position == '0);
+  assign item_take = resolver_viterbi_valid && resolver_viterbi_ready && item_current &&
+                     item_in_period;
+  assign item_fire = item_take && !regs_restart[item_carrier];
+  assign item_hold = item_take && (item_position == '0);
   assign item_step = item_fire && (item_position != '0);
 
   // ==========================================================================
@@ -173,8 +175,10 @@ module svk_viterbi_input
     logic item_here;
     logic step_here;
 
-    assign item_here = item_fire && (item_carrier == CARRIER_INDEX_BITS'(c));
-    assign step_here = item_step && (item_carrier == CARRIER_INDEX_BITS'(c));
+    // Restart wins in these flops, so the item is taken here without the
+    // restart term, which keeps the restart inputs off the level adders
+    assign item_here = item_take && (item_carrier == CARRIER_INDEX_BITS'(c));
+    assign step_here = item_here && (item_position != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
