@@ -106,9 +106,9 @@ SR-4. Where no test covers a case yet, the last column says so.
      - ``resolver_hypotheses`` and ``framer_sync``. At the top level
        ``top_irq`` puts a -90 degree phase jump into a locked QPSK carrier
        and expects the CYCLE_SLIP event and no POLARITY_SLIP event in the
-       200,000 clocks that follow, then POLARITY_SLIP for a 180 degree jump.
-       No POLARITY_SLIP follows the -90 degree jump, but no CYCLE_SLIP does
-       either (listed in the known failures). ``top_slip`` steps a locked
+       200,000 clocks that follow, then POLARITY_SLIP for a 180 degree jump,
+       and it checks that no CYCLE_SLIP comes before the jump. ``top_slip``
+       steps a locked
        QPSK carrier by 180, +90 and -90 degrees and counts exactly 2 cycle
        slips and 1 polarity slip, with no packet index lost.
    * - DR-09
@@ -247,10 +247,12 @@ faults shown are listed in the table below.
        none lost) from the window, the re-resolution time and the
        deinterleaver spread.
      - ``resolver_steps`` (a 90 degree step at every symbol of a window at
-       every rate, one slip and every code bit sent), ``top_slip``. The bound
-       is to be checked by ``top_slip_random`` (twenty or more 90, -90 and 180
-       degree steps at pseudo-random code-bit positions at rates 1/2, 3/4 and
-       7/8, QPSK and OQPSK), which is not yet in the suite.
+       every rate, one slip and every code bit sent), ``top_slip``, and
+       ``top_slip_random`` (twenty 90, -90 and 180 degree QPSK steps at
+       drawn window positions at rates 1/2, 3/4 and 7/8, in ``make
+       test-extended``). ``top_slip_random_oqpsk`` is a listed known
+       failure: an OQPSK 90 degree step also moves the symbol timing by half
+       a symbol and costs framer sync.
    * - RV-05
      - minor
      - A slip within one and a half windows after carrier lock rises is
@@ -265,12 +267,9 @@ faults shown are listed in the table below.
        the carrier loop at the end of pull-in is no longer counted as a
        polarity slip.
      - ``resolver_steps``, ``resolver_hypotheses`` (pull-in and carrier lock
-       dropout with no slip), ``top_slip``. ``top_reprogram`` reads no polarity
-       slip on its reprogrammed BPSK carrier, which it is yet to check. ``top_irq`` is to check the
-       CYCLE_SLIP event of its -90 degree jump, but its poll ends at cycle
-       707,903, before the jump at sample 800,000, and the event comes at cycle
-       811,977, so the test stays a listed known failure until its sequence
-       waits for the jump.
+       dropout with no slip), ``top_slip``. ``top_reprogram`` checks that
+       neither carrier counts a slip, and ``top_irq`` that the -90 degree
+       jump raises CYCLE_SLIP once and nothing before it.
    * - RV-06
      - minor
      - The steady flag samples the live carrier lock when a code bit reaches
@@ -280,7 +279,9 @@ faults shown are listed in the table below.
        and the resolver reads the lock of a code bit from it alone.
      - ``resolver_hypotheses`` (the reference follows the flags of the
        stimulus whatever the interleaving of 16 carriers). ``top_determinism``
-       is to cover it at the top level and is not yet in the suite.
+       (in ``make test-extended``) compares one carrier alone and beside
+       fifteen others, although it passed on the design before this fix as
+       well.
    * - RV-07
      - minor
      - A resolver timeout or lock loss from a symbol already in flight when
