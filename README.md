@@ -36,33 +36,36 @@ technology is ASAP7.
 
 ## Features
 
-- NUM_CARRIERS (1 to 16), INPUT_WIDTH (12 to 16) and SOFT_WIDTH (3 to 5) build
-  parameters; default 16, 14 and 4.
-- Per-carrier tuner with a 32-bit NCO, quarter-wave table with Taylor
-  correction, and a five-stage CIC decimator (R = 2 to 64) with tabulated gain
-  normalization.
-- One shared filter engine for all carriers: up to three halfbands, a droop
-  compensator and a matched filter of up to 65 taps on 96 multipliers, with
-  delay lines and coefficients in RAM.
-- Timing recovery with a cubic Farrow interpolator, Gardner detector and PI
-  loop; acquisition by a 1,024-point FFT of the squared or fourth-power
-  symbols with fold-sign correction; carrier recovery with AGC, a Costas loop,
-  lock detection, MER and noise estimation and a noise-scaled soft quantizer.
-- Phase-ambiguity and node-sync resolution on the inner code, so no
-  differential coding is needed; a 64-state Viterbi decoder shared across
-  carriers; frame sync with flywheel, descrambler and convolutional
-  deinterleaver; RS(204,188) decoding.
-- Frame sync that tests every sync candidate of a codeword period in
-  parallel, with stated bounds on the time to lock and to the first packet.
-- Per-carrier packet buffers and a per-carrier packet-ready input, so a
-  stalled sink drops only its own carrier's packets.
-- Per-carrier shadowed parameter sets applied at restart, start checks
-  against the shared units' rate limits, 32-bit saturating counters and an
-  interrupt. The C header is `sw/svk_regs.h`.
+Release 1.0 (the VERSION register reads 0x00010000). Every feature that the
+requirements ask of the first release is built, and the table gives each one
+with the top-level test that shows it, run by `make test-<name>`; the unit
+tests and proofs behind it are in the verification plan. The release does
+not meet every sign-off target of the requirements: no unit has been routed
+to the end, the full build has not been timed, the filter engine misses its
+timing budget and two top-level tests fail, as the known issues say.
+
+| Feature | Shown at the top level by |
+|---|---|
+| 16 carriers of BPSK, QPSK or OQPSK at once, 0.25 to 40 Msym/s each, up to 80 Msym/s in aggregate | `top_sixteen`, `top_determinism`, `top_rate_extremes`, `top_rate_extremes_long` |
+| Build parameters NUM_CARRIERS 1 to 16, INPUT_WIDTH 12 to 16, SOFT_WIDTH 3 to 5 | `top_corner_1_12_3`, `top_corner_2_16_5`, `top_corner_5_12_5`, and the default build in every other test |
+| Tuner: 16 NCOs with 32-bit phase, quarter-wave table with Taylor correction, complex mixers, five-stage CIC (R = 2 to 64) with exact gain normalization | every top-level test (R = 2 to 512 overall with the halfbands); SFDR and gain figures at unit level |
+| Shared filter engine: droop compensation, up to three halfbands, matched filter of roll-off 0.20 to 0.35 and up to 65 taps on 96 multipliers, delay lines and coefficients in RAM | `top_mer`, `top_rolloff_020`, `top_sixteen` |
+| Acquisition: squaring or fourth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier | `top_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
+| Timing recovery: cubic Farrow, Gardner, PI loop, skip and stuff, per-carrier context, OQPSK half-symbol offset | `top_integer_sps`, `top_oqpsk_45`, `top_oqpsk_phases`, `top_rate_extremes` |
+| Carrier recovery: AGC, Costas loop with a second-order filter, lock state machine with lock timer, MER, noise-scaled soft quantizer | `top_mer`, `top_carrier_timeout`, `top_lock_fsm` (fails, known issues) |
+| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase, hysteresis, re-resolution after a slip with every slip counted once | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq` |
+| Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps, shared in overlapping blocks of 128 steps | every packet of every top-level test; BER figure at unit level |
+| Frame sync with flywheel and parallel candidate hunt, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades` |
+| RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
+| Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
+| Registers: shadowed per-carrier parameters applied at restart, start checks, lock status, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
+| Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
+| One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_sixteen_reprogram` (one of sixteen) |
 
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, the verification plan in `doc/verification.rst` and
-the review of the architecture in `doc/design_review.rst`.
+the review of the architecture in `doc/design_review.rst`. The C header is
+`sw/svk_regs.h`.
 
 ## Building and testing
 
@@ -74,24 +77,28 @@ runs `make ci`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the parameter corners, and on the ASAP7 macro view of the RAM wrappers |
-| `make test` | Every unit and top-level test, side by side, with the known-failure list applied; every build carries coverage counters |
+| `make test` | Every unit test and every top-level test but the long cases, side by side, with the known-failure list applied; every build carries coverage counters |
+| `make test-extended` | The six long top-level cases (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`), outside CI |
 | `make elab` | Yosys elaboration of the whole design, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the RTL and every cover point, merged from the data that `make test` left |
-| `make formal` | SymbiYosys proofs on two-carrier wrappers of the deinterleaver, output stage, Viterbi ACS array and engine adder tree |
+| `make formal` | The SymbiYosys proofs listed below, at two carriers |
 | `make mutants` | The one-line RTL faults of `dv/mutants/table.tsv`, each run against the test that catches it |
 | `make ci` | `lint`, `test`, `elab`, `coverage`, `formal` and `mutants` |
-| `make synth` | OpenROAD flow synthesis of the full build, or of one unit with `SYNTH_TOP=<unit>` (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full build, or of one unit with `SYNTH_TOP=<unit>`, at `SYNTH_CARRIERS` carriers (16 unless given; outside CI) |
 | `make pnr` | OpenROAD flow layout of each unit of `PNR_UNITS` at two carriers, from the one config and SDC (outside CI) |
 
 A single test runs with `make test-<name>`. The long runs
 `test-viterbi_ber_long_target`, `test-top_rate_extremes_long` and
-`test-top_sixteen_reprogram` are outside `make test`.
+`test-top_sixteen_reprogram` run by name only. A release runs `make ci`,
+`make test-extended` and these three.
 
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
-default build unless the row says otherwise. The targets are the figures of
-the requirements.
+default build unless the row says otherwise, on the RTL of this release
+unless the row names an earlier state. The targets are the figures of the
+requirements, or the rule of the specification where the requirements give
+none.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -99,221 +106,251 @@ the requirements.
 | MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.84 dB (+0.03 dB) | `make test-top_rolloff_020` |
 | Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB, 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
 | Acquisition sweep to plus and minus Rs/8, both sides of the fold | within one bin | at most 0.5 bin | `make test-acq_sweep` |
-| Offsets of plus and minus 0.99 Rs/8 through the whole chain | bins as the model, packets bit-exact | bins 507 and -507 as the model, 3 packets each | `make test-top_fold` |
+| Offsets of plus and minus 0.99 Rs/8 through the whole chain | bins as the model, packets bit-exact | bins 507 and -507 as the model, packets bit-exact | `make test-top_fold` |
 | Rate-1/2 decoding with 4-bit soft decisions at BER 1e-4, 200,000 bits per point, soft values scaled by the carrier-recovery noise rule | within 0.2 dB of the floating-point soft decoder | 0.042 dB | `make test-viterbi_ber_target` |
-| The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB) | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
+| The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder before its input buffer was added | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise on two | every packet after lock bit-exact, counters as the scoreboard saw | every carrier locks and delivers bit-exact packets in order with its counters as the scoreboard saw; carrier 4's bin fails the test's one-bin check under 300 Hz phase noise (known issues) | `make test-top_sixteen` |
-| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | fast carriers bit-exact, slow carrier in carrier and resolver lock | `make test-top_rate_extremes` |
-| Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 12 and 4 packets | `make test-top_integer_sps` |
-| OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, 2 packets per carrier | `make test-top_oqpsk_phases` |
-| Cycle and polarity slips for 180, +90 and -90 degree steps | one cycle slip per 90 degree step, one polarity slip per 180 degree step, no packet index lost | 2 and 1, none lost, 34 flagged | `make test-top_slip` |
-| TUSER and RS counters after fades and phase steps | packets without TUSER bit-exact, UNCORRECTABLE_COUNT equal to the TUSER packets | 26 bit-exact, 32 with TUSER, counter 32 | `make test-top_fades` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | not finished when this release was made | `make test-top_sixteen` |
+| Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
+| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | not finished when this release was made | `make test-top_rate_extremes` |
+| Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
+| OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
+| Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
+| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | not finished when this release was made | `make test-top_slip_random` |
+| The same on OQPSK | as above, one sync loss allowed per 90 degree step | not finished when this release was made | `make test-top_slip_random_oqpsk` |
+| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | not finished when this release was made | `make test-top_determinism` |
+| A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
+| A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | fails: the lock timer starts two acquisitions of a carrier that decodes 32 bit-exact packets (known issues) | `make test-top_lock_fsm` |
+| TUSER and RS counters after fades and phase steps | packets without TUSER bit-exact, UNCORRECTABLE_COUNT equal to the TUSER packets | 32 of 58 with TUSER, counter 32, 0 lost | `make test-top_fades` |
+| Every event source but OVERRUN and HUNT_OVERFLOW, with `irq` | each event raised, masked and cleared as the register chapter says | pass, CYCLE_SLIP once for the -90 degree jump and no slip before it | `make test-top_irq` |
 | Four restarts with a stalled sink, and a long stall beside a running carrier | no packet of an earlier run, the other carrier untouched | pass | `make test-top_restarts` |
-| Rate 5/6 QPSK with I and Q swapped in the channel | packets bit-exact | 12 packets | `make test-top_iq_swap` |
-| One carrier reprogrammed to BPSK 30 Msym/s while another runs | 3 packets of the new signal by cycle 2,100,000 | by cycle 1,673,829 | `make test-top_reprogram` |
-| Re-acquisition by the carrier lock timer after a missed preload | packets after re-acquisition | bin 297 then 7 (model 7), 6 packets | `make test-top_carrier_timeout` |
-| Cycle slips counted after every start, no slip injected | 0 | 0 | `make test-top_qpsk_basic`, `make test-top_reset` |
+| Rate 5/6 QPSK with I and Q swapped in the channel | packets bit-exact, no slip | pass, 0 slips | `make test-top_iq_swap` |
+| One carrier reprogrammed to BPSK 30 Msym/s while another runs | 3 packets of the new signal by cycle 2,100,000, no slip on either carrier | by cycle 1,673,834, 0 slips | `make test-top_reprogram` |
+| Re-acquisition by the carrier lock timer after a missed preload | packets after re-acquisition | bin 7 as the model, packets bit-exact | `make test-top_carrier_timeout` |
+| Slips counted after every start, no slip injected | 0 | 0 | `make test-top_qpsk_basic`, `make test-top_reset` |
+| A slip at every code-bit position of the resolver window, every rate | each counted once within two windows, no code bit dropped | 1,920 cases pass | `make test-resolver_steps` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
-| Line and branch coverage of the RTL | at least 90 % each | 99.09 % line (1,089 of 1,099 points), 99.59 % branch (1,205 of 1,210); 20 of 21 cover points hit (known issues) | `make coverage` |
-| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 6 of 6, 5 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 31 rows: 26 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
-| `.ci/run` wall time, 8 cores, clean clone, empty HOME | about 30 minutes | 22.2 minutes, with a synthesis and a layout run on the same machine; 99 CPU-minutes in all | `.ci/run` |
-| `.ci/run` wall time, 2 cores | well under 100 minutes | not measured; 99 CPU-minutes give about 50 to 60 minutes (estimate) | `taskset -c 0,1 .ci/run` |
+| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | not finished when this release was made | `make test-top_rate_extremes_long top_rate_extremes_long_CONFIG=3_14_4` |
+| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | not finished when this release was made | `make test-top_sixteen_reprogram` |
+| Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,150 of 1,162 points), 99.54 % branch (1,298 of 1,304); 25 of 25 cover points hit | `make coverage` |
+| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 47 rows: 41 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 39.4 minutes on six cores (`taskset -c 2-7`), beside a two-core CI run, the long cases and two long tests on the same machine; passed | `taskset -c 2-7 .ci/run` |
+| `.ci/run` wall time, 2 cores | well under 100 minutes | not finished when this release was made: on an earlier commit of this release, with the same test split, it had passed lint, test, elab, coverage and formal after 66 minutes and was still in the mutant step after 77 minutes | `taskset -c 0,1 .ci/run` |
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs below at NUM_CARRIERS = 2 on
+wrappers of the real units. Each property is also a concurrent assertion in
+a bound checker that Verilator runs in the tests. The verification plan
+(section 8) gives each wrapper's environment and the faults each proof was
+shown to catch.
+
+| Requirement | Proof | Result |
+|---|---|---|
+| Every context slot owned by exactly one carrier, no state leaking between carriers | `deinterleave`, `output`, `viterbi_separation` (two copies of the ACS array), `rs_syndromes`, `framer_separation` (two copies of sync and hunt queue), `context_store` and `context_store_latency2` (carrier and timing recovery contexts) | unbounded, k-induction at depths 3 to 6 |
+| No accumulator overflow within the coefficient-norm limit | `engine_datapath` (matched-filter datapath with RAMs, pre-adders and multipliers, 5 taps, norm below 2^19), `engine_multiplier_*` (eight product-bound tasks), `engine_prefilter` and `engine_matched` (adder trees, 8 and 9 terms) | unbounded at depths 5 and 6; the multiplier tasks are one-step checks of a stateless harness |
+| Modular path-metric comparison correct for the stated spread | `viterbi_compare` (every pair of metrics within 180, from any saved context word) | unbounded, depth 2 |
+| The spread itself | `viterbi_spread` | bounded, 12 clocks from reset (the first seven steps of a 128-step block) |
+| Deinterleaver delay exact on every branch | `deinterleave` | unbounded, depth 4 |
+| Output stage loses and duplicates nothing among accepted packets, bytes in order | `output` | unbounded, depth 6 |
 
 ## Synthesis and layout
 
 Timing is closed unit by unit. A unit synthesized or laid out alone sees
 every input arrive and every output required at 1,500 ps, half the 3,000 ps
 period, so two units that meet this budget also meet the clock across their
-boundary (architecture document, section Timing budget). The target for every
-row is a worst setup slack of at least 0 ps at the slow corner. Areas include
-the macros.
+boundary (architecture document, section Timing budget). `svk_demod_top`
+holds only the unit instances and the reset synchronizer. The target for
+every row is a worst setup slack on data pins of at least 0 ps at the slow
+corner. Areas include the macros.
 
 The table below gives each unit synthesized alone at 16 carriers with the
-flow's ABC speed script, unless the row says otherwise.
+flow's ABC speed script, unless the row says otherwise, on the RTL of this
+release unless the row names an earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs` | 119,157 | 15,513.4 | 0 | +484.5 ps | `make synth SYNTH_TOP=svk_regs` |
-| `svk_tuner` (ABC area script) | 688,169 | 78,378.6 | 0 | -45.0 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
+| `svk_regs` (before ACQ_DONE_COUNT and the idle inputs were added) | 119,157 | 15,513.4 | 0 | +484.5 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_tuner` (ABC area script, before the restart gate on its output was removed) | 688,169 | 78,378.6 | 0 | -45.0 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
-| `svk_filter_engine` | not run | | | | `make synth SYNTH_TOP=svk_filter_engine` |
-| `svk_timing` | not run | | | | `make synth SYNTH_TOP=svk_timing` |
-| `svk_acq` | not run | | | | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` | not run | | | | `make synth SYNTH_TOP=svk_carrier` |
-| `svk_resolver` | 23,091 | 3,288.8 | 1 | -310.7 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi` (input and output delays of 600 ps) | 34,574 | | 79 | +844 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` | 28,635 | 10,572.3 | 38 | -232.3 ps | `make synth SYNTH_TOP=svk_framer` |
-| `svk_rs_decoder` (input and output delays of 600 ps) | 20,676 | | 13 | +1,347 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
-| `svk_output` | 4,746 | 2,198.7 | 6 | -500.0 ps | `make synth SYNTH_TOP=svk_output` |
+| `svk_filter_engine` (before its issue registers and column-group RAMs) | 515,901 | 75,274.7 | 91 | -1,446 ps | `make synth SYNTH_TOP=svk_filter_engine` |
+| `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
+| `svk_acq` | 96,611 | 18,297.1 | 25 | +716 ps | `make synth SYNTH_TOP=svk_acq` |
+| `svk_carrier` | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_resolver` | 23,531 | 3,348.0 | 1 | +246.2 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_viterbi` | 35,006 | 22,856.9 | 79 | +19.3 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
+| `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers (ABC area script) | not finished | | | | `make synth SYNTH_CARRIERS=2 ABC_AREA=1` |
 
-Every failing endpoint above is a path from a unit input straight to a unit
-output, which has no budget: `regs_restart` to `tuner_engine_valid` in the
-tuner, `regs_state` to the idle flags in the resolver and the framer, and
-`regs_state` and `axis_tready` to the delivered, dropped and idle flags of
-the output stage. Each of these units meets the clock on every other path.
-The register file was 128,136 cells and 16,316.5 um2 (+466.6 ps) before its
-shadow sets were changed to load each field under its own enable. The run
-in the table also carried a rippled counter carry, which saved 532 cells
-and no area and was taken out again, so the counters of the present RTL are
-those of the earlier run (35,874 cells, 4,958.8 um2). One tuner channel went
-from 30,167 cells and 3,788.8 um2 to the figures in the table when the mixer
-moved ahead of the input alignment. Its data ports are driven by flops
-inside the tuner, so the 1,500 ps budget on them is stricter than in the
-tuner. The 16-carrier tuner was mapped with the ABC area script to finish
-in the time available, and that script gives larger channels here (42,971
-cells against 29,331 with the speed script). Its timing report was run from
-the flow's netlist after the flow's metrics step had been stopped.
+Area changes measured in this release: the register file went from 128,136
+cells and 16,316.5 um2 to the figures above when each shadow field was given
+its own load enable (the shadow sets alone from 38,674 to 30,118 cells). One
+tuner channel went from 30,167 cells and 3,788.8 um2 to 29,331 and 3,691.4
+when the mixer moved ahead of the input alignment. The carrier and timing
+contexts, their histories and the FFT delay lines of 32 and 64 words moved
+onto register-file macros through one shared context store; the memories
+chapter of the architecture document lists the arrays that stay in flops
+and why. A rippled counter carry in the register file saved 532 cells and no
+area and was not kept.
 
-The table below gives the layout of each unit at two carriers, after
-detailed routing, with the slack of the worst path at each corner.
+The table below gives the layout of the one unit that was routed, at two
+carriers, with the slack of the worst path at each corner. It was laid out
+before its outputs were registered.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output` | 970 | 406.1 | 1 | -295.8 ps | +20.9 ps | -139.7 ps | +25.1 ps | 0 | `make pnr PNR_UNITS=svk_output` |
-| `svk_resolver` | not routed | | 0 | | | | | | `make pnr PNR_UNITS=svk_resolver` |
-| `svk_framer` | not routed | | 5 | | | | | | `make pnr PNR_UNITS=svk_framer` |
 
 ## Known issues
 
 Each line names an unmet target, a failing test, a feature not yet built or a
 weakness found by a test, a review or by reading, with its reason. Failing
-tests stay in `make test` and are listed in `dv/known_failures.txt`.
+tests stay in the suite and are listed in `dv/known_failures.txt`.
 
-- `top_sixteen` fails on carrier 4's acquisition bin (-19 against the
-  model's -21), where 300 Hz of phase noise widens the fourth-power line to
-  about three bins, outside the one-bin check of the test.
+Verification and function:
+
+- `top_slip_random_oqpsk` fails. A 90 degree step of an OQPSK carrier also
+  moves the symbol timing by half a symbol, so a code bit is gained or lost,
+  carrier lock drops and the framer hunts again. The resolver chapter bounds
+  such a step only by its count, and the test allows one sync loss per such
+  step, but some steps are not counted and some 180 degree steps lose
+  packets where the chapter allows none.
+- A 180 degree step is counted only once the framer is in lock and has
+  settled its polarity after resolver lock, which can take up to about nine
+  sync periods. Steps closer than about three resolver windows or three sync
+  periods can cancel or go uncounted. The per-step packet bound of the
+  resolver chapter assumes that decoder errors spread at most 97 decoded bits
+  either side of the bad code bits, which is not proved.
+- RESOLVER_LOCK rises one to two resolver windows after carrier lock, which
+  at 0.25 Msym/s and rate 7/8 is about 0.7 to 1.4 million clocks.
+- A phase step before a carrier's first packet delays delivery by up to
+  about 19 codeword periods.
+- A link that cannot reach LOCK.THRESHOLD stays up only while it decodes: its
+  resolver and framer must both lock within one CARRIER_TIMEOUT period of
+  the preload, or the carrier is acquired again, and CARRIER_LOCK stays low.
+  An OQPSK carrier in pull-in that stops decoding opens its timing loop again
+  and clears the loop integrator.
+- A resolver timeout whose acquisition request was merged into an
+  outstanding one still counts in RESOLVER_TIMEOUT_COUNT. A request from a
+  symbol still in the pipeline after the preload has been applied can start
+  a second job; no test places one there.
+- `top_determinism` passed on the design before the change that carries the
+  lock state with each symbol, so its stimulus does not show the fault it
+  guards against, and the fifteen other carriers deliver no packet within
+  its run.
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
-  other one. FRAMER.MAP_TIMEOUT must be at least 2 there. Its reset value is
-  now 4 periods; at the former 4,096 periods a carrier could stay on the
-  wrong map for about 6.7 million decoded bits.
-- `top_irq` fails: a -90 degree jump a short time after carrier lock raises
-  no CYCLE_SLIP event, because a slip is counted only between two steady
-  windows (review finding RV-05). The other ten event sources pass.
-- Review findings RV-04 (a slip in mid-window can drop a window of code bits
-  and cost framer sync), RV-06 (whether a slip right after lock is counted
-  depends on other carriers' traffic) and RV-07 (a late request can start a
-  second acquisition job) are not fixed (`doc/design_review.rst`).
-- The resolver and framer chapters state no bound on packets lost or flagged
-  after a slip. `top_slip` and `top_fades` test against a bound derived in
-  the verification plan (no index lost, at most 14 packets flagged per
-  disturbance).
+  other one. FRAMER.MAP_TIMEOUT must be at least 2 there (reset value 4).
 - A 20 dB fade of 720 symbols costs carrier lock and framer sync, so
-  `top_fades` makes its uncorrectable codewords with 180 degree steps, not
-  with long fades. Corrected-byte counts are bounded there, not predicted.
+  `top_fades` makes its uncorrectable codewords with 180 degree steps.
+  Corrected-byte counts are bounded there, not predicted.
 - The framer's lock and first-codeword bounds hold only while no sync
   candidate is dropped (HUNT_OVERFLOW_COUNT stays 0) and no false candidate
   reaches framer_hits first, which with random payload happens with a
   probability of about 8e-4 per codeword period at framer_hits = 3.
-- `top_reprogram` counts one 180 degree slip on carrier 1 after the
-  reprogram while every packet is correct. The cause is not investigated.
-- The full build has not been timed. Its run at two carriers with the ABC
-  area script (`make synth SYNTH_CARRIERS=2 ABC_AREA=1`) was still in ABC,
-  on the matched-filter datapath, three hours after it started, so the
-  composition of the units is not yet checked. At 16 carriers the timing,
-  acquisition and carrier-recovery units and the filter engine have
-  no figure under the 1,500 ps budget, and the Viterbi and RS figures date
-  from boundary delays of 600 ps. The slang front end gives every instance
-  its own module, so the 16 tuner channels are mapped 16 times (70 minutes
-  of Yosys with the ABC area script).
-- Four units fail the timing budget, each only on paths from an input
-  straight to an output. The tuner gates `tuner_engine_valid` with
-  `regs_restart` and the enable in the same clock (-45.0 ps). The filter
-  engine's input already drops a sample in the clock of its carrier's
-  restart and while the carrier is disabled, so the tuner's gate can go once
-  the tuner interface and its checker no longer require it. The resolver's `resolver_regs_idle`
-  (-310.7 ps), the framer's `framer_regs_idle` (-232.3 ps) and the output
-  stage's `output_regs_delivered`,
-  `output_regs_dropped` and `output_regs_idle` (-500.0 ps) need an output
-  flop. The register file ignores the idle flags for two clocks after a
-  restart, which covers one extra clock of delay on them.
-- `svk_demod_top` still holds three terms of logic outside the budget: the
-  AND that forms `timing_acq_valid`, the OR of the three acquisition
-  requests and the AND of the nine idle flags. Each should move into the
-  unit that receives it (`svk_acq`, `svk_acq` and `svk_regs`).
-- No run checks recovery and removal of the synchronized reset. The unit
-  runs treat `rst_n` as a false path, the synthesis timing script skips
-  recovery checks, and the full build has not been placed.
-- Yosys maps every flop without reset onto DFFHQx4 (0.36 um2), the only
-  ASAP7 flop with a true output, and every flop with reset onto
-  DFFASRHQNx1, whose output is inverted. These flops are 28 % of the area of a tuner
-  CIC. All figures above are with this mapping.
-- `make pnr` has routed only the output stage, with no DRC violation and
-  positive hold slack at both corners. It fails setup only on the
-  input-to-output paths of its flags (-295.8 ps at WC). The resolver was
-  still in detailed routing when these figures were taken. After global
-  routing it held 11,227 instances including tap cells and 1,499.3 um2, with
-  a worst setup slack of -268.4 ps (its idle flags) and a worst hold slack
-  of +20.3 ps over both corners. The framer had passed clock tree synthesis
-  with 14,032 instances and 2,778.6 um2, setup -234.7 ps and hold +10.6 ps.
-  The other units were not laid out in the time available. Cells and area in the layout table leave out fill
-  and tap cells. The output stage gets a core at 20 % utilization because its
-  packet-buffer macro is taller than a square core at 40 %.
-- Single-row wide RAMs (the matched-filter windows, 51 macros) drive every
-  macro column from one address or enable net until placement buffers it.
-  The carrier-context, timing-history and fourth-stage FFT arrays stay in
-  flops, although each would take less area on register-file macros (the
-  memories chapter, section 6).
-- The 0.25 Msym/s carrier's packets and MER are checked only by `make
-  test-top_rate_extremes_long` (40 million cycles), which has not been run.
-  One carrier reprogrammed while fifteen run is checked only by `make
-  test-top_sixteen_reprogram`, which ran once on the design before the last
-  carrier-recovery change: every carrier including the reprogrammed one
-  delivered bit-exact packets, and it failed only on carrier 4's bin, as
-  `top_sixteen` does.
-- The OVERRUN event cannot be raised by a legal configuration, and no test
-  raises HUNT_OVERFLOW at the top level (the framer unit test does).
-- The formal proofs leave out the path-metric spread beyond the first 12
-  clocks of a block (across context reloads only the simulation assertion
-  `a_metric_spread` checks it), the engine multipliers, pre-adders and full
-  33-term tree (the tree is proved at 9 terms), the byte order inside an
-  output packet, and ownership proofs of the timing, carrier-recovery and RS
-  syndrome contexts.
+- No test raises OVERRUN or HUNT_OVERFLOW at the top level (the engine and
+  framer unit tests do). The engine's rate rule (no overrun within the start
+  rules) is shown by `engine_rate` at 97 % lane load for eight sets of
+  sample phases and by the full-load scenarios, not proved.
 - The output stage trusts the decoder's packet framing: a packet without
-  TLAST at byte 188 keeps writing past its slot. This cannot occur with whole
-  packets from the RS decoder and was seen only in formal counterexamples
-  with free input.
+  TLAST at byte 188 keeps writing past its slot. Whole packets from the RS
+  decoder cannot cause this.
 - `viterbi_ber_target` passes at 0.042 dB, but a 200,000-bit point near BER
   1e-4 holds about 20 errors in bursts, so the figure moves by tenths of a
-  decibel with the noise draw (an earlier draw gave 0.345 dB).
+  decibel with the noise draw.
 - The START check refuses a RESOLVER threshold at or above the
   wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
-  so software must still write the per-rate value with CODE_RATE.
-- The carrier lock timer runs on while data decode with a carrier lock
-  threshold that the link cannot reach, and then requests acquisition and
-  holds the loop after every preload (review finding RV-02, only its reset
-  threshold part fixed). Stopping the timer at resolver lock and running the
-  loop on after an expiry kept an OQPSK carrier from ever reaching carrier
-  lock, so both were taken out again. Software must set LOCK.THRESHOLD for
-  the link (the reset A/4 is reached from about Es/N0 7 dB for QPSK).
-- The cover point `c_back_to_back` of the top-level AXI4-Stream checker is
-  not hit by any test: the output stage may always leave a gap between two
-  packets. It is listed in `dv/known_failures.txt`.
+  so software must write the per-rate value with CODE_RATE.
+- With its 2-bit epoch, four restarts of one carrier during one of its
+  Viterbi blocks make that block's end look current, and the carrier's next
+  block starts from older saved metrics. Decoding recovers within the
+  traceback depth, and no packet is delivered that early after a restart;
+  this was found by reading and no test shows it.
+- Every unit's idle report lags by one clock. A restart is correct because
+  the register file ignores idle for two clocks after it (BUSY_HOLD_CLOCKS);
+  lowering that would break it. A COUNTER_CLEAR in the clock after a TLAST
+  keeps that packet counted.
+- `tuner_engine_valid` can be high in a clock where its carrier restarts or
+  is disabled. The engine input drops such samples, and anything else fed
+  from the tuner must do the same.
+- The carrier-ready bit of a carrier is sampled when its packet is granted,
+  so a packet granted behind beats held by a low TREADY starts later. The
+  top-level checker allows 8 clocks from a carrier-ready drop; no test has
+  shown a violation.
 - The register testbench presets counters for its saturation test with a
-  hierarchical `force` on the counter flops.
-- Carrier and timing recovery each hold a per-carrier context store with
-  forwarding (`svk_carrier_context`, `svk_timing_context`) that one shared
-  module could serve.
-- A 180 degree slip that no re-resolution announced leaves the bytes up to
-  the next sync inverted, and the deinterleaver spreads them over up to 12
-  codewords, which are then flagged uncorrectable (about 11 packets per step
-  in `top_slip`).
+  hierarchical `force`, and the carrier unit testbench waits on the internal
+  input-buffer state.
 - OQPSK timing recovery at the limit of one sample per 3 clocks is exercised
   at unit level only for BPSK and QPSK.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
 - Two mutants are waived with their reasons in the table (rows 13 and 31),
   the most allowed.
-- `.ci/run` has been timed on eight cores only (22.2 minutes, beside a
-  synthesis and a layout run). The two-core time is an estimate from the 99
-  CPU-minutes of that run, not a measurement.
-- Formal property 1 (one owner per context slot, no state leaking between
-  carriers) is proved for the deinterleaver and the output stage, and for
-  the Viterbi path-metric context only as its write-back rule. No proof
-  compares two copies of the ACS array to show that the carriers' metrics
-  stay apart.
+
+Proofs, timing and layout:
+
+- The path-metric spread is proved only for the first 12 clocks of a block,
+  so beyond them and across the reload of a saved context it rests on
+  `a_metric_spread` in simulation. Two attempts to close it failed: k-induction
+  with a table of pairwise limits (yices, bitwuzla and boolector undecided
+  after 6 to 15 CPU-minutes), `abc pdr` (no convergence after 5.5 CPU-minutes)
+  and a bounded run over one block (clock 12 of 137 after 274 s). The spread
+  assertion of the proof wrapper bounds the difference of a free pair from
+  above only, which is enough from reset within 12 clocks; an induction proof
+  must bound it on both sides.
+- The engine datapath proof runs at 5 taps and relies on the separately
+  proved multiplier bound; the prefilter datapath is proved only through its
+  adder tree. The context-store proof reads the flop view of the RAM
+  wrapper; the macro view is covered by `common_context_store` in
+  simulation. The RS proof takes the choice of buffer half from the decoder,
+  so it does not show that a half is reused only after its release.
+- The filter engine misses the timing budget. Its first finished synthesis
+  (`make synth SYNTH_TOP=svk_filter_engine`, 57 minutes) gave -1,446 ps on an
+  unbuffered issue enable of 59 loads reaching 2,304 bypass flops. The
+  second attempt registers the arbiter decisions with one enable copy per
+  RAM column group and splits the window RAMs into column groups; its
+  synthesis did not finish in the time available, so it has no figure.
+  `regs_state` still reaches `engine_timing_valid` through the output
+  queue's stale check, with no flop between, and the window write enables
+  and retire pushes still depend on an epoch compare in the same clock.
+- The tuner was synthesized at 16 carriers only with the ABC area script,
+  before the restart gate on `tuner_engine_valid` was removed (-45.0 ps on
+  that gate); it has not been synthesized since. The register file figure
+  predates ACQ_DONE_COUNT and the idle inputs. The Viterbi decoder meets
+  the budget by +19.3 ps only.
+- The full build has not been timed, so the composition of the units is not
+  checked. At 16 carriers with the ABC speed script the run stalled in ABC on
+  the matched-filter datapath; at two carriers with the ABC area script it
+  was still in ABC after three hours, on the engine datapath of that time.
+  The slang front end gives every instance its own module, so the 16 tuner
+  channels are mapped 16 times.
+- `make pnr` has routed only the output stage (before its outputs were
+  registered): no DRC violation and positive hold slack at both corners,
+  but -295.8 ps setup at WC on the input-to-output paths that have since been
+  registered. The resolver was stopped in detailed routing (-268.4 ps setup
+  after global routing, on its idle flags, since registered) and the framer
+  after clock tree synthesis, both on earlier RTL, to give the machine to the
+  timing fixes. No other unit was laid out, so no unit meets the layout
+  target of the requirements.
+- No run checks recovery and removal of the synchronized reset: the unit
+  runs treat `rst_n` as a false path and the full build was never placed.
+- Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
+  onto DFFASRHQNx1; in a tuner CIC these flops are 28 % of the area.
+- Each read-enable copy of the engine still drives 288 (matched filter) or
+  180 (prefilter) bypass flops of its RAM column group, which placement must
+  buffer. The engine stage buffers (8 samples, 6,912 flop bits per lane) stay
+  in flops because they are read two entries per clock.
+- The macro-or-flops choice of the context store uses an estimate of
+  0.8 um2 per flop bit, not a measured figure, and the memories chapter's
+  table has no row for the framer hunt queue (2 macros).
+- `svk_timing_input` and `svk_carrier_input` repeat the shared two-slot
+  `svk_input_buffer` that the Viterbi and RS inputs use.
+
+CI:
+
+- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) is not well under 100 minutes: a run before the split of the long cases took 97.2 minutes, and a run after it (on an earlier commit of this release) was still in the mutant step after 77 minutes, the mutants taking about half an hour there. Both ran beside other jobs on the machine's other cores.
