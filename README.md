@@ -111,15 +111,15 @@ none.
 | The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder before its input buffer was added | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | not finished when this release was made | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order, no overrun (simulation and verdict rerun from the stimulus of `make test-extended`, whose first run hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_sixteen` |
 | Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
-| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | not finished when this release was made | `make test-top_rate_extremes` |
+| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers (simulation and verdict rerun from the stimulus of `make test-extended`, whose first runs hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
-| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | not finished when this release was made | `make test-top_slip_random` |
-| The same on OQPSK | as above, one sync loss allowed per 90 degree step | not finished when this release was made | `make test-top_slip_random_oqpsk` |
-| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | not finished when this release was made | `make test-top_determinism` |
+| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, 12, 39 and 82 packets flagged against limits of 70, 103 and 117 (simulation and verdict rerun from the stimulus of `make test-extended`, whose first runs hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_slip_random` |
+| The same on OQPSK | as above, one sync loss allowed per 90 degree step | fails (known issues); its run in `make test-extended` hit the 40-minute wall-clock limit, so it was not judged on the RTL of this release | `make test-top_slip_random_oqpsk` |
+| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | fails: the lock timer starts two acquisitions of a carrier that decodes 32 bit-exact packets (known issues) | `make test-top_lock_fsm` |
 | TUSER and RS counters after fades and phase steps | packets without TUSER bit-exact, UNCORRECTABLE_COUNT equal to the TUSER packets | 32 of 58 with TUSER, counter 32, 0 lost | `make test-top_fades` |
@@ -132,13 +132,13 @@ none.
 | A slip at every code-bit position of the resolver window, every rate | each counted once within two windows, no code bit dropped | 1,920 cases pass | `make test-resolver_steps` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
-| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | not finished when this release was made | `make test-top_rate_extremes_long top_rate_extremes_long_CONFIG=3_14_4` |
-| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | not finished when this release was made | `make test-top_sixteen_reprogram` |
+| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | not finished when this release was made (its first run, on the design before this release, was stopped) | `make test-top_rate_extremes_long top_rate_extremes_long_CONFIG=3_14_4` |
+| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | on the design before the last engine, Viterbi and RS changes: every carrier, the reprogrammed one included, delivers bit-exact packets; the test fails on the bin check of its two phase-noise carriers (0.162 and 0.040 of the model's peak against 0.6), whose starts are not aligned with the model's frames as in `top_sixteen` | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,150 of 1,162 points), 99.54 % branch (1,298 of 1,304); 25 of 25 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 47 rows: 41 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
 | `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 39.4 minutes on six cores (`taskset -c 2-7`), beside a two-core CI run, the long cases and two long tests on the same machine; passed | `taskset -c 2-7 .ci/run` |
-| `.ci/run` wall time, 2 cores | well under 100 minutes | not finished when this release was made: on an earlier commit of this release, with the same test split, it had passed lint, test, elab, coverage and formal after 66 minutes and was still in the mutant step after 77 minutes | `taskset -c 0,1 .ci/run` |
+| `.ci/run` wall time, 2 cores | well under 100 minutes | 86.0 minutes on an earlier commit of this release with the same test split, beside other jobs on the other cores; that run ended in the mutant step on row 49, which had not yet been proved equivalent | `taskset -c 0,1 .ci/run` |
 
 ## Formal proofs
 
@@ -214,6 +214,19 @@ tests stay in the suite and are listed in `dv/known_failures.txt`.
 
 Verification and function:
 
+- `top_lock_fsm` fails: a carrier whose LOCK.THRESHOLD is out of reach
+  decodes bit-exact packets but is acquired again by its lock timer. The
+  lock state machine takes "resolver locked" from RESOLVER_LOCK, which the
+  resolver now enters only under carrier lock (review finding RV-02, open
+  again). The fix is to give the state machine the resolver's hypothesis
+  lock; it is not made.
+- `top_sixteen_reprogram` fails on the bin check of its two phase-noise
+  carriers (0.162 and 0.040 of the model's peak against 0.6), because its
+  starts are not aligned with the model's frames as those of `top_sixteen`
+  are; every carrier delivers bit-exact packets. It ran on the design before
+  the last engine, Viterbi and RS changes. `top_rate_extremes_long` has not
+  finished a run, so the 0.25 Msym/s carrier's packets and MER are
+  unchecked.
 - `top_slip_random_oqpsk` fails. A 90 degree step of an OQPSK carrier also
   moves the symbol timing by half a symbol, so a code bit is gained or lost,
   carrier lock drops and the framer hunts again. The resolver chapter bounds
@@ -353,4 +366,4 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) is not well under 100 minutes: a run before the split of the long cases took 97.2 minutes, and a run after it (on an earlier commit of this release) was still in the mutant step after 77 minutes, the mutants taking about half an hour there. Both ran beside other jobs on the machine's other cores.
+- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) takes 86.0 minutes, under 100 but not well under: the mutant step alone took about half an hour there. A run before the six long cases moved to `make test-extended` took 97.2 minutes. Both ran beside other jobs on the machine's other cores.
