@@ -254,6 +254,10 @@ default build and to the arrays that set FORCE_MACROS.
      - 17,952 x 8
      - 1
      - 36 x 1 ``fakeram_512x8``
+   * - Framer hunt queues
+     - 512 x 24
+     - 2
+     - 2 x 1 ``fakeregfile_128x64``
    * - RS codeword buffers
      - 6,528 x 8
      - 8
