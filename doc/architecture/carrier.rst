@@ -36,7 +36,7 @@ lists them.
 1. Pipeline
 ~~~~~~~~~~~
 
-Symbols enter through svk_carrier_input, a two-entry buffer whose
+Symbols enter through svk_input_buffer, a two-entry buffer whose
 ``timing_carrier_ready`` is high exactly when its second entry is empty, so
 the ready comes from a flop and C0 issues from the buffer head. A pending
 preload of the carrier and its frequency are taken into the buffer with the

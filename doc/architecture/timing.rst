@@ -37,7 +37,7 @@ idle report.
 1. Pipeline
 ~~~~~~~~~~~
 
-Samples enter through svk_timing_input, a two-entry buffer whose
+Samples enter through svk_input_buffer, a two-entry buffer whose
 ``engine_timing_ready`` is high exactly when its second entry is empty. The
 ready therefore comes from a flop, and the issue decision of T0 works on the
 buffer head. A sample that issues in the clock after it is accepted keeps one

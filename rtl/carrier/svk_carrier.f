@@ -3,6 +3,5 @@ rtl/carrier/svk_carrier_sine.sv
 rtl/carrier/svk_carrier_rotator.sv
 rtl/carrier/svk_carrier_reciprocal.sv
 rtl/carrier/svk_carrier_soft.sv
-rtl/carrier/svk_carrier_input.sv
 rtl/carrier/svk_carrier_estimator.sv
 rtl/carrier/svk_carrier.sv

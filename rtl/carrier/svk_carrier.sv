@@ -73,24 +73,33 @@ module svk_carrier
   svk_carrier_input_t                     symbol_entry;
   svk_interp_item_t                       symbol_item;
   logic                [ INPUT_SLOTS-1:0] input_slot_valid;
+  svk_carrier_input_t  [ INPUT_SLOTS-1:0] input_slot_entry;
   svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
 
   always_ff @(posedge clk) begin
     config_q <= regs_config;
   end
 
-  svk_carrier_input u_input (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .timing_carrier_valid(timing_carrier_valid),
-      .timing_carrier_ready(timing_carrier_ready),
-      .input_entry         (input_entry),
-      .symbol_valid        (symbol_valid),
-      .symbol_ready        (symbol_ready),
-      .symbol_entry        (symbol_entry),
-      .slot_valid          (input_slot_valid),
-      .slot_tag            (input_slot_tag)
+  svk_input_buffer #(
+      .item_t(svk_carrier_input_t)
+  ) u_input (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(timing_carrier_valid),
+      .push_ready(timing_carrier_ready),
+      .push_item (input_entry),
+      .pop_valid (symbol_valid),
+      .pop_ready (symbol_ready),
+      .pop_item  (symbol_entry),
+      .slot_valid(input_slot_valid),
+      .slot_item (input_slot_entry)
   );
+
+  always_comb begin
+    for (int slot = 0; slot < INPUT_SLOTS; slot++) begin
+      input_slot_tag[slot] = input_slot_entry[slot].symbol.tag;
+    end
+  end
 
   assign symbol_item = symbol_entry.symbol;
 

@@ -1,5 +1,4 @@
 rtl/timing/svk_timing_pkg.sv
-rtl/timing/svk_timing_input.sv
 rtl/timing/svk_timing_control.sv
 rtl/timing/svk_timing_farrow.sv
 rtl/timing/svk_timing_detector.sv

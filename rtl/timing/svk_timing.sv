@@ -71,24 +71,33 @@ module svk_timing
   logic                                   sample_ready;
   svk_mf_item_t                           sample_item;
   logic                [ INPUT_SLOTS-1:0] input_slot_valid;
+  svk_mf_item_t        [ INPUT_SLOTS-1:0] input_slot_item;
   svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
 
   always_ff @(posedge clk) begin
     config_q <= regs_config;
   end
 
-  svk_timing_input u_input (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .engine_timing_valid(engine_timing_valid),
-      .engine_timing_ready(engine_timing_ready),
-      .engine_timing_item (engine_timing_item),
-      .sample_valid       (sample_valid),
-      .sample_ready       (sample_ready),
-      .sample_item        (sample_item),
-      .slot_valid         (input_slot_valid),
-      .slot_tag           (input_slot_tag)
+  svk_input_buffer #(
+      .item_t(svk_mf_item_t)
+  ) u_input (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(engine_timing_valid),
+      .push_ready(engine_timing_ready),
+      .push_item (engine_timing_item),
+      .pop_valid (sample_valid),
+      .pop_ready (sample_ready),
+      .pop_item  (sample_item),
+      .slot_valid(input_slot_valid),
+      .slot_item (input_slot_item)
   );
+
+  always_comb begin
+    for (int slot = 0; slot < INPUT_SLOTS; slot++) begin
+      input_slot_tag[slot] = input_slot_item[slot].tag;
+    end
+  end
 
   // ==========================================================================
   // T0: controller
