@@ -359,10 +359,7 @@ Proofs, timing and layout:
   buffer. The engine stage buffers (8 samples, 6,912 flop bits per lane) stay
   in flops because they are read two entries per clock.
 - The macro-or-flops choice of the context store uses an estimate of
-  0.8 um2 per flop bit, not a measured figure, and the memories chapter's
-  table has no row for the framer hunt queue (2 macros).
-- `svk_timing_input` and `svk_carrier_input` repeat the shared two-slot
-  `svk_input_buffer` that the Viterbi and RS inputs use.
+  0.8 um2 per flop bit, not a measured figure.
 
 CI:
 
