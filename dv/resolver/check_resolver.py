@@ -109,8 +109,10 @@ def compare(case, model, state, ev, got):
     """Unit against the reference: state, events and every code bit sent."""
     slips = sum(1 for kind, _ in model.events if kind == "SLIP")
     timeouts = sum(1 for kind, _ in model.events if kind == "TIMEOUT")
-    if tuple(state) != model.status():
-        return "state %s, reference %s" % (tuple(state), model.status())
+    if tuple(state[:3]) != model.status():
+        return "state %s, reference %s" % (tuple(state[:3]), model.status())
+    if state[3] != int(model.locked):
+        return "hypothesis lock %d, reference %d" % (state[3], int(model.locked))
     if ev["SLIP"] != slips or ev["TIMEOUT"] != timeouts:
         return "%d slips and %d timeouts, reference %d and %d" % (ev["SLIP"], ev["TIMEOUT"], slips, timeouts)
     want = model.emitted
@@ -181,7 +183,7 @@ def main():
             if not w:
                 continue
             if w[0] == "STATE":
-                state[(int(w[1]), int(w[2]))] = tuple(int(x) for x in w[3:6])
+                state[(int(w[1]), int(w[2]))] = tuple(int(x) for x in w[3:7])
             elif w[0] == "EMIT":
                 emitted[(int(w[1]), int(w[2]))].append(tuple(int(x) for x in w[3:6]))
             elif w[0] in ("SLIP", "TIMEOUT", "FLIP"):
@@ -202,7 +204,7 @@ def main():
         if key not in state:
             failures.append(name + ": no final state")
             continue
-        lock, m, phase = state[key]
+        lock, m, phase, hypothesis_lock = state[key]
         ev = events[key]
         got = emitted[key]
         if case["kind"] not in UNMODELLED:
@@ -221,16 +223,17 @@ def main():
                 continue
         if case["kind"] in ("timeout", "timeout_open"):
             want = (len(case["symbols"])) // 300
-            if lock or got or ev["TIMEOUT"] != want:
-                failures.append(name + ": lock %d, %d bits, %d timeouts, want %d" % (lock, len(got), ev["TIMEOUT"], want))
+            if lock or hypothesis_lock or got or ev["TIMEOUT"] != want:
+                failures.append(name + ": lock %d, hypothesis lock %d, %d bits, %d timeouts, want %d"
+                                % (lock, hypothesis_lock, len(got), ev["TIMEOUT"], want))
             counts["timeout"] += 1
             continue
         allowed = [case["map"]]
         if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] != "BPSK":
             allowed.append(3 - case["map"])
-        if not lock or m not in allowed or phase != case["phase"]:
-            failures.append(name + ": state lock %d map %d phase %d, want map %s phase %d"
-                            % (lock, m, phase, allowed, case["phase"]))
+        if not lock or not hypothesis_lock or m not in allowed or phase != case["phase"]:
+            failures.append(name + ": state lock %d hypothesis lock %d map %d phase %d, want map %s phase %d"
+                            % (lock, hypothesis_lock, m, phase, allowed, case["phase"]))
             continue
         want_slips = 1 if case["kind"] in ("slip", "flipstep") else 0
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:

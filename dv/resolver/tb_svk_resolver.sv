@@ -22,6 +22,7 @@ module tb_svk_resolver;
   logic                                        resolver_viterbi_ready;
   svk_code_bit_item_t                          resolver_viterbi_item;
   logic                [NUM_CARRIERS-1:0]      resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0]      resolver_carrier_lock;
   logic                [NUM_CARRIERS-1:0]      resolver_regs_lock;
   logic                [NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis;
   logic                [NUM_CARRIERS-1:0]      resolver_regs_slip;
@@ -45,6 +46,7 @@ module tb_svk_resolver;
       .resolver_viterbi_ready  (resolver_viterbi_ready),
       .resolver_viterbi_item   (resolver_viterbi_item),
       .resolver_acq_request    (resolver_acq_request),
+      .resolver_carrier_lock   (resolver_carrier_lock),
       .resolver_regs_lock      (resolver_regs_lock),
       .resolver_regs_hypothesis(resolver_regs_hypothesis),
       .resolver_regs_slip      (resolver_regs_slip),
@@ -130,9 +132,9 @@ module tb_svk_resolver;
           line_index <= line_index + 1;
           if (line_kind[line_index] == 2) begin
             if (generation[c] >= 0) begin
-              $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d", c, generation[c],
+              $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d %0d", c, generation[c],
                         resolver_regs_lock[c], resolver_regs_hypothesis[c][4:3],
-                        resolver_regs_hypothesis[c][2:0]);
+                        resolver_regs_hypothesis[c][2:0], resolver_carrier_lock[c]);
             end
             regs_config[c].modulation           <= svk_modulation_e'(line_field[line_index][0]);
             regs_config[c].code_rate            <= svk_code_rate_e'(line_field[line_index][1]);
@@ -208,8 +210,9 @@ module tb_svk_resolver;
     repeat (100) @(posedge clk);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (generation[c] >= 0) begin
-        $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d", c, generation[c], resolver_regs_lock[c],
-                  resolver_regs_hypothesis[c][4:3], resolver_regs_hypothesis[c][2:0]);
+        $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d %0d", c, generation[c], resolver_regs_lock[c],
+                  resolver_regs_hypothesis[c][4:3], resolver_regs_hypothesis[c][2:0],
+                  resolver_carrier_lock[c]);
       end
       if (!resolver_regs_idle[c]) begin
         errors++;

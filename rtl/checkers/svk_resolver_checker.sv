@@ -21,6 +21,7 @@ module svk_resolver_checker
     input logic                                              resolver_viterbi_ready,
     input svk_code_bit_item_t                                resolver_viterbi_item,
     input logic                [      NUM_CARRIERS-1:0]      resolver_acq_request,
+    input logic                [      NUM_CARRIERS-1:0]      resolver_carrier_lock,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_lock,
     input logic                [      NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_slip,
@@ -86,6 +87,15 @@ module svk_resolver_checker
     else $error("timeout on a locked carrier %0d", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_timeout[c] |-> !resolver_carrier_lock[c])
+    else $error("timeout on a carrier %0d with a hypothesis lock", c);
+
+    // Resolver lock is a part of hypothesis lock
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_lock[c] |-> resolver_carrier_lock[c])
+    else $error("resolver lock of carrier %0d without hypothesis lock", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
@@ -104,7 +114,12 @@ module svk_resolver_checker
     else $error("BPSK carrier %0d off the identity map", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-        {resolver_regs_lock[c], resolver_regs_hypothesis[c], resolver_regs_idle[c]}
+        {
+          resolver_carrier_lock[c],
+          resolver_regs_lock[c],
+          resolver_regs_hypothesis[c],
+          resolver_regs_idle[c]
+        }
     ))
     else $error("status of carrier %0d unknown", c);
 
@@ -133,6 +148,7 @@ bind svk_resolver svk_resolver_checker #(
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
     .resolver_acq_request    (resolver_acq_request),
+    .resolver_carrier_lock   (resolver_carrier_lock),
     .resolver_regs_lock      (resolver_regs_lock),
     .resolver_regs_hypothesis(resolver_regs_hypothesis),
     .resolver_regs_slip      (resolver_regs_slip),

@@ -29,6 +29,7 @@ module svk_resolver_select
     output svk_code_bit_item_t resolver_viterbi_item,
 
     output logic [NUM_CARRIERS-1:0]      resolver_acq_request,
+    output logic [NUM_CARRIERS-1:0]      resolver_carrier_lock,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_lock,
     output logic [NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_slip,
@@ -458,8 +459,11 @@ module svk_resolver_select
     end
   end
 
-  assign resolver_acq_request = resolver_regs_timeout;
-  assign resolver_regs_lock   = confirmed;
+  // Carrier recovery takes the hypothesis lock as decoding, because resolver
+  // lock needs carrier lock and a link below the lock threshold never gets it
+  assign resolver_acq_request  = resolver_regs_timeout;
+  assign resolver_carrier_lock = locked;
+  assign resolver_regs_lock    = confirmed;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_status
     assign resolver_regs_hypothesis[c] = hypothesis[c];

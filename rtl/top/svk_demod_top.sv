@@ -110,6 +110,7 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] carrier_acq_request;
   logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                [NUM_CARRIERS-1:0] resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0] resolver_carrier_lock;
   logic                [NUM_CARRIERS-1:0] framer_resolver_flip;
 
   logic                                   engine_regs_norm_valid;
@@ -338,7 +339,7 @@ module svk_demod_top
     .timing_carrier_item       (timing_carrier_item),
     .acq_carrier_valid         (acq_carrier_valid),
     .acq_carrier_item          (acq_carrier_item),
-    .resolver_carrier_lock     (resolver_regs_lock),
+    .resolver_carrier_lock     (resolver_carrier_lock),
     .framer_carrier_lock       (framer_regs_lock),
     .carrier_timing_error_valid(carrier_timing_error_valid),
     .carrier_timing_error_item (carrier_timing_error_item),
@@ -376,6 +377,7 @@ module svk_demod_top
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
     .resolver_acq_request    (resolver_acq_request),
+    .resolver_carrier_lock   (resolver_carrier_lock),
     .resolver_regs_lock      (resolver_regs_lock),
     .resolver_regs_hypothesis(resolver_regs_hypothesis),
     .resolver_regs_slip      (resolver_regs_slip),
