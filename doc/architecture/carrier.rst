@@ -133,9 +133,9 @@ The lock state of a carrier lives in flops and not in the context, because
 in every clock. A symbol reads it at C5 through a 16 to 1 multiplexer, with a
 preload at C5 read as pull-in. The previous symbol of the carrier wrote it at
 least six clocks earlier, so no forwarding is needed. The loop-closed signal of
-the NCO update comes from the same read. The resolver and framer locks are
-registered at the input, ANDed, so that no path runs through the unit from its
-inputs to ``carrier_timing_lock``.
+the NCO update comes from the same read. The hypothesis lock of the resolver and
+the framer lock are registered at the input, ANDed, so that no path runs
+through the unit from its inputs to ``carrier_timing_lock``.
 
 The lock timer is a 24-bit count in the back context. A preload clears it at
 C3, and at C5 the count plus one is compared with carrier_lock_timeout

@@ -88,6 +88,8 @@ the switch complements the best map when its swap bit (map bit 1) differs
 from that of the current map, which picks the other map of the tied pair.
 
 The status output resolver_regs_lock is the resolver lock flop, while the
-lock flop alone gates the code bits and the timeout counter. A code bit sent
+lock flop alone gates the code bits and the timeout counter. The lock flop
+also drives resolver_carrier_lock, which carrier recovery reads as the
+resolver's part of decoding. A code bit sent
 while the resolver lock flop is clear, or without carrier lock, leaves with
 resolution_change set.

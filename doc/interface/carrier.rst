@@ -41,7 +41,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - Frequency preload (tag, phase increment per symbol, 32 bits), no ready
    * - ``resolver_carrier_lock[c]``, ``framer_carrier_lock[c]``
      - in
-     - Resolver lock and frame sync lock of carrier c. Both high means the carrier decodes
+     - Hypothesis lock of the resolver and frame sync lock of carrier c. Both high means the carrier decodes
    * - ``carrier_timing_error_valid``, ``_item``
      - out
      - OQPSK timing error of one item (tag, 16 bits), no ready
@@ -203,9 +203,17 @@ it never shows carrier lock.
 Each carrier has one state machine for its acquisition, pull-in, lock and
 re-acquisition. A carrier decodes when ``resolver_carrier_lock[c]`` and
 ``framer_carrier_lock[c]`` are both high. Both are registered at the unit's
-input and read by the decision of each item. The transitions are listed
-below. A preload, a start and a restart act in every state and take
-precedence over the rows of the table.
+input and read by the decision of each item.
+
+The resolver input is the hypothesis lock, in which the resolver sends code
+bits on the hypothesis it holds (resolver chapter, section 9). It does not
+wait for carrier lock, so a carrier whose link stays below the lock threshold
+is still seen as decoding. Resolver lock (RESOLVER_LOCK) cannot serve here,
+because it is entered only under carrier lock, and the timer would then
+acquire such a carrier again while it delivers packets.
+
+The transitions are listed below. A preload, a start and a restart act in
+every state and take precedence over the rows of the table.
 
 .. list-table:: Lock state transitions
    :header-rows: 1

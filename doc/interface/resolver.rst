@@ -434,16 +434,20 @@ map 0.
 9. Events and status
 ~~~~~~~~~~~~~~~~~~~~
 
-The outputs to svk_regs and svk_acq are listed below. Events are one-clock
-pulses in the clock after the code bit that raises them.
+The outputs to svk_regs, svk_acq and svk_carrier are listed below. Events
+are one-clock pulses in the clock after the code bit that raises them.
 
 .. list-table:: Status and events
    :header-rows: 1
 
    * - Output
      - Meaning
+   * - resolver_carrier_lock[c]
+     - hypothesis lock, the locked state of section 4 in which code bits are
+       sent, hold-overs included, whatever the carrier lock. Carrier recovery
+       takes it with frame sync lock as decoding
    * - resolver_regs_lock[c]
-     - resolver lock (section 5)
+     - resolver lock (section 5), never high without resolver_carrier_lock[c]
    * - resolver_regs_hypothesis[c]
      - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
    * - resolver_regs_slip[c]
@@ -519,8 +523,8 @@ equal its own.
        constellation turns by 90 degrees, rate 5/6 steps after a flip onto a
        map that swaps I and Q, and a signal lost after lock at rates 1/2 and
        3/4
-     - Lock, map and phase, one timeout per 300 symbols in both timeout
-       cases, no slip event or timeout where none is due,
+     - Lock, hypothesis lock, map and phase, one timeout per 300 symbols in
+       both timeout cases, no slip event or timeout where none is due,
        resolution marks, the last 800 code bits, the reference, and a lost
        signal sent through one hold-over window and unlocked at the second
    * - ``make test-resolver_hypotheses_corner``
