@@ -356,6 +356,12 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier, timeout = int(args[0]), int(float(args[1]))
             lock = regmap["STATUS_RESOLVER_LOCK_MASK"] | regmap["STATUS_FRAMER_LOCK_MASK"]
             program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
+        elif op == "framer_lock":
+            # frame sync lock alone, for a carrier that decodes without carrier
+            # lock, where resolver lock cannot rise
+            carrier, timeout = int(args[0]), int(float(args[1]))
+            lock = regmap["STATUS_FRAMER_LOCK_MASK"]
+            program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
         elif op == "event_range":
             # event_range C EVENT LOW HIGH: the count of the last event_count of C
             model.append(f"event_range {int(args[0])} events_{int(args[0])} "
