@@ -221,16 +221,17 @@ faults shown are listed in the table below.
        timing loop closed on carrier lock alone. It decoded at an open-loop
        sampling point whose lock metric stayed below the threshold, so it
        never locked, and nothing retried it once it drifted off. OQPSK timing
-       now also closes in pull-in while the carrier decodes. Open again at
-       the top level: the state machine takes "resolver locked" from
-       RESOLVER_LOCK, which the RV-05 fix now enters only under carrier lock,
-       so a carrier that cannot reach its threshold is never seen as
-       decoding and is acquired again by the timer. The fix is to give the
-       state machine the resolver's hypothesis lock instead.
+       now also closes in pull-in while the carrier decodes. The RV-05 fix
+       made resolver lock (RESOLVER_LOCK) need carrier lock, so the state
+       machine now takes the resolver's hypothesis lock on its own port
+       (resolver_carrier_lock), in which code bits are sent whatever the
+       carrier lock. RESOLVER_LOCK and the slip count keep their meaning.
      - ``regs_unit`` (reset values), ``carrier_loops`` (a decoding carrier
        below its threshold, a lock loss while decoding),
-       ``top_carrier_timeout`` and ``top_corner_5_12_5``. ``top_lock_fsm``
-       shows the open part (listed in the known failures).
+       ``top_carrier_timeout``, ``top_corner_5_12_5`` and ``top_lock_fsm``
+       (a carrier whose threshold is out of reach decodes with no
+       acquisition after framer lock). ``resolver_hypotheses`` checks the
+       hypothesis lock against the reference.
    * - RV-03
      - major
      - With CARRIER_TIMEOUT at 0 a preload that never reaches carrier lock is
