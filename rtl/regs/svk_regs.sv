@@ -51,6 +51,7 @@ module svk_regs
     input  logic                [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
     input  logic                [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_lock,
+    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_held,
     input  logic                [NUM_CARRIERS-1:0][ 4:0] resolver_regs_hypothesis,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_slip,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_timeout,
@@ -339,6 +340,7 @@ module svk_regs
       .carrier_regs_mer_signal (carrier_regs_mer_signal),
       .carrier_regs_noise      (carrier_regs_noise),
       .resolver_regs_lock      (resolver_regs_lock),
+      .resolver_regs_held      (resolver_regs_held),
       .resolver_regs_hypothesis(resolver_regs_hypothesis),
       .framer_regs_lock        (framer_regs_lock)
   );

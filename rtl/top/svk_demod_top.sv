@@ -201,6 +201,7 @@ module svk_demod_top
     .carrier_regs_mer_signal  (carrier_regs_mer_signal),
     .carrier_regs_noise       (carrier_regs_noise),
     .resolver_regs_lock       (resolver_regs_lock),
+    .resolver_regs_held       (resolver_carrier_lock),
     .resolver_regs_hypothesis (resolver_regs_hypothesis),
     .resolver_regs_slip       (resolver_regs_slip),
     .resolver_regs_timeout    (resolver_regs_timeout),
