@@ -289,6 +289,13 @@ own.
      - Frame sync lock
    * - 0x004
      - STATUS
+     - HYPOTHESIS_LOCK
+     - 11
+     - RO
+     - live
+     - Resolver hypothesis lock
+   * - 0x004
+     - STATUS
      - HYPOTHESIS
      - 20:16
      - RO
@@ -910,10 +917,19 @@ stored words are kept.
 
 The fields marked live show the inputs of the unit in the first clock of the
 access phase: ``carrier_regs_lock``, ``resolver_regs_lock``,
-``resolver_regs_hypothesis``, ``framer_regs_lock``,
+``resolver_regs_held``, ``resolver_regs_hypothesis``, ``framer_regs_lock``,
 ``carrier_regs_mer_error``, ``carrier_regs_mer_signal`` and
 ``carrier_regs_noise`` of the carrier, and ACQ_BUSY = ``acq_regs_busy`` with
 ``acq_regs_carrier`` = c.
+
+HYPOTHESIS_LOCK shows the hypothesis lock of the resolver, in which code bits
+are sent on the hypothesis it holds (``resolver_regs_held``, driven by
+``resolver_carrier_lock`` of the resolver). It does not wait for carrier lock,
+and carrier recovery takes it with FRAMER_LOCK as decoding. RESOLVER_LOCK is
+the stricter lock in which cycle slips are counted. It is entered only under
+CARRIER_LOCK and is never set without HYPOTHESIS_LOCK. A carrier that decodes
+below its LOCK.THRESHOLD therefore shows FRAMER_LOCK and HYPOTHESIS_LOCK set
+with CARRIER_LOCK and RESOLVER_LOCK clear.
 
 The two MER words are read in two transfers, and the accumulators can close a
 window between them. To give software a matched pair, a read of MER_ERROR of
