@@ -156,7 +156,7 @@ class RegsModel:
         self.t = 0
 
     def set_levels_default(self):
-        self.levels = {"idle": (1 << self.n) - 1, "lock": 0, "rlock": 0, "flock": 0,
+        self.levels = {"idle": (1 << self.n) - 1, "lock": 0, "rlock": 0, "hlock": 0, "flock": 0,
                        "abusy": (0, 0), "hyp": [0] * self.n, "mer": [(0, 0)] * self.n,
                        "noise": [0] * self.n}
 
@@ -185,6 +185,7 @@ class RegsModel:
                   "CARRIER_LOCK": (self.levels["lock"] >> c) & 1,
                   "RESOLVER_LOCK": (self.levels["rlock"] >> c) & 1,
                   "FRAMER_LOCK": (self.levels["flock"] >> c) & 1,
+                  "HYPOTHESIS_LOCK": (self.levels["hlock"] >> c) & 1,
                   "HYPOTHESIS": self.levels["hyp"][c], "EPOCH": k.epoch}
         value = 0
         for f in self.carrier_regs["STATUS"].fields:

@@ -543,6 +543,7 @@ def scenario_events(ops, rng):
     ops.level("lock", 1 | (1 << last))
     ops.level("rlock", 1 << last)
     ops.level("flock", 1)
+    ops.level("hlock", 1 << last)
     ops.level("abusy", 1, last)
     ops.level("hyp", last, 19)
     ops.level("mer", last, 0x89ABCDEF, 0x01234567)
@@ -550,6 +551,11 @@ def scenario_events(ops, rng):
     for carrier in sorted({0, last}):
         for register in ("STATUS", "MER_ERROR", "MER_SIGNAL", "NOISE"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    # hypothesis lock below the carrier lock threshold
+    ops.level("lock", 0)
+    ops.level("rlock", 0)
+    ops.level("hlock", 1)
+    ops.read(carrier_address(0, HEADER["SVK_STATUS"]))
     scenario_mer_snapshot(ops, last)
     # acquisition result and a restart: ACQ_DONE cleared by the restart
     program(ops, last, 8, 0, 0x600000)

@@ -48,6 +48,7 @@ module tb_regs
   logic                [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal;
   logic                [NUM_CARRIERS-1:0][15:0] carrier_regs_noise;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_lock;
+  logic                [NUM_CARRIERS-1:0]       resolver_regs_held;
   logic                [NUM_CARRIERS-1:0][ 4:0] resolver_regs_hypothesis;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_slip;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_timeout;
@@ -117,6 +118,7 @@ module tb_regs
       .carrier_regs_mer_signal  (carrier_regs_mer_signal),
       .carrier_regs_noise       (carrier_regs_noise),
       .resolver_regs_lock       (resolver_regs_lock),
+      .resolver_regs_held       (resolver_regs_held),
       .resolver_regs_hypothesis (resolver_regs_hypothesis),
       .resolver_regs_slip       (resolver_regs_slip),
       .resolver_regs_timeout    (resolver_regs_timeout),
@@ -237,6 +239,7 @@ module tb_regs
     carrier_regs_mer_signal  = '0;
     carrier_regs_noise       = '0;
     resolver_regs_lock       = '0;
+    resolver_regs_held       = '0;
     resolver_regs_hypothesis = '0;
     framer_regs_lock         = '0;
     units_regs_idle          = '1;
@@ -293,6 +296,7 @@ module tb_regs
       "idle":  units_regs_idle = NUM_CARRIERS'(a);
       "lock":  carrier_regs_lock = NUM_CARRIERS'(a);
       "rlock": resolver_regs_lock = NUM_CARRIERS'(a);
+      "hlock": resolver_regs_held = NUM_CARRIERS'(a);
       "flock": framer_regs_lock = NUM_CARRIERS'(a);
       "abusy": begin
         acq_regs_busy    = a[0];
