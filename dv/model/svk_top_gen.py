@@ -362,6 +362,16 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier, timeout = int(args[0]), int(float(args[1]))
             lock = regmap["STATUS_FRAMER_LOCK_MASK"]
             program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
+        elif op == "status":
+            # status C FIELD LEVEL ...: one STATUS read that checks the named fields alone
+            carrier, pairs = int(args[0]), args[1:]
+            if not pairs or len(pairs) % 2:
+                raise ValueError(f"{scenario.path}: status needs field and level pairs")
+            value = mask = 0
+            for field, level in zip(pairs[0::2], pairs[1::2]):
+                value |= regmap.field("STATUS", field, int(level))
+                mask |= regmap[f"STATUS_{field}_MASK"]
+            program.read(regmap.carrier(carrier, "STATUS"), value, mask)
         elif op == "event_range":
             # event_range C EVENT LOW HIGH: the count of the last event_count of C
             model.append(f"event_range {int(args[0])} events_{int(args[0])} "
