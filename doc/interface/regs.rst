@@ -925,7 +925,7 @@ access phase: ``carrier_regs_lock``, ``resolver_regs_lock``,
 HYPOTHESIS_LOCK shows the hypothesis lock of the resolver, in which code bits
 are sent on the hypothesis it holds (``resolver_regs_held``, driven by
 ``resolver_carrier_lock`` of the resolver). It does not wait for carrier lock,
-and carrier recovery takes it with FRAMER_LOCK as decoding. RESOLVER_LOCK is
+and carrier recovery takes it with frame sync lock as decoding. RESOLVER_LOCK is
 the stricter lock in which cycle slips are counted. It is entered only under
 CARRIER_LOCK and is never set without HYPOTHESIS_LOCK. A carrier that decodes
 below its LOCK.THRESHOLD therefore shows FRAMER_LOCK and HYPOTHESIS_LOCK set
