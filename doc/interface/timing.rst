@@ -151,16 +151,25 @@ on-time interpolant of symbol n - 1 (zero for the first symbol).
 
 For OQPSK carriers the error is the one that carrier recovery returns for the
 symbol (see the carrier recovery section), and the loop is closed only while
-the carrier is locked. The lock is ``carrier_timing_lock[c]`` in the clock in
-which the error arrives, which is the lock state after carrier recovery has
-processed that symbol.
+``carrier_timing_lock[c]`` is high in the clock in which the error arrives,
+which is the lock state after carrier recovery has processed that symbol.
 
 The loop filter holds an integrator I (signed, 32 bits, saturating) per
 carrier. For each symbol error e, in symbol order:
 
 * closed loop: I = sat32(I + timing_ki x e), then
   W = clamp(W_n - floor(timing_kp x e / 2^8) - floor(I / 2^12), 1, 2^24 - 1)
-* open loop (OQPSK before carrier lock): I = 0 and W = W_n
+* open loop (OQPSK without ``carrier_timing_lock[c]``): I is held, and
+  W = clamp(W_n - floor(I / 2^12), 1, 2^24 - 1)
+
+I is cleared only at a restart. Before the first carrier lock it is zero, so
+an OQPSK carrier then runs at W = W_n. A carrier that loses lock keeps the
+symbol rate that it tracked, and its sampling point does not move while the
+carrier loop alone settles. This matters at a 90 degree phase step of an
+OQPSK carrier, which a closed timing loop would meet by moving half a symbol
+and so by gaining or losing a code bit. Carrier recovery also returns a zero
+error while its quarter-turn score is positive (carrier recovery section), so
+the step is held in the same way while the carrier stays locked.
 
 W is in units of 2^-23, so the step changes by K_p e + K_i sum(e), with e
 taken as e / 2^15. The new W takes effect from sample k + 7 of the carrier,

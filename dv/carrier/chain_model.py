@@ -53,8 +53,7 @@ class FloatTiming:
 
     def loop(self, error, closed=True):
         if not closed:
-            self.integrator = 0.0
-            return self.nominal
+            return self.nominal - self.integrator
         self.integrator += self.ki * error
         return self.nominal - self.kp * error - self.integrator
 

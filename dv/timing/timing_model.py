@@ -39,11 +39,11 @@ class TimingLoop:
         self.integrator = 0
 
     def update(self, error, closed=True):
-        if not closed:
-            self.integrator = 0
-            return self.step
-        self.integrator = sat(self.integrator + self.ki * error, 32)
-        offset = ((self.kp * error) >> 8) + (self.integrator >> 12)
+        if closed:
+            self.integrator = sat(self.integrator + self.ki * error, 32)
+            offset = ((self.kp * error) >> 8) + (self.integrator >> 12)
+        else:
+            offset = self.integrator >> 12
         return max(1, min(STEP_MAX, self.step - offset))
 
 

@@ -59,7 +59,6 @@ module svk_timing_loop
   logic signed   [TIMING_ERR_WIDTH+GAIN_WIDTH:0] pi_integral_p2      [PI_PATHS];
   logic          [                 PI_PATHS-1:0] pi_valid_p3;
   svk_tag_t      [                 PI_PATHS-1:0] pi_tag_p3;
-  logic          [                 PI_PATHS-1:0] pi_closed_p3;
   logic signed   [                STEP_BITS+1:0] pi_proportional_p3  [PI_PATHS];
   integrator_t   [                 PI_PATHS-1:0] pi_integrator_p3;
   logic          [                 PI_PATHS-1:0] integrator_write_p2;
@@ -118,9 +117,11 @@ module svk_timing_loop
     // P2: integrator, saturating
     assign integrator_sum_p2 = (INTEGRATOR_BITS + 1)'(integrator_q[carrier_p2]) +
                                (INTEGRATOR_BITS + 1)'(pi_integral_p2[path]);
+    // Open loop holds the integrator, so the tracked symbol rate survives a
+    // short carrier lock loss and a half-symbol timing move is never started.
     always_comb begin
       if (!pi_closed_p2[path]) begin
-        integrator_next_p2[path] = '0;
+        integrator_next_p2[path] = integrator_q[carrier_p2];
       end else if (integrator_sum_p2 > (INTEGRATOR_BITS + 1)'(33'sh0_7fff_ffff)) begin
         integrator_next_p2[path] = 32'sh7fff_ffff;
       end else if (integrator_sum_p2 < -(INTEGRATOR_BITS + 1)'(33'sh0_8000_0000)) begin
@@ -134,10 +135,9 @@ module svk_timing_loop
     );
 
     always_ff @(posedge clk) begin
-      pi_tag_p3[path]          <= pi_tag_p2[path];
-      pi_closed_p3[path]       <= pi_closed_p2[path];
-      pi_integrator_p3[path]   <= integrator_next_p2[path];
-      pi_proportional_p3[path] <= (STEP_BITS + 2)'(pi_proportional_p2[path] >>> 8);
+      pi_tag_p3[path] <= pi_tag_p2[path];
+      pi_integrator_p3[path] <= integrator_next_p2[path];
+      pi_proportional_p3[path] <= pi_closed_p2[path] ? (STEP_BITS + 2)'(pi_proportional_p2[path] >>> 8) : '0;
     end
 
     // P3: step, clamped to the U1.23 range
@@ -150,9 +150,7 @@ module svk_timing_loop
         pi_tag_p3[path].epoch, regs_state[fill_carrier[path]]
     );
     always_comb begin
-      if (!pi_closed_p3[path]) begin
-        fill_step[path] = step_nominal_p3;
-      end else if (step_next_p3 < (STEP_BITS + 3)'(1)) begin
+      if (step_next_p3 < (STEP_BITS + 3)'(1)) begin
         fill_step[path] = step_t'(1);
       end else if (step_next_p3 > $signed((STEP_BITS + 3)'({STEP_BITS{1'b1}}))) begin
         fill_step[path] = '1;
