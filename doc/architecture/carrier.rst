@@ -56,11 +56,11 @@ when it was captured at issue. The table lists the stages.
    * - C2
      - Complex multiply of both interpolants; back context RAM read
    * - C3
-     - Rounding and saturation; decision point and OQPSK pairing; Costas error, lock metric, ideal point and error terms
+     - Rounding and saturation; decision point and OQPSK pairing; Costas error, lock metric and the metric of the quarter-turned OQPSK point, ideal point and error terms
    * - C4
      - Loop gain products, error and signal powers, OQPSK Gardner products
    * - C5
-     - Lock state read, NCO and frequency update, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
+     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
    * - C6
      - Context write-back; soft quantization into the output queue; timing error out
    * - R1 to R4
@@ -88,7 +88,7 @@ must be carried through the pipeline.
      - C0
      - C6
    * - Back context
-     - 16 x 233 bits (lock and MER sums and counts, lock timer, OQPSK history)
+     - 16 x 253 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history)
      - C2
      - C6
    * - Preload

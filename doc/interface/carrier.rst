@@ -47,7 +47,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - OQPSK timing error of one item (tag, 16 bits), no ready
    * - ``carrier_resolver_valid``, ``_ready``, ``_item``
      - out, in, out
-     - One soft item per symbol (tag, soft_i, soft_q)
+     - One soft item per symbol (tag, soft_i, soft_q, carrier_lock, quarter_turn)
    * - ``carrier_regs_lock[c]``
      - out
      - Carrier c is in the locked state (section 6)
@@ -155,7 +155,8 @@ The steps below run once per item, in this order.
 7. Loop. In pull-in and locked: F = F + floor(carrier_ki x e / 2^5) and then
    P = P + F + 2 x carrier_kp x e, both modulo 2^32. In the acquire state the
    loop is held and P = P + F.
-8. AGC update. With a = abs(d_I) for BPSK and a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
+8. Quarter turn, OQPSK only (section 5). A quarter turn adds 2^30 to the new P.
+9. AGC update. With a = abs(d_I) for BPSK and a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
    G = clamp(G + floor(32 (A - a) / 2^agc_shift), 0, 2^24 - 1).
 
 The loop delay is one symbol: the error of symbol n changes the phase and the
@@ -167,6 +168,7 @@ symbol.
 
 For every accepted item m of an OQPSK carrier the unit returns one error on
 ``carrier_timing_error_valid``, in item order, tagged with the item's tag. The
+error is zero while the quarter-turn score R' of section 5 is positive. The
 I rail uses its own on-time points and the mid point between them. The Q rail
 has its symbol instants at the mid interpolants, so its midpoint is the
 on-time interpolant between them. With derotated values of item m (on-time O,
@@ -196,6 +198,29 @@ threshold is therefore A / 4 (0x1000 with the reset AGC reference 0x4000),
 which is reached from about 7 dB. A carrier whose link stays below the
 threshold still decodes, because the state machine keeps it in pull-in, but
 it never shows carrier lock.
+
+A 90 degree step of an OQPSK carrier at fixed timing leaves the loop at an
+unstable point. Its decision point then pairs each rail with the other rail's
+transitions, and the lock metric falls to about -0.25 A. The same signal is
+also a valid constellation at half a symbol of timing, so a closed timing loop
+would otherwise move there and the decoded stream would gain or lose a code
+bit. The unit therefore compares, for every OQPSK decision, the metric m with
+the metric m90 of the decision point turned by a quarter cycle, which pairs
+d_I90 = Q' of the previous on-time point with d_Q90 = I' of this mid point
+(same formula as m). A score R per carrier follows the difference:
+
+  R' = R + floor((m90 - m - R) / 16)
+
+R is cleared at a start, at a preload and on every item that is not an OQPSK
+decision. A locked carrier whose R' exceeds T (lock_threshold) makes a quarter
+turn: 2^30 is added to P after the loop update, R is cleared, and the soft item
+of the symbol carries quarter_turn = 1. Otherwise R = R'. The turn restores
+the constellation at unchanged timing, either unrotated or inverted, and the
+resolver counts it as a cycle slip (resolver chapter, section 5). While R' is
+positive the OQPSK timing error of the item is returned as zero, so timing
+holds its sampling point until the turn. A locked carrier has R near -1.25 A,
+so neither happens in normal tracking, and a lost signal gives R near zero.
+BPSK and QPSK carriers never turn.
 
 6. Lock state machine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -371,17 +396,20 @@ chapter, written from the specification.
      - Stimulus
      - Checks
    * - ``make test-carrier_loops``
-     - Seven carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
-       new preload, OQPSK at 45 degrees, QPSK restarted in mid-stream, QPSK
+     - Eight carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
+       new preload, OQPSK at 45 degrees, OQPSK locked through a 90 degree
+       and a 180 degree step, QPSK restarted in mid-stream, QPSK
        preloaded 0.03 cycles per symbol off with a lock timer of one unit,
        QPSK with a threshold above A that decodes, then has resolver lock
        alone, then decodes again, and QPSK that loses lock to a frequency
        step while it decodes and then has framer lock alone; a reset of the
        unit late in the stream; 3-bit and 5-bit soft values, with output
        stalls and with items six clocks apart
-     - Soft items, OQPSK timing errors, MER and noise windows, lock rises,
-       lock losses, acquisition requests, applied preloads and timing lock
-       rises against the model, idle at the end. The last three carriers must show one timer
+     - Soft items with their quarter-turn flags, OQPSK timing errors, MER
+       and noise windows, lock rises, lock losses, acquisition requests,
+       applied preloads and timing lock rises against the model, idle at the
+       end. The OQPSK step carrier must turn exactly once and end locked, and
+       no other carrier may turn. The last three carriers must show one timer
        request, two timer requests and no lock, and one loss without a
        request followed by one timer request and a new lock
    * - ``make test-carrier_chain``

@@ -267,17 +267,26 @@ valid, and the hypothesis held in it was found on code bits received under
 carrier lock.
 
 A decision that switches the hypothesis of a carrier in resolver lock is a
-cycle slip. Resolver lock is taken as it stands before the decision, after the
-decision's own code bit has been checked for carrier lock. Switches outside
-resolver lock (carrier pull-in, the first steady window after carrier lock,
-the first lock) and changes of map by a flip (section 8) are never counted.
+cycle slip. So is the first code bit of a symbol that carries quarter_turn
+(carrier chapter, section 5) when it comes in resolver lock, which can only
+happen for OQPSK. Resolver lock is taken as it stands before the decision or
+the turn, after the code bit has been checked for carrier lock. Switches and
+turns outside resolver lock (carrier pull-in, the first steady window after
+carrier lock, the first lock) and changes of map by a flip (section 8) are
+never counted. A quarter turn and a switch on the same code bit count once.
 
 The rule that follows for a phase step of the received constellation is
 given below for the settings of section 4 at the operating point.
 
-* A 90 degree step in either direction changes the map. Every such step that
-  happens in resolver lock gives exactly one cycle slip, at the decision of
-  the window that holds the step or of the next one.
+* A 90 degree step of a QPSK carrier in either direction changes the map.
+  Every such step that happens in resolver lock gives exactly one
+  cycle slip, at the decision of the window that holds the step or of the
+  next one.
+* A 90 degree step of an OQPSK carrier is met by one quarter turn of the
+  carrier loop at unchanged timing, within 64 symbols of the step. The map
+  and the phase stay, no code bit is gained or lost, and the stream comes back
+  unrotated or inverted. Every such step in resolver lock gives exactly one
+  cycle slip, at the turn.
 * A 180 degree step changes no syndrome, so the resolver neither sees nor
   counts it. The framer counts it as a polarity slip at the next sync
   position once it is in LOCK and has settled the polarity after resolver
@@ -291,18 +300,14 @@ given below for the settings of section 4 at the operating point.
 * A timing slip of a whole symbol moves the puncturing phase. Its
   re-resolution is counted as a cycle slip like a change of map.
 
-A 90 degree step of an OQPSK carrier also moves its symbol timing by half a
-symbol, which the code bits see as one code bit gained or lost. The resolver
-counts the slip and follows the new phase, but the decoder can then gain or
-lose a decoded bit, and the framer then loses sync and hunts again. The bound
-of section 6 holds for BPSK and QPSK, and for OQPSK only at 180 degree steps.
-
 6. Code bits in error after a step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After a 90 degree step at code bit s in window k the hypothesis changes at
 the decision of window k or k + 1, so at most 2 x 2^w + L code bits are mapped
-with the old hypothesis. They decode to at most R x (2 x 2^w + L) bits in
+with the old hypothesis. For OQPSK the code bits in error are those between
+the step and the quarter turn, at most 128, which is fewer than 2 x 2^w + L at
+every rate, so the same bound applies. They decode to at most R x (2 x 2^w + L) bits in
 error, where R is the code rate, and the traceback of the decoder, at least 97
 steps, can spread the errors by up to 97 bits on each side. If the new map
 inverts the decoded stream, the framer then delivers the bytes up to the next
@@ -366,8 +371,9 @@ B is ceil((R x (2 x 2^w + L) + 194) / 8) + 1 bytes of decoded errors, the
 last byte for a run that starts inside a byte, plus the 204 bytes of the old
 polarity. A 180 degree step has no code bits on an old hypothesis, so its run
 is the 204 bytes of the old polarity and the 25 bytes of the traceback, and
-it reaches at most 14 codewords at every rate. The bound needs the steps to be
-spaced as section 5 states and carrier recovery to stay locked through them.
+it reaches at most 14 codewords at every rate. The bound holds for BPSK, QPSK
+and OQPSK. It needs the steps to be spaced as section 5 states and carrier
+recovery to stay locked through them.
 
 7. Output
 ~~~~~~~~~
@@ -398,7 +404,9 @@ after one of them only. The unit cannot observe the direction of a slip and
 therefore leaves the polarity to the framer. It sets resolution_change on the
 first code bit sent after every change of map, whatever caused it: a switch
 of a locked carrier, a flip (section 8), and a lock that follows a lost lock
-on a map other than the one last held. The first lock after a restart and a
+on a map other than the one last held. A quarter turn of an OQPSK carrier
+counts as a change of map here, because the turn direction and so the new
+polarity are not known either. The first lock after a restart and a
 change of phase alone do not count as a change of map. Because a decision takes effect from the next code
 bit, the marked bit is the code bit after the decision when the carrier stays
 locked, and the first code bit sent after a new lock otherwise.

@@ -6,6 +6,8 @@ BPSK, QPSK, OQPSK = 0, 1, 2
 PHASE_MASK = (1 << 32) - 1
 GAIN_ONE = 1 << 20
 GAIN_MAX = (1 << 24) - 1
+TURN_SCORE_SHIFT = 4
+QUARTER_TURN = 1 << 30
 TABLE_BITS = 10
 SEED_BITS = 6
 INITIAL_SCALE = (65536, 3)
@@ -90,6 +92,7 @@ class CarrierContext:
         self.scale = INITIAL_SCALE
         self.pending = None
         self.timer_count = 0
+        self.turn_score = 0
 
     @property
     def locked(self):
@@ -114,6 +117,7 @@ class CarrierContext:
             self.lock_sum = 0
             self.lock_count = 0
             self.timer_count = 0
+            self.turn_score = 0
             self.pending = None
             out["preloaded"] = True
         state = self.state
@@ -137,6 +141,7 @@ class CarrierContext:
             d_i, d_q = on_d
 
         phase_next = (self.phase + self.freq) & PHASE_MASK
+        out["quarter_turn"] = False
         if decide:
             if modulation == BPSK:
                 error = sat(d_q * sign(d_i), 16)
@@ -149,6 +154,19 @@ class CarrierContext:
             if not held:
                 self.freq = (self.freq + ((cfg["ki"] * error) >> 5)) & PHASE_MASK
                 phase_next = (self.phase + self.freq + ((cfg["kp"] * error) << 1)) & PHASE_MASK
+
+            # quarter turn: the OQPSK decision point turned by 90 degrees scores better
+            if modulation == OQPSK:
+                t_i, t_q = abs(self.prev_on[1]), abs(mid_d[0])
+                turned = 2 * min(t_i, t_q) - max(t_i, t_q)
+                score = self.turn_score + ((turned - metric - self.turn_score) >> TURN_SCORE_SHIFT)
+                if score > 0:
+                    out["timing_error"] = 0
+                if state == LOCKED and score > cfg["lock_threshold"]:
+                    out["quarter_turn"] = True
+                    phase_next = (phase_next + QUARTER_TURN) & PHASE_MASK
+                    score = 0
+                self.turn_score = score
             ref = cfg["agc_reference"]
             self.gain = max(0, min(GAIN_MAX, self.gain + (((ref - amplitude) << 5) >> cfg["agc_shift"])))
 

@@ -19,6 +19,7 @@ BASE = {"agc_reference": 9830, "agc_shift": 8, "lock_threshold": 5000,
 TIMER_CARRIER = 12
 DECODING_CARRIER = 14
 LOSS_CARRIER = 7
+TURN_CARRIER = 3
 LATE_CARRIERS = (TIMER_CARRIER, DECODING_CARRIER, LOSS_CARRIER)
 # decoding flags: bit 0 resolver lock, bit 1 framer lock
 DECODING = 3
@@ -60,6 +61,12 @@ def scenario(rng):
     cfg = dict(BASE, modulation=cm.OQPSK, kp=500, ki=250)
     items = interp_items(rng, cm.OQPSK, 2000, 15, 45, 0.0015)
     plans.append((5, cfg, [[("P", preload_word(0.0012))] + [("S", it) for it in items]]))
+
+    # OQPSK locked through a 90 degree step, which the loop meets with one
+    # quarter turn, and a 180 degree step, which it meets with none
+    cfg = dict(BASE, modulation=cm.OQPSK, kp=500, ki=250)
+    items = interp_items(rng, cm.OQPSK, 2600, 15, -30, 0.0008, jumps=[(1200, 90, 0.0), (1900, 180, 0.0)])
+    plans.append((TURN_CARRIER, cfg, [[("P", preload_word(0.0008))] + [("S", it) for it in items]]))
 
     # QPSK restarted in mid-stream
     cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250, mer_window_log2=6)
@@ -206,8 +213,10 @@ def main():
         run = runs[carrier]
         entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "preloads": 0,
                                                   "timing_rises": 0, "soft": 0, "mer": 0})
+        entry["turns"] = entry.get("turns", 0) + int(result["quarter_turn"])
         if result["soft"] is not None:
-            soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]}")
+            soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]} "
+                              f"{int(result['quarter_turn'])}")
             entry["soft"] += 1
         if result["timing_error"] is not None:
             terr_lines.append(f"{carrier} {run} {result['timing_error']}")
@@ -239,6 +248,10 @@ def main():
     if not loss_run or loss_run["losses"] != 1 or loss_run["requests"] != 1 or not loss_run["locked"]:
         raise SystemExit("TEST FAILED the lock loss carrier's run does not lose lock while decoding, "
                          "time out once and lock again")
+    turns = {key: entry.get("turns", 0) for key, entry in tally.items() if entry.get("turns", 0)}
+    if turns != {(TURN_CARRIER, 0): 1} or not tally[(TURN_CARRIER, 0)]["locked"]:
+        raise SystemExit(f"TEST FAILED quarter turns {turns}: the OQPSK step carrier must turn once "
+                         "and end locked, and no other carrier may turn")
     key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
     soft_lines.sort(key=key)
     terr_lines.sort(key=key)

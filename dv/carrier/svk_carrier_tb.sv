@@ -158,7 +158,7 @@ module svk_carrier_tb #(
       active[v[0]]                           = 1'b1;
     end
     $fclose(file);
-    load_stream(0, "soft.txt", 2);
+    load_stream(0, "soft.txt", 3);
     load_stream(1, "terr.txt", 1);
     load_stream(2, "mer.txt", 3);
     file = $fopen({directory, "/status.txt"}, "r");
@@ -306,9 +306,9 @@ module svk_carrier_tb #(
       if (carrier_resolver_valid && carrier_resolver_ready) begin
         values[0] = int'(carrier_resolver_item.soft_i);
         values[1] = int'(carrier_resolver_item.soft_q);
-        values[2] = 0;
+        values[2] = int'(carrier_resolver_item.quarter_turn);
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
-              2, 1'b1);
+              3, 1'b1);
       end
       if (carrier_timing_error_valid) begin
         values[0] = int'(carrier_timing_error_item.error);

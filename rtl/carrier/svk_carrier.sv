@@ -317,6 +317,7 @@ module svk_carrier
   wide_rail_t                           ideal_q_c3;
   logic signed       [SYMBOL_WIDTH+1:0] costas_c3;
   logic signed       [SYMBOL_WIDTH+1:0] metric_c3;
+  logic signed       [SYMBOL_WIDTH+1:0] turned_metric_c3;
 
   assign modulation_c3 = config_q[carrier_index(control[3].tag.carrier)].modulation;
   assign reference_c3  = config_q[carrier_index(control[3].tag.carrier)].agc_reference;
@@ -327,6 +328,7 @@ module svk_carrier
       back_c3.lock_sum    = '0;
       back_c3.lock_count  = '0;
       back_c3.timer_count = '0;
+      back_c3.turn_score  = '0;
     end
   end
 
@@ -370,11 +372,25 @@ module svk_carrier
     end
   end
 
+  // Lock metric of the OQPSK decision point turned by a quarter cycle
+  always_comb begin
+    wide_rail_t                     turned_i;
+    wide_rail_t                     turned_q;
+    logic signed [SYMBOL_WIDTH+1:0] smaller;
+    logic signed [SYMBOL_WIDTH+1:0] larger;
+    turned_i = magnitude(back_c3.previous_on_time.q);
+    turned_q = magnitude(mid_c3.i);
+    smaller = (turned_i < turned_q) ? (SYMBOL_WIDTH + 2)'(turned_i) : (SYMBOL_WIDTH + 2)'(turned_q);
+    larger = (turned_i < turned_q) ? (SYMBOL_WIDTH + 2)'(turned_q) : (SYMBOL_WIDTH + 2)'(turned_i);
+    turned_metric_c3 = (smaller <<< 1) - larger;
+  end
+
   // C3 to C4 registers
   logic                                 decide_c4;
   rail_t                                costas_c4;
   wide_rail_t                           amplitude_c4;
   logic signed       [SYMBOL_WIDTH+1:0] metric_c4;
+  logic signed       [SYMBOL_WIDTH+1:0] turned_metric_c4;
   logic signed       [SYMBOL_WIDTH+1:0] error_i_c4;
   logic signed       [SYMBOL_WIDTH+1:0] error_q_c4;
   wide_rail_t                           ideal_i_c4;
@@ -393,6 +409,7 @@ module svk_carrier
     costas_c4 <= saturate_rail(36'(costas_c3));
     amplitude_c4  <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((abs_i_c3 + abs_q_c3) >>> 1);
     metric_c4 <= metric_c3;
+    turned_metric_c4 <= turned_metric_c3;
     error_i_c4 <= (SYMBOL_WIDTH + 2)'(decision_i_c3) - (SYMBOL_WIDTH + 2)'(ideal_i_c3);
     error_q_c4 <= (SYMBOL_WIDTH + 2)'(decision_q_c3) - (SYMBOL_WIDTH + 2)'(ideal_q_c3);
     ideal_i_c4 <= ideal_i_c3;
@@ -423,6 +440,7 @@ module svk_carrier
   logic                                          decide_c5;
   wide_rail_t                                    amplitude_c5;
   logic signed       [         SYMBOL_WIDTH+1:0] metric_c5;
+  logic signed       [         SYMBOL_WIDTH+2:0] turn_difference_c5;
   rail_t                                         decision_i_c5;
   rail_t                                         decision_q_c5;
   svk_carrier_back_t                             back_c5;
@@ -446,6 +464,7 @@ module svk_carrier
     decide_c5 <= decide_c4;
     amplitude_c5 <= amplitude_c4;
     metric_c5 <= metric_c4;
+    turn_difference_c5 <= (SYMBOL_WIDTH + 3)'(turned_metric_c4) - (SYMBOL_WIDTH + 3)'(metric_c4);
     decision_i_c5 <= decision_i_c4;
     decision_q_c5 <= decision_q_c4;
     back_c5 <= back_c4;
@@ -479,12 +498,46 @@ module svk_carrier
       {1'b0, reference_c5}
   )) - (GAIN_BITS + 2)'(amplitude_c5)) <<< 5 >>> agc_shift_c5);
 
+  // ==========================================================================
+  // C5: quarter turn of a locked OQPSK carrier
+  // ==========================================================================
+  // A 90 degree step leaves OQPSK at an unstable point of the loop at fixed
+  // timing, from which the timing loop would move half a symbol and slip a code
+  // bit. The loop is turned by a quarter cycle instead, as soon as the turned
+  // decision point scores better, and the timing error is held meanwhile.
+  typedef logic signed [TURN_SCORE_BITS:0] score_sum_t;
+  score_sum_t                        turn_score_sum_c5;
+  logic signed [TURN_SCORE_BITS-1:0] turn_score_next_c5;
+  logic                              turn_hold_c5;
+  logic                              quarter_turn_c5;
+  logic        [    PHASE_WIDTH-1:0] turn_offset_c5;
+  logic                              oqpsk_c5;
+
+  assign oqpsk_c5 = (config_q[carrier_c5].modulation == MOD_OQPSK);
+  assign turn_score_sum_c5 = score_sum_t'(back_c5.turn_score) + (score_sum_t'(
+      score_sum_t'(turn_difference_c5) - score_sum_t'(back_c5.turn_score)) >>> TURN_SCORE_SHIFT);
+  assign turn_hold_c5 = decide_c5 && oqpsk_c5 && (turn_score_sum_c5 > 0);
+  assign quarter_turn_c5 = turn_hold_c5 && carrier_regs_lock[carrier_c5] && !control[5].preload &&
+                           (turn_score_sum_c5 > score_sum_t'({1'b0, config_q[carrier_c5].lock_threshold}));
+
+  // A quarter turn needs lock, so the loop is closed whenever it applies
+  assign turn_offset_c5 = quarter_turn_c5 ? QUARTER_TURN : '0;
+
+  always_comb begin
+    if (!decide_c5 || !oqpsk_c5 || quarter_turn_c5) begin
+      turn_score_next_c5 = '0;
+    end else begin
+      turn_score_next_c5 = turn_score_sum_c5[TURN_SCORE_BITS-1:0];
+    end
+  end
+
   always_comb begin
     front_next_c5 = front_c5;
     front_next_c5.phase = front_c5.phase + front_c5.frequency;
     if (loop_closed_c5) begin
       front_next_c5.frequency = front_c5.frequency + PHASE_WIDTH'(integral_c5 >>> 5);
-      front_next_c5.phase     = front_c5.phase + front_next_c5.frequency + PHASE_WIDTH'(proportional_c5 <<< 1);
+      front_next_c5.phase     = front_c5.phase + front_next_c5.frequency + PHASE_WIDTH'(proportional_c5 <<< 1) +
+                                turn_offset_c5;
     end
     if (decide_c5) begin
       if (gain_sum_c5 < 0) begin
@@ -531,6 +584,7 @@ module svk_carrier
   always_comb begin
     back_next_c5                  = estimator_back_c5;
     back_next_c5.primed           = 1'b1;
+    back_next_c5.turn_score       = turn_score_next_c5;
     back_next_c5.previous_on_time = on_time_c5;
     back_next_c5.previous_mid_q   = mid_q_c5;
   end
@@ -541,13 +595,15 @@ module svk_carrier
   logic        decide_c6;
   logic        mer_end_c6;
   logic [15:0] noise_c6;
+  logic        quarter_turn_c6;
 
   always_ff @(posedge clk) begin
-    front_next_c6 <= front_next_c5;
-    back_next_c6  <= back_next_c5;
-    decide_c6     <= decide_c5;
-    mer_end_c6    <= mer_end_c5;
-    noise_c6      <= noise_c5;
+    front_next_c6   <= front_next_c5;
+    back_next_c6    <= back_next_c5;
+    decide_c6       <= decide_c5;
+    mer_end_c6      <= mer_end_c5;
+    noise_c6        <= noise_c5;
+    quarter_turn_c6 <= quarter_turn_c5;
   end
 
   // Timing error for OQPSK carriers
@@ -562,7 +618,7 @@ module svk_carrier
 
   always_ff @(posedge clk) begin
     carrier_timing_error_item.tag   <= control[5].tag;
-    carrier_timing_error_item.error <= saturate_rail(36'(detector_c5 >>> 15));
+    carrier_timing_error_item.error <= turn_hold_c5 ? '0 : saturate_rail(36'(detector_c5 >>> 15));
   end
 
   // Soft decisions
@@ -574,6 +630,7 @@ module svk_carrier
   assign bpsk_c6 = config_q[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
   assign soft_item_c6.tag = control[6].tag;
   assign soft_item_c6.carrier_lock = carrier_regs_lock[carrier_index(control[6].tag.carrier)];
+  assign soft_item_c6.quarter_turn = quarter_turn_c6;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),

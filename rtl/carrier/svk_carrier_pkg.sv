@@ -14,6 +14,9 @@ package svk_carrier_pkg;
   localparam int unsigned TIMER_UNIT_BITS = 8;
   localparam int unsigned TIMER_BITS = 16 + TIMER_UNIT_BITS;
   localparam logic [GAIN_BITS-1:0] GAIN_ONE = GAIN_BITS'(1 << 20);
+  localparam int unsigned TURN_SCORE_BITS = SYMBOL_WIDTH + 4;
+  localparam int unsigned TURN_SCORE_SHIFT = 4;
+  localparam logic [PHASE_WIDTH-1:0] QUARTER_TURN = PHASE_WIDTH'(1) << (PHASE_WIDTH - 2);
 
   typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
   typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
@@ -37,16 +40,17 @@ package svk_carrier_pkg;
 
   // Estimator state and decision history, read two clocks later
   typedef struct packed {
-    logic signed [SUM_BITS-1:0] lock_sum;
-    logic [COUNT_BITS-1:0]      lock_count;
-    logic [TIMER_BITS-1:0]      timer_count;
-    logic [SUM_BITS-1:0]        error_sum;
-    logic [SUM_BITS-1:0]        signal_sum;
-    logic [SUM_BITS-1:0]        noise_sum;
-    logic [COUNT_BITS-1:0]      mer_count;
-    logic                       primed;
-    svk_symbol_t                previous_on_time;
-    rail_t                      previous_mid_q;
+    logic signed [SUM_BITS-1:0]        lock_sum;
+    logic [COUNT_BITS-1:0]             lock_count;
+    logic [TIMER_BITS-1:0]             timer_count;
+    logic [SUM_BITS-1:0]               error_sum;
+    logic [SUM_BITS-1:0]               signal_sum;
+    logic [SUM_BITS-1:0]               noise_sum;
+    logic [COUNT_BITS-1:0]             mer_count;
+    logic signed [TURN_SCORE_BITS-1:0] turn_score;
+    logic                              primed;
+    svk_symbol_t                       previous_on_time;
+    rail_t                             previous_mid_q;
   } svk_carrier_back_t;
 
   localparam svk_carrier_front_t FRONT_INITIAL = '{phase: '0, frequency: '0, gain: GAIN_ONE};

@@ -48,6 +48,11 @@ module svk_carrier_checker
       carrier_resolver_item
   ));
 
+  a_quarter_turn_known :
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_resolver_valid |-> !$isunknown(
+      carrier_resolver_item.quarter_turn
+  ));
+
   // Input buffer slots fill from the head
   a_input_slots_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) input_slot_valid[1] |-> input_slot_valid[0]);

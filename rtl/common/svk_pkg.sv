@@ -186,6 +186,7 @@ package svk_pkg;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_i;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_q;
     logic                             carrier_lock;
+    logic                             quarter_turn;
   } svk_soft_item_t;
 
   typedef struct packed {

@@ -319,8 +319,9 @@ module svk_resolver_select
     end
   end
 
-  // Every re-resolution of a confirmed carrier is a slip
-  assign slip_s3 = take_best && locked_s3 && confirmed_s3;
+  // Every re-resolution of a confirmed carrier is a slip, and so is a quarter
+  // turn of an OQPSK carrier loop, which keeps the map but may invert the stream
+  assign slip_s3 = current_s3 && (take_best || bit_s3.quarter_turn) && locked_s3 && confirmed_s3;
 
   // At 5/6 a map and its pair with Q inverted give the same syndromes, so the
   // framer's flip request is the only way to leave the wrong one of a pair.
@@ -358,7 +359,8 @@ module svk_resolver_select
 
   // Announce every map change after the first lock. The slip direction, and
   // so the stream polarity, is not observable here.
-  assign change_s3 = ever_locked[carrier_s3] && (hypothesis_next.map != hypothesis_s3.map);
+  assign change_s3 = ever_locked[carrier_s3] &&
+                     ((hypothesis_next.map != hypothesis_s3.map) || bit_s3.quarter_turn);
 
   always_comb begin
     timeout_next = timeout_count[carrier_s3];
