@@ -355,10 +355,8 @@ figure is within its limit.
    * - ``top_slip_random_oqpsk``
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
        starting later, because OQPSK pulls in more slowly
-     - As ``top_slip_random``, except that the chapter bounds an OQPSK step
-       of 90 degrees by its count alone, so the test allows one sync loss
-       for each such step and only reports the packets that it flagged or
-       lost
+     - As ``top_slip_random``, every 90 degree step counted once as a cycle
+       slip through the quarter turn of the carrier loop
    * - ``top_determinism``
      - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
        samples, with carrier 4 at rate 7/8, no phase noise and phase steps

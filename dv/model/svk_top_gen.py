@@ -272,24 +272,17 @@ def translate(scenario, settings, regmap, program, model, run=""):
             cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
             model.append(f"slip_check {carrier} {name} {cycle} {len(kinds) - cycle}")
         elif op == "loss_check_plan":
-            # no packet inserted, no index lost and the flagged packets of every
-            # planned step, where the chapter bounds every step of the carrier
+            # no packet inserted, no index lost and at most the flagged packets
+            # of every planned step
             carrier = int(args[0])
             config = scenario.carriers[source_of.get(carrier, carrier)]
-            limits = config["planned_limits"]
-            if min(limits) < 0:
-                model.append(f"loss_check {carrier} {config['planned_packets']} "
-                             f"{config['planned_packets']}")
-            else:
-                model.append(f"loss_check {carrier} 0 {sum(limits)}")
+            model.append(f"loss_check {carrier} 0 {sum(config['planned_limits'])}")
         elif op == "sync_check_plan":
-            # no sync loss, or at most one per step that the chapter lets hunt
+            # no sync loss through the planned steps
             carrier = int(args[0])
-            config = scenario.carriers[source_of.get(carrier, carrier)]
-            hunts = sum(1 for limit in config["planned_limits"] if limit < 0)
             name = f"sync_loss_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
-            model.append(f"count_limit {carrier} {name} 0 {hunts} SYNC_LOSS_COUNT")
+            model.append(f"count_limit {carrier} {name} 0 0 SYNC_LOSS_COUNT")
         elif op == "good_after":
             # good_after C SAMPLE N: N good packets sent after the given ADC sample
             carrier = int(args[0])
@@ -592,24 +585,19 @@ def place_slips(scenario, regmap, starts, model):
         jumps, records = plan_slips(number, config, regmap, start, delay)
         config["planned_kinds"] = [degrees for _, degrees in jumps]
         config["planned_limits"] = []
-        config["planned_packets"] = transmissions[number].packets.shape[0]
         text = ",".join(f"{sample}:{degrees}" for sample, degrees in jumps)
         config["jumps"] = ",".join(part for part in (config["jumps"], text) if part)
         window = window_bits(regmap, config["rate"])
         for sample, degrees, bit, window_index, position, info_byte in records:
             first, last, flagged = slip_packets(config, regmap, info_byte, degrees)
-            # an OQPSK step of 90 degrees also moves the timing by half a symbol,
-            # and the framer then hunts again, so the chapter bounds only its count
-            bounded = int(config["modulation"] != "OQPSK" or abs(degrees) == 180)
             print(f"model carrier {number}: {degrees:+d} degree step at sample {sample}, "
                   f"code bit {bit}, window {window_index} of {window} bits, position {position}, "
-                  f"packets {first} to {last}, " + (f"at most {flagged} flagged and none lost"
-                                                    if bounded else "count only"))
+                  f"packets {first} to {last}, at most {flagged} flagged and none lost")
             model.append(f"slip_step {number} {sample} {degrees} {bit} {window} {position} "
                          f"{first} {last} {symbol_rate_of(config):.6f} "
                          f"{fr.BITS_PER_SYMBOL[config['modulation']]} "
-                         f"{start + ADC_FIRST_CYCLE} {flagged if bounded else -1}")
-            config["planned_limits"].append(flagged if bounded else -1)
+                         f"{start + ADC_FIRST_CYCLE} {flagged}")
+            config["planned_limits"].append(flagged)
 
 
 # ----------------------------------------------------------------------------

@@ -200,12 +200,9 @@ def check_slips(model, results, failures):
               f"steps at window positions {' '.join(str(position) for position in positions)} "
               f"of {window} code bits")
         claimed = set()
-        for number, record in enumerate(records):
+        for record in records:
             sample, degrees, bit = (int(word) for word in record[:3])
             first, last, limit = int(record[5]), int(record[6]), int(record[10])
-            # a step whose count alone is bounded owns every packet up to the next step
-            if limit < 0:
-                last = int(records[number + 1][5]) - 1 if number + 1 < len(records) else good[-1]
             bit -= shift
             position = bit % window
             span = range(max(first, good[0]), last + 1)
@@ -214,14 +211,13 @@ def check_slips(model, results, failures):
             claimed.update(step_flagged + step_lost)
             print(f"carrier {carrier}: {degrees:+d} degree step at sample {sample}, code bit "
                   f"{bit}, position {position}: {len(step_flagged)} packets flagged, "
-                  f"{len(step_lost)} lost among packets {first} to {last}"
-                  + (f" (limits {limit} and {SLIP_LOST_LIMIT})" if limit >= 0 else
-                     " (no bound, the framer hunts again)"))
+                  f"{len(step_lost)} lost among packets {first} to {last} "
+                  f"(limits {limit} and {SLIP_LOST_LIMIT})")
             # packets ahead of the first delivered one were never to be delivered
             if good[-1] < last or last < good[0]:
                 failures.append(f"carrier {carrier}: packets {first} to {last} of the step at "
                                 f"sample {sample} not all received")
-            if limit >= 0 and (len(step_flagged) > limit or len(step_lost) > SLIP_LOST_LIMIT):
+            if len(step_flagged) > limit or len(step_lost) > SLIP_LOST_LIMIT:
                 failures.append(f"carrier {carrier}: step at sample {sample} flagged "
                                 f"{len(step_flagged)} and lost {len(step_lost)} packets, limits "
                                 f"{limit} and {SLIP_LOST_LIMIT}")
