@@ -256,9 +256,10 @@ faults shown are listed in the table below.
        every rate, one slip and every code bit sent), ``top_slip``, and
        ``top_slip_random`` (twenty 90, -90 and 180 degree QPSK steps at
        drawn window positions at rates 1/2, 3/4 and 7/8, in ``make
-       test-extended``). ``top_slip_random_oqpsk`` is a listed known
-       failure: an OQPSK 90 degree step also moves the symbol timing by half
-       a symbol and costs framer sync.
+       test-extended``). An OQPSK 90 degree step is met by one quarter turn
+       of the carrier loop at held timing, which the resolver counts as the
+       cycle slip, and ``top_slip_random_oqpsk`` runs eleven such steps and
+       seven 180 degree steps on three OQPSK carriers at the same rates.
    * - RV-05
      - minor
      - A slip within one and a half windows after carrier lock rises is

@@ -505,7 +505,8 @@ from the transform applied to the symbols, never from the unit. A reference of
 the rules of sections 2 to 9, written from this chapter, runs every case
 except the flips, whose pulse reaches the unit at a time that the stimulus
 does not fix, and every code bit sent, every event and the final state must
-equal its own.
+equal its own. The unit stimulus never sets quarter_turn, so the count of a
+quarter turn is checked at the top level alone, by ``top_slip_random_oqpsk``.
 
 .. list-table:: Resolver unit tests
    :header-rows: 1
