@@ -356,7 +356,10 @@ figure is within its limit.
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
        starting later, because OQPSK pulls in more slowly
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
-       slip through the quarter turn of the carrier loop
+       slip through the quarter turn of the carrier loop. Sync loss is
+       counted from cycle 790,000, when every carrier delivers and before the
+       first step, because carrier 0 loses sync once in its start-up, before
+       its first packet
    * - ``top_determinism``
      - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
        samples, with carrier 4 at rate 7/8, no phase noise and phase steps

@@ -176,6 +176,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
     """Scenario sequence steps to testbench operations. A step that starts with
     a run name and a colon belongs to that run alone."""
     source_of = {}
+    sync_marks = {}
     build = (scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     for step_number, step in enumerate(scenario.sequence):
         if step[0].endswith(":"):
@@ -277,12 +278,30 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier = int(args[0])
             config = scenario.carriers[source_of.get(carrier, carrier)]
             model.append(f"loss_check {carrier} 0 {sum(config['planned_limits'])}")
+        elif op == "sync_mark":
+            # sync_mark C CYCLE: SYNC_LOSS_COUNT at a cycle after the carrier
+            # decodes and before its first planned step
+            carrier, cycle = int(args[0]), int(float(args[1]))
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            steps = [sample for sample, _ in svk_scenario.pairs(config["jumps"], float)]
+            if steps and cycle >= min(steps):
+                raise ValueError(f"carrier {carrier}: sync mark at cycle {cycle} is not ahead "
+                                 "of its first phase step")
+            program.op("at_cycle", cycle)
+            name = f"sync_mark_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
+            sync_marks[carrier] = name
         elif op == "sync_check_plan":
-            # no sync loss through the planned steps
+            # no sync loss through the planned steps, from the sync mark where
+            # the carrier has one and otherwise from its start
             carrier = int(args[0])
             name = f"sync_loss_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
-            model.append(f"count_limit {carrier} {name} 0 0 SYNC_LOSS_COUNT")
+            if carrier in sync_marks:
+                model.append(f"count_since {carrier} {sync_marks[carrier]} {name} 0 "
+                             "SYNC_LOSS_COUNT")
+            else:
+                model.append(f"count_limit {carrier} {name} 0 0 SYNC_LOSS_COUNT")
         elif op == "good_after":
             # good_after C SAMPLE N: N good packets sent after the given ADC sample
             carrier = int(args[0])

@@ -472,6 +472,16 @@ def main():
             print(f"carrier {line[1]}: {line[5]} {value}, {low} to {high} allowed")
             if value is None or not low <= value <= high:
                 failures.append(f"carrier {line[1]}: {line[5]} {value}, {low} to {high} allowed")
+        if line[0] == "count_since":
+            before, after = captures.get(line[2]), captures.get(line[3])
+            if before is None or after is None:
+                failures.append(f"carrier {line[1]}: {line[5]} not read at the mark and the end")
+            else:
+                print(f"carrier {line[1]}: {line[5]} {before} at the mark, {after} at the end, "
+                      f"at most {line[4]} more allowed")
+                if after - before > int(line[4]):
+                    failures.append(f"carrier {line[1]}: {line[5]} rose by {after - before} "
+                                    f"after the mark, at most {line[4]} allowed")
         if line[0] == "acq_trace":
             check_acq_trace(line, results, captures, failures)
         if line[0] == "event_range":
