@@ -305,21 +305,22 @@ given below for the settings of section 4 at the operating point.
 
 After a 90 degree step at code bit s in window k the hypothesis changes at
 the decision of window k or k + 1, so at most 2 x 2^w + L code bits are mapped
-with the old hypothesis. For OQPSK the code bits in error are those between
-the step and the quarter turn, at most 128, which is fewer than 2 x 2^w + L at
-every rate, so the same bound applies. They decode to at most R x (2 x 2^w + L) bits in
+with the old hypothesis. They decode to at most R x (2 x 2^w + L) bits in
 error, where R is the code rate, and the traceback of the decoder, at least 97
 steps, can spread the errors by up to 97 bits on each side. If the new map
 inverts the decoded stream, the framer then delivers the bytes up to the next
 sync position with the old polarity, at most 204 bytes. These spans follow one
 another, so the bytes in error form one run of at most B bytes in the
-interleaved stream.
+interleaved stream. For OQPSK the code bits in error are those between the
+step and the quarter turn, at most 128, which is fewer than 2 x 2^w + L at
+every rate, and a turn that inverts the stream is settled at the next sync
+position in the same way, so the same run bound applies.
 
 A run of B bytes reaches at most 12 + ceil(B / 204) codewords after
 deinterleaving (12 branches of 17 bytes), and only those can be flagged. The
 run covers at most two sync positions, so at framer_misses of 3 or more the
 framer stays in LOCK and no packet is lost. The table gives the bound per
-step at the settings of section 4.
+step at the settings of section 4, for QPSK and OQPSK alike.
 
 .. list-table:: Packets flagged per step
    :header-rows: 1
@@ -328,8 +329,8 @@ step at the settings of section 4.
      - Window (code bits)
      - Code bits on the old hypothesis
      - Bytes in error, B
-     - Packets flagged, 90 degree step
-     - Packets flagged, 180 degree step
+     - Packets flagged, 90 degree step of QPSK or OQPSK
+     - Packets flagged, 180 degree step of any modulation
      - Packets lost
    * - 1/2
      - 256
