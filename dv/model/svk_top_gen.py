@@ -177,6 +177,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
     a run name and a colon belongs to that run alone."""
     source_of = {}
     sync_marks = {}
+    cycle_now = 0
     build = (scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     for step_number, step in enumerate(scenario.sequence):
         if step[0].endswith(":"):
@@ -184,6 +185,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
                 continue
             step = step[1:]
         op, args = step[0], step[1:]
+        if op == "at_cycle":
+            cycle_now = int(float(args[0]))
         if op == "check_registers":
             svk_settings.register_checks(regmap, program, build)
         elif op == "configure":
@@ -200,7 +203,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
         elif op == "start_at":
             # start_at C CYCLE: the START of C is written from a planned cycle,
             # which the model's receiver of that carrier also starts from
-            program.op("at_cycle", int(float(args[1])))
+            cycle_now = int(float(args[1]))
+            program.op("at_cycle", cycle_now)
             svk_settings.start(regmap, program, int(args[0]), interval=1)
             program.op("mark", f"enable_{int(args[0])}")
         elif op == "event_count":
@@ -279,15 +283,14 @@ def translate(scenario, settings, regmap, program, model, run=""):
             config = scenario.carriers[source_of.get(carrier, carrier)]
             model.append(f"loss_check {carrier} 0 {sum(config['planned_limits'])}")
         elif op == "sync_mark":
-            # sync_mark C CYCLE: SYNC_LOSS_COUNT at a cycle after the carrier
-            # decodes and before its first planned step
-            carrier, cycle = int(args[0]), int(float(args[1]))
+            # sync_mark C: SYNC_LOSS_COUNT after the last at_cycle, which must
+            # fall after the carrier decodes and before its first planned step
+            carrier = int(args[0])
             config = scenario.carriers[source_of.get(carrier, carrier)]
             steps = [sample for sample, _ in svk_scenario.pairs(config["jumps"], float)]
-            if steps and cycle >= min(steps):
-                raise ValueError(f"carrier {carrier}: sync mark at cycle {cycle} is not ahead "
-                                 "of its first phase step")
-            program.op("at_cycle", cycle)
+            if steps and cycle_now >= min(steps):
+                raise ValueError(f"carrier {carrier}: sync mark at cycle {cycle_now} is not "
+                                 "ahead of its first phase step")
             name = f"sync_mark_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
             sync_marks[carrier] = name
