@@ -211,10 +211,11 @@ d_I90 = Q' of the previous on-time point with d_Q90 = I' of this mid point
 
   R' = R + floor((m90 - m - R) / 16)
 
-R is cleared at a start, at a preload and on every item that is not an OQPSK
-decision. A locked carrier whose R' exceeds T (lock_threshold) makes a quarter
-turn: 2^30 is added to P after the loop update, R is cleared, and the soft item
-of the symbol carries quarter_turn = 1. Otherwise R = R'. The turn restores
+R is cleared at a start, by a preload before the update of the preloaded item,
+and on every item that is not an OQPSK decision. A carrier in the locked state
+whose R' exceeds T (lock_threshold) makes a quarter turn: 2^30 is added to P
+after the loop update, R is cleared, and the soft item of the symbol carries
+quarter_turn = 1. Otherwise R = R'. The turn restores
 the constellation at unchanged timing, either unrotated or inverted, and the
 resolver counts it as a cycle slip (resolver chapter, section 5). While R' is
 positive the OQPSK timing error of the item is returned as zero, so timing
