@@ -18,6 +18,17 @@ def read_header(path):
     return values
 
 
+class CarrierAddress(int):
+    """Address of a carrier register that keeps the carrier and the register
+    name, so that a failed read can name both."""
+
+    def __new__(cls, address, carrier, name):
+        value = super().__new__(cls, address)
+        value.carrier = carrier
+        value.name = name
+        return value
+
+
 class RegisterMap:
     def __init__(self, path):
         self.values = read_header(path)
@@ -30,7 +41,8 @@ class RegisterMap:
         return self.values["SVK_" + name]
 
     def carrier(self, carrier, name):
-        return self["CARRIER_BASE"] + carrier * self["CARRIER_STRIDE"] + self[name]
+        return CarrierAddress(self["CARRIER_BASE"] + carrier * self["CARRIER_STRIDE"] + self[name],
+                              carrier, name)
 
     def coefficient(self, carrier, bank, index):
         return (self["COEF_BASE"] + carrier * self["COEF_CARRIER_STRIDE"]
@@ -51,6 +63,17 @@ class RegisterMap:
         return word
 
 
+# poll interval of the testbench where a line gives none
+POLL_INTERVAL = 64
+
+
+def label(address):
+    """Carrier and register name after a read or poll of a carrier register."""
+    if isinstance(address, CarrierAddress):
+        return f" {address.carrier} {address.name}"
+    return ""
+
+
 class Program:
     """Operations for the testbench's program interpreter, one per line."""
 
@@ -69,11 +92,14 @@ class Program:
 
     def read(self, address, expect, mask=0xFFFFFFFF, error=False):
         self.lines.append(f"read {address:04x} {expect & 0xFFFFFFFF:08x} {mask:08x} "
-                          f"{'ERROR' if error else 'OKAY'}")
+                          f"{'ERROR' if error else 'OKAY'}" + label(address))
 
     def poll(self, address, value, mask, timeout, interval=None):
+        # a labelled poll always gives its interval, which comes before the label
+        if interval is None and label(address):
+            interval = POLL_INTERVAL
         self.lines.append(f"poll {address:04x} {value:08x} {mask:08x} {int(timeout)}"
-                          + ("" if interval is None else f" {interval}"))
+                          + ("" if interval is None else f" {interval}") + label(address))
 
     def capture(self, address, name):
         self.lines.append(f"capture {address:04x} {name}")

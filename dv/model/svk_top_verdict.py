@@ -141,7 +141,8 @@ def check_noisy_bin(test_dir, carrier, source, measured, expected, failures):
           f"{PHASE_NOISE_PEAK_FRACTION}, phase noise)")
     if fraction < PHASE_NOISE_PEAK_FRACTION:
         failures.append(f"carrier {carrier}: acquisition bin {measured} holds {fraction:.3f} of "
-                        f"the model's peak at bin {expected}")
+                        f"the model's peak at bin {expected}, at least "
+                        f"{PHASE_NOISE_PEAK_FRACTION} expected")
 
 
 def placed_packets(results, carrier):

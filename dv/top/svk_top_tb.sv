@@ -296,6 +296,8 @@ module svk_top_tb
     string       op;
     string       word;
     string       name;
+    string       where;
+    int          labelled_carrier;
     logic [31:0] address;
     logic [31:0] data;
     logic [31:0] mask;
@@ -326,10 +328,17 @@ module svk_top_tb
         end
         "read": begin
           fields = $sscanf(line, "%s %h %h %h %s", op, address, data, mask, word);
+
+          // a read of a carrier register ends with the carrier and register name
+          where = "";
+          if ($sscanf(line, "%s %h %h %h %s %d %s", op, address, data, mask, word,
+                      labelled_carrier, name) == 7)
+            where = $sformatf("carrier %0d %s: ", labelled_carrier, name);
+
           apb_read(address[15:0], rdata, parse_status(word));
           if ((rdata & mask) !== (data & mask))
-            fail($sformatf("apb read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h",
-                           address[15:0], rdata, data, mask));
+            fail($sformatf("%sapb read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h",
+                           where, address[15:0], rdata, data, mask));
         end
         "poll": begin
           // an optional sixth field sets the poll interval, 64 cycles unless given
@@ -341,13 +350,20 @@ module svk_top_tb
           if ($sscanf(line, "%s %h %h %h %d %d", ignored, address, data, mask, limit,
                       given) == 6)
             interval = given;
+
+          // the scan fails as a whole on a line without the label
+          where = "";
+          if ($sscanf(line, "%s %h %h %h %d %d %d %s", ignored, address, data, mask, limit,
+                      given, labelled_carrier, name) == 8)
+            where = $sformatf("carrier %0d %s: ", labelled_carrier, name);
+
           start = longint'(cycle);
           forever begin
             apb_read(address[15:0], rdata, 1'b0);
             if ((rdata & mask) === (data & mask)) break;
             if (longint'(cycle) - start > limit) begin
-              fail($sformatf("poll 0x%04h: 0x%08h after %0d cycles, waiting for 0x%08h/0x%08h",
-                             address[15:0], rdata, limit, data, mask));
+              fail($sformatf("%spoll 0x%04h: 0x%08h after %0d cycles, waiting for 0x%08h/0x%08h",
+                             where, address[15:0], rdata, limit, data, mask));
               break;
             end
             repeat (interval) @(posedge clk);
