@@ -415,12 +415,15 @@ figure is within its limit.
        24 of them, DELIVERED_COUNT equals the packets received, and at least
        20 bytes corrected and at most 8 per packet without TUSER
    * - ``top_sixteen_reprogram``
-     - As ``top_sixteen`` over 7,500,000 samples, with a seventeenth signal
-       (QPSK rate 7/8 at 150 MHz), outside ``make test``
-     - Once every carrier has delivered, carrier 15 stopped, moved to the
-       seventeenth signal and started. Carrier 15 delivers 2 bit-exact
-       packets of it, and the other fifteen deliver in sequence with steady
-       counters and counters against the scoreboard
+     - As ``top_sixteen`` over 7,500,000 samples, with the same phase noise
+       and planned starts and a seventeenth signal (QPSK rate 7/8 at
+       150 MHz), outside ``make test``. Once every carrier has delivered,
+       carrier 15 is stopped, moved to the seventeenth signal and started
+     - Acquisition bins as in ``top_sixteen``, and the bin of the
+       seventeenth signal within one bin of the model. Carrier 15 delivers
+       2 bit-exact packets of the new signal with no drop or overrun, and
+       the other fifteen deliver 4 packets in sequence with steady counters
+       and counters against the scoreboard
    * - ``top_corner_1_12_3``
      - Build with NUM_CARRIERS = 1, INPUT_WIDTH = 12, SOFT_WIDTH = 3, one
        QPSK rate 3/4 carrier at 30 Msym/s
@@ -628,11 +631,8 @@ hold them as cover properties, and the testbench records the others in
 The items below are not covered by a top-level test yet.
 
 * One carrier reprogrammed while fifteen run is covered only outside ``make
-  test``. ``top_sixteen_reprogram`` ran once, on the design before the carrier
-  lock timer was returned to holding the loop after an expiry: 5,136,426
-  cycles, every carrier including the reprogrammed one delivered bit-exact
-  packets, and the test failed only on carrier 4's acquisition bin, as
-  ``top_sixteen`` does.
+  test``, by ``top_sixteen_reprogram``. Its reprogrammed carrier passes, but
+  the test fails on the lock losses of carrier 10 (section 7).
 * A restart during acquisition followed by another carrier acquiring.
 * An acquisition request inside the time between a result and its applied
   preload, which ``top_acq_single`` cannot time from the top (section 4).
@@ -773,6 +773,23 @@ before the build and the simulation.
      - 2,456 s simulation (2,028 cycles/s, loaded), with a start-to-enable
        estimate of 40 clocks in the model. The rerun with the measured 24
        clocks did not finish in time
+   * - ``make test-top_sixteen_reprogram``
+     - fail. Every acquisition bin equals the model's, carriers 4 and 10
+       (phase noise) at 1.0 of the model's peak, and carrier 15 reads bin 20
+       of the seventeenth signal as the model. After the move, carrier 15
+       delivers transmitted packets 48 and 49 of the new signal bit-exact
+       with no drop or overrun, and carriers 0 to 9 and 11 to 14 deliver 4
+       packets each in order with steady counters. Carrier 10 (1,000 Hz
+       phase noise) delivers packets 8 to 34 bit-exact up to cycle
+       3,965,324, and then 12 packets with TUSER before packet 47. The
+       failures read "carrier 10: TUSER set on packet 35 after lock", and
+       LOCK_LOSS_COUNT moves from 1 to 3, UNCORRECTABLE_COUNT from 0 to 12
+       and CORRECTED_BYTE_COUNT from 0 to 3 between the steady marks
+     - 5,137,217
+     - 898 s simulation (5,722 cycles/s on two cores), 5.2 minutes of
+       model and 4.3 minutes of build. The design without the shared input
+       buffer of timing and carrier recovery gave the same packets at the
+       same cycles in 878 s
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
@@ -863,6 +880,15 @@ the model and the block lose lock.
 Carrier 9 (OQPSK rate 5/6) stayed on the wrong map of its rate 5/6 pair
 while the map timeout was 4,096 periods. With the reset value of 4 periods
 the map flip comes within the hunt.
+
+``top_sixteen_reprogram`` gives carrier 10 the phase noise of ``top_sixteen``
+and the same planned start. The model's receiver of carrier 10 loses lock at
+item 29,273 after its start (about cycle 2,650,000) in both tests, and it then
+holds its loop, because the model asks for no acquisition after a loss of
+lock. The steady counters of carrier 10 are therefore not backed by the model
+in either test, and they pass only where the block holds lock over the whole
+window. In ``top_sixteen_reprogram`` the block delivers bit-exact packets well
+past that point, and its packets arrive with TUSER from cycle 4,051,465 on.
 
 8. Formal proofs
 ~~~~~~~~~~~~~~~~
