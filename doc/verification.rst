@@ -537,7 +537,13 @@ amplitude of 8 LSB or more, so its power is known to within 2 x 2 x 0.5 / 8
 as little as (1 - 0.25) / (1 + 0.25) = 0.6 of the peak. Every carrier
 without phase noise keeps the one-bin check. The model's frames must begin
 where the block's do, so the carriers with phase noise start at planned
-cycles while no other acquisition runs.
+cycles while no other acquisition runs. The time from the START write to the
+enable depends on the norm check of the filter engine, which the registers
+chapter of the interface specification (section 6) bounds but does not fix,
+so the model takes the 24 clocks that the testbench has recorded. The
+verdict therefore fails a carrier with phase noise that starts at no planned
+cycle, or whose enable as the testbench records it lies more than half a
+symbol from the planned one.
 
 In ``top_acq_single`` the job length is the settle items, the 1,024 items of
 the frame, two items of request and start latency and the 2,087-clock result
@@ -775,8 +781,10 @@ before the build and the simulation.
        clocks did not finish in time
    * - ``make test-top_sixteen_reprogram``
      - fail. Every acquisition bin equals the model's, carriers 4 and 10
-       (phase noise) at 1.0 of the model's peak, and carrier 15 reads bin 20
-       of the seventeenth signal as the model. After the move, carrier 15
+       (phase noise) at 1.0 of the model's peak with their enables recorded
+       one clock after the planned ones (cycles 12,049 and 82,049), and
+       carrier 15 reads bin 20 of the seventeenth signal as the model. After
+       the move, carrier 15
        delivers transmitted packets 48 and 49 of the new signal bit-exact
        with no drop or overrun, and carriers 0 to 9 and 11 to 14 deliver 4
        packets each in order with steady counters. Carrier 10 (1,000 Hz

@@ -674,6 +674,11 @@ def main():
             np.savetxt(os.path.join(options.out, f"spectrum_c{number}.txt"), run.spectrum,
                        fmt="%.6e")
             model.append(f"phase_noise {number} {scenario.carriers[number]['phase_noise_hz']:g}")
+            # the enable cycle at which the model's acquisition frames begin,
+            # or -1 where the carrier starts at no planned cycle
+            planned = start + ADC_FIRST_CYCLE if number in starts else -1
+            clocks = ch.FS / symbol_rate_of(scenario.carriers[number])
+            model.append(f"acq_enable {number} {planned} {clocks:.3f}")
 
     for number, setting in settings.items():
         with open(os.path.join(options.out, f"coefficients_c{number}.txt"), "w") as output:

@@ -122,6 +122,26 @@ def event_counts(results, name):
             if line[0] == "event_count" and line[1] == name}
 
 
+def check_noisy_start(carrier, planned, clocks, marks, failures):
+    """The model's spectrum of a carrier with phase noise holds only where its
+    frames begin at the symbol at which the block's begin, so the enable that
+    the testbench records must lie within half a symbol of the planned one."""
+    enable = marks.get(f"enable_{carrier}")
+    if planned < 0:
+        failures.append(f"carrier {carrier}: phase noise and no planned start, so the model's "
+                        "acquisition frames are not placed where the block's begin")
+        return
+    if enable is None:
+        failures.append(f"carrier {carrier}: enable cycle not recorded, the model's acquisition "
+                        f"frames assume cycle {planned}")
+        return
+    print(f"acquisition carrier {carrier}: enabled at cycle {enable}, model's frames from "
+          f"cycle {planned} (limit {clocks / 2:.0f} clocks, half a symbol)")
+    if abs(enable - planned) > clocks / 2:
+        failures.append(f"carrier {carrier}: enabled at cycle {enable}, the model's acquisition "
+                        f"frames assume cycle {planned}, at most {clocks / 2:.0f} clocks apart")
+
+
 def check_noisy_bin(test_dir, carrier, source, measured, expected, failures):
     """Under phase noise the line spans several bins of near-equal power, so
     the block's bin is judged by the model's power in it."""
@@ -373,6 +393,9 @@ def main():
 
     model_bins = {int(line[1]): int(line[2]) for line in model if line[0] == "model_bin"}
     noisy = {int(line[1]) for line in model if line[0] == "phase_noise"}
+    noisy_starts = {int(line[1]): (int(line[2]), float(line[3])) for line in model
+                    if line[0] == "acq_enable"}
+    marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
     for line in model:
         if line[0] == "acq_check":
             carrier, source = int(line[1]), int(line[2])
@@ -383,6 +406,8 @@ def main():
             measured = word - (1 << 32) if word >> 31 else word
             expected = model_bins[source]
             if source in noisy:
+                planned, clocks = noisy_starts.get(source, (-1, 0.0))
+                check_noisy_start(carrier, planned, clocks, marks, failures)
                 check_noisy_bin(test_dir, carrier, source, measured, expected, failures)
                 continue
             print(f"acquisition carrier {carrier}: block bin {measured}, model bin {expected}")
