@@ -794,10 +794,10 @@ before the build and the simulation.
        LOCK_LOSS_COUNT moves from 1 to 3, UNCORRECTABLE_COUNT from 0 to 12
        and CORRECTED_BYTE_COUNT from 0 to 3 between the steady marks
      - 5,137,217
-     - 898 s simulation (5,722 cycles/s on two cores), 5.2 minutes of
-       model and 4.3 minutes of build. The design without the shared input
-       buffer of timing and carrier recovery gave the same packets at the
-       same cycles in 878 s
+     - 852 s simulation (6,032 cycles/s on two cores), 5.1 minutes of
+       model and 4.8 minutes of build. The two designs before the resolver's
+       hypothesis lock and the shared input buffer of timing and carrier
+       recovery gave the same packets and failures in 898 s and 878 s
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
        packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
