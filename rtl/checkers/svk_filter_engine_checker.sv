@@ -72,11 +72,23 @@ module svk_filter_engine_checker
     engine_timing_valid |-> 32'(engine_timing_item.tag.carrier) < NUM_CARRIERS)
   else $error("output carrier out of range");
 
+  // A newly offered item was current in the previous clock, and is still
+  // current unless the run state of its carrier changes in this clock
+  svk_carrier_state_t [NUM_CARRIERS-1:0] state_previous;
+
+  always_ff @(posedge clk) begin
+    state_previous <= regs_state;
+  end
+
   a_output_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) engine_timing_valid && !$past(
       engine_timing_valid && !engine_timing_ready
-  ) |-> regs_state[engine_timing_item.tag.carrier].enable &&
-      (regs_state[engine_timing_item.tag.carrier].epoch == engine_timing_item.tag.epoch))
+  ) |-> state_previous[engine_timing_item.tag.carrier].enable &&
+      (state_previous[engine_timing_item.tag.carrier].epoch == engine_timing_item.tag.epoch) &&
+      ((regs_state[engine_timing_item.tag.carrier] !=
+        state_previous[engine_timing_item.tag.carrier]) ||
+       (regs_state[engine_timing_item.tag.carrier].enable &&
+        (regs_state[engine_timing_item.tag.carrier].epoch == engine_timing_item.tag.epoch))))
   else $error("stale or disabled item newly offered");
 
   a_control_known :

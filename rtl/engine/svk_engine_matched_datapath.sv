@@ -122,6 +122,7 @@ module svk_engine_matched_datapath
   logic         [NUM_CARRIERS-1:0] window_valid;
   logic         [NUM_CARRIERS-1:0] window_valid_next;
   logic                            writeback_enable;
+  logic                            window_write_enable;
   logic                            issue_forward;
 
   assign issue_forward = writeback_enable && (p1_tag.tag.carrier == p0_tag.tag.carrier);
@@ -177,7 +178,7 @@ module svk_engine_matched_datapath
         .BYPASS(1'b1)
     ) u_window_ram (
         .clk          (clk),
-        .write_enable (writeback_enable),
+        .write_enable (window_write_enable),
         .write_address(carrier_index(p1_tag.tag.carrier)),
         .write_data   (window_write_data[LSB+:GROUP_BITS]),
         .read_enable  (p0_read[group].enable),
@@ -219,6 +220,11 @@ module svk_engine_matched_datapath
       p1_tag.tag.carrier
   )].epoch == p1_tag.tag.epoch);
   assign writeback_enable = p1_valid && !p1_tag.norm && p1_current;
+
+  // Every carrier job writes its word back, so the run state input stays off
+  // the RAM write enables. A stale job writes only while the word's valid flop
+  // is clear, and a word read as invalid is replaced by zeros.
+  assign window_write_enable = p1_valid && !p1_tag.norm;
 
   // An invalid word reads as an all-zero window
   assign stored = p1_window_valid ? window_read_data : '0;

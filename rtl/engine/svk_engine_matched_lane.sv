@@ -191,8 +191,21 @@ module svk_engine_matched_lane
   );
 
   // A stale head is dropped before it is offered. Once offered, an item stays
-  // until accepted, and svk_timing discards it by its epoch.
-  assign output_head_current = tag_current(regs_state, output_head.tag);
+  // until accepted, and svk_timing discards it by its epoch. The head is
+  // checked against the run state of the previous clock to keep regs_state off
+  // a path to engine_timing_valid, so a head can be offered for the first time
+  // in the restart clock of its carrier and is then discarded by svk_timing.
+  svk_carrier_state_t [NUM_CARRIERS-1:0] output_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_state <= '0;
+    end else begin
+      output_state <= regs_state;
+    end
+  end
+
+  assign output_head_current = tag_current(output_state, output_head.tag);
   assign output_head_drop    = output_head_valid && !output_head_current && !output_presented;
   assign engine_timing_valid = output_head_valid && (output_head_current || output_presented);
   assign engine_timing_item  = output_head;
