@@ -124,7 +124,10 @@ has a head to pop, or the next clock once it is urgent.
 
 The output queue has 16 entries. Its head is offered to svk_timing. A head that
 has gone stale before it is offered is popped and dropped. Once offered it is
-held until accepted, to keep the stream rule.
+held until accepted, to keep the stream rule. The stale check of the head uses
+a registered copy of ``regs_state``, because a check on the input itself would
+be a path from a unit input to a unit output. A head can therefore be offered
+first in its carrier's restart clock, and svk_timing discards it by its epoch.
 
 4. Memories
 ~~~~~~~~~~~
@@ -184,11 +187,16 @@ the RAM read, together with a forward of the write-back in progress, so a job
 that follows the first write of a word sees it as valid. A word read as invalid
 gives an all-zero window.
 
-A write-back happens only when the job's epoch matches the carrier's current
-epoch and the carrier is enabled, so a job issued before a restart cannot
-revalidate or overwrite the new context. Stage buffers and input FIFOs are
-cleared in the restart clock, and no job of the restarting carrier issues in
-that clock.
+A write-back sets the valid flop only when the job's epoch matches the
+carrier's current epoch and the carrier is enabled, so a job issued before a
+restart cannot revalidate the new context. The prefilter lanes also gate the
+RAM write with this check. The matched filter writes the word of every carrier
+job, so that ``regs_state`` does not reach the write enables of its eight
+window RAMs. A stale job writes its word in or after the restart clock, which
+clears the valid flop, and ahead of every job issued after the restart. The
+stale word is therefore read as zeros until the first new job writes it.
+Stage buffers and input FIFOs are cleared in the restart clock, and no job of
+the restarting carrier issues in that clock.
 
 6. Credits and capacity
 ~~~~~~~~~~~~~~~~~~~~~~~

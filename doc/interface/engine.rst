@@ -242,7 +242,9 @@ and the 16-bit I and Q outputs. At most one item is transferred per clock.
 ``engine_timing_valid`` does not depend on ``engine_timing_ready``, and an
 offered item stays unchanged until it is accepted. An item whose carrier has
 been disabled or restarted since it entered the engine is dropped instead of
-being offered. An item that was already offered when its carrier restarted is
+being offered. The check uses the run state of the previous clock, so an item
+can be offered for the first time in the clock of its carrier's restart. Such
+an item, and any item that was already offered when its carrier restarted, is
 still delivered, and svk_timing discards it by its epoch.
 
 While ``engine_timing_ready`` is low, the engine holds up to 16 outputs and
