@@ -358,31 +358,47 @@ required at 1,500 ps, so the path of a combinational unit is its negative slack.
      - Area (um^2)
      - Worst path
    * - svk_engine_multiplier, 19 x 18 bits
-     - 2,166
-     - 251.0
-     - 1,178 ps from input to output
-   * - svk_filter_engine, 16 carriers, 91 fakeregfile_32x46 macros
-     - 515,901
-     - 75,274.7
-     - Worst slack -1,446 ps
+     - 2,155
+     - 246.6
+     - Slack +1,710 ps between the pre-add and product registers
+   * - svk_filter_engine, 2 carriers, RAMs in flops, before the changes below
+     - 412,989
+     - 53,963.8
+     - Slack -202 ps, ``regs_state`` to ``engine_timing_valid``
+   * - svk_filter_engine, 16 carriers, multipliers as black boxes, before the
+       changes below
+     - not kept
+     - not kept
+     - Slack -283 ps, ``regs_state`` to ``engine_timing_valid``
+   * - svk_filter_engine, 16 carriers, multipliers as black boxes, 96
+       fakeregfile_32x46 macros
+     - 354,949
+     - 57,680.1
+     - Slack +118.8 ps, ``regs_state`` to a prefilter window-valid flop
 
-In the engine the multiplier is the only logic between the pre-add and product
-registers, so this path leaves about 1.8 ns of the 3 ns clock for register
-overhead. ABC needs up to 20 s of CPU time for each of the 96 multipliers, and
-the engine synthesis took 44 minutes of CPU time.
+Hierarchical synthesis keeps every multiplier instance as a module of its own,
+and ABC maps the 96 of them one after the other with the speed script. This
+takes 15 to 78 s of wall time per multiplier on a loaded machine and 58 of the
+70 minutes of the 2-carrier run. The 16-carrier run of the whole engine takes
+longer still, so the 16-carrier rows are synthesized with
+``SYNTH_BLACKBOXES=svk_engine_multiplier`` and an empty
+``SYNTH_MINIMUM_KEEP_SIZE``, and the parameter list of each black-box instance
+is removed from the netlist before timing. Every multiplier sits between two
+registers and does not change with the carrier count, so its paths are taken
+from the 2-carrier run. The 2-carrier build keeps every RAM in flops, and its
+prefilter lanes have one carrier each, so only the 16-carrier rows time the
+macros and the schedulers of eight carriers.
 
-The engine figures in the table were measured before the issue registers and
-the coefficient write registers were added. Its worst path then started at
-``regs_state``, passed the matched-filter arbiter and drove the issue enable,
-which fanned out unbuffered to the 2,304 bypass flops of the window RAM
-wrapper, so the engine missed timing by 1,446 ps before any buffering. The
-registers of section 4 end every path from the arbiters and from the
-coefficient write port at a flop ahead of the RAMs. No synthesis result of
-the engine with these registers is given yet.
-
-Three paths from ``regs_state`` still pass logic in the clock in which the
-input arrives. The stale check of the output queue head drives
-``engine_timing_valid`` directly, so it runs from a unit input to a unit
-output. The current-epoch checks of clock 2 drive the window write enables,
-and those of the retire stages drive the stage buffer and output queue pushes.
-Each is a carrier multiplexer and an epoch compare.
+Two groups of paths failed. The stale check of the output queue head drove
+``engine_timing_valid`` from ``regs_state``, a path from a unit input to a unit
+output that cannot meet the budget at any depth. It now uses the registered
+copy of section 3. In the 16-carrier build the current-epoch check of the
+matched filter's clock 2 drove the write enables of its window RAMs, one
+unbuffered net of 67 loads that cost about 1.3 ns, and ended at the bypass
+flops, the valid flops and the window-valid register with slacks down to
+-99 ps. The write enable no longer depends on ``regs_state`` (section 5).
+The prefilter lanes keep the check, and it is now the worst path of the
+engine. The carrier multiplexer and epoch compare take about 260 ps after the
+input arrives, and the unbuffered nets to the 32 window-valid flops of the lane
+take most of the rest. The 96 multipliers add about 207,000 cells and
+23,653 um^2 to the 16-carrier row. No pipeline latency changed.
