@@ -510,8 +510,10 @@ from the transform applied to the symbols, never from the unit. A reference of
 the rules of sections 2 to 9, written from this chapter, runs every case
 except the flips, whose pulse reaches the unit at a time that the stimulus
 does not fix, and every code bit sent, every event and the final state must
-equal its own. The unit stimulus never sets quarter_turn, so the count of a
-quarter turn is checked at the top level alone, by ``top_slip_random_oqpsk``.
+equal its own. The quarter-turn cases set quarter_turn on chosen symbols, and
+the slips and marks that section 5 and section 7 give for them are listed in
+the plan from the carrier lock of the stimulus, so the reference is checked
+against the plan as well as the unit against the reference.
 
 .. list-table:: Resolver unit tests
    :header-rows: 1
@@ -532,11 +534,18 @@ quarter turn is checked at the top level alone, by ``top_slip_random_oqpsk``.
        is low, cases that lose carrier lock for two windows while the
        constellation turns by 90 degrees, rate 5/6 steps after a flip onto a
        map that swaps I and Q, and a signal lost after lock at rates 1/2 and
-       3/4
+       3/4, and quarter turns flagged on QPSK (rate 1/2) and OQPSK (rates
+       1/2 and 3/4) symbols before hypothesis lock, in hypothesis lock before
+       resolver lock, without carrier lock, after carrier lock returns and in
+       resolver lock, and on the decision bit of a QPSK switch at rate 2/3
      - Lock, hypothesis lock, map and phase, one timeout per 300 symbols in
        both timeout cases, no slip event or timeout where none is due,
        resolution marks, the last 800 code bits, the reference, and a lost
-       signal sent through one hold-over window and unlocked at the second
+       signal sent through one hold-over window and unlocked at the second.
+       For the quarter turns, one slip at the first code bit of every turn in
+       resolver lock and none elsewhere, one slip for a turn and a switch on
+       the same bit, a mark on the next code bit sent and on every bit sent
+       outside resolver lock, and every code bit sent from the first decision
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above

@@ -98,10 +98,11 @@ def run_reference(case):
     model = rm.Resolver(case["mod"], case["rate"], case["window_log2"], case["threshold"], case["margin"],
                         case["timeout"], case["lock_timeout"])
     changes = dict((k, v) for k, v in case["lock_changes"])
+    turns = set(case.get("turns", []))
     lock = 0
     for k, (i, q) in enumerate(case["symbols"]):
         lock = changes.get(k, lock)
-        model.symbol(i, q, lock)
+        model.symbol(i, q, lock, k in turns)
     return model
 
 
@@ -140,6 +141,30 @@ def check_step(case, model):
     if len(model.emitted) != total - window - length:
         return "reference sends %d code bits, want every bit after the first decision" % len(model.emitted)
     if model.status() != (1, case["map"], case["phase"]):
+        return "reference ends in %s" % (model.status(),)
+    return None
+
+
+def check_turn(case, model):
+    """Quarter turns against the plan: a slip at the first code bit of every
+    turn in resolver lock and at no other bit, every code bit sent from the
+    first decision on, marks exactly on the bits the plan lists, and the map
+    that undoes the constellation."""
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    slips = [n for kind, n in model.events if kind == "SLIP"]
+    if slips != case["turn_slip_bits"]:
+        return "reference slips at code bits %s, want %s" % (slips, case["turn_slip_bits"])
+    first = window + length
+    if len(model.emitted) != 2 * len(case["symbols"]) - first:
+        return "reference sends %d code bits, want every bit after the first decision" % len(model.emitted)
+    marked = [first + j for j, (_, _, t) in enumerate(model.emitted) if t]
+    want = [n for n in case["marked_bits"] if n >= first]
+    if marked != want:
+        extra = sorted(set(marked) - set(want))[:4]
+        missing = sorted(set(want) - set(marked))[:4]
+        return "reference marks differ from the plan, extra %s, missing %s" % (extra, missing)
+    if model.status() != (1, case["map"], case["phase"]) or not model.locked:
         return "reference ends in %s" % (model.status(),)
     return None
 
@@ -214,11 +239,13 @@ def main():
                 fault = check_step(case, model) or fault
             if case["kind"] == "loss":
                 fault = check_loss(case, model) or fault
+            if case["kind"] in ("turn", "turnstep"):
+                fault = check_turn(case, model) or fault
             if fault:
                 failures.append(name + ": " + fault)
                 continue
             counts["modelled"] += 1
-            if case["kind"] in ("step", "loss"):
+            if case["kind"] in ("step", "loss", "turn", "turnstep"):
                 counts[case["kind"]] += 1
                 continue
         if case["kind"] in ("timeout", "timeout_open"):

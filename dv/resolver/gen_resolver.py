@@ -38,6 +38,8 @@ STEP_WINDOW = 1
 STEP_CASE_WINDOWS = 4
 # windows of code before the signal is lost, and as many of noise after
 LOSS_CODE_WINDOWS = 4
+# length of the quarter-turn cases, in windows
+TURN_WINDOWS = 10
 
 
 def rate_settings(path=HEADER):
@@ -191,11 +193,53 @@ def plan(args, rng, rate_rng, settings):
     for name in ["S", "R3S"]:
         cases.append({"kind": "flipstep", "mod": "QPSK", "rate": "5/6", "offset": 2, "transform": [name],
                       "turn": "R", "window_log2": 7, "threshold": THRESHOLD["5/6"], "margin": MARGIN})
+
+    # quarter turns flagged by carrier recovery in and out of resolver lock,
+    # and one on the decision bit of a QPSK switch
+    for mod, rate, name in [("QPSK", "1/2", "RS"), ("OQPSK", "3/4", "R3"), ("OQPSK", "1/2", "I")]:
+        cases.append({"kind": "turn", "mod": mod, "rate": rate, "offset": 1 if mod == "OQPSK" else 0,
+                      "transform": [name]})
+    cases.append({"kind": "turnstep", "mod": "QPSK", "rate": "2/3", "offset": 0, "transform": ["RS"],
+                  "turn": "R3"})
     return cases
+
+
+def turn_plan(case, window_bits):
+    """Carrier lock, flagged symbols, and the slips and marks that the resolver
+    chapter gives for them. A turn counts at its symbol's first code bit when
+    it comes in resolver lock, and marks the next code bit sent. Code bits sent
+    outside resolver lock are all marked."""
+    length = rm.LENGTH[case["rate"]]
+    per_window = window_bits // 2
+    decision = [(k + 1) * window_bits + length - 1 for k in range(TURN_WINDOWS)]
+    if case["kind"] == "turnstep":
+        # steady from the start, resolver lock at the decision on window 0,
+        # the step at window 4 and its switch at the decision on window 4
+        lock_changes = [[0, 1]]
+        turns = [decision[4] // 2]
+        outside = [(0, decision[0])]
+    else:
+        # carrier lock from window 1, lost during window 5
+        lock_changes = [[0, 0], [per_window, 1], [5 * per_window, 0], [6 * per_window, 1]]
+        turns = [per_window // 2, per_window + per_window // 2, 2 * per_window + per_window // 2 + 1,
+                 decision[3] // 2, 5 * per_window + 10, 6 * per_window + 3, 7 * per_window + per_window // 3,
+                 9 * per_window - 1]
+        # resolver lock at the steady decisions on windows 1 and 6
+        outside = [(0, decision[1]), (5 * window_bits, decision[6])]
+    inside = [2 * t for t in turns if not any(a <= 2 * t <= b for a, b in outside)]
+    marked = set(n for a, b in outside for n in range(a, b + 1)) | set(n + 1 for n in inside)
+    case["lock_changes"] = lock_changes
+    case["turns"] = turns
+    case["turn_slip_bits"] = inside
+    case["marked_bits"] = sorted(marked)
 
 
 def write(args, rng, rate_rng, cases):
     """Symbols of every case, one carrier after another, interleaved at random."""
+
+    # the quarter-turn cases draw from their own generator, so the other cases
+    # keep their stimulus
+    turn_rng = np.random.default_rng(args.seed + 2000)
 
     # carriers run their cases one after the other, restarted between cases
     per_carrier = [[] for _ in range(args.carriers)]
@@ -264,6 +308,24 @@ def write(args, rng, rate_rng, cases):
                 out = g1(*probe)
                 case["map"] = [m for m, f in enumerate(rm.MAPS)
                                if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
+            elif case["kind"] in ("turn", "turnstep"):
+                n_bits = TURN_WINDOWS << window
+                turn_plan(case, 1 << window)
+                if case["kind"] == "turnstep":
+                    # 90 degree step at the first symbol of window 4
+                    switch = 4 * ((1 << window) // 2)
+                    g1 = compose(case["transform"] + [case["turn"]])
+                else:
+                    # inverted after the turn of window 7, as a turn can leave it
+                    switch = case["turns"][6] + 1
+                    g1 = compose(case["transform"] + ["R2"])
+                syms = symbols(turn_rng, mod, rate, case["offset"], n_bits, [g0, g1], switch, args.soft_width)
+                case["switch_symbol"] = switch
+                case["map_before"] = rm.expected_map(case["transform"][0], bpsk)
+                probe = (3, -6)
+                out = g1(*probe)
+                case["map"] = [m for m, f in enumerate(rm.MAPS)
+                               if f(*out) in (probe, (rm.invert(probe[0]), rm.invert(probe[1])))][0]
             elif case["kind"] == "loss":
                 # code for four windows, then random bits for four
                 n_bits = LOSS_CODE_WINDOWS << window
@@ -313,19 +375,21 @@ def write(args, rng, rate_rng, cases):
             case["phase"] = case["offset"] % rm.LENGTH[rate]
             case["symbols"] = syms
             # carrier lock carried by each symbol, from symbol k on
-            case["lock_changes"] = [[0, 0 if case["kind"] in ("pullin", "timeout_open") else 1]]
+            if case["kind"] not in ("turn", "turnstep"):
+                case["lock_changes"] = [[0, 0 if case["kind"] in ("pullin", "timeout_open") else 1]]
             if case["kind"] == "pullin":
                 case["lock_changes"].append([case["unlocked_symbols"], 1])
             if case["kind"] == "dropout":
                 case["lock_changes"] += [[case["unlocked_symbols"], 0], [case["relock_symbols"], 1]]
             changes = dict((k, v) for k, v in case["lock_changes"])
+            turns = set(case.get("turns", []))
             flip_symbol = {"flip": len(syms) // 2, "flipstep": 2 * ((1 << window) // bits_per_symbol)}
             for k, (i, q) in enumerate(syms):
                 if k == flip_symbol.get(case["kind"]):
                     lines.append("3 %d 0 0 0 0 0 0 0" % c)
                 if k in changes:
                     lines.append("4 %d %d 0 0 0 0 0 0" % (c, changes[k]))
-                lines.append("1 %d %d %d 0 0 0 0 0" % (c, i, q))
+                lines.append("1 %d %d %d %d 0 0 0 0" % (c, i, q, int(k in turns)))
         streams.append(lines)
 
     # interleave the carriers at random

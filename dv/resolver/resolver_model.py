@@ -146,11 +146,11 @@ class Resolver:
     def mapped(self, m, i, q):
         return (i,) if self.mod == "BPSK" else MAPS[m](i, q)
 
-    def symbol(self, i, q, carrier_lock):
+    def symbol(self, i, q, carrier_lock, quarter_turn=False):
         for second in range(1 if self.mod == "BPSK" else 2):
-            self.code_bit(i, q, second, carrier_lock)
+            self.code_bit(i, q, second, carrier_lock, quarter_turn and second == 0)
 
-    def code_bit(self, i, q, second, carrier_lock):
+    def code_bit(self, i, q, second, carrier_lock, turn=False):
         n = self.n
         window_bits = 1 << self.window_log2
         window_position = n % window_bits
@@ -209,14 +209,15 @@ class Resolver:
                         (best[0] >> 1) != (before[0] >> 1):
                     best = (3 - best[0], best[1])
                 self.hypothesis = best
-            if take and self.locked and confirmed:
-                self.events.append(("SLIP", n))
+        # a switch and a quarter turn on the same code bit count once
+        if confirmed and (turn or (take and self.locked)):
+            self.events.append(("SLIP", n))
         self.locked = (self.locked or take) and not lose
         self.confirmed = confirmed and self.locked
         if valid_after and steady:
             self.confirmed = True
 
-        if self.ever_locked and self.hypothesis[0] != before[0]:
+        if self.ever_locked and (turn or self.hypothesis[0] != before[0]):
             self.change_pending = True
         elif locked_before:
             self.change_pending = False

@@ -59,7 +59,7 @@ module tb_svk_resolver;
 
   // ==========================================================================
   // Stimulus: kind carrier and seven fields per line
-  //   1 symbol   c soft_i soft_q
+  //   1 symbol   c soft_i soft_q quarter_turn
   //   2 restart  c modulation rate window_log2 threshold margin timeout lock_timeout
   //   3 flip     c
   //   4 carrier  c lock, carried by the symbols that follow
@@ -153,13 +153,14 @@ module tb_svk_resolver;
           end else if (line_kind[line_index] == 4) begin
             carrier_lock[c] <= line_field[line_index][0][0];
           end else begin
-            carrier_resolver_valid            <= 1'b1;
-            carrier_resolver_item             <= '0;
-            carrier_resolver_item.tag.carrier <= svk_carrier_t'(c);
-            carrier_resolver_item.tag.epoch   <= regs_state[c].epoch;
-            carrier_resolver_item.soft_i      <= MAX_SOFT_WIDTH'(line_field[line_index][0]);
-            carrier_resolver_item.soft_q      <= MAX_SOFT_WIDTH'(line_field[line_index][1]);
+            carrier_resolver_valid             <= 1'b1;
+            carrier_resolver_item              <= '0;
+            carrier_resolver_item.tag.carrier  <= svk_carrier_t'(c);
+            carrier_resolver_item.tag.epoch    <= regs_state[c].epoch;
+            carrier_resolver_item.soft_i       <= MAX_SOFT_WIDTH'(line_field[line_index][0]);
+            carrier_resolver_item.soft_q       <= MAX_SOFT_WIDTH'(line_field[line_index][1]);
             carrier_resolver_item.carrier_lock <= carrier_lock[c];
+            carrier_resolver_item.quarter_turn <= line_field[line_index][2][0];
           end
         end
       end
