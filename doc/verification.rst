@@ -388,11 +388,12 @@ figure is within its limit.
        64 units. Carrier 1 (rate 3/4) is switched off for 150,000 samples
        from sample 500,000, 1,450,000 samples
      - Carrier 0 reaches framer lock (resolver lock needs carrier lock and
-       never rises), and STATUS then shows HYPOTHESIS_LOCK set with
-       CARRIER_LOCK and RESOLVER_LOCK clear. No ACQ_DONE event follows over
-       600,000 cycles, 12 bit-exact packets arrive in order, and no lock or
-       sync loss is counted. Carrier 1 delivers 6 good packets sent after
-       its signal returns
+       never rises), and STATUS then and at the end shows HYPOTHESIS_LOCK set
+       with CARRIER_LOCK and RESOLVER_LOCK clear. No ACQ_DONE, cycle-slip or
+       resolver-timeout event follows over 600,000 cycles, 12 bit-exact
+       packets arrive in order, and no lock loss, sync loss, cycle slip or
+       resolver timeout is counted. Carrier 1 delivers 6 good packets sent
+       after its signal returns
    * - ``top_restarts``
      - Two QPSK carriers at 20 Msym/s, rate 3/4 and 2/3
      - Carrier 1's sink unready for 250,000 clocks while carrier 0 delivers
