@@ -356,7 +356,10 @@ figure is within its limit.
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
        starting later, because OQPSK pulls in more slowly
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
-       slip through the quarter turn of the carrier loop. Sync loss is
+       slip through the quarter turn of the carrier loop. The cycle-slip and
+       polarity-slip counts are also read 1,000 cycles ahead of every step
+       after a carrier's first, and each read must hold exactly the steps
+       before it, by kind. Sync loss is
        counted from cycle 790,000, when every carrier delivers and before the
        first step, because carrier 0 loses sync once in its start-up, before
        its first packet

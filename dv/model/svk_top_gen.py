@@ -31,6 +31,10 @@ MODEL_SER_LIMIT = 1e-4
 # ADC sample 0 reaches the block at testbench cycle 9, and a START written from
 # cycle N restarts its carrier after the setup, access and wait-state cycles
 ADC_FIRST_CYCLE = 9
+# cycles between a slip read of slip_trace_plan and the next step of the carrier
+SLIP_TRACE_LEAD = 1000
+# cycles that the reads of one at_cycle can take before the next one
+SLIP_TRACE_GAP = 200
 START_ACCESS_CYCLES = 2
 
 # clocks from the end of the START write to the enable, most of them the norm
@@ -276,6 +280,28 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
             cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
             model.append(f"slip_check {carrier} {name} {cycle} {len(kinds) - cycle}")
+        elif op == "slip_trace_plan":
+            # cycle and polarity slips of every carrier with planned steps, read
+            # ahead of each of its steps after the first, so that every step is
+            # counted once with its kind and not only in the final sum
+            reads = []
+            for carrier, config in scenario.carriers.items():
+                samples, kinds = config.get("planned_samples", []), config.get("planned_kinds", [])
+                for index in range(1, len(samples)):
+                    done = kinds[:index]
+                    cycle = sum(1 for degrees in done if abs(degrees) == 90)
+                    reads.append((samples[index] + ADC_FIRST_CYCLE - SLIP_TRACE_LEAD, carrier, index,
+                                  cycle, len(done) - cycle))
+            for cycle_at, carrier, index, cycle, polarity in sorted(reads):
+                if cycle_at <= cycle_now + SLIP_TRACE_GAP:
+                    raise ValueError(f"carrier {carrier}: slip read ahead of step {index} at cycle "
+                                     f"{cycle_at}, not after cycle {cycle_now}")
+                cycle_now = cycle_at
+                program.op("at_cycle", cycle_at)
+                name = f"slip_trace_{carrier}_{index}"
+                program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+                program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
+                model.append(f"slip_check {carrier} {name} {cycle} {polarity}")
         elif op == "loss_check_plan":
             # no packet inserted, no index lost and at most the flagged packets
             # of every planned step
@@ -622,6 +648,7 @@ def place_slips(scenario, regmap, starts, model):
             continue
         jumps, records = plan_slips(number, config, regmap, start, delay)
         config["planned_kinds"] = [degrees for _, degrees in jumps]
+        config["planned_samples"] = [sample for sample, _ in jumps]
         config["planned_limits"] = []
         text = ",".join(f"{sample}:{degrees}" for sample, degrees in jumps)
         config["jumps"] = ",".join(part for part in (config["jumps"], text) if part)
