@@ -359,10 +359,7 @@ figure is within its limit.
        slip through the quarter turn of the carrier loop. The cycle-slip and
        polarity-slip counts are also read 1,000 cycles ahead of every step
        after a carrier's first, and each read must hold exactly the steps
-       before it, by kind. Sync loss is
-       counted from cycle 790,000, when every carrier delivers and before the
-       first step, because carrier 0 loses sync once in its start-up, before
-       its first packet
+       before it, by kind
    * - ``top_determinism``
      - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
        samples, with carrier 4 at rate 7/8, no phase noise and phase steps
