@@ -26,9 +26,10 @@ TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_o
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
-top_corner_1_12_3_CONFIG  := 1_12_3
-top_corner_2_16_5_CONFIG  := 2_16_5
-top_corner_5_12_5_CONFIG  := 5_12_5
+top_corner_1_12_3_CONFIG      := 1_12_3
+top_corner_2_16_5_CONFIG      := 2_16_5
+top_corner_5_12_5_CONFIG      := 5_12_5
+top_rate_extremes_long_CONFIG := 3_14_4
 
 TESTS         += model_framing $(TOP_CI)
 
