@@ -2,6 +2,8 @@
 # svk_receiver.py : double-precision receiver with the block's plan
 # ============================================================================
 
+import math
+
 import numpy as np
 from scipy import signal
 
@@ -85,6 +87,12 @@ class Loops:
 
 
 TIMING_LOOP_DELAY = 7
+
+# The block's MER sums add floor(x / 2^16) of the squared decision terms, with
+# the decision point in 2^15 units of the model's full scale. Above about 30 dB
+# the floor alone raises the block's MER by more than the test tolerance, so
+# the model sums its windows with the same arithmetic.
+MER_TERM_SCALE = 2.0 ** 30 / 2 ** 16
 
 
 def sgn(value):
@@ -192,8 +200,9 @@ class CarrierLoop:
 
         ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
         ideal_i = loops.reference * sgn(d_i)
-        self.mer_error += (d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2
-        self.mer_signal += ideal_i ** 2 + ideal_q ** 2
+        self.mer_error += math.floor(((d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2)
+                                     * MER_TERM_SCALE)
+        self.mer_signal += math.floor((ideal_i ** 2 + ideal_q ** 2) * MER_TERM_SCALE)
         self.mer_count += 1
         if self.mer_count == loops.mer_window:
             self.windows.append((self.items, self.mer_error, self.mer_signal))
