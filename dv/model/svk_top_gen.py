@@ -637,6 +637,11 @@ def main():
     model += [f"adc_scale {scale:.6g}", f"adc_clipped {clipped:.3g}"]
 
     mer_runs = {}
+    mer_carriers = set()
+    for step in scenario.sequence:
+        words = step[1:] if step[0].endswith(":") else step
+        if words[0] == "mer":
+            mer_carriers.add(int(words[1]))
     for number, setting in settings.items():
         print(f"model carrier {number}: matched-filter rms {setting.level['matched_rms']:.0f}, "
               f"output rms {setting.level['output_rms']:.0f}, "
@@ -660,6 +665,14 @@ def main():
               f"{run.loops.mer_window}, {run.acquisitions} acquisitions")
         if mer is not None:
             model.append(f"model_mer {number} {mer:.3f}")
+        # every window of a carrier started at a planned cycle, so that the
+        # verdict can take the ones that the block reported
+        if number in mer_carriers and number in starts:
+            model.append(f"model_mer_size {number} {run.loops.mer_window} "
+                         f"{ch.FS / symbol_rate_of(scenario.carriers[number]):.6f}")
+            for index, (_, error, signal_sum) in enumerate(run.carrier.windows):
+                model.append(f"model_mer_window {number} {index + 1} {error:.0f} "
+                             f"{signal_sum:.0f}")
         mer_runs[number] = mer
         if scenario.carriers[number]["esn0_db"] >= MODEL_CHECK_ESN0_DB and ser > MODEL_SER_LIMIT:
             raise RuntimeError(f"carrier {number}: the model's own receiver sees a symbol "

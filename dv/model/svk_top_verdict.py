@@ -31,6 +31,32 @@ def mer_db(error, signal):
     return 10 * math.log10(signal / error)
 
 
+def matched_model_mer(model, size, enable, windows, failures):
+    """Model MER over the windows of the same index as the block's, for a
+    carrier that the model receives from its enable. Window n of the block
+    closes n windows after the enable, late by the chain delay and by one poll
+    at most, both far below half a window."""
+    carrier = int(size[1])
+    sums = {int(line[2]): (float(line[3]), float(line[4])) for line in model
+            if line[0] == "model_mer_window" and int(line[1]) == carrier}
+    if enable is None or not sums:
+        failures.append(f"carrier {carrier}: enable cycle or model MER windows missing")
+        return None
+    clocks = int(size[2]) * float(size[3])
+    numbers = [round((int(window[4]) - enable) / clocks) for window in windows]
+    if len(set(numbers)) != len(numbers) or any(number not in sums for number in numbers):
+        failures.append(f"carrier {carrier}: block MER windows {numbers} not matched in the "
+                        f"model's {len(sums)} windows")
+        return None
+    for window, number in zip(windows, numbers):
+        block = mer_db(int(window[2], 16), int(window[3], 16))
+        block_text = "no error" if block is None else f"{block:.2f} dB"
+        print(f"MER carrier {carrier}: window {number} from the enable, block {block_text}, "
+              f"model {mer_db(*sums[number]):.2f} dB")
+    return mer_db(sum(sums[number][0] for number in numbers),
+                  sum(sums[number][1] for number in numbers))
+
+
 STEADY = ("overrun_count", "lock_loss_count", "cycle_slip_count", "resolver_timeout_count",
           "polarity_slip_count", "sync_loss_count", "corrected_byte_count",
           "uncorrectable_count", "dropped_count", "hunt_overflow_count")
@@ -352,6 +378,7 @@ def main():
     captures = {line[1]: int(line[2], 16) for line in results if line[0] == "capture"}
     model_mer = {int(line[1]): float(line[2]) for line in model if line[0] == "model_mer"}
     windows = [line for line in results if line[0] == "mer_window"]
+    marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
     for line in model:
         if line[0] == "mer_check":
             carrier, tolerance = int(line[1]), float(line[2])
@@ -359,6 +386,11 @@ def main():
             signal = sum(int(window[3], 16) for window in windows)
             measured = mer_db(error, signal)
             expected = model_mer.get(carrier)
+            size = next((entry for entry in model if entry[0] == "model_mer_size"
+                         and int(entry[1]) == carrier), None)
+            if size is not None:
+                expected = matched_model_mer(model, size, marks.get(f"enable_{carrier}"),
+                                             windows, failures)
             if measured is None or expected is None:
                 failures.append(f"carrier {carrier}: MER not available (block windows "
                                 f"{len(windows)}, model {expected})")
