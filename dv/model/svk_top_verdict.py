@@ -359,6 +359,10 @@ def main():
     verdict = [line for line in results if line[0] == "sim"]
     if rc != "0":
         failures.append(f"simulation exit code {rc}")
+    # every model file starts with the sample count, and without it no model
+    # check would run
+    if not model or model[0][0] != "samples":
+        failures.append("model.txt missing or incomplete")
     if not verdict:
         failures.append("simulation ended without a verdict (assertion or crash, see sim.log)")
     elif verdict[-1][1] != "PASSED":
