@@ -66,7 +66,10 @@ the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
 detector, the carrier lock timer with the acquisition that it requests, and
 the MER windows. It does not round the derotation phase, the
-interpolator or any stage output, which is the point of the comparison.
+interpolator or any stage output, which is the point of the comparison. The
+MER sums alone are taken in register units with the floor of each decision's
+term, as the carrier chapter defines them, because above about 30 dB that
+floor raises the block's MER by more than the test tolerance.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
 T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
@@ -319,10 +322,16 @@ figure is within its limit.
        carrier and resolver lock of the slow carrier (its decoded code bits
        satisfy the inner code), counters against the scoreboard
    * - ``top_rate_extremes_long``
-     - As ``top_rate_extremes`` over 40,000,000 samples, outside ``make
-       test``
-     - The slow carrier's MER over five windows of 2,048 symbols within
-       0.3 dB of the model, two bit-exact packets and its counters
+     - As ``top_rate_extremes`` over 40,000,000 samples in a build with
+       NUM_CARRIERS = 3, outside ``make test``. The 0.25 Msym/s carrier is
+       started at cycle 200,000, after the other two have acquired
+     - Acquisition bins of the three carriers. The slow carrier's MER over
+       five windows of 2,048 symbols within 0.3 dB of the model's MER over
+       the windows of the same index from the carrier's enable, because the
+       carrier still settles for about 10,000 symbols after lock. Two
+       bit-exact packets of the slow carrier with steady counters between
+       them, 8 bit-exact packets on each fast carrier, and the counters of
+       every carrier against the scoreboard
    * - ``top_irq``
      - Carrier 0 with a -90 and a 180 degree phase jump, a lost symbol and
        then no signal, carrier 1 programmed with the wrong code rate,
@@ -780,9 +789,20 @@ before the build and the simulation.
      - 3,507,505
      - 367 s simulation (9,552 cycles/s)
    * - ``make test-top_rate_extremes_long``
-     - not run
-     - 
-     - 
+     - pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the model's. The
+       0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB in the model
+       (+0.00 dB, limit 0.3 dB) over windows 3 to 7 from its enable, which
+       rise from 24.55 dB to about 35.5 dB. It delivers transmitted packets
+       8 and 9 bit-exact at cycles 24,976,960 and 26,245,238 with steady
+       counters.
+       The fast carriers deliver 1,910 and 752 bit-exact packets, and the
+       counters of every carrier agree with the scoreboard. The first run,
+       which took the model's first five windows after its own lock, failed
+       with ``TEST FAILED carrier 1: MER 29.91 dB against model 22.01 dB``
+       and passed every other check in 26,233,162 cycles (2,724 s, 9,630
+       cycles/s)
+     - 26,245,414
+     - 2,160 s simulation (12,152 cycles/s), after 8 to 18 minutes of model
    * - ``make test-top_irq``
      - fail, no CYCLE_SLIP event within 250,000 cycles of the -90 degree
        phase jump (CYCLE_SLIP_COUNT reads 2 at the end, from the later
