@@ -52,13 +52,13 @@ timing budget and two top-level tests fail, as the known issues say.
 | Shared filter engine: droop compensation, up to three halfbands, matched filter of roll-off 0.20 to 0.35 and up to 65 taps on 96 multipliers, delay lines and coefficients in RAM | `top_mer`, `top_rolloff_020`, `top_sixteen` |
 | Acquisition: squaring or fourth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier | `top_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
 | Timing recovery: cubic Farrow, Gardner, PI loop, skip and stuff, per-carrier context, OQPSK half-symbol offset | `top_integer_sps`, `top_oqpsk_45`, `top_oqpsk_phases`, `top_rate_extremes` |
-| Carrier recovery: AGC, Costas loop with a second-order filter, lock state machine with lock timer, MER, noise-scaled soft quantizer | `top_mer`, `top_carrier_timeout`, `top_lock_fsm` (fails, known issues) |
+| Carrier recovery: AGC, Costas loop with a second-order filter, quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer | `top_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk` |
 | Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase, hysteresis, re-resolution after a slip with every slip counted once | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq` |
 | Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps, shared in overlapping blocks of 128 steps | every packet of every top-level test; BER figure at unit level |
 | Frame sync with flywheel and parallel candidate hunt, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades` |
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
-| Registers: shadowed per-carrier parameters applied at restart, start checks, lock status, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
+| Registers: shadowed per-carrier parameters applied at restart, start checks, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
 | Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
 | One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_sixteen_reprogram` (one of sixteen) |
 
@@ -103,7 +103,7 @@ none.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols after lock | within 0.3 dB of the double-precision model | 11.91 dB against 11.90 dB (+0.02 dB) | `make test-top_mer` |
-| MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.84 dB (+0.03 dB) | `make test-top_rolloff_020` |
+| MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.84 dB (+0.03 dB), on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_rolloff_020` |
 | Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB, 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
 | Acquisition sweep to plus and minus Rs/8, both sides of the fold | within one bin | at most 0.5 bin | `make test-acq_sweep` |
 | Offsets of plus and minus 0.99 Rs/8 through the whole chain | bins as the model, packets bit-exact | bins 507 and -507 as the model, packets bit-exact | `make test-top_fold` |
@@ -111,17 +111,17 @@ none.
 | The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder before its input buffer was added | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order, no overrun (simulation and verdict rerun from the stimulus of `make test-extended`, whose first run hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass on the RTL before this release's lock, quarter-turn and engine changes: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order, no overrun | `make test-top_sixteen` |
 | Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
-| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers (simulation and verdict rerun from the stimulus of `make test-extended`, whose first runs hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_rate_extremes` |
+| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers, on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
-| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, 12, 39 and 82 packets flagged against limits of 70, 103 and 117 (simulation and verdict rerun from the stimulus of `make test-extended`, whose first runs hit the 40-minute wall-clock limit beside the CI runs) | `make test-top_slip_random` |
-| The same on OQPSK | as above, one sync loss allowed per 90 degree step | fails (known issues); its run in `make test-extended` hit the 40-minute wall-clock limit, so it was not judged on the RTL of this release | `make test-top_slip_random_oqpsk` |
-| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other | `make test-top_determinism` |
+| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, 12, 39 and 82 packets flagged against limits of 70, 103 and 117, on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_slip_random` |
+| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
+| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | pass on the RTL before this release's lock, quarter-turn and engine changes: both runs as the model and equal to each other | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
-| A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | fails: the lock timer starts two acquisitions of a carrier that decodes 32 bit-exact packets (known issues) | `make test-top_lock_fsm` |
+| A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
 | TUSER and RS counters after fades and phase steps | packets without TUSER bit-exact, UNCORRECTABLE_COUNT equal to the TUSER packets | 32 of 58 with TUSER, counter 32, 0 lost | `make test-top_fades` |
 | Every event source but OVERRUN and HUNT_OVERFLOW, with `irq` | each event raised, masked and cleared as the register chapter says | pass, CYCLE_SLIP once for the -90 degree jump and no slip before it | `make test-top_irq` |
 | Four restarts with a stalled sink, and a long stall beside a running carrier | no packet of an earlier run, the other carrier untouched | pass | `make test-top_restarts` |
@@ -132,13 +132,13 @@ none.
 | A slip at every code-bit position of the resolver window, every rate | each counted once within two windows, no code bit dropped | 1,920 cases pass | `make test-resolver_steps` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
-| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | not finished when this release was made (its first run, on the design before this release, was stopped) | `make test-top_rate_extremes_long top_rate_extremes_long_CONFIG=3_14_4` |
-| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | on the design before the last engine, Viterbi and RS changes: every carrier, the reprogrammed one included, delivers bit-exact packets; the test fails on the bin check of its two phase-noise carriers (0.162 and 0.040 of the model's peak against 0.6), whose starts are not aligned with the model's frames as in `top_sixteen` | `make test-top_sixteen_reprogram` |
+| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (40,000,000 cycles, 2,724 s simulation, on the RTL before this release's lock, quarter-turn and engine changes) | `make test-top_rate_extremes_long` |
+| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on this release's RTL before the last, bit-exact engine timing change) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,150 of 1,162 points), 99.54 % branch (1,298 of 1,304); 25 of 25 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 47 rows: 41 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
 | `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 39.4 minutes on six cores (`taskset -c 2-7`), beside a two-core CI run, the long cases and two long tests on the same machine; passed | `taskset -c 2-7 .ci/run` |
-| `.ci/run` wall time, 2 cores | well under 100 minutes | 86.0 minutes on an earlier commit of this release with the same test split, beside other jobs on the other cores; that run ended in the mutant step on row 49, which had not yet been proved equivalent | `taskset -c 0,1 .ci/run` |
+| `.ci/run` wall time, 2 cores | well under 100 minutes | 86.0 minutes on an earlier commit of the previous release with the same test split, beside other jobs on the other cores; not measured on this release | `taskset -c 0,1 .ci/run` |
 
 ## Formal proofs
 
@@ -174,9 +174,9 @@ release unless the row names an earlier state.
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
 | `svk_regs` (before ACQ_DONE_COUNT and the idle inputs were added) | 119,157 | 15,513.4 | 0 | +484.5 ps | `make synth SYNTH_TOP=svk_regs` |
-| `svk_tuner` (ABC area script, before the restart gate on its output was removed) | 688,169 | 78,378.6 | 0 | -45.0 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
+| `svk_tuner` (ABC area script) | 688,203 | 78,383.3 | 0 | +857.7 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
-| `svk_filter_engine` (before its issue registers and column-group RAMs) | 515,901 | 75,274.7 | 91 | -1,446 ps | `make synth SYNTH_TOP=svk_filter_engine` |
+| `svk_filter_engine`, the 96 tap multipliers as black boxes (hand step, known issues); cells and area without them (each 2,155 cells and 246.6 um2 at two carriers) | 354,949 | 57,680.1 | 96 | +118.8 ps | `make synth SYNTH_TOP=svk_filter_engine FLOW_VARIANT=nomult SYNTH_BLACKBOXES=svk_engine_multiplier SYNTH_MINIMUM_KEEP_SIZE=` and a netlist edit |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 96,611 | 18,297.1 | 25 | +716 ps | `make synth SYNTH_TOP=svk_acq` |
 | `svk_carrier` | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
@@ -198,13 +198,15 @@ chapter of the architecture document lists the arrays that stay in flops
 and why. A rippled counter carry in the register file saved 532 cells and no
 area and was not kept.
 
-The table below gives the layout of the one unit that was routed, at two
-carriers, with the slack of the worst path at each corner. It was laid out
-before its outputs were registered.
+The table below gives the layouts of the units that were routed, each alone
+at two carriers, with the slack of the worst path at each corner. At two
+carriers the resolver's counts are flops, not a macro.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `svk_output` | 970 | 406.1 | 1 | -295.8 ps | +20.9 ps | -139.7 ps | +25.1 ps | 0 | `make pnr PNR_UNITS=svk_output` |
+| `svk_output` | 1,103 | 425.0 | 1 | +888.2 ps | +17.0 ps | +1,216.7 ps | +15.4 ps | 0 | `make pnr PNR_UNITS=svk_output` |
+| `svk_resolver` | 10,761 | 1,503.5 | 0 | +267.4 ps | +46.7 ps | +953.1 ps | +32.8 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
+
 
 ## Known issues
 
@@ -214,25 +216,14 @@ tests stay in the suite and are listed in `dv/known_failures.txt`.
 
 Verification and function:
 
-- `top_lock_fsm` fails: a carrier whose LOCK.THRESHOLD is out of reach
-  decodes bit-exact packets but is acquired again by its lock timer. The
-  lock state machine takes "resolver locked" from RESOLVER_LOCK, which the
-  resolver now enters only under carrier lock (review finding RV-02, open
-  again). The fix is to give the state machine the resolver's hypothesis
-  lock; it is not made.
-- `top_sixteen_reprogram` fails on the bin check of its two phase-noise
-  carriers (0.162 and 0.040 of the model's peak against 0.6), because its
-  starts are not aligned with the model's frames as those of `top_sixteen`
-  are; every carrier delivers bit-exact packets. It ran on the design before
-  the last engine, Viterbi and RS changes. `top_rate_extremes_long` has not
-  finished a run, so the 0.25 Msym/s carrier's packets and MER are
-  unchecked.
-- `top_slip_random_oqpsk` fails. A 90 degree step of an OQPSK carrier also
-  moves the symbol timing by half a symbol, so a code bit is gained or lost,
-  carrier lock drops and the framer hunts again. The resolver chapter bounds
-  such a step only by its count, and the test allows one sync loss per such
-  step, but some steps are not counted and some 180 degree steps lose
-  packets where the chapter allows none.
+- `top_sixteen_reprogram` fails on carrier 10 (QPSK rate 5/6 with the
+  1,000 Hz phase noise of `top_sixteen`): it delivers packets 8 to 34
+  bit-exact, then loses carrier lock twice and delivers 12 packets with
+  TUSER. The model's own receiver loses lock on that carrier at about cycle
+  2,650,000 and then holds its loop, so neither this test's nor
+  `top_sixteen`'s steady counters for carrier 10 have support from the
+  model. Every acquisition bin equals the model's and the reprogrammed
+  carrier delivers bit-exact packets.
 - A 180 degree step is counted only once the framer is in lock and has
   settled its polarity after resolver lock, which can take up to about nine
   sync periods. Steps closer than about three resolver windows or three sync
@@ -243,11 +234,24 @@ Verification and function:
   at 0.25 Msym/s and rate 7/8 is about 0.7 to 1.4 million clocks.
 - A phase step before a carrier's first packet delays delivery by up to
   about 19 codeword periods.
+- An OQPSK carrier meets a 90 degree step by a quarter turn of its carrier
+  loop. The chapter's bound of 64 symbols from the step to the turn comes
+  from the double-precision model (20 to 30 symbols there) and is not
+  measured in the RTL. A false turn of a locked OQPSK carrier was not seen in
+  any test, but low Es/N0 and the long runs were not tried with it.
+- The top-level reference receiver has no quarter turn, so the OQPSK
+  90 degree steps of `top_slip_random_oqpsk` are judged by the chapter's
+  counting rules and bounds alone, and the model-against-block lock-loss
+  comparison is skipped there (LOCK_LOSS_COUNT must still read 0). The
+  test does not check the turn's 64-symbol bound or read HYPOTHESIS around
+  a step. The resolver chapter does not say how a quarter turn before the
+  first lock, or while unlocked after a lost lock, marks the stream, and no
+  stimulus places one there.
 - A link that cannot reach LOCK.THRESHOLD stays up only while it decodes: its
   resolver and framer must both lock within one CARRIER_TIMEOUT period of
   the preload, or the carrier is acquired again, and CARRIER_LOCK stays low.
-  An OQPSK carrier in pull-in that stops decoding opens its timing loop again
-  and clears the loop integrator.
+  An OQPSK carrier in pull-in that stops decoding opens its timing loop again,
+  which then holds its integrator.
 - A resolver timeout whose acquisition request was merged into an
   outstanding one still counts in RESOLVER_TIMEOUT_COUNT. A request from a
   symbol still in the pipeline after the preload has been applied can start
@@ -322,34 +326,41 @@ Proofs, timing and layout:
   wrapper; the macro view is covered by `common_context_store` in
   simulation. The RS proof takes the choice of buffer half from the decoder,
   so it does not show that a half is reused only after its release.
-- The filter engine misses the timing budget. Its first finished synthesis
-  (`make synth SYNTH_TOP=svk_filter_engine`, 57 minutes) gave -1,446 ps on an
-  unbuffered issue enable of 59 loads reaching 2,304 bypass flops. The
-  second attempt registers the arbiter decisions with one enable copy per
-  RAM column group and splits the window RAMs into column groups; its
-  synthesis did not finish in the time available, so it has no figure.
-  `regs_state` still reaches `engine_timing_valid` through the output
-  queue's stale check, with no flop between, and the window write enables
-  and retire pushes still depend on an epoch compare in the same clock.
-- The tuner was synthesized at 16 carriers only with the ABC area script,
-  before the restart gate on `tuner_engine_valid` was removed (-45.0 ps on
-  that gate); it has not been synthesized since. The register file figure
-  predates ACQ_DONE_COUNT and the idle inputs. The Viterbi decoder meets
-  the budget by +19.3 ps only.
+- The filter engine's synthesis at 16 carriers does not finish in the time
+  available: hierarchical synthesis keeps each of the 96 tap multipliers as
+  a module of its own, and ABC maps them one after another (15 to 78 s each
+  on a loaded machine). Its 16-carrier figure (+118.8 ps) therefore comes
+  from a run with the multipliers as black boxes, which needed a hand edit of
+  the netlist (instance parameters removed, a port-only stub added) before
+  the timing step, so no make target reproduces it. The multipliers' own
+  paths run register to register and had +1,710 ps in the full two-carrier
+  run (`make synth SYNTH_TOP=svk_filter_engine SYNTH_CARRIERS=2`, -202.0 ps
+  on the stale check that the last change registered; not repeated after
+  it, 70 minutes). The two-carrier run has no macros and one carrier per
+  prefilter lane, so it does not time the eight-carrier schedulers. The
+  worst remaining path, `regs_state` to the prefilter window-valid flags,
+  has +118.8 ps before placement buffering.
+- The engine's output item can be offered for the first time in the restart
+  clock of its carrier, because the stale check uses the run state of the
+  previous clock; svk_timing discards it by its epoch. The engine testbench's
+  stop command changes the run state without a restart pulse, which the
+  register interface never does.
+- The register file figure predates ACQ_DONE_COUNT, the idle inputs and the
+  HYPOTHESIS_LOCK input. The Viterbi decoder meets the budget by +19.3 ps
+  only.
 - The full build has not been timed, so the composition of the units is not
   checked. At 16 carriers with the ABC speed script the run stalled in ABC on
   the matched-filter datapath; at two carriers with the ABC area script it
   was still in ABC after three hours, on the engine datapath of that time.
   The slang front end gives every instance its own module, so the 16 tuner
   channels are mapped 16 times.
-- `make pnr` has routed only the output stage (before its outputs were
-  registered): no DRC violation and positive hold slack at both corners,
-  but -295.8 ps setup at WC on the input-to-output paths that have since been
-  registered. The resolver was stopped in detailed routing (-268.4 ps setup
-  after global routing, on its idle flags, since registered) and the framer
-  after clock tree synthesis, both on earlier RTL, to give the machine to the
-  timing fixes. No other unit was laid out, so no unit meets the layout
-  target of the requirements.
+- `make pnr` has routed two units, the output stage and the resolver, each
+  at two carriers, with no DRC violation and positive setup and hold slack at
+  both corners. The framer and RS decoder layouts did not finish detailed
+  routing in the time available (+435.6 and +486.2 ps estimated after global
+  routing), and no other unit was laid out, so the layout target of the
+  requirements is shown for two units only. Detailed routing of a unit of
+  10,000 to 17,000 cells takes 30 to 60 minutes on two threads here.
 - No run checks recovery and removal of the synchronized reset: the unit
   runs treat `rst_n` as a false path and the full build was never placed.
 - Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
@@ -363,4 +374,4 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) takes 86.0 minutes, under 100 but not well under: the mutant step alone took about half an hour there. A run before the six long cases moved to `make test-extended` took 97.2 minutes. Both ran beside other jobs on the machine's other cores.
+- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) took 86.0 minutes on the previous release, under 100 but not well under: the mutant step alone took about half an hour there. It was not measured on this release, whose suite has the same tests and a few longer unit cases.
