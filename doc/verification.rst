@@ -800,7 +800,9 @@ before the build and the simulation.
        which took the model's first five windows after its own lock, failed
        with ``TEST FAILED carrier 1: MER 29.91 dB against model 22.01 dB``
        and passed every other check in 26,233,162 cycles (2,724 s, 9,630
-       cycles/s)
+       cycles/s). A repeat run of the passing state was stopped from outside
+       (exit code 143) at cycle 23,747,842, before the slow carrier's first
+       packet, with the same bins and MER windows
      - 26,245,414
      - 2,160 s simulation (12,152 cycles/s), after 8 to 18 minutes of model
    * - ``make test-top_irq``
