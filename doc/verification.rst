@@ -671,14 +671,11 @@ The items below are not covered by a top-level test yet.
 7. Results
 ~~~~~~~~~~
 
-The table gives the results of the last runs on a shared machine with JOBS=2.
-The rows marked loaded were run with JOBS=3 on a machine so busy that one
-simulation got about a sixth of a core, which the single-thread simulation
-rate of about 8,000 to 9,500 cycles per second of CPU time confirms. The
-simulation times depend strongly on the load of the machine, which varied
-between runs, so the cycles per second are given as measured. The model
-column is the wall time of the reference model, which writes the stimulus
-before the build and the simulation.
+The table gives the results of the top-level tests. The rows of the tests in
+``make test`` come from one clean-clone ``.ci/run`` of this release on six
+cores of a shared machine, beside other jobs, so the simulation rates depend
+on the load of the moment. The rows of the extended and long tests name the
+design they ran on where it is not this release.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -688,222 +685,171 @@ before the build and the simulation.
      - Simulated cycles
      - Time
    * - ``make test-top_qpsk_basic``
-     - pass, bin 4 in both, first packet delivered is transmitted packet 8,
-       8 packets by cycle 737,645, 0 cycle slips counted from the start
-     - 737,709
-     - 115 s simulation with coverage
+     - pass
+     - 737,719
+     - 121 s simulation (6,082 cycles/s)
    * - ``make test-top_reset``
-     - pass, 2 packets before the reset, first access after each release
-       with 2 wait states, bin -3 in both acquisitions, after the restart the
-       first packet delivered is transmitted packet 32 and 4 packets arrive by
-       cycle 1,309,209, 0 cycle slips counted after either start
-     - 1,309,273
-     - 181 s simulation with coverage
+     - pass
+     - 1,531,310
+     - 277 s simulation (5,519 cycles/s)
    * - ``make test-model_framing``
      - pass
      - model only
-     - 15 s CPU
+     - no simulation
    * - ``make test-top_mer``
-     - pass, MER 11.91 dB against 11.90 dB in the model (+0.02 dB, limit
-       0.3 dB), acquisition bin 15 in both
-     - 1,197,922
-     - 90 s simulation (13,292 cycles/s)
+     - pass
+     - 1,197,989
+     - 198 s simulation (6,047 cycles/s)
    * - ``make test-top_oqpsk_45``
-     - pass, bin 8 in both, 8 packets
-     - 955,238
-     - 112 s simulation (8,532 cycles/s)
+     - pass
+     - 737,645
+     - 135 s simulation (5,472 cycles/s)
    * - ``make test-top_identical``
-     - pass, 12 packets
-     - 855,638
-     - 42 s simulation, 214 s with the build
+     - pass
+     - 564,853
+     - 105 s simulation (5,361 cycles/s)
    * - ``make test-top_carrier_timeout``
-     - pass, first acquisition on noise gives bin 297, the lock timer asks
-       for acquisition again and the second gives bin 7 in both, first packet
-       delivered is transmitted packet 16, 6 packets by cycle 901,789, no
-       lock loss, resolver timeout or cycle slip counted
-     - 901,861
-     - 238 s simulation with coverage
+     - pass
+     - 901,867
+     - 145 s simulation (6,210 cycles/s)
    * - ``make test-top_reprogram``
-     - fail, carrier 1 counts one polarity slip in its run on the BPSK signal,
-       where no phase step is sent. Otherwise as before: carrier 1 delivers
-       3 packets of the BPSK signal by cycle 1,673,829 against a deadline of
-       2,100,000, carrier 0 delivers 20 consecutive packets throughout and
-       counts no slip, and carrier 1 drops 6 packets at its stalled sink
-     - 1,673,965
-     - 1,432 s simulation (1,169 cycles/s on a heavily loaded machine)
+     - pass
+     - 1,673,970
+     - 296 s simulation (5,660 cycles/s)
+   * - ``make test-top_slip``
+     - pass
+     - 1,252,650
+     - 212 s simulation (5,902 cycles/s)
+   * - ``make test-top_restarts``
+     - pass
+     - 1,163,866
+     - 205 s simulation (5,674 cycles/s)
+   * - ``make test-top_iq_swap``
+     - pass
+     - 639,879
+     - 108 s simulation (5,897 cycles/s)
+   * - ``make test-top_fades``
+     - pass
+     - 1,432,660
+     - 237 s simulation (6,054 cycles/s)
+   * - ``make test-top_irq``
+     - pass
+     - 1,454,586
+     - 257 s simulation (5,662 cycles/s)
+   * - ``make test-top_lock_fsm``
+     - pass
+     - 1,400,124
+     - 258 s simulation (5,424 cycles/s)
+   * - ``make test-top_acq_single``
+     - pass
+     - 962,944
+     - 174 s simulation (5,528 cycles/s)
+   * - ``make test-top_corner_1_12_3``
+     - pass
+     - 305,057
+     - 24 s simulation (12,772 cycles/s)
+   * - ``make test-top_corner_2_16_5``
+     - pass
+     - 794,863
+     - 68 s simulation (11,699 cycles/s)
+   * - ``make test-top_corner_5_12_5``
+     - pass
+     - 753,658
+     - 84 s simulation (8,984 cycles/s)
+   * - ``make test-top_integer_sps``
+     - pass
+     - 690,290
+     - 118 s simulation (5,833 cycles/s)
+   * - ``make test-top_fold``
+     - pass
+     - 1,004,474
+     - 180 s simulation (5,594 cycles/s)
+   * - ``make test-top_oqpsk_phases``
+     - pass
+     - 1,190,129
+     - 211 s simulation (5,647 cycles/s)
    * - ``make test-top_slip_random``
      - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), no
-       lock or sync loss, at most 12 packets flagged per step and none lost,
-       133 flagged in all. Window positions covered: 0, 14, 40, 116 and 254
-       of 256 code bits at rate 1/2, and 0, 158, 258, 284, 828, 890, 1022
-       and 0, 116, 164, 508, 710, 728, 940, 1022 of 1,024 at rates 3/4 and
-       7/8
+       lock or sync loss, at most 12 packets flagged per step and none
+       lost. Window positions covered: 0, 14, 40, 116 and 254 of 256 code
+       bits at rate 1/2, and 0, 158, 258, 284, 828, 890, 1022 and 0, 116,
+       164, 508, 710, 728, 940, 1022 of 1,024 at rates 3/4 and 7/8
      - 2,950,228
-     - 358 s simulation (8,251 cycles/s)
+     - 513 s simulation (5,749 cycles/s on one core beside the CI run)
    * - ``make test-top_slip_random_oqpsk``
-     - fail. Carriers 0, 1 and 2 lose carrier lock 2, 3 and 5 times, and
-       count 2 of 2, 3 of 4 and 1 of 5 cycle slips. Every 90 degree step
-       costs frame sync and 12 to 20 packets. Some 180 degree steps lose 14
-       packets, carrier 0 has one sync loss more than its 90 degree steps
-       allow, and packets are lost away from every step. Polarity slips
-       counted exactly, bins as the model gives. Positions covered include
-       the first and last symbol of a window on every carrier
+     - pass, 18 steps on three OQPSK carriers (11 of 90 degrees, 7 of 180),
+       the slip counts read ahead of every step equal to the steps before
+       it by kind (2, 4 and 5 cycle slips, 2, 2 and 3 polarity slips), no
+       lock loss and no sync loss from the start, no packet lost, at most
+       12 packets flagged per step against 14 or 15
      - 2,950,228
-     - 985 s simulation (2,994 cycles/s, loaded)
+     - 492 s simulation (5,992 cycles/s)
    * - ``make test-top_determinism``
-     - pass, both runs deliver transmitted packets 8 to 19 of carrier 4
-       bit-exact, with the same checksums, counters (one cycle slip, no
-       polarity slip) and events (CYCLE_SLIP 1, ACQ_DONE 1). The fifteen
-       other carriers were enabled and acquiring or decoding, but none
-       delivered a packet before the end of the run, so the framer, decoder
-       and output queues were less busy than in ``top_sixteen``. The design
-       without the RV-06 fix gave the same result, so this stimulus does not
-       show that finding
+     - On the design before this release's lock, quarter-turn and engine
+       changes: pass, both runs deliver transmitted packets 8 to 19 of
+       carrier 4 bit-exact, with the same checksums, counters (one cycle
+       slip, no polarity slip) and events (CYCLE_SLIP 1, ACQ_DONE 1). The
+       fifteen other carriers were enabled and acquiring or decoding, but
+       none delivered a packet before the end of the run, so the framer,
+       decoder and output queues were less busy than in ``top_sixteen``.
+       The design without the RV-06 fix gave the same result, so this
+       stimulus does not show that finding
      - 1,630,120 per run
      - 526 s and 426 s simulation (loaded)
-   * - ``make test-top_lock_fsm``
-     - fail, carrier 0 (threshold out of reach) delivers transmitted packets
-       8 to 39 bit-exact and in order with no lock or sync loss, but two
-       ACQ_DONE events follow its resolver and framer lock. Carrier 1
-       delivers 18 good packets sent after its signal returns. Bins 3 and -4
-       as the model gives
-     - 1,400,120
-     - 1,302 s simulation (1,076 cycles/s, loaded)
-   * - ``make test-top_acq_single``
-     - pass, bin 2 as the model gives, 18 acquisition results over 560,000
-       cycles after the signal loss, every interval 28,144 or 30,154 cycles
-       (14 or 15 spans of the trace) against the period of 30,000 and the job
-       of 23,453 cycles. The register header of this design has no
-       ACQ_DONE_COUNT, so the jobs were counted from the ACQ_DONE event alone
-     - 962,936
-     - 896 s simulation (1,074 cycles/s, loaded)
    * - ``make test-top_sixteen``
-     - fail. Every acquisition bin equals the model's, and the two carriers
-       with phase noise read the model's peak bin (1.0 of its power).
-       Carrier 0 (BPSK rate 7/8, R = 2, h = 3, lane 0), started at cycle
-       182,000 after carriers 4 and 10, counts 79,168 overruns and delivers
-       no packet, although the start rules accepted the set. Carrier 10
-       (1,000 Hz phase noise) loses carrier lock four times (the model's
-       receiver once) and frame sync twice, and delivers 7 uncorrectable
-       packets after 8 good ones. The other 14 carriers deliver bit-exact
-       packets in order with steady counters and counts as the scoreboard
-       gives
-     - 4,981,920
-     - 2,456 s simulation (2,028 cycles/s, loaded), with a start-to-enable
-       estimate of 40 clocks in the model. The rerun with the measured 24
-       clocks did not finish in time
+     - pass. Every acquisition bin equals the model's, and carriers 4 and
+       10 (phase noise) read the model's peak bin (1.000 of its power) with
+       enables one clock after the planned cycles. Every carrier delivers
+       bit-exact packets in order with steady counters and no overrun.
+       Carrier 10 counts 2 lock losses over the run
+     - 3,574,515
+     - 659 s simulation (5,429 cycles/s on two cores beside the CI run)
    * - ``make test-top_sixteen_reprogram``
      - fail. Every acquisition bin equals the model's, carriers 4 and 10
        (phase noise) at 1.0 of the model's peak with their enables recorded
        one clock after the planned ones (cycles 12,049 and 82,049), and
-       carrier 15 reads bin 20 of the seventeenth signal as the model. After
-       the move, carrier 15
-       delivers transmitted packets 48 and 49 of the new signal bit-exact
-       with no drop or overrun, and carriers 0 to 9 and 11 to 14 deliver 4
-       packets each in order with steady counters. Carrier 10 (1,000 Hz
-       phase noise) delivers packets 8 to 34 bit-exact up to cycle
-       3,965,324, and then 12 packets with TUSER before packet 47. The
-       failures read "carrier 10: TUSER set on packet 35 after lock", and
-       LOCK_LOSS_COUNT moves from 1 to 3, UNCORRECTABLE_COUNT from 0 to 12
-       and CORRECTED_BYTE_COUNT from 0 to 3 between the steady marks
+       carrier 15 reads bin 20 of the seventeenth signal as the model.
+       After the move, carrier 15 delivers transmitted packets 48 and 49 of
+       the new signal bit-exact with no drop or overrun, and carriers 0 to
+       9 and 11 to 14 deliver 4 packets each in order with steady counters.
+       Carrier 10 (1,000 Hz phase noise) delivers packets 8 to 34 bit-exact
+       up to cycle 3,965,324, and then 12 packets with TUSER before packet
+       47. The failures read "carrier 10: TUSER set on packet 35 after
+       lock", and LOCK_LOSS_COUNT moves from 1 to 3, UNCORRECTABLE_COUNT
+       from 0 to 12 and CORRECTED_BYTE_COUNT from 0 to 3 between the steady
+       marks. The run on this release before its last engine change, which
+       is bit-exact, gave the same packets and failures
      - 5,137,217
-     - 852 s simulation (6,032 cycles/s on two cores), 5.1 minutes of
-       model and 4.8 minutes of build. The two designs before the resolver's
-       hypothesis lock and the shared input buffer of timing and carrier
-       recovery gave the same packets and failures in 898 s and 878 s
+     - 886 s simulation (5,797 cycles/s on two cores). Three earlier
+       designs gave the same result in 852 to 898 s
    * - ``make test-top_rate_extremes``
-     - pass, bins 3, -6 and 41 equal the model's, 238 and 76 bit-exact
-       packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s carrier in
-       carrier and resolver lock at cycle 3,507,000
+     - On the design before this release's lock, quarter-turn and engine
+       changes: pass, bins 3, -6 and 41 equal the model's, 238 and 76
+       bit-exact packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s
+       carrier in carrier and resolver lock at cycle 3,507,000
      - 3,507,505
      - 367 s simulation (9,552 cycles/s)
    * - ``make test-top_rate_extremes_long``
-     - pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the model's. The
-       0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB in the model
-       (+0.00 dB, limit 0.3 dB) over windows 3 to 7 from its enable, which
-       rise from 24.55 dB to about 35.5 dB. It delivers transmitted packets
-       8 and 9 bit-exact at cycles 24,976,960 and 26,245,238 with steady
-       counters.
-       The fast carriers deliver 1,910 and 752 bit-exact packets, and the
-       counters of every carrier agree with the scoreboard. The first run,
-       which took the model's first five windows after its own lock, failed
-       with ``TEST FAILED carrier 1: MER 29.91 dB against model 22.01 dB``
-       and passed every other check in 26,233,162 cycles (2,724 s, 9,630
-       cycles/s). A repeat run of the passing state was stopped from outside
-       (exit code 143) at cycle 23,747,842, before the slow carrier's first
-       packet, with the same bins and MER windows
+     - On the design before this release's lock, quarter-turn and engine
+       changes: pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the
+       model's. The 0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB
+       in the model (+0.00 dB, limit 0.3 dB) over windows 3 to 7 from its
+       enable, which rise from 24.55 dB to about 35.5 dB. It delivers
+       transmitted packets 8 and 9 bit-exact at cycles 24,976,960 and
+       26,245,238 with steady counters. The fast carriers deliver 1,910 and
+       752 bit-exact packets, and the counters of every carrier agree with
+       the scoreboard. The first run, which took the model's first five
+       windows after its own lock, failed with ``TEST FAILED carrier 1: MER
+       29.91 dB against model 22.01 dB`` and passed every other check in
+       26,233,162 cycles (2,724 s, 9,630 cycles/s).
      - 26,245,414
      - 2,160 s simulation (12,152 cycles/s), after 8 to 18 minutes of model
-   * - ``make test-top_irq``
-     - fail, no CYCLE_SLIP event within 250,000 cycles of the -90 degree
-       phase jump (CYCLE_SLIP_COUNT reads 2 at the end, from the later
-       disturbances). The other 10 event sources are raised and checked, no
-       POLARITY_SLIP follows the -90 degree jump, 2 uncorrectable packets
-       arrive with TUSER in their place, and carrier 2 counts the
-       transmitter's corrected bytes and uncorrectable packets
-     - 1,454,575
-     - 370 s simulation (3,928 cycles/s)
-   * - ``make test-top_corner_1_12_3``
-     - pass, bin 2 in both, first packet at cycle 244,276, 6 packets
-     - 305,053
-     - 26 s simulation (11,871 cycles/s)
-   * - ``make test-top_corner_2_16_5``
-     - pass, 7 and 4 packets
-     - 796,245
-     - 104 s simulation (7,676 cycles/s)
-   * - ``make test-top_corner_5_12_5``
-     - pass, 4, 17 and 35 packets on carriers 1, 2 and 4
-     - 888,080
-     - 85 s simulation (10,463 cycles/s)
-   * - ``make test-top_slip``
-     - pass, 2 cycle slips and 1 polarity slip counted, no lock or sync
-       loss, 49 packets from transmitted packet 8 on, 15 bit-exact and 34
-       flagged, no index lost
-     - 1,252,640
-     - 164 s simulation (7,641 cycles/s)
-   * - ``make test-top_restarts``
-     - pass, carrier 1 drops 10 packets at its stalled sink, its first
-       packet after the four restarts is transmitted packet 40 and 5 follow
-       in sequence. Carrier 0 delivers packets 8 to 52 with no RS correction
-     - 1,163,857
-     - 272 s simulation (4,275 cycles/s)
-   * - ``make test-top_iq_swap``
-     - pass, first packet delivered is transmitted packet 16, 12 packets by
-       cycle 639,804, no slip counted
-     - 639,872
-     - 190 s simulation (3,368 cycles/s)
-   * - ``make test-top_fades``
-     - pass, 58 packets from transmitted packet 8 on, 26 bit-exact and 32
-       with TUSER, UNCORRECTABLE_COUNT 32, 34 bytes corrected, 3 polarity
-       slips, no index lost
-     - 1,432,653
-     - 172 s simulation (8,314 cycles/s)
    * - ``make test-top_rolloff_020``
-     - pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB), bin 13
-       in both, 4 packets after lock, no cycle slip
+     - On the design before this release's lock, quarter-turn and engine
+       changes: pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB),
+       bin 13 in both, 4 packets after lock, no cycle slip
      - 1,574,840
      - 483 s simulation (3,259 cycles/s)
-   * - ``make test-top_integer_sps``
-     - pass, bins 1 and -4 as the model gives, 12 and 4 packets
-     - 690,473
-     - 187 s simulation (3,690 cycles/s)
-   * - ``make test-top_fold``
-     - pass, bins 507 and -507 as the model gives, 3 packets per carrier
-     - 1,004,467
-     - 290 s simulation (3,458 cycles/s)
-   * - ``make test-top_oqpsk_phases``
-     - pass, six bins as the model gives, 2 packets per carrier. With the
-       earlier map timeout of 4,096 periods carrier 3 (rate 5/6, 135 degrees)
-       stayed on the wrong map of its pair for the whole run
-     - 1,189,155
-     - 148 s simulation (8,020 cycles/s)
-
-The rows of ``top_mer``, ``top_oqpsk_45`` and ``top_rate_extremes`` were
-measured on the design before the framer's parallel sync hunt and the output
-gain exponent, and the rows of ``top_sixteen``, ``top_irq``, ``top_reprogram``
-and the three build corners on the design with both. The rows of
-``top_qpsk_basic``, ``top_reset``, ``top_identical`` and
-``top_carrier_timeout`` come from earlier runs of those tests.
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several

@@ -111,13 +111,13 @@ none.
 | The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder before its input buffer was added | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass on the RTL before this release's lock, quarter-turn and engine changes: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order, no overrun | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,515 cycles, 659 s simulation) | `make test-top_sixteen` |
 | Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
 | 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers, on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
-| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, 12, 39 and 82 packets flagged against limits of 70, 103 and 117, on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_slip_random` |
+| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 513 s simulation) | `make test-top_slip_random` |
 | The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | pass on the RTL before this release's lock, quarter-turn and engine changes: both runs as the model and equal to each other | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
@@ -134,10 +134,10 @@ none.
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (40,000,000 cycles, 2,724 s simulation, on the RTL before this release's lock, quarter-turn and engine changes) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on this release's RTL before the last, bit-exact engine timing change) | `make test-top_sixteen_reprogram` |
-| Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,150 of 1,162 points), 99.54 % branch (1,298 of 1,304); 25 of 25 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,148 of 1,160 points), 99.54 % branch (1,296 of 1,302); 25 of 25 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 47 rows: 41 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 39.4 minutes on six cores (`taskset -c 2-7`), beside a two-core CI run, the long cases and two long tests on the same machine; passed | `taskset -c 2-7 .ci/run` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 34.4 minutes on six cores (`taskset -c 2-7`), beside two long top-level runs on the machine's other cores; passed, 57 tests passed, none failed | `taskset -c 2-7 .ci/run` |
 | `.ci/run` wall time, 2 cores | well under 100 minutes | 86.0 minutes on an earlier commit of the previous release with the same test split, beside other jobs on the other cores; not measured on this release | `taskset -c 0,1 .ci/run` |
 
 ## Formal proofs
@@ -256,6 +256,18 @@ Verification and function:
   outstanding one still counts in RESOLVER_TIMEOUT_COUNT. A request from a
   symbol still in the pipeline after the preload has been applied can start
   a second job; no test places one there.
+- `top_slip_random` compares each carrier's slip counts as totals over the
+  run, so one step counted twice and another missed would pass; its OQPSK
+  version reads the counts ahead of every step.
+- `top_mer` and `top_rolloff_020` compare the model's first five MER
+  windows after its own lock, which fits a carrier that has settled by then;
+  only carriers started at a planned cycle (`top_rate_extremes_long`) are
+  compared window by window from the enable. The verdict pools every
+  recorded MER window whatever its carrier. `top_rolloff_020` does not
+  enforce that its four packets arrive after the MER windows.
+- The busy run of `top_determinism` does not check that the fifteen other
+  carriers acquire or deliver, and its carrier 10 has 150 Hz of phase noise
+  where `top_sixteen` has 1,000 Hz.
 - `top_determinism` passed on the design before the change that carries the
   lock state with each symbol, so its stimulus does not show the fault it
   guards against, and the fifteen other carriers deliver no packet within
