@@ -785,17 +785,12 @@ design they ran on where it is not this release.
      - 2,950,228
      - 492 s simulation (5,992 cycles/s)
    * - ``make test-top_determinism``
-     - On the design before this release's lock, quarter-turn and engine
-       changes: pass, both runs deliver transmitted packets 8 to 19 of
-       carrier 4 bit-exact, with the same checksums, counters (one cycle
-       slip, no polarity slip) and events (CYCLE_SLIP 1, ACQ_DONE 1). The
-       fifteen other carriers were enabled and acquiring or decoding, but
-       none delivered a packet before the end of the run, so the framer,
-       decoder and output queues were less busy than in ``top_sixteen``.
-       The design without the RV-06 fix gave the same result, so this
-       stimulus does not show that finding
+     - pass, both runs match the model and agree with each other on the
+       packets, counters and events of carrier 4. The busy run does not
+       check that the fifteen other carriers deliver, and on the design
+       before the RV-06 fix this stimulus gave the same result
      - 1,630,120 per run
-     - 526 s and 426 s simulation (loaded)
+     - 264 s and 320 s simulation
    * - ``make test-top_sixteen``
      - pass. Every acquisition bin equals the model's, and carriers 4 and
        10 (phase noise) read the model's peak bin (1.000 of its power) with
@@ -830,26 +825,24 @@ design they ran on where it is not this release.
      - 3,507,505
      - 367 s simulation (9,552 cycles/s)
    * - ``make test-top_rate_extremes_long``
-     - On the design before this release's lock, quarter-turn and engine
-       changes: pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the
-       model's. The 0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB
-       in the model (+0.00 dB, limit 0.3 dB) over windows 3 to 7 from its
-       enable, which rise from 24.55 dB to about 35.5 dB. It delivers
-       transmitted packets 8 and 9 bit-exact at cycles 24,976,960 and
-       26,245,238 with steady counters. The fast carriers deliver 1,910 and
+     - pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the model's. The
+       0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB in the model
+       (+0.00 dB, limit 0.3 dB) over windows 3 to 7 from its enable, each
+       within 0.08 dB of the model. It delivers transmitted packets 8 and 9
+       bit-exact with steady counters. The fast carriers deliver 1,910 and
        752 bit-exact packets, and the counters of every carrier agree with
-       the scoreboard. The first run, which took the model's first five
-       windows after its own lock, failed with ``TEST FAILED carrier 1: MER
-       29.91 dB against model 22.01 dB`` and passed every other check in
-       26,233,162 cycles (2,724 s, 9,630 cycles/s).
+       the scoreboard. On the design before this release's lock,
+       quarter-turn and engine changes the same test gave the same figures
+       in 2,160 s. Its first run, which took the model's first five windows
+       after its own lock, failed with ``TEST FAILED carrier 1: MER 29.91
+       dB against model 22.01 dB``
      - 26,245,414
-     - 2,160 s simulation (12,152 cycles/s), after 8 to 18 minutes of model
+     - 2,198 s simulation (11,943 cycles/s on one core beside the CI run)
    * - ``make test-top_rolloff_020``
-     - On the design before this release's lock, quarter-turn and engine
-       changes: pass, MER 11.87 dB against the model's 11.84 dB (+0.03 dB),
-       bin 13 in both, 4 packets after lock, no cycle slip
-     - 1,574,840
-     - 483 s simulation (3,259 cycles/s)
+     - pass, MER 11.87 dB against the model's 11.85 dB (+0.03 dB), bin 13
+       in both
+     - 1,574,850
+     - 266 s simulation (5,914 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
