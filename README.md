@@ -132,7 +132,7 @@ none.
 | A slip at every code-bit position of the resolver window, every rate | each counted once within two windows, no code bit dropped | 1,920 cases pass | `make test-resolver_steps` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
-| 0.25 Msym/s carrier beside 40 and 12 Msym/s for 40 million cycles, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation) | `make test-top_rate_extremes_long` |
+| 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on this release's RTL before the last, bit-exact engine timing change) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,148 of 1,160 points), 99.54 % branch (1,296 of 1,302); 25 of 25 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
