@@ -304,8 +304,8 @@ module svk_carrier_tb #(
     int values[3];
     if (rst_n) begin
       if (carrier_resolver_valid && carrier_resolver_ready) begin
-        values[0] = int'(carrier_resolver_item.soft_i);
-        values[1] = int'(carrier_resolver_item.soft_q);
+        values[0] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_I]);
+        values[1] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_Q]);
         values[2] = int'(carrier_resolver_item.quarter_turn);
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
               3, 1'b1);

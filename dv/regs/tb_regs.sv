@@ -49,7 +49,7 @@ module tb_regs
   logic                [NUM_CARRIERS-1:0][15:0] carrier_regs_noise;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_lock;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_held;
-  logic                [NUM_CARRIERS-1:0][ 4:0] resolver_regs_hypothesis;
+  logic                [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_slip;
   logic                [NUM_CARRIERS-1:0]       resolver_regs_timeout;
   logic                [NUM_CARRIERS-1:0]       framer_regs_lock;
@@ -302,7 +302,7 @@ module tb_regs
         acq_regs_busy    = a[0];
         acq_regs_carrier = svk_carrier_t'(b);
       end
-      "hyp":   resolver_regs_hypothesis[a] = 5'(b);
+      "hyp":   resolver_regs_hypothesis[a] = HYPOTHESIS_BITS'(b);
       "mer": begin
         carrier_regs_mer_error[a]  = 32'(b);
         carrier_regs_mer_signal[a] = 32'(c);

@@ -640,6 +640,7 @@ module svk_carrier
   assign soft_item_c6.tag = control[6].tag;
   assign soft_item_c6.carrier_lock = carrier_regs_lock[carrier_index(control[6].tag.carrier)];
   assign soft_item_c6.quarter_turn = quarter_turn_c6;
+  assign soft_item_c6.soft_values[SOFT_VALUES-1:SOFT_SLOT_Q+1] = '0;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -653,8 +654,8 @@ module svk_carrier
       .decision_i_c5(decision_i_c5),
       .decision_q_c5(decision_q_c5),
       .bpsk_c6      (bpsk_c6),
-      .soft_i_c6    (soft_item_c6.soft_i),
-      .soft_q_c6    (soft_item_c6.soft_q),
+      .soft_i_c6    (soft_item_c6.soft_values[SOFT_SLOT_I]),
+      .soft_q_c6    (soft_item_c6.soft_values[SOFT_SLOT_Q]),
       .window_end_c6(context_write_c6 && mer_end_c6),
       .tag_c6       (control[6].tag),
       .noise_c6     (noise_c6),

@@ -23,7 +23,7 @@ module svk_resolver_checker
     input logic                [      NUM_CARRIERS-1:0]      resolver_acq_request,
     input logic                [      NUM_CARRIERS-1:0]      resolver_carrier_lock,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_lock,
-    input logic                [      NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
+    input logic                [      NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_slip,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_timeout,
     input logic                [      NUM_CARRIERS-1:0]      resolver_regs_idle,

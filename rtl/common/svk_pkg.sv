@@ -32,6 +32,8 @@ package svk_pkg;
   localparam int unsigned BIN_WIDTH         = 11;
   localparam int unsigned COUNTER_WIDTH     = 32;
   localparam int unsigned PUNCTURE_POS_BITS = 3;
+  localparam int unsigned HYPOTHESIS_BITS   = 7;
+  localparam int unsigned SOFT_VALUES       = 6;
 
   // --------------------------------------------------------------------------
   // Parameter limits
@@ -68,7 +70,8 @@ package svk_pkg;
   typedef enum logic [1:0] {
     MOD_BPSK  = 2'd0,
     MOD_QPSK  = 2'd1,
-    MOD_OQPSK = 2'd2
+    MOD_OQPSK = 2'd2,
+    MOD_8PSK  = 2'd3
   } svk_modulation_e;
 
   typedef enum logic [2:0] {
@@ -180,13 +183,21 @@ package svk_pkg;
     logic [PHASE_WIDTH-1:0]        frequency;
   } svk_acq_result_t;
 
+  // Soft value slots of a symbol. BPSK, QPSK and OQPSK use the I and Q slots
+  // and leave the others zero. 8PSK fills the triples T0 and T45 as (s0, s1, s2).
+  localparam int unsigned SOFT_SLOT_I       = 0;
+  localparam int unsigned SOFT_SLOT_Q       = 1;
+  localparam int unsigned SOFT_SLOT_T0      = 0;
+  localparam int unsigned SOFT_SLOT_T45     = 3;
+
+  typedef logic signed [MAX_SOFT_WIDTH-1:0] svk_soft_t;
+
   // soft values use the low SOFT_WIDTH bits, sign-extended to MAX_SOFT_WIDTH
   typedef struct packed {
-    svk_tag_t                         tag;
-    logic signed [MAX_SOFT_WIDTH-1:0] soft_i;
-    logic signed [MAX_SOFT_WIDTH-1:0] soft_q;
-    logic                             carrier_lock;
-    logic                             quarter_turn;
+    svk_tag_t                      tag;
+    svk_soft_t [SOFT_VALUES-1:0]   soft_values;
+    logic                          carrier_lock;
+    logic                          quarter_turn;
   } svk_soft_item_t;
 
   typedef struct packed {

@@ -52,7 +52,7 @@ module svk_regs
     input  logic                [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_lock,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_held,
-    input  logic                [NUM_CARRIERS-1:0][ 4:0] resolver_regs_hypothesis,
+    input  logic                [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_slip,
     input  logic                [NUM_CARRIERS-1:0]       resolver_regs_timeout,
     input  logic                [NUM_CARRIERS-1:0]       framer_regs_lock,

@@ -42,7 +42,7 @@ module svk_regs_status
     input  logic             [ NUM_CARRIERS-1:0][            15:0]       carrier_regs_noise,
     input  logic             [ NUM_CARRIERS-1:0]                         resolver_regs_lock,
     input  logic             [ NUM_CARRIERS-1:0]                         resolver_regs_held,
-    input  logic             [ NUM_CARRIERS-1:0][             4:0]       resolver_regs_hypothesis,
+    input  logic             [ NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0]       resolver_regs_hypothesis,
     input  logic             [ NUM_CARRIERS-1:0]                         framer_regs_lock
 );
 
@@ -153,7 +153,7 @@ module svk_regs_status
     status_word[9]     = resolver_regs_lock[request_slot];
     status_word[10]    = framer_regs_lock[request_slot];
     status_word[11]    = resolver_regs_held[request_slot];
-    status_word[20:16] = resolver_regs_hypothesis[request_slot];
+    status_word[20:16] = resolver_regs_hypothesis[request_slot][4:0];
     status_word[25:24] = carrier_epoch[request_slot];
   end
 

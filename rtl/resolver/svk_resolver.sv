@@ -24,7 +24,7 @@ module svk_resolver
     output logic                [NUM_CARRIERS-1:0]      resolver_acq_request,
     output logic                [NUM_CARRIERS-1:0]      resolver_carrier_lock,
     output logic                [NUM_CARRIERS-1:0]      resolver_regs_lock,
-    output logic                [NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
+    output logic                [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
     output logic                [NUM_CARRIERS-1:0]      resolver_regs_slip,
     output logic                [NUM_CARRIERS-1:0]      resolver_regs_timeout,
     output logic                [NUM_CARRIERS-1:0]      resolver_regs_idle

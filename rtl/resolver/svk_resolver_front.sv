@@ -115,8 +115,8 @@ module svk_resolver_front
                  PHASE_BITS'(length + LENGTH_BITS'(CHECK_END) - LENGTH_BITS'(position));
 
   // BPSK fills the direct history from I alone
-  assign sign_i = item.soft_i[SOFT_WIDTH-1];
-  assign sign_q = item.soft_q[SOFT_WIDTH-1];
+  assign sign_i = item.soft_values[SOFT_SLOT_I][SOFT_WIDTH-1];
+  assign sign_q = item.soft_values[SOFT_SLOT_Q][SOFT_WIDTH-1];
   assign direct_bit = item_second ? sign_q : sign_i;
   assign swapped_bit = item_second ? sign_i : sign_q;
   assign direct_next = {history_direct[item_carrier][CHECK_SPAN-2:0], direct_bit};
@@ -190,8 +190,8 @@ module svk_resolver_front
     bit_s0.carrier_lock = item.carrier_lock;
     bit_s0.quarter_turn = item.quarter_turn && !item_second;
     bit_s0.position_base = position;
-    bit_s0.soft_i = item.soft_i;
-    bit_s0.soft_q = item.soft_q;
+    bit_s0.soft_i = item.soft_values[SOFT_SLOT_I];
+    bit_s0.soft_q = item.soft_values[SOFT_SLOT_Q];
   end
 
   assign front_count_read    = bit_fire;

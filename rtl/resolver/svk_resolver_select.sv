@@ -31,7 +31,7 @@ module svk_resolver_select
     output logic [NUM_CARRIERS-1:0]      resolver_acq_request,
     output logic [NUM_CARRIERS-1:0]      resolver_carrier_lock,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_lock,
-    output logic [NUM_CARRIERS-1:0][4:0] resolver_regs_hypothesis,
+    output logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_slip,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_timeout,
     output logic [NUM_CARRIERS-1:0]      select_regs_idle
@@ -468,7 +468,7 @@ module svk_resolver_select
   assign resolver_regs_lock    = confirmed;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_status
-    assign resolver_regs_hypothesis[c] = hypothesis[c];
+    assign resolver_regs_hypothesis[c] = HYPOTHESIS_BITS'(hypothesis[c]);
   end
 
   // ==========================================================================

@@ -131,7 +131,7 @@ module svk_demod_top
   logic [NUM_CARRIERS-1:0][15:0]          carrier_regs_noise;
 
   logic                [NUM_CARRIERS-1:0] resolver_regs_lock;
-  logic [NUM_CARRIERS-1:0][4:0]           resolver_regs_hypothesis;
+  logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis;
   logic                [NUM_CARRIERS-1:0] resolver_regs_slip;
   logic                [NUM_CARRIERS-1:0] resolver_regs_timeout;
 
