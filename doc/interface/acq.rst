@@ -35,6 +35,10 @@ The unit has the ports below. All are synchronous to ``clk``.
      - in
      - One-clock acquisition requests for carrier c from the registers,
        carrier recovery and the resolver
+   * - ``carrier_acq_request_parity[c]``, ``resolver_acq_request_parity[c]``
+     - in
+     - Preload parity of the symbol that raised the request of carrier recovery
+       or the resolver, read with the request only
    * - ``carrier_acq_preloaded[c]``
      - in
      - One-clock pulse when carrier recovery has applied a preload of carrier c
@@ -94,6 +98,23 @@ not counted or answered again. Such requests come from symbols decided before
 the preload took effect, for example a resolver timeout or a loss of lock from
 a symbol still in flight when the result arrives. A request in the clock of
 ``carrier_acq_preloaded[c]`` is merged too.
+
+A symbol can still be in the output queue of carrier recovery or in the
+resolver when the preload of its carrier lands, and its request can then
+arrive after ``carrier_acq_preloaded[c]``. To keep such a request from
+starting a second job, every request from carrier recovery or the resolver
+comes with the preload parity of the symbol that raised it. The preload
+parity of a symbol is the number of preloads applied to its carrier since the
+carrier's last restart, up to and including the symbol itself, modulo 2. The
+engine counts the same preloads. Its parity of carrier c toggles in the clock
+after ``carrier_acq_preloaded[c]`` and is cleared in the clock after
+``regs_restart[c]``. A request of carrier recovery or the resolver whose
+parity differs from the engine's parity of the carrier in the clock of the
+request is ignored, as if it had not been raised. Requests from the registers
+carry no parity and are never ignored. One bit is enough because a job uses
+more than 1,024 items of its carrier, far more symbols than carrier recovery
+and the resolver can hold, so no symbol is in flight across two preloads of
+its carrier.
 
 The pending bit of carrier c is set in the clock after a request that is not
 merged, or after ``regs_restart[c]``, while ``regs_state[c].enable`` is high.
@@ -254,6 +275,12 @@ the make targets that run them.
        clocks after its result), with items of the carrier streaming; a
        request after the preload; a restart while preloading; all three
        sources in one clock
+     - exactly four jobs started and four results, each equal to the model
+   * - ``make test-acq_stale``
+     - requests from carrier recovery and the resolver with the parity from
+       before the last preload, after the preload (applied 600 clocks after its
+       result) and after a restart and its preload, with items of the carrier
+       streaming; requests with the current parity
      - exactly four jobs started and four results, each equal to the model
    * - ``make test-acq_random``
      - three carriers streaming, random requests, restarts, disables and a

@@ -47,7 +47,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - OQPSK timing error of one item (tag, 16 bits), no ready
    * - ``carrier_resolver_valid``, ``_ready``, ``_item``
      - out, in, out
-     - One soft item per symbol (tag, soft_i, soft_q, carrier_lock, quarter_turn)
+     - One soft item per symbol (tag, soft values, carrier_lock, quarter_turn, preload_parity)
    * - ``carrier_regs_lock[c]``
      - out
      - Carrier c is in the locked state (section 6)
@@ -60,6 +60,9 @@ The unit has the ports below. All are synchronous to ``clk``.
    * - ``carrier_acq_request[c]``
      - out
      - One-clock pulse when carrier c enters the acquire state
+   * - ``carrier_acq_request_parity[c]``
+     - out
+     - Preload parity of the symbol that raised ``carrier_acq_request[c]``, valid with it
    * - ``carrier_acq_preloaded[c]``
      - out
      - One-clock pulse when a preload of carrier c has been applied
@@ -297,6 +300,17 @@ into the outstanding one until ``carrier_acq_preloaded[c]`` (acquisition
 engine chapter, section 3). A request of this unit that follows one of the
 resolver therefore starts no second job, and the preload that answers the
 first one also ends the acquire state.
+
+Every symbol carries a preload parity, the number of preloads applied to its
+carrier since the last restart, up to and including its own, modulo 2. The
+parity of carrier c toggles when a preload is applied to an item, in the
+clock of the ``carrier_acq_preloaded[c]`` pulse, and is cleared by a restart.
+The soft item gives it in ``preload_parity``, and ``carrier_acq_request_parity[c]``
+gives it with each request. The acquisition engine ignores a request whose
+parity is not the one of the carrier's last preload (acquisition engine
+chapter, section 3). A request of this unit always carries the current parity,
+because the next item of a carrier is taken only after the previous one has
+left the lock detector.
 
 ``carrier_timing_lock[c]`` is high in the locked state and in pull-in while
 the carrier decodes. A decoding carrier tracks its phase, so the OQPSK timing

@@ -465,6 +465,9 @@ are one-clock pulses in the clock after the code bit that raises them.
      - resolver_timeout counted symbols passed without lock (below)
    * - resolver_acq_request[c]
      - equal to resolver_regs_timeout[c]
+   * - resolver_acq_request_parity[c]
+     - preload_parity of the symbol whose code bit raised the timeout, valid with
+       resolver_acq_request[c]
 
 The timeout counter counts symbols while the carrier is unlocked and their
 code bits carry carrier lock. It restarts from zero at every timeout, at every
@@ -473,6 +476,11 @@ carrier's own lock timer covers. The event is raised by the first
 code bit of the symbol that brings the count to resolver_timeout, so timeouts
 come every resolver_timeout symbols while carrier recovery holds lock and no
 hypothesis is valid.
+
+A symbol that was still in the queue when a preload of its carrier was applied
+carries the preload parity from before that preload. Its timeout is raised and
+counted like any other, but the acquisition engine ignores its request
+(acquisition engine chapter, section 3), so it starts no second job.
 
 When carrier_lock_timeout is 0 the carrier lock timer is off and nothing else
 would retry a preload that never reaches carrier lock. The counter then also

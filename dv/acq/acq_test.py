@@ -54,6 +54,14 @@ class Scenario:
         masks = [mask if name in sources else 0 for name in ("regs", "carrier", "resolver")]
         self.lines.append("R %x %x %x" % tuple(masks))
 
+    def stale_request(self, carriers, sources=("carrier", "resolver")):
+        """Requests with the preload parity before the carrier's last preload."""
+        mask = 0
+        for carrier in carriers:
+            mask |= 1 << carrier
+        masks = [mask if name in sources else 0 for name in ("carrier", "resolver")]
+        self.lines.append("O %x %x" % tuple(masks))
+
     def preload_delay(self, clocks):
         self.lines.append("P %d" % clocks)
 
@@ -393,8 +401,52 @@ def case_merge(scenario):
     scenario.idle(50)
 
 
+def case_stale(scenario):
+    """Requests of symbols issued before the carrier's last preload start no job."""
+    carrier = 6
+    scenario.jobs = {carrier: 4}
+    scenario.configure(carrier, "qpsk", 1, 8)
+    scenario.state(carrier, True, False)
+    scenario.preload_delay(600)
+
+    scenario.mark(" first job")
+    scenario.request([carrier])
+    scenario.job(carrier, 0.031, 8.0, 711, "first")
+
+    scenario.mark(" old parity after the preload")
+    scenario.idle(700)
+    scenario.stale_request([carrier], sources=("resolver",))
+    scenario.idle(20)
+    scenario.stale_request([carrier], sources=("carrier",))
+    scenario.idle(20)
+    scenario.stale_request([carrier])
+    filler = acq_model.transmit("qpsk", 1200, 0.021, 8.0, 712)
+    scenario.stream(carrier, filler)
+    scenario.idle(2500)
+
+    scenario.mark(" current parity")
+    scenario.request([carrier], sources=("resolver",))
+    scenario.job(carrier, -0.052, 8.0, 713, "resolver request, current parity")
+
+    scenario.mark(" old parity, then a restart")
+    scenario.idle(700)
+    scenario.stale_request([carrier], sources=("resolver",))
+    scenario.idle(20)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.077, 8.0, 714, "restart")
+
+    scenario.mark(" old parity after the restart and preload, then current")
+    scenario.idle(700)
+    scenario.stale_request([carrier])
+    scenario.stream(carrier, filler)
+    scenario.idle(2500)
+    scenario.request([carrier], sources=("carrier",))
+    scenario.job(carrier, -0.11, 8.0, 715, "carrier request, current parity")
+    scenario.idle(50)
+
+
 CASES = {"target": case_target, "sweep": case_sweep, "control": case_control, "random": case_random,
-         "merge": case_merge}
+         "merge": case_merge, "stale": case_stale}
 
 
 # ----------------------------------------------------------------------------

@@ -19,7 +19,12 @@ module tb_acq;
   logic                [NUM_CARRIERS-1:0] regs_restart;
   logic                [NUM_CARRIERS-1:0] regs_acq_request;
   logic                [NUM_CARRIERS-1:0] carrier_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_request_parity;
   logic                [NUM_CARRIERS-1:0] resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity;
+  logic                [NUM_CARRIERS-1:0] preload_parity;
+  logic                [NUM_CARRIERS-1:0] carrier_stale;
+  logic                [NUM_CARRIERS-1:0] resolver_stale;
   logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                                   timing_acq_valid;
   logic                                   timing_acq_ready;
@@ -35,25 +40,27 @@ module tb_acq;
   svk_acq #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_config          (regs_config),
-      .regs_state           (regs_state),
-      .regs_restart         (regs_restart),
-      .regs_acq_request     (regs_acq_request),
-      .carrier_acq_request  (carrier_acq_request),
-      .resolver_acq_request (resolver_acq_request),
-      .carrier_acq_preloaded(carrier_acq_preloaded),
-      .timing_carrier_valid (timing_acq_valid),
-      .timing_carrier_ready (timing_acq_ready),
-      .timing_carrier_item  (timing_acq_item),
-      .acq_carrier_valid    (acq_carrier_valid),
-      .acq_carrier_item     (acq_carrier_item),
-      .acq_regs_result_valid(acq_regs_result_valid),
-      .acq_regs_result      (acq_regs_result),
-      .acq_regs_busy        (acq_regs_busy),
-      .acq_regs_carrier     (acq_regs_carrier),
-      .acq_regs_idle        (acq_regs_idle)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_config                (regs_config),
+      .regs_state                 (regs_state),
+      .regs_restart               (regs_restart),
+      .regs_acq_request           (regs_acq_request),
+      .carrier_acq_request        (carrier_acq_request),
+      .carrier_acq_request_parity (carrier_acq_request_parity),
+      .resolver_acq_request       (resolver_acq_request),
+      .resolver_acq_request_parity(resolver_acq_request_parity),
+      .carrier_acq_preloaded      (carrier_acq_preloaded),
+      .timing_carrier_valid       (timing_acq_valid),
+      .timing_carrier_ready       (timing_acq_ready),
+      .timing_carrier_item        (timing_acq_item),
+      .acq_carrier_valid          (acq_carrier_valid),
+      .acq_carrier_item           (acq_carrier_item),
+      .acq_regs_result_valid      (acq_regs_result_valid),
+      .acq_regs_result            (acq_regs_result),
+      .acq_regs_busy              (acq_regs_busy),
+      .acq_regs_carrier           (acq_regs_carrier),
+      .acq_regs_idle              (acq_regs_idle)
   );
 
   // ==========================================================================
@@ -181,6 +188,22 @@ module tb_acq;
   end
 
   // ==========================================================================
+  // Preload parity, counted as carrier recovery counts it
+  // ==========================================================================
+  // Requests carry the parity of the last preload applied, or the other one
+  // where the stimulus plays a symbol issued before that preload.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preload_parity <= '0;
+    end else begin
+      preload_parity <= ~regs_restart & (preload_parity ^ carrier_acq_preloaded);
+    end
+  end
+
+  assign carrier_acq_request_parity  = preload_parity ^ carrier_stale;
+  assign resolver_acq_request_parity = preload_parity ^ resolver_stale;
+
+  // ==========================================================================
   // Command replay
   // ==========================================================================
   task automatic step();
@@ -191,6 +214,8 @@ module tb_acq;
     regs_acq_request     = '0;
     carrier_acq_request  = '0;
     resolver_acq_request = '0;
+    carrier_stale        = '0;
+    resolver_stale       = '0;
     regs_restart         = '0;
   endtask
 
@@ -227,6 +252,8 @@ module tb_acq;
     regs_acq_request      = '0;
     carrier_acq_request   = '0;
     resolver_acq_request  = '0;
+    carrier_stale         = '0;
+    resolver_stale        = '0;
     carrier_acq_preloaded = '0;
     preload_delay         = 10;
     timing_acq_valid      = 1'b0;
@@ -258,6 +285,14 @@ module tb_acq;
           regs_acq_request     = NUM_CARRIERS'(a);
           carrier_acq_request  = NUM_CARRIERS'(b);
           resolver_acq_request = NUM_CARRIERS'(c);
+          step();
+        end
+        "O": begin
+          count                = $fscanf(file, "%h %h", a, b);
+          carrier_acq_request  = NUM_CARRIERS'(a);
+          resolver_acq_request = NUM_CARRIERS'(b);
+          carrier_stale        = NUM_CARRIERS'(a);
+          resolver_stale       = NUM_CARRIERS'(b);
           step();
         end
         "P": begin

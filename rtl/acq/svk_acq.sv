@@ -15,7 +15,9 @@ module svk_acq
     input  logic                [NUM_CARRIERS-1:0] regs_restart,
     input  logic                [NUM_CARRIERS-1:0] regs_acq_request,
     input  logic                [NUM_CARRIERS-1:0] carrier_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] carrier_acq_request_parity,
     input  logic                [NUM_CARRIERS-1:0] resolver_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity,
     input  logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded,
     input  logic                                   timing_carrier_valid,
     input  logic                                   timing_carrier_ready,
@@ -42,6 +44,9 @@ module svk_acq
   logic               [    NUM_CARRIERS-1:0] delivered;
   logic               [    NUM_CARRIERS-1:0] pending_q;
   logic               [    NUM_CARRIERS-1:0] preloading_q;
+  logic               [    NUM_CARRIERS-1:0] preload_parity_q;
+  logic               [    NUM_CARRIERS-1:0] carrier_request_current;
+  logic               [    NUM_CARRIERS-1:0] resolver_request_current;
   logic               [    NUM_CARRIERS-1:0] eligible;
   logic               [    NUM_CARRIERS-1:0] eligible_after;
   logic               [    NUM_CARRIERS-1:0] grant;
@@ -103,7 +108,7 @@ module svk_acq
 
   // A job ends as soon as its carrier restarts or is disabled, so the engine
   // never waits for symbols that will not come.
-  assign job_abort   = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
+  assign job_abort = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
 
   // ==========================================================================
   // Requests, one outstanding per carrier
@@ -111,7 +116,12 @@ module svk_acq
   // A carrier's request stays outstanding while pending, in service, and until
   // carrier recovery applies its preload. Requests raised meanwhile come from
   // symbols decided on the old frequency, so they are merged into it.
-  assign acq_request = regs_acq_request | carrier_acq_request | resolver_acq_request;
+  // Symbols issued before the preload can still raise requests after it, so a
+  // request whose preload parity is not the carrier's own is ignored.
+  assign carrier_request_current  = carrier_acq_request & ~(carrier_acq_request_parity ^ preload_parity_q);
+  assign resolver_request_current = resolver_acq_request &
+                                    ~(resolver_acq_request_parity ^ preload_parity_q);
+  assign acq_request = regs_acq_request | carrier_request_current | resolver_request_current;
   assign outstanding = pending_q | serving | preloading_q;
 
   always_comb begin
@@ -129,6 +139,15 @@ module svk_acq
     end else begin
       pending_q <= enabled & ~grant & (pending_q | (acq_request & ~outstanding) | regs_restart);
       preloading_q <= enabled & ~regs_restart & ~carrier_acq_preloaded & (preloading_q | delivered);
+    end
+  end
+
+  // Preloads applied since the restart, modulo 2, as carrier recovery counts them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_parity_q <= '0;
+    end else begin
+      preload_parity_q <= ~regs_restart & (preload_parity_q ^ carrier_acq_preloaded);
     end
   end
 

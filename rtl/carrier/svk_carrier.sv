@@ -27,6 +27,7 @@ module svk_carrier
     input  logic                                            carrier_resolver_ready,
     output svk_soft_item_t                                  carrier_resolver_item,
     output logic                   [NUM_CARRIERS-1:0]       carrier_acq_request,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_acq_request_parity,
     output logic                   [NUM_CARRIERS-1:0]       carrier_acq_preloaded,
     output logic                   [NUM_CARRIERS-1:0]       carrier_timing_lock,
     output logic                   [NUM_CARRIERS-1:0]       carrier_regs_lock,
@@ -214,6 +215,49 @@ module svk_carrier
     preload_frequency_c1 <= symbol_entry.frequency;
     mid_c1               <= symbol_item.mid;
     on_time_c1           <= symbol_item.on_time;
+  end
+
+  // ==========================================================================
+  // Preload parity
+  // ==========================================================================
+  // A symbol carries the parity of the preloads of its carrier up to and
+  // including its own, so that a request it raises after a later preload has
+  // ended the job can be recognized and ignored by the acquisition engine.
+  logic [NUM_CARRIERS-1:0] preload_parity_q;
+  logic [        STAGES:1] symbol_parity;
+  logic                    preload_applied_c5;
+
+  assign preload_applied_c5 = control[5].valid && control[5].preload && !stale(
+      control[5].tag, regs_state
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_parity_q <= '0;
+    end else begin
+      if (preload_applied_c5) begin
+        preload_parity_q[carrier_index(control[5].tag.carrier)] <=
+            !preload_parity_q[carrier_index(control[5].tag.carrier)];
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          preload_parity_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    symbol_parity[1] <= preload_parity_q[carrier_c0] ^ symbol_entry.preload;
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      symbol_parity[stage] <= symbol_parity[stage-1];
+    end
+  end
+
+  // The request of the symbol now at C6 was registered from C5
+  always_comb begin
+    carrier_acq_request_parity = '0;
+    carrier_acq_request_parity[carrier_index(control[6].tag.carrier)] = symbol_parity[6];
   end
 
   // ==========================================================================
@@ -640,6 +684,7 @@ module svk_carrier
   assign soft_item_c6.tag = control[6].tag;
   assign soft_item_c6.carrier_lock = carrier_regs_lock[carrier_index(control[6].tag.carrier)];
   assign soft_item_c6.quarter_turn = quarter_turn_c6;
+  assign soft_item_c6.preload_parity = symbol_parity[6];
   assign soft_item_c6.soft_values[SOFT_VALUES-1:SOFT_SLOT_Q+1] = '0;
 
   svk_carrier_soft #(

@@ -14,6 +14,12 @@ module svk_acq_checker
     input logic                                  rst_n,
     input svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
     input logic               [NUM_CARRIERS-1:0] acq_request,
+    input logic               [NUM_CARRIERS-1:0] regs_acq_request,
+    input logic               [NUM_CARRIERS-1:0] carrier_acq_request,
+    input logic               [NUM_CARRIERS-1:0] carrier_acq_request_parity,
+    input logic               [NUM_CARRIERS-1:0] resolver_acq_request,
+    input logic               [NUM_CARRIERS-1:0] resolver_acq_request_parity,
+    input logic               [NUM_CARRIERS-1:0] preload_parity,
     input logic                                  acq_carrier_valid,
     input svk_preload_item_t                     acq_carrier_item,
     input logic                                  acq_regs_result_valid,
@@ -43,6 +49,11 @@ module svk_acq_checker
 
   logic [NUM_CARRIERS-1:0] enabled;
   logic [NUM_CARRIERS-1:0] request_in_service;
+  logic [NUM_CARRIERS-1:0] carrier_request_stale;
+  logic [NUM_CARRIERS-1:0] resolver_request_stale;
+
+  assign carrier_request_stale  = carrier_acq_request & (carrier_acq_request_parity ^ preload_parity);
+  assign resolver_request_stale = resolver_acq_request & (resolver_acq_request_parity ^ preload_parity);
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_enabled
     assign enabled[c]            = regs_state[c].enable;
@@ -118,6 +129,18 @@ module svk_acq_checker
 
     a_no_grant_while_preloading :
     assert property (@(posedge clk) disable iff (!rst_n) preloading[c] |-> !grant[c]);
+
+    // A request from before the carrier's last preload counts for nothing
+    a_stale_request_ignored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (carrier_request_stale[c] || resolver_request_stale[c]) && !regs_acq_request[c] &&
+      !(carrier_acq_request[c] && !carrier_request_stale[c]) &&
+      !(resolver_acq_request[c] && !resolver_request_stale[c]) |-> !acq_request[c]);
+
+    c_stale_request_after_preload :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (carrier_request_stale[c] || resolver_request_stale[c]) && !preloading[c] && !pending[c] &&
+      !serving[c]);
   end
 
   // ==========================================================================
@@ -163,28 +186,34 @@ endmodule
 bind svk_acq svk_acq_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .regs_state           (regs_state),
-    .acq_request          (acq_request),
-    .acq_carrier_valid    (acq_carrier_valid),
-    .acq_carrier_item     (acq_carrier_item),
-    .acq_regs_result_valid(acq_regs_result_valid),
-    .acq_regs_result      (acq_regs_result),
-    .acq_regs_busy        (acq_regs_busy),
-    .acq_regs_carrier     (acq_regs_carrier),
-    .acq_regs_idle        (acq_regs_idle),
-    .pending              (pending_q),
-    .preloading           (preloading_q),
-    .serving              (serving),
-    .grant                (grant),
-    .job_abort            (job_abort),
-    .frame_done           (frame_done),
-    .pass_active          (u_pass.pass_active_q),
-    .peak_valid           (peak_valid),
-    .spectrum_write       (u_pass.write_window),
-    .spectrum_position    (u_pass.write_position),
-    .spectrum_sum         (u_pass.sum_q),
-    .fold_correlation     (u_pass.correlation_q),
-    .frame_write          (u_collect.write_enable)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_state                 (regs_state),
+    .acq_request                (acq_request),
+    .regs_acq_request           (regs_acq_request),
+    .carrier_acq_request        (carrier_acq_request),
+    .carrier_acq_request_parity (carrier_acq_request_parity),
+    .resolver_acq_request       (resolver_acq_request),
+    .resolver_acq_request_parity(resolver_acq_request_parity),
+    .preload_parity             (preload_parity_q),
+    .acq_carrier_valid          (acq_carrier_valid),
+    .acq_carrier_item           (acq_carrier_item),
+    .acq_regs_result_valid      (acq_regs_result_valid),
+    .acq_regs_result            (acq_regs_result),
+    .acq_regs_busy              (acq_regs_busy),
+    .acq_regs_carrier           (acq_regs_carrier),
+    .acq_regs_idle              (acq_regs_idle),
+    .pending                    (pending_q),
+    .preloading                 (preloading_q),
+    .serving                    (serving),
+    .grant                      (grant),
+    .job_abort                  (job_abort),
+    .frame_done                 (frame_done),
+    .pass_active                (u_pass.pass_active_q),
+    .peak_valid                 (peak_valid),
+    .spectrum_write             (u_pass.write_window),
+    .spectrum_position          (u_pass.write_position),
+    .spectrum_sum               (u_pass.sum_q),
+    .fold_correlation           (u_pass.correlation_q),
+    .frame_write                (u_collect.write_enable)
 );

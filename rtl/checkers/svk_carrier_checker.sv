@@ -18,6 +18,8 @@ module svk_carrier_checker
     input logic                                      carrier_resolver_ready,
     input svk_soft_item_t                            carrier_resolver_item,
     input logic              [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic              [NUM_CARRIERS-1:0]      carrier_acq_request_parity,
+    input logic              [NUM_CARRIERS-1:0]      preload_parity,
     input logic              [NUM_CARRIERS-1:0]      carrier_acq_preloaded,
     input logic              [NUM_CARRIERS-1:0]      decoding,
     input logic              [NUM_CARRIERS-1:0]      carrier_timing_lock,
@@ -30,6 +32,8 @@ module svk_carrier_checker
     input logic              [             5:1]      stage_valid,
     input svk_carrier_t      [             5:1]      stage_carrier,
     input logic                                      push_c6,
+    input svk_carrier_t                              push_carrier_c6,
+    input logic                                      push_parity_c6,
     input logic                                      push_ready,
     input logic              [             3:0]      output_level,
     input logic              [NUM_CARRIERS-1:0][3:0] queued_items,
@@ -46,6 +50,11 @@ module svk_carrier_checker
     carrier_resolver_valid && !carrier_resolver_ready |=> carrier_resolver_valid &&
                                                           $stable(
       carrier_resolver_item
+  ));
+
+  a_preload_parity_known :
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_resolver_valid |-> !$isunknown(
+      carrier_resolver_item.preload_parity
   ));
 
   a_quarter_turn_known :
@@ -137,6 +146,16 @@ module svk_carrier_checker
         regs_restart[c]
     ) |-> lock_state[c] != LOCK_ACQUIRE);
 
+    // No later symbol of the carrier can pass its preload before this one leaves
+    a_push_parity_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push_c6 && push_carrier_c6 == CARRIER_BITS'(c) |-> push_parity_c6 == preload_parity[c]);
+
+    // One symbol of a carrier is in flight, so its own requests are never stale
+    a_request_parity_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |-> carrier_acq_request_parity[c] == preload_parity[c]);
+
     a_request_is_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
       carrier_acq_request[c] |=> !carrier_acq_request[c]);
@@ -173,6 +192,8 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_resolver_ready(carrier_resolver_ready),
     .carrier_resolver_item(carrier_resolver_item),
     .carrier_acq_request(carrier_acq_request),
+    .carrier_acq_request_parity(carrier_acq_request_parity),
+    .preload_parity(preload_parity_q),
     .carrier_acq_preloaded(carrier_acq_preloaded),
     .decoding(u_estimator.decoding_q),
     .carrier_timing_lock(carrier_timing_lock),
@@ -193,6 +214,8 @@ bind svk_carrier svk_carrier_checker #(
       control[1].tag.carrier
     }),
     .push_c6(push_c6),
+    .push_carrier_c6(control[6].tag.carrier),
+    .push_parity_c6(soft_item_c6.preload_parity),
     .push_ready(output_push_ready),
     .output_level(output_level),
     .queued_items(queued_items),

@@ -192,12 +192,14 @@ package svk_pkg;
 
   typedef logic signed [MAX_SOFT_WIDTH-1:0] svk_soft_t;
 
-  // soft values use the low SOFT_WIDTH bits, sign-extended to MAX_SOFT_WIDTH
+  // soft values use the low SOFT_WIDTH bits, sign-extended to MAX_SOFT_WIDTH;
+  // preload_parity counts the carrier's preloads since its restart, modulo 2
   typedef struct packed {
     svk_tag_t                      tag;
     svk_soft_t [SOFT_VALUES-1:0]   soft_values;
     logic                          carrier_lock;
     logic                          quarter_turn;
+    logic                          preload_parity;
   } svk_soft_item_t;
 
   typedef struct packed {

@@ -188,6 +188,7 @@ module svk_resolver_front
     bit_s0.symbol_first = !item_second;
     bit_s0.second = item_second;
     bit_s0.carrier_lock = item.carrier_lock;
+    bit_s0.preload_parity = item.preload_parity;
     bit_s0.quarter_turn = item.quarter_turn && !item_second;
     bit_s0.position_base = position;
     bit_s0.soft_i = item.soft_values[SOFT_SLOT_I];

@@ -92,6 +92,7 @@ package svk_resolver_pkg;
     logic                             second;
     logic                             carrier_lock;
     logic                             quarter_turn;
+    logic                             preload_parity;
     logic [PHASE_BITS-1:0]            position_base;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_i;
     logic signed [MAX_SOFT_WIDTH-1:0] soft_q;

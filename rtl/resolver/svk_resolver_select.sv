@@ -29,6 +29,7 @@ module svk_resolver_select
     output svk_code_bit_item_t resolver_viterbi_item,
 
     output logic [NUM_CARRIERS-1:0]      resolver_acq_request,
+    output logic [NUM_CARRIERS-1:0]      resolver_acq_request_parity,
     output logic [NUM_CARRIERS-1:0]      resolver_carrier_lock,
     output logic [NUM_CARRIERS-1:0]      resolver_regs_lock,
     output logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
@@ -459,6 +460,12 @@ module svk_resolver_select
         resolver_regs_timeout[carrier_s3] <= timeout_s3;
       end
     end
+  end
+
+  // The timeout request carries the preload parity of the symbol that raised it
+  always_ff @(posedge clk) begin
+    resolver_acq_request_parity <= '0;
+    resolver_acq_request_parity[carrier_s3] <= bit_s3.preload_parity;
   end
 
   // Carrier recovery takes the hypothesis lock as decoding, because resolver

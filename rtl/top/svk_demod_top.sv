@@ -108,8 +108,10 @@ module svk_demod_top
   // Feedback, status and events
   // ==========================================================================
   logic                [NUM_CARRIERS-1:0] carrier_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_request_parity;
   logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                [NUM_CARRIERS-1:0] resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity;
   logic                [NUM_CARRIERS-1:0] resolver_carrier_lock;
   logic                [NUM_CARRIERS-1:0] framer_resolver_flip;
 
@@ -309,7 +311,9 @@ module svk_demod_top
     .regs_restart         (regs_restart),
     .regs_acq_request     (regs_acq_request),
     .carrier_acq_request  (carrier_acq_request),
+    .carrier_acq_request_parity(carrier_acq_request_parity),
     .resolver_acq_request (resolver_acq_request),
+    .resolver_acq_request_parity(resolver_acq_request_parity),
     .carrier_acq_preloaded(carrier_acq_preloaded),
     .timing_carrier_valid (timing_carrier_valid),
     .timing_carrier_ready (timing_carrier_ready),
@@ -348,6 +352,7 @@ module svk_demod_top
     .carrier_resolver_ready    (carrier_resolver_ready),
     .carrier_resolver_item     (carrier_resolver_item),
     .carrier_acq_request       (carrier_acq_request),
+    .carrier_acq_request_parity(carrier_acq_request_parity),
     .carrier_acq_preloaded     (carrier_acq_preloaded),
     .carrier_timing_lock       (carrier_timing_lock),
     .carrier_regs_lock         (carrier_regs_lock),
@@ -378,6 +383,7 @@ module svk_demod_top
     .resolver_viterbi_ready  (resolver_viterbi_ready),
     .resolver_viterbi_item   (resolver_viterbi_item),
     .resolver_acq_request    (resolver_acq_request),
+    .resolver_acq_request_parity(resolver_acq_request_parity),
     .resolver_carrier_lock   (resolver_carrier_lock),
     .resolver_regs_lock      (resolver_regs_lock),
     .resolver_regs_hypothesis(resolver_regs_hypothesis),
