@@ -262,9 +262,12 @@ the make targets that run them.
      - bin 26 in both, error 781 Hz against a bin of 1,953 Hz
    * - ``make test-acq_sweep``
      - QPSK at plus and minus Rs/8, 0.5, 1.6 and 3 bins inside, and three more
-       offsets (zero offset with ``acq_frames`` = 0, run as K = 1); OQPSK at three offsets; BPSK at four offsets; a full-scale
-       tone with K = 16; an all-zero input, where every bin ties
-     - all 20 within 0.5 bin of the offset
+       offsets (zero offset with ``acq_frames`` = 0, run as K = 1); QPSK at
+       -0.1248 Rs with K = 2 and a second frame 12 dB louder, so that a
+       negative job correlation is shifted down; OQPSK at three offsets; BPSK
+       at four offsets; a full-scale tone with K = 16; an all-zero input, where
+       every bin ties
+     - all 21 within 0.5 bin of the offset
    * - ``make test-acq_control``
      - restart, disable and reset during a job, collapsed requests, round robin,
        block exponents that differ between frames, one item at 30 times the

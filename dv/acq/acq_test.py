@@ -179,6 +179,9 @@ def case_sweep(scenario):
         scenario.configure(carrier, "qpsk", 0 if offset == 0.0 else 1, 4)
         scenario.state(carrier, True, True)
         scenario.job(carrier, offset, 8.0, 200 + index, "qpsk %+.5f" % offset)
+    scenario.configure(carrier, "qpsk", 2, 4)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, -0.1248, 8.0, 211, "qpsk -0.12480 louder frame 1", gains=[0.25, 1.0])
     for index, offset in enumerate([0.125, -0.1, 0.06]):
         scenario.configure(carrier, "oqpsk", 1, 4)
         scenario.state(carrier, True, True)

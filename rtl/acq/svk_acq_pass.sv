@@ -222,7 +222,7 @@ module svk_acq_pass
         frame_correlation_q <= frame_correlation_q + CORR_FRAME_WIDTH'(term_q);
       end
       if (pass_count_q == PASS_BITS'(CORR_ALIGN_AT)) begin
-        aligned_old_correlation_q <= first_q ? '0 : correlation_q >>> align_old_q;
+        aligned_old_correlation_q <= first_q ? correlation_t'(0) : correlation_q >>> align_old_q;
         aligned_new_correlation_q <= correlation_t'(frame_correlation_q) >>> align_new_q;
       end
       if (pass_count_q == PASS_BITS'(CORR_ALIGN_AT + 1)) begin
