@@ -6,9 +6,9 @@ control in ``svk_acq``, the collection of symbols into the frame buffer in
 ``svk_acq_collect``, and the per-frame pass in ``svk_acq_pass``, which reads
 the frame, forms both nonlinearities, runs the transform and updates the
 accumulator and the fold correlation. Frames arrive no faster than one per
-8,533 clocks at the highest symbol rate, while a pass takes 2,084 clocks, so
-the pass runs at one point per clock and then idles. Its whole data path
-advances only while a pass runs.
+8,533 clocks at the highest symbol rate, while a pass takes 2,084 clocks
+(2,087 for 8PSK), so the pass runs at one point per clock and then idles. Its
+whole data path advances only while a pass runs.
 
 1. Job control
 ~~~~~~~~~~~~~~
@@ -40,12 +40,21 @@ this item} at the symbol count, and adds the four rail magnitudes to the
 frame magnitude sum. The leading-zero count of the mean magnitude gives the
 block shift L when the frame completes.
 
+A second pipeline of four clocks (squares, level, square of the level, sum)
+adds up the fourth moment Q of the on-time symbols for the eighth-power shift
+of 8PSK. It runs for every modulation. The total of a frame is latched in the
+fourth clock after the frame ends, which is pass count 2.
+
 3. Pass schedule
 ~~~~~~~~~~~~~~~~
 
 A pass starts in the clock after the last frame write and is counted by
 ``pass_count_q``. Every stage is keyed to a fixed count, as the table below
-gives for point 0 (point n follows n clocks later).
+gives for point 0 (point n follows n clocks later). From the transform on,
+stages are keyed to ``transform_count_q`` instead, which equals the pass count
+for BPSK, QPSK and OQPSK and trails it by three clocks for 8PSK, the latency of
+the eighth-power stage. The counts in the table from 1,055 on are transform
+counts.
 
 .. list-table:: Pass schedule
    :header-rows: 1
@@ -56,8 +65,12 @@ gives for point 0 (point n follows n clocks later).
      - Frame buffer read
    * - 2
      - Normalized rails (shift by L, saturation)
+   * - 2 and 3
+     - Eighth-power shift L8 from Q and L, then the power exponent (8PSK)
    * - 6
      - Nonlinearities of s and m (four stages: products, y, products, z)
+   * - 9
+     - Eighth power of s for 8PSK (three stages: scaled rails, products, z8)
    * - 8 to 1,031
      - Correlation terms summed into the frame correlation
    * - 1,032 and 1,033

@@ -4,10 +4,11 @@ Acquisition engine
 svk_acq estimates the carrier frequency offset of one carrier at a time and
 preloads the carrier loop with it. It snoops the interpolant stream from
 timing recovery to carrier recovery, raises the symbols of the carrier in
-service to the fourth power (QPSK, OQPSK) or squares them (BPSK), and
-accumulates the power spectrum of K frames of 1,024 symbols. The strongest bin
-k gives the phase increment per symbol. Near the point where the fourth-power
-line folds, the sign of a second statistic decides between the two aliases.
+service to the power P of the modulation (P = 2 for BPSK, 4 for QPSK and
+OQPSK, 8 for 8PSK), and accumulates the power spectrum of K frames of 1,024
+symbols. The strongest bin k gives the phase increment per symbol. Near the
+point where the line folds, the sign of a second statistic decides between
+the two aliases.
 The engine never stalls the stream. It has no ready signal and takes any item
 in any clock.
 
@@ -75,12 +76,15 @@ restart, which ends the job.
      - Meaning
    * - ``modulation``
      - enum
-     - BPSK, QPSK, OQPSK
-     - BPSK selects the square law (P = 2), QPSK and OQPSK the fourth power (P = 4)
+     - BPSK, QPSK, OQPSK, 8PSK
+     - BPSK selects the square law (P = 2), QPSK and OQPSK the fourth power
+       (P = 4), 8PSK the eighth power (P = 8)
    * - ``acq_frames``
      - unsigned, 5 bits
-     - 1 to 16
-     - Number of frames K. The engine treats 0 as 1 and values above 16 as 16
+     - 1 to 16, 4 to 16 for 8PSK
+     - Number of frames K. The engine treats 0 as 1 and values above 16 as 16.
+       The fold sign of 8PSK needs K of at least 4, which the start check of
+       the registers enforces
    * - ``acq_settle``
      - unsigned, 16 bits
      - 0 to 65,535
@@ -163,10 +167,10 @@ real and independent of the data, so the line lies at 4 delta-f as for QPSK.
 Symbols realigned into (I of item j, Q of the mid interpolant of item j + 1)
 would mix the two rails under a frequency offset and split the line.
 
-The engine needs at least 2,084 clocks between the completions of two frames
-of a job, so the carrier in service must not deliver 1,024 items in fewer
-clocks. The per-carrier rate limit of one symbol per 8.33 clocks meets this
-with a margin of four.
+The engine needs at least 2,084 clocks (2,087 for 8PSK) between the
+completions of two frames of a job, so the carrier in service must not
+deliver 1,024 items in fewer clocks. The per-carrier rate limit of one symbol
+per 8.33 clocks meets this with a margin of four.
 
 5. Arithmetic
 ~~~~~~~~~~~~~
@@ -186,9 +190,21 @@ following.
 2. Nonlinearity, for a = s or m after the shift:
    y = (round((a_re^2 - a_im^2) / 2^14), round(a_re a_im / 2^13)).
    For P = 4, z = (round((y_re^2 - y_im^2) / 2^18), round(y_re y_im / 2^17)).
-   For P = 2, z = (round(y_re / 2), round(y_im / 2)). The rails of z fit in
-   18 bits and the magnitude of z stays below about 2^16.
-3. Transform of z_s (the nonlinearity of s), n = 0 to 1,023, by a
+   For P = 2, z = (round(y_re / 2), round(y_im / 2)). For P = 8, z is the
+   fourth power (as for P = 4), written z4 below. The rails of z fit in 18
+   bits and the magnitude of z stays below about 2^16.
+3. Eighth power (P = 8 only). The frame's fourth moment is
+   Q = sum of floor((s_re^2 + s_im^2) / 2^15)^2 over the 1,024 on-time symbols
+   s before the block shift (43 bits unsigned). The eighth-power shift is
+   L8 = 39 - 4 L - bitlen(Q), limited to [-4, 15], which brings the mean
+   magnitude of the scaled fourth powers near 2^12. Each rail r of z4_s
+   becomes w = r x 2^L8 for L8 >= 0 and w = round(r / 2^(-L8)) otherwise,
+   saturated to [-32,767, 32,767]. Then
+   z8 = (round((w_re^2 - w_im^2) / 2^15), round(w_re w_im / 2^14)), whose
+   magnitude stays below 2^16. Only the on-time symbols are raised to the
+   eighth power.
+4. Transform of z_s (the nonlinearity of s, z8 of s for P = 8), n = 0 to
+   1,023, by a
    decimation-in-frequency radix-2^2 FFT of five stages. Each radix-2
    butterfly on a pair (a, b) gives round((a + b) / 2) and round((a - b) / 2)
    per rail. In each stage on blocks of M points, the first butterfly pairs
@@ -205,15 +221,19 @@ following.
    (-T(i), T(256 - i)), (-T(256 - i), -T(i)) or (T(i), -T(256 - i)) for
    q = 0, 1, 2, 3. Output position p holds bin bit_reverse(p) of
    X = DFT(z_s) / 1,024.
-4. Power. The frame gives the squared magnitude of X shifted right by 2 per position, 32 bits unsigned.
-5. Accumulation. The frame exponent is G = 2 P L. The first frame stores the
+5. Power. The frame gives the squared magnitude of X shifted right by 2 per position, 32 bits unsigned.
+6. Accumulation. The frame exponent is G = 2 P L for P = 2 and 4, and
+   G = 16 L + 4 (L8 + 4) for P = 8. The first frame stores the
    powers and sets the job exponent E = G. A later frame with G >= E adds
    (power >> min(G - E, 63)) to each word. A frame with G < E shifts each
    word right by min(E - G, 63) before it adds the unshifted power, and E
    becomes G. Words are 36 bits unsigned and never overflow.
-6. Correlation. The frame sum of Im(z_m conj(z_s)) = z_m,im z_s,re -
-   z_m,re z_s,im over the 1,024 symbols is added to the job correlation C with
-   the same shifts as step 5 (arithmetic shifts, 48 bits signed).
+7. Correlation. The frame sum of Im(z_m conj(z_s)) = z_m,im z_s,re -
+   z_m,re z_s,im over the 1,024 symbols, from the fourth powers for P = 8, is
+   added to the job correlation C with the shifts of step 6 (arithmetic
+   shifts, 48 bits signed). The shifts come from the correlation's own frame
+   exponent G_C = 2 P_C L with P_C = min(P, 4) and its own job exponent,
+   which for P = 2 and 4 equal G and E.
 
 After the last frame the peak is the largest accumulator word. A tie goes to
 the word that is first in position order (p = 0 to 1,023). The peak bin
@@ -223,33 +243,37 @@ otherwise.
 6. Fold sign and result
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A positive offset delta-f gives a positive bin near 4,096 delta-f / Rs
-(P = 4) or 2,048 delta-f / Rs (P = 2). An offset of +Rs/8 (P = 4) or +Rs/4
-(P = 2) lies on the fold and reads as k = -512. The phase of C is
-pi P delta-f / Rs, so the sign of C tells the sign of the offset there. The
-result bin is:
+A positive offset delta-f gives a positive bin near 512 P delta-f / Rs
+(2,048, 4,096 and 8,192 delta-f / Rs for P = 2, 4 and 8). An offset of
++Rs/P lies on the fold and reads as k = -512. The phase of C is
+pi P_C delta-f / Rs, so the sign of C tells the sign of the offset there. For
+8PSK the eighth power of the interpolants correlates too weakly to settle the
+fold, and the correlation of the fourth powers is used, whose phase is plus or
+minus pi/4 at the fold. The result bin is, for every P:
 
 * k - 1,024 if k >= 510 and C < 0,
 * k + 1,024 if k <= -510 and C > 0,
 * k otherwise.
 
 The result bin therefore lies in [-514, 514]. The frequency word is the result
-bin times 2^20 (P = 4) or 2^21 (P = 2), modulo 2^32. It is the phase
-increment per symbol that the carrier NCO must follow, with 2^32 for one
-cycle, so a positive offset gives a positive word. The estimate is within one
-bin of the offset for offsets up to Rs/8 at the conditions of section 7.
+bin times 2^(22 - log2 P), that is 2^21, 2^20 and 2^19 for P = 2, 4 and 8,
+modulo 2^32. It is the phase increment per symbol that the carrier NCO must
+follow, with 2^32 for one cycle, so a positive offset gives a positive word.
+The estimate is within one bin of the offset for offsets up to Rs/P at the
+conditions of section 7.
 
 ``acq_carrier_valid`` and ``acq_regs_result_valid`` are high for one clock,
-2,087 clocks after the transfer of the last used item, unless the job was
-dropped before. The preload carries the tag {carrier, epoch of the job}.
+2,087 clocks (2,090 for 8PSK) after the transfer of the last used item, unless
+the job was dropped before. The preload carries the tag {carrier, epoch of the job}.
 
 7. Measured accuracy
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit tests compare every accumulator word, the correlation and the result
 with a bit-exact model of section 5, on items from a symbol-level transmitter
-(roll-off 0.35, Eb/N0 8 dB, K = 1 or 2 mostly). The table gives the cases and
-the make targets that run them.
+(roll-off 0.35, Eb/N0 8 dB, K = 1 or 2 mostly, and Es/N0 14 dB with K = 4 for
+8PSK, whose point k lies at angle (2k + 1) pi/8). The table gives the cases
+and the make targets that run them.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -268,6 +292,15 @@ the make targets that run them.
        at four offsets; a full-scale tone with K = 16; an all-zero input, where
        every bin ties
      - all 21 within 0.5 bin of the offset
+   * - ``make test-acq_8psk_target``
+     - 8PSK, 8 Msym/s, plus and minus 50 kHz (true bin 51.2), Es/N0 14 dB,
+       K = 4
+     - bins 51 and -51, error 195 Hz against a bin of 977 Hz
+   * - ``make test-acq_8psk_sweep``
+     - 8PSK at plus and minus Rs/16, 0.5, 1.6 and 3 bins inside, and three more
+       offsets, K = 4; frames with block exponents that differ; a full-scale
+       tone with K = 16; an all-zero input
+     - all 14 within 0.5 bin of the offset
    * - ``make test-acq_control``
      - restart, disable and reset during a job, collapsed requests, round robin,
        block exponents that differ between frames, one item at 30 times the

@@ -9,6 +9,9 @@ POINTS = 1024
 FOLD_MARGIN = 510
 ACC_MASK = (1 << 36) - 1
 SHIFT_LIMIT = 63
+EIGHTH_SHIFT_LOW = -4
+EIGHTH_SHIFT_HIGH = 15
+EIGHTH_SHIFT_BASE = 39
 
 
 # ----------------------------------------------------------------------------
@@ -75,6 +78,30 @@ def nonlinear(re, im, power4):
     z_re = round_shift(y_re * y_re - y_im * y_im, 18)
     z_im = round_shift(y_re * y_im, 17)
     return z_re, z_im
+
+
+def fourth_moment(re, im):
+    """Sum of floor(|s|^2 / 2^15)^2 over the on-time symbols, before the block shift."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    level = (re * re + im * im) >> 15
+    return int(np.sum(level * level))
+
+
+def eighth_shift(moment, shift):
+    """Shift of the fourth powers that brings their mean magnitude to bit 12."""
+    value = EIGHTH_SHIFT_BASE - 4 * shift - moment.bit_length()
+    return min(max(value, EIGHTH_SHIFT_LOW), EIGHTH_SHIFT_HIGH)
+
+
+def eighth(z_re, z_im, shift8):
+    """Eighth power as the square of the shifted and saturated fourth power."""
+    def scale(rail):
+        rail = np.asarray(rail, dtype=np.int64)
+        value = rail << shift8 if shift8 >= 0 else round_shift(rail, -shift8)
+        return np.clip(value, -32767, 32767)
+    w_re, w_im = scale(z_re), scale(z_im)
+    return round_shift(w_re * w_re - w_im * w_im, 15), round_shift(w_re * w_im, 14)
 
 
 # ----------------------------------------------------------------------------
@@ -145,6 +172,7 @@ def form_symbols(items):
 def job(items, modulation, frames, settle):
     """items: the carrier's items from the start of the job. Returns a result dictionary."""
     power4 = modulation != "bpsk"
+    power8 = modulation == "8psk"
     used = np.asarray(items[settle:settle + frames * POINTS + 1], dtype=np.int64)
     if len(used) < frames * POINTS + 1:
         raise ValueError("not enough items for the job")
@@ -152,6 +180,13 @@ def job(items, modulation, frames, settle):
     accumulator = np.zeros(POINTS, dtype=np.int64)
     correlation = 0
     exponent = 0
+    correlation_exponent = 0
+
+    def align(frame_exponent, job_exponent):
+        if frame_exponent >= job_exponent:
+            return min(frame_exponent - job_exponent, SHIFT_LIMIT), 0, job_exponent
+        return 0, min(job_exponent - frame_exponent, SHIFT_LIMIT), frame_exponent
+
     for frame in range(frames):
         window = slice(frame * POINTS, (frame + 1) * POINTS)
         rails = [s[0][window], s[1][window], m[0][window], m[1][window]]
@@ -160,21 +195,25 @@ def job(items, modulation, frames, settle):
         zs_re, zs_im = nonlinear(s_re, s_im, power4)
         zm_re, zm_im = nonlinear(m_re, m_im, power4)
         frame_correlation = int(np.sum(zm_im * zs_re - zm_re * zs_im))
+        correlation_frame_exponent = (8 if power4 else 4) * shift
+        if power8:
+            shift8 = eighth_shift(fourth_moment(rails[0], rails[1]), shift)
+            zs_re, zs_im = eighth(zs_re, zs_im, shift8)
+            frame_exponent = 16 * shift + 4 * (shift8 - EIGHTH_SHIFT_LOW)
+        else:
+            frame_exponent = correlation_frame_exponent
         x_re, x_im = fft(zs_re, zs_im)
         power = (x_re * x_re + x_im * x_im) >> 2
-        frame_exponent = (8 if power4 else 4) * shift
         if frame == 0:
             exponent = frame_exponent
-            shift_new = shift_old = 0
+            correlation_exponent = correlation_frame_exponent
             accumulator = power.copy()
             correlation = frame_correlation
         else:
-            if frame_exponent >= exponent:
-                shift_new, shift_old = min(frame_exponent - exponent, SHIFT_LIMIT), 0
-            else:
-                shift_new, shift_old = 0, min(exponent - frame_exponent, SHIFT_LIMIT)
-                exponent = frame_exponent
+            shift_new, shift_old, exponent = align(frame_exponent, exponent)
             accumulator = (accumulator >> shift_old) + (power >> shift_new)
+            shift_new, shift_old, correlation_exponent = align(correlation_frame_exponent,
+                                                               correlation_exponent)
             correlation = (correlation >> shift_old) + (frame_correlation >> shift_new)
     assert np.all(accumulator <= ACC_MASK)
     position = 0
@@ -191,14 +230,14 @@ def job(items, modulation, frames, settle):
             corrected = peak + POINTS
         elif correlation < 0 and peak > 0:
             corrected = peak - POINTS
-    frequency = (corrected << (20 if power4 else 21)) & 0xFFFFFFFF
+    frequency = (corrected << (19 if power8 else 20 if power4 else 21)) & 0xFFFFFFFF
     return {"peak": peak, "bin": corrected, "frequency": frequency, "correlation": correlation,
             "accumulator": accumulator}
 
 
 def bins_per_offset(modulation):
     """Bins per unit of normalized offset (delta f / Rs)."""
-    return 2048.0 if modulation == "bpsk" else 4096.0
+    return {"bpsk": 2048.0, "8psk": 8192.0}.get(modulation, 4096.0)
 
 
 # ----------------------------------------------------------------------------
@@ -226,9 +265,11 @@ def transmit(modulation, count, offset, ebn0_db, seed, amplitude=7000.0, rolloff
     """
     rng = np.random.default_rng(seed)
     total = count + 4 * span
-    bits_per_symbol = 1 if modulation == "bpsk" else 2
+    bits_per_symbol = {"bpsk": 1, "8psk": 3}.get(modulation, 2)
     if modulation == "bpsk":
         symbols = (1 - 2 * rng.integers(0, 2, total)).astype(complex)
+    elif modulation == "8psk":
+        symbols = np.exp(1j * (2 * rng.integers(0, 8, total) + 1) * np.pi / 8)
     else:
         symbols = ((1 - 2 * rng.integers(0, 2, total)) + 1j * (1 - 2 * rng.integers(0, 2, total))) / np.sqrt(2)
     h = rrc(rolloff, sps, span)

@@ -13,8 +13,10 @@ import numpy as np
 
 import acq_model
 
-MODULATION_CODE = {"bpsk": 0, "qpsk": 1, "oqpsk": 2}
+MODULATION_CODE = {"bpsk": 0, "qpsk": 1, "oqpsk": 2, "8psk": 3}
 SYMBOL_RATE = 8.0e6
+# Es/N0 14 dB of the 8PSK cases, as the transmitter's Eb/N0
+EBN0_8PSK = 14.0 - 10.0 * np.log10(3.0)
 PERIOD = 9
 EXTRA_ITEMS = 16
 # Clocks from a result to the preload's use in carrier recovery, as the testbench plays it
@@ -448,8 +450,45 @@ def case_stale(scenario):
     scenario.idle(50)
 
 
+def case_8psk_target(scenario):
+    """8PSK at 8 Msym/s, Es/N0 14 dB, 1,024 points, K = 4."""
+    offset = 50.0e3 / SYMBOL_RATE
+    scenario.configure(5, "8psk", 4, 32)
+    scenario.state(5, True, False)
+    scenario.request([5])
+    scenario.job(5, offset, EBN0_8PSK, 111, "8psk target K=4")
+    scenario.configure(5, "8psk", 4, 0)
+    scenario.state(5, True, True)
+    scenario.job(5, -offset, EBN0_8PSK, 112, "8psk target K=4 negative")
+
+
+def case_8psk_sweep(scenario):
+    """8PSK offsets up to Rs/16 and just inside both sides of the fold, K = 4."""
+    bin_width = 1.0 / 8192
+    fold = 0.0625
+    offsets = [fold, -fold]
+    for inside in (0.5, 1.6, 3.0):
+        offsets += [fold - inside * bin_width, -fold + inside * bin_width]
+    offsets += [0.041, -0.017, 0.0]
+    carrier = 9
+    for index, offset in enumerate(offsets):
+        scenario.configure(carrier, "8psk", 4, 4)
+        scenario.state(carrier, True, True)
+        scenario.job(carrier, offset, EBN0_8PSK, 800 + index, "8psk %+.6f" % offset)
+    scenario.configure(carrier, "8psk", 4, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.031, EBN0_8PSK, 820, "8psk gain steps", gains=[1.0, 0.1, 3.0, 0.02])
+    scenario.configure(carrier, "8psk", 16, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 37.0 / 8192, None, 0, "8psk tone K=16 full scale", amplitude=32000.0)
+    scenario.configure(carrier, "8psk", 4, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.0, None, 0, "8psk zero input, all bins tie", amplitude=0.0)
+
+
 CASES = {"target": case_target, "sweep": case_sweep, "control": case_control, "random": case_random,
-         "merge": case_merge, "stale": case_stale}
+         "merge": case_merge, "stale": case_stale, "8psk_target": case_8psk_target,
+         "8psk_sweep": case_8psk_sweep}
 
 
 # ----------------------------------------------------------------------------

@@ -11,6 +11,7 @@ module tb_acq;
   localparam int unsigned WAIT_LIMIT = 200_000;
   // Clocks from the transfer of the last used item to the result
   localparam int unsigned RESULT_LATENCY = 2087;
+  localparam int unsigned RESULT_LATENCY_8PSK = 2090;
 
   logic                                   clk;
   logic                                   rst_n;
@@ -103,7 +104,9 @@ module tb_acq;
     if (svk_acq_checker_pkg::frame_write) begin
       last_item_cycle <= cycle - 1;
     end
-    if (rst_n && acq_regs_result_valid === 1'b1 && cycle - last_item_cycle != RESULT_LATENCY) begin
+    if (rst_n && acq_regs_result_valid === 1'b1 && cycle - last_item_cycle != ((
+            regs_config[acq_regs_result.carrier].modulation == MOD_8PSK) ?
+            RESULT_LATENCY_8PSK : RESULT_LATENCY)) begin
       error($sformatf("result %0d clocks after the last item", cycle - last_item_cycle));
     end
   end
@@ -132,7 +135,10 @@ module tb_acq;
       end
       if (acq_regs_result_valid === 1'b1) begin
         automatic int unsigned carrier = acq_regs_result.carrier;
-        automatic int shift = (regs_config[carrier].modulation == MOD_BPSK) ? 21 : 20;
+        automatic
+        int
+        shift = (regs_config[carrier].modulation == MOD_BPSK) ? 21 :
+            (regs_config[carrier].modulation == MOD_8PSK) ? 19 : 20;
         automatic logic signed [BIN_WIDTH-1:0] bin_value = acq_regs_result.bin;
         automatic int bin_number = int'(bin_value);
         automatic logic [31:0] word = 32'(bin_number) << shift;

@@ -58,6 +58,7 @@ module svk_acq
   logic                                      job_active_q;
   svk_tag_t                                  job_tag_q;
   logic                                      job_fourth_power_q;
+  logic                                      job_eighth_power_q;
   logic               [    FRAMES_WIDTH-1:0] job_frames_q;
   svk_carrier_state_t                        job_state;
   logic                                      job_abort;
@@ -73,6 +74,7 @@ module svk_acq
   logic                                      frame_first;
   logic                                      frame_last;
   logic               [BLOCK_SHIFT_BITS-1:0] frame_shift;
+  logic               [     MOMENT_BITS-1:0] frame_moment;
   logic                                      frame_read_enable;
   logic               [        FFT_BITS-1:0] frame_read_address;
   frame_word_t                               frame_read_data;
@@ -216,12 +218,14 @@ module svk_acq
       job_active_q       <= 1'b0;
       job_tag_q          <= '0;
       job_fourth_power_q <= 1'b0;
+      job_eighth_power_q <= 1'b0;
       job_frames_q       <= '0;
       last_carrier_q     <= '0;
     end else if (grant_valid) begin
       job_active_q       <= 1'b1;
       job_tag_q          <= '{carrier: grant_carrier, epoch: grant_epoch};
       job_fourth_power_q <= (grant_modulation != MOD_BPSK);
+      job_eighth_power_q <= (grant_modulation == MOD_8PSK);
       job_frames_q       <= grant_frames;
       last_carrier_q     <= grant_carrier;
     end else if (job_abort || result_valid) begin
@@ -249,6 +253,7 @@ module svk_acq
       .frame_first       (frame_first),
       .frame_last        (frame_last),
       .frame_shift       (frame_shift),
+      .frame_moment      (frame_moment),
       .frame_read_enable (frame_read_enable),
       .frame_read_address(frame_read_address),
       .frame_read_data   (frame_read_data)
@@ -262,10 +267,12 @@ module svk_acq
       .rst_n             (rst_n),
       .job_abort         (job_abort),
       .job_fourth_power  (job_fourth_power_q),
+      .job_eighth_power  (job_eighth_power_q),
       .frame_done        (frame_done),
       .frame_first       (frame_first),
       .frame_last        (frame_last),
       .frame_shift       (frame_shift),
+      .frame_moment      (frame_moment),
       .frame_read_enable (frame_read_enable),
       .frame_read_address(frame_read_address),
       .frame_read_data   (frame_read_data),
@@ -279,6 +286,7 @@ module svk_acq
   // Fold sign and preload word
   // ==========================================================================
   // Near the fold the sign of the mid to on-time correlation picks the alias.
+  // 8PSK takes it from the fourth powers and steps bins of 2^19.
   always_comb begin
     for (int bit_index = 0; bit_index < FFT_BITS; bit_index++) begin
       peak_bin[bit_index] = peak_position[FFT_BITS-1-bit_index];
@@ -290,7 +298,9 @@ module svk_acq
     end else if (signed_bin <= -MARGIN_BIN && peak_sign_positive) begin
       result_bin = signed_bin + FOLD_BIN;
     end
-    if (job_fourth_power_q) begin
+    if (job_eighth_power_q) begin
+      result_frequency = PHASE_WIDTH'(result_bin) << 19;
+    end else if (job_fourth_power_q) begin
       result_frequency = PHASE_WIDTH'(result_bin) << 20;
     end else begin
       result_frequency = PHASE_WIDTH'(result_bin) << 21;

@@ -26,6 +26,7 @@ module svk_acq_collect
     output logic                        frame_first,
     output logic                        frame_last,
     output logic [BLOCK_SHIFT_BITS-1:0] frame_shift,
+    output logic [     MOMENT_BITS-1:0] frame_moment,
 
     // Frame buffer read port
     input  logic                       frame_read_enable,
@@ -191,9 +192,73 @@ module svk_acq_collect
     end
   end
 
-  assign frame_done  = frame_done_q;
-  assign frame_first = frame_first_q;
-  assign frame_last  = frame_last_q;
+  // ==========================================================================
+  // Fourth moment of the on-time symbols, for the eighth-power exponent
+  // ==========================================================================
+  // The moment of a frame is complete in the fourth clock after its end, which
+  // is pass clock 2, where the pass takes it.
+  typedef logic [2*SYMBOL_WIDTH-1:0] square_t;
+
+  logic                       moment_valid_1_q;
+  logic                       moment_first_1_q;
+  logic                       moment_last_1_q;
+  square_t                    square_i_1_q;
+  square_t                    square_q_1_q;
+  logic                       moment_valid_2_q;
+  logic                       moment_first_2_q;
+  logic                       moment_last_2_q;
+  logic    [  LEVEL_BITS-1:0] level_2_q;
+  logic                       moment_valid_3_q;
+  logic                       moment_first_3_q;
+  logic                       moment_last_3_q;
+  logic    [2*LEVEL_BITS-1:0] level_square_3_q;
+  logic    [ MOMENT_BITS-1:0] moment_sum;
+  logic    [ MOMENT_BITS-1:0] moment_sum_q;
+  logic    [ MOMENT_BITS-1:0] frame_moment_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moment_valid_1_q <= 1'b0;
+      moment_valid_2_q <= 1'b0;
+      moment_valid_3_q <= 1'b0;
+    end else begin
+      moment_valid_1_q <= write_enable;
+      moment_valid_2_q <= moment_valid_1_q;
+      moment_valid_3_q <= moment_valid_2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      square_i_1_q     <= write_word.on_time.i * write_word.on_time.i;
+      square_q_1_q     <= write_word.on_time.q * write_word.on_time.q;
+      moment_first_1_q <= (symbol_count_q == '0);
+      moment_last_1_q  <= frame_end;
+    end
+    if (moment_valid_1_q) begin
+      level_2_q        <= LEVEL_BITS'(({1'b0, square_i_1_q} + {1'b0, square_q_1_q}) >> 15);
+      moment_first_2_q <= moment_first_1_q;
+      moment_last_2_q  <= moment_last_1_q;
+    end
+    if (moment_valid_2_q) begin
+      level_square_3_q <= level_2_q * level_2_q;
+      moment_first_3_q <= moment_first_2_q;
+      moment_last_3_q  <= moment_last_2_q;
+    end
+    if (moment_valid_3_q) begin
+      moment_sum_q <= moment_sum;
+    end
+    if (moment_valid_3_q && moment_last_3_q) begin
+      frame_moment_q <= moment_sum;
+    end
+  end
+
+  assign moment_sum   = (moment_first_3_q ? '0 : moment_sum_q) + MOMENT_BITS'(level_square_3_q);
+  assign frame_moment = frame_moment_q;
+
+  assign frame_done   = frame_done_q;
+  assign frame_first  = frame_first_q;
+  assign frame_last   = frame_last_q;
 
   // ==========================================================================
   // Frame buffer

@@ -12,12 +12,14 @@ module svk_acq_pass
     // Job
     input logic job_abort,
     input logic job_fourth_power,
+    input logic job_eighth_power,
 
     // Completed frame
     input logic                        frame_done,
     input logic                        frame_first,
     input logic                        frame_last,
     input logic [BLOCK_SHIFT_BITS-1:0] frame_shift,
+    input logic [     MOMENT_BITS-1:0] frame_moment,
 
     // Frame buffer read port
     output logic                       frame_read_enable,
@@ -35,77 +37,90 @@ module svk_acq_pass
   typedef logic [ACC_WIDTH-1:0] accumulation_t;
 
   // Pass control
-  logic                                 pass_active_q;
-  logic          [       PASS_BITS-1:0] pass_count_q;
-  logic                                 pass_last_clock;
-  logic                                 pass_done_q;
-  logic                                 first_q;
-  logic                                 last_q;
-  logic          [BLOCK_SHIFT_BITS-1:0] shift_q;
-  logic                                 fourth_power_q;
-  logic          [   EXPONENT_BITS-1:0] exponent_q;
-  logic          [   EXPONENT_BITS-1:0] frame_exponent;
-  logic          [      ALIGN_BITS-1:0] align_new_q;
-  logic          [      ALIGN_BITS-1:0] align_old_q;
+  logic                                    pass_active_q;
+  logic          [          PASS_BITS-1:0] pass_count_q;
+  logic          [          PASS_BITS-1:0] transform_count_q;
+  logic                                    pass_last_clock;
+  logic                                    pass_done_q;
+  logic                                    first_q;
+  logic                                    last_q;
+  logic          [   BLOCK_SHIFT_BITS-1:0] shift_q;
+  logic                                    fourth_power_q;
+  logic                                    eighth_power_q;
+  logic          [      EXPONENT_BITS-1:0] exponent_q;
+  logic          [      EXPONENT_BITS-1:0] frame_exponent;
+  logic          [         ALIGN_BITS-1:0] align_new_q;
+  logic          [         ALIGN_BITS-1:0] align_old_q;
+  logic signed   [  EIGHTH_SHIFT_BITS-1:0] eighth_shift_q;
+  logic          [POWER_EXPONENT_BITS-1:0] power_exponent_q;
+  logic          [POWER_EXPONENT_BITS-1:0] power_frame_exponent;
+  logic          [         ALIGN_BITS-1:0] power_align_new_q;
+  logic          [         ALIGN_BITS-1:0] power_align_old_q;
 
   // Readout and nonlinearity
-  frame_word_t                          normalized_q;
-  fft_complex_t                         on_time_power;
-  fft_complex_t                         mid_power;
-  logic                                 symbol_valid;
-  logic          [        FFT_BITS-1:0] symbol_position;
-  fft_complex_t                         transform_in;
-  fft_complex_t                         spectrum;
+  frame_word_t                             normalized_q;
+  fft_complex_t                            on_time_power;
+  fft_complex_t                            mid_power;
+  fft_complex_t                            on_time_eighth;
+  logic                                    symbol_valid;
+  logic          [           FFT_BITS-1:0] symbol_position;
+  fft_complex_t                            transform_in;
+  fft_complex_t                            spectrum;
 
   // Fold correlation
-  logic signed   [     2*FFT_WIDTH-1:0] mid_im_on_re_q;
-  logic signed   [     2*FFT_WIDTH-1:0] mid_re_on_im_q;
-  logic signed   [      TERM_WIDTH-1:0] term_q;
-  logic signed   [CORR_FRAME_WIDTH-1:0] frame_correlation_q;
-  correlation_t                         aligned_old_correlation_q;
-  correlation_t                         aligned_new_correlation_q;
-  correlation_t                         correlation_q;
+  logic signed   [        2*FFT_WIDTH-1:0] mid_im_on_re_q;
+  logic signed   [        2*FFT_WIDTH-1:0] mid_re_on_im_q;
+  logic signed   [         TERM_WIDTH-1:0] term_q;
+  logic signed   [   CORR_FRAME_WIDTH-1:0] frame_correlation_q;
+  correlation_t                            aligned_old_correlation_q;
+  correlation_t                            aligned_new_correlation_q;
+  correlation_t                            correlation_q;
 
   // Accumulation
-  logic          [     2*FFT_WIDTH-1:0] re_square_q;
-  logic          [     2*FFT_WIDTH-1:0] im_square_q;
-  logic          [     POWER_WIDTH-1:0] power_q;
-  accumulation_t                        aligned_old_q;
-  accumulation_t                        aligned_new_q;
-  accumulation_t                        sum_q;
-  accumulation_t                        accumulator_read_data;
-  logic                                 read_window;
-  logic                                 align_window;
-  logic                                 write_window;
-  logic          [        FFT_BITS-1:0] read_position;
-  logic          [        FFT_BITS-1:0] write_position;
-  accumulation_t                        peak_value_q;
-  logic          [        FFT_BITS-1:0] peak_position_q;
+  logic          [        2*FFT_WIDTH-1:0] re_square_q;
+  logic          [        2*FFT_WIDTH-1:0] im_square_q;
+  logic          [        POWER_WIDTH-1:0] power_q;
+  accumulation_t                           aligned_old_q;
+  accumulation_t                           aligned_new_q;
+  accumulation_t                           sum_q;
+  accumulation_t                           accumulator_read_data;
+  logic                                    read_window;
+  logic                                    align_window;
+  logic                                    write_window;
+  logic          [           FFT_BITS-1:0] read_position;
+  logic          [           FFT_BITS-1:0] write_position;
+  accumulation_t                           peak_value_q;
+  logic          [           FFT_BITS-1:0] peak_position_q;
 
   // ==========================================================================
   // Pass schedule
   // ==========================================================================
   // Every stage of a pass is keyed to pass_count_q, and the whole data path
-  // advances only while a pass runs.
-  assign pass_last_clock = (pass_count_q == PASS_BITS'(PASS_CLOCKS - 1));
+  // advances only while a pass runs. The transform and the stages after it
+  // follow transform_count_q, which trails by the eighth-power stage for 8PSK.
+  assign pass_last_clock = (transform_count_q == PASS_BITS'(PASS_CLOCKS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_active_q <= 1'b0;
-      pass_count_q  <= '0;
-      pass_done_q   <= 1'b0;
+      pass_active_q     <= 1'b0;
+      pass_count_q      <= '0;
+      transform_count_q <= '0;
+      pass_done_q       <= 1'b0;
     end else if (job_abort) begin
-      pass_active_q <= 1'b0;
-      pass_count_q  <= '0;
-      pass_done_q   <= 1'b0;
+      pass_active_q     <= 1'b0;
+      pass_count_q      <= '0;
+      transform_count_q <= '0;
+      pass_done_q       <= 1'b0;
     end else begin
       pass_done_q <= pass_active_q & pass_last_clock & last_q;
       if (frame_done) begin
-        pass_active_q <= 1'b1;
-        pass_count_q  <= '0;
+        pass_active_q     <= 1'b1;
+        pass_count_q      <= '0;
+        transform_count_q <= job_eighth_power ? -PASS_BITS'(EIGHTH_LATENCY) : '0;
       end else if (pass_active_q) begin
-        pass_active_q <= ~pass_last_clock;
-        pass_count_q  <= pass_last_clock ? '0 : pass_count_q + 1'b1;
+        pass_active_q     <= ~pass_last_clock;
+        pass_count_q      <= pass_last_clock ? '0 : pass_count_q + 1'b1;
+        transform_count_q <= pass_last_clock ? '0 : transform_count_q + 1'b1;
       end
     end
   end
@@ -115,8 +130,12 @@ module svk_acq_pass
   // ==========================================================================
   // The frame exponent counts powers of two of gain in |X|^2: 8 per bit of
   // input shift for the fourth power, 4 for the square.
-  assign frame_exponent = job_fourth_power ? EXPONENT_BITS'({frame_shift, 3'b000})
-                                           : EXPONENT_BITS'({frame_shift, 2'b00});
+  function automatic logic [EXPONENT_BITS-1:0] exponent_bits(
+      input logic [BLOCK_SHIFT_BITS-1:0] shift, input logic fourth_power);
+    return fourth_power ? EXPONENT_BITS'({shift, 3'b000}) : EXPONENT_BITS'({shift, 2'b00});
+  endfunction
+
+  assign frame_exponent = exponent_bits(frame_shift, job_fourth_power);
 
   function automatic logic [ALIGN_BITS-1:0] limit_align(input logic [EXPONENT_BITS-1:0] value);
     return (value > EXPONENT_BITS'((1 << ALIGN_BITS) - 1)) ? '1 : ALIGN_BITS'(value);
@@ -128,6 +147,7 @@ module svk_acq_pass
       last_q         <= frame_last;
       shift_q        <= frame_shift;
       fourth_power_q <= job_fourth_power;
+      eighth_power_q <= job_eighth_power;
       if (frame_first) begin
         exponent_q  <= frame_exponent;
         align_new_q <= '0;
@@ -139,6 +159,60 @@ module svk_acq_pass
         exponent_q  <= frame_exponent;
         align_new_q <= '0;
         align_old_q <= limit_align(exponent_q - frame_exponent);
+      end
+    end
+  end
+
+  // The power words of 8PSK carry their own exponent, 16 per bit of input
+  // shift and 4 per bit of the eighth-power shift, offset to stay positive.
+  // The correlation of the fourth powers keeps the exponent above.
+  function automatic logic signed [EIGHTH_SHIFT_BITS-1:0] eighth_shift(
+      input logic [MOMENT_BITS-1:0] moment, input logic [BLOCK_SHIFT_BITS-1:0] shift);
+    int value;
+    value = EIGHTH_SHIFT_BASE - 4 * int'(shift);
+    for (int bit_index = 0; bit_index < MOMENT_BITS; bit_index++) begin
+      if (moment[bit_index]) begin
+        value = EIGHTH_SHIFT_BASE - 4 * int'(shift) - bit_index - 1;
+      end
+    end
+    if (value < EIGHTH_SHIFT_LOW) begin
+      value = EIGHTH_SHIFT_LOW;
+    end else if (value > EIGHTH_SHIFT_HIGH) begin
+      value = EIGHTH_SHIFT_HIGH;
+    end
+    return EIGHTH_SHIFT_BITS'(value);
+  endfunction
+
+  function automatic logic [ALIGN_BITS-1:0] limit_power_align(
+      input logic [POWER_EXPONENT_BITS-1:0] value);
+    return (value > POWER_EXPONENT_BITS'((1 << ALIGN_BITS) - 1)) ? '1 : ALIGN_BITS'(value);
+  endfunction
+
+  always_comb begin
+    if (eighth_power_q) begin
+      power_frame_exponent = POWER_EXPONENT_BITS'(16 * int'(shift_q) +
+                                                  4 * (int'(eighth_shift_q) - EIGHTH_SHIFT_LOW));
+    end else begin
+      power_frame_exponent = POWER_EXPONENT_BITS'(exponent_bits(shift_q, fourth_power_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_active_q && pass_count_q == PASS_BITS'(EIGHTH_SHIFT_AT)) begin
+      eighth_shift_q <= eighth_shift(frame_moment, shift_q);
+    end
+    if (pass_active_q && pass_count_q == PASS_BITS'(EXPONENT_AT)) begin
+      if (first_q) begin
+        power_exponent_q  <= power_frame_exponent;
+        power_align_new_q <= '0;
+        power_align_old_q <= '0;
+      end else if (power_frame_exponent >= power_exponent_q) begin
+        power_align_new_q <= limit_power_align(power_frame_exponent - power_exponent_q);
+        power_align_old_q <= '0;
+      end else begin
+        power_exponent_q  <= power_frame_exponent;
+        power_align_new_q <= '0;
+        power_align_old_q <= limit_power_align(power_exponent_q - power_frame_exponent);
       end
     end
   end
@@ -193,12 +267,20 @@ module svk_acq_pass
       .power_out   (mid_power)
   );
 
+  svk_acq_eighth u_on_time_eighth (
+      .clk         (clk),
+      .advance     (pass_active_q),
+      .eighth_shift(eighth_shift_q),
+      .power_in    (on_time_power),
+      .power_out   (on_time_eighth)
+  );
+
   // ==========================================================================
   // Transform
   // ==========================================================================
-  assign symbol_position = pass_count_q[FFT_BITS-1:0] - FFT_BITS'(SYMBOL_START);
-  assign symbol_valid    = (pass_count_q - PASS_BITS'(SYMBOL_START)) < PASS_BITS'(FFT_POINTS);
-  assign transform_in    = symbol_valid ? on_time_power : '0;
+  assign symbol_position = transform_count_q[FFT_BITS-1:0] - FFT_BITS'(SYMBOL_START);
+  assign symbol_valid    = (transform_count_q - PASS_BITS'(SYMBOL_START)) < PASS_BITS'(FFT_POINTS);
+  assign transform_in    = !symbol_valid ? '0 : eighth_power_q ? on_time_eighth : on_time_power;
 
   svk_acq_fft u_fft (
       .clk     (clk),
@@ -236,11 +318,11 @@ module svk_acq_pass
   // ==========================================================================
   // Bins leave the transform in bit-reversed order, and the accumulator is
   // addressed in that order, so a pass touches every word exactly once.
-  assign read_window    = (pass_count_q - PASS_BITS'(SPECTRUM_START + 1)) < PASS_BITS'(FFT_POINTS);
-  assign align_window   = (pass_count_q - PASS_BITS'(SPECTRUM_START + 2)) < PASS_BITS'(FFT_POINTS);
-  assign write_window   = (pass_count_q - PASS_BITS'(WRITE_START)) < PASS_BITS'(FFT_POINTS);
-  assign read_position  = pass_count_q[FFT_BITS-1:0] - FFT_BITS'(SPECTRUM_START + 1);
-  assign write_position = pass_count_q[FFT_BITS-1:0] - FFT_BITS'(WRITE_START);
+  assign read_window    = (transform_count_q - PASS_BITS'(SPECTRUM_START + 1)) < PASS_BITS'(FFT_POINTS);
+  assign align_window   = (transform_count_q - PASS_BITS'(SPECTRUM_START + 2)) < PASS_BITS'(FFT_POINTS);
+  assign write_window = (transform_count_q - PASS_BITS'(WRITE_START)) < PASS_BITS'(FFT_POINTS);
+  assign read_position = transform_count_q[FFT_BITS-1:0] - FFT_BITS'(SPECTRUM_START + 1);
+  assign write_position = transform_count_q[FFT_BITS-1:0] - FFT_BITS'(WRITE_START);
 
   always_ff @(posedge clk) begin
     if (pass_active_q) begin
@@ -248,8 +330,8 @@ module svk_acq_pass
       im_square_q <= (2 * FFT_WIDTH)'(spectrum.im * spectrum.im);
       power_q     <= POWER_WIDTH'((re_square_q + im_square_q) >> 2);
       if (align_window) begin
-        aligned_old_q <= first_q ? '0 : accumulator_read_data >> align_old_q;
-        aligned_new_q <= ACC_WIDTH'(power_q) >> align_new_q;
+        aligned_old_q <= first_q ? '0 : accumulator_read_data >> power_align_old_q;
+        aligned_new_q <= ACC_WIDTH'(power_q) >> power_align_new_q;
       end
       sum_q <= aligned_old_q + aligned_new_q;
     end
@@ -274,7 +356,7 @@ module svk_acq_pass
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (pass_active_q && write_window) begin
-      if (pass_count_q == PASS_BITS'(WRITE_START) || sum_q > peak_value_q) begin
+      if (transform_count_q == PASS_BITS'(WRITE_START) || sum_q > peak_value_q) begin
         peak_value_q    <= sum_q;
         peak_position_q <= write_position;
       end

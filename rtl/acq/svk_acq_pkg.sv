@@ -26,6 +26,7 @@ package svk_acq_pkg;
   localparam int unsigned MEAN_TARGET_BITS = 13;
   localparam int unsigned BLOCK_SHIFT_BITS = 4;
   localparam int unsigned EXPONENT_BITS = 7;
+  localparam int unsigned POWER_EXPONENT_BITS = 9;
   localparam int unsigned ALIGN_BITS = 6;
   localparam int unsigned POWER_WIDTH = 32;
   localparam int unsigned ACC_WIDTH = 36;
@@ -35,6 +36,16 @@ package svk_acq_pkg;
   localparam int unsigned SETTLE_WIDTH = 16;
   localparam int unsigned FRAMES_WIDTH = 5;
   localparam int signed FOLD_MARGIN = 510;
+
+  // --------------------------------------------------------------------------
+  // Eighth power (8PSK)
+  // --------------------------------------------------------------------------
+  localparam int unsigned LEVEL_BITS = SYMBOL_WIDTH + 1;
+  localparam int unsigned MOMENT_BITS = 2 * LEVEL_BITS + FFT_BITS - 1;
+  localparam int unsigned EIGHTH_SHIFT_BITS = 5;
+  localparam int signed EIGHTH_SHIFT_BASE = 39;
+  localparam int signed EIGHTH_SHIFT_LOW = -4;
+  localparam int signed EIGHTH_SHIFT_HIGH = 15;
 
   // --------------------------------------------------------------------------
   // Pass schedule, in clocks from the first frame buffer read
@@ -51,6 +62,10 @@ package svk_acq_pkg;
   localparam int unsigned SPECTRUM_START = SYMBOL_START + FFT_LATENCY;
   localparam int unsigned WRITE_START = SPECTRUM_START + 4;
   localparam int unsigned PASS_CLOCKS = WRITE_START + FFT_POINTS;
+  // 8PSK feeds the transform later by the eighth-power stage
+  localparam int unsigned EIGHTH_LATENCY = 3;
+  localparam int unsigned EIGHTH_SHIFT_AT = 2;
+  localparam int unsigned EXPONENT_AT = EIGHTH_SHIFT_AT + 1;
 
   // --------------------------------------------------------------------------
   // Types
