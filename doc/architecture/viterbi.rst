@@ -107,6 +107,11 @@ avoided.
    * - An old-epoch block or traceback revalidates context
      - write-back and job creation require the block's epoch to be current,
        and the release drain drops banks whose epoch is stale
+   * - Four restarts within one block wrap the 2-bit epoch, so the block's
+       end looks current
+     - a cancel flop on the block in the array, on the waiting job, on the
+       running traceback and on each release bank is set by a restart of its
+       carrier. Write-back, job creation and the drain also require it clear
    * - More than one traceback job waiting
      - the scheduler issues only when no job waits
 
@@ -134,6 +139,10 @@ decoder, or count errors against the encoder input. The table lists them.
        restart, resolution changes, random input gaps and a long output
        stall. A 16-carrier capacity run at rate 7/8 and every rate at low
        Eb/N0, all bit-exact against the model
+   * - ``viterbi_epoch_wrap``
+     - Four restarts of one carrier inside one of its blocks while a second
+       carrier runs. The run after the restarts must match the model's
+       decode from zero metrics
    * - ``viterbi_decode_corner``
      - One carrier with 5-bit soft decisions, bit-exact against the model
    * - ``viterbi_ber_target``

@@ -157,7 +157,15 @@ it holds at most 127 + 807 = 934 steps, within the 1,024 of its buffer.
 A restart of carrier c empties c's input buffer and held X1, marks its path
 metrics as zero and its written-step count as zero, and starts a new ring. A
 block or traceback of c that is in progress runs to its end, but it writes
-nothing back and its decoded bits are dropped. Bits of c that already sit in
+nothing back and its decoded bits are dropped.
+
+The rule does not rely on the epoch tag, which wraps after four restarts. A
+restart of c cancels every block, waiting traceback job and filled release bank
+of c that exists in its clock. A cancelled block writes neither its path
+metrics nor the valid flag, written-step count or ring base of c and creates no
+traceback job, and a cancelled job or bank releases no bit. The next block of c
+therefore starts from zero path metrics and decodes as after reset, however
+many restarts of c fell within one block. Bits of c that already sit in
 the two-entry output queue leave with their old epoch. viterbi_regs_idle[c] is
 driven from a flop and reports the clock before. It is low in the clock after
 any clock in which a step, block, traceback or decoded bit of c with an old

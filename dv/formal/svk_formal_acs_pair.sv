@@ -66,12 +66,16 @@ module svk_formal_acs_pair
     end
   end
 
-  // The lone copy sees the watched carrier's state and nothing of the other
+  // The lone copy sees the watched carrier's state and restart and nothing
+  // of the other
   svk_carrier_state_t [NUM_CARRIERS-1:0] lone_state;
+  logic               [NUM_CARRIERS-1:0] lone_restart;
 
   always_comb begin
     lone_state = lone_other_state;
     lone_state[watched] = regs_state[watched];
+    lone_restart = '0;
+    lone_restart[watched] = restart[watched];
   end
 
   // ==========================================================================
@@ -79,6 +83,7 @@ module svk_formal_acs_pair
   // ==========================================================================
   carrier_index_t                    shared_carrier;
   svk_epoch_t                        shared_epoch;
+  logic                              shared_cancelled;
   logic                              shared_done;
   logic                              shared_input_read;
   carrier_index_t                    shared_input_carrier;
@@ -93,6 +98,7 @@ module svk_formal_acs_pair
   logic                              lone_busy;
   carrier_index_t                    lone_carrier;
   svk_epoch_t                        lone_epoch;
+  logic                              lone_cancelled;
   logic                              lone_done;
   logic                              lone_input_read;
   carrier_index_t                    lone_input_carrier;
@@ -109,7 +115,8 @@ module svk_formal_acs_pair
 
   assign lone_issue = issue && issue_carrier == watched;
   assign shared_current = shared_done && regs_state[shared_carrier].enable &&
-                          regs_state[shared_carrier].epoch == shared_epoch;
+                          regs_state[shared_carrier].epoch == shared_epoch && !shared_cancelled &&
+                          !restart[shared_carrier];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -132,6 +139,7 @@ module svk_formal_acs_pair
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_state                (regs_state),
+      .regs_restart              (restart),
       .schedule_acs_issue        (issue),
       .schedule_acs_carrier      (issue_carrier),
       .schedule_acs_input_base   (input_base),
@@ -140,6 +148,7 @@ module svk_formal_acs_pair
       .acs_schedule_busy         (shared_busy),
       .acs_schedule_carrier      (shared_carrier),
       .acs_schedule_epoch        (shared_epoch),
+      .acs_schedule_cancelled    (shared_cancelled),
       .acs_input_read            (shared_input_read),
       .acs_input_carrier         (shared_input_carrier),
       .acs_input_address         (shared_input_address),
@@ -159,6 +168,7 @@ module svk_formal_acs_pair
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_state                (lone_state),
+      .regs_restart              (lone_restart),
       .schedule_acs_issue        (lone_issue),
       .schedule_acs_carrier      (watched),
       .schedule_acs_input_base   (input_base),
@@ -167,6 +177,7 @@ module svk_formal_acs_pair
       .acs_schedule_busy         (lone_busy),
       .acs_schedule_carrier      (lone_carrier),
       .acs_schedule_epoch        (lone_epoch),
+      .acs_schedule_cancelled    (lone_cancelled),
       .acs_input_read            (lone_input_read),
       .acs_input_carrier         (lone_input_carrier),
       .acs_input_address         (lone_input_address),
@@ -191,6 +202,7 @@ module svk_formal_acs_pair
       assert (lone_busy == watched_block);
       if (watched_block) begin
         assert (lone_epoch == shared_epoch);
+        assert (lone_cancelled == shared_cancelled);
         assert (lone_input_read == shared_input_read);
         assert (lone_input_carrier == shared_input_carrier &&
                 lone_input_address == shared_input_address);

@@ -61,6 +61,8 @@ module tb_svk_viterbi;
   int           error_report;
   bit           count_only;
   int           bit_errors    [NUM_CARRIERS];
+  longint       blocks;
+  longint       wait_block;
 
   initial begin
     string path;
@@ -83,7 +85,8 @@ module tb_svk_viterbi;
   // ==========================================================================
   // Stimulus, loaded whole and replayed by a clocked driver
   // ==========================================================================
-  // kind 0 configures and starts a carrier, 1 is a code bit, 2 restarts
+  // kind 0 configures and starts a carrier, 1 is a code bit, 2 restarts,
+  // 3 waits until the carrier's last full block is in the array
   int stimulus_kind[$];
   int stimulus_carrier[$];
   int stimulus_position[$];
@@ -154,8 +157,18 @@ module tb_svk_viterbi;
         if (stimulus_index < stimulus_kind.size() && (($urandom % 100) < valid_percent)) begin
           int c;
           c = stimulus_carrier[stimulus_index];
-          stimulus_index <= stimulus_index + 1;
-          if (stimulus_kind[stimulus_index] == 2) begin
+          if (stimulus_kind[stimulus_index] == 3) begin
+            if (dut.acs_schedule_busy && int'(dut.acs_schedule_carrier) == c &&
+                dut.u_input.level[c] == 0) begin
+              stimulus_index <= stimulus_index + 1;
+              wait_block     <= blocks;
+            end
+          end else begin
+            stimulus_index <= stimulus_index + 1;
+          end
+          if (stimulus_kind[stimulus_index] == 3) begin
+            // held until the block is in the array
+          end else if (stimulus_kind[stimulus_index] == 2) begin
             regs_restart[c]     <= 1'b1;
             regs_state[c].epoch <= regs_state[c].epoch + 1'b1;
             generation[c]       <= generation[c] + 1;
@@ -242,7 +255,6 @@ module tb_svk_viterbi;
   // ==========================================================================
   longint first_issue;
   longint last_done;
-  longint blocks;
   int     min_rate_milli;
 
   initial begin
@@ -258,6 +270,27 @@ module tb_svk_viterbi;
       blocks++;
     end
     if (rst_n && dut.acs_schedule_done) last_done = cycle;
+  end
+
+  // ==========================================================================
+  // Restarts that land inside the block held by a wait
+  // ==========================================================================
+  int     block_restarts;
+  int     min_block_restarts;
+
+  initial begin
+    wait_block     = -1;
+    block_restarts = 0;
+    if (!$value$plusargs("min_block_restarts=%d", min_block_restarts)) min_block_restarts = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (rst_n && regs_restart[c] && dut.acs_schedule_busy && int'(dut.acs_schedule_carrier) == c &&
+          blocks == wait_block) begin
+        block_restarts++;
+      end
+    end
   end
 
   // ==========================================================================
@@ -313,6 +346,13 @@ module tb_svk_viterbi;
       if (rate_milli < min_rate_milli) begin
         errors++;
         $display("decoding rate below %0d.%03d", min_rate_milli / 1000, min_rate_milli % 1000);
+      end
+    end
+    if (min_block_restarts > 0) begin
+      $display("%0d restarts inside one block of their carrier", block_restarts);
+      if (block_restarts < min_block_restarts) begin
+        errors++;
+        $display("fewer than %0d restarts landed inside the block", min_block_restarts);
       end
     end
     if (errors == 0) begin

@@ -42,6 +42,7 @@ module svk_viterbi
   logic                                                  acs_schedule_busy;
   logic       [CARRIER_INDEX_BITS-1:0]                   acs_schedule_carrier;
   svk_epoch_t                                            acs_schedule_epoch;
+  logic                                                  acs_schedule_cancelled;
   logic                                                  acs_schedule_done;
   logic       [        STATE_BITS-1:0]                   acs_schedule_best_state;
   logic                                                  acs_ring_write;
@@ -70,7 +71,8 @@ module svk_viterbi
   logic                                                  block_traceback;
 
   assign block_current   = acs_schedule_done && regs_state[acs_schedule_carrier].enable &&
-                           (regs_state[acs_schedule_carrier].epoch == acs_schedule_epoch);
+                           (regs_state[acs_schedule_carrier].epoch == acs_schedule_epoch) &&
+                           !acs_schedule_cancelled && !regs_restart[acs_schedule_carrier];
   assign block_written   = (written_steps[acs_schedule_carrier] >= WRITTEN_BITS'(RING_STEPS - BLOCK_STEPS)) ?
                            WRITTEN_BITS'(RING_STEPS) :
                            written_steps[acs_schedule_carrier] + WRITTEN_BITS'(BLOCK_STEPS);
@@ -110,6 +112,7 @@ module svk_viterbi
   logic       [         RING_BITS-1:0] job_end_slot;
   logic                                job_first;
   logic       [        STATE_BITS-1:0] job_state;
+  logic                                job_cancelled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +121,17 @@ module svk_viterbi
       job_valid <= 1'b1;
     end else if (traceback_schedule_accept) begin
       job_valid <= 1'b0;
+    end
+  end
+
+  // A waiting job is cancelled by a restart of its carrier
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cancelled <= 1'b0;
+    end else if (block_traceback) begin
+      job_cancelled <= 1'b0;
+    end else if (job_valid && regs_restart[job_carrier]) begin
+      job_cancelled <= 1'b1;
     end
   end
 
@@ -239,6 +253,7 @@ module svk_viterbi
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_state                (regs_state),
+      .regs_restart              (regs_restart),
       .schedule_acs_issue        (schedule_issue),
       .schedule_acs_carrier      (schedule_carrier),
       .schedule_acs_input_base   (input_acs_base),
@@ -247,6 +262,7 @@ module svk_viterbi
       .acs_schedule_busy         (acs_schedule_busy),
       .acs_schedule_carrier      (acs_schedule_carrier),
       .acs_schedule_epoch        (acs_schedule_epoch),
+      .acs_schedule_cancelled    (acs_schedule_cancelled),
       .acs_input_read            (acs_input_read),
       .acs_input_carrier         (acs_input_carrier),
       .acs_input_address         (acs_input_address),
@@ -265,6 +281,7 @@ module svk_viterbi
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_state                 (regs_state),
+      .regs_restart               (regs_restart),
       .acs_ring_write             (acs_ring_write),
       .acs_ring_carrier           (acs_ring_carrier),
       .acs_ring_slot              (acs_ring_slot),
@@ -276,6 +293,7 @@ module svk_viterbi
       .schedule_traceback_end_slot(job_end_slot),
       .schedule_traceback_first   (job_first),
       .schedule_traceback_state   (job_state),
+      .schedule_traceback_cancelled(job_cancelled),
       .traceback_schedule_busy    (traceback_schedule_busy),
       .traceback_schedule_carrier (traceback_schedule_carrier),
       .viterbi_framer_valid       (viterbi_framer_valid),
@@ -297,9 +315,9 @@ module svk_viterbi
     logic buffer_old;
 
     assign block_old = acs_schedule_busy && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c)) &&
-                       (acs_schedule_epoch != regs_state[c].epoch);
+                       ((acs_schedule_epoch != regs_state[c].epoch) || acs_schedule_cancelled);
     assign job_old   = job_valid && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
-                       (job_epoch != regs_state[c].epoch);
+                       ((job_epoch != regs_state[c].epoch) || job_cancelled);
 
     always_comb begin
       buffer_old = 1'b0;

@@ -16,6 +16,7 @@ module svk_viterbi_acs
     input logic                                  clk,
     input logic                                  rst_n,
     input svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+    input logic               [NUM_CARRIERS-1:0] regs_restart,
 
     // block issue
     input  logic                                schedule_acs_issue,
@@ -26,6 +27,7 @@ module svk_viterbi_acs
     output logic                                acs_schedule_busy,
     output logic       [CARRIER_INDEX_BITS-1:0] acs_schedule_carrier,
     output svk_epoch_t                          acs_schedule_epoch,
+    output logic                                acs_schedule_cancelled,
 
     // step reads
     output logic                          acs_input_read,
@@ -56,6 +58,7 @@ module svk_viterbi_acs
   logic       [        INPUT_BITS-1:0] block_input_base;
   logic       [         RING_BITS-1:0] block_ring_base;
   logic                                block_metrics_valid;
+  logic                                block_cancelled;
   logic                                read_active;
   logic       [        BLOCK_BITS-1:0] read_index;
   logic                                read_last;
@@ -85,6 +88,18 @@ module svk_viterbi_acs
     end
   end
 
+  // A restart of the block's carrier cancels the block whatever the epoch
+  // reads, because the 2-bit epoch wraps after four restarts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_cancelled <= 1'b0;
+    end else if (schedule_acs_issue) begin
+      block_cancelled <= regs_restart[schedule_acs_carrier];
+    end else if (busy && regs_restart[block_carrier]) begin
+      block_cancelled <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (schedule_acs_issue) begin
       block_carrier       <= schedule_acs_carrier;
@@ -98,6 +113,7 @@ module svk_viterbi_acs
   assign acs_schedule_busy    = busy;
   assign acs_schedule_carrier = block_carrier;
   assign acs_schedule_epoch   = block_epoch;
+  assign acs_schedule_cancelled = block_cancelled;
 
   // Path metrics are read at issue and held by the RAM until the next issue
   assign acs_input_read    = read_active;
@@ -241,7 +257,8 @@ module svk_viterbi_acs
   logic metrics_current;
 
   assign metrics_current = regs_state[block_carrier].enable &&
-                           (regs_state[block_carrier].epoch == block_epoch);
+                           (regs_state[block_carrier].epoch == block_epoch) && !block_cancelled &&
+                           !regs_restart[block_carrier];
 
   svk_ram_1r1w #(
       .DEPTH (NUM_CARRIERS),

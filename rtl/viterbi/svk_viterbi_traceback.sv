@@ -13,6 +13,7 @@ module svk_viterbi_traceback
     input logic                                  clk,
     input logic                                  rst_n,
     input svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+    input logic               [NUM_CARRIERS-1:0] regs_restart,
 
     // decision writes
     input logic                          acs_ring_write,
@@ -28,6 +29,7 @@ module svk_viterbi_traceback
     input  logic       [         RING_BITS-1:0] schedule_traceback_end_slot,
     input  logic                                schedule_traceback_first,
     input  logic       [        STATE_BITS-1:0] schedule_traceback_state,
+    input  logic                                schedule_traceback_cancelled,
     output logic                                traceback_schedule_busy,
     output logic       [CARRIER_INDEX_BITS-1:0] traceback_schedule_carrier,
 
@@ -68,13 +70,14 @@ module svk_viterbi_traceback
   logic       [RELEASE_BANKS-1:0][        TRACE_BITS-1:0] bank_count;
   logic       [RELEASE_BANKS-1:0][CARRIER_INDEX_BITS-1:0] bank_carrier;
   svk_epoch_t [RELEASE_BANKS-1:0]                         bank_epoch;
+  logic       [RELEASE_BANKS-1:0]                         bank_cancelled;
   logic       [RELEASE_BANKS-1:0]                         bank_stale;
   logic                                                   fill_bank;
   logic                                                   drain_bank;
 
   for (genvar b = 0; b < RELEASE_BANKS; b++) begin : g_bank_stale
     assign bank_stale[b] = !regs_state[bank_carrier[b]].enable ||
-                           (regs_state[bank_carrier[b]].epoch != bank_epoch[b]);
+                           (regs_state[bank_carrier[b]].epoch != bank_epoch[b]) || bank_cancelled[b];
   end
 
   // ==========================================================================
@@ -84,6 +87,7 @@ module svk_viterbi_traceback
   svk_epoch_t                          job_epoch;
   logic       [         RING_BITS-1:0] job_end_slot;
   logic                                job_first;
+  logic                                job_cancelled;
   logic       [        TRACE_BITS-1:0] job_length;
   logic       [        TRACE_BITS-1:0] job_release;
   logic                                read_active;
@@ -139,6 +143,17 @@ module svk_viterbi_traceback
     end
     if (read_active) begin
       trace_index <= read_index;
+    end
+  end
+
+  // A restart during the traceback cancels its bank, whatever the epoch reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_cancelled <= 1'b0;
+    end else if (job_accept) begin
+      job_cancelled <= schedule_traceback_cancelled || regs_restart[schedule_traceback_carrier];
+    end else if (busy && regs_restart[job_carrier]) begin
+      job_cancelled <= 1'b1;
     end
   end
 
@@ -201,6 +216,18 @@ module svk_viterbi_traceback
   assign drain_last      = (TRACE_BITS'(drain_index) == bank_count[drain_bank] - 1'b1);
   assign drain_skip      = bank_full[drain_bank] && bank_stale[drain_bank];
   assign drain_read      = bank_full[drain_bank] && !bank_stale[drain_bank] && drain_space;
+
+  for (genvar b = 0; b < RELEASE_BANKS; b++) begin : g_bank_cancel
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_cancelled[b] <= 1'b0;
+      end else if (trace_valid && trace_last && (fill_bank == 1'(b))) begin
+        bank_cancelled[b] <= job_cancelled || regs_restart[job_carrier];
+      end else if (bank_full[b] && regs_restart[bank_carrier[b]]) begin
+        bank_cancelled[b] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,11 +315,11 @@ module svk_viterbi_traceback
     logic queue_old;
 
     assign job_old   = busy && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
-                       (job_epoch != regs_state[c].epoch);
+                       ((job_epoch != regs_state[c].epoch) || job_cancelled);
     assign bank_old  = (bank_full[0] && (bank_carrier[0] == CARRIER_INDEX_BITS'(c)) &&
-                        (bank_epoch[0] != regs_state[c].epoch)) ||
+                        ((bank_epoch[0] != regs_state[c].epoch) || bank_cancelled[0])) ||
                        (bank_full[1] && (bank_carrier[1] == CARRIER_INDEX_BITS'(c)) &&
-                        (bank_epoch[1] != regs_state[c].epoch));
+                        ((bank_epoch[1] != regs_state[c].epoch) || bank_cancelled[1]));
     assign fetch_old = fetch_valid && (fetch_carrier == CARRIER_INDEX_BITS'(c)) &&
                        (fetch_epoch != regs_state[c].epoch);
     assign queue_old = (queue_valid[0] && (queue_item[0].tag.carrier == svk_carrier_t'(c)) &&
