@@ -242,13 +242,13 @@ default build and to the arrays that set FORCE_MACROS.
      - 4
      - 32 x 1 ``fakeregfile_128x64``
    * - Viterbi decision ring
-     - 4,096 x 65
-     - 1 and 64
-     - 32 x 1 ``fakeregfile_128x64`` for 64 bits, 1 ``fakeregfile_64x64``
-       for the last bit
+     - 2,048 x 130
+     - 1 and 32
+     - 16 x 2 ``fakeregfile_128x64`` for 128 bits, 1 ``fakeregfile_64x64``
+       for the last 2 bits
    * - Viterbi release banks (FORCE_MACROS)
-     - 512 x 2
-     - 16
+     - 256 x 4
+     - 8
      - 1 ``fakeregfile_32x46``
    * - Deinterleaver
      - 17,952 x 8
@@ -410,9 +410,9 @@ ratio tables) are not listed because they synthesize to logic.
      - 819
      - 396
    * - Viterbi release banks
-     - 512 x 2
+     - 256 x 4
      - 1,024
-     - 1 ``fakeregfile_32x46`` (fold 16), FORCE_MACROS
+     - 1 ``fakeregfile_32x46`` (fold 8), FORCE_MACROS
      - 819
      - 210
 

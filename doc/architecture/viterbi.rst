@@ -29,14 +29,15 @@ default-build sizes (16 carriers, S = 4).
      - 9,216
      - read at block issue, written after the last step
    * - Decision ring
-     - NUM_CARRIERS x 256 x 65
+     - NUM_CARRIERS x 128 x 130
      - 266,240
-     - 64 decisions and the step's resolution change
+     - two steps a word, each 64 decisions and the step's resolution
+       change, the even step in the low half
    * - Release banks
-     - 2 x 256 x 2
+     - 2 x 128 x 4
      - 1,024
-     - decoded bit and resolution change, written newest first, on one
-       folded register-file macro
+     - decoded bit and resolution change of two steps, written newest first,
+       on one folded register-file macro
 
 Per-carrier pointers, levels, ring base, written-step count (saturating at
 256), release flag and path-metric valid flag sit in flops.
@@ -74,11 +75,37 @@ reads. The array pipeline is:
 
 A cell's path is a register, one add, one subtract and a select, about two
 9-bit carry chains, which fits the 3.0 ns clock with room. The array is busy
-for 134 clocks per block. The traceback accepts a job when it is idle and a
-release bank is free, reads one ring word per clock and updates the state in
-the clock after each read (a 64-to-1 select and a shift). The drain reads the
-banks in step order into a two-entry output queue, counting reads in flight
-against the queue space.
+for 135 clocks per block, from issue to the best state.
+
+Blocks start on an even ring slot, so the decision word of each even step is
+held in a register for one clock and written with the odd step that follows
+it as one 130-bit ring word. The traceback accepts a job when it is idle and a
+release bank is free and reads one ring word, two steps, per clock. The
+pipeline is:
+
+.. list-table:: Traceback pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read
+     - ring word of steps 2m + 1 and 2m, newest first
+   * - word
+     - the ring word is registered, so the macro read and its row
+       multiplexer end at a flop
+   * - trace
+     - the odd step's decision is selected by the state (64 to 1). The two
+       even-step candidates for either value of it are selected in parallel
+       (32 to 1 each), and the odd decision picks one of them, so the state
+       moves two steps with one extra 2-to-1 select. The decoded bits of both
+       steps are written to the release bank as one word
+
+A later traceback reads 112 words and takes 115 clocks from accept to its last
+bank write, and the first of a carrier reads 128 words in 131 clocks. The
+unit has not been synthesized with the two-step traceback, so its slack
+against the 1,500 ps budget is not yet measured. The
+drain reads the banks in step order, each word twice, into a two-entry output
+queue, counting reads in flight against the queue space.
 
 3. Hazards
 ~~~~~~~~~~
@@ -137,8 +164,12 @@ decoder, or count errors against the encoder input. The table lists them.
    * - ``viterbi_decode``
      - Eight active carriers of a 16-carrier build at every rate, with a
        restart, resolution changes, random input gaps and a long output
-       stall. A 16-carrier capacity run at rate 7/8 and every rate at low
-       Eb/N0, all bit-exact against the model
+       stall. A 16-carrier capacity run at rate 7/8 with one code bit per
+       clock, which must decode at least 0.79 steps per clock. A buffer-bound
+       run at rate 7/8 with one carrier at 0.315 steps per clock and fifteen
+       at 0.021, whose peak input-buffer level must stay within the bound of
+       the specification with ready never low. Every rate at low Eb/N0. All
+       bit-exact against the model
    * - ``viterbi_epoch_wrap``
      - Four restarts of one carrier inside one of its blocks while a second
        carrier runs. The run after the restarts must match the model's

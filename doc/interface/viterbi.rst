@@ -137,19 +137,42 @@ its restart are accepted and dropped. viterbi_framer may stall for any time.
 The decoder then stops releasing, the input buffers fill and ready falls per
 carrier. No other carrier loses data.
 
-A block occupies the array for 134 clocks and its traceback for 226 clocks (224 reads
-and 2 clocks of switch), and the traceback of one block overlaps the next
-block, so the decoder sustains 128 / 226 = 0.566 steps per clock with several
-carriers active. This meets the required 1.25 x 0.42 = 0.525. A carrier waits
-while its own traceback runs, which bounds one carrier alone to 128 steps per
-360 clocks (0.355), above the 0.21 steps per clock of the fastest carrier
-(40 Msym/s QPSK at 7/8).
+The table gives the rate figures of the default build. The traceback reads
+two steps per clock, so the traceback of one block is shorter than the next
+block in the array, and the array sets the rate with several carriers active.
+
+.. list-table:: Unit rate figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Array occupancy per block, issue to best state
+     - 135 clocks
+   * - Block period, without and with a traceback job handed over
+     - 135 and 136 clocks
+   * - Traceback, later blocks (112 two-step reads)
+     - 115 clocks
+   * - Traceback, first of a carrier (128 two-step reads)
+     - 131 clocks
+   * - Sustained rate, several carriers
+     - 128 / 136 = 0.941 steps per clock
+   * - One carrier alone, block and own traceback
+     - 128 / 250 = 0.51 steps per clock
+   * - Input-buffer bound, 0.315 steps per clock
+     - 854 of 1,024 steps
+
+The sustained rate meets 1.25 times the 0.63 steps per clock of 80 Msym/s of
+8PSK at rate 7/8, which is 0.79. A carrier waits while its own traceback
+runs. The fastest carrier, 40 Msym/s of 8PSK at rate 7/8, needs 0.315 steps
+per clock, below the 0.51 of a carrier alone.
 
 Blocks go to carriers that hold at least 128 steps in round-robin order. A
-carrier that reaches 128 steps is served after at most 15 blocks of other
-carriers, the block in progress and its own traceback, 17 block periods or
-3,842 clocks. At 0.21 steps per clock it gains at most 807 steps meanwhile, so
-it holds at most 127 + 807 = 934 steps, within the 1,024 of its buffer.
+carrier that reaches 128 steps is served after at most the block in progress,
+15 blocks of other carriers and its own traceback, 16 x 136 + 131 = 2,307
+clocks. At 0.315 steps per clock it gains at most 727 steps meanwhile, so it
+holds at most 127 + 727 = 854 steps, within the 1,024 of its buffer. The
+``viterbi_decode`` test measures the rate and the peak level against these
+figures.
 
 6. Restart and idle
 ~~~~~~~~~~~~~~~~~~~

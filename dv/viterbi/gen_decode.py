@@ -45,6 +45,8 @@ def main():
     parser.add_argument("--steps", type=int, default=2400)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rate", default=None, help="one rate for every carrier, clean channel")
+    parser.add_argument("--lead-steps", type=int, default=0,
+                        help="steps of carrier 0, which then takes every other code bit")
     parser.add_argument("--stimulus", required=True)
     parser.add_argument("--expected", required=True)
     args = parser.parse_args()
@@ -65,6 +67,8 @@ def main():
         n_gen = 2 if c == restart_carrier else 1
         for g in range(n_gen):
             steps = args.steps // 2 if (c == restart_carrier and g == 0) else args.steps
+            if c == 0 and args.lead_steps:
+                steps = args.lead_steps
             items, bits = carrier_items(rng, rate, steps, ebn0, args.soft_width,
                                         changes=3 if c in (1, 6) else 0, jump=(c == 7 and args.rate is None))
             decoded = vm.decode_bitexact(vm.assemble_steps(items, rate), args.soft_width)
@@ -90,8 +94,18 @@ def main():
         for c in range(active):
             f.write("0 %d %d 0 0\n" % (c, vm.RATE_CODES[plan[c][0]]))
         live = list(range(active))
+        turn = 0
         while live:
-            c = live[rng.integers(0, len(live))]
+            if args.lead_steps:
+                # carrier 0 on even turns, the others in turn on odd ones
+                others = [k for k in live if k != 0]
+                if 0 in live and (turn % 2 == 0 or not others):
+                    c = 0
+                else:
+                    c = others[(turn // 2) % len(others)]
+                turn += 1
+            else:
+                c = live[rng.integers(0, len(live))]
             g, i = cursor[c]
             generations = plan[c][1]
             if i == len(generations[g]):

@@ -272,11 +272,93 @@ module tb_svk_viterbi;
     if (rst_n && dut.acs_schedule_done) last_done = cycle;
   end
 
+  // Longest array block and traceback job, in clocks from issue or accept
+  longint block_start;
+  longint job_start;
+  int     block_clocks;
+  int     job_clocks;
+
+  // Shortest issue-to-issue period, over all carriers and of one carrier
+  longint last_issue;
+  longint carrier_issue         [NUM_CARRIERS];
+  int     period_clocks;
+  int     job_period_clocks;
+  int     carrier_period_clocks;
+  bit     job_made;
+
+  initial begin
+    block_clocks          = 0;
+    job_clocks            = 0;
+    last_issue            = -1;
+    period_clocks         = 1 << 30;
+    job_period_clocks     = 1 << 30;
+    job_made              = 1'b0;
+    carrier_period_clocks = 1 << 30;
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_issue[c] = -1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.schedule_issue) begin
+      int c;
+      c = int'(dut.schedule_carrier);
+      if (last_issue >= 0 && int'(cycle - last_issue) < period_clocks) begin
+        period_clocks = int'(cycle - last_issue);
+      end
+      if (last_issue >= 0 && job_made && int'(cycle - last_issue) < job_period_clocks) begin
+        job_period_clocks = int'(cycle - last_issue);
+      end
+      job_made = 1'b0;
+      if (carrier_issue[c] >= 0 && int'(cycle - carrier_issue[c]) < carrier_period_clocks) begin
+        carrier_period_clocks = int'(cycle - carrier_issue[c]);
+      end
+      last_issue       = cycle;
+      carrier_issue[c] = cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.block_traceback) job_made = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.schedule_issue) block_start = cycle;
+    if (rst_n && dut.acs_schedule_done && int'(cycle - block_start) + 1 > block_clocks) begin
+      block_clocks = int'(cycle - block_start) + 1;
+    end
+    if (rst_n && dut.traceback_schedule_accept) job_start = cycle;
+    if (rst_n && dut.u_traceback.trace_valid && dut.u_traceback.trace_last &&
+        int'(cycle - job_start) + 1 > job_clocks) begin
+      job_clocks = int'(cycle - job_start) + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Input-buffer occupancy against a stated bound
+  // ==========================================================================
+  int level_bound;
+  int level_max;
+  int level_max_carrier;
+
+  initial begin
+    if (!$value$plusargs("level_bound=%d", level_bound)) level_bound = 0;
+    level_max         = 0;
+    level_max_carrier = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (rst_n && int'(dut.u_input.level[c]) > level_max) begin
+        level_max         = int'(dut.u_input.level[c]);
+        level_max_carrier = c;
+      end
+    end
+  end
+
   // ==========================================================================
   // Restarts that land inside the block held by a wait
   // ==========================================================================
-  int     block_restarts;
-  int     min_block_restarts;
+  int block_restarts;
+  int min_block_restarts;
 
   initial begin
     wait_block     = -1;
@@ -338,6 +420,10 @@ module tb_svk_viterbi;
         $display("the stall never filled an input buffer");
       end
     end
+    $display("longest block %0d clocks, longest traceback %0d clocks", block_clocks, job_clocks);
+    $display(
+        "shortest block period %0d clocks, %0d after a traceback job, of one carrier %0d clocks",
+        period_clocks, job_period_clocks, carrier_period_clocks);
     if (min_rate_milli > 0) begin
       longint rate_milli;
       rate_milli = (blocks * 128 * 1000) / (last_done - first_issue + 1);
@@ -346,6 +432,14 @@ module tb_svk_viterbi;
       if (rate_milli < min_rate_milli) begin
         errors++;
         $display("decoding rate below %0d.%03d", min_rate_milli / 1000, min_rate_milli % 1000);
+      end
+    end
+    if (level_bound > 0) begin
+      $display("input buffer peak %0d steps on carrier %0d, bound %0d, held off %0d cycles",
+               level_max, level_max_carrier, level_bound, full_cycles);
+      if (level_max > level_bound || full_cycles != 0) begin
+        errors++;
+        $display("input buffer past its bound or full");
       end
     end
     if (min_block_restarts > 0) begin

@@ -24,6 +24,9 @@ module svk_viterbi_checker
     input logic                                                              traceback_accept,
     input logic                                                              traceback_busy,
     input logic               [CARRIER_INDEX_BITS-1:0]                       traceback_carrier,
+    input logic                                                              ring_write,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       ring_carrier,
+    input logic               [         RING_BITS-1:0]                       ring_slot,
     input logic               [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
     input logic               [      NUM_CARRIERS-1:0][         RING_BITS:0] written_steps,
     input logic               [      NUM_CARRIERS-1:0]                       regs_restart,
@@ -68,6 +71,35 @@ module svk_viterbi_checker
     schedule_issue && traceback_busy |-> schedule_carrier != traceback_carrier)
   else $error("block issued for the carrier in traceback");
 
+  // Ring words hold an even and an odd step, so decisions arrive in pairs
+  logic                          ring_write_q;
+  logic [CARRIER_INDEX_BITS-1:0] ring_carrier_q;
+  logic [         RING_BITS-1:0] ring_slot_q;
+  logic                          ring_partner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_write_q <= 1'b0;
+    end else begin
+      ring_write_q <= ring_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_carrier_q <= ring_carrier;
+    ring_slot_q    <= ring_slot;
+  end
+
+  assign ring_partner = ring_write && ring_write_q && (ring_carrier == ring_carrier_q) &&
+                        (ring_slot == ring_slot_q + 1'b1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_write_q && !ring_slot_q[0] |-> ring_partner)
+  else $error("even ring step without its odd partner");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ring_write && ring_slot[0] |-> ring_partner)
+  else $error("odd ring step without its even partner");
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     assert property (@(posedge clk) disable iff (!rst_n)
       input_level[c] <= INPUT_LEVEL_BITS'(INPUT_STEPS))
@@ -108,6 +140,9 @@ bind svk_viterbi svk_viterbi_checker #(
     .traceback_accept      (traceback_schedule_accept),
     .traceback_busy        (traceback_schedule_busy),
     .traceback_carrier     (traceback_schedule_carrier),
+    .ring_write            (acs_ring_write),
+    .ring_carrier          (acs_ring_carrier),
+    .ring_slot             (acs_ring_slot),
     .input_level           (u_input.level),
     .written_steps         (written_steps),
     .regs_restart          (regs_restart),

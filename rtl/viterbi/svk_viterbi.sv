@@ -109,7 +109,7 @@ module svk_viterbi
   logic                                job_valid;
   logic       [CARRIER_INDEX_BITS-1:0] job_carrier;
   svk_epoch_t                          job_epoch;
-  logic       [         RING_BITS-1:0] job_end_slot;
+  logic       [    RING_WORD_BITS-1:0] job_end_word;
   logic                                job_first;
   logic       [        STATE_BITS-1:0] job_state;
   logic                                job_cancelled;
@@ -137,11 +137,12 @@ module svk_viterbi
 
   always_ff @(posedge clk) begin
     if (block_traceback) begin
-      job_carrier  <= acs_schedule_carrier;
-      job_epoch    <= acs_schedule_epoch;
-      job_end_slot <= ring_base[acs_schedule_carrier] + RING_BITS'(BLOCK_STEPS - 1);
-      job_first    <= !released[acs_schedule_carrier];
-      job_state    <= acs_schedule_best_state;
+      job_carrier <= acs_schedule_carrier;
+      job_epoch <= acs_schedule_epoch;
+      job_end_word <= ring_base[acs_schedule_carrier][RING_BITS-1:1] +
+                      RING_WORD_BITS'(BLOCK_STEPS / PAIR_STEPS - 1);
+      job_first <= !released[acs_schedule_carrier];
+      job_state <= acs_schedule_best_state;
     end
   end
 
@@ -278,28 +279,28 @@ module svk_viterbi
   svk_viterbi_traceback #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_traceback (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .regs_state                 (regs_state),
-      .regs_restart               (regs_restart),
-      .acs_ring_write             (acs_ring_write),
-      .acs_ring_carrier           (acs_ring_carrier),
-      .acs_ring_slot              (acs_ring_slot),
-      .acs_ring_decisions         (acs_ring_decisions),
-      .schedule_traceback_valid   (job_valid),
-      .traceback_schedule_accept  (traceback_schedule_accept),
-      .schedule_traceback_carrier (job_carrier),
-      .schedule_traceback_epoch   (job_epoch),
-      .schedule_traceback_end_slot(job_end_slot),
-      .schedule_traceback_first   (job_first),
-      .schedule_traceback_state   (job_state),
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_state                  (regs_state),
+      .regs_restart                (regs_restart),
+      .acs_ring_write              (acs_ring_write),
+      .acs_ring_carrier            (acs_ring_carrier),
+      .acs_ring_slot               (acs_ring_slot),
+      .acs_ring_decisions          (acs_ring_decisions),
+      .schedule_traceback_valid    (job_valid),
+      .traceback_schedule_accept   (traceback_schedule_accept),
+      .schedule_traceback_carrier  (job_carrier),
+      .schedule_traceback_epoch    (job_epoch),
+      .schedule_traceback_end_word (job_end_word),
+      .schedule_traceback_first    (job_first),
+      .schedule_traceback_state    (job_state),
       .schedule_traceback_cancelled(job_cancelled),
-      .traceback_schedule_busy    (traceback_schedule_busy),
-      .traceback_schedule_carrier (traceback_schedule_carrier),
-      .viterbi_framer_valid       (viterbi_framer_valid),
-      .viterbi_framer_ready       (viterbi_framer_ready),
-      .viterbi_framer_item        (viterbi_framer_item),
-      .traceback_regs_idle        (traceback_regs_idle)
+      .traceback_schedule_busy     (traceback_schedule_busy),
+      .traceback_schedule_carrier  (traceback_schedule_carrier),
+      .viterbi_framer_valid        (viterbi_framer_valid),
+      .viterbi_framer_ready        (viterbi_framer_ready),
+      .viterbi_framer_item         (viterbi_framer_item),
+      .traceback_regs_idle         (traceback_regs_idle)
   );
 
   // ==========================================================================

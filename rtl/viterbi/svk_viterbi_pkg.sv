@@ -21,6 +21,12 @@ package svk_viterbi_pkg;
   localparam int unsigned TRACE_BITS = 9;
   localparam int unsigned BLOCK_BITS = 7;
 
+  // Ring words and release words hold two steps, even step in the low half
+  localparam int unsigned PAIR_STEPS = 2;
+  localparam int unsigned RING_WORDS = RING_STEPS / PAIR_STEPS;
+  localparam int unsigned RING_WORD_BITS = RING_BITS - 1;
+  localparam int unsigned TRACE_WORD_BITS = TRACE_BITS - 1;
+
   // Input buffer, steps per carrier
   localparam int unsigned INPUT_STEPS = 1024;
   localparam int unsigned INPUT_BITS = 10;
@@ -29,6 +35,7 @@ package svk_viterbi_pkg;
   // Release banks
   localparam int unsigned RELEASE_BANKS = 2;
   localparam int unsigned RELEASE_INDEX_BITS = 8;
+  localparam int unsigned RELEASE_WORD_BITS = RELEASE_INDEX_BITS - 1;
 
   // --------------------------------------------------------------------------
   // Path metric width per soft width

@@ -7,8 +7,7 @@ module svk_viterbi_traceback
   import svk_viterbi_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16,
-    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
-    localparam int unsigned RING_ADDRESS_BITS = $clog2(NUM_CARRIERS * RING_STEPS)
+    localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -26,7 +25,7 @@ module svk_viterbi_traceback
     output logic                                traceback_schedule_accept,
     input  logic       [CARRIER_INDEX_BITS-1:0] schedule_traceback_carrier,
     input  svk_epoch_t                          schedule_traceback_epoch,
-    input  logic       [         RING_BITS-1:0] schedule_traceback_end_slot,
+    input  logic       [    RING_WORD_BITS-1:0] schedule_traceback_end_word,
     input  logic                                schedule_traceback_first,
     input  logic       [        STATE_BITS-1:0] schedule_traceback_state,
     input  logic                                schedule_traceback_cancelled,
@@ -42,24 +41,42 @@ module svk_viterbi_traceback
 );
 
   // ==========================================================================
-  // Decision ring, carrier-major
+  // Decision ring, carrier-major, two steps a word
   // ==========================================================================
+  localparam int unsigned STEP_BITS = STATES + 1;
+  localparam int unsigned RING_WORD_WIDTH = PAIR_STEPS * STEP_BITS;
+  localparam int unsigned RING_ADDRESS_BITS = $clog2(NUM_CARRIERS * RING_WORDS);
+
+  logic                          even_write;
+  logic                          odd_write;
+  logic [         STEP_BITS-1:0] even_step;
   logic                          ring_read;
-  logic [         RING_BITS-1:0] ring_read_slot;
-  logic [              STATES:0] ring_word;
+  logic [    RING_WORD_BITS-1:0] ring_read_word;
+  logic [   RING_WORD_WIDTH-1:0] ring_word;
   logic [CARRIER_INDEX_BITS-1:0] job_carrier;
 
+  // Blocks start on an even slot, so the even step is held a clock and
+  // written with the odd step that follows it
+  assign even_write = acs_ring_write && !acs_ring_slot[0];
+  assign odd_write  = acs_ring_write && acs_ring_slot[0];
+
+  always_ff @(posedge clk) begin
+    if (even_write) begin
+      even_step <= acs_ring_decisions;
+    end
+  end
+
   svk_ram_1r1w #(
-      .DEPTH (NUM_CARRIERS * RING_STEPS),
-      .WIDTH (STATES + 1),
+      .DEPTH (NUM_CARRIERS * RING_WORDS),
+      .WIDTH (RING_WORD_WIDTH),
       .BYPASS(1'b0)
   ) u_ring (
       .clk          (clk),
-      .write_enable (acs_ring_write),
-      .write_address(RING_ADDRESS_BITS'({acs_ring_carrier, acs_ring_slot})),
-      .write_data   (acs_ring_decisions),
+      .write_enable (odd_write),
+      .write_address(RING_ADDRESS_BITS'({acs_ring_carrier, acs_ring_slot[RING_BITS-1:1]})),
+      .write_data   ({acs_ring_decisions, even_step}),
       .read_enable  (ring_read),
-      .read_address (RING_ADDRESS_BITS'({job_carrier, ring_read_slot})),
+      .read_address (RING_ADDRESS_BITS'({job_carrier, ring_read_word})),
       .read_data    (ring_word)
   );
 
@@ -81,28 +98,33 @@ module svk_viterbi_traceback
   end
 
   // ==========================================================================
-  // Traceback
+  // Traceback, two steps a clock
   // ==========================================================================
-  logic                                busy;
-  svk_epoch_t                          job_epoch;
-  logic       [         RING_BITS-1:0] job_end_slot;
-  logic                                job_first;
-  logic                                job_cancelled;
-  logic       [        TRACE_BITS-1:0] job_length;
-  logic       [        TRACE_BITS-1:0] job_release;
-  logic                                read_active;
-  logic       [        TRACE_BITS-1:0] read_index;
-  logic                                read_last;
-  logic                                trace_valid;
-  logic       [        TRACE_BITS-1:0] trace_index;
-  logic                                trace_last;
-  logic       [        STATE_BITS-1:0] trace_state;
-  logic                                release_write;
-  logic       [RELEASE_INDEX_BITS-1:0] release_index;
-  logic                                job_accept;
+  logic                               busy;
+  svk_epoch_t                         job_epoch;
+  logic       [   RING_WORD_BITS-1:0] job_end_word;
+  logic                               job_first;
+  logic                               job_cancelled;
+  logic       [  TRACE_WORD_BITS-1:0] job_length;
+  logic       [  TRACE_WORD_BITS-1:0] job_release;
+  logic                               read_active;
+  logic       [  TRACE_WORD_BITS-1:0] read_index;
+  logic                               read_last;
+  logic                               word_valid;
+  logic       [  TRACE_WORD_BITS-1:0] word_index;
+  logic       [  RING_WORD_WIDTH-1:0] word;
+  logic                               trace_valid;
+  logic       [  TRACE_WORD_BITS-1:0] trace_index;
+  logic                               trace_last;
+  logic       [       STATE_BITS-1:0] trace_state;
+  logic                               release_write;
+  logic       [RELEASE_WORD_BITS-1:0] release_word;
+  logic                               job_accept;
 
-  assign job_length  = job_first ? TRACE_BITS'(RING_STEPS) : TRACE_BITS'(BLOCK_STEPS + TRACEBACK_STEPS);
-  assign job_release = job_first ? TRACE_BITS'(FIRST_RELEASE) : TRACE_BITS'(LATER_RELEASE);
+  assign job_length  = job_first ? TRACE_WORD_BITS'(RING_WORDS) :
+                                   TRACE_WORD_BITS'((BLOCK_STEPS + TRACEBACK_STEPS) / PAIR_STEPS);
+  assign job_release = job_first ? TRACE_WORD_BITS'(FIRST_RELEASE / PAIR_STEPS) :
+                                   TRACE_WORD_BITS'(LATER_RELEASE / PAIR_STEPS);
   assign read_last = (read_index == job_length - 1'b1);
   assign trace_last = (trace_index == job_length - 1'b1);
   assign job_accept = schedule_traceback_valid && !busy && !bank_full[fill_bank];
@@ -115,6 +137,7 @@ module svk_viterbi_traceback
     if (!rst_n) begin
       busy        <= 1'b0;
       read_active <= 1'b0;
+      word_valid  <= 1'b0;
       trace_valid <= 1'b0;
     end else begin
       if (job_accept) begin
@@ -127,7 +150,8 @@ module svk_viterbi_traceback
       end else if (read_last) begin
         read_active <= 1'b0;
       end
-      trace_valid <= read_active;
+      word_valid  <= read_active;
+      trace_valid <= word_valid;
     end
   end
 
@@ -135,14 +159,17 @@ module svk_viterbi_traceback
     if (job_accept) begin
       job_carrier  <= schedule_traceback_carrier;
       job_epoch    <= schedule_traceback_epoch;
-      job_end_slot <= schedule_traceback_end_slot;
+      job_end_word <= schedule_traceback_end_word;
       job_first    <= schedule_traceback_first;
       read_index   <= '0;
     end else if (read_active) begin
       read_index <= read_index + 1'b1;
     end
     if (read_active) begin
-      trace_index <= read_index;
+      word_index <= read_index;
+    end
+    if (word_valid) begin
+      trace_index <= word_index;
     end
   end
 
@@ -158,24 +185,50 @@ module svk_viterbi_traceback
   end
 
   assign ring_read      = read_active;
-  assign ring_read_slot = job_end_slot - RING_BITS'(read_index);
+  assign ring_read_word = job_end_word - RING_WORD_BITS'(read_index);
 
-  // Newest step first. The decoded bit is the newest bit of the state.
+  // The ring word is registered before the state update, so the macro read
+  // and its row select stay off the select path
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      word <= ring_word;
+    end
+  end
+
+  // Newest step first. The odd step's decision picks between the two even
+  // candidates, which are selected in parallel with it.
+  logic [STATES-1:0] odd_decisions;
+  logic [STATES-1:0] even_decisions;
+  logic              odd_change;
+  logic              even_change;
+  logic              odd_decision;
+  logic              even_if_zero;
+  logic              even_if_one;
+  logic              even_decision;
+
+  assign {odd_change, odd_decisions, even_change, even_decisions} = word;
+  assign odd_decision = odd_decisions[trace_state];
+  assign even_if_zero = even_decisions[{trace_state[STATE_BITS-2:0], 1'b0}];
+  assign even_if_one = even_decisions[{trace_state[STATE_BITS-2:0], 1'b1}];
+  assign even_decision = odd_decision ? even_if_one : even_if_zero;
+
   always_ff @(posedge clk) begin
     if (job_accept) begin
       trace_state <= schedule_traceback_state;
     end else if (trace_valid) begin
-      trace_state <= {trace_state[STATE_BITS-2:0], ring_word[{1'b0, trace_state}]};
+      trace_state <= {trace_state[STATE_BITS-3:0], odd_decision, even_decision};
     end
   end
 
   logic                                   drain_read;
   logic          [RELEASE_INDEX_BITS-1:0] drain_index;
+  logic          [      2*PAIR_STEPS-1:0] drain_word;
   logic          [                   1:0] drain_data;
   logic                                   drain_last;
   logic                                   drain_skip;
   logic                                   drain_space;
   logic                                   fetch_valid;
+  logic                                   fetch_odd;
   logic          [CARRIER_INDEX_BITS-1:0] fetch_carrier;
   svk_epoch_t                             fetch_epoch;
   logic                                   fetch_stale;
@@ -187,24 +240,26 @@ module svk_viterbi_traceback
   logic          [                   1:0] queue_occupancy;
 
   assign release_write = trace_valid && (trace_index >= job_length - job_release);
-  assign release_index = RELEASE_INDEX_BITS'(job_length - 1'b1 - trace_index);
+  assign release_word  = RELEASE_WORD_BITS'(job_length - 1'b1 - trace_index);
 
   // The 1,024-bit banks take one folded register-file macro, about a quarter
   // of their area in flops
   svk_ram_1r1w #(
-      .DEPTH       (RELEASE_BANKS * RING_STEPS),
-      .WIDTH       (2),
+      .DEPTH       (RELEASE_BANKS * RING_WORDS),
+      .WIDTH       (2 * PAIR_STEPS),
       .BYPASS      (1'b0),
       .FORCE_MACROS(1'b1)
   ) u_release (
-      .clk          (clk),
-      .write_enable (release_write),
-      .write_address({fill_bank, release_index}),
-      .write_data   ({ring_word[STATES], trace_state[STATE_BITS-1]}),
-      .read_enable  (drain_read),
-      .read_address ({drain_bank, drain_index}),
-      .read_data    (drain_data)
+      .clk(clk),
+      .write_enable(release_write),
+      .write_address({fill_bank, release_word}),
+      .write_data({odd_change, trace_state[STATE_BITS-1], even_change, trace_state[STATE_BITS-2]}),
+      .read_enable(drain_read),
+      .read_address({drain_bank, drain_index[RELEASE_INDEX_BITS-1:1]}),
+      .read_data(drain_word)
   );
+
+  assign drain_data      = fetch_odd ? drain_word[3:2] : drain_word[1:0];
 
   // ==========================================================================
   // Drain in step order into a two-entry output queue
@@ -254,13 +309,14 @@ module svk_viterbi_traceback
 
   always_ff @(posedge clk) begin
     if (trace_valid && trace_last) begin
-      bank_count[fill_bank]   <= job_release;
+      bank_count[fill_bank]   <= TRACE_BITS'(job_release) * TRACE_BITS'(PAIR_STEPS);
       bank_carrier[fill_bank] <= job_carrier;
       bank_epoch[fill_bank]   <= job_epoch;
     end
     if (drain_read) begin
       fetch_carrier <= bank_carrier[drain_bank];
       fetch_epoch   <= bank_epoch[drain_bank];
+      fetch_odd     <= drain_index[0];
     end
   end
 
