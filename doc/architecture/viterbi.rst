@@ -181,6 +181,12 @@ decoder, or count errors against the encoder input. The table lists them.
        Eb/N0, 200,000 bits each. The Eb/N0 at BER 1e-4, interpolated in
        log BER between the points that bracket it, must be within 0.2 dB of
        that of a floating-point decoder with full traceback on the same noise
+   * - ``viterbi_ber_8psk_target``
+     - Rate 2/3 8PSK with 4-bit soft decisions at seven points from 4.75 to
+       6.25 dB Eb/N0, 200,000 bits each, with the same 0.2 dB limit against
+       a floating-point decoder fed the unquantized max-log soft values. It
+       measured a loss of 0.018 dB (0.045 dB by a line fit through the
+       points)
    * - ``viterbi_ber_long_target``
      - The same comparison on 2,000,000 bits at 3.0, 3.5 and 4.0 dB, outside
        ``make test``
@@ -192,3 +198,13 @@ D = max(floor(N / 2), 1) and its reciprocal for the next window, and the soft
 value is formed by the reciprocal and shift of the carrier specification. The
 first window takes its step from a lead-in window of the same noise. The step
 comes to 0.23 to 0.26 of the signal amplitude between 2.5 and 4.0 dB.
+
+The 8PSK target maps three code bits of the punctured stream to one symbol
+with the Gray map of the 8PSK specification, so each symbol carries X1, Y1
+and Y2 of one rate-2/3 period. The AGC rule is the same. The noise is the
+mean distance of d_I and d_Q from the decided point, whose radius puts
+(abs(I) + abs(Q)) / 2 at the reference, and sets the step as above. The
+three max-log soft values of carrier recovery are formed from the decision
+and scaled by the reciprocal of the step. The step comes to 0.087 to 0.098 of
+the amplitude. The floating-point decoder takes the same max-log values
+before quantization, with the punctured X2 erased.

@@ -70,6 +70,22 @@ test-viterbi_ber_target: venv
 	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_target/reference.json \
 	  --log $(BUILD)/viterbi_ber_target/sim.log
 
+# Rate-2/3 8PSK with max-log soft values against the floating-point decoder
+# on the unquantized values, 200,000 bits per point
+TESTS += viterbi_ber_8psk_target
+
+.PHONY: test-viterbi_ber_8psk_target
+test-viterbi_ber_8psk_target: venv
+	$(call build-viterbi-tb,$(BUILD)/viterbi_ber_8psk_target,16,4)
+	$(PYTHON) dv/viterbi/gen_ber_8psk.py --points 4.75,5.0,5.25,5.5,5.75,6.0,6.25 --seed 7 \
+	  --stimulus $(BUILD)/viterbi_ber_8psk_target/stimulus.txt --expected $(BUILD)/viterbi_ber_8psk_target/expected.txt \
+	  --reference $(BUILD)/viterbi_ber_8psk_target/reference.json
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=7 +count_only +max_cycles=8000000 \
+	  +stimulus=$(BUILD)/viterbi_ber_8psk_target/stimulus.txt +expected=$(BUILD)/viterbi_ber_8psk_target/expected.txt \
+	  > $(BUILD)/viterbi_ber_8psk_target/sim.log
+	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_8psk_target/reference.json \
+	  --log $(BUILD)/viterbi_ber_8psk_target/sim.log
+
 # The same comparison on 2,000,000 bits per point, where the error counts
 # near BER 1e-4 resolve a fraction of a decibel. Three points keep 1e-4
 # bracketed for either decoder. About fifteen minutes.
