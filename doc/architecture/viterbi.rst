@@ -102,10 +102,10 @@ pipeline is:
 
 A later traceback reads 112 words and takes 115 clocks from accept to its last
 bank write, and the first of a carrier reads 128 words in 131 clocks. The
-unit has not been synthesized with the two-step traceback, so its slack
-against the 1,500 ps budget is not yet measured. The
 drain reads the banks in step order, each word twice, into a two-entry output
-queue, counting reads in flight against the queue space.
+queue, counting reads in flight against the queue space. The unit has not
+been synthesized with the two-step traceback, so its slack against the
+1,500 ps budget is not yet measured.
 
 3. Hazards
 ~~~~~~~~~~

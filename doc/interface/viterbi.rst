@@ -170,9 +170,13 @@ Blocks go to carriers that hold at least 128 steps in round-robin order. A
 carrier that reaches 128 steps is served after at most the block in progress,
 15 blocks of other carriers and its own traceback, 16 x 136 + 131 = 2,307
 clocks. At 0.315 steps per clock it gains at most 727 steps meanwhile, so it
-holds at most 127 + 727 = 854 steps, within the 1,024 of its buffer. The
-``viterbi_decode`` test measures the rate and the peak level against these
-figures.
+holds at most 127 + 727 = 854 steps, within the 1,024 of its buffer.
+
+The ``viterbi_decode`` test measures the block periods, traceback lengths
+and one-carrier period of the table and checks the peak level against the
+bound. Its 16-carrier capacity run offers one code bit per clock, 0.875 steps
+per clock at rate 7/8, so it measures 0.878 steps per clock, limited by the
+input and not by the array.
 
 6. Restart and idle
 ~~~~~~~~~~~~~~~~~~~
@@ -183,8 +187,8 @@ block or traceback of c that is in progress runs to its end, but it writes
 nothing back and its decoded bits are dropped.
 
 The rule does not rely on the epoch tag, which wraps after four restarts. A
-restart of c cancels every block, waiting traceback job and filled release bank
-of c that exists in its clock. A cancelled block writes neither its path
+restart of c cancels every block, waiting or running traceback and filled
+release bank of c that exists in its clock. A cancelled block writes neither its path
 metrics nor the valid flag, written-step count or ring base of c and creates no
 traceback job, and a cancelled job or bank releases no bit. The next block of c
 therefore starts from zero path metrics and decodes as after reset, however
