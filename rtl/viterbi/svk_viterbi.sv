@@ -113,6 +113,10 @@ module svk_viterbi
   logic                                job_first;
   logic       [        STATE_BITS-1:0] job_state;
   logic                                job_cancelled;
+  logic       [    RING_WORD_BITS-1:0] block_end_word;
+
+  assign block_end_word = ring_base[acs_schedule_carrier][RING_BITS-1:1] +
+                          RING_WORD_BITS'(BLOCK_STEPS / PAIR_STEPS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,12 +141,11 @@ module svk_viterbi
 
   always_ff @(posedge clk) begin
     if (block_traceback) begin
-      job_carrier <= acs_schedule_carrier;
-      job_epoch <= acs_schedule_epoch;
-      job_end_word <= ring_base[acs_schedule_carrier][RING_BITS-1:1] +
-                      RING_WORD_BITS'(BLOCK_STEPS / PAIR_STEPS - 1);
-      job_first <= !released[acs_schedule_carrier];
-      job_state <= acs_schedule_best_state;
+      job_carrier  <= acs_schedule_carrier;
+      job_epoch    <= acs_schedule_epoch;
+      job_end_word <= block_end_word;
+      job_first    <= !released[acs_schedule_carrier];
+      job_state    <= acs_schedule_best_state;
     end
   end
 
