@@ -29,14 +29,15 @@ default-build sizes (16 carriers, S = 4).
      - 9,216
      - read at block issue, written after the last step
    * - Decision ring
-     - NUM_CARRIERS x 256 x 65
+     - NUM_CARRIERS x 128 x 130
      - 266,240
-     - 64 decisions and the step's resolution change
+     - two steps a word, each 64 decisions and the step's resolution
+       change, the even step in the low half
    * - Release banks
-     - 2 x 256 x 2
+     - 2 x 128 x 4
      - 1,024
-     - decoded bit and resolution change, written newest first, on one
-       folded register-file macro
+     - decoded bit and resolution change of two steps, written newest first,
+       on one folded register-file macro
 
 Per-carrier pointers, levels, ring base, written-step count (saturating at
 256), release flag and path-metric valid flag sit in flops.
@@ -74,11 +75,37 @@ reads. The array pipeline is:
 
 A cell's path is a register, one add, one subtract and a select, about two
 9-bit carry chains, which fits the 3.0 ns clock with room. The array is busy
-for 134 clocks per block. The traceback accepts a job when it is idle and a
-release bank is free, reads one ring word per clock and updates the state in
-the clock after each read (a 64-to-1 select and a shift). The drain reads the
-banks in step order into a two-entry output queue, counting reads in flight
-against the queue space.
+for 135 clocks per block, from issue to the best state.
+
+Blocks start on an even ring slot, so the decision word of each even step is
+held in a register for one clock and written with the odd step that follows
+it as one 130-bit ring word. The traceback accepts a job when it is idle and a
+release bank is free and reads one ring word, two steps, per clock. The
+pipeline is:
+
+.. list-table:: Traceback pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read
+     - ring word of steps 2m + 1 and 2m, newest first
+   * - word
+     - the ring word is registered, so the macro read and its row
+       multiplexer end at a flop
+   * - trace
+     - the odd step's decision is selected by the state (64 to 1). The two
+       even-step candidates for either value of it are selected in parallel
+       (32 to 1 each), and the odd decision picks one of them, so the state
+       moves two steps with one extra 2-to-1 select. The decoded bits of both
+       steps are written to the release bank as one word
+
+A later traceback reads 112 words and takes 115 clocks from accept to its last
+bank write, and the first of a carrier reads 128 words in 131 clocks. The
+drain reads the banks in step order, each word twice, into a two-entry output
+queue, counting reads in flight against the queue space. The unit has not
+been synthesized with the two-step traceback, so its slack against the
+1,500 ps budget is not yet measured.
 
 3. Hazards
 ~~~~~~~~~~
@@ -107,6 +134,11 @@ avoided.
    * - An old-epoch block or traceback revalidates context
      - write-back and job creation require the block's epoch to be current,
        and the release drain drops banks whose epoch is stale
+   * - Four restarts within one block wrap the 2-bit epoch, so the block's
+       end looks current
+     - a cancel flop on the block in the array, on the waiting job, on the
+       running traceback and on each release bank is set by a restart of its
+       carrier. Write-back, job creation and the drain also require it clear
    * - More than one traceback job waiting
      - the scheduler issues only when no job waits
 
@@ -132,8 +164,16 @@ decoder, or count errors against the encoder input. The table lists them.
    * - ``viterbi_decode``
      - Eight active carriers of a 16-carrier build at every rate, with a
        restart, resolution changes, random input gaps and a long output
-       stall. A 16-carrier capacity run at rate 7/8 and every rate at low
-       Eb/N0, all bit-exact against the model
+       stall. A 16-carrier capacity run at rate 7/8 with one code bit per
+       clock, which must decode at least 0.79 steps per clock. A buffer-bound
+       run at rate 7/8 with one carrier at 0.315 steps per clock and fifteen
+       at 0.021, whose peak input-buffer level must stay within the bound of
+       the specification with ready never low. Every rate at low Eb/N0. All
+       bit-exact against the model
+   * - ``viterbi_epoch_wrap``
+     - Four restarts of one carrier inside one of its blocks while a second
+       carrier runs. The run after the restarts must match the model's
+       decode from zero metrics
    * - ``viterbi_decode_corner``
      - One carrier with 5-bit soft decisions, bit-exact against the model
    * - ``viterbi_ber_target``
@@ -141,6 +181,12 @@ decoder, or count errors against the encoder input. The table lists them.
        Eb/N0, 200,000 bits each. The Eb/N0 at BER 1e-4, interpolated in
        log BER between the points that bracket it, must be within 0.2 dB of
        that of a floating-point decoder with full traceback on the same noise
+   * - ``viterbi_ber_8psk_target``
+     - Rate 2/3 8PSK with 4-bit soft decisions at seven points from 4.75 to
+       6.25 dB Eb/N0, 200,000 bits each, with the same 0.2 dB limit against
+       a floating-point decoder fed the unquantized max-log soft values. It
+       measured a loss of 0.018 dB (0.045 dB by a line fit through the
+       points)
    * - ``viterbi_ber_long_target``
      - The same comparison on 2,000,000 bits at 3.0, 3.5 and 4.0 dB, outside
        ``make test``
@@ -152,3 +198,13 @@ D = max(floor(N / 2), 1) and its reciprocal for the next window, and the soft
 value is formed by the reciprocal and shift of the carrier specification. The
 first window takes its step from a lead-in window of the same noise. The step
 comes to 0.23 to 0.26 of the signal amplitude between 2.5 and 4.0 dB.
+
+The 8PSK target maps three code bits of the punctured stream to one symbol
+with the Gray map of the 8PSK specification, so each symbol carries X1, Y1
+and Y2 of one rate-2/3 period. The AGC rule is the same. The noise is the
+mean distance of d_I and d_Q from the decided point, whose radius puts
+(abs(I) + abs(Q)) / 2 at the reference, and sets the step as above. The
+three max-log soft values of carrier recovery are formed from the decision
+and scaled by the reciprocal of the step. The step comes to 0.087 to 0.098 of
+the amplitude. The floating-point decoder takes the same max-log values
+before quantization, with the punctured X2 erased.
