@@ -11,8 +11,8 @@ Design
 ------
 
 Sivakasi-DEMOD receives one wideband complex baseband stream at the clock rate
-and decodes up to NUM_CARRIERS carriers from it. Each carrier is BPSK, QPSK or
-OQPSK at 0.25 to 40 Msym/s, protected by a punctured K = 7 convolutional code
+and decodes up to NUM_CARRIERS carriers from it. Each carrier is BPSK, QPSK,
+OQPSK or 8PSK at 0.25 to 40 Msym/s, protected by a punctured K = 7 convolutional code
 and a shortened RS(204,188) code, and leaves the block as 188-byte packets on
 AXI4-Stream with its carrier number in TID. The aggregate symbol rate of all
 running carriers is at most 80 Msym/s. Software configures each carrier over
@@ -189,6 +189,61 @@ exists for every symbol rate from 0.25 to 40 Msym/s, for example D = 512 at
 and h, writes the coefficient sets and programs the nominal timing step
 W = 2 / s. The register file refuses a start that would overload a shared unit.
 The rules and their arithmetic are given in the register chapter.
+
+Unit rates
+----------
+
+The rate rules bound the symbol rate alone, so the load on the units behind
+carrier recovery depends on the modulation of each carrier. The table below
+gives the highest load of each unit at 80 Msym/s in aggregate and
+Fs = 333.33 MHz, with every carrier of the one modulation and the per-bit
+units at rate 7/8. A carrier contributes its own share whatever the others
+run, so the 8PSK column bounds every mix of modulations.
+
+.. list-table:: Highest unit loads, per clock
+   :header-rows: 1
+
+   * - Unit
+     - Quantity
+     - BPSK
+     - QPSK, OQPSK
+     - 8PSK
+   * - Carrier recovery
+     - Symbols
+     - 0.24
+     - 0.24
+     - 0.24
+   * - Resolver
+     - Code bits
+     - 0.24
+     - 0.48
+     - 0.72
+   * - Resolver symbol register
+     - Clocks in use (1, 2 and 4 clocks a symbol)
+     - 0.24
+     - 0.48
+     - 0.96
+   * - Viterbi decoder
+     - Trellis steps
+     - 0.21
+     - 0.42
+     - 0.63
+   * - Framer
+     - Bits
+     - 0.21
+     - 0.42
+     - 0.63
+   * - RS decoder
+     - Codeword bytes
+     - 0.026
+     - 0.053
+     - 0.079
+
+One carrier of 40 Msym/s brings half of each figure (0.315 trellis steps per
+clock for 8PSK at rate 7/8). The Viterbi decoder must sustain 1.25 times its
+figure, 0.79 steps per clock. Its capacity and the bound on its input buffers
+are given in the Viterbi decoder chapter (section 5, Flow control and
+capacity).
 
 .. include:: interface/framing.rst
 

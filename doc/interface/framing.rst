@@ -91,11 +91,75 @@ first encoded step after reset.
 Mapping
 ~~~~~~~
 
-BPSK carries one code bit per symbol on I, with Q = 0. QPSK and OQPSK carry two
-consecutive code bits of the serial stream per symbol, the first on I and the
-second on Q, and pairs run on across puncturing periods. Bit 0 maps to +1 and
-bit 1 to -1 on each rail. OQPSK delays the Q rail by half a symbol. Symbols are
-shaped by a root-raised-cosine filter of the programmed roll-off.
+MODE.MODULATION selects the map. BPSK carries one code bit per symbol on I,
+with Q = 0. QPSK and OQPSK carry two consecutive code bits of the serial
+stream per symbol, the first on I and the second on Q. Bit 0 maps to +1 and
+bit 1 to -1 on each rail. OQPSK delays the Q rail by half a symbol.
+
+8PSK (MODULATION = 3) carries three consecutive code bits c0, c1 and c2 of the
+serial stream per symbol, c0 first, which form the label 4 c0 + 2 c1 + c2.
+Point k, for k from 0 to 7, lies at the angle (2k + 1) pi/8 with unit
+amplitude and carries the label k XOR (k >> 1). The map is a Gray map, as the
+table below shows. Bit c0 is 1 in the lower half plane, c1 is 1 in the left
+half plane and c2 is 1 where abs(Q) > abs(I). Label 000 sits at pi/8, next to
+the QPSK point of the bit pair 00.
+
+.. list-table:: 8PSK points
+   :header-rows: 1
+
+   * - Point k
+     - Angle
+     - I
+     - Q
+     - Label c0 c1 c2
+   * - 0
+     - pi/8 (22.5 degrees)
+     - 0.9239
+     - 0.3827
+     - 000
+   * - 1
+     - 3 pi/8 (67.5 degrees)
+     - 0.3827
+     - 0.9239
+     - 001
+   * - 2
+     - 5 pi/8 (112.5 degrees)
+     - -0.3827
+     - 0.9239
+     - 011
+   * - 3
+     - 7 pi/8 (157.5 degrees)
+     - -0.9239
+     - 0.3827
+     - 010
+   * - 4
+     - 9 pi/8 (202.5 degrees)
+     - -0.9239
+     - -0.3827
+     - 110
+   * - 5
+     - 11 pi/8 (247.5 degrees)
+     - -0.3827
+     - -0.9239
+     - 111
+   * - 6
+     - 13 pi/8 (292.5 degrees)
+     - 0.3827
+     - -0.9239
+     - 101
+   * - 7
+     - 15 pi/8 (337.5 degrees)
+     - 0.9239
+     - -0.3827
+     - 100
+
+Every code rate is allowed with every modulation. The groups of two or three
+code bits run on across puncturing periods and across packets, so a packet's
+code bits need not start at a symbol boundary. The first symbol after reset
+starts with the first code bit of the serial stream. Packets, groups, the
+Reed-Solomon code, the interleaver and the scrambler are the same for every
+modulation. Symbols are shaped by a root-raised-cosine filter of the
+programmed roll-off.
 
 Soft decisions
 ~~~~~~~~~~~~~~
@@ -103,4 +167,6 @@ Soft decisions
 Soft decisions inside the block are two's complement values of SOFT_WIDTH bits.
 A value v stands for (v + 1/2) times the quantizer step, so the levels are
 symmetric about zero and none of them is an erasure. A value of zero or more
-means that code bit 0 is the more likely.
+means that code bit 0 is the more likely. Carrier recovery gives one soft
+value per code bit for BPSK, QPSK and OQPSK, and two triples per 8PSK symbol,
+which the carrier recovery chapter defines.
