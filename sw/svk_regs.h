@@ -103,7 +103,9 @@
 #define SVK_STATUS_HYPOTHESIS_LOCK_SHIFT 11u
 #define SVK_STATUS_HYPOTHESIS_LOCK_MASK 0x00000800u
 #define SVK_STATUS_HYPOTHESIS_SHIFT     16u
-#define SVK_STATUS_HYPOTHESIS_MASK      0x001F0000u
+#define SVK_STATUS_HYPOTHESIS_MASK      0x007F0000u
+#define SVK_HYPOTHESIS_MAP_SHIFT        3u
+#define SVK_HYPOTHESIS_PHASE_MASK       0x07u
 #define SVK_STATUS_EPOCH_SHIFT          24u
 #define SVK_STATUS_EPOCH_MASK           0x03000000u
 
@@ -223,6 +225,7 @@
 #define SVK_MODULATION_BPSK             0u
 #define SVK_MODULATION_QPSK             1u
 #define SVK_MODULATION_OQPSK            2u
+#define SVK_MODULATION_8PSK             3u
 #define SVK_CODE_RATE_1_2               0u
 #define SVK_CODE_RATE_2_3               1u
 #define SVK_CODE_RATE_3_4               2u
@@ -260,6 +263,8 @@
 #define SVK_ACQUISITION_FRAMES_MASK     0x0000001Fu
 #define SVK_ACQUISITION_SETTLE_SHIFT    16u
 #define SVK_ACQUISITION_SETTLE_MASK     0xFFFF0000u
+/* START of an 8PSK carrier refused below this FRAMES value */
+#define SVK_ACQUISITION_FRAMES_MIN_8PSK 4u
 
 #define SVK_RESOLVER                    0x0ACu
 #define SVK_RESOLVER_RESET              0x00200808u

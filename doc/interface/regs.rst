@@ -69,8 +69,7 @@ refused.
      - write of CONTROL
    * - START that breaks a rate rule (section 7)
      - write of CONTROL
-   * - START with a RESOLVER threshold that is not below the wrong-hypothesis
-       weight of CODE_RATE (section 5)
+   * - START that fails a check of the shadow set (section 5)
      - write of CONTROL
 
 While ``rst_n`` is low, ``apb_pready`` and ``apb_pslverr`` are low and
@@ -297,10 +296,10 @@ own.
    * - 0x004
      - STATUS
      - HYPOTHESIS
-     - 20:16
+     - 22:16
      - RO
      - live
-     - Selected resolver hypothesis
+     - Selected resolver hypothesis (section 9)
    * - 0x004
      - STATUS
      - EPOCH
@@ -386,7 +385,7 @@ own.
      - 31:0
      - RO
      - 0x00000000
-     - Counter 2, cycle slips, one per 90 degree step in resolver lock
+     - Counter 2, cycle slips counted by the resolver (section 8)
    * - 0x04C
      - RESOLVER_TIMEOUT_COUNT
      - VALUE
@@ -519,7 +518,7 @@ own.
      - 1:0
      - RW
      - 0x1
-     - modulation, 0 BPSK, 1 QPSK, 2 OQPSK, 3 illegal
+     - modulation, 0 BPSK, 1 QPSK, 2 OQPSK, 3 8PSK
    * - 0x098
      - MODE
      - CODE_RATE
@@ -673,15 +672,32 @@ The illegal values are:
 * TIMING_STEP outside 0x400000 to 0x800000 (2 to 4 samples per symbol)
 * RECIP of TIMING_STEP_RECIP outside 0x10000 to 0x20000
 * REFERENCE of AGC outside 1 to 0x7FFF
-* MODULATION = 3
 * CODE_RATE above 4
 * FRAMES outside 1 to 16
 * COMMAND = 3
 
 Because such a write is refused, a shadow set can never hold an illegal value,
 and a START therefore never finds one. Every other combination of values is
-legal for svk_regs. The pair CIC_RATIO = 2 and HALFBAND_COUNT = 0 is accepted
-by the write and refused by the START (rule 3 of section 7).
+legal for svk_regs on write. A few combinations are refused by the START
+instead, so the order in which software writes the registers does not matter.
+The START checks of the shadow set are listed in the table below, and a START
+is refused when any of them fails.
+
+.. list-table:: Start checks of the shadow set
+   :header-rows: 1
+
+   * - Check
+     - START refused when
+   * - Decimation (rule 3 of section 7)
+     - CIC_RATIO = 2 and HALFBAND_COUNT = 0
+   * - Resolver threshold
+     - THRESHOLD of RESOLVER times the puncturing period L of CODE_RATE is 128
+       or more
+   * - 8PSK acquisition frames
+     - MODULATION = 3 and FRAMES of ACQUISITION below 4
+
+The rate rules of section 7 are checked in the same START and add the
+carriers that already run.
 
 RESOLVER belongs with CODE_RATE. Its reset value is the rate 1/2 setting, and
 software must write the RESOLVER value that the table of settings per rate in
@@ -696,6 +712,13 @@ threshold is not below the weight 128 / L of a wrong hypothesis. The check
 refuses the reset value at rates 3/4, 5/6 and 7/8. At rate 2/3 the reset value
 passes it and still leaves less room than the rate 2/3 setting, so the
 software rule above remains the one to follow.
+
+An 8PSK carrier (MODULATION = 3) is configured through the same fields as the
+other modulations, and every rule of this chapter applies to it. Its
+acquisition takes the sign of the frequency fold from the correlation of
+fourth powers, which needs at least four frames (acquisition chapter). A START
+is therefore refused when MODULATION is 3 and FRAMES of ACQUISITION is below 4.
+The reset value of FRAMES is 4 and passes.
 
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -716,7 +739,7 @@ given by the table below. START on an enabled carrier is a restart.
      - No effect, OKAY
    * - START
      - stopped or enabled, not RESTART_BUSY
-     - Rate rules of section 7 and the resolver check of section 5. On a
+     - Rate rules of section 7 and the start checks of section 5. On a
        pass: restart R1, then STARTING. On a failure: PSLVERR, no effect
    * - START
      - STARTING or RESTART_BUSY
@@ -852,8 +875,8 @@ counter 10 and event 11 feeds counter 11. The table below gives the sources.
      - 1
    * - 2
      - CYCLE_SLIP
-     - ``resolver_regs_slip[c]``, a switch of hypothesis in resolver lock
-       (resolver chapter, section 5)
+     - ``resolver_regs_slip[c]``, a cycle slip as the resolver chapter
+       defines it
      - 1
    * - 3
      - RESOLVER_TIMEOUT
@@ -921,6 +944,10 @@ access phase: ``carrier_regs_lock``, ``resolver_regs_lock``,
 ``carrier_regs_mer_error``, ``carrier_regs_mer_signal`` and
 ``carrier_regs_noise`` of the carrier, and ACQ_BUSY = ``acq_regs_busy`` with
 ``acq_regs_carrier`` = c.
+
+HYPOTHESIS shows the 7-bit hypothesis number of the resolver, map x 8 +
+phase. Maps 0 to 3 are the QPSK and OQPSK maps, and an 8PSK carrier uses maps
+0 to 15 (resolver chapter).
 
 HYPOTHESIS_LOCK shows the hypothesis lock of the resolver, in which code bits
 are sent on the hypothesis it holds (``resolver_regs_held``, driven by

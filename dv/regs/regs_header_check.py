@@ -81,6 +81,30 @@ def main():
     if not m or int(m.group(1), 16) != limit:
         errors.append("rule 4 limit in the table is not floor(2^47 x 80 / 333.33)")
 
+    # Modulation and code rate values from the MODE descriptions
+    mode = {f.name: f.description for f in carrier_regs["MODE"].fields}
+    for value, name in re.findall(r"(\d) (BPSK|QPSK|OQPSK|8PSK)", mode["MODULATION"]):
+        expect(f"SVK_MODULATION_{name}", int(value))
+    if len(re.findall(r"\d (?:BPSK|QPSK|OQPSK|8PSK)", mode["MODULATION"])) != 4:
+        errors.append("MODULATION description does not name four modulations")
+
+    # Start checks of the shadow set
+    checks = {name: rule for name, rule in regs_map.parse_list_table(text, "Start checks of the shadow set")}
+    m = re.fullmatch(r"MODULATION = (\d) and FRAMES of ACQUISITION below (\d+)",
+                     checks.get("8PSK acquisition frames", ""))
+    if not m or int(m.group(1)) != header["SVK_MODULATION_8PSK"]:
+        errors.append("8PSK frames check missing from the start check table")
+    else:
+        expect("SVK_ACQUISITION_FRAMES_MIN_8PSK", int(m.group(2)))
+
+    # Hypothesis number layout
+    m = re.search(r"hypothesis number of the resolver, map x (\d+) \+\s+phase", text)
+    if not m:
+        errors.append("hypothesis number layout missing from the live status section")
+    else:
+        expect("SVK_HYPOTHESIS_MAP_SHIFT", int(m.group(1)).bit_length() - 1)
+        expect("SVK_HYPOTHESIS_PHASE_MASK", int(m.group(1)) - 1)
+
     # Every shadow field names a field of svk_carrier_config_t
     package = open("rtl/common/svk_pkg.sv").read()
     struct = package[package.index("typedef struct packed {\n    // tuner"):]

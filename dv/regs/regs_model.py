@@ -37,7 +37,6 @@ BANK_SLOTS = [7, 7, 7, 7, 33]
 LEGAL = {
     ("DECIMATION", "CIC_RATIO"): lambda v: 2 <= v <= 64,
     ("TIMING_STEP", "STEP"): lambda v: 0x400000 <= v <= 0x800000,
-    ("MODE", "MODULATION"): lambda v: v != 3,
     ("MODE", "CODE_RATE"): lambda v: v <= 4,
     ("ACQUISITION", "FRAMES"): lambda v: 1 <= v <= 16,
     ("CONTROL", "COMMAND"): lambda v: v != 3,
@@ -48,6 +47,8 @@ LEGAL = {
 
 # puncturing period L of each code rate, 1/2 to 7/8
 PERIOD = (2, 3, 4, 6, 8)
+MODULATION_8PSK = 3
+FRAMES_MIN_8PSK = 4
 
 
 def ratio_table(ratio):
@@ -189,7 +190,7 @@ class RegsModel:
                   "HYPOTHESIS": self.levels["hyp"][c], "EPOCH": k.epoch}
         value = 0
         for f in self.carrier_regs["STATUS"].fields:
-            value |= fields[f.name] << f.lsb
+            value |= (fields[f.name] << f.lsb) & f.mask
         return value
 
     def carrier_interrupts(self):
@@ -278,6 +279,8 @@ class RegsModel:
             ok = strobe == 0xF and not k.starting and not k.busy
             ok = ok and not (k.shadow["cic_ratio"] == 2 and k.shadow["halfband_count"] == 0)
             ok = ok and k.shadow["resolver_threshold"] * PERIOD[k.shadow["code_rate"]] < 128
+            ok = ok and not (k.shadow["modulation"] == MODULATION_8PSK and
+                             k.shadow["acq_frames"] < FRAMES_MIN_8PSK)
             if ok:
                 members = []
                 for other in range(self.n):

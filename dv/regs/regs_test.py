@@ -142,7 +142,7 @@ def scenario_map(ops, rng):
             if register.name == "TIMING_STEP":
                 value = (value & ~0xFFFFFF) | rng.randint(0x400000, 0x800000)
             if register.name == "MODE":
-                value = (value & ~0x73) | rng.randint(0, 2) | (rng.randint(0, 4) << 4)
+                value = (value & ~0x73) | rng.randint(0, 3) | (rng.randint(0, 4) << 4)
             if register.name == "ACQUISITION":
                 value = (value & ~0x1F) | rng.randint(1, 16)
             if register.name == "TIMING_STEP_RECIP":
@@ -188,7 +188,7 @@ def scenario_map(ops, rng):
         ops.write(carrier_address(0, HEADER["SVK_DECIMATION"]), ratio)
     for step in (0, 0x3FFFFF, 0x800001, 0xFFFFFF):
         ops.write(carrier_address(0, HEADER["SVK_TIMING_STEP"]), step)
-    ops.write(carrier_address(0, HEADER["SVK_MODE"]), 3)
+    expect(not ops.write(carrier_address(0, HEADER["SVK_MODE"]), 3)["error"], "8PSK accepted")
     for rate in (5, 6, 7):
         ops.write(carrier_address(0, HEADER["SVK_MODE"]), 1 | (rate << 4))
     for frames in (0, 17, 31):
@@ -551,6 +551,14 @@ def scenario_events(ops, rng):
     for carrier in sorted({0, last}):
         for register in ("STATUS", "MER_ERROR", "MER_SIGNAL", "NOISE"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    # 8PSK hypotheses with a map of 8 or more at phase 7 need all seven bits
+    for map_number, phase in ((8, 7), (13, 7), (15, 7), (15, 0), (3, 7)):
+        ops.level("hyp", last, map_number * 8 + phase)
+        word = ops.read(carrier_address(last, HEADER["SVK_STATUS"]))["read"]
+        number = (word & HEADER["SVK_STATUS_HYPOTHESIS_MASK"]) >> HEADER["SVK_STATUS_HYPOTHESIS_SHIFT"]
+        expect(number >> HEADER["SVK_HYPOTHESIS_MAP_SHIFT"] == map_number and
+               number & HEADER["SVK_HYPOTHESIS_PHASE_MASK"] == phase,
+               f"hypothesis map {map_number} phase {phase}")
     # hypothesis lock below the carrier lock threshold
     ops.level("lock", 0)
     ops.level("rlock", 0)
@@ -653,6 +661,69 @@ def scenario_pairing(ops, rng):
     ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
 
 
+def scenario_frames(ops, rng):
+    """8PSK START refused below four acquisition frames, other modulations unaffected."""
+    ops.reset()
+    carrier = ops.n - 1
+    mode = carrier_address(carrier, HEADER["SVK_MODE"])
+    acquisition = carrier_address(carrier, HEADER["SVK_ACQUISITION"])
+    resolver = carrier_address(carrier, HEADER["SVK_RESOLVER"])
+    status = carrier_address(carrier, HEADER["SVK_STATUS"])
+    keep_mode = HEADER["SVK_MODE_RESET"] & ~HEADER["SVK_MODE_MODULATION_MASK"]
+    keep_acquisition = HEADER["SVK_ACQUISITION_RESET"] & ~HEADER["SVK_ACQUISITION_FRAMES_MASK"]
+    eight = HEADER["SVK_MODULATION_8PSK"]
+    minimum = HEADER["SVK_ACQUISITION_FRAMES_MIN_8PSK"]
+    program(ops, carrier, 8, 0, 0x600000)
+
+    # every modulation against frames around the bound
+    for modulation in (HEADER["SVK_MODULATION_BPSK"], HEADER["SVK_MODULATION_QPSK"],
+                       HEADER["SVK_MODULATION_OQPSK"], eight):
+        ops.write(mode, keep_mode | modulation)
+        for frames in (1, minimum - 1, minimum, minimum + 1, 16):
+            ops.write(acquisition, keep_acquisition | frames)
+            decision = start_and_answer(ops, carrier)
+            refused = modulation == eight and frames < minimum
+            expect(decision["error"] == int(refused), f"modulation {modulation} frames {frames}")
+            ops.read(status)
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+
+    # a running QPSK carrier restarted as 8PSK keeps its set until the frames suffice
+    ops.write(mode, keep_mode | HEADER["SVK_MODULATION_QPSK"])
+    ops.write(acquisition, keep_acquisition | 1)
+    expect(not start_and_answer(ops, carrier)["error"], "QPSK with one frame")
+    ops.write(mode, keep_mode | eight)
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "8PSK restart, one frame")
+    ops.read(status)
+    ops.write(acquisition, keep_acquisition | minimum)
+    expect(not start_and_answer(ops, carrier)["error"], "8PSK restart, enough frames")
+    ops.read(status)
+    ops.write(acquisition, keep_acquisition | (minimum - 1))
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "frames lowered")
+    ops.read(status)
+    ops.read(acquisition)
+
+    # another carrier with one frame is not held back by the 8PSK shadow
+    if ops.n > 1:
+        program(ops, 0, 8, 0, 0x600000)
+        ops.write(carrier_address(0, HEADER["SVK_ACQUISITION"]), keep_acquisition | 1)
+        expect(not start_and_answer(ops, 0)["error"], "QPSK beside an 8PSK carrier")
+        command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(4)
+
+    # 8PSK at every code rate with the rate's RESOLVER setting
+    ops.write(acquisition, keep_acquisition | minimum)
+    for rate, name in enumerate(("1_2", "2_3", "3_4", "5_6", "7_8")):
+        ops.write(mode, eight | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+        ops.write(resolver, HEADER[f"SVK_RESOLVER_RATE_{name}_VALUE"])
+        expect(not start_and_answer(ops, carrier)["error"], f"8PSK at rate {name}")
+        ops.read(mode)
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(4)
+    ops.read(status)
+
+
 def scenario_reset(ops, rng):
     """Access in the first clock after reset, reset in mid-access."""
     ops.reset()
@@ -732,7 +803,7 @@ def scenario_random(ops, rng):
 SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
              "equal": scenario_rate_equal, "busy": scenario_busy,
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
-             "pairing": scenario_pairing}
+             "pairing": scenario_pairing, "frames": scenario_frames}
 
 
 def generate(directory, names, carriers, seed):

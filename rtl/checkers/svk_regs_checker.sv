@@ -129,7 +129,7 @@ module svk_regs_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       (shadow[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&
       (shadow[carrier].cic_ratio <= 7'(MAX_CIC_RATIO)) &&
-      (shadow[carrier].modulation != 2'd3) && (shadow[carrier].code_rate <= RATE_7_8) &&
+      (shadow[carrier].code_rate <= RATE_7_8) &&
       (shadow[carrier].acq_frames >= 5'd1) &&
       (shadow[carrier].acq_frames <= 5'(MAX_ACQ_FRAMES)) &&
       (shadow[carrier].timing_step >= 24'h40_0000) &&

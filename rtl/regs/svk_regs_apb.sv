@@ -71,6 +71,7 @@ module svk_regs_apb
   logic                                      request_long;
   logic                                      request_start_allowed;
   logic                                      request_resolver_paired;
+  logic                                      request_frames_enough;
   logic                                      request_stop_refused;
   logic                                      request_stop_effective;
   logic                                      request_error;
@@ -172,7 +173,7 @@ module svk_regs_apb
                                 (apb_pwdata[17:0] <= TIMING_RECIP_MAX);
         end
         WORD_MODE: begin
-          request_value_legal = (apb_pwdata[1:0] <= MOD_OQPSK) && (apb_pwdata[6:4] <= RATE_7_8);
+          request_value_legal = (apb_pwdata[6:4] <= RATE_7_8);
         end
         WORD_AGC: begin
           request_value_legal = (apb_pwdata[15:0] >= AGC_REFERENCE_MIN) &&
@@ -196,6 +197,7 @@ module svk_regs_apb
                                   (request_command == COMMAND_START);
   assign request_start_allowed  = request_strobe_full && !carrier_starting[request_slot] &&
                                   !carrier_busy[request_slot] && request_resolver_paired &&
+                                  request_frames_enough &&
                                   !((shadow[request_slot].cic_ratio == 7'd2) &&
                                     (shadow[request_slot].halfband_count == 2'd0));
 
@@ -214,6 +216,9 @@ module svk_regs_apb
     endcase
     request_resolver_paired = threshold_load < 11'd128;
   end
+  // The 8PSK fold sign comes from the fourth-power correlation, which needs four frames
+  assign request_frames_enough  = (shadow[request_slot].modulation != MOD_8PSK) ||
+                                  (shadow[request_slot].acq_frames >= ACQ_FRAMES_MIN_8PSK);
   assign request_stop_refused   = carrier_starting[request_slot] ||
                                   (carrier_enable[request_slot] && carrier_busy[request_slot]);
   assign request_stop_effective = carrier_enable[request_slot] && !carrier_busy[request_slot];

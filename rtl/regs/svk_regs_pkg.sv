@@ -129,6 +129,7 @@ package svk_regs_pkg;
   localparam logic [TIMING_RECIP_WIDTH-1:0] TIMING_RECIP_MAX = 18'h2_0000;
   localparam logic [15:0] AGC_REFERENCE_MIN = 16'h0001;
   localparam logic [15:0] AGC_REFERENCE_MAX = 16'h7FFF;
+  localparam logic [4:0] ACQ_FRAMES_MIN_8PSK = 5'd4;
 
   // --------------------------------------------------------------------------
   // Shadow reset values

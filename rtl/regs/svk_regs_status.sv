@@ -11,39 +11,39 @@ module svk_regs_status
     parameter  int unsigned SOFT_WIDTH   = 4,
     localparam int unsigned SLOT_BITS    = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic                                                         request_read,
-    input  svk_regs_target_e                                             request_target,
-    input  svk_carrier_t                                                 request_carrier,
-    input  logic             [    SLOT_BITS-1:0]                         request_slot,
-    input  logic             [  OFFSET_BITS-1:0]                         request_word,
-    input  logic             [              2:0]                         request_global,
-    output logic             [             31:0]                         request_read_data,
-    input  logic             [             31:0]                         shadow_read_data,
-    input  logic             [ NUM_CARRIERS-1:0]                         carrier_enable,
-    input  svk_epoch_t       [ NUM_CARRIERS-1:0]                         carrier_epoch,
-    input  logic             [ NUM_CARRIERS-1:0]                         carrier_starting,
-    input  logic             [ NUM_CARRIERS-1:0]                         carrier_busy,
-    input  logic             [ NUM_CARRIERS-1:0]                         norm_error,
-    input  logic             [ NUM_CARRIERS-1:0]                         norm_timeout,
-    input  logic             [ NUM_CARRIERS-1:0]                         restart_fire,
-    input  logic             [ NUM_CARRIERS-1:0][ EVENT_COUNT-1:0]       event_status,
-    input  logic             [ NUM_CARRIERS-1:0][ EVENT_COUNT-1:0]       event_enable,
-    input  logic             [COUNTER_COUNT-1:0][NUM_CARRIERS-1:0][31:0] counter_value,
-    input  logic             [ NUM_CARRIERS-1:0]                         carrier_interrupt,
-    input  logic                                                         acq_regs_result_valid,
-    input  svk_acq_result_t                                              acq_regs_result,
-    input  logic                                                         acq_regs_busy,
-    input  svk_carrier_t                                                 acq_regs_carrier,
-    input  logic             [ NUM_CARRIERS-1:0]                         carrier_regs_lock,
-    input  logic             [ NUM_CARRIERS-1:0][            31:0]       carrier_regs_mer_error,
-    input  logic             [ NUM_CARRIERS-1:0][            31:0]       carrier_regs_mer_signal,
-    input  logic             [ NUM_CARRIERS-1:0][            15:0]       carrier_regs_noise,
-    input  logic             [ NUM_CARRIERS-1:0]                         resolver_regs_lock,
-    input  logic             [ NUM_CARRIERS-1:0]                         resolver_regs_held,
-    input  logic             [ NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0]       resolver_regs_hypothesis,
-    input  logic             [ NUM_CARRIERS-1:0]                         framer_regs_lock
+    input logic clk,
+    input logic rst_n,
+    input logic request_read,
+    input svk_regs_target_e request_target,
+    input svk_carrier_t request_carrier,
+    input logic [SLOT_BITS-1:0] request_slot,
+    input logic [OFFSET_BITS-1:0] request_word,
+    input logic [2:0] request_global,
+    output logic [31:0] request_read_data,
+    input logic [31:0] shadow_read_data,
+    input logic [NUM_CARRIERS-1:0] carrier_enable,
+    input svk_epoch_t [NUM_CARRIERS-1:0] carrier_epoch,
+    input logic [NUM_CARRIERS-1:0] carrier_starting,
+    input logic [NUM_CARRIERS-1:0] carrier_busy,
+    input logic [NUM_CARRIERS-1:0] norm_error,
+    input logic [NUM_CARRIERS-1:0] norm_timeout,
+    input logic [NUM_CARRIERS-1:0] restart_fire,
+    input logic [NUM_CARRIERS-1:0][EVENT_COUNT-1:0] event_status,
+    input logic [NUM_CARRIERS-1:0][EVENT_COUNT-1:0] event_enable,
+    input logic [COUNTER_COUNT-1:0][NUM_CARRIERS-1:0][31:0] counter_value,
+    input logic [NUM_CARRIERS-1:0] carrier_interrupt,
+    input logic acq_regs_result_valid,
+    input svk_acq_result_t acq_regs_result,
+    input logic acq_regs_busy,
+    input svk_carrier_t acq_regs_carrier,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_lock,
+    input logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
+    input logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
+    input logic [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_lock,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_held,
+    input logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
+    input logic [NUM_CARRIERS-1:0] framer_regs_lock
 );
 
   localparam int unsigned COUNTER_SELECT_BITS = $clog2(COUNTER_COUNT);
@@ -153,7 +153,7 @@ module svk_regs_status
     status_word[9]     = resolver_regs_lock[request_slot];
     status_word[10]    = framer_regs_lock[request_slot];
     status_word[11]    = resolver_regs_held[request_slot];
-    status_word[20:16] = resolver_regs_hypothesis[request_slot][4:0];
+    status_word[22:16] = resolver_regs_hypothesis[request_slot];
     status_word[25:24] = carrier_epoch[request_slot];
   end
 
