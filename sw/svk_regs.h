@@ -293,6 +293,14 @@
 #define SVK_CARRIER_TIMEOUT_RESET       0x00000020u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_SHIFT 0u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_MASK 0x0000FFFFu
+/* An 8PSK START needs 256 x TIMEOUT x 3 R >= R (2^(w+1) + L) + ((G - 1) MAP_TIMEOUT + H + 1) 1632 */
+#define SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS 256u
+#define SVK_FRAMER_PERIOD_BITS          1632u
+#define SVK_8PSK_TIE_GROUP_RATE_1_2     1u
+#define SVK_8PSK_TIE_GROUP_RATE_2_3     2u
+#define SVK_8PSK_TIE_GROUP_RATE_3_4     1u
+#define SVK_8PSK_TIE_GROUP_RATE_5_6     2u
+#define SVK_8PSK_TIE_GROUP_RATE_7_8     4u
 
 /* ----------------------------------------------------------------------------
  * Coefficient windows

@@ -695,6 +695,9 @@ is refused when any of them fails.
        or more
    * - 8PSK acquisition frames
      - MODULATION = 3 and FRAMES of ACQUISITION below 4
+   * - 8PSK lock timer
+     - MODULATION = 3, TIMEOUT of CARRIER_TIMEOUT not 0, and 256 x TIMEOUT x
+       3 R below the flip bound F
 
 The rate rules of section 7 are checked in the same START and add the
 carriers that already run.
@@ -719,6 +722,58 @@ acquisition takes the sign of the frequency fold from the correlation of
 fourth powers, which needs at least four frames (acquisition chapter). A START
 is therefore refused when MODULATION is 3 and FRAMES of ACQUISITION is below 4.
 The reset value of FRAMES is 4 and passes.
+
+A carrier that decodes below LOCK.THRESHOLD is held only by decoding, so its
+resolver and framer must both lock within one period of the carrier lock
+timer, 256 x TIMEOUT symbols (carrier recovery chapter, section 7). At the
+code rates at which 8PSK symmetries tie, the framer may first have to move the
+resolver through a tie group of G members by map flips, one after every
+MAP_TIMEOUT x 1,632 decoded bits in HUNT. The resolver chapter (section 8.2)
+bounds the time to framer lock of an 8PSK carrier, flips included, by F
+decoded bits::
+
+  F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632
+
+The bound holds provided that no false sync candidate holds a flip back. Here R
+is the code rate, w is WINDOW_LOG2 of RESOLVER, L is the puncturing period,
+MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. An
+8PSK symbol carries 3 R decoded bits, so a START of an 8PSK carrier is refused
+when TIMEOUT of CARRIER_TIMEOUT is not 0 and 256 x TIMEOUT x 3 R is below F.
+A TIMEOUT of 0 turns the timer off and passes. The comparison is exact. The
+table below gives L and G per rate and the smallest TIMEOUT that passes with
+the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3.
+
+.. list-table:: 8PSK lock timer per code rate
+   :header-rows: 1
+
+   * - Rate
+     - L
+     - G
+     - Smallest TIMEOUT at the reset MAP_TIMEOUT and HITS
+   * - 1/2
+     - 2
+     - 1
+     - 18
+   * - 2/3
+     - 3
+     - 2
+     - 27
+   * - 3/4
+     - 4
+     - 1
+     - 15
+   * - 5/6
+     - 6
+     - 2
+     - 24
+   * - 7/8
+     - 8
+     - 4
+     - 42
+
+The reset value of TIMEOUT (32) is therefore refused for 8PSK at rate 7/8.
+BPSK, QPSK and OQPSK carriers are not checked, and the advice of the carrier
+recovery chapter (section 7) on the timer applies to them.
 
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -97,6 +97,29 @@ def main():
     else:
         expect("SVK_ACQUISITION_FRAMES_MIN_8PSK", int(m.group(2)))
 
+    # 8PSK lock timer: tie groups per rate and the smallest TIMEOUT column
+    from fractions import Fraction
+    timer = regs_map.parse_list_table(text, "8PSK lock timer per code rate")
+    names = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    if len(timer) != len(names):
+        errors.append("8PSK lock timer table does not list five rates")
+    settings = {name: header[f"SVK_RESOLVER_RATE_{name}_VALUE"] for name in names}
+    for index, (rate, period, group, smallest) in enumerate(timer[:len(names)]):
+        name = names[index]
+        expect(f"SVK_8PSK_TIE_GROUP_RATE_{name}", int(group))
+        numerator, denominator = (int(v) for v in rate.split("/"))
+        r = Fraction(numerator, denominator)
+        window = (settings[name] & header["SVK_RESOLVER_WINDOW_LOG2_MASK"]) >> header["SVK_RESOLVER_WINDOW_LOG2_SHIFT"]
+        map_timeout = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> header["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
+        hits = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_HITS_MASK"]) >> header["SVK_FRAMER_HITS_SHIFT"]
+        bound = (r * (2 * 2 ** window + int(period)) +
+                 ((int(group) - 1) * map_timeout + max(hits, 1) + 1) * header["SVK_FRAMER_PERIOD_BITS"])
+        least = -(-bound // (header["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * r))
+        if int(period) != denominator:
+            errors.append(f"rate {rate}: puncturing period {period} is not the rate's")
+        if least != int(smallest):
+            errors.append(f"rate {rate}: smallest TIMEOUT is {least}, table gives {smallest}")
+
     # Hypothesis number layout
     m = re.search(r"hypothesis number of the resolver, map x (\d+) \+\s+phase", text)
     if not m:

@@ -49,6 +49,31 @@ LEGAL = {
 PERIOD = (2, 3, 4, 6, 8)
 MODULATION_8PSK = 3
 FRAMES_MIN_8PSK = 4
+CODE_RATE = (Fraction(1, 2), Fraction(2, 3), Fraction(3, 4), Fraction(5, 6), Fraction(7, 8))
+FRAMER_PERIOD_BITS = 1632
+TIMER_UNIT_SYMBOLS = 256
+
+
+def lock_timer_rows():
+    """L and tie group size G per code rate, from the 8PSK lock timer table."""
+    rows = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
+    return [(int(period), int(group)) for _rate, period, group, _smallest in rows]
+
+
+def flip_bound(shadow, rows):
+    """F in decoded bits: resolver lock and the flips through a tie group."""
+    period, group = rows[shadow["code_rate"]]
+    rate = CODE_RATE[shadow["code_rate"]]
+    hits = max(shadow["framer_hits"], 1)
+    return (rate * (2 * 2 ** shadow["resolver_window_log2"] + period) +
+            ((group - 1) * shadow["framer_map_timeout"] + hits + 1) * FRAMER_PERIOD_BITS)
+
+
+def lock_timer_pass(shadow, rows):
+    timeout = shadow["carrier_lock_timeout"]
+    if shadow["modulation"] != MODULATION_8PSK or timeout == 0:
+        return True
+    return TIMER_UNIT_SYMBOLS * timeout * 3 * CODE_RATE[shadow["code_rate"]] >= flip_bound(shadow, rows)
 
 
 def ratio_table(ratio):
@@ -139,6 +164,7 @@ class RegsModel:
         for register in self.shadow_regs.values():
             for f in register.fields:
                 self.shadow_reset[f.description.split()[0].rstrip(",")] = int(f.reset, 16)
+        self.timer_rows = lock_timer_rows()
         self.log = []
         self.set_levels_default()
         self.reset()
@@ -281,6 +307,7 @@ class RegsModel:
             ok = ok and k.shadow["resolver_threshold"] * PERIOD[k.shadow["code_rate"]] < 128
             ok = ok and not (k.shadow["modulation"] == MODULATION_8PSK and
                              k.shadow["acq_frames"] < FRAMES_MIN_8PSK)
+            ok = ok and lock_timer_pass(k.shadow, self.timer_rows)
             if ok:
                 members = []
                 for other in range(self.n):

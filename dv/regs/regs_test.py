@@ -712,8 +712,9 @@ def scenario_frames(ops, rng):
     command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
     ops.wait(4)
 
-    # 8PSK at every code rate with the rate's RESOLVER setting
+    # 8PSK at every code rate with the rate's RESOLVER setting and a timer long enough
     ops.write(acquisition, keep_acquisition | minimum)
+    ops.write(carrier_address(carrier, HEADER["SVK_CARRIER_TIMEOUT"]), 64)
     for rate, name in enumerate(("1_2", "2_3", "3_4", "5_6", "7_8")):
         ops.write(mode, eight | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
         ops.write(resolver, HEADER[f"SVK_RESOLVER_RATE_{name}_VALUE"])
@@ -722,6 +723,94 @@ def scenario_frames(ops, rng):
         command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
         ops.wait(4)
     ops.read(status)
+
+
+def scenario_timer(ops, rng):
+    """8PSK START refused when the carrier lock timer is shorter than the flip bound."""
+    from regs_model import flip_bound, lock_timer_pass
+    ops.reset()
+    carrier = ops.n - 1
+    rows = ops.model.timer_rows
+    address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
+               for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
+    framer_reset = HEADER["SVK_FRAMER_RESET"]
+    keep_framer = framer_reset & ~(HEADER["SVK_FRAMER_HITS_MASK"] | HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"])
+    names = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    program(ops, carrier, 8, 0, 0x600000)
+
+    def configure(modulation, rate, window, hits, map_timeout):
+        setting = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"]
+        setting = (setting & ~HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]) | window
+        ops.write(address["MODE"], modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+        ops.write(address["RESOLVER"], setting)
+        ops.write(address["FRAMER"], keep_framer | hits |
+                  (map_timeout << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+        shadow = dict(ops.model.carriers[carrier].shadow)
+        return shadow
+
+    def smallest(shadow):
+        from regs_model import CODE_RATE
+        bound = flip_bound(shadow, rows)
+        unit = HEADER["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * CODE_RATE[shadow["code_rate"]]
+        return -(-bound // unit)
+
+    def try_start(timeout, shadow, label):
+        ops.write(address["CARRIER_TIMEOUT"], timeout)
+        shadow = dict(shadow, carrier_lock_timeout=timeout)
+        passes = lock_timer_pass(shadow, rows)
+        decision = start_and_answer(ops, carrier)
+        expect(decision["error"] == int(not passes), f"{label} TIMEOUT {timeout}")
+        if not decision["error"]:
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+        return passes
+
+    eight = HEADER["SVK_MODULATION_8PSK"]
+    reset_timeout = HEADER["SVK_CARRIER_TIMEOUT_RESET"]
+    default_hits = framer_reset & HEADER["SVK_FRAMER_HITS_MASK"]
+    default_map = (framer_reset & HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
+
+    # every rate at its RESOLVER setting and the reset FRAMER: the table's smallest TIMEOUT
+    table = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
+    for rate in range(len(names)):
+        window = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"] & HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]
+        shadow = configure(eight, rate, window, default_hits, default_map)
+        least = smallest(shadow)
+        expect(least == int(table[rate][3]), f"rate {names[rate]} smallest TIMEOUT against the table")
+        for timeout in (least - 1, least, reset_timeout, 0):
+            try_start(timeout, shadow, f"rate {names[rate]}")
+        ops.read(address["STATUS"])
+
+    # HITS of 0 counts as 1, large windows, no map timeout, the largest map timeout
+    cases = [(4, 10, 0, 4), (4, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
+             (3, 15, 2, 9), (4, 10, 3, 0), (1, 8, 3, 0xFFFF), (4, 10, 3, 0xFFFF)]
+    for rate, window, hits, map_timeout in cases:
+        shadow = configure(eight, rate, window, hits, map_timeout)
+        least = smallest(shadow)
+        label = f"rate {names[rate]} w {window} H {hits} MAP_TIMEOUT {map_timeout}"
+        if least <= 0xFFFF:
+            expect(try_start(least, shadow, label), f"{label} smallest passes")
+            expect(not try_start(least - 1, shadow, label), f"{label} one below fails")
+        else:
+            expect(not try_start(0xFFFF, shadow, label), f"{label} out of reach")
+        expect(try_start(0, shadow, label), f"{label} timer off")
+    expect(smallest(configure(eight, 4, 10, 0, 4)) == smallest(configure(eight, 4, 10, 1, 4)),
+           "HITS 0 as 1")
+
+    # other modulations are not checked
+    for modulation in (HEADER["SVK_MODULATION_BPSK"], HEADER["SVK_MODULATION_QPSK"],
+                       HEADER["SVK_MODULATION_OQPSK"]):
+        shadow = configure(modulation, 4, 10, 3, 0xFFFF)
+        expect(try_start(1, shadow, f"modulation {modulation}"), "only 8PSK is checked")
+
+    # a running 8PSK carrier keeps its set when a restart fails the check
+    shadow = configure(eight, 4, 10, 3, 4)
+    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow))
+    expect(not start_and_answer(ops, carrier)["error"], "8PSK running")
+    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow) - 1)
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
+    ops.read(address["STATUS"])
+    ops.read(address["CARRIER_TIMEOUT"])
 
 
 def scenario_reset(ops, rng):
@@ -803,7 +892,8 @@ def scenario_random(ops, rng):
 SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
              "equal": scenario_rate_equal, "busy": scenario_busy,
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
-             "pairing": scenario_pairing, "frames": scenario_frames}
+             "pairing": scenario_pairing, "frames": scenario_frames,
+             "timer": scenario_timer}
 
 
 def generate(directory, names, carriers, seed):

@@ -125,6 +125,12 @@ module svk_regs_checker
         carrier_starting[carrier]
     ));
 
+    // A START is refused for 8PSK below four acquisition frames
+    enabled_8psk_frames :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_state[carrier].enable && (regs_config[carrier].modulation == MOD_8PSK)) |->
+        (regs_config[carrier].acq_frames >= 5'd4));
+
     shadow_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       (shadow[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&

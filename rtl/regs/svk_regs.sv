@@ -108,6 +108,7 @@ module svk_regs
   logic                                                                         check_start;
   logic                                                                         check_done;
   logic                                                                         check_pass;
+  logic                                                                         mode_pass;
   logic                                                                         command_fire;
   logic                                                                         command_start;
   svk_carrier_t                                                                 command_carrier;
@@ -219,8 +220,20 @@ module svk_regs
       .active_ratio    (active_ratio),
       .active_halfbands(active_halfbands),
       .active_step     (active_step),
+      .mode_pass       (mode_pass),
       .check_done      (check_done),
       .check_pass      (check_pass)
+  );
+
+  // ==========================================================================
+  // 8PSK start checks
+  // ==========================================================================
+  svk_regs_mode_check u_mode_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .check_start(check_start),
+      .check_set  (shadow[request_slot]),
+      .mode_pass  (mode_pass)
   );
 
   // ==========================================================================

@@ -71,7 +71,6 @@ module svk_regs_apb
   logic                                      request_long;
   logic                                      request_start_allowed;
   logic                                      request_resolver_paired;
-  logic                                      request_frames_enough;
   logic                                      request_stop_refused;
   logic                                      request_stop_effective;
   logic                                      request_error;
@@ -197,7 +196,6 @@ module svk_regs_apb
                                   (request_command == COMMAND_START);
   assign request_start_allowed  = request_strobe_full && !carrier_starting[request_slot] &&
                                   !carrier_busy[request_slot] && request_resolver_paired &&
-                                  request_frames_enough &&
                                   !((shadow[request_slot].cic_ratio == 7'd2) &&
                                     (shadow[request_slot].halfband_count == 2'd0));
 
@@ -216,9 +214,6 @@ module svk_regs_apb
     endcase
     request_resolver_paired = threshold_load < 11'd128;
   end
-  // The 8PSK fold sign comes from the fourth-power correlation, which needs four frames
-  assign request_frames_enough  = (shadow[request_slot].modulation != MOD_8PSK) ||
-                                  (shadow[request_slot].acq_frames >= ACQ_FRAMES_MIN_8PSK);
   assign request_stop_refused   = carrier_starting[request_slot] ||
                                   (carrier_enable[request_slot] && carrier_busy[request_slot]);
   assign request_stop_effective = carrier_enable[request_slot] && !carrier_busy[request_slot];

@@ -20,6 +20,7 @@ module svk_regs_rule_check
     input  logic [NUM_CARRIERS-1:0][  CIC_RATIO_WIDTH-1:0] active_ratio,
     input  logic [NUM_CARRIERS-1:0][                  1:0] active_halfbands,
     input  logic [NUM_CARRIERS-1:0][TIMING_STEP_WIDTH-1:0] active_step,
+    input  logic                                           mode_pass,
     output logic                                           check_done,
     output logic                                           check_pass
 );
@@ -213,6 +214,6 @@ module svk_regs_rule_check
   // ==========================================================================
   assign check_done = stage5_last_q;
   assign check_pass = (lane0_sum_q <= LANE_LIMIT) && (lane1_sum_q <= LANE_LIMIT) &&
-                      (matched_sum_q <= MATCHED_LIMIT) && (rate_sum_q <= RATE_LIMIT);
+                      (matched_sum_q <= MATCHED_LIMIT) && (rate_sum_q <= RATE_LIMIT) && mode_pass;
 
 endmodule
