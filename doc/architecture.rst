@@ -13,7 +13,9 @@ Chain
 The tuner runs one channel per carrier at the input rate. Every unit after it
 is shared: it holds one context per carrier and processes items that carry
 their carrier number and epoch. The units are listed below in signal order,
-with the highest item rate that each must accept.
+with the highest item rate that each must accept. The rates behind carrier
+recovery are those of 80 Msym/s of 8PSK at rate 7/8, the heaviest case of the
+unit rate table of the specification.
 
 .. list-table:: Units
    :header-rows: 1
@@ -38,22 +40,31 @@ with the highest item rate that each must accept.
      - 0.24 symbols
    * - svk_resolver
      - Syndrome weights per map and puncturing phase, selection
-     - 0.48 code bits
+     - 0.72 code bits
    * - svk_viterbi
      - Depuncturing, 64-state ACS, traceback
-     - 0.42 trellis steps
+     - 0.63 trellis steps
    * - svk_framer
      - Sync search, descrambler, deinterleaver
-     - 0.42 bits
+     - 0.63 bits
    * - svk_rs_decoder
      - Syndromes, Berlekamp-Massey, Chien search, Forney
-     - 0.053 bytes
+     - 0.079 bytes
    * - svk_output
      - Packet buffers, packet arbiter, AXI4-Stream
      - 1 byte
    * - svk_regs
      - APB4 registers, shadow parameters, restart, status, counters
      - APB
+
+8PSK is part of every build and adds no build parameter. Carrier recovery
+decides on the eight points and sends a soft item of six soft values per
+symbol (``svk_soft_item_t``). BPSK, QPSK and OQPSK use slot 0 for I and slot 1
+for Q and leave the others zero. 8PSK fills slots 0 to 2 with the triple T0
+(s0, s1, s2) of the derotated symbol and slots 3 to 5 with the triple T45 of
+the symbol turned by -45 degrees. The resolver picks one triple and its
+permutation per hypothesis, so the units after it see code bits as for the
+other modulations.
 
 Streams and contexts
 --------------------

@@ -19,6 +19,8 @@ svk_regs_pkg.
      - Rate-rule pipeline
    * - svk_regs_ratio_table
      - Constant table T(R)
+   * - svk_regs_mode_check
+     - 8PSK start checks, acquisition frames and lock timer
    * - svk_regs_sequencer
      - Active sets, enable, epoch, STARTING, RESTART_BUSY, the restart and
        acquisition-request flops and the norm-check arbiter
@@ -64,6 +66,17 @@ sum. The 24 x 23 product is split at bit 12 of 1/D so that each stage holds a
 24 x 12 multiply or one wide add. The verdict is taken from the accumulators
 in the clock after the last carrier leaves the pipeline, which gives
 NUM_CARRIERS + 6 wait states in all.
+
+The 8PSK checks run beside the rate rules in svk_regs_mode_check, and their
+verdict joins the rate-rule verdict. The operands of the started carrier are
+registered in the first access clock. The next clock forms the timer side
+CARRIER_TIMEOUT x 768 x 24 R (one 16 x 14 multiply by a rate constant), the
+resolver term 24 R x (2^(w+1) + L) and the framer periods
+(G - 1) x MAP_TIMEOUT + H + 1. The clock after that multiplies the periods by
+24 x 1,632 = 39,168 with four shifted terms and adds the resolver term. Both
+sides are the register rule scaled by 24, so the comparison is exact in 34
+bits. The verdict is registered in the fourth clock, well before the rate
+rules finish, even for one carrier.
 
 The table sizes are given below.
 
@@ -148,20 +161,21 @@ The tests are listed below, with the scenarios each one runs.
        states, rule 4 limit and svk_carrier_config_t
    * - regs_unit
      - 16
-     - map, rules, table, equal, busy, events, reset, random, pairing
+     - map, rules, table, equal, busy, events, reset, random, pairing, frames,
+       timer
    * - regs_small
      - 3
-     - map, busy, events, reset, random, pairing
+     - map, busy, events, reset, random, pairing, frames, timer
    * - regs_single
      - 1
-     - map, busy, events, reset, random
+     - map, busy, events, reset, random, frames, timer
 
 The scenarios cover the following.
 
 * map: reset value of every register of every carrier at the header's
   address, read-back of every RW field, refused writes to RO registers,
-  unmapped addresses, partial strobes, every illegal field value, coefficient
-  window edges.
+  unmapped addresses, partial strobes, every illegal field value, MODULATION
+  = 3 accepted, coefficient window edges.
 * rules: the lane at exactly Fs accepted and then overloaded by a restart of
   c2 (refused, c2 keeps running), D = 2, the matched filter at exactly 1, two
   and three carriers of 40 Msym/s, three R = 3 carriers, norm pass and fail,
@@ -177,7 +191,8 @@ The scenarios cover the following.
   after the restart, commands refused while busy, epoch wrap.
 * events: every counter and event, corrected counts, saturation (counters
   preset through the hierarchy), clear and W1C in the clock of an event,
-  interrupt enables, live status, and the MER snapshot across a change of
+  interrupt enables, live status including 8PSK hypotheses with maps 8 to
+  15 at phase 7, and the MER snapshot across a change of
   the accumulators between the two reads, a second MER_ERROR read, reads of
   other registers and carriers in between, a released snapshot, and a
   snapshot released by R1 of a STOP, R1 of a START and R2.
@@ -187,11 +202,21 @@ The scenarios cover the following.
 * pairing: at every code rate, the largest RESOLVER threshold below the
   wrong-hypothesis weight 128 / L (accepted) and the next one (refused), the
   header's setting of the rate and the reset value.
+* frames: every modulation with FRAMES of 1, 3, 4, 5 and 16 (8PSK refused
+  below 4), a running QPSK carrier restarted as 8PSK with one frame
+  (refused, keeps running) and with four, another carrier beside it, and
+  8PSK at every code rate.
+* timer: for every rate the smallest CARRIER_TIMEOUT of the 8PSK lock timer
+  table (accepted), one less (refused), the reset value and 0; the same pair
+  for HITS of 0, 1 and 15, windows of 0 and 15, MAP_TIMEOUT of 0 and 0xFFFF
+  (out of reach at rates 2/3 and 7/8); BPSK, QPSK and OQPSK not checked; a
+  running 8PSK carrier whose restart fails the check.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
 
 Line coverage of the unit's RTL over the regs_unit scenarios (Verilator
-line coverage) is complete except for the default branch of the ratio table,
-which no legal ratio reaches. Rule 2 cannot
+line coverage) was complete except for the default branch of the ratio table,
+which no legal ratio reaches, before svk_regs_mode_check was added. It has
+not been measured again since. Rule 2 cannot
 decide a START with legal timing steps, so a fault in its comparison is not
 observable at the ports.
