@@ -240,9 +240,9 @@ run, so the 8PSK column bounds every mix of modulations.
      - 0.079
 
 One carrier of 40 Msym/s brings half of each figure (0.315 trellis steps per
-clock for 8PSK at rate 7/8). The Viterbi decoder must sustain 1.25 times its
-figure, 0.79 steps per clock. Its capacity and the bound on its input buffers
-are given in the Viterbi decoder chapter (section 5, Flow control and
+clock for 8PSK at rate 7/8). The Viterbi decoder must sustain 1.25 times the
+8PSK figure, 0.79 steps per clock. Its capacity and the bound on its input
+buffers are given in the Viterbi decoder chapter (section 5, Flow control and
 capacity).
 
 .. include:: interface/framing.rst
