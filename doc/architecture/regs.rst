@@ -215,8 +215,8 @@ The scenarios cover the following.
   reports, events and commands, on a fixed seed.
 
 Line coverage of the unit's RTL over the regs_unit scenarios (Verilator
-line coverage) was complete except for the default branch of the ratio table,
-which no legal ratio reaches, before svk_regs_mode_check was added. It has
-not been measured again since. Rule 2 cannot
+line coverage of ``make test-regs_unit``, annotated with verilator_coverage)
+is complete except for the default branch of the ratio table, which no legal
+ratio reaches. This includes every line of svk_regs_mode_check. Rule 2 cannot
 decide a START with legal timing steps, so a fault in its comparison is not
 observable at the ports.
