@@ -3,11 +3,12 @@ Carrier recovery
 
 svk_carrier takes one interpolant item per symbol from timing recovery, scales
 it by an automatic gain, derotates both interpolants by a 32-bit carrier NCO
-and forms hard decisions. A hard-decision Costas error drives a second-order
+and forms hard decisions for BPSK, QPSK, OQPSK or 8PSK. A hard-decision Costas error drives a second-order
 loop whose frequency integrator is preloaded by the acquisition engine. A lock
 detector, an MER estimator and a noise estimator run per carrier, and a soft
 quantizer whose step follows the noise estimate delivers one soft item per
-symbol to the resolver.
+symbol to the resolver. An 8PSK symbol gives six soft values, two triples of
+max-log values for the two sets of symmetries that the resolver tries.
 
 OQPSK arrives unstaggered: each item carries the mid and on-time interpolants
 of both rails at the same instants. After derotation the unit pairs the I
@@ -47,7 +48,7 @@ The unit has the ports below. All are synchronous to ``clk``.
      - OQPSK timing error of one item (tag, 16 bits), no ready
    * - ``carrier_resolver_valid``, ``_ready``, ``_item``
      - out, in, out
-     - One soft item per symbol (tag, soft_i, soft_q, carrier_lock, quarter_turn)
+     - One soft item per symbol (tag, six soft values, carrier_lock, quarter_turn)
    * - ``carrier_regs_lock[c]``
      - out
      - Carrier c is in the locked state (section 6)
@@ -89,7 +90,7 @@ of 2^-15 of full scale.
      - Meaning
    * - ``modulation``
      - enum
-     - BPSK, QPSK, OQPSK
+     - BPSK, QPSK, OQPSK, 8PSK
      - Decision rule, error detector and soft mapping
    * - ``carrier_kp``
      - unsigned U0.16
@@ -102,7 +103,7 @@ of 2^-15 of full scale.
    * - ``agc_reference``
      - unsigned, 16 bits
      - 1 to 32,767
-     - Target magnitude A of each rail at the decision point
+     - Target magnitude A of each rail at the decision point, and for 8PSK the target radius
    * - ``agc_shift``
      - unsigned, 5 bits
      - 0 to 31
@@ -145,23 +146,31 @@ The steps below run once per item, in this order.
    sampled at the centre of each interval. The derotated point is
    I' = sat16(floor((I c + Q s + 2^13) / 2^14)) and
    Q' = sat16(floor((Q c - I s + 2^13) / 2^14)).
-5. Decision point (d_I, d_Q). BPSK and QPSK use the derotated on-time point.
-   OQPSK uses d_I = I' of the on-time point of the previous item and d_Q = Q' of
-   the mid point of this item. The first OQPSK item after a start has no
-   previous item. It only primes the history: no decision, loop, AGC or
+5. Decision point (d_I, d_Q). BPSK, QPSK and 8PSK use the derotated on-time
+   point. OQPSK uses d_I = I' of the on-time point of the previous item and
+   d_Q = Q' of the mid point of this item. The first OQPSK item after a start
+   has no previous item. It only primes the history: no decision, loop, AGC or
    estimator update, and no soft item.
 6. Costas error, with sgn(0) = +1. BPSK: e = sat16(d_Q sgn d_I). QPSK and OQPSK:
-   e = sat16(d_Q sgn d_I - d_I sgn d_Q).
+   e = sat16(d_Q sgn d_I - d_I sgn d_Q). 8PSK: e = floor((d_Q p_I - d_I p_Q) / 2^12)
+   with the decided point p of section 11, which is Im(y conj(p)) for
+   y = d_I + j d_Q. Its magnitude never exceeds 17,736, so it needs no saturation.
 7. Loop. In pull-in and locked: F = F + floor(carrier_ki x e / 2^5) and then
    P = P + F + 2 x carrier_kp x e, both modulo 2^32. In the acquire state the
    loop is held and P = P + F.
 8. Quarter turn, OQPSK only (section 5). A quarter turn adds 2^30 to the new P.
-9. AGC update. With a = abs(d_I) for BPSK and a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
-   G = clamp(G + floor(32 (A - a) / 2^agc_shift), 0, 2^24 - 1).
+9. AGC update. With a = abs(d_I) for BPSK, a = floor((d_I p_I + d_Q p_Q) / 2^12)
+   for 8PSK (the projection on the decided point) and
+   a = floor((abs(d_I) + abs(d_Q)) / 2) otherwise,
+   G = clamp(G + floor(32 (A - a) / 2^agc_shift), 0, 2^24 - 1). An 8PSK
+   carrier therefore settles at radius A, where a QPSK carrier has rails of A
+   and radius 1.414 A.
 
 The loop delay is one symbol: the error of symbol n changes the phase and the
 frequency used by symbol n + 1 of the same carrier. The AGC delay is also one
-symbol.
+symbol. The 8PSK error has a gain of A per radian, as for BPSK, where QPSK has
+2 A, so an 8PSK carrier needs twice the QPSK carrier_kp and carrier_ki for
+the same loop bandwidth.
 
 4. OQPSK timing error
 ~~~~~~~~~~~~~~~~~~~~~
@@ -183,9 +192,10 @@ shows the lock state after item m.
 ~~~~~~~~~~~~~~~~
 
 While the loop runs, each decision adds a metric to the window sum S:
-abs(d_I) - abs(d_Q) for BPSK, and 2 min(abs(d_I), abs(d_Q)) - max(abs(d_I), abs(d_Q))
-for QPSK and OQPSK. A locked loop gives about A, and an unlocked one a mean
-near or below zero. After 2^lock_window_log2 decisions the mean
+abs(d_I) - abs(d_Q) for BPSK, 2 min(abs(d_I), abs(d_Q)) - max(abs(d_I), abs(d_Q))
+for QPSK and OQPSK, and a - 5 abs(e) for 8PSK, with the AGC amplitude a and
+the Costas error e of section 3. A locked loop gives about A, and an unlocked
+one a mean near or below zero. After 2^lock_window_log2 decisions the mean
 floor(S / 2^lock_window_log2) is compared with T = lock_threshold, and S is
 cleared. A mean of at least T is a good window, and a mean below floor(T / 2)
 is a bad window. The lock state machine acts on them.
@@ -198,6 +208,15 @@ threshold is therefore A / 4 (0x1000 with the reset AGC reference 0x4000),
 which is reached from about 7 dB. A carrier whose link stays below the
 threshold still decodes, because the state machine keeps it in pull-in, but
 it never shows carrier lock.
+
+The 8PSK metric is A at the ideal points and falls by five times the
+tangential error, because the points are only 22.5 degrees from a decision
+boundary. A double-precision simulation with AWGN, ideal phase and radius A,
+printed by ``make test-carrier_loops``, gives a mean of 0.55 A at Es/N0 16 dB,
+0.44 A at 14 dB, 0.31 A at 12 dB, 0.25 A at 11 dB and 0.19 A at 10 dB, and
+about +0.01 A for a turning constellation at any Es/N0. The reset threshold
+A / 4 therefore applies to 8PSK unchanged and is reached from about 11 dB. With
+the reset reference 0x4000 the 8PSK radius is 0x4000.
 
 A 90 degree step of an OQPSK carrier at fixed timing leaves the loop at an
 unstable point. Its decision point then pairs each rail with the other rail's
@@ -337,8 +356,11 @@ carrier's code rate.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The MER estimator works on the decision point (d_I, d_Q) after AGC and
-derotation. The ideal point is (A sgn d_I, A sgn d_Q) for QPSK and OQPSK and
-(A sgn d_I, 0) for BPSK, with A = agc_reference. With the errors
+derotation. The ideal point is (A sgn d_I, A sgn d_Q) for QPSK and OQPSK,
+(A sgn d_I, 0) for BPSK and (A p_I, A p_Q) for 8PSK, with A = agc_reference.
+For 8PSK, A p_I and A p_Q stand for sgn(p_I) floor(A abs(p_I) / 2^12) and
+sgn(p_Q) floor(A abs(p_Q) / 2^12), the decided point of section 11 at
+radius A. With the errors
 E_I = d_I - ideal_I and E_Q = d_Q - ideal_Q, every decision adds, with 32-bit
 saturation:
 
@@ -356,8 +378,37 @@ outputs.
 9. Soft quantizer
 ~~~~~~~~~~~~~~~~~
 
-Each decision gives soft_i from d_I and soft_q from d_Q (BPSK: soft_q = 0),
-following the soft-decision convention of the framing section. The step is
+Each decision gives soft values from pre-scale values w in units of the
+decision point, following the soft-decision convention of the framing
+section. The soft item has six slots, filled as the table shows. For BPSK,
+QPSK and OQPSK w is d_I or d_Q, and for 8PSK w is one of the triple values of
+section 11. Unused slots are zero.
+
+.. list-table:: Soft item slots
+   :header-rows: 1
+
+   * - Modulation
+     - Slot 0
+     - Slot 1
+     - Slot 2
+     - Slots 3 to 5
+   * - BPSK
+     - d_I
+     - 0
+     - 0
+     - 0
+   * - QPSK, OQPSK
+     - d_I
+     - d_Q
+     - 0
+     - 0
+   * - 8PSK
+     - s0 of T0
+     - s1 of T0
+     - s2 of T0
+     - s0, s1, s2 of T45
+
+The step is
 D = max(floor(N / 2), 1) from the latest noise estimate. The scale 1/D is found
 without a divider:
 
@@ -366,7 +417,7 @@ without a divider:
 3. Newton-Raphson step: p = m x0, c = floor((2^32 - p) / 2^15),
    x1 = floor(x0 c / 2^16).
 
-The soft value is v = clamp(floor(d x1 / 2^(31 - z)), -2^(SOFT_WIDTH-1),
+The soft value is v = clamp(floor(w x1 / 2^(31 - z)), -2^(SOFT_WIDTH-1),
 2^(SOFT_WIDTH-1) - 1), carried sign-extended in the 5-bit fields. Until the
 first window of a start completes, x1 = 65,536 and z = 3 (D = 4,096). A new step
 applies from the symbol after the one that completed the window.
@@ -375,9 +426,12 @@ applies from the symbol after the one that completed the window.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both streams are valid/ready. An item of a carrier is held while the previous
-item of the same carrier is still being processed (six clocks) or while the
+item of the same carrier is still being processed (seven clocks) or while the
 output buffer cannot take every item under way. Items of one carrier spaced
-six or more clocks apart are never held when the output is ready. An item
+seven or more clocks apart are never held when the output is ready. At the
+per-carrier limit of one symbol per 8.33 clocks, timing recovery can deliver
+two symbols of a carrier six clocks apart, and the second is then held for one
+clock. An item
 with a stale epoch, or of a disabled carrier, is accepted and discarded. The
 unit takes items into a two-entry input buffer, so ``timing_carrier_ready``
 comes from a flop and never depends on the offered item. A held item waits in
@@ -392,7 +446,83 @@ and noise outputs are cleared. Items of the old epoch already in the output
 buffer are delivered with their old tag, and ``carrier_regs_idle[c]`` stays
 low until they have left.
 
-11. Unit tests
+11. 8PSK decisions and soft values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 8PSK map of the framing chapter places point k (0 to 7) at angle
+(2k + 1) pi/8 with unit amplitude and gives it the label k XOR (k >> 1) of the
+code bits c0 c1 c2. The unit uses the four weights below, each
+round(4,096 x) of the value x shown, and applies them by shift and add.
+
+.. list-table:: 8PSK weights
+   :header-rows: 1
+
+   * - Weight
+     - Value x
+     - Integer
+   * - C8
+     - cos(pi/8) = 0.92388
+     - 3,784
+   * - S8
+     - sin(pi/8) = 0.38268
+     - 1,567
+   * - a
+     - 2 sin(pi/8) = 0.76537
+     - 3,135
+   * - b
+     - cos(pi/8) - sin(pi/8) = 0.54120
+     - 2,217
+
+The decided point p is the nearest of the eight points, found from the signs
+of the rails and the comparison of their magnitudes, with sgn(0) = +1:
+
+* p = (sgn(d_I) C8, sgn(d_Q) S8) when abs(d_I) >= abs(d_Q)
+* p = (sgn(d_I) S8, sgn(d_Q) C8) otherwise
+
+A tie abs(d_I) = abs(d_Q) goes to the point nearer the I axis. The label of p
+has c0 = 1 when d_Q < 0, c1 = 1 when d_I < 0 and c2 = 1 when
+abs(d_Q) > abs(d_I). The Costas error, the AGC amplitude, the lock metric and
+the MER and noise estimates of sections 3, 5 and 8 use this point.
+
+Every 8PSK decision gives two soft triples. A triple (s0, s1, s2) holds the
+soft values of c0, c1 and c2 and is formed from an in-phase value x and a
+quadrature value z with the weights alpha and beta:
+
+* s0 = floor((alpha z + beta sgn(z) max(0, abs(z) - abs(x))) / 2^12)
+* s1 = floor((alpha x + beta sgn(x) max(0, abs(x) - abs(z))) / 2^12)
+* s2 = floor(beta (abs(x) - abs(z)) / 2^12)
+
+The two triples take the inputs below.
+
+.. list-table:: 8PSK soft triples
+   :header-rows: 1
+
+   * - Triple
+     - x
+     - z
+     - alpha
+     - beta
+   * - T0
+     - d_I
+     - d_Q
+     - a
+     - b
+   * - T45
+     - d_I + d_Q
+     - d_Q - d_I
+     - b
+     - S8
+
+T0 comes from the decision point y = d_I + j d_Q. T45 comes from
+y e^(-j pi/4), whose rails are (x, z) / 1.414, and its weights are a / 1.414
+and b / 1.414, so both triples have the same scale. Apart from the rounding
+of the weights, each value is the max-log soft value of its bit: the largest
+Re(y conj(q)) over the points q whose bit is 0, less the largest over the
+points whose bit is 1. It is positive for a 0, and the signs of T0 are the
+code bits of the decided point. The values stay within -60,544 and 60,544.
+Each of the six values is then scaled to SOFT_WIDTH bits as w in section 9.
+
+12. Unit tests
 ~~~~~~~~~~~~~~
 
 The unit tests compare the unit bit-exactly with a Python model of this
@@ -405,22 +535,29 @@ chapter, written from the specification.
      - Stimulus
      - Checks
    * - ``make test-carrier_loops``
-     - Eight carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
+     - Ten carriers: QPSK pull-in and a 100 degree step, BPSK lock loss and
        new preload, OQPSK at 45 degrees, OQPSK locked through a 90 degree
        and a 180 degree step, QPSK restarted in mid-stream, QPSK
        preloaded 0.03 cycles per symbol off with a lock timer of one unit,
        QPSK with a threshold above A that decodes, then has resolver lock
        alone, then decodes again, and QPSK that loses lock to a frequency
-       step while it decodes and then has framer lock alone; a reset of the
-       unit late in the stream; 3-bit and 5-bit soft values, with output
-       stalls and with items six clocks apart
-     - Soft items with their quarter-turn flags, OQPSK timing errors, MER
+       step while it decodes and then has framer lock alone, 8PSK pull-in
+       with a 30 degree and a 100 degree step, and 8PSK with the loop
+       gains at zero whose decision points sweep every sector at several
+       radii, with points on the sector boundaries and next to 22.5 and
+       67.5 degrees; a reset of the unit late in the stream; 3-bit and 5-bit
+       soft values, with output stalls and with items seven clocks apart
+     - Soft items (all six slots) with their quarter-turn flags, OQPSK timing errors, MER
        and noise windows, lock rises, lock losses, acquisition requests,
        applied preloads and timing lock rises against the model, idle at the
        end. The OQPSK step carrier must turn exactly once and end locked, and
        no other carrier may turn. The last three carriers must show one timer
        request, two timer requests and no lock, and one loss without a
-       request followed by one timer request and a new lock
+       request followed by one timer request and a new lock. The 8PSK
+       pull-in carrier must end locked. Before the run, the triples of the
+       model at every sweep point must agree with a max-log demapper that
+       searches the eight points of the map, within the rounding of the
+       weights
    * - ``make test-carrier_chain``
      - Timing and carrier recovery together on several carriers, OQPSK among
        them
