@@ -16,7 +16,7 @@ test-carrier_loops: venv
 	  mkdir -p $$dir; \
 	  $(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --soft-width $$width | sed "s/^/width $$width: /"; \
 	  $(call sim_build,carrier_$$width,svk_carrier_tb,-GSOFT_WIDTH=$$width $(CARRIER_SOURCES)); \
-	  number=0; for pass in +stall=30 +spacing=6:+stall=0; do \
+	  number=0; for pass in +stall=30 +spacing=7:+stall=0; do \
 	    number=$$((number + 1)); \
 	    $(BUILD)/tb/carrier_$$width/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
 	    sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/width $$width pass $$number: /"; \

@@ -2,7 +2,7 @@
 
 import math
 
-BPSK, QPSK, OQPSK = 0, 1, 2
+BPSK, QPSK, OQPSK, PSK8 = 0, 1, 2, 3
 PHASE_MASK = (1 << 32) - 1
 GAIN_ONE = 1 << 20
 GAIN_MAX = (1 << 24) - 1
@@ -12,6 +12,9 @@ TABLE_BITS = 10
 SEED_BITS = 6
 INITIAL_SCALE = (65536, 3)
 ACQUIRE, PULL_IN, LOCKED = 0, 1, 2
+# 8PSK weights, round(4096 x): cos(pi/8), sin(pi/8), 2 sin(pi/8), cos(pi/8) - sin(pi/8)
+COS8, SIN8, CHORD8, DIFF8 = 3784, 1567, 3135, 2217
+PHASE_ERROR_LIMIT = 17736
 
 
 def sat(value, bits):
@@ -69,6 +72,28 @@ def soft(value, scale, width):
 
 def sign(value):
     return 1 if value >= 0 else -1
+
+
+def decided_point(d_i, d_q):
+    """Nearest 8PSK point in weight units; a tie goes to the point nearer the I axis."""
+    if abs(d_i) >= abs(d_q):
+        return sign(d_i) * COS8, sign(d_q) * SIN8
+    return sign(d_i) * SIN8, sign(d_q) * COS8
+
+
+def triple(x, z, alpha, beta):
+    """Soft triple (s0, s1, s2) of an in-phase value x and a quadrature value z."""
+    s0 = (alpha * z + beta * sign(z) * max(0, abs(z) - abs(x))) >> 12
+    s1 = (alpha * x + beta * sign(x) * max(0, abs(x) - abs(z))) >> 12
+    s2 = (beta * (abs(x) - abs(z))) >> 12
+    return [s0, s1, s2]
+
+
+def soft_inputs(modulation, d_i, d_q):
+    """Six pre-scale values w of a decision, by slot."""
+    if modulation == PSK8:
+        return triple(d_i, d_q, CHORD8, DIFF8) + triple(d_i + d_q, d_q - d_i, DIFF8, SIN8)
+    return [d_i, 0 if modulation == BPSK else d_q, 0, 0, 0, 0]
 
 
 class CarrierContext:
@@ -147,6 +172,12 @@ class CarrierContext:
                 error = sat(d_q * sign(d_i), 16)
                 amplitude = abs(d_i)
                 metric = abs(d_i) - abs(d_q)
+            elif modulation == PSK8:
+                p_i, p_q = decided_point(d_i, d_q)
+                error = (d_q * p_i - d_i * p_q) >> 12
+                assert abs(error) <= PHASE_ERROR_LIMIT
+                amplitude = (d_i * p_i + d_q * p_q) >> 12
+                metric = amplitude - 5 * abs(error)
             else:
                 error = sat(d_q * sign(d_i) - d_i * sign(d_q), 16)
                 amplitude = (abs(d_i) + abs(d_q)) >> 1
@@ -170,11 +201,16 @@ class CarrierContext:
             ref = cfg["agc_reference"]
             self.gain = max(0, min(GAIN_MAX, self.gain + (((ref - amplitude) << 5) >> cfg["agc_shift"])))
 
-            ideal_i = ref if d_i >= 0 else -ref
-            ideal_q = 0 if modulation == BPSK else (ref if d_q >= 0 else -ref)
+            if modulation == PSK8:
+                ideal_i = sign(p_i) * ((ref * abs(p_i)) >> 12)
+                ideal_q = sign(p_q) * ((ref * abs(p_q)) >> 12)
+            else:
+                ideal_i = ref if d_i >= 0 else -ref
+                ideal_q = 0 if modulation == BPSK else (ref if d_q >= 0 else -ref)
             err_i, err_q = d_i - ideal_i, d_q - ideal_q
-            out["soft"] = (soft(d_i, self.scale, self.soft_width),
-                           0 if modulation == BPSK else soft(d_q, self.scale, self.soft_width))
+            out["decision"] = (d_i, d_q)
+            out["raw"] = soft_inputs(modulation, d_i, d_q)
+            out["soft"] = tuple(soft(w, self.scale, self.soft_width) for w in out["raw"])
 
             self.err_acc = min(PHASE_MASK, self.err_acc + ((err_i * err_i + err_q * err_q) >> 16))
             self.sig_acc = min(PHASE_MASK, self.sig_acc + ((ideal_i * ideal_i + ideal_q * ideal_q) >> 16))

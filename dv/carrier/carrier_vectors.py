@@ -215,7 +215,7 @@ def main():
                                                   "timing_rises": 0, "soft": 0, "mer": 0})
         entry["turns"] = entry.get("turns", 0) + int(result["quarter_turn"])
         if result["soft"] is not None:
-            soft_lines.append(f"{carrier} {run} {result['soft'][0]} {result['soft'][1]} "
+            soft_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
                               f"{int(result['quarter_turn'])}")
             entry["soft"] += 1
         if result["timing_error"] is not None:

@@ -79,7 +79,7 @@ def main():
         for run, part in enumerate(parts):
             fixed = chain.run_fixed(part, case["tcfg"], case["ccfg"], case["preload"], args.soft_width)
             soft = [r["soft"] for r in fixed if r["soft"] is not None]
-            soft_lines += [f"{carrier} {run} {a} {b}" for a, b in soft]
+            soft_lines += [f"{carrier} {run} {value[0]} {value[1]}" for value in soft]
             mer_lines += [f"{carrier} {run} {e} {s} {n}"
                           for e, s, n in (r["mer"] for r in fixed if r["mer"] is not None)]
             lock_at = next((k for k, r in enumerate(fixed) if r["locked"]), None)

@@ -76,8 +76,9 @@ module svk_carrier_tb #(
   // ==========================================================================
   // Expected results per carrier and run
   // ==========================================================================
-  // Streams: 0 soft pairs, 1 timing errors, 2 MER triples
+  // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER triples
   localparam int STREAMS = 3;
+  localparam int MAX_WIDTH = SOFT_VALUES + 1;
   int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
   int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
   int                        status_rises   [NUM_CARRIERS] [    MAX_RUNS];
@@ -109,15 +110,15 @@ module svk_carrier_tb #(
     int file;
     int carrier;
     int run;
-    int values  [3];
+    int values  [MAX_WIDTH];
     int count;
     file = $fopen({directory, "/", name}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open %s", name);
     forever begin
-      if (width == 1) count = $fscanf(file, "%d %d %d", carrier, run, values[0]);
-      else if (width == 2) count = $fscanf(file, "%d %d %d %d", carrier, run, values[0], values[1]);
-      else count = $fscanf(file, "%d %d %d %d %d", carrier, run, values[0], values[1], values[2]);
-      if (count != width + 2) break;
+      count = $fscanf(file, "%d %d", carrier, run);
+      if (count != 2) break;
+      for (int k = 0; k < width; k++) count += $fscanf(file, "%d", values[k]);
+      if (count != width + 2) $fatal(1, "TEST FAILED short line in %s", name);
       for (int k = 0; k < width; k++) expected[stream][carrier][run].push_back(values[k]);
     end
     $fclose(file);
@@ -158,7 +159,7 @@ module svk_carrier_tb #(
       active[v[0]]                           = 1'b1;
     end
     $fclose(file);
-    load_stream(0, "soft.txt", 3);
+    load_stream(0, "soft.txt", MAX_WIDTH);
     load_stream(1, "terr.txt", 1);
     load_stream(2, "mer.txt", 3);
     file = $fopen({directory, "/status.txt"}, "r");
@@ -177,7 +178,7 @@ module svk_carrier_tb #(
 
   // Compare one observed tuple with the next expected one of its stream
   task automatic check(input int stream, input int carrier, input svk_epoch_t epoch,
-                       input int values[3], input int width, input bit allow_stale);
+                       input int values[MAX_WIDTH], input int width, input bit allow_stale);
     int run;
     int index;
     run   = run_of(carrier, epoch);
@@ -301,14 +302,15 @@ module svk_carrier_tb #(
   end
 
   always @(posedge clk) begin
-    int values[3];
+    int values[MAX_WIDTH];
     if (rst_n) begin
       if (carrier_resolver_valid && carrier_resolver_ready) begin
-        values[0] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_I]);
-        values[1] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_Q]);
-        values[2] = int'(carrier_resolver_item.quarter_turn);
+        for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+          values[slot] = int'(carrier_resolver_item.soft_values[slot]);
+        end
+        values[SOFT_VALUES] = int'(carrier_resolver_item.quarter_turn);
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
-              3, 1'b1);
+              MAX_WIDTH, 1'b1);
       end
       if (carrier_timing_error_valid) begin
         values[0] = int'(carrier_timing_error_item.error);

@@ -2,6 +2,7 @@ rtl/carrier/svk_carrier_pkg.sv
 rtl/carrier/svk_carrier_sine.sv
 rtl/carrier/svk_carrier_rotator.sv
 rtl/carrier/svk_carrier_reciprocal.sv
+rtl/carrier/svk_carrier_decision.sv
 rtl/carrier/svk_carrier_soft.sv
 rtl/carrier/svk_carrier_estimator.sv
 rtl/carrier/svk_carrier.sv

@@ -41,9 +41,9 @@ module svk_carrier
   // Constants and helpers
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
-  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned OUTPUT_DEPTH = 9;
   localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = 7;
   localparam int unsigned INPUT_SLOTS = 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
@@ -140,11 +140,11 @@ module svk_carrier
   logic                 [LEVEL_BITS-1:0] output_level;
   logic                 [LEVEL_BITS-1:0] inflight_items;
   svk_carrier_control_t [      STAGES:1] control;
-  logic                                  context_write_c6;
+  logic                                  context_write_c7;
 
   assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
   assign stale_c0 = stale(symbol_item.tag, regs_state);
-  assign retire_hit_c0 = control[6].valid && (carrier_index(control[6].tag.carrier) == carrier_c0);
+  assign retire_hit_c0 = control[STAGES].valid && (carrier_index(control[STAGES].tag.carrier) == carrier_c0);
   assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
 
   // One symbol of a carrier in flight; the next may issue while the last retires
@@ -157,8 +157,8 @@ module svk_carrier
       busy_q            <= '0;
       preload_pending_q <= '0;
     end else begin
-      if (control[6].valid) begin
-        busy_q[carrier_index(control[6].tag.carrier)] <= 1'b0;
+      if (control[STAGES].valid) begin
+        busy_q[carrier_index(control[STAGES].tag.carrier)] <= 1'b0;
       end
       if (issue_c0) begin
         busy_q[carrier_c0] <= 1'b1;
@@ -220,11 +220,11 @@ module svk_carrier
   // Context store, read at C0 and C2, written at retire
   // ==========================================================================
   svk_carrier_front_t front_read_c1;
-  svk_carrier_front_t front_next_c6;
+  svk_carrier_front_t front_next_c7;
   svk_carrier_back_t  back_read_c3;
-  svk_carrier_back_t  back_next_c6;
+  svk_carrier_back_t  back_next_c7;
 
-  assign context_write_c6 = control[6].valid && !stale(control[6].tag, regs_state);
+  assign context_write_c7 = control[STAGES].valid && !stale(control[STAGES].tag, regs_state);
 
   svk_context_store #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -237,9 +237,9 @@ module svk_carrier
       .read_enable  (issue_c0),
       .read_carrier (carrier_c0),
       .read_data    (front_read_c1),
-      .write_enable (context_write_c6),
-      .write_carrier(carrier_index(control[6].tag.carrier)),
-      .write_data   (front_next_c6)
+      .write_enable (context_write_c7),
+      .write_carrier(carrier_index(control[STAGES].tag.carrier)),
+      .write_data   (front_next_c7)
   );
 
   svk_context_store #(
@@ -252,9 +252,9 @@ module svk_carrier
       .read_enable  (control[2].valid),
       .read_carrier (carrier_index(control[2].tag.carrier)),
       .read_data    (back_read_c3),
-      .write_enable (context_write_c6),
-      .write_carrier(carrier_index(control[6].tag.carrier)),
-      .write_data   (back_next_c6)
+      .write_enable (context_write_c7),
+      .write_carrier(carrier_index(control[STAGES].tag.carrier)),
+      .write_data   (back_next_c7)
   );
 
   // ==========================================================================
@@ -303,30 +303,22 @@ module svk_carrier
   svk_carrier_front_t front_c3;
   svk_carrier_front_t front_c4;
   svk_carrier_front_t front_c5;
+  svk_carrier_front_t front_c6;
 
   always_ff @(posedge clk) begin
     front_c2 <= front_c1;
     front_c3 <= front_c2;
     front_c4 <= front_c3;
     front_c5 <= front_c4;
+    front_c6 <= front_c5;
   end
 
   // ==========================================================================
-  // C3: decisions and error terms
+  // C3 to C5: decisions and error terms
   // ==========================================================================
   svk_carrier_back_t                    back_c3;
   svk_modulation_e                      modulation_c3;
   logic              [            15:0] reference_c3;
-  logic                                 decide_c3;
-  rail_t                                decision_i_c3;
-  rail_t                                decision_q_c3;
-  wide_rail_t                           abs_i_c3;
-  wide_rail_t                           abs_q_c3;
-  wide_rail_t                           ideal_i_c3;
-  wide_rail_t                           ideal_q_c3;
-  logic signed       [SYMBOL_WIDTH+1:0] costas_c3;
-  logic signed       [SYMBOL_WIDTH+1:0] metric_c3;
-  logic signed       [SYMBOL_WIDTH+1:0] turned_metric_c3;
 
   assign modulation_c3 = config_q[carrier_index(control[3].tag.carrier)].modulation;
   assign reference_c3  = config_q[carrier_index(control[3].tag.carrier)].agc_reference;
@@ -341,71 +333,44 @@ module svk_carrier
     end
   end
 
-  // OQPSK pairs I of the previous on-time point with Q of this mid point
-  always_comb begin
-    if (modulation_c3 == MOD_OQPSK) begin
-      decide_c3     = back_c3.primed;
-      decision_i_c3 = back_c3.previous_on_time.i;
-      decision_q_c3 = mid_c3.q;
-    end else begin
-      decide_c3     = 1'b1;
-      decision_i_c3 = on_time_c3.i;
-      decision_q_c3 = on_time_c3.q;
-    end
-  end
-
-  assign abs_i_c3 = magnitude(decision_i_c3);
-  assign abs_q_c3 = magnitude(decision_q_c3);
-  assign ideal_i_c3 = decision_i_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
-                                                       wide_rail_t'({1'b0, reference_c3});
-  assign ideal_q_c3 = (modulation_c3 == MOD_BPSK) ? '0 :
-                      decision_q_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
-                                                      wide_rail_t'({1'b0, reference_c3});
-
-  // Hard-decision Costas error and lock metric
-  always_comb begin
-    logic signed [SYMBOL_WIDTH+1:0] q_term;
-    logic signed [SYMBOL_WIDTH+1:0] i_term;
-    logic signed [SYMBOL_WIDTH+1:0] smaller;
-    logic signed [SYMBOL_WIDTH+1:0] larger;
-    q_term = decision_i_c3[SYMBOL_WIDTH-1] ? -(SYMBOL_WIDTH + 2)'(decision_q_c3) : (SYMBOL_WIDTH + 2)'(decision_q_c3);
-    i_term = decision_q_c3[SYMBOL_WIDTH-1] ? -(SYMBOL_WIDTH + 2)'(decision_i_c3) : (SYMBOL_WIDTH + 2)'(decision_i_c3);
-    smaller = (abs_i_c3 < abs_q_c3) ? (SYMBOL_WIDTH + 2)'(abs_i_c3) : (SYMBOL_WIDTH + 2)'(abs_q_c3);
-    larger = (abs_i_c3 < abs_q_c3) ? (SYMBOL_WIDTH + 2)'(abs_q_c3) : (SYMBOL_WIDTH + 2)'(abs_i_c3);
-    if (modulation_c3 == MOD_BPSK) begin
-      costas_c3 = q_term;
-      metric_c3 = (SYMBOL_WIDTH + 2)'(abs_i_c3) - (SYMBOL_WIDTH + 2)'(abs_q_c3);
-    end else begin
-      costas_c3 = q_term - i_term;
-      metric_c3 = (smaller <<< 1) - larger;
-    end
-  end
-
-  // Lock metric of the OQPSK decision point turned by a quarter cycle
-  always_comb begin
-    wide_rail_t                     turned_i;
-    wide_rail_t                     turned_q;
-    logic signed [SYMBOL_WIDTH+1:0] smaller;
-    logic signed [SYMBOL_WIDTH+1:0] larger;
-    turned_i = magnitude(back_c3.previous_on_time.q);
-    turned_q = magnitude(mid_c3.i);
-    smaller = (turned_i < turned_q) ? (SYMBOL_WIDTH + 2)'(turned_i) : (SYMBOL_WIDTH + 2)'(turned_q);
-    larger = (turned_i < turned_q) ? (SYMBOL_WIDTH + 2)'(turned_q) : (SYMBOL_WIDTH + 2)'(turned_i);
-    turned_metric_c3 = (smaller <<< 1) - larger;
-  end
-
-  // C3 to C4 registers
-  logic                                 decide_c4;
-  rail_t                                costas_c4;
-  wide_rail_t                           amplitude_c4;
-  logic signed       [SYMBOL_WIDTH+1:0] metric_c4;
-  logic signed       [SYMBOL_WIDTH+1:0] turned_metric_c4;
-  logic signed       [SYMBOL_WIDTH+1:0] error_i_c4;
-  logic signed       [SYMBOL_WIDTH+1:0] error_q_c4;
-  wide_rail_t                           ideal_i_c4;
-  wide_rail_t                           ideal_q_c4;
   rail_t                                decision_i_c4;
   rail_t                                decision_q_c4;
+  wide_rail_t                           magnitude_i_c4;
+  wide_rail_t                           magnitude_q_c4;
+  logic                                 decide_c5;
+  rail_t                                costas_c5;
+  wide_rail_t                           amplitude_c5;
+  logic signed       [SYMBOL_WIDTH+1:0] metric_c5;
+  logic signed       [SYMBOL_WIDTH+2:0] turn_difference_c5;
+  logic signed       [SYMBOL_WIDTH+1:0] error_i_c5;
+  logic signed       [SYMBOL_WIDTH+1:0] error_q_c5;
+  wide_rail_t                           ideal_i_c5;
+  wide_rail_t                           ideal_q_c5;
+
+  svk_carrier_decision u_decision (
+      .clk                (clk),
+      .modulation_c3      (modulation_c3),
+      .reference_c3       (reference_c3),
+      .primed_c3          (back_c3.primed),
+      .previous_on_time_c3(back_c3.previous_on_time),
+      .on_time_c3         (on_time_c3),
+      .mid_c3             (mid_c3),
+      .decision_i_c4      (decision_i_c4),
+      .decision_q_c4      (decision_q_c4),
+      .magnitude_i_c4     (magnitude_i_c4),
+      .magnitude_q_c4     (magnitude_q_c4),
+      .decide_c5          (decide_c5),
+      .costas_c5          (costas_c5),
+      .amplitude_c5       (amplitude_c5),
+      .metric_c5          (metric_c5),
+      .turn_difference_c5 (turn_difference_c5),
+      .error_i_c5         (error_i_c5),
+      .error_q_c5         (error_q_c5),
+      .ideal_i_c5         (ideal_i_c5),
+      .ideal_q_c5         (ideal_q_c5)
+  );
+
+  // OQPSK Gardner terms and history
   svk_carrier_back_t                    back_c4;
   svk_symbol_t                          on_time_c4;
   rail_t                                mid_q_c4;
@@ -414,17 +379,6 @@ module svk_carrier
   logic signed       [  SYMBOL_WIDTH:0] detector_q_c4;
 
   always_ff @(posedge clk) begin
-    decide_c4 <= decide_c3;
-    costas_c4 <= saturate_rail(36'(costas_c3));
-    amplitude_c4  <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((abs_i_c3 + abs_q_c3) >>> 1);
-    metric_c4 <= metric_c3;
-    turned_metric_c4 <= turned_metric_c3;
-    error_i_c4 <= (SYMBOL_WIDTH + 2)'(decision_i_c3) - (SYMBOL_WIDTH + 2)'(ideal_i_c3);
-    error_q_c4 <= (SYMBOL_WIDTH + 2)'(decision_q_c3) - (SYMBOL_WIDTH + 2)'(ideal_q_c3);
-    ideal_i_c4 <= ideal_i_c3;
-    ideal_q_c4 <= ideal_q_c3;
-    decision_i_c4 <= decision_i_c3;
-    decision_q_c4 <= decision_q_c3;
     back_c4 <= back_c3;
     on_time_c4 <= on_time_c3;
     mid_q_c4 <= mid_c3.q;
@@ -433,128 +387,136 @@ module svk_carrier
     detector_q_c4 <= (SYMBOL_WIDTH + 1)'(back_c3.previous_mid_q) - (SYMBOL_WIDTH + 1)'(mid_c3.q);
   end
 
-  // ==========================================================================
-  // C4: products
-  // ==========================================================================
-  typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
   typedef logic signed [2*SYMBOL_WIDTH+2:0] detector_t;
-  logic              [           GAIN_WIDTH-1:0] kp_c4;
-  logic              [           GAIN_WIDTH-1:0] ki_c4;
-  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c5;
-  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c5;
-  logic              [       2*SYMBOL_WIDTH+3:0] error_power_c5;
-  logic              [       2*SYMBOL_WIDTH+3:0] signal_power_c5;
-  logic              [         SYMBOL_WIDTH+2:0] error_magnitude_c5;
-  logic signed       [       2*SYMBOL_WIDTH+2:0] detector_c5;
-  logic                                          decide_c5;
-  wide_rail_t                                    amplitude_c5;
-  logic signed       [         SYMBOL_WIDTH+1:0] metric_c5;
-  logic signed       [         SYMBOL_WIDTH+2:0] turn_difference_c5;
-  rail_t                                         decision_i_c5;
-  rail_t                                         decision_q_c5;
-  svk_carrier_back_t                             back_c5;
-  svk_symbol_t                                   on_time_c5;
-  rail_t                                         mid_q_c5;
-
-  assign kp_c4 = config_q[carrier_index(control[4].tag.carrier)].carrier_kp;
-  assign ki_c4 = config_q[carrier_index(control[4].tag.carrier)].carrier_ki;
+  svk_carrier_back_t                    back_c5;
+  svk_symbol_t                          on_time_c5;
+  rail_t                                mid_q_c5;
+  logic signed       [2*SYMBOL_WIDTH+2:0] detector_c5;
 
   always_ff @(posedge clk) begin
-    proportional_c5 <= $signed({1'b0, kp_c4}) * costas_c4;
-    integral_c5 <= $signed({1'b0, ki_c4}) * costas_c4;
-    error_power_c5     <= (2 * SYMBOL_WIDTH + 4)'(power_t'(error_i_c4) * power_t'(error_i_c4) +
-                                                 power_t'(error_q_c4) * power_t'(error_q_c4));
-    signal_power_c5    <= (2 * SYMBOL_WIDTH + 4)'(power_t'(ideal_i_c4) * power_t'(ideal_i_c4) +
-                                                 power_t'(ideal_q_c4) * power_t'(ideal_q_c4));
-    error_magnitude_c5 <= (SYMBOL_WIDTH + 3)'(error_i_c4[SYMBOL_WIDTH+1] ? -error_i_c4 : error_i_c4) +
-                          (SYMBOL_WIDTH + 3)'(error_q_c4[SYMBOL_WIDTH+1] ? -error_q_c4 : error_q_c4);
     detector_c5        <= detector_t'(mid_i_c4) * detector_t'(detector_i_c4) +
                           detector_t'(back_c4.previous_on_time.q) * detector_t'(detector_q_c4);
-    decide_c5 <= decide_c4;
-    amplitude_c5 <= amplitude_c4;
-    metric_c5 <= metric_c4;
-    turn_difference_c5 <= (SYMBOL_WIDTH + 3)'(turned_metric_c4) - (SYMBOL_WIDTH + 3)'(metric_c4);
-    decision_i_c5 <= decision_i_c4;
-    decision_q_c5 <= decision_q_c4;
     back_c5 <= back_c4;
     on_time_c5 <= on_time_c4;
     mid_q_c5 <= mid_q_c4;
   end
 
   // ==========================================================================
-  // C5: loop and AGC
+  // C5: products
   // ==========================================================================
-  logic               [         15:0] reference_c5;
-  logic               [          4:0] agc_shift_c5;
-  index_t                             carrier_c5;
-  logic                               stale_c5;
-  logic                               loop_closed_c5;
-  logic                               mer_end_c5;
-  logic               [         15:0] noise_c5;
-  svk_carrier_front_t                 front_next_c5;
-  svk_carrier_back_t                  back_next_c5;
-  svk_carrier_back_t                  estimator_back_c5;
-  logic signed        [GAIN_BITS+1:0] gain_sum_c5;
+  typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
+  logic              [           GAIN_WIDTH-1:0] kp_c5;
+  logic              [           GAIN_WIDTH-1:0] ki_c5;
+  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c6;
+  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c6;
+  logic              [       2*SYMBOL_WIDTH+3:0] error_power_c6;
+  logic              [       2*SYMBOL_WIDTH+3:0] signal_power_c6;
+  logic              [         SYMBOL_WIDTH+2:0] error_magnitude_c6;
+  logic signed       [       2*SYMBOL_WIDTH+2:0] detector_c6;
+  logic                                          decide_c6;
+  wide_rail_t                                    amplitude_c6;
+  logic signed       [         SYMBOL_WIDTH+1:0] metric_c6;
+  logic signed       [         SYMBOL_WIDTH+2:0] turn_difference_c6;
+  svk_carrier_back_t                             back_c6;
+  svk_symbol_t                                   on_time_c6;
+  rail_t                                         mid_q_c6;
 
-  assign carrier_c5 = carrier_index(control[5].tag.carrier);
-  assign reference_c5 = config_q[carrier_c5].agc_reference;
-  assign agc_shift_c5 = config_q[carrier_c5].agc_shift;
-  assign stale_c5 = stale(control[5].tag, regs_state);
+  assign kp_c5 = config_q[carrier_index(control[5].tag.carrier)].carrier_kp;
+  assign ki_c5 = config_q[carrier_index(control[5].tag.carrier)].carrier_ki;
 
-  assign gain_sum_c5 = $signed(
-      {2'b00, front_c5.gain}
+  always_ff @(posedge clk) begin
+    proportional_c6 <= $signed({1'b0, kp_c5}) * costas_c5;
+    integral_c6 <= $signed({1'b0, ki_c5}) * costas_c5;
+    error_power_c6     <= (2 * SYMBOL_WIDTH + 4)'(power_t'(error_i_c5) * power_t'(error_i_c5) +
+                                                 power_t'(error_q_c5) * power_t'(error_q_c5));
+    signal_power_c6    <= (2 * SYMBOL_WIDTH + 4)'(power_t'(ideal_i_c5) * power_t'(ideal_i_c5) +
+                                                 power_t'(ideal_q_c5) * power_t'(ideal_q_c5));
+    error_magnitude_c6 <= (SYMBOL_WIDTH + 3)'(error_i_c5[SYMBOL_WIDTH+1] ? -error_i_c5 : error_i_c5) +
+                          (SYMBOL_WIDTH + 3)'(error_q_c5[SYMBOL_WIDTH+1] ? -error_q_c5 : error_q_c5);
+    detector_c6 <= detector_c5;
+    decide_c6 <= decide_c5;
+    amplitude_c6 <= amplitude_c5;
+    metric_c6 <= metric_c5;
+    turn_difference_c6 <= turn_difference_c5;
+    back_c6 <= back_c5;
+    on_time_c6 <= on_time_c5;
+    mid_q_c6 <= mid_q_c5;
+  end
+
+  // ==========================================================================
+  // C6: loop and AGC
+  // ==========================================================================
+  logic               [         15:0] reference_c6;
+  logic               [          4:0] agc_shift_c6;
+  index_t                             carrier_c6;
+  logic                               stale_c6;
+  logic                               loop_closed_c6;
+  logic                               mer_end_c6;
+  logic               [         15:0] noise_c6;
+  svk_carrier_front_t                 front_next_c6;
+  svk_carrier_back_t                  back_next_c6;
+  svk_carrier_back_t                  estimator_back_c6;
+  logic signed        [GAIN_BITS+1:0] gain_sum_c6;
+
+  assign carrier_c6 = carrier_index(control[6].tag.carrier);
+  assign reference_c6 = config_q[carrier_c6].agc_reference;
+  assign agc_shift_c6 = config_q[carrier_c6].agc_shift;
+  assign stale_c6 = stale(control[6].tag, regs_state);
+
+  assign gain_sum_c6 = $signed(
+      {2'b00, front_c6.gain}
   ) + (GAIN_BITS + 2)'(((GAIN_BITS + 2)'($signed(
-      {1'b0, reference_c5}
-  )) - (GAIN_BITS + 2)'(amplitude_c5)) <<< 5 >>> agc_shift_c5);
+      {1'b0, reference_c6}
+  )) - (GAIN_BITS + 2)'(amplitude_c6)) <<< 5 >>> agc_shift_c6);
 
   // ==========================================================================
-  // C5: quarter turn of a locked OQPSK carrier
+  // C6: quarter turn of a locked OQPSK carrier
   // ==========================================================================
   // A 90 degree step leaves OQPSK at an unstable point of the loop at fixed
   // timing, from which the timing loop would move half a symbol and slip a code
   // bit. The loop is turned by a quarter cycle instead, as soon as the turned
   // decision point scores better, and the timing error is held meanwhile.
   typedef logic signed [TURN_SCORE_BITS:0] score_sum_t;
-  score_sum_t                        turn_score_sum_c5;
-  logic signed [TURN_SCORE_BITS-1:0] turn_score_next_c5;
-  logic                              turn_hold_c5;
-  logic                              quarter_turn_c5;
-  logic        [    PHASE_WIDTH-1:0] turn_offset_c5;
-  logic                              oqpsk_c5;
+  score_sum_t                        turn_score_sum_c6;
+  logic signed [TURN_SCORE_BITS-1:0] turn_score_next_c6;
+  logic                              turn_hold_c6;
+  logic                              quarter_turn_c6;
+  logic        [    PHASE_WIDTH-1:0] turn_offset_c6;
+  logic                              oqpsk_c6;
 
-  assign oqpsk_c5 = (config_q[carrier_c5].modulation == MOD_OQPSK);
-  assign turn_score_sum_c5 = score_sum_t'(back_c5.turn_score) + (score_sum_t'(
-      score_sum_t'(turn_difference_c5) - score_sum_t'(back_c5.turn_score)) >>> TURN_SCORE_SHIFT);
-  assign turn_hold_c5 = decide_c5 && oqpsk_c5 && (turn_score_sum_c5 > 0);
-  assign quarter_turn_c5 = turn_hold_c5 && carrier_regs_lock[carrier_c5] && !control[5].preload &&
-                           (turn_score_sum_c5 > score_sum_t'({1'b0, config_q[carrier_c5].lock_threshold}));
+  assign oqpsk_c6 = (config_q[carrier_c6].modulation == MOD_OQPSK);
+  assign turn_score_sum_c6 = score_sum_t'(back_c6.turn_score) + (score_sum_t'(
+      score_sum_t'(turn_difference_c6) - score_sum_t'(back_c6.turn_score)) >>> TURN_SCORE_SHIFT);
+  assign turn_hold_c6 = decide_c6 && oqpsk_c6 && (turn_score_sum_c6 > 0);
+  assign quarter_turn_c6 = turn_hold_c6 && carrier_regs_lock[carrier_c6] && !control[6].preload &&
+                           (turn_score_sum_c6 > score_sum_t'({1'b0, config_q[carrier_c6].lock_threshold}));
 
   // A quarter turn needs lock, so the loop is closed whenever it applies
-  assign turn_offset_c5 = quarter_turn_c5 ? QUARTER_TURN : '0;
+  assign turn_offset_c6 = quarter_turn_c6 ? QUARTER_TURN : '0;
 
   always_comb begin
-    if (!decide_c5 || !oqpsk_c5 || quarter_turn_c5) begin
-      turn_score_next_c5 = '0;
+    if (!decide_c6 || !oqpsk_c6 || quarter_turn_c6) begin
+      turn_score_next_c6 = '0;
     end else begin
-      turn_score_next_c5 = turn_score_sum_c5[TURN_SCORE_BITS-1:0];
+      turn_score_next_c6 = turn_score_sum_c6[TURN_SCORE_BITS-1:0];
     end
   end
 
   always_comb begin
-    front_next_c5 = front_c5;
-    front_next_c5.phase = front_c5.phase + front_c5.frequency;
-    if (loop_closed_c5) begin
-      front_next_c5.frequency = front_c5.frequency + PHASE_WIDTH'(integral_c5 >>> 5);
-      front_next_c5.phase     = front_c5.phase + front_next_c5.frequency + PHASE_WIDTH'(proportional_c5 <<< 1) +
-                                turn_offset_c5;
+    front_next_c6 = front_c6;
+    front_next_c6.phase = front_c6.phase + front_c6.frequency;
+    if (loop_closed_c6) begin
+      front_next_c6.frequency = front_c6.frequency + PHASE_WIDTH'(integral_c6 >>> 5);
+      front_next_c6.phase     = front_c6.phase + front_next_c6.frequency + PHASE_WIDTH'(proportional_c6 <<< 1) +
+                                turn_offset_c6;
     end
-    if (decide_c5) begin
-      if (gain_sum_c5 < 0) begin
-        front_next_c5.gain = '0;
-      end else if (gain_sum_c5 > $signed((GAIN_BITS + 2)'({GAIN_BITS{1'b1}}))) begin
-        front_next_c5.gain = '1;
+    if (decide_c6) begin
+      if (gain_sum_c6 < 0) begin
+        front_next_c6.gain = '0;
+      end else if (gain_sum_c6 > $signed((GAIN_BITS + 2)'({GAIN_BITS{1'b1}}))) begin
+        front_next_c6.gain = '1;
       end else begin
-        front_next_c5.gain = gain_sum_c5[GAIN_BITS-1:0];
+        front_next_c6.gain = gain_sum_c6[GAIN_BITS-1:0];
       end
     end
   end
@@ -569,17 +531,17 @@ module svk_carrier
       .regs_restart            (regs_restart),
       .resolver_carrier_lock   (resolver_carrier_lock),
       .framer_carrier_lock     (framer_carrier_lock),
-      .control_c5              (control[5]),
-      .decide_c5               (decide_c5),
-      .back_c5                 (back_c5),
-      .metric_c5               (metric_c5),
-      .error_power_c5          (error_power_c5),
-      .signal_power_c5         (signal_power_c5),
-      .error_magnitude_c5      (error_magnitude_c5),
-      .estimator_back_next_c5  (estimator_back_c5),
-      .estimator_loop_closed_c5(loop_closed_c5),
-      .estimator_mer_end_c5    (mer_end_c5),
-      .estimator_noise_c5      (noise_c5),
+      .control_c6              (control[6]),
+      .decide_c6               (decide_c6),
+      .back_c6                 (back_c6),
+      .metric_c6               (metric_c6),
+      .error_power_c6          (error_power_c6),
+      .signal_power_c6         (signal_power_c6),
+      .error_magnitude_c6      (error_magnitude_c6),
+      .estimator_back_next_c6  (estimator_back_c6),
+      .estimator_loop_closed_c6(loop_closed_c6),
+      .estimator_mer_end_c6    (mer_end_c6),
+      .estimator_noise_c6      (noise_c6),
       .carrier_acq_request     (carrier_acq_request),
       .carrier_acq_preloaded   (carrier_acq_preloaded),
       .carrier_timing_lock     (carrier_timing_lock),
@@ -591,28 +553,28 @@ module svk_carrier
   );
 
   always_comb begin
-    back_next_c5                  = estimator_back_c5;
-    back_next_c5.primed           = 1'b1;
-    back_next_c5.turn_score       = turn_score_next_c5;
-    back_next_c5.previous_on_time = on_time_c5;
-    back_next_c5.previous_mid_q   = mid_q_c5;
+    back_next_c6                  = estimator_back_c6;
+    back_next_c6.primed           = 1'b1;
+    back_next_c6.turn_score       = turn_score_next_c6;
+    back_next_c6.previous_on_time = on_time_c6;
+    back_next_c6.previous_mid_q   = mid_q_c6;
   end
 
   // ==========================================================================
-  // C6: retire, timing error, soft scaling
+  // C7: retire, timing error, soft scaling
   // ==========================================================================
-  logic        decide_c6;
-  logic        mer_end_c6;
-  logic [15:0] noise_c6;
-  logic        quarter_turn_c6;
+  logic        decide_c7;
+  logic        mer_end_c7;
+  logic [15:0] noise_c7;
+  logic        quarter_turn_c7;
 
   always_ff @(posedge clk) begin
-    front_next_c6   <= front_next_c5;
-    back_next_c6    <= back_next_c5;
-    decide_c6       <= decide_c5;
-    mer_end_c6      <= mer_end_c5;
-    noise_c6        <= noise_c5;
-    quarter_turn_c6 <= quarter_turn_c5;
+    front_next_c7   <= front_next_c6;
+    back_next_c7    <= back_next_c6;
+    decide_c7       <= decide_c6;
+    mer_end_c7      <= mer_end_c6;
+    noise_c7        <= noise_c6;
+    quarter_turn_c7 <= quarter_turn_c6;
   end
 
   // Timing error for OQPSK carriers
@@ -620,49 +582,49 @@ module svk_carrier
     if (!rst_n) begin
       carrier_timing_error_valid <= 1'b0;
     end else begin
-      carrier_timing_error_valid <= control[5].valid && !stale_c5 &&
-                                    (config_q[carrier_c5].modulation == MOD_OQPSK);
+      carrier_timing_error_valid <= control[6].valid && !stale_c6 &&
+                                    (config_q[carrier_c6].modulation == MOD_OQPSK);
     end
   end
 
   always_ff @(posedge clk) begin
-    carrier_timing_error_item.tag   <= control[5].tag;
-    carrier_timing_error_item.error <= turn_hold_c5 ? '0 : saturate_rail(36'(detector_c5 >>> 15));
+    carrier_timing_error_item.tag   <= control[6].tag;
+    carrier_timing_error_item.error <= turn_hold_c6 ? '0 : saturate_rail(36'(detector_c6 >>> 15));
   end
 
   // Soft decisions
-  svk_soft_item_t                    soft_item_c6;
-  logic                              push_c6;
-  logic                              bpsk_c6;
+  svk_soft_item_t                    soft_item_c7;
+  logic                              push_c7;
+  svk_modulation_e                   modulation_c4;
   logic           [NUM_CARRIERS-1:0] soft_stale;
 
-  assign bpsk_c6 = config_q[carrier_index(control[6].tag.carrier)].modulation == MOD_BPSK;
-  assign soft_item_c6.tag = control[6].tag;
-  assign soft_item_c6.carrier_lock = carrier_regs_lock[carrier_index(control[6].tag.carrier)];
-  assign soft_item_c6.quarter_turn = quarter_turn_c6;
-  assign soft_item_c6.soft_values[SOFT_VALUES-1:SOFT_SLOT_Q+1] = '0;
+  assign modulation_c4 = config_q[carrier_index(control[4].tag.carrier)].modulation;
+  assign soft_item_c7.tag = control[7].tag;
+  assign soft_item_c7.carrier_lock = carrier_regs_lock[carrier_index(control[7].tag.carrier)];
+  assign soft_item_c7.quarter_turn = quarter_turn_c7;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .SOFT_WIDTH  (SOFT_WIDTH)
   ) u_soft (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .regs_state   (regs_state),
-      .regs_restart (regs_restart),
-      .carrier_c5   (control[5].tag.carrier),
-      .decision_i_c5(decision_i_c5),
-      .decision_q_c5(decision_q_c5),
-      .bpsk_c6      (bpsk_c6),
-      .soft_i_c6    (soft_item_c6.soft_values[SOFT_SLOT_I]),
-      .soft_q_c6    (soft_item_c6.soft_values[SOFT_SLOT_Q]),
-      .window_end_c6(context_write_c6 && mer_end_c6),
-      .tag_c6       (control[6].tag),
-      .noise_c6     (noise_c6),
-      .stale_pending(soft_stale)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_state    (regs_state),
+      .regs_restart  (regs_restart),
+      .modulation_c4 (modulation_c4),
+      .decision_i_c4 (decision_i_c4),
+      .decision_q_c4 (decision_q_c4),
+      .magnitude_i_c4(magnitude_i_c4),
+      .magnitude_q_c4(magnitude_q_c4),
+      .carrier_c6    (control[6].tag.carrier),
+      .soft_values_c7(soft_item_c7.soft_values),
+      .window_end_c7 (context_write_c7 && mer_end_c7),
+      .tag_c7        (control[7].tag),
+      .noise_c7      (noise_c7),
+      .stale_pending (soft_stale)
   );
 
-  assign push_c6 = control[6].valid && decide_c6 && !stale(control[6].tag, regs_state);
+  assign push_c7 = control[7].valid && decide_c7 && !stale(control[7].tag, regs_state);
 
   // ==========================================================================
   // Output queue
@@ -681,9 +643,9 @@ module svk_carrier
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (1'b0),
-      .push_valid(push_c6),
+      .push_valid(push_c7),
       .push_ready(output_push_ready),
-      .push_data (soft_item_c6),
+      .push_data (soft_item_c7),
       .pop_valid (carrier_resolver_valid),
       .pop_ready (carrier_resolver_ready),
       .pop_data  (carrier_resolver_item),
@@ -703,13 +665,13 @@ module svk_carrier
   index_t                                    push_carrier;
 
   assign pop_carrier  = carrier_index(carrier_resolver_item.tag.carrier);
-  assign push_carrier = carrier_index(control[6].tag.carrier);
+  assign push_carrier = carrier_index(control[7].tag.carrier);
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queued
     logic push_here;
     logic pop_here;
 
-    assign push_here = push_c6 && (push_carrier == index_t'(c));
+    assign push_here = push_c7 && (push_carrier == index_t'(c));
     assign pop_here  = output_pop && (pop_carrier == index_t'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin

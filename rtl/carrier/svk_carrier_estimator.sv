@@ -17,17 +17,17 @@ module svk_carrier_estimator
     input logic                [NUM_CARRIERS-1:0] resolver_carrier_lock,
     input logic                [NUM_CARRIERS-1:0] framer_carrier_lock,
 
-    input  svk_carrier_control_t                      control_c5,
-    input  logic                                      decide_c5,
-    input  svk_carrier_back_t                         back_c5,
-    input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c5,
-    input  logic                 [2*SYMBOL_WIDTH+3:0] error_power_c5,
-    input  logic                 [2*SYMBOL_WIDTH+3:0] signal_power_c5,
-    input  logic                 [  SYMBOL_WIDTH+2:0] error_magnitude_c5,
-    output svk_carrier_back_t                         estimator_back_next_c5,
-    output logic                                      estimator_loop_closed_c5,
-    output logic                                      estimator_mer_end_c5,
-    output logic                 [              15:0] estimator_noise_c5,
+    input  svk_carrier_control_t                      control_c6,
+    input  logic                                      decide_c6,
+    input  svk_carrier_back_t                         back_c6,
+    input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c6,
+    input  logic                 [2*SYMBOL_WIDTH+3:0] error_power_c6,
+    input  logic                 [2*SYMBOL_WIDTH+3:0] signal_power_c6,
+    input  logic                 [  SYMBOL_WIDTH+2:0] error_magnitude_c6,
+    output svk_carrier_back_t                         estimator_back_next_c6,
+    output logic                                      estimator_loop_closed_c6,
+    output logic                                      estimator_mer_end_c6,
+    output logic                 [              15:0] estimator_noise_c6,
 
     output logic [NUM_CARRIERS-1:0]       carrier_acq_request,
     output logic [NUM_CARRIERS-1:0]       carrier_acq_preloaded,
@@ -46,8 +46,8 @@ module svk_carrier_estimator
   logic [                   3:0] mer_window;
   logic [                  15:0] lock_timeout;
 
-  assign carrier        = CARRIER_INDEX_BITS'(control_c5.tag.carrier);
-  assign current        = control_c5.valid && !is_stale(control_c5.tag, regs_state[carrier]);
+  assign carrier        = CARRIER_INDEX_BITS'(control_c6.tag.carrier);
+  assign current        = control_c6.valid && !is_stale(control_c6.tag, regs_state[carrier]);
   assign lock_threshold = regs_config[carrier].lock_threshold;
   assign lock_window    = regs_config[carrier].lock_window_log2;
   assign mer_window     = regs_config[carrier].mer_window_log2;
@@ -60,15 +60,15 @@ module svk_carrier_estimator
   logic [SUM_BITS-1:0] signal_sum;
   logic [SUM_BITS-1:0] noise_sum;
 
-  assign error_sum = add_saturate(back_c5.error_sum, SUM_BITS'(error_power_c5 >> 16));
-  assign signal_sum = add_saturate(back_c5.signal_sum, SUM_BITS'(signal_power_c5 >> 16));
-  assign noise_sum = add_saturate(back_c5.noise_sum, SUM_BITS'(error_magnitude_c5));
-  assign estimator_mer_end_c5 = decide_c5 && ((back_c5.mer_count + 1'b1) == (COUNT_BITS'(1) << mer_window));
+  assign error_sum = add_saturate(back_c6.error_sum, SUM_BITS'(error_power_c6 >> 16));
+  assign signal_sum = add_saturate(back_c6.signal_sum, SUM_BITS'(signal_power_c6 >> 16));
+  assign noise_sum = add_saturate(back_c6.noise_sum, SUM_BITS'(error_magnitude_c6));
+  assign estimator_mer_end_c6 = decide_c6 && ((back_c6.mer_count + 1'b1) == (COUNT_BITS'(1) << mer_window));
 
   always_comb begin
     logic [SUM_BITS-1:0] noise_mean;
     noise_mean         = noise_sum >> ({1'b0, mer_window} + 5'd1);
-    estimator_noise_c5 = (noise_mean > SUM_BITS'(16'hffff)) ? 16'hffff : noise_mean[15:0];
+    estimator_noise_c6 = (noise_mean > SUM_BITS'(16'hffff)) ? 16'hffff : noise_mean[15:0];
   end
 
   // ==========================================================================
@@ -93,9 +93,9 @@ module svk_carrier_estimator
   logic                                 decoding;
 
   // A preload restarts the pull-in from any state
-  assign state_now = control_c5.preload ? LOCK_PULL_IN : lock_state_q[carrier];
+  assign state_now = control_c6.preload ? LOCK_PULL_IN : lock_state_q[carrier];
   assign decoding = decoding_q[carrier];
-  assign estimator_loop_closed_c5 = decide_c5 && (state_now != LOCK_ACQUIRE);
+  assign estimator_loop_closed_c6 = decide_c6 && (state_now != LOCK_ACQUIRE);
 
   // ==========================================================================
   // Lock window
@@ -106,8 +106,8 @@ module svk_carrier_estimator
   logic                       lock_rise;
   logic                       lock_lost;
 
-  assign lock_sum = back_c5.lock_sum + SUM_BITS'(metric_c5);
-  assign lock_end  = estimator_loop_closed_c5 && ((back_c5.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window));
+  assign lock_sum = back_c6.lock_sum + SUM_BITS'(metric_c6);
+  assign lock_end  = estimator_loop_closed_c6 && ((back_c6.lock_count + 1'b1) == (COUNT_BITS'(1) << lock_window));
   assign lock_mean = lock_sum >>> lock_window;
   assign lock_rise = lock_end && (state_now == LOCK_PULL_IN) && (lock_mean >= $signed(
       SUM_BITS'(lock_threshold)
@@ -123,8 +123,8 @@ module svk_carrier_estimator
   logic [TIMER_BITS-1:0] timer_count;
   logic                  timer_expired;
 
-  assign timer_run = decide_c5 && (state_now == LOCK_PULL_IN) && !decoding && (lock_timeout != '0);
-  assign timer_count = back_c5.timer_count + 1'b1;
+  assign timer_run = decide_c6 && (state_now == LOCK_PULL_IN) && !decoding && (lock_timeout != '0);
+  assign timer_count = back_c6.timer_count + 1'b1;
   assign timer_expired = timer_run && !lock_rise && (timer_count == {lock_timeout, TIMER_UNIT_BITS'(0)});
 
   // ==========================================================================
@@ -155,19 +155,19 @@ module svk_carrier_estimator
   // Next context
   // ==========================================================================
   always_comb begin
-    estimator_back_next_c5 = back_c5;
-    if (decide_c5) begin
-      estimator_back_next_c5.error_sum  = estimator_mer_end_c5 ? '0 : error_sum;
-      estimator_back_next_c5.signal_sum = estimator_mer_end_c5 ? '0 : signal_sum;
-      estimator_back_next_c5.noise_sum  = estimator_mer_end_c5 ? '0 : noise_sum;
-      estimator_back_next_c5.mer_count  = estimator_mer_end_c5 ? '0 : back_c5.mer_count + 1'b1;
+    estimator_back_next_c6 = back_c6;
+    if (decide_c6) begin
+      estimator_back_next_c6.error_sum  = estimator_mer_end_c6 ? '0 : error_sum;
+      estimator_back_next_c6.signal_sum = estimator_mer_end_c6 ? '0 : signal_sum;
+      estimator_back_next_c6.noise_sum  = estimator_mer_end_c6 ? '0 : noise_sum;
+      estimator_back_next_c6.mer_count  = estimator_mer_end_c6 ? '0 : back_c6.mer_count + 1'b1;
     end
-    if (estimator_loop_closed_c5) begin
-      estimator_back_next_c5.lock_sum   = lock_end ? '0 : lock_sum;
-      estimator_back_next_c5.lock_count = lock_end ? '0 : back_c5.lock_count + 1'b1;
+    if (estimator_loop_closed_c6) begin
+      estimator_back_next_c6.lock_sum   = lock_end ? '0 : lock_sum;
+      estimator_back_next_c6.lock_count = lock_end ? '0 : back_c6.lock_count + 1'b1;
     end
-    if (decide_c5) begin
-      estimator_back_next_c5.timer_count = timer_run ? timer_count : '0;
+    if (decide_c6) begin
+      estimator_back_next_c6.timer_count = timer_run ? timer_count : '0;
     end
   end
 
@@ -215,11 +215,11 @@ module svk_carrier_estimator
       if (current) begin
         carrier_regs_lock_lost[carrier] <= lock_lost;
         carrier_acq_request[carrier] <= (state_now != LOCK_ACQUIRE) && (state_next == LOCK_ACQUIRE);
-        carrier_acq_preloaded[carrier] <= control_c5.preload;
-        if (estimator_mer_end_c5) begin
+        carrier_acq_preloaded[carrier] <= control_c6.preload;
+        if (estimator_mer_end_c6) begin
           carrier_regs_mer_error[carrier]  <= error_sum;
           carrier_regs_mer_signal[carrier] <= signal_sum;
-          carrier_regs_noise[carrier]      <= estimator_noise_c5;
+          carrier_regs_noise[carrier]      <= estimator_noise_c6;
         end
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin

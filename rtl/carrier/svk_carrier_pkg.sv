@@ -21,6 +21,15 @@ package svk_carrier_pkg;
   typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
   typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
 
+  // 8PSK operands: magnitudes and rail sums of up to 2^16, and their weighted
+  // values with 12 fraction bits
+  localparam int unsigned OPERAND_BITS = SYMBOL_WIDTH + 2;
+  localparam int unsigned WEIGHT_SHIFT = 12;
+  localparam int unsigned WEIGHTED_BITS = OPERAND_BITS + WEIGHT_SHIFT + 2;
+
+  typedef logic signed [OPERAND_BITS-1:0] operand_t;
+  typedef logic signed [WEIGHTED_BITS-1:0] weighted_t;
+
   // Input buffer entry, with the preload decided at acceptance
   typedef struct packed {
     svk_interp_item_t       symbol;
@@ -86,6 +95,37 @@ package svk_carrier_pkg;
     logic [SUM_BITS:0] total;
     total = {1'b0, sum} + {1'b0, term};
     return total[SUM_BITS] ? '1 : total[SUM_BITS-1:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // 8PSK weights, round(4096 x), by shift and add
+  // --------------------------------------------------------------------------
+  // cos(pi/8): 3784 = 4096 - 256 - 64 + 8
+  function automatic weighted_t times_cosine(input operand_t value);
+    weighted_t term;
+    term = weighted_t'(value);
+    return (term <<< 12) - (term <<< 8) - (term <<< 6) + (term <<< 3);
+  endfunction
+
+  // sin(pi/8): 1567 = 2048 - 512 + 32 - 1
+  function automatic weighted_t times_sine(input operand_t value);
+    weighted_t term;
+    term = weighted_t'(value);
+    return (term <<< 11) - (term <<< 9) + (term <<< 5) - term;
+  endfunction
+
+  // 2 sin(pi/8): 3135 = 2048 + 1024 + 64 - 1
+  function automatic weighted_t times_chord(input operand_t value);
+    weighted_t term;
+    term = weighted_t'(value);
+    return (term <<< 11) + (term <<< 10) + (term <<< 6) - term;
+  endfunction
+
+  // cos(pi/8) - sin(pi/8): 2217 = 2048 + 128 + 32 + 8 + 1
+  function automatic weighted_t times_difference(input operand_t value);
+    weighted_t term;
+    term = weighted_t'(value);
+    return (term <<< 11) + (term <<< 7) + (term <<< 5) + (term <<< 3) + term;
   endfunction
 
   function automatic wide_rail_t magnitude(input rail_t value);

@@ -4,28 +4,30 @@
 
 module svk_carrier_soft
   import svk_pkg::*;
+  import svk_carrier_pkg::*;
 #(
     parameter int unsigned NUM_CARRIERS = 16,
     parameter int unsigned SOFT_WIDTH   = 4
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  svk_carrier_state_t [  NUM_CARRIERS-1:0] regs_state,
-    input  logic               [  NUM_CARRIERS-1:0] regs_restart,
-    input  svk_carrier_t                            carrier_c5,
-    input  logic signed        [  SYMBOL_WIDTH-1:0] decision_i_c5,
-    input  logic signed        [  SYMBOL_WIDTH-1:0] decision_q_c5,
-    input  logic                                    bpsk_c6,
-    output logic signed        [MAX_SOFT_WIDTH-1:0] soft_i_c6,
-    output logic signed        [MAX_SOFT_WIDTH-1:0] soft_q_c6,
-    input  logic                                    window_end_c6,
-    input  svk_tag_t                                tag_c6,
-    input  logic               [              15:0] noise_c6,
-    output logic               [  NUM_CARRIERS-1:0] stale_pending
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  svk_carrier_state_t [ NUM_CARRIERS-1:0]   regs_state,
+    input  logic               [ NUM_CARRIERS-1:0]   regs_restart,
+    input  svk_modulation_e                          modulation_c4,
+    input  rail_t                                    decision_i_c4,
+    input  rail_t                                    decision_q_c4,
+    input  wide_rail_t                               magnitude_i_c4,
+    input  wide_rail_t                               magnitude_q_c4,
+    input  svk_carrier_t                             carrier_c6,
+    output svk_soft_t          [  SOFT_VALUES-1:0]   soft_values_c7,
+    input  logic                                     window_end_c7,
+    input  svk_tag_t                                 tag_c7,
+    input  logic               [               15:0] noise_c7,
+    output logic               [ NUM_CARRIERS-1:0]   stale_pending
 );
 
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
-  localparam int unsigned PRODUCT_BITS = SYMBOL_WIDTH + 18;
+  localparam int unsigned PRODUCT_BITS = SYMBOL_WIDTH + 19;
   localparam int unsigned SCALE_LATENCY = 4;
   localparam logic [16:0] MANTISSA_INITIAL = 17'd65536;
   localparam logic [3:0] SHIFT_INITIAL = 4'd3;
@@ -35,6 +37,16 @@ module svk_carrier_soft
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
   typedef logic signed [PRODUCT_BITS-1:0] product_t;
 
+  // Rails of one triple, their magnitudes, the excess of the larger
+  // magnitude carried with its rail's sign, and the difference of magnitudes
+  typedef struct packed {
+    operand_t in_phase;
+    operand_t quadrature;
+    operand_t in_phase_excess;
+    operand_t quadrature_excess;
+    operand_t difference;
+  } triple_input_t;
+
   // Builds with fewer carriers ignore the upper tag bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic index_t carrier_index(input svk_carrier_t carrier);
@@ -42,8 +54,7 @@ module svk_carrier_soft
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic signed [MAX_SOFT_WIDTH-1:0] quantize(input product_t product,
-                                                                input logic [3:0] shift);
+  function automatic svk_soft_t quantize(input product_t product, input logic [3:0] shift);
     product_t level;
     level = product >>> (5'd31 - {1'b0, shift});
     if (level > product_t'(SOFT_MAX)) begin
@@ -55,6 +66,104 @@ module svk_carrier_soft
     return level[MAX_SOFT_WIDTH-1:0];
   endfunction
 
+  function automatic triple_input_t triple_input(input operand_t in_phase, input operand_t quadrature,
+                                                 input operand_t in_phase_magnitude,
+                                                 input operand_t quadrature_magnitude);
+    triple_input_t result;
+    result.in_phase          = in_phase;
+    result.quadrature        = quadrature;
+    result.in_phase_excess   = '0;
+    result.quadrature_excess = '0;
+    if (in_phase_magnitude > quadrature_magnitude) begin
+      result.in_phase_excess = in_phase[OPERAND_BITS-1] ? in_phase + quadrature_magnitude :
+                                                          in_phase - quadrature_magnitude;
+    end
+    if (quadrature_magnitude > in_phase_magnitude) begin
+      result.quadrature_excess = quadrature[OPERAND_BITS-1] ? quadrature + in_phase_magnitude :
+                                                              quadrature - in_phase_magnitude;
+    end
+    result.difference = in_phase_magnitude - quadrature_magnitude;
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // C4: triple inputs
+  // ==========================================================================
+  // T45 works on (I + Q, Q - I). Its magnitudes are the sum and the
+  // difference of the rail magnitudes, taken in parallel with the sums.
+  operand_t      magnitude_i;
+  operand_t      magnitude_q;
+  operand_t      magnitude_sum;
+  operand_t      magnitude_difference;
+  logic          same_sign;
+  triple_input_t straight_c4;
+  triple_input_t turned_c4;
+
+  assign magnitude_i = operand_t'(magnitude_i_c4);
+  assign magnitude_q = operand_t'(magnitude_q_c4);
+  assign magnitude_sum = magnitude_i + magnitude_q;
+  assign magnitude_difference = (magnitude_i < magnitude_q) ? magnitude_q - magnitude_i :
+                                                              magnitude_i - magnitude_q;
+  assign same_sign = decision_i_c4[SYMBOL_WIDTH-1] == decision_q_c4[SYMBOL_WIDTH-1];
+
+  assign straight_c4 = triple_input(
+      operand_t'(decision_i_c4), operand_t'(decision_q_c4), magnitude_i, magnitude_q
+  );
+  assign turned_c4 = triple_input(
+      operand_t'(decision_i_c4) + operand_t'(decision_q_c4),
+      operand_t'(decision_q_c4) - operand_t'(decision_i_c4),
+      same_sign ? magnitude_sum : magnitude_difference,
+      same_sign ? magnitude_difference : magnitude_sum
+  );
+
+  // ==========================================================================
+  // C5: weighted triples
+  // ==========================================================================
+  svk_modulation_e                              modulation_c5;
+  triple_input_t                                straight_c5;
+  triple_input_t                                turned_c5;
+  wide_rail_t      [   SOFT_VALUES-1:0]         value_c5;
+  wide_rail_t      [   SOFT_VALUES-1:0]         value_c6;
+
+  always_ff @(posedge clk) begin
+    modulation_c5 <= modulation_c4;
+    straight_c5   <= straight_c4;
+    turned_c5     <= turned_c4;
+  end
+
+  always_comb begin
+    weighted_t [SOFT_VALUES-1:0] weighted;
+    weighted[SOFT_SLOT_T0]       = times_chord(straight_c5.quadrature) +
+                                   times_difference(straight_c5.quadrature_excess);
+    weighted[SOFT_SLOT_T0+1]     = times_chord(straight_c5.in_phase) +
+                                   times_difference(straight_c5.in_phase_excess);
+    weighted[SOFT_SLOT_T0+2]     = times_difference(straight_c5.difference);
+    weighted[SOFT_SLOT_T45]      = times_difference(turned_c5.quadrature) +
+                                   times_sine(turned_c5.quadrature_excess);
+    weighted[SOFT_SLOT_T45+1]    = times_difference(turned_c5.in_phase) +
+                                   times_sine(turned_c5.in_phase_excess);
+    weighted[SOFT_SLOT_T45+2]    = times_sine(turned_c5.difference);
+    value_c5                     = '0;
+    unique case (modulation_c5)
+      MOD_8PSK: begin
+        for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+          value_c5[slot] = wide_rail_t'(weighted[slot] >>> WEIGHT_SHIFT);
+        end
+      end
+      MOD_BPSK: begin
+        value_c5[SOFT_SLOT_I] = wide_rail_t'(straight_c5.in_phase);
+      end
+      default: begin
+        value_c5[SOFT_SLOT_I] = wide_rail_t'(straight_c5.in_phase);
+        value_c5[SOFT_SLOT_Q] = wide_rail_t'(straight_c5.quadrature);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    value_c6 <= value_c5;
+  end
+
   // ==========================================================================
   // Scale per carrier
   // ==========================================================================
@@ -62,42 +171,43 @@ module svk_carrier_soft
   logic     [NUM_CARRIERS-1:0][ 3:0] shift_q;
   logic     [ SCALE_LATENCY:1]       pending_valid;
   svk_tag_t [ SCALE_LATENCY:1]       pending_tag;
-  logic     [            15:0]       step_c6;
+  logic     [            15:0]       step_c7;
   logic     [            16:0]       mantissa_r4;
   logic     [             3:0]       shift_r4;
   logic                              scale_write;
   index_t                            scale_carrier;
 
   // ==========================================================================
-  // C5 and C6: value times reciprocal step
+  // C6 and C7: values times reciprocal step
   // ==========================================================================
-  product_t                          product_i_c6;
-  product_t                          product_q_c6;
-  logic     [             3:0]       shift_c6;
+  product_t [SOFT_VALUES-1:0] product_c7;
+  logic     [            3:0] shift_c7;
 
   always_ff @(posedge clk) begin
-    product_i_c6 <= product_t'($signed(
-        {1'b0, mantissa_q[carrier_index(carrier_c5)]}
-    )) * product_t'(decision_i_c5);
-    product_q_c6 <= product_t'($signed(
-        {1'b0, mantissa_q[carrier_index(carrier_c5)]}
-    )) * product_t'(decision_q_c5);
-    shift_c6 <= shift_q[carrier_index(carrier_c5)];
+    for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+      product_c7[slot] <= product_t'($signed(
+          {1'b0, mantissa_q[carrier_index(carrier_c6)]}
+      )) * product_t'(value_c6[slot]);
+    end
+    shift_c7 <= shift_q[carrier_index(carrier_c6)];
   end
 
-  assign soft_i_c6 = quantize(product_i_c6, shift_c6);
-  assign soft_q_c6 = bpsk_c6 ? '0 : quantize(product_q_c6, shift_c6);
+  always_comb begin
+    for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+      soft_values_c7[slot] = quantize(product_c7[slot], shift_c7);
+    end
+  end
 
   // ==========================================================================
   // New step after each MER window
   // ==========================================================================
   // The new scale lands four clocks after retire, before the next symbol of
-  // the carrier reaches C5, so it applies from the symbol after the window.
-  assign step_c6   = ((noise_c6 >> 1) == '0) ? 16'd1 : (noise_c6 >> 1);
+  // the carrier reaches C6, so it applies from the symbol after the window.
+  assign step_c7   = ((noise_c7 >> 1) == '0) ? 16'd1 : (noise_c7 >> 1);
 
   svk_carrier_reciprocal u_reciprocal (
       .clk        (clk),
-      .step_r0    (step_c6),
+      .step_r0    (step_c7),
       .mantissa_r4(mantissa_r4),
       .shift_r4   (shift_r4)
   );
@@ -106,12 +216,12 @@ module svk_carrier_soft
     if (!rst_n) begin
       pending_valid <= '0;
     end else begin
-      pending_valid <= {pending_valid[SCALE_LATENCY-1:1], window_end_c6};
+      pending_valid <= {pending_valid[SCALE_LATENCY-1:1], window_end_c7};
     end
   end
 
   always_ff @(posedge clk) begin
-    pending_tag <= {pending_tag[SCALE_LATENCY-1:1], tag_c6};
+    pending_tag <= {pending_tag[SCALE_LATENCY-1:1], tag_c7};
   end
 
   assign scale_carrier = carrier_index(pending_tag[SCALE_LATENCY].carrier);

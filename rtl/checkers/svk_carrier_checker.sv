@@ -6,7 +6,8 @@ module svk_carrier_checker
   import svk_pkg::*;
   import svk_carrier_pkg::*;
 #(
-    parameter int unsigned NUM_CARRIERS = 16
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SOFT_WIDTH   = 4
 ) (
     input logic                                      clk,
     input logic              [             1:0]      input_slot_valid,
@@ -27,16 +28,29 @@ module svk_carrier_checker
     input logic              [NUM_CARRIERS-1:0]      regs_restart,
     input logic                                      issue_c0,
     input svk_carrier_t                              issue_carrier_c0,
-    input logic              [             5:1]      stage_valid,
-    input svk_carrier_t      [             5:1]      stage_carrier,
-    input logic                                      push_c6,
+    input logic              [             6:1]      stage_valid,
+    input svk_carrier_t      [             6:1]      stage_carrier,
+    input logic                                      eight_c5,
+    input logic                                      decide_c5,
+    input rail_t                                     costas_c5,
+    input wide_rail_t                                amplitude_c5,
+    input logic signed       [SYMBOL_WIDTH+1:0]      metric_c5,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0]    regs_config,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input svk_carrier_t                              carrier_c7,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input svk_soft_t         [  SOFT_VALUES-1:0]     soft_values_c7,
+    input logic                                      push_c7,
     input logic                                      push_ready,
     input logic              [             3:0]      output_level,
     input logic              [NUM_CARRIERS-1:0][3:0] queued_items,
     input logic              [NUM_CARRIERS-1:0][3:0] stale_items
 );
 
-  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned OUTPUT_DEPTH = 9;
+  localparam int signed PHASE_ERROR_LIMIT = 17736;
+  localparam int signed SOFT_MAX = (1 <<< (SOFT_WIDTH - 1)) - 1;
+  localparam int signed SOFT_MIN = -(1 <<< (SOFT_WIDTH - 1));
 
   // ==========================================================================
   // Handshakes
@@ -73,7 +87,7 @@ module svk_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
 
   a_output_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c6 |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> push_ready);
 
   // Per-carrier counts add up to the queue level
   logic [7:0] queued_total;
@@ -96,11 +110,48 @@ module svk_carrier_checker
   // ==========================================================================
   // One symbol per carrier before retire
   // ==========================================================================
-  for (genvar stage = 1; stage <= 5; stage++) begin : g_stage
+  for (genvar stage = 1; stage <= 6; stage++) begin : g_stage
     a_single_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
       issue_c0 && stage_valid[stage] |-> (stage_carrier[stage] != issue_carrier_c0));
   end
+
+  // ==========================================================================
+  // Decision and soft stages
+  // ==========================================================================
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+
+  svk_modulation_e modulation_c7;
+
+  assign modulation_c7 = regs_config[CARRIER_INDEX_BITS'(carrier_c7)].modulation;
+
+  a_decision_known :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] |-> !$isunknown(
+      {decide_c5, costas_c5, amplitude_c5, metric_c5}
+  ));
+
+  // The 8PSK error needs no saturation and the amplitude is a projection
+  a_phase_error_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_c5 |->
+    (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
+    (amplitude_c5 >= 0));
+
+  a_soft_known :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> !$isunknown(soft_values_c7));
+
+  for (genvar slot = 0; slot < SOFT_VALUES; slot++) begin : g_slot
+    a_soft_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) push_c7 |->
+      (int'(soft_values_c7[slot]) <= SOFT_MAX) && (int'(soft_values_c7[slot]) >= SOFT_MIN));
+  end
+
+  a_soft_unused_slots_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 != MOD_8PSK) |->
+    (soft_values_c7[SOFT_VALUES-1:SOFT_SLOT_Q+1] == '0) &&
+    ((modulation_c7 != MOD_BPSK) || (soft_values_c7[SOFT_SLOT_Q] == '0)));
+
+  c_eight_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 == MOD_8PSK));
 
   // ==========================================================================
   // Lock events
@@ -161,7 +212,8 @@ module svk_carrier_checker
 endmodule
 
 bind svk_carrier svk_carrier_checker #(
-    .NUM_CARRIERS(NUM_CARRIERS)
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .SOFT_WIDTH  (SOFT_WIDTH)
 ) u_checker (
     .clk(clk),
     .input_slot_valid(input_slot_valid),
@@ -183,16 +235,30 @@ bind svk_carrier svk_carrier_checker #(
     .issue_c0(issue_c0),
     .issue_carrier_c0(symbol_item.tag.carrier),
     .stage_valid({
-      control[5].valid, control[4].valid, control[3].valid, control[2].valid, control[1].valid
+      control[6].valid,
+      control[5].valid,
+      control[4].valid,
+      control[3].valid,
+      control[2].valid,
+      control[1].valid
     }),
     .stage_carrier({
+      control[6].tag.carrier,
       control[5].tag.carrier,
       control[4].tag.carrier,
       control[3].tag.carrier,
       control[2].tag.carrier,
       control[1].tag.carrier
     }),
-    .push_c6(push_c6),
+    .eight_c5(u_decision.eight_c5),
+    .decide_c5(decide_c5),
+    .costas_c5(costas_c5),
+    .amplitude_c5(amplitude_c5),
+    .metric_c5(metric_c5),
+    .regs_config(config_q),
+    .carrier_c7(control[7].tag.carrier),
+    .soft_values_c7(soft_item_c7.soft_values),
+    .push_c7(push_c7),
     .push_ready(output_push_ready),
     .output_level(output_level),
     .queued_items(queued_items),
