@@ -1,14 +1,17 @@
 Carrier recovery microarchitecture
 ----------------------------------
 
-svk_carrier is an in-order pipeline of six stages shared by all carriers. One
-symbol of a carrier is in flight at a time. Its context is read at issue and
-written back six clocks later, and the next symbol of the carrier may issue in
-the clock of that write, so the loop delay is one symbol with no forwarding
-path other than the RAM bypass. At the per-carrier limit of one symbol per
-8.33 clocks (one sample per three clocks, at least two samples per symbol) a
-carrier's symbols leave timing recovery six or nine clocks apart, so they are
-not held unless timing recovery delivers them in a burst.
+svk_carrier is an in-order pipeline of seven stages shared by all carriers.
+One symbol of a carrier is in flight at a time. Its context is read at issue
+and written back seven clocks later, and the next symbol of the carrier may
+issue in the clock of that write, so the loop delay is one symbol with no
+forwarding path other than the RAM bypass. At the per-carrier limit of one
+symbol per 8.33 clocks (one sample per three clocks, at least two samples per
+symbol) a carrier's symbols leave timing recovery six or nine clocks apart. A
+symbol that follows its predecessor by six clocks waits one clock in the input
+buffer, and the next one, nine clocks later, catches up. The seventh stage
+holds the 8PSK weights, which cannot share a clock with the rounding and the
+magnitude comparison before them.
 
 The unit is split into modules at the pipeline's natural boundaries. The table
 lists them.
@@ -19,7 +22,9 @@ lists them.
    * - Module
      - Contents
    * - svk_carrier
-     - Issue, preloads, AGC and derotation datapath, decisions, loop update, output queue, idle
+     - Issue, preloads, AGC and derotation datapath, loop update, output queue, idle
+   * - svk_carrier_decision
+     - Decision point, Costas error, AGC amplitude, lock metrics and MER terms of every modulation
    * - svk_carrier_input
      - Two-entry input buffer with a registered ready
    * - svk_context_store (shared)
@@ -29,7 +34,7 @@ lists them.
    * - svk_carrier_rotator, svk_carrier_sine
      - Derotation by the table sine and cosine
    * - svk_carrier_soft, svk_carrier_reciprocal
-     - Soft quantizer and the noise-driven scale
+     - 8PSK soft triples, soft quantizer and the noise-driven scale
    * - svk_carrier_pkg
      - Context types and shared arithmetic
 
@@ -56,19 +61,26 @@ when it was captured at issue. The table lists the stages.
    * - C2
      - Complex multiply of both interpolants; back context RAM read
    * - C3
-     - Rounding and saturation; decision point and OQPSK pairing; Costas error, lock metric and the metric of the quarter-turned OQPSK point, ideal point and error terms
+     - Rounding and saturation; decision point and OQPSK pairing; Costas error, lock metric and the metric of the quarter-turned OQPSK point, ideal point and error terms; 8PSK fold into the first octant and the reference times the 8PSK weights
    * - C4
-     - Loop gain products, error and signal powers, OQPSK Gardner products
+     - 8PSK error, amplitude and MER terms by shift and add, selected over the other modulations; OQPSK Gardner products; 8PSK triple inputs
    * - C5
-     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
+     - Loop gain products, error and signal powers, 8PSK lock metric; weighted soft triples
    * - C6
+     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
+   * - C7
      - Context write-back; soft quantization into the output queue; timing error out
    * - R1 to R4
      - After a window end: normalize, seed, Newton-Raphson, then the carrier's scale flops
 
-The scale written at R4 is four clocks after C6, and the next symbol of the
-carrier reads it at its own C5, at least eleven clocks after the window end,
+The scale written at R4 is four clocks after C7, and the next symbol of the
+carrier reads it at its own C6, at least thirteen clocks after the window end,
 so the new step applies from the next symbol without a stall.
+
+The OQPSK timing error leaves one clock later than with six stages, so timing
+recovery has its step 20 clocks after the sample instead of 19, and a symbol
+held for one clock in the input buffer adds one more. Whether this holds a
+sample in timing recovery at the per-carrier limit has not been measured.
 
 2. Memories
 ~~~~~~~~~~~
@@ -86,31 +98,31 @@ must be carried through the pipeline.
    * - Front context
      - 16 x 88 bits (phase, frequency, gain)
      - C0
-     - C6
+     - C7
    * - Back context
      - 16 x 253 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history)
      - C2
-     - C6
+     - C7
    * - Preload
      - 16 x 33 bits, flops
      - symbol acceptance
      - preload arrival
    * - Soft scale
      - 16 x 21 bits, flops
-     - C5
+     - C6
      - R4
    * - Lock state
      - 16 x 2 bits, flops
-     - C5
-     - end of C5
+     - C6
+     - end of C6
    * - Decoding
      - 16 x 1 bit, flops
-     - C5
+     - C6
      - every clock
 
 Each context is an instance of the shared context store (memories chapter,
 section 7) with a read latency of one clock, ``u_front_context`` and
-``u_back_context``. Both are written at C6 with the same carrier. The front
+``u_back_context``. Both are written at C7 with the same carrier. The front
 read of a symbol issued in the clock of the previous symbol's write-back is
 served by the store's forwarding, and the back read happens two clocks later,
 after the write. A restart returns both words to their start values, the
@@ -123,22 +135,22 @@ them without changing it. In the default build both contexts are placed on
 ~~~~~~~~~~~~~~~~~~~~
 
 The lock state, the lock-loss, acquisition-request and preload pulses and the
-MER and noise outputs are written at the end of C5, in the same edge that
+MER and noise outputs are written at the end of C6, in the same edge that
 registers the OQPSK timing error. Timing recovery therefore sees the lock
 state after a symbol together with that symbol's error. Every write checks the
 item's epoch against ``regs_state``.
 
 The lock state of a carrier lives in flops and not in the context, because
 ``carrier_regs_lock`` and ``carrier_timing_lock`` decode it for every carrier
-in every clock. A symbol reads it at C5 through a 16 to 1 multiplexer, with a
-preload at C5 read as pull-in. The previous symbol of the carrier wrote it at
-least six clocks earlier, so no forwarding is needed. The loop-closed signal of
+in every clock. A symbol reads it at C6 through a 16 to 1 multiplexer, with a
+preload at C6 read as pull-in. The previous symbol of the carrier wrote it at
+least seven clocks earlier, so no forwarding is needed. The loop-closed signal of
 the NCO update comes from the same read. The hypothesis lock of the resolver and
 the framer lock are registered at the input, ANDed, so that no path runs
 through the unit from its inputs to ``carrier_timing_lock``.
 
 The lock timer is a 24-bit count in the back context. A preload clears it at
-C3, and at C5 the count plus one is compared with carrier_lock_timeout
+C3, and at C6 the count plus one is compared with carrier_lock_timeout
 followed by eight zero bits, so no multiplier or divider is needed. The count
 is written back as zero unless the carrier is in pull-in and not decoding. An
 expiry and a loss of lock without decoding write the acquire state, which
@@ -147,9 +159,10 @@ holds the loop from the next symbol on.
 4. Output queue and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The output queue is an eight-entry svk_fifo. A symbol issues only when the
-queue has room for it and for every symbol between C1 and C6, so a push never
-meets a full queue. Per carrier, a 4-bit count holds the items of the carrier
+The output queue is a nine-entry svk_fifo. A symbol issues only when the
+queue has room for it and for every symbol between C1 and C7, so a push never
+meets a full queue. Nine entries keep a stream of one symbol per clock
+flowing into a ready output, with seven stages and one queued item. Per carrier, a 4-bit count holds the items of the carrier
 in the queue, and a second count takes its value at a restart of the carrier.
 Because the queue keeps order, the items counted at the restart are the first
 of that carrier to leave, and each of them decrements the second count.
@@ -161,7 +174,30 @@ and the one after (interface specification, register chapter, section 10),
 and counting the accepted symbol keeps an item that crosses from timing
 recovery in view.
 
-5. Configuration copy
+5. 8PSK datapath
+~~~~~~~~~~~~~~~~
+
+The 8PSK terms are formed in the first octant. C3 registers the larger and
+the smaller rail magnitude and a flip bit, the XOR of the two rail signs and
+of the magnitude comparison, which is the parity of the reflections that fold
+the point into the octant. At C4 the error is C8 x smaller - S8 x larger with
+the sign of the flip, and the amplitude is C8 x larger + S8 x smaller. The
+flip is applied to the operands as a bit inversion, with the constant
+C8 - S8 added in the same adder tree, so that no negation precedes the tree.
+The MER terms of the folded point are the larger magnitude less
+floor(A C8 / 2^12) and the smaller less floor(A S8 / 2^12). The reflections
+keep both the squared error and the sum of absolute rail errors, so they equal
+those against the decided point. The lock metric a - 5 abs(e) follows at C5.
+
+The soft triples take the rails and their magnitudes from the C4 registers of
+the decision. T45 works on (I + Q, Q - I), whose magnitudes are the sum and
+the difference of the rail magnitudes, swapped when the rail signs differ. C4
+forms the excess of the larger magnitude with its rail's sign, C5 applies the
+weights by shift and add with the floor as an arithmetic shift, and C6
+multiplies all six values by the carrier's scale. Every weight product is a
+tree of at most five shifted terms.
+
+6. Configuration copy
 ~~~~~~~~~~~~~~~~~~~~~
 
 The unit reads its configuration from a copy of ``regs_config`` that is one

@@ -214,7 +214,7 @@ tangential error, because the points are only 22.5 degrees from a decision
 boundary. A double-precision simulation with AWGN, ideal phase and radius A,
 printed by ``make test-carrier_loops``, gives a mean of 0.55 A at Es/N0 16 dB,
 0.44 A at 14 dB, 0.31 A at 12 dB, 0.25 A at 11 dB and 0.19 A at 10 dB, and
-about +0.01 A for a turning constellation at any Es/N0. The reset threshold
+about +0.005 A for a turning constellation at any Es/N0. The reset threshold
 A / 4 therefore applies to 8PSK unchanged and is reached from about 11 dB. With
 the reset reference 0x4000 the 8PSK radius is 0x4000.
 
@@ -547,7 +547,8 @@ chapter, written from the specification.
        radii, with points on the sector boundaries and next to 22.5 and
        67.5 degrees; a reset of the unit late in the stream; 3-bit and 5-bit
        soft values, with output stalls and with items seven clocks apart
-     - Soft items (all six slots) with their quarter-turn flags, OQPSK timing errors, MER
+     - Soft items (all six slots) with their quarter-turn flags, the six
+       values w of every decision ahead of the soft scale, OQPSK timing errors, MER
        and noise windows, lock rises, lock losses, acquisition requests,
        applied preloads and timing lock rises against the model, idle at the
        end. The OQPSK step carrier must turn exactly once and end locked, and

@@ -20,6 +20,8 @@ TIMER_CARRIER = 12
 DECODING_CARRIER = 14
 LOSS_CARRIER = 7
 TURN_CARRIER = 3
+EIGHT_CARRIER = 1
+SWEEP_CARRIER = 4
 LATE_CARRIERS = (TIMER_CARRIER, DECODING_CARRIER, LOSS_CARRIER)
 # decoding flags: bit 0 resolver lock, bit 1 framer lock
 DECODING = 3
@@ -27,8 +29,16 @@ DECODING = 3
 
 def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
     """(mid, on_time) pairs at perfect timing; jumps are (symbol, phase deg, freq) steps."""
-    _, _, i, q = tm.symbols(rng, count + 20, modulation, 0.3)
-    signal = tm.matched_output(rng, i, q, 2.0, 0.35, modulation, offset=0.0, esn0_db=esn0)
+    if modulation == cm.PSK8:
+        # same power as the QPSK carriers, rails of 0.3 at 45 degrees
+        points = rng.integers(0, 8, count + 20)
+        angle = (2 * points + 1) * np.pi / 8
+        i, q = 0.3 * np.sqrt(2) * np.cos(angle), 0.3 * np.sqrt(2) * np.sin(angle)
+        shape = tm.QPSK
+    else:
+        _, _, i, q = tm.symbols(rng, count + 20, modulation, 0.3)
+        shape = modulation
+    signal = tm.matched_output(rng, i, q, 2.0, 0.35, shape, offset=0.0, esn0_db=esn0)
     t = np.arange(len(signal)) / 2.0
     theta = np.deg2rad(phase_deg) + 2 * np.pi * freq * t
     for symbol, step_deg, step_freq in jumps:
@@ -40,6 +50,99 @@ def interp_items(rng, modulation, count, esn0, phase_deg, freq, jumps=()):
 
 def preload_word(freq):
     return int(round(freq * 2 ** 32)) & 0xFFFFFFFF
+
+
+def place(target):
+    """On-time input whose derotated point at phase 0 and unit gain is the target, if one exists."""
+    t_i, t_q = target
+    _, sine = cm.cos_sin(0)
+    guess_i = int(round(t_i - t_q * sine / 16384))
+    guess_q = int(round(t_q + t_i * sine / 16384))
+    best = None
+    for i in range(guess_i - 3, guess_i + 4):
+        for q in range(guess_q - 3, guess_q + 4):
+            point = (max(-32768, min(32767, i)), max(-32768, min(32767, q)))
+            d_i, d_q = cm.derotate(point, 0)
+            distance = abs(d_i - t_i) + abs(d_q - t_q)
+            if best is None or distance < best[0]:
+                best = (distance, point)
+    return best[1]
+
+
+def sweep_targets(rng):
+    """Decision points for the open-loop 8PSK carrier, full-scale ones last."""
+    targets = []
+    for radius in (150, 2500, 9830, 20000, 31000):
+        for degrees in np.arange(0.0, 360.0, 3.75):
+            targets.append((radius, degrees))
+    # next to the 67.5 degree points and their images, where a linear soft
+    # value of c0 or c1 would be 3 dB low
+    for centre in (22.5, 67.5, 112.5, 157.5, 202.5, 247.5, 292.5, 337.5):
+        for offset in (-1.0, -0.25, 0.0, 0.25, 1.0):
+            for radius in (9830, 25000):
+                targets.append((radius, centre + offset))
+    points = [(int(round(r * np.cos(np.deg2rad(a)))), int(round(r * np.sin(np.deg2rad(a))))) for r, a in targets]
+    # sector boundaries, zeros and ties
+    for size in (1, 100, 5000, 23000):
+        points += [(size, size), (-size, size), (size, -size), (-size, -size),
+                   (0, size), (size, 0), (0, -size), (-size, 0)]
+    points += [(0, 0), (1, 0), (0, -1), (-1, -1)]
+    points += [(int(v[0]), int(v[1])) for v in rng.integers(-30000, 30000, (400, 2))]
+    items = [((0, 0), place(point)) for point in points]
+    full = [(32767, 32767), (-32768, -32768), (32767, -32768), (-32768, 32767), (-32768, 0), (0, -32768),
+            (32767, 0), (0, 32767), (-32768, -20000), (20000, -32768)]
+    return items + [((0, 0), point) for point in full]
+
+
+def check_max_log(decisions, raws):
+    """Triples of the model against a max-log demapper that searches the eight points."""
+    k = np.arange(8)
+    points = np.exp(1j * (2 * k + 1) * np.pi / 8)
+    labels = k ^ (k >> 1)
+    worst = 0.0
+    linear_misses = 0
+    for (d_i, d_q), raw in zip(decisions, raws):
+        for triple, rotation in ((raw[0:3], 1.0), (raw[3:6], np.exp(-1j * np.pi / 4))):
+            y = complex(d_i, d_q) * rotation
+            correlation = np.real(y * np.conj(points))
+            tolerance = 2 + 2e-4 * (abs(d_i) + abs(d_q))
+            for bit in range(3):
+                ones = ((labels >> (2 - bit)) & 1) == 1
+                expected = correlation[~ones].max() - correlation[ones].max()
+                worst = max(worst, abs(triple[bit] - expected) - tolerance)
+                if bit < 2:
+                    rail = y.imag if bit == 0 else y.real
+                    linear = 2 * np.sin(np.pi / 8) * rail
+                    linear_misses += abs(linear - expected) > tolerance
+    if worst > 0:
+        raise SystemExit(f"TEST FAILED 8PSK triples differ from the max-log demapper by {worst:.1f} "
+                         "beyond the weight rounding")
+    if linear_misses == 0:
+        raise SystemExit("TEST FAILED the sweep has no point where a linear c0 or c1 value is wrong")
+    return linear_misses
+
+
+def lock_metric_means(rng):
+    """Double-precision 8PSK lock metric with AWGN, ideal phase and radius 1."""
+    count = 200000
+    cosine, sine = np.cos(np.pi / 8), np.sin(np.pi / 8)
+
+    def metric(y):
+        major = np.abs(y.real) >= np.abs(y.imag)
+        p = (np.where(y.real >= 0, 1, -1) * np.where(major, cosine, sine) +
+             1j * np.where(y.imag >= 0, 1, -1) * np.where(major, sine, cosine))
+        z = y * np.conj(p)
+        return np.mean(z.real - 5 * np.abs(z.imag))
+
+    points = np.exp(1j * (2 * rng.integers(0, 8, count) + 1) * np.pi / 8)
+    results = []
+    for esn0 in (10, 11, 12, 14, 16):
+        sigma = np.sqrt(0.5 / 10 ** (esn0 / 10))
+        noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        y = points + noise
+        turning = y * np.exp(1j * rng.uniform(0, 2 * np.pi, count))
+        results.append((esn0, metric(y), metric(turning)))
+    return results
 
 
 def scenario(rng):
@@ -97,6 +200,18 @@ def scenario(rng):
     events = ([("P", preload_word(0.0006))] + items[:500] + [("D", DECODING)] + items[500:1700] +
               [("D", 2)] + items[1700:])
     plans.append((LOSS_CARRIER, cfg, [events], 0.0506))
+
+    # 8PSK pull-in, then a 30 degree step that slips to the next point and a
+    # 100 degree step. The loop gains are twice those of QPSK.
+    cfg = dict(BASE, modulation=cm.PSK8, kp=1000, ki=500)
+    items = interp_items(rng, cm.PSK8, 2600, 18, 15, 0.0012, jumps=[(1200, 30, 0.0), (1900, 100, 0.0)])
+    plans.append((EIGHT_CARRIER, cfg, [[("P", preload_word(0.0011))] + [("S", it) for it in items]]))
+
+    # 8PSK with the loop gains at zero and the largest reference: the phase
+    # stays zero and the gain only moves on the full-scale points at the end
+    cfg = dict(BASE, modulation=cm.PSK8, kp=0, ki=0, agc_reference=32767, agc_shift=31, mer_window_log2=6)
+    items = sweep_targets(rng)
+    plans.append((SWEEP_CARRIER, cfg, [[("P", preload_word(0.0))] + [("S", it) for it in items]]))
     return plans
 
 
@@ -190,7 +305,8 @@ def main():
     runs = {carrier: 0 for carrier in configs}
     models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
     tally = {}
-    soft_lines, terr_lines, mer_lines = [], [], []
+    soft_lines, terr_lines, mer_lines, raw_lines = [], [], [], []
+    eight_decisions, eight_raws = [], []
     for carrier, event in order:
         if event[0] in ("R", "X"):
             for other in (configs if event[0] == "X" else [carrier]):
@@ -218,6 +334,10 @@ def main():
             soft_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
                               f"{int(result['quarter_turn'])}")
             entry["soft"] += 1
+            raw_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])}")
+            if configs[carrier]["modulation"] == cm.PSK8:
+                eight_decisions.append(result["decision"])
+                eight_raws.append(result["raw"])
         if result["timing_error"] is not None:
             terr_lines.append(f"{carrier} {run} {result['timing_error']}")
         if result["mer"] is not None:
@@ -253,7 +373,23 @@ def main():
         raise SystemExit(f"TEST FAILED quarter turns {turns}: the OQPSK step carrier must turn once "
                          "and end locked, and no other carrier may turn")
     key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
+    eight_run = tally.get((EIGHT_CARRIER, 0))
+    if not eight_run or not eight_run["rises"] or not eight_run["locked"]:
+        raise SystemExit("TEST FAILED the 8PSK pull-in carrier does not end locked")
+    octants = {((d_i < 0) << 2) | ((d_q < 0) << 1) | (abs(d_q) > abs(d_i)) for d_i, d_q in eight_decisions}
+    ties = sum(abs(d_i) == abs(d_q) for d_i, d_q in eight_decisions)
+    zeros = sum(d_i == 0 or d_q == 0 for d_i, d_q in eight_decisions)
+    if len(octants) != 8 or ties < 8 or zeros < 8:
+        raise SystemExit(f"TEST FAILED the 8PSK sweep covers {len(octants)} sectors, {ties} ties and "
+                         f"{zeros} points on an axis")
+    misses = check_max_log(eight_decisions, eight_raws)
+    print(f"8PSK triples of {len(eight_decisions)} decisions match the max-log demapper "
+          f"({misses} values where a linear form would not); {ties} ties, {zeros} points on an axis")
+    for esn0, locked, turning in lock_metric_means(np.random.default_rng(8)):
+        print(f"8PSK lock metric, double precision: Es/N0 {esn0} dB mean {locked:.2f} A, "
+              f"turning constellation {turning:+.3f} A")
     soft_lines.sort(key=key)
+    raw_lines.sort(key=key)
     terr_lines.sort(key=key)
     mer_lines.sort(key=key)
 
@@ -272,7 +408,8 @@ def main():
             else:
                 (mi, mq), (oi, oq) = event[1]
                 handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
-    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("status", status_lines)):
+    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("raw", raw_lines),
+                        ("status", status_lines)):
         with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
             handle.write("\n".join(lines) + ("\n" if lines else ""))
 

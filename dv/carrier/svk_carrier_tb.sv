@@ -76,8 +76,9 @@ module svk_carrier_tb #(
   // ==========================================================================
   // Expected results per carrier and run
   // ==========================================================================
-  // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER triples
-  localparam int STREAMS = 3;
+  // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER
+  // triples, 3 values ahead of the soft scale
+  localparam int STREAMS = 4;
   localparam int MAX_WIDTH = SOFT_VALUES + 1;
   int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
   int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
@@ -162,6 +163,7 @@ module svk_carrier_tb #(
     load_stream(0, "soft.txt", MAX_WIDTH);
     load_stream(1, "terr.txt", 1);
     load_stream(2, "mer.txt", 3);
+    load_stream(3, "raw.txt", SOFT_VALUES);
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
         file, "%d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]
@@ -311,6 +313,15 @@ module svk_carrier_tb #(
         values[SOFT_VALUES] = int'(carrier_resolver_item.quarter_turn);
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
               MAX_WIDTH, 1'b1);
+      end
+      // Values ahead of the soft scale, probed where the scale multiplies them,
+      // so that saturated soft values still check every bit of the triples
+      if (u_dut.control[6].valid && u_dut.decide_c6 && !u_dut.stale_c6) begin
+        for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+          values[slot] = int'(u_dut.u_soft.value_c6[slot]);
+        end
+        check(3, int'(u_dut.control[6].tag.carrier), u_dut.control[6].tag.epoch, values,
+              SOFT_VALUES, 1'b0);
       end
       if (carrier_timing_error_valid) begin
         values[0] = int'(carrier_timing_error_item.error);
