@@ -350,7 +350,9 @@ again one timer period after decoding stops.
 A link that stays below the lock threshold is held only by decoding. Its
 resolver and framer must therefore both lock within one timer period of the
 preload, and the timeout must be set with room for the frame sync hunt at the
-carrier's code rate.
+carrier's code rate. For 8PSK at a code rate with tie groups the hunt also
+contains the framer's map flips, and the resolver chapter (section 8.2) gives
+the least timeout for each rate.
 
 8. MER and noise estimators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -545,10 +547,11 @@ chapter, written from the specification.
        with a 30 degree and a 100 degree step, and 8PSK with the loop
        gains at zero whose decision points sweep every sector at several
        radii, with points on the sector boundaries and next to 22.5 and
-       67.5 degrees; a reset of the unit late in the stream; 3-bit and 5-bit
+       67.5 degrees, decoding with lock windows of four decisions; a reset of the unit late in the stream; 3-bit and 5-bit
        soft values, with output stalls and with items seven clocks apart
-     - Soft items (all six slots) with their quarter-turn flags, the six
-       values w of every decision ahead of the soft scale, OQPSK timing errors, MER
+     - Soft items (all six slots) with their quarter-turn flags; for every
+       decision the six values w ahead of the soft scale, the lock metric,
+       the Costas error and the AGC amplitude; OQPSK timing errors, MER
        and noise windows, lock rises, lock losses, acquisition requests,
        applied preloads and timing lock rises against the model, idle at the
        end. The OQPSK step carrier must turn exactly once and end locked, and
@@ -560,7 +563,12 @@ chapter, written from the specification.
        searches the eight points of the map, within the rounding of the
        weights
    * - ``make test-carrier_chain``
-     - Timing and carrier recovery together on several carriers, OQPSK among
-       them
-     - Streams of both units against their bit-exact models, and the MER of
-       one QPSK carrier within 0.3 dB of the double-precision model
+     - Timing and carrier recovery together on QPSK, OQPSK and 8PSK
+       carriers. The QPSK carrier runs at roll-off 0.35, 8 Msym/s, Es/N0
+       12 dB and the 8PSK carrier at the same rate and roll-off with Es/N0
+       16 dB, 20,000 symbols each
+     - Streams of both units against their bit-exact models, the MER of the
+       QPSK and of the 8PSK carrier each within 0.3 dB of the
+       double-precision model with the same loop gains, and the 8PSK
+       decisions after lock against the sent points, with fewer than one
+       error in 300 symbols under the best of the eight rotations

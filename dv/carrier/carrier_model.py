@@ -210,6 +210,9 @@ class CarrierContext:
             err_i, err_q = d_i - ideal_i, d_q - ideal_q
             out["decision"] = (d_i, d_q)
             out["raw"] = soft_inputs(modulation, d_i, d_q)
+            out["metric"] = metric
+            out["error"] = error
+            out["amplitude"] = amplitude
             out["soft"] = tuple(soft(w, self.scale, self.soft_width) for w in out["raw"])
 
             self.err_acc = min(PHASE_MASK, self.err_acc + ((err_i * err_i + err_q * err_q) >> 16))

@@ -208,10 +208,13 @@ def scenario(rng):
     plans.append((EIGHT_CARRIER, cfg, [[("P", preload_word(0.0011))] + [("S", it) for it in items]]))
 
     # 8PSK with the loop gains at zero and the largest reference: the phase
-    # stays zero and the gain only moves on the full-scale points at the end
-    cfg = dict(BASE, modulation=cm.PSK8, kp=0, ki=0, agc_reference=32767, agc_shift=31, mer_window_log2=6)
-    items = sweep_targets(rng)
-    plans.append((SWEEP_CARRIER, cfg, [[("P", preload_word(0.0))] + [("S", it) for it in items]]))
+    # stays zero and the gain only moves on the full-scale points at the end.
+    # While it decodes, lock windows of four decisions make the lock state
+    # follow the metric of nearly every decision.
+    cfg = dict(BASE, modulation=cm.PSK8, kp=0, ki=0, agc_reference=32767, agc_shift=31, mer_window_log2=6,
+               lock_window_log2=2, lock_threshold=12000)
+    items = [("S", it) for it in sweep_targets(rng)]
+    plans.append((SWEEP_CARRIER, cfg, [[("P", preload_word(0.0)), ("D", DECODING)] + items]))
     return plans
 
 
@@ -305,7 +308,7 @@ def main():
     runs = {carrier: 0 for carrier in configs}
     models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
     tally = {}
-    soft_lines, terr_lines, mer_lines, raw_lines = [], [], [], []
+    soft_lines, terr_lines, mer_lines, raw_lines, error_lines = [], [], [], [], []
     eight_decisions, eight_raws = [], []
     for carrier, event in order:
         if event[0] in ("R", "X"):
@@ -334,7 +337,8 @@ def main():
             soft_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
                               f"{int(result['quarter_turn'])}")
             entry["soft"] += 1
-            raw_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])}")
+            raw_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])} {result['metric']}")
+            error_lines.append(f"{carrier} {run} {result['error']} {result['amplitude']}")
             if configs[carrier]["modulation"] == cm.PSK8:
                 eight_decisions.append(result["decision"])
                 eight_raws.append(result["raw"])
@@ -390,6 +394,7 @@ def main():
               f"turning constellation {turning:+.3f} A")
     soft_lines.sort(key=key)
     raw_lines.sort(key=key)
+    error_lines.sort(key=key)
     terr_lines.sort(key=key)
     mer_lines.sort(key=key)
 
@@ -408,7 +413,7 @@ def main():
             else:
                 (mi, mq), (oi, oq) = event[1]
                 handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
-    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("raw", raw_lines),
+    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("raw", raw_lines), ("error", error_lines),
                         ("status", status_lines)):
         with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
             handle.write("\n".join(lines) + ("\n" if lines else ""))

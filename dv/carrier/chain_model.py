@@ -12,6 +12,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "timing"))
 import carrier_model as cm  # noqa: E402
 import timing_model as tm  # noqa: E402
 
+EIGHT_COS, EIGHT_SIN = math.cos(math.pi / 8), math.sin(math.pi / 8)
+
 
 def run_fixed(samples, tcfg, ccfg, preload, soft_width):
     """Bit-exact chain. Returns per-symbol results from carrier recovery."""
@@ -133,14 +135,24 @@ class FloatCarrier:
             if modulation == cm.BPSK:
                 error, amplitude = d_q * s_i, abs(d_i)
                 metric = abs(d_i) - abs(d_q)
+            elif modulation == cm.PSK8:
+                major = abs(d_i) >= abs(d_q)
+                point = complex(s_i * (EIGHT_COS if major else EIGHT_SIN),
+                                s_q * (EIGHT_SIN if major else EIGHT_COS))
+                projected = complex(d_i, d_q) * point.conjugate()
+                error, amplitude = projected.imag, projected.real
+                metric = amplitude - 5 * abs(error)
             else:
                 error, amplitude = d_q * s_i - d_i * s_q, (abs(d_i) + abs(d_q)) / 2
                 metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
             self.freq += self.ki * error
             phase_next = self.phase + self.freq + self.kp * error
             self.gain += (self.ref - amplitude) / 2 ** cfg["agc_shift"]
-            ideal_i = self.ref * s_i
-            ideal_q = 0.0 if modulation == cm.BPSK else self.ref * s_q
+            if modulation == cm.PSK8:
+                ideal_i, ideal_q = self.ref * point.real, self.ref * point.imag
+            else:
+                ideal_i = self.ref * s_i
+                ideal_q = 0.0 if modulation == cm.BPSK else self.ref * s_q
             out["error_power"] = (d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2
             out["signal_power"] = ideal_i ** 2 + ideal_q ** 2
             self.lock_sum += metric

@@ -16,6 +16,7 @@ import timing_model as tm  # noqa: E402
 
 MER_CARRIER = 1
 OQPSK_CARRIER = 4
+EIGHT_CARRIER = 6
 MER_SKIP_WINDOWS = 4
 MER_TOLERANCE_DB = 0.3
 
@@ -26,8 +27,17 @@ def carrier_config(modulation, kp, ki, mer_log2):
 
 
 def make_case(rng, modulation, count, sps, ratio, beta, esn0, phase, freq, tkp, tki, ckp, cki, mer_log2, preload):
-    bits_i, bits_q, i, q = tm.symbols(rng, count, modulation, 0.3)
-    signal = tm.matched_output(rng, i, q, sps * ratio, beta, modulation, offset=0.3,
+    if modulation == cm.PSK8:
+        # same power as QPSK, rails of 0.3 at 45 degrees
+        points = rng.integers(0, 8, count)
+        angle = (2 * points + 1) * np.pi / 8
+        bits_i, bits_q = points, None
+        i, q = 0.3 * np.sqrt(2) * np.cos(angle), 0.3 * np.sqrt(2) * np.sin(angle)
+        shape = tm.QPSK
+    else:
+        bits_i, bits_q, i, q = tm.symbols(rng, count, modulation, 0.3)
+        shape = modulation
+    signal = tm.matched_output(rng, i, q, sps * ratio, beta, shape, offset=0.3,
                                phase_deg=phase, freq_cycles=freq, esn0_db=esn0)
     step, recip = tm.step_words(sps)
     tcfg = {"step": step, "recip": recip, "kp": tkp, "ki": tki}
@@ -66,7 +76,10 @@ def main():
     # OQPSK at 45 degrees with frequency and symbol-rate offsets
     oqpsk_case = make_case(rng, cm.OQPSK, 4000, 2.9, 0.9999, 0.35, 20, 45, 0.001,
                            2000, 40, 500, 250, 8, 0.0009)
-    cases = {MER_CARRIER: mer_case, OQPSK_CARRIER: oqpsk_case}
+    # 8PSK, roll-off 0.35, 8 Msym/s, Es/N0 16 dB, 20,000 symbols, twice the QPSK loop gains
+    eight_case = make_case(rng, cm.PSK8, 20000, 333.333 / 8 / 12, 1.00005, 0.35, 16, 20, 0.0001,
+                           2000, 40, 1000, 500, 10, 0.0)
+    cases = {MER_CARRIER: mer_case, OQPSK_CARRIER: oqpsk_case, EIGHT_CARRIER: eight_case}
 
     # The OQPSK carrier restarts in mid-stream, with errors for its old epoch in flight
     oqpsk_case["restart_at"] = int(len(oqpsk_case["samples"]) * 0.75)
@@ -79,7 +92,7 @@ def main():
         for run, part in enumerate(parts):
             fixed = chain.run_fixed(part, case["tcfg"], case["ccfg"], case["preload"], args.soft_width)
             soft = [r["soft"] for r in fixed if r["soft"] is not None]
-            soft_lines += [f"{carrier} {run} {value[0]} {value[1]}" for value in soft]
+            soft_lines += [f"{carrier} {run} {' '.join(str(v) for v in value)}" for value in soft]
             mer_lines += [f"{carrier} {run} {e} {s} {n}"
                           for e, s, n in (r["mer"] for r in fixed if r["mer"] is not None)]
             lock_at = next((k for k, r in enumerate(fixed) if r["locked"]), None)
@@ -113,17 +126,42 @@ def main():
         if max(errors) != 0:
             failures.append(f"OQPSK decision errors {errors}")
 
+    # 8PSK decided points after lock, from the signs of T0, against the sent
+    # points under the best of the eight rotations and a small alignment search
+    case = eight_case
+    if case["lock_at"] is None:
+        failures.append("8PSK model never locked")
+    else:
+        start = case["lock_at"] + 200
+        labels = np.array([4 * (s[0] < 0) + 2 * (s[1] < 0) + (s[2] < 0) for s in case["soft"][start:]])
+        decided = labels ^ (labels >> 1) ^ (labels >> 2)
+        sent = np.asarray(case["bits"][0])
+        best = len(decided)
+        for offset in range(0, 17):
+            trial = sent[start - 8 + offset:start - 8 + offset + len(decided)]
+            if len(trial) != len(decided):
+                continue
+            for rotation in range(8):
+                best = min(best, int(np.sum(decided != (trial + rotation) % 8)))
+        print(f"8PSK decisions after lock: {len(decided)} symbols, {best} symbol errors")
+        if best > len(decided) // 300:
+            failures.append(f"8PSK symbol errors {best} of {len(decided)}")
+
     # MER: fixed point (RTL arithmetic) against double precision with the same gains
-    case = mer_case
-    window = 1 << case["ccfg"]["mer_window_log2"]
-    windows = [r["mer"] for r in case["fixed"] if r["mer"] is not None][MER_SKIP_WINDOWS:]
-    mer_fixed = 10 * math.log10(sum(w[1] for w in windows) / sum(w[0] for w in windows))
-    floating = chain.run_float(case["signal"], case["tcfg"], case["ccfg"], case["preload"])
-    powers = [r for r in floating if r["error_power"] is not None]
-    span = powers[MER_SKIP_WINDOWS * window:(MER_SKIP_WINDOWS + len(windows)) * window]
-    mer_float = 10 * math.log10(sum(r["signal_power"] for r in span) / sum(r["error_power"] for r in span))
-    print(f"MER over {len(windows) * window} symbols: fixed point {mer_fixed:.3f} dB, "
-          f"double precision {mer_float:.3f} dB, difference {mer_fixed - mer_float:+.3f} dB")
+    target_lines = []
+    for carrier in (MER_CARRIER, EIGHT_CARRIER):
+        case = cases[carrier]
+        window = 1 << case["ccfg"]["mer_window_log2"]
+        windows = [r["mer"] for r in case["fixed"] if r["mer"] is not None][MER_SKIP_WINDOWS:]
+        mer_fixed = 10 * math.log10(sum(w[1] for w in windows) / sum(w[0] for w in windows))
+        floating = chain.run_float(case["signal"], case["tcfg"], case["ccfg"], case["preload"])
+        powers = [r for r in floating if r["error_power"] is not None]
+        span = powers[MER_SKIP_WINDOWS * window:(MER_SKIP_WINDOWS + len(windows)) * window]
+        mer_float = 10 * math.log10(sum(r["signal_power"] for r in span) / sum(r["error_power"] for r in span))
+        print(f"carrier {carrier} MER over {len(windows) * window} symbols: fixed point {mer_fixed:.3f} dB, "
+              f"double precision {mer_float:.3f} dB, difference {mer_fixed - mer_float:+.3f} dB")
+        target_lines.append(f"{carrier} {MER_SKIP_WINDOWS} {int(round(mer_float * 1000))} "
+                            f"{int(round(MER_TOLERANCE_DB * 1000))}")
 
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
         for carrier, case in cases.items():
@@ -157,8 +195,7 @@ def main():
     with open(os.path.join(args.out, "mer.txt"), "w") as handle:
         handle.write("\n".join(sorted(mer_lines, key=key)) + "\n")
     with open(os.path.join(args.out, "mer_target.txt"), "w") as handle:
-        handle.write(f"{MER_CARRIER} {MER_SKIP_WINDOWS} {int(round(mer_float * 1000))} "
-                     f"{int(round(MER_TOLERANCE_DB * 1000))}\n")
+        handle.write("\n".join(target_lines) + "\n")
     if failures:
         print("TEST FAILED " + "; ".join(failures))
         sys.exit(1)

@@ -77,8 +77,9 @@ module svk_carrier_tb #(
   // Expected results per carrier and run
   // ==========================================================================
   // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER
-  // triples, 3 values ahead of the soft scale
-  localparam int STREAMS = 4;
+  // triples, 3 values ahead of the soft scale and the lock metric, 4 Costas
+  // error and AGC amplitude
+  localparam int STREAMS = 5;
   localparam int MAX_WIDTH = SOFT_VALUES + 1;
   int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
   int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
@@ -163,7 +164,8 @@ module svk_carrier_tb #(
     load_stream(0, "soft.txt", MAX_WIDTH);
     load_stream(1, "terr.txt", 1);
     load_stream(2, "mer.txt", 3);
-    load_stream(3, "raw.txt", SOFT_VALUES);
+    load_stream(3, "raw.txt", SOFT_VALUES + 1);
+    load_stream(4, "error.txt", 2);
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
         file, "%d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]
@@ -315,13 +317,23 @@ module svk_carrier_tb #(
               MAX_WIDTH, 1'b1);
       end
       // Values ahead of the soft scale, probed where the scale multiplies them,
-      // so that saturated soft values still check every bit of the triples
+      // so that saturated soft values still check every bit of the triples,
+      // and the lock metric, which is otherwise seen only through lock events
       if (u_dut.control[6].valid && u_dut.decide_c6 && !u_dut.stale_c6) begin
         for (int slot = 0; slot < SOFT_VALUES; slot++) begin
           values[slot] = int'(u_dut.u_soft.value_c6[slot]);
         end
+        values[SOFT_VALUES] = int'(u_dut.metric_c6);
         check(3, int'(u_dut.control[6].tag.carrier), u_dut.control[6].tag.epoch, values,
-              SOFT_VALUES, 1'b0);
+              SOFT_VALUES + 1, 1'b0);
+      end
+      // The error at a tie of the rail magnitudes is seen by no output of a
+      // carrier whose loop gains are zero
+      if (u_dut.control[5].valid && u_dut.decide_c5 &&
+          !svk_carrier_pkg::is_stale(u_dut.control[5].tag, regs_state[u_dut.control[5].tag.carrier])) begin
+        values[0] = int'(u_dut.costas_c5);
+        values[1] = int'(u_dut.amplitude_c5);
+        check(4, int'(u_dut.control[5].tag.carrier), u_dut.control[5].tag.epoch, values, 2, 1'b0);
       end
       if (carrier_timing_error_valid) begin
         values[0] = int'(carrier_timing_error_item.error);

@@ -106,26 +106,29 @@ module svk_chain_tb;
   int                       errors;
   string                    directory;
   int                       stall_percent;
-  int                       mer_carrier;
-  int                       mer_skip;
-  int                       mer_target;
-  int                       mer_tolerance;
-  int                       mer_windows;
-  real                      mer_error_sum;
-  real                      mer_signal_sum;
+  localparam int MAX_TARGETS = 2;
+  int                       mer_targets;
+  int                       mer_carrier    [MAX_TARGETS];
+  int                       mer_skip       [MAX_TARGETS];
+  int                       mer_target     [MAX_TARGETS];
+  int                       mer_tolerance  [MAX_TARGETS];
+  int                       mer_windows    [MAX_TARGETS];
+  real                      mer_error_sum  [MAX_TARGETS];
+  real                      mer_signal_sum [MAX_TARGETS];
 
   task automatic load_stream(input int stream, input string name, input int width);
     int file;
     int carrier;
     int run;
-    int values  [3];
+    int values  [SOFT_VALUES];
     int count;
     file = $fopen({directory, "/", name}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open %s", name);
     forever begin
-      if (width == 2) count = $fscanf(file, "%d %d %d %d", carrier, run, values[0], values[1]);
-      else count = $fscanf(file, "%d %d %d %d %d", carrier, run, values[0], values[1], values[2]);
-      if (count != width + 2) break;
+      count = $fscanf(file, "%d %d", carrier, run);
+      if (count != 2) break;
+      for (int k = 0; k < width; k++) count += $fscanf(file, "%d", values[k]);
+      if (count != width + 2) $fatal(1, "TEST FAILED short line in %s", name);
       for (int k = 0; k < width; k++) expected[stream][carrier][run].push_back(values[k]);
     end
     $fclose(file);
@@ -174,18 +177,28 @@ module svk_chain_tb;
       active[v[0]]                        = 1'b1;
     end
     $fclose(file);
-    load_stream(0, "soft.txt", 2);
+    load_stream(0, "soft.txt", SOFT_VALUES);
     load_stream(1, "mer.txt", 3);
     file = $fopen({directory, "/mer_target.txt"}, "r");
-    if ($fscanf(file, "%d %d %d %d", mer_carrier, mer_skip, mer_target, mer_tolerance) != 4) begin
-      $fatal(1, "TEST FAILED cannot read MER target");
+    if (file == 0) $fatal(1, "TEST FAILED cannot open MER target");
+    mer_targets = 0;
+    while (mer_targets < MAX_TARGETS && $fscanf(
+        file,
+        "%d %d %d %d",
+        mer_carrier[mer_targets],
+        mer_skip[mer_targets],
+        mer_target[mer_targets],
+        mer_tolerance[mer_targets]
+    ) == 4) begin
+      mer_targets++;
     end
+    if (mer_targets == 0) $fatal(1, "TEST FAILED cannot read MER target");
     $fclose(file);
   endtask
 
   // Outputs of an earlier run must match a prefix of that run
   task automatic check(input int stream, input int carrier, input svk_epoch_t epoch,
-                       input int values[3], input int width);
+                       input int values[SOFT_VALUES], input int width);
     int run;
     int index;
     run   = run_now[carrier] - ((run_now[carrier] - int'(epoch)) & 3);
@@ -279,14 +292,14 @@ module svk_chain_tb;
   end
 
   always @(posedge clk) begin
-    int values[3];
+    int values[SOFT_VALUES];
     if (rst_n) begin
       if (carrier_resolver_valid && carrier_resolver_ready) begin
-        values[0] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_I]);
-        values[1] = int'(carrier_resolver_item.soft_values[SOFT_SLOT_Q]);
-        values[2] = 0;
+        for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+          values[slot] = int'(carrier_resolver_item.soft_values[slot]);
+        end
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
-              2);
+              SOFT_VALUES);
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (!active[c]) continue;
@@ -295,11 +308,12 @@ module svk_chain_tb;
           values[0] = int'(carrier_regs_mer_error[c]);
           values[1] = int'(carrier_regs_mer_signal[c]);
           values[2] = int'(carrier_regs_noise[c]);
-          if (c == mer_carrier) begin
-            if (run_now[c] == 0 && position[1][c][0] / 3 >= mer_skip) begin
-              mer_error_sum += real'(carrier_regs_mer_error[c]);
-              mer_signal_sum += real'(carrier_regs_mer_signal[c]);
-              mer_windows++;
+          for (int target = 0; target < mer_targets; target++) begin
+            if (c == mer_carrier[target] && run_now[c] == 0 &&
+                position[1][c][0] / 3 >= mer_skip[target]) begin
+              mer_error_sum[target] += real'(carrier_regs_mer_error[c]);
+              mer_signal_sum[target] += real'(carrier_regs_mer_signal[c]);
+              mer_windows[target]++;
             end
           end
           check(1, c, svk_epoch_t'(run_now[c]), values, 3);
@@ -330,9 +344,11 @@ module svk_chain_tb;
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     errors = 0;
-    mer_windows = 0;
-    mer_error_sum = 0.0;
-    mer_signal_sum = 0.0;
+    for (int target = 0; target < MAX_TARGETS; target++) begin
+      mer_windows[target]    = 0;
+      mer_error_sum[target]  = 0.0;
+      mer_signal_sum[target] = 0.0;
+    end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       run_now[c] = 0;
       for (int s = 0; s < STREAMS; s++) for (int r = 0; r < MAX_RUNS; r++) position[s][c][r] = 0;
@@ -385,18 +401,21 @@ module svk_chain_tb;
     end
 
     // MER of the fixed-point chain against the double-precision model
-    if (mer_windows == 0 || mer_error_sum <= 0.0) begin
-      $display("no MER windows measured");
-      errors++;
-    end else begin
-      mer_db    = 10.0 * $log10(mer_signal_sum / mer_error_sum);
-      target_db = real'(mer_target) / 1000.0;
+    for (int target = 0; target < mer_targets; target++) begin
+      if (mer_windows[target] == 0 || mer_error_sum[target] <= 0.0) begin
+        $display("carrier %0d: no MER windows measured", mer_carrier[target]);
+        errors++;
+        continue;
+      end
+      mer_db    = 10.0 * $log10(mer_signal_sum[target] / mer_error_sum[target]);
+      target_db = real'(mer_target[target]) / 1000.0;
       $display(
           "MER carrier %0d over %0d windows: %0.3f dB, double-precision model %0.3f dB, difference %0.3f dB",
-          mer_carrier, mer_windows, mer_db, target_db, mer_db - target_db);
-      if (mer_db - target_db > real'(mer_tolerance) / 1000.0 || target_db - mer_db > real'(mer_tolerance) / 1000.0) begin
+          mer_carrier[target], mer_windows[target], mer_db, target_db, mer_db - target_db);
+      if (mer_db - target_db > real'(mer_tolerance[target]) / 1000.0 ||
+          target_db - mer_db > real'(mer_tolerance[target]) / 1000.0) begin
         $display("MER outside %0.1f dB of the double-precision model",
-                 real'(mer_tolerance) / 1000.0);
+                 real'(mer_tolerance[target]) / 1000.0);
         errors++;
       end
     end

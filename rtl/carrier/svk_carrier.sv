@@ -144,7 +144,9 @@ module svk_carrier
 
   assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
   assign stale_c0 = stale(symbol_item.tag, regs_state);
-  assign retire_hit_c0 = control[STAGES].valid && (carrier_index(control[STAGES].tag.carrier) == carrier_c0);
+  assign retire_hit_c0 = control[STAGES].valid && (carrier_index(
+      control[STAGES].tag.carrier
+  ) == carrier_c0);
   assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
 
   // One symbol of a carrier in flight; the next may issue while the last retires
@@ -316,9 +318,9 @@ module svk_carrier
   // ==========================================================================
   // C3 to C5: decisions and error terms
   // ==========================================================================
-  svk_carrier_back_t                    back_c3;
-  svk_modulation_e                      modulation_c3;
-  logic              [            15:0] reference_c3;
+  svk_carrier_back_t        back_c3;
+  svk_modulation_e          modulation_c3;
+  logic              [15:0] reference_c3;
 
   assign modulation_c3 = config_q[carrier_index(control[3].tag.carrier)].modulation;
   assign reference_c3  = config_q[carrier_index(control[3].tag.carrier)].agc_reference;
@@ -333,19 +335,19 @@ module svk_carrier
     end
   end
 
-  rail_t                                decision_i_c4;
-  rail_t                                decision_q_c4;
-  wide_rail_t                           magnitude_i_c4;
-  wide_rail_t                           magnitude_q_c4;
-  logic                                 decide_c5;
-  rail_t                                costas_c5;
-  wide_rail_t                           amplitude_c5;
-  logic signed       [SYMBOL_WIDTH+1:0] metric_c5;
-  logic signed       [SYMBOL_WIDTH+2:0] turn_difference_c5;
-  logic signed       [SYMBOL_WIDTH+1:0] error_i_c5;
-  logic signed       [SYMBOL_WIDTH+1:0] error_q_c5;
-  wide_rail_t                           ideal_i_c5;
-  wide_rail_t                           ideal_q_c5;
+  rail_t                          decision_i_c4;
+  rail_t                          decision_q_c4;
+  wide_rail_t                     magnitude_i_c4;
+  wide_rail_t                     magnitude_q_c4;
+  logic                           decide_c5;
+  rail_t                          costas_c5;
+  wide_rail_t                     amplitude_c5;
+  logic signed [SYMBOL_WIDTH+1:0] metric_c5;
+  logic signed [SYMBOL_WIDTH+2:0] turn_difference_c5;
+  logic signed [SYMBOL_WIDTH+1:0] error_i_c5;
+  logic signed [SYMBOL_WIDTH+1:0] error_q_c5;
+  wide_rail_t                     ideal_i_c5;
+  wide_rail_t                     ideal_q_c5;
 
   svk_carrier_decision u_decision (
       .clk                (clk),
@@ -371,12 +373,12 @@ module svk_carrier
   );
 
   // OQPSK Gardner terms and history
-  svk_carrier_back_t                    back_c4;
-  svk_symbol_t                          on_time_c4;
-  rail_t                                mid_q_c4;
-  rail_t                                mid_i_c4;
-  logic signed       [  SYMBOL_WIDTH:0] detector_i_c4;
-  logic signed       [  SYMBOL_WIDTH:0] detector_q_c4;
+  svk_carrier_back_t                  back_c4;
+  svk_symbol_t                        on_time_c4;
+  rail_t                              mid_q_c4;
+  rail_t                              mid_i_c4;
+  logic signed       [SYMBOL_WIDTH:0] detector_i_c4;
+  logic signed       [SYMBOL_WIDTH:0] detector_q_c4;
 
   always_ff @(posedge clk) begin
     back_c4 <= back_c3;
@@ -388,9 +390,9 @@ module svk_carrier
   end
 
   typedef logic signed [2*SYMBOL_WIDTH+2:0] detector_t;
-  svk_carrier_back_t                    back_c5;
-  svk_symbol_t                          on_time_c5;
-  rail_t                                mid_q_c5;
+  svk_carrier_back_t                      back_c5;
+  svk_symbol_t                            on_time_c5;
+  rail_t                                  mid_q_c5;
   logic signed       [2*SYMBOL_WIDTH+2:0] detector_c5;
 
   always_ff @(posedge clk) begin
@@ -593,10 +595,10 @@ module svk_carrier
   end
 
   // Soft decisions
-  svk_soft_item_t                    soft_item_c7;
-  logic                              push_c7;
-  svk_modulation_e                   modulation_c4;
-  logic           [NUM_CARRIERS-1:0] soft_stale;
+  svk_soft_item_t                     soft_item_c7;
+  logic                               push_c7;
+  svk_modulation_e                    modulation_c4;
+  logic            [NUM_CARRIERS-1:0] soft_stale;
 
   assign modulation_c4 = config_q[carrier_index(control[4].tag.carrier)].modulation;
   assign soft_item_c7.tag = control[7].tag;

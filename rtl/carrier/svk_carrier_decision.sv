@@ -6,26 +6,26 @@ module svk_carrier_decision
   import svk_pkg::*;
   import svk_carrier_pkg::*;
 (
-    input  logic                                 clk,
-    input  svk_modulation_e                      modulation_c3,
-    input  logic            [              15:0] reference_c3,
-    input  logic                                 primed_c3,
-    input  svk_symbol_t                          previous_on_time_c3,
-    input  svk_symbol_t                          on_time_c3,
-    input  svk_symbol_t                          mid_c3,
-    output rail_t                                decision_i_c4,
-    output rail_t                                decision_q_c4,
-    output wide_rail_t                           magnitude_i_c4,
-    output wide_rail_t                           magnitude_q_c4,
-    output logic                                 decide_c5,
-    output rail_t                                costas_c5,
-    output wide_rail_t                           amplitude_c5,
-    output logic signed     [SYMBOL_WIDTH+1:0]   metric_c5,
-    output logic signed     [SYMBOL_WIDTH+2:0]   turn_difference_c5,
-    output logic signed     [SYMBOL_WIDTH+1:0]   error_i_c5,
-    output logic signed     [SYMBOL_WIDTH+1:0]   error_q_c5,
-    output wide_rail_t                           ideal_i_c5,
-    output wide_rail_t                           ideal_q_c5
+    input  logic                               clk,
+    input  svk_modulation_e                    modulation_c3,
+    input  logic            [            15:0] reference_c3,
+    input  logic                               primed_c3,
+    input  svk_symbol_t                        previous_on_time_c3,
+    input  svk_symbol_t                        on_time_c3,
+    input  svk_symbol_t                        mid_c3,
+    output rail_t                              decision_i_c4,
+    output rail_t                              decision_q_c4,
+    output wide_rail_t                         magnitude_i_c4,
+    output wide_rail_t                         magnitude_q_c4,
+    output logic                               decide_c5,
+    output rail_t                              costas_c5,
+    output wide_rail_t                         amplitude_c5,
+    output logic signed     [SYMBOL_WIDTH+1:0] metric_c5,
+    output logic signed     [SYMBOL_WIDTH+2:0] turn_difference_c5,
+    output logic signed     [SYMBOL_WIDTH+1:0] error_i_c5,
+    output logic signed     [SYMBOL_WIDTH+1:0] error_q_c5,
+    output wide_rail_t                         ideal_i_c5,
+    output wide_rail_t                         ideal_q_c5
 );
 
   localparam int unsigned METRIC_BITS = SYMBOL_WIDTH + 2;
@@ -35,23 +35,23 @@ module svk_carrier_decision
   // ==========================================================================
   // C3: decision point and the BPSK and QPSK terms
   // ==========================================================================
-  logic                      decide_c3;
-  rail_t                     decision_i_c3;
-  rail_t                     decision_q_c3;
-  wide_rail_t                abs_i_c3;
-  wide_rail_t                abs_q_c3;
-  logic                      q_major_c3;
-  wide_rail_t                larger_c3;
-  wide_rail_t                smaller_c3;
-  wide_rail_t                ideal_i_c3;
-  wide_rail_t                ideal_q_c3;
-  metric_t                   costas_c3;
-  metric_t                   metric_c3;
-  metric_t                   turned_metric_c3;
-  logic                      eight_c3;
-  logic                      flip_c3;
-  weighted_t                 reference_cosine_c3;
-  weighted_t                 reference_sine_c3;
+  logic       decide_c3;
+  rail_t      decision_i_c3;
+  rail_t      decision_q_c3;
+  wide_rail_t abs_i_c3;
+  wide_rail_t abs_q_c3;
+  logic       q_major_c3;
+  wide_rail_t larger_c3;
+  wide_rail_t smaller_c3;
+  wide_rail_t ideal_i_c3;
+  wide_rail_t ideal_q_c3;
+  metric_t    costas_c3;
+  metric_t    metric_c3;
+  metric_t    turned_metric_c3;
+  logic       eight_phase_c3;
+  logic       flip_c3;
+  weighted_t  reference_cosine_c3;
+  weighted_t  reference_sine_c3;
 
   // OQPSK pairs I of the previous on-time point with Q of this mid point
   always_comb begin
@@ -66,10 +66,10 @@ module svk_carrier_decision
     end
   end
 
-  assign abs_i_c3   = magnitude(decision_i_c3);
-  assign abs_q_c3   = magnitude(decision_q_c3);
+  assign abs_i_c3 = magnitude(decision_i_c3);
+  assign abs_q_c3 = magnitude(decision_q_c3);
   assign q_major_c3 = abs_i_c3 < abs_q_c3;
-  assign larger_c3  = q_major_c3 ? abs_q_c3 : abs_i_c3;
+  assign larger_c3 = q_major_c3 ? abs_q_c3 : abs_i_c3;
   assign smaller_c3 = q_major_c3 ? abs_i_c3 : abs_q_c3;
   assign ideal_i_c3 = decision_i_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
                                                        wide_rail_t'({1'b0, reference_c3});
@@ -107,7 +107,7 @@ module svk_carrier_decision
 
   // 8PSK: the error changes sign with each reflection that folds the point
   // into the first octant
-  assign eight_c3 = (modulation_c3 == MOD_8PSK);
+  assign eight_phase_c3 = (modulation_c3 == MOD_8PSK);
   assign flip_c3 = decision_i_c3[SYMBOL_WIDTH-1] ^ decision_q_c3[SYMBOL_WIDTH-1] ^ q_major_c3;
   assign reference_cosine_c3 = times_cosine(operand_t'({1'b0, reference_c3}));
   assign reference_sine_c3 = times_sine(operand_t'({1'b0, reference_c3}));
@@ -115,24 +115,24 @@ module svk_carrier_decision
   // ==========================================================================
   // C3 to C4 registers
   // ==========================================================================
-  logic                    eight_c4;
-  logic                    decide_c4;
-  rail_t                   costas_c4;
-  wide_rail_t              amplitude_c4;
-  metric_t                 metric_c4;
-  metric_t                 turned_metric_c4;
-  metric_t                 error_i_c4;
-  metric_t                 error_q_c4;
-  wide_rail_t              ideal_i_c4;
-  wide_rail_t              ideal_q_c4;
-  operand_t                larger_c4;
-  operand_t                smaller_c4;
-  logic                    flip_c4;
-  wide_rail_t              reference_cosine_c4;
-  wide_rail_t              reference_sine_c4;
+  logic       eight_phase_c4;
+  logic       decide_c4;
+  rail_t      costas_c4;
+  wide_rail_t amplitude_c4;
+  metric_t    metric_c4;
+  metric_t    turned_metric_c4;
+  metric_t    error_i_c4;
+  metric_t    error_q_c4;
+  wide_rail_t ideal_i_c4;
+  wide_rail_t ideal_q_c4;
+  operand_t   larger_c4;
+  operand_t   smaller_c4;
+  logic       flip_c4;
+  wide_rail_t reference_cosine_c4;
+  wide_rail_t reference_sine_c4;
 
   always_ff @(posedge clk) begin
-    eight_c4 <= eight_c3;
+    eight_phase_c4 <= eight_phase_c3;
     decide_c4 <= decide_c3;
     costas_c4 <= saturate_rail(36'(costas_c3));
     amplitude_c4 <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((abs_i_c3 + abs_q_c3) >>> 1);
@@ -156,23 +156,22 @@ module svk_carrier_decision
   // ==========================================================================
   // C4: 8PSK error, amplitude and MER terms in the first octant
   // ==========================================================================
-  // The flip is applied as ~x = -x - 1 inside the weighted sum, with the
-  // constant 3784 - 1567 restoring the missing ones, to keep a negation
-  // ahead of the adder tree off the path.
-  localparam weighted_t FLIP_CORRECTION = weighted_t'(3784 - 1567);
+  // The flip inverts the operands (~x = -x - 1) and adds the missing
+  // cosine less sine in the same tree, to keep a negation off the path.
+  localparam weighted_t FLIP_CORRECTION = weighted_t'(COSINE_WEIGHT - SINE_WEIGHT);
 
-  weighted_t tangential_c4;
-  weighted_t radial_c4;
-  rail_t     phase_error_c4;
+  weighted_t  tangential_c4;
+  weighted_t  radial_c4;
+  rail_t      phase_error_c4;
   wide_rail_t radius_c4;
 
   always_comb begin
     operand_t smaller_term;
     operand_t larger_term;
-    smaller_term  = flip_c4 ? ~smaller_c4 : smaller_c4;
-    larger_term   = flip_c4 ? ~larger_c4 : larger_c4;
+    smaller_term = flip_c4 ? ~smaller_c4 : smaller_c4;
+    larger_term = flip_c4 ? ~larger_c4 : larger_c4;
     tangential_c4 = times_cosine(smaller_term) - times_sine(larger_term) +
-                    (flip_c4 ? FLIP_CORRECTION : '0);
+        (flip_c4 ? FLIP_CORRECTION : '0);
   end
 
   assign radial_c4      = times_cosine(larger_c4) + times_sine(smaller_c4);
@@ -182,16 +181,16 @@ module svk_carrier_decision
   // ==========================================================================
   // C4 to C5 registers
   // ==========================================================================
-  logic    eight_c5;
-  metric_t step_metric_c5;
+  logic    eight_phase_c5;
+  metric_t quadrant_metric_c5;
   metric_t phase_metric_c5;
 
   always_ff @(posedge clk) begin
-    eight_c5 <= eight_c4;
+    eight_phase_c5 <= eight_phase_c4;
     decide_c5 <= decide_c4;
-    step_metric_c5 <= metric_c4;
+    quadrant_metric_c5 <= metric_c4;
     turn_difference_c5 <= (SYMBOL_WIDTH + 3)'(turned_metric_c4) - (SYMBOL_WIDTH + 3)'(metric_c4);
-    if (eight_c4) begin
+    if (eight_phase_c4) begin
       costas_c5    <= phase_error_c4;
       amplitude_c5 <= radius_c4;
       error_i_c5   <= metric_t'(larger_c4) - metric_t'(reference_cosine_c4);
@@ -217,6 +216,6 @@ module svk_carrier_decision
     phase_metric_c5 = metric_t'(amplitude_c5) - (error_magnitude <<< 2) - error_magnitude;
   end
 
-  assign metric_c5 = eight_c5 ? phase_metric_c5 : step_metric_c5;
+  assign metric_c5 = eight_phase_c5 ? phase_metric_c5 : quadrant_metric_c5;
 
 endmodule

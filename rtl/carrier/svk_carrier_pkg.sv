@@ -30,6 +30,9 @@ package svk_carrier_pkg;
   typedef logic signed [OPERAND_BITS-1:0] operand_t;
   typedef logic signed [WEIGHTED_BITS-1:0] weighted_t;
 
+  localparam int COSINE_WEIGHT = 3784;
+  localparam int SINE_WEIGHT = 1567;
+
   // Input buffer entry, with the preload decided at acceptance
   typedef struct packed {
     svk_interp_item_t       symbol;
@@ -100,14 +103,14 @@ package svk_carrier_pkg;
   // --------------------------------------------------------------------------
   // 8PSK weights, round(4096 x), by shift and add
   // --------------------------------------------------------------------------
-  // cos(pi/8): 3784 = 4096 - 256 - 64 + 8
+  // cos(pi/8): COSINE_WEIGHT = 4096 - 256 - 64 + 8
   function automatic weighted_t times_cosine(input operand_t value);
     weighted_t term;
     term = weighted_t'(value);
     return (term <<< 12) - (term <<< 8) - (term <<< 6) + (term <<< 3);
   endfunction
 
-  // sin(pi/8): 1567 = 2048 - 512 + 32 - 1
+  // sin(pi/8): SINE_WEIGHT = 2048 - 512 + 32 - 1
   function automatic weighted_t times_sine(input operand_t value);
     weighted_t term;
     term = weighted_t'(value);

@@ -9,21 +9,21 @@ module svk_carrier_soft
     parameter int unsigned NUM_CARRIERS = 16,
     parameter int unsigned SOFT_WIDTH   = 4
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  svk_carrier_state_t [ NUM_CARRIERS-1:0]   regs_state,
-    input  logic               [ NUM_CARRIERS-1:0]   regs_restart,
-    input  svk_modulation_e                          modulation_c4,
-    input  rail_t                                    decision_i_c4,
-    input  rail_t                                    decision_q_c4,
-    input  wide_rail_t                               magnitude_i_c4,
-    input  wide_rail_t                               magnitude_q_c4,
-    input  svk_carrier_t                             carrier_c6,
-    output svk_soft_t          [  SOFT_VALUES-1:0]   soft_values_c7,
-    input  logic                                     window_end_c7,
-    input  svk_tag_t                                 tag_c7,
-    input  logic               [               15:0] noise_c7,
-    output logic               [ NUM_CARRIERS-1:0]   stale_pending
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+    input  logic               [NUM_CARRIERS-1:0] regs_restart,
+    input  svk_modulation_e                       modulation_c4,
+    input  rail_t                                 decision_i_c4,
+    input  rail_t                                 decision_q_c4,
+    input  wide_rail_t                            magnitude_i_c4,
+    input  wide_rail_t                            magnitude_q_c4,
+    input  svk_carrier_t                          carrier_c6,
+    output svk_soft_t          [ SOFT_VALUES-1:0] soft_values_c7,
+    input  logic                                  window_end_c7,
+    input  svk_tag_t                              tag_c7,
+    input  logic               [            15:0] noise_c7,
+    output logic               [NUM_CARRIERS-1:0] stale_pending
 );
 
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
@@ -66,9 +66,9 @@ module svk_carrier_soft
     return level[MAX_SOFT_WIDTH-1:0];
   endfunction
 
-  function automatic triple_input_t triple_input(input operand_t in_phase, input operand_t quadrature,
-                                                 input operand_t in_phase_magnitude,
-                                                 input operand_t quadrature_magnitude);
+  function automatic triple_input_t triple_input(
+      input operand_t in_phase, input operand_t quadrature, input operand_t in_phase_magnitude,
+      input operand_t quadrature_magnitude);
     triple_input_t result;
     result.in_phase          = in_phase;
     result.quadrature        = quadrature;
@@ -119,11 +119,11 @@ module svk_carrier_soft
   // ==========================================================================
   // C5: weighted triples
   // ==========================================================================
-  svk_modulation_e                              modulation_c5;
-  triple_input_t                                straight_c5;
-  triple_input_t                                turned_c5;
-  wide_rail_t      [   SOFT_VALUES-1:0]         value_c5;
-  wide_rail_t      [   SOFT_VALUES-1:0]         value_c6;
+  svk_modulation_e                   modulation_c5;
+  triple_input_t                     straight_c5;
+  triple_input_t                     turned_c5;
+  wide_rail_t      [SOFT_VALUES-1:0] value_c5;
+  wide_rail_t      [SOFT_VALUES-1:0] value_c6;
 
   always_ff @(posedge clk) begin
     modulation_c5 <= modulation_c4;
@@ -133,17 +133,17 @@ module svk_carrier_soft
 
   always_comb begin
     weighted_t [SOFT_VALUES-1:0] weighted;
-    weighted[SOFT_SLOT_T0]       = times_chord(straight_c5.quadrature) +
-                                   times_difference(straight_c5.quadrature_excess);
-    weighted[SOFT_SLOT_T0+1]     = times_chord(straight_c5.in_phase) +
-                                   times_difference(straight_c5.in_phase_excess);
-    weighted[SOFT_SLOT_T0+2]     = times_difference(straight_c5.difference);
-    weighted[SOFT_SLOT_T45]      = times_difference(turned_c5.quadrature) +
-                                   times_sine(turned_c5.quadrature_excess);
-    weighted[SOFT_SLOT_T45+1]    = times_difference(turned_c5.in_phase) +
-                                   times_sine(turned_c5.in_phase_excess);
-    weighted[SOFT_SLOT_T45+2]    = times_sine(turned_c5.difference);
-    value_c5                     = '0;
+    weighted[SOFT_SLOT_T0] = times_chord(straight_c5.quadrature) +
+        times_difference(straight_c5.quadrature_excess);
+    weighted[SOFT_SLOT_T0+1] = times_chord(straight_c5.in_phase) +
+        times_difference(straight_c5.in_phase_excess);
+    weighted[SOFT_SLOT_T0+2] = times_difference(straight_c5.difference);
+    weighted[SOFT_SLOT_T45] = times_difference(turned_c5.quadrature) +
+        times_sine(turned_c5.quadrature_excess);
+    weighted[SOFT_SLOT_T45+1] = times_difference(turned_c5.in_phase) +
+        times_sine(turned_c5.in_phase_excess);
+    weighted[SOFT_SLOT_T45+2] = times_sine(turned_c5.difference);
+    value_c5 = '0;
     unique case (modulation_c5)
       MOD_8PSK: begin
         for (int slot = 0; slot < SOFT_VALUES; slot++) begin
@@ -180,14 +180,13 @@ module svk_carrier_soft
   // ==========================================================================
   // C6 and C7: values times reciprocal step
   // ==========================================================================
-  product_t [SOFT_VALUES-1:0] product_c7;
-  logic     [            3:0] shift_c7;
+  product_t [ SOFT_VALUES-1:0]       product_c7;
+  logic     [             3:0]       shift_c7;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SOFT_VALUES; slot++) begin
-      product_c7[slot] <= product_t'($signed(
-          {1'b0, mantissa_q[carrier_index(carrier_c6)]}
-      )) * product_t'(value_c6[slot]);
+      product_c7[slot] <= product_t'($signed({1'b0, mantissa_q[carrier_index(carrier_c6)]})) *
+          product_t'(value_c6[slot]);
     end
     shift_c7 <= shift_q[carrier_index(carrier_c6)];
   end
@@ -203,7 +202,7 @@ module svk_carrier_soft
   // ==========================================================================
   // The new scale lands four clocks after retire, before the next symbol of
   // the carrier reaches C6, so it applies from the symbol after the window.
-  assign step_c7   = ((noise_c7 >> 1) == '0) ? 16'd1 : (noise_c7 >> 1);
+  assign step_c7 = ((noise_c7 >> 1) == '0) ? 16'd1 : (noise_c7 >> 1);
 
   svk_carrier_reciprocal u_reciprocal (
       .clk        (clk),
