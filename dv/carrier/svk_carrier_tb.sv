@@ -329,8 +329,9 @@ module svk_carrier_tb #(
       end
       // The error at a tie of the rail magnitudes is seen by no output of a
       // carrier whose loop gains are zero
-      if (u_dut.control[5].valid && u_dut.decide_c5 &&
-          !svk_carrier_pkg::is_stale(u_dut.control[5].tag, regs_state[u_dut.control[5].tag.carrier])) begin
+      if (u_dut.control[5].valid && u_dut.decide_c5 && !svk_carrier_pkg::is_stale(
+              u_dut.control[5].tag, regs_state[u_dut.control[5].tag.carrier]
+          )) begin
         values[0] = int'(u_dut.costas_c5);
         values[1] = int'(u_dut.amplitude_c5);
         check(4, int'(u_dut.control[5].tag.carrier), u_dut.control[5].tag.epoch, values, 2, 1'b0);
