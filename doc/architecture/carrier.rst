@@ -79,8 +79,10 @@ so the new step applies from the next symbol without a stall.
 
 The OQPSK timing error leaves one clock later than with six stages, so timing
 recovery has its step 20 clocks after the sample instead of 19, and a symbol
-held for one clock in the input buffer adds one more. Whether this holds a
-sample in timing recovery at the per-carrier limit has not been measured.
+held for one clock in the input buffer adds one more. A one-off run of the
+chain testbench, outside the test suite, with one OQPSK carrier at 2.78
+samples per symbol and samples exactly three clocks apart held no sample in
+timing recovery with either pipeline.
 
 2. Memories
 ~~~~~~~~~~~
