@@ -19,6 +19,8 @@ module svk_carrier_checker
     input logic                                        carrier_resolver_ready,
     input svk_soft_item_t                              carrier_resolver_item,
     input logic                [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic                [NUM_CARRIERS-1:0]      carrier_acq_request_parity,
+    input logic                [NUM_CARRIERS-1:0]      preload_parity,
     input logic                [NUM_CARRIERS-1:0]      carrier_acq_preloaded,
     input logic                [NUM_CARRIERS-1:0]      decoding,
     input logic                [NUM_CARRIERS-1:0]      carrier_timing_lock,
@@ -30,17 +32,16 @@ module svk_carrier_checker
     input svk_carrier_t                                issue_carrier_c0,
     input logic                [             6:1]      stage_valid,
     input svk_carrier_t        [             6:1]      stage_carrier,
-    input logic                                        eight_c5,
+    input logic                                        eight_phase_c5,
     input logic                                        decide_c5,
     input rail_t                                       costas_c5,
     input wide_rail_t                                  amplitude_c5,
     input logic signed         [SYMBOL_WIDTH+1:0]      metric_c5,
     input svk_carrier_config_t [NUM_CARRIERS-1:0]      regs_config,
-    /* verilator lint_off UNUSEDSIGNAL */
     input svk_carrier_t                                carrier_c7,
-    /* verilator lint_on UNUSEDSIGNAL */
     input svk_soft_t           [ SOFT_VALUES-1:0]      soft_values_c7,
     input logic                                        push_c7,
+    input logic                                        push_parity_c7,
     input logic                                        push_ready,
     input logic                [             3:0]      output_level,
     input logic                [NUM_CARRIERS-1:0][3:0] queued_items,
@@ -60,6 +61,11 @@ module svk_carrier_checker
     carrier_resolver_valid && !carrier_resolver_ready |=> carrier_resolver_valid &&
                                                           $stable(
       carrier_resolver_item
+  ));
+
+  a_preload_parity_known :
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_resolver_valid |-> !$isunknown(
+      carrier_resolver_item.preload_parity
   ));
 
   a_quarter_turn_known :
@@ -132,7 +138,7 @@ module svk_carrier_checker
 
   // The 8PSK error needs no saturation and the amplitude is a projection
   a_phase_error_range :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_c5 |->
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_phase_c5 |->
     (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
     (amplitude_c5 >= 0));
 
@@ -188,6 +194,16 @@ module svk_carrier_checker
         regs_restart[c]
     ) |-> lock_state[c] != LOCK_ACQUIRE);
 
+    // No later symbol of the carrier can pass its preload before this one leaves
+    a_push_parity_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push_c7 && carrier_c7 == CARRIER_BITS'(c) |-> push_parity_c7 == preload_parity[c]);
+
+    // One symbol of a carrier is in flight, so its own requests are never stale
+    a_request_parity_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |-> carrier_acq_request_parity[c] == preload_parity[c]);
+
     a_request_is_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
       carrier_acq_request[c] |=> !carrier_acq_request[c]);
@@ -225,6 +241,8 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_resolver_ready(carrier_resolver_ready),
     .carrier_resolver_item(carrier_resolver_item),
     .carrier_acq_request(carrier_acq_request),
+    .carrier_acq_request_parity(carrier_acq_request_parity),
+    .preload_parity(preload_parity_q),
     .carrier_acq_preloaded(carrier_acq_preloaded),
     .decoding(u_estimator.decoding_q),
     .carrier_timing_lock(carrier_timing_lock),
@@ -250,7 +268,7 @@ bind svk_carrier svk_carrier_checker #(
       control[2].tag.carrier,
       control[1].tag.carrier
     }),
-    .eight_c5(u_decision.eight_phase_c5),
+    .eight_phase_c5(u_decision.eight_phase_c5),
     .decide_c5(decide_c5),
     .costas_c5(costas_c5),
     .amplitude_c5(amplitude_c5),
@@ -259,6 +277,7 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_c7(control[7].tag.carrier),
     .soft_values_c7(soft_item_c7.soft_values),
     .push_c7(push_c7),
+    .push_parity_c7(soft_item_c7.preload_parity),
     .push_ready(output_push_ready),
     .output_level(output_level),
     .queued_items(queued_items),
