@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_carrier_soft.sv : soft quantizer and noise-driven step
+// svk_carrier_soft.sv : 8PSK soft triples, soft quantizer and step
 // ============================================================================
 
 module svk_carrier_soft
@@ -37,8 +37,8 @@ module svk_carrier_soft
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
   typedef logic signed [PRODUCT_BITS-1:0] product_t;
 
-  // Rails of one triple, their magnitudes, the excess of the larger
-  // magnitude carried with its rail's sign, and the difference of magnitudes
+  // Rails of one triple, the excess of the larger magnitude over the smaller
+  // with its rail's sign, and the difference of the magnitudes
   typedef struct packed {
     operand_t in_phase;
     operand_t quadrature;
