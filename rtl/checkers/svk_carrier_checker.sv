@@ -6,41 +6,52 @@ module svk_carrier_checker
   import svk_pkg::*;
   import svk_carrier_pkg::*;
 #(
-    parameter int unsigned NUM_CARRIERS = 16
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned SOFT_WIDTH   = 4
 ) (
-    input logic                                      clk,
-    input logic              [             1:0]      input_slot_valid,
-    input logic                                      rst_n,
-    input logic                                      timing_carrier_valid,
-    input logic                                      timing_carrier_ready,
-    input svk_interp_item_t                          timing_carrier_item,
-    input logic                                      carrier_resolver_valid,
-    input logic                                      carrier_resolver_ready,
-    input svk_soft_item_t                            carrier_resolver_item,
-    input logic              [NUM_CARRIERS-1:0]      carrier_acq_request,
-    input logic              [NUM_CARRIERS-1:0]      carrier_acq_request_parity,
-    input logic              [NUM_CARRIERS-1:0]      preload_parity,
-    input logic              [NUM_CARRIERS-1:0]      carrier_acq_preloaded,
-    input logic              [NUM_CARRIERS-1:0]      decoding,
-    input logic              [NUM_CARRIERS-1:0]      carrier_timing_lock,
-    input svk_carrier_lock_e [NUM_CARRIERS-1:0]      lock_state,
-    input logic              [NUM_CARRIERS-1:0]      carrier_regs_lock,
-    input logic              [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
-    input logic              [NUM_CARRIERS-1:0]      regs_restart,
-    input logic                                      issue_c0,
-    input svk_carrier_t                              issue_carrier_c0,
-    input logic              [             5:1]      stage_valid,
-    input svk_carrier_t      [             5:1]      stage_carrier,
-    input logic                                      push_c6,
-    input svk_carrier_t                              push_carrier_c6,
-    input logic                                      push_parity_c6,
-    input logic                                      push_ready,
-    input logic              [             3:0]      output_level,
-    input logic              [NUM_CARRIERS-1:0][3:0] queued_items,
-    input logic              [NUM_CARRIERS-1:0][3:0] stale_items
+    input logic                                        clk,
+    input logic                [             1:0]      input_slot_valid,
+    input logic                                        rst_n,
+    input logic                                        timing_carrier_valid,
+    input logic                                        timing_carrier_ready,
+    input svk_interp_item_t                            timing_carrier_item,
+    input logic                                        carrier_resolver_valid,
+    input logic                                        carrier_resolver_ready,
+    input svk_soft_item_t                              carrier_resolver_item,
+    input logic                [NUM_CARRIERS-1:0]      carrier_acq_request,
+    input logic                [NUM_CARRIERS-1:0]      carrier_acq_request_parity,
+    input logic                [NUM_CARRIERS-1:0]      preload_parity,
+    input logic                [NUM_CARRIERS-1:0]      carrier_acq_preloaded,
+    input logic                [NUM_CARRIERS-1:0]      decoding,
+    input logic                [NUM_CARRIERS-1:0]      carrier_timing_lock,
+    input svk_carrier_lock_e   [NUM_CARRIERS-1:0]      lock_state,
+    input logic                [NUM_CARRIERS-1:0]      carrier_regs_lock,
+    input logic                [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
+    input logic                [NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                        issue_c0,
+    input svk_carrier_t                                issue_carrier_c0,
+    input logic                [             6:1]      stage_valid,
+    input svk_carrier_t        [             6:1]      stage_carrier,
+    input logic                                        eight_phase_c5,
+    input logic                                        decide_c5,
+    input rail_t                                       costas_c5,
+    input wide_rail_t                                  amplitude_c5,
+    input logic signed         [SYMBOL_WIDTH+1:0]      metric_c5,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0]      regs_config,
+    input svk_carrier_t                                carrier_c7,
+    input svk_soft_t           [ SOFT_VALUES-1:0]      soft_values_c7,
+    input logic                                        push_c7,
+    input logic                                        push_parity_c7,
+    input logic                                        push_ready,
+    input logic                [             3:0]      output_level,
+    input logic                [NUM_CARRIERS-1:0][3:0] queued_items,
+    input logic                [NUM_CARRIERS-1:0][3:0] stale_items
 );
 
-  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned OUTPUT_DEPTH = 9;
+  localparam int signed PHASE_ERROR_LIMIT = 17736;
+  localparam int signed SOFT_MAX = (1 <<< (SOFT_WIDTH - 1)) - 1;
+  localparam int signed SOFT_MIN = -(1 <<< (SOFT_WIDTH - 1));
 
   // ==========================================================================
   // Handshakes
@@ -82,7 +93,7 @@ module svk_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
 
   a_output_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c6 |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> push_ready);
 
   // Per-carrier counts add up to the queue level
   logic [7:0] queued_total;
@@ -105,11 +116,48 @@ module svk_carrier_checker
   // ==========================================================================
   // One symbol per carrier before retire
   // ==========================================================================
-  for (genvar stage = 1; stage <= 5; stage++) begin : g_stage
+  for (genvar stage = 1; stage <= 6; stage++) begin : g_stage
     a_single_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
       issue_c0 && stage_valid[stage] |-> (stage_carrier[stage] != issue_carrier_c0));
   end
+
+  // ==========================================================================
+  // Decision and soft stages
+  // ==========================================================================
+  localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+
+  svk_modulation_e modulation_c7;
+
+  assign modulation_c7 = regs_config[CARRIER_INDEX_BITS'(carrier_c7)].modulation;
+
+  a_decision_known :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] |-> !$isunknown(
+      {decide_c5, costas_c5, amplitude_c5, metric_c5}
+  ));
+
+  // The 8PSK error needs no saturation and the amplitude is a projection
+  a_phase_error_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_phase_c5 |->
+    (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
+    (amplitude_c5 >= 0));
+
+  a_soft_known :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> !$isunknown(soft_values_c7));
+
+  for (genvar slot = 0; slot < SOFT_VALUES; slot++) begin : g_slot
+    a_soft_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) push_c7 |->
+      (int'(soft_values_c7[slot]) <= SOFT_MAX) && (int'(soft_values_c7[slot]) >= SOFT_MIN));
+  end
+
+  a_soft_unused_slots_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 != MOD_8PSK) |->
+    (soft_values_c7[SOFT_VALUES-1:SOFT_SLOT_Q+1] == '0) &&
+    ((modulation_c7 != MOD_BPSK) || (soft_values_c7[SOFT_SLOT_Q] == '0)));
+
+  c_eight_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 == MOD_8PSK));
 
   // ==========================================================================
   // Lock events
@@ -149,7 +197,7 @@ module svk_carrier_checker
     // No later symbol of the carrier can pass its preload before this one leaves
     a_push_parity_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      push_c6 && push_carrier_c6 == CARRIER_BITS'(c) |-> push_parity_c6 == preload_parity[c]);
+      push_c7 && carrier_c7 == CARRIER_BITS'(c) |-> push_parity_c7 == preload_parity[c]);
 
     // One symbol of a carrier is in flight, so its own requests are never stale
     a_request_parity_current :
@@ -180,7 +228,8 @@ module svk_carrier_checker
 endmodule
 
 bind svk_carrier svk_carrier_checker #(
-    .NUM_CARRIERS(NUM_CARRIERS)
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .SOFT_WIDTH  (SOFT_WIDTH)
 ) u_checker (
     .clk(clk),
     .input_slot_valid(input_slot_valid),
@@ -204,18 +253,31 @@ bind svk_carrier svk_carrier_checker #(
     .issue_c0(issue_c0),
     .issue_carrier_c0(symbol_item.tag.carrier),
     .stage_valid({
-      control[5].valid, control[4].valid, control[3].valid, control[2].valid, control[1].valid
+      control[6].valid,
+      control[5].valid,
+      control[4].valid,
+      control[3].valid,
+      control[2].valid,
+      control[1].valid
     }),
     .stage_carrier({
+      control[6].tag.carrier,
       control[5].tag.carrier,
       control[4].tag.carrier,
       control[3].tag.carrier,
       control[2].tag.carrier,
       control[1].tag.carrier
     }),
-    .push_c6(push_c6),
-    .push_carrier_c6(control[6].tag.carrier),
-    .push_parity_c6(soft_item_c6.preload_parity),
+    .eight_phase_c5(u_decision.eight_phase_c5),
+    .decide_c5(decide_c5),
+    .costas_c5(costas_c5),
+    .amplitude_c5(amplitude_c5),
+    .metric_c5(metric_c5),
+    .regs_config(config_q),
+    .carrier_c7(control[7].tag.carrier),
+    .soft_values_c7(soft_item_c7.soft_values),
+    .push_c7(push_c7),
+    .push_parity_c7(soft_item_c7.preload_parity),
     .push_ready(output_push_ready),
     .output_level(output_level),
     .queued_items(queued_items),
