@@ -229,10 +229,14 @@ the held pulse and the record of the last score are cleared when the carrier
 enters LOCK and at restart. A framer_map_timeout of 0 disables the request.
 The request is raised at every code rate.
 
-A candidate needs two sync bytes under one map before it can hold the
-request off, so framer_map_timeout must be at least 2 wherever the request is
-needed (rate 5/6). The reset value of 4 periods moves a rate 5/6 carrier off
-the wrong map of its pair within about 6,500 bits. With random payload a
+The resolver acts on the request only where hypotheses tie: QPSK and OQPSK
+at rate 5/6, and 8PSK at rates 2/3, 5/6 and 7/8, where it steps through a tie
+group of two or four symmetries (resolver chapter, section 8). A candidate
+needs two sync bytes under one map before it can hold the request off, so
+framer_map_timeout must be at least 2 wherever the request is needed. The
+reset value of 4 periods moves a carrier off the wrong member of a pair
+within about 6,500 bits, and through a group of four within about 19,600
+bits. With random payload a
 false candidate scores in about one period in ten and rarely twice in a row,
 so on the wrong map the pulse is
 seldom held back for more than one period. Restarting the count at every

@@ -3,12 +3,16 @@ Ambiguity and node-sync resolver
 
 svk_resolver turns each carrier's soft symbols into a serial stream of soft
 code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
-the puncturing phase by counting hard-decision syndrome weights for every
+the puncturing phase, or for 8PSK the symmetry of the constellation and
+the phase, by counting hard-decision syndrome weights for every
 hypothesis over a window of code bits, locks on the lightest one, and watches
 the weight of the hypothesis in use to detect cycle slips. Slips are counted
 only in resolver lock, which needs a window received under carrier lock, so
 the turning constellation of a carrier loop in pull-in never counts as a slip.
-The 180 degree ambiguity is left to the framer. The unit holds one context per
+The 180 degree ambiguity of BPSK, QPSK and OQPSK is left to the framer.
+Hypotheses that give equal syndromes on every stream (the rate 5/6 pairs and
+the 8PSK tie groups) are told apart by the framer's flip request. The unit
+holds one context per
 carrier and processes symbols of all carriers interleaved.
 
 1. Configuration
@@ -23,8 +27,8 @@ The unit reads the fields below from the carrier's active parameter set.
      - Meaning
      - Range
    * - modulation
-     - BPSK (one code bit per symbol), QPSK or OQPSK (two)
-     - 0 to 2
+     - BPSK (one code bit per symbol), QPSK or OQPSK (two), 8PSK (three)
+     - 0 to 3
    * - code_rate
      - puncturing period L = 2, 3, 4, 6, 8 code bits for 1/2, 2/3, 3/4, 5/6, 7/8
      - 0 to 4
@@ -48,15 +52,15 @@ The unit reads the fields below from the carrier's active parameter set.
 ~~~~~~~~~~~~
 
 Code bits are counted per carrier from n = 0 at the carrier's restart. A BPSK
-symbol gives one code bit and a QPSK or OQPSK symbol gives two, the first
-before the second. Every symbol that the unit accepts with the current epoch
+symbol gives one code bit, a QPSK or OQPSK symbol gives two, the first
+before the second, and an 8PSK symbol gives three (c0, c1, c2 in that order). Every symbol that the unit accepts with the current epoch
 counts, whether the carrier is locked or not. The hard decision of a soft value
 v is 1 when v is negative. Inverting a soft value means v becomes -v - 1
 (bitwise complement), which negates the level (v + 1/2).
 
 Each symbol carries the carrier lock of carrier recovery in its
 ``carrier_lock`` field, taken after the symbol's own update of the lock
-detector. Both code bits of a symbol carry that flag, and the rules below
+detector. Every code bit of a symbol carries that flag, and the rules below
 read the carrier lock of a code bit from it alone. A carrier's decisions,
 events and code bits therefore depend only on its own symbols, whatever the
 other carriers send and however long its symbols wait in the queue.
@@ -100,6 +104,62 @@ next, so it needs the odd phases. QPSK searches the even phases only when L is
 even, which gives 1, 3, 2, 3, 4 phases for rates 1/2 to 7/8. The hypothesis
 number is map x 8 + p, and it is reported in that form.
 
+An 8PSK carrier searches every phase (2, 3, 4, 6, 8) of each of the sixteen
+symmetries of section 2.1, so it has up to 128 hypotheses at rate 7/8. Its
+map field holds the symmetry number, and the hypothesis number is again
+map x 8 + p (0 to 127).
+
+2.1 8PSK symmetries
+^^^^^^^^^^^^^^^^^^^
+
+Three consecutive code bits c0, c1, c2 of the punctured serial stream form
+the label 4 c0 + 2 c1 + c2, and point k at angle (2k + 1) pi/8 carries the
+label k XOR (k >> 1). Code bit n is c0 of its symbol when n mod 3 = 0, so the
+symbols of a carrier start at its restart. Carrier recovery sends two triples
+of soft values per 8PSK symbol, T0 in soft_values slots 0 to 2 and T45 in
+slots 3 to 5, each ordered (s0, s1, s2) as the max-log values of c0, c1, c2,
+positive for a 0. T0 is taken from the derotated symbol y and T45 from
+y e^(-j pi/4).
+
+Symmetry s = 8 j + m (j = 0 or 1, m = 0 to 7) undoes a received symbol
+r = e^(j m pi/4) x*, where x* is the conjugate of the transmitted symbol x
+when j is 1 and x itself when j is 0. A 90 degree rotation of a symbol takes
+its triple (s0, s1, s2) to (s1, -s0, -s2), and conjugation takes it to
+(-s0, s1, s2). Symmetry s therefore reads the triple T0 for even m and T45 for
+odd m, turns it back by floor(m / 2) quarter turns and conjugates it again
+when j is 1. The table gives the result, the soft values (u0, u1, u2) taken as
+the code bits c0, c1, c2 of the symbol. Negation is the inversion of section 2.
+
+.. list-table:: 8PSK symmetries, t = T0 for even m and T45 for odd m
+   :header-rows: 1
+
+   * - m
+     - Rotation undone (degrees)
+     - (u0, u1, u2) for j = 0
+     - (u0, u1, u2) for j = 1
+   * - 0, 1
+     - 0, 45
+     - (t0, t1, t2)
+     - (-t0, t1, t2)
+   * - 2, 3
+     - 90, 135
+     - (-t1, t0, -t2)
+     - (t1, t0, -t2)
+   * - 4, 5
+     - 180, 225
+     - (-t0, -t1, t2)
+     - (t0, -t1, t2)
+   * - 6, 7
+     - 270, 315
+     - (t1, -t0, -t2)
+     - (-t1, -t0, -t2)
+
+The hard bits of a hypothesis are the hard decisions of u0, u1 and u2. No
+symmetry is a pure inversion of all three code bits, so unlike the other
+modulations an 8PSK stream reaches the framer in its true polarity once the
+right symmetry is held. The unit ignores slots 3 to 5 for BPSK, QPSK and
+OQPSK.
+
 3. Check equations
 ~~~~~~~~~~~~~~~~~~
 
@@ -108,7 +168,9 @@ hypothesis (m, p) the syndrome bit is formed at every code bit n whose
 position (n + p) mod L equals 1, as the XOR of the hard bits of the mapped
 stream at n - i for every tap i of the rate. The taps below are the shortest
 checks that every codeword satisfies. Every check has even weight, so a
-180 degree rotation leaves every syndrome unchanged.
+180 degree rotation of BPSK, QPSK or OQPSK leaves every syndrome unchanged.
+For 8PSK a 180 degree rotation inverts c0 and c1 only, and it changes the
+syndromes except where section 8 lists it as a tie.
 
 .. list-table:: Check taps (i = code bits before the current one)
    :header-rows: 1
@@ -201,6 +263,17 @@ map of its pair, the one that swaps I and Q exactly when the current map does
 turns the constellation but never mirrors it. The first lock after a restart
 or after an unlock takes the lower map.
 
+An 8PSK carrier at a rate with ties (section 8) applies a similar rule. A
+switch of a locked carrier takes, among the members of the best hypothesis's
+tie group at the best phase, the one with the conjugation bit j of the
+current symmetry and with a rotation m that exceeds the current one by -1, 0,
+1 or 2 (modulo 8). Exactly one member meets both conditions, because the
+group changes j, m + 4 or both. A phase step rotates the constellation and
+never conjugates it, so the rule follows every step of -45 to +90 degrees. A
+step of -90 degrees lands 180 degrees away where 180 degrees is a tie, and
+the flips of section 8 recover it. The first lock after a restart or after an
+unlock takes the lowest member of the group.
+
 A wrong hypothesis weighs about 128 / L per 256 code bits, only 16 at rate
 7/8, and one hard-decision error adds several ones under the right one, so the
 threshold and the window depend on the rate. The settings below keep the
@@ -251,6 +324,12 @@ gives each setting as one RESOLVER register value (for example
      - 4,096
      - 0x0008030A
 
+The same settings apply to 8PSK. A wrong hypothesis weighs the same, and the
+right one stays below the threshold at the noise the unit tests use (section
+11), a code-bit noise deviation of 0.1 of the point amplitude on I and Q.
+8PSK decodes at a lower Es/N0 than this, and the settings there have not been
+measured.
+
 The timeout does not depend on the rate. Because it does not count before
 carrier lock while the carrier lock timer runs, 4,096 symbols (the reset
 value) cover at least four windows of 2^10 code bits even for BPSK.
@@ -299,6 +378,26 @@ given below for the settings of section 4 at the operating point.
   mark of a 90 degree one is not counted (framer chapter, section 5).
 * A timing slip of a whole symbol moves the puncturing phase. Its
   re-resolution is counted as a cycle slip like a change of map.
+
+An 8PSK step of a multiple of 45 degrees rotates the symmetry from (j, m) to
+(j, m + k) for a step of k x 45 degrees. The rule for such a step in resolver
+lock follows.
+
+* At rates 1/2 and 3/4 every step changes the syndromes. It gives exactly one
+  cycle slip, at the decision of the window that holds the step or of the
+  next one, and the switch lands on the right symmetry (section 4), so the
+  framer stays in LOCK and counts no polarity slip.
+* At a rate with ties, a step that takes the symmetry out of its tie group is
+  counted the same way. The switch lands on the right member for steps of
+  -45 to +90 degrees, and for every step where the group holds no 180 degree
+  partner.
+* A step that keeps the symmetry inside its tie group (for example 180
+  degrees at rate 7/8) changes no syndrome, and the resolver does not count
+  it. So does a step of -90 degrees, after its switch, where the group holds
+  the 180 degree partner. The framer then loses sync, and the flips of section
+  8 recover the stream. Each flip counts one cycle slip, so such a step
+  counts one to G - 1 slips, where G is the group size, plus the switch if
+  there was one.
 
 6. Code bits in error after a step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,7 +472,14 @@ last byte for a run that starts inside a byte, plus the 204 bytes of the old
 polarity. A 180 degree step has no code bits on an old hypothesis, so its run
 is the 204 bytes of the old polarity and the 25 bytes of the traceback, and
 it reaches at most 14 codewords at every rate. The bound holds for BPSK, QPSK
-and OQPSK. It needs the steps to be spaced as section 5 states and carrier
+and OQPSK.
+
+An 8PSK switch lands on the right symmetry, which never inverts the stream,
+so B has no 204 bytes of old polarity. At rates 1/2 and 3/4 a step is
+counted as above with B of 58 and 218 bytes, which flags at most 13 and 14
+packets and loses none. At the rates with ties a step recovered by flips
+loses the packets between the framer's loss of sync and its next lock, a time
+that section 8 bounds. It needs the steps to be spaced as section 5 states and carrier
 recovery to stay locked through them.
 
 7. Output
@@ -392,7 +498,8 @@ before that decision.
    * - tag
      - carrier and epoch of the symbol
    * - value
-     - the mapped soft value of SOFT_WIDTH bits, sign-extended
+     - the mapped soft value of SOFT_WIDTH bits, sign-extended (for 8PSK u0,
+       u1 or u2 of section 2.1)
    * - position
      - (n + p) mod L, 0 to L - 1
    * - resolution_change
@@ -419,8 +526,11 @@ after resolver lock, and an inversion from before that byte is never counted
 as a polarity slip. The state before the bit's own decision applies, and a
 bit without carrier lock is outside resolver lock.
 
-8. Rate 5/6 pairs
-~~~~~~~~~~~~~~~~~
+8. Tie groups and flips
+~~~~~~~~~~~~~~~~~~~~~~~
+
+8.1 QPSK and OQPSK at rate 5/6
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 At rate 5/6 the input 1, 1, 0, 1, 0 repeated encodes to X1 Y1 Y2 X3 Y4 X5 =
 0 1 0 1 0 1, so inverting every second code bit adds a codeword. For QPSK and
@@ -440,6 +550,111 @@ constellation, and the map that would hold it is not available to BPSK. The
 flip is therefore dropped for BPSK at every rate, and the carrier stays on
 map 0.
 
+8.2 8PSK
+^^^^^^^^
+
+Two 8PSK symmetries with the same m mod 4 read the same triple through the
+same order and differ only in the inversion of c0 (j changed, map XOR 8), of
+c0 and c1 (m + 4, map XOR 4) or of c1 (both, map XOR 12), in every symbol.
+Where that pattern, repeated in every symbol, is a codeword of the punctured
+code at the phase, the two hypotheses give the same syndromes on every
+stream and tie. Code bit n sits at slot n mod 3 of its symbol and at position
+(n + p) mod L, so for L of 3 and 6 the ties depend on the phase. The table
+lists the map changes that tie, computed from the check equations and the
+encoder (section 11). Every symmetry s ties with s XOR each listed value and
+with no other hypothesis.
+
+.. list-table:: 8PSK ties (map XOR)
+   :header-rows: 1
+
+   * - Rate
+     - Phase 0
+     - Phase 1
+     - Phase 2
+     - Phase 3
+     - Phase 4
+     - Phase 5
+     - Phase 6, 7
+     - Group size
+   * - 1/2
+     - none
+     - none
+     -
+     -
+     -
+     -
+     -
+     - 1
+   * - 2/3
+     - 4
+     - 12
+     - 8
+     -
+     -
+     -
+     -
+     - 2
+   * - 3/4
+     - none
+     - none
+     - none
+     - none
+     -
+     -
+     -
+     - 1
+   * - 5/6
+     - 12
+     - 8
+     - 4
+     - 12
+     - 8
+     - 4
+     -
+     - 2
+   * - 7/8
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4, 8, 12
+     - 4
+
+At rate 2/3 the input 1010... gives X = Y = 1010..., and the serial pattern
+110 at phase 0 is the codeword behind the 180 degree tie. A tie member that
+is not the transmitted symmetry decodes to the data XOR a periodic pattern,
+so the framer never locks on it. The window search takes the lowest member.
+
+A pulse on framer_resolver_flip[c] is consumed as in section 8.1. If at that
+bit an 8PSK carrier is locked at a rate and phase with a group of more than
+one member, and the window decision does not change the hypothesis, the
+symmetry s is replaced by the next member of its group at the same phase and
+kept. In a group of two the next member is the other one. In a group of four
+it is s XOR 4 when bits 3 and 2 of s are equal and s XOR 8 otherwise, so
+symmetry 0 cycles through 0, 4, 12, 8. Every such flip is counted as a cycle
+slip and sets resolution_change on the next code bit sent. In every other
+case the pulse is dropped.
+
+A first lock therefore needs at most G - 1 flips, each after framer_map_timeout
+x 1,632 decoded bits in HUNT (framer chapter, section 8), and the same holds
+after a step that the framer has to recover. From the first hypothesis lock,
+at most 2 x 2^w + L code bits after carrier lock, the framer locks within
+
+  F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632
+
+decoded bits, where R is the code rate and H is framer_hits, as long as no
+false candidate holds a flip back (framer chapter, section 8). An 8PSK symbol
+carries 3 R decoded bits. A carrier that decodes below the lock threshold of
+carrier recovery is held only by decoding, so its lock timer must cover F:
+
+  256 x carrier_lock_timeout x 3 R >= F
+
+At the settings of section 4 with framer_map_timeout of 4 and H of 3 this
+asks for a carrier_lock_timeout of at least 18, 27, 15, 24 and 42 at rates
+1/2 to 7/8. The reset value of 32 is too short at rate 7/8.
+
 9. Events and status
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -458,9 +673,11 @@ are one-clock pulses in the clock after the code bit that raises them.
    * - resolver_regs_lock[c]
      - resolver lock (section 5), never high without resolver_carrier_lock[c]
    * - resolver_regs_hypothesis[c]
-     - map in bits 4:3, phase in bits 2:0 (the last one held, also while unlocked)
+     - map in bits 6:3, phase in bits 2:0 (the last one held, also while
+       unlocked). Maps of BPSK, QPSK and OQPSK leave bits 6:5 at zero
    * - resolver_regs_slip[c]
-     - cycle slip, a switch in resolver lock (section 5)
+     - cycle slip, a switch in resolver lock (section 5) or an 8PSK flip
+       (section 8)
    * - resolver_regs_timeout[c]
      - resolver_timeout counted symbols passed without lock (below)
    * - resolver_acq_request[c]
@@ -485,7 +702,8 @@ lock.
 
 carrier_resolver_ready is high when the symbol register is empty, and a symbol
 stays there for one clock per code bit, so the unit takes a QPSK symbol every
-three clocks and a BPSK symbol every two. Code bits advance through the unit
+three clocks, a BPSK symbol every two and an 8PSK symbol every four. At
+80 Msym/s of 8PSK the register is full 96% of the time. Code bits advance through the unit
 only while resolver_viterbi is not stalled.
 
 On a restart of carrier c the unit clears c's code bit count, weights, lock,
@@ -546,6 +764,23 @@ against the plan as well as the unit against the reference.
        resolver lock and none elsewhere, one slip for a turn and a switch on
        the same bit, a mark on the next code bit sent and on every bit sent
        outside resolver lock, and every code bit sent from the first decision
+   * - ``make test-resolver_ties``
+     - The 8PSK tie table of the resolver package, the encoder of the framing
+       chapter and the check taps
+     - Every inversion pattern of section 8.2 ties at exactly the phases
+       where its periodic pattern is a codeword, found independently by GF(2)
+       elimination over the periodic encoder and from the check taps, and
+       the package table equals that list
+   * - ``make test-resolver_8psk``
+     - 16 carriers, every symmetry of 8PSK at every rate and phase at a
+       code-bit noise deviation of 0.1, steps of 45, 90 and 180 degrees in
+       resolver lock at every rate, flips through every tie group, and a
+       carrier locked on a T45 symmetry at phase 7
+     - Hypothesis lock on the transmitted symmetry or a member of its tie
+       group, the reported hypothesis in bits 6:0, the last 800 code bits
+       against the transmitted stream once the right member is held, one slip
+       per step and per flip, the flip order of section 8.2, and every code
+       bit, event and final state equal to the reference
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above
