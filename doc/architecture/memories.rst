@@ -230,9 +230,9 @@ default build and to the arrays that set FORCE_MACROS.
      - 1
      - 1 ``fakeregfile_64x64``
    * - Resolver counts
-     - 128 x 60
+     - 128 x 240
      - 1
-     - 1 ``fakeregfile_128x64``
+     - 1 x 4 ``fakeregfile_128x64``
    * - Viterbi path metrics
      - 16 x 576
      - 1
@@ -343,12 +343,6 @@ ratio tables) are not listed because they synthesize to logic.
      - Placement
      - Flops (um^2)
      - Macros (um^2)
-   * - Resolver counts
-     - 128 x 60
-     - 7,680
-     - 1 ``fakeregfile_128x64``, over the limit
-     - 6,144
-     - 465
    * - FFT delay line, third stage
      - 128 x 36
      - 4,608

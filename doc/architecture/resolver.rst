@@ -19,17 +19,20 @@ The table gives the work of each stage.
      - Work
    * - symbol register
      - holds one symbol for one clock per code bit, with its carrier lock flag
+       and the slot of the bit in the symbol
    * - s0
-     - hard bit into the direct and swapped 50-bit histories, the check mask of
-       the rate, two syndromes and the rail-parity constant, the phase that
-       completes at this bit, window position, count word read
+     - hard bits into the four 50-bit histories, the check mask of the rate,
+       four syndromes, the rail-parity and slot-parity constants, sixteen
+       syndromes, the phase that completes at this bit, window position, count
+       word read
    * - s1
-     - count word update and write, best map of the word
+     - count word update and write, best map of the word in a four-level tree
    * - s2
      - running best hypothesis over the L words swept after a window boundary
    * - s3
-     - current weight, steady flags, window decision, hold-over, resolver
-       lock, flip, timeout, map and position of the code bit, output register
+     - current weight, steady flags, window decision, tie member of a switch,
+       hold-over, resolver lock, flip, timeout, map and position of the code
+       bit, output register
 
 The direct history holds the hard bits in the order (I, Q) and the swapped
 history in the order (Q, I). Maps 1 and 3 differ from maps 2 and 0 by an
@@ -38,6 +41,19 @@ same constant (the parity of the even taps) to the syndrome whatever the
 alignment. The constant is 1 at every rate except 5/6, where it is 0 and the
 pairs tie.
 
+The two diagonal histories hold the same orders taken from T45 and serve
+8PSK alone. An 8PSK symbol stays three clocks in the symbol register, and a
+symmetry's syndrome is that of the history it reads (T0 or T45, direct or
+swapped) plus a constant for the code bits it inverts. An inverted slot k of
+every symbol adds the parity of the taps at distances of (s - k) mod 3 from
+the current bit, where s is the current bit's slot, so the package folds the
+taps into three residue parities per rate and s0 rotates them by the slot.
+Sixteen syndromes then need four parity trees, as QPSK needs two.
+
+The register empties one clock after the last code bit of a symbol, so an
+8PSK symbol takes four clocks. At 80 Msym/s of 8PSK the register is busy
+96% of the time, and every stage behind it takes one code bit per clock.
+
 A BPSK symbol gives one hard bit from I to the direct history. Stage s1 offers
 map 0 alone to the sweep for a BPSK carrier, s3 drops its flip requests and
 maps its code bits from I, so soft_q never reaches a BPSK syndrome or output.
@@ -45,8 +61,9 @@ maps its code bits from I, so soft_q never reaches a BPSK syndrome or output.
 2. Window counts
 ~~~~~~~~~~~~~~~~
 
-Counts live in one svk_ram_1r1w word per carrier and phase, four 15-bit
-counts wide (NUM_CARRIERS x 8 words of 60 bits). Every code bit completes
+Counts live in one svk_ram_1r1w word per carrier and phase, sixteen 15-bit
+counts wide (NUM_CARRIERS x 8 words of 240 bits). BPSK, QPSK and OQPSK use
+the first four counts, and the others count syndromes that stay zero. Every code bit completes
 exactly one phase, so every code bit reads and writes one word. Each of the
 first L code bits after a window boundary reaches a different phase. That bit
 reads the word's counts for the window just closed, restarts the word with its
@@ -62,9 +79,9 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 ~~~~~~~~~~
 
 Per carrier the flops hold the code bit count, the position in the period,
-two 50-bit histories, the sweep best, the hypothesis, lock, resolver lock,
+four 50-bit histories, the sweep best, the hypothesis, lock, resolver lock,
 hold-over, current weight, timeout count, two steady flags and the pending
-resolution change and flip, about 200 bits.
+resolution change and flip, about 300 bits.
 
 The carrier lock flag travels with its symbol through the symbol register and
 with each code bit through s1 and s2, and s3 reads it from the code bit. No
@@ -86,6 +103,14 @@ by every decision, set when neither the current nor the best hypothesis is
 valid and the flop was clear, so the next such decision unlocks. At rate 5/6
 the switch complements the best map when its swap bit (map bit 1) differs
 from that of the current map, which picks the other map of the tied pair.
+
+An 8PSK switch applies the tie list of the package to the best hypothesis.
+It changes map bit 3 (conjugation) to that of the current map where the
+group allows it, and then, where the group holds the 180 degree partner
+(map XOR 4), takes the partner when the rotation in map bits 2:0 would
+otherwise move by 3 to 6 steps of 45 degrees. A flip takes map XOR the single
+tie value of a pair, and in a group of four alternates XOR 4 and XOR 8 by
+comparing map bits 3 and 2. A flip of an 8PSK carrier raises the slip event.
 
 The status output resolver_regs_lock is the resolver lock flop, while the
 lock flop alone gates the code bits and the timeout counter. The lock flop

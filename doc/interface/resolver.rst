@@ -264,11 +264,11 @@ turns the constellation but never mirrors it. The first lock after a restart
 or after an unlock takes the lower map.
 
 An 8PSK carrier at a rate with ties (section 8) applies a similar rule. A
-switch of a locked carrier takes, among the members of the best hypothesis's
-tie group at the best phase, the one with the conjugation bit j of the
-current symmetry and with a rotation m that exceeds the current one by -1, 0,
-1 or 2 (modulo 8). Exactly one member meets both conditions, because the
-group changes j, m + 4 or both. A phase step rotates the constellation and
+switch of a locked carrier takes a member of the best hypothesis's tie group
+at the best phase. It keeps the conjugation bit j of the current symmetry
+where the group has a member with that j. Where two members 180 degrees apart
+are then left, it takes the one whose rotation m exceeds the current one by
+-1, 0, 1 or 2 (modulo 8). A phase step rotates the constellation and
 never conjugates it, so the rule follows every step of -45 to +90 degrees. A
 step of -90 degrees lands 180 degrees away where 180 degrees is a tie, and
 the flips of section 8 recover it. The first lock after a restart or after an

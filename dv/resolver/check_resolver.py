@@ -22,8 +22,11 @@ UNMODELLED = ("flip", "flipstep")
 def expected_bits(case, m, phase):
     length = rm.LENGTH[case["rate"]]
     out = []
-    for i, q in case["symbols"]:
-        a, b = rm.MAPS[m](i, q)
+    for symbol in case["symbols"]:
+        if case["mod"] == "8PSK":
+            out.extend(rm.psk8_symmetry(m, symbol))
+            continue
+        a, b = rm.MAPS[m](*symbol)
         out.extend([a] if case["mod"] == "BPSK" else [a, b])
     return [(v, (n + phase) % length) for n, v in enumerate(out)]
 
@@ -70,6 +73,29 @@ def check_change(case, got, lock_m, phase):
     return None
 
 
+def check_flip8(case, got, lock_m, phase):
+    """8PSK flips: one mark per flip applied, the code bits before the first
+    mark on the lowest member of the group, and after the last on the final
+    member."""
+    marks = [j for j, (_, _, t) in enumerate(got) if t]
+    if len(marks) != case["applied_flips"]:
+        return "%d resolution changes, want %d" % (len(marks), case["applied_flips"])
+    old = expected_bits(case, case["map_before"], phase)
+    new = expected_bits(case, lock_m, phase)
+    window = 1 << case["window_log2"]
+    length = rm.LENGTH[case["rate"]]
+    first = [n for n in range(window + length, len(old), window) if matches(got[:SIDE_BITS], old, n)]
+    if not first:
+        return "first code bits sent match no lock decision under map %d" % case["map_before"]
+    end = marks[0] if marks else len(got)
+    if not matches(got[:end], old, first[0]):
+        return "code bits before the first flip are not those of map %d" % case["map_before"]
+    start = marks[-1] if marks else 0
+    if not matches(got[start:], new, first[0] + start):
+        return "code bits after the last flip are not those of map %d" % lock_m
+    return None
+
+
 def check_dropout(case, got, lock_m, phase):
     """A turn while carrier lock is low: one run of the old map from the first
     lock, marks on every bit from the first one without carrier lock until
@@ -100,9 +126,12 @@ def run_reference(case):
     changes = dict((k, v) for k, v in case["lock_changes"])
     turns = set(case.get("turns", []))
     lock = 0
-    for k, (i, q) in enumerate(case["symbols"]):
+    for k, symbol in enumerate(case["symbols"]):
         lock = changes.get(k, lock)
-        model.symbol(i, q, lock, k in turns)
+        if case["mod"] == "8PSK":
+            model.symbol(0, 0, lock, k in turns, values=symbol)
+        else:
+            model.symbol(symbol[0], symbol[1], lock, k in turns)
     return model
 
 
@@ -256,17 +285,24 @@ def main():
             counts["timeout"] += 1
             continue
         allowed = [case["map"]]
-        if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] != "BPSK":
+        psk8 = case["mod"] == "8PSK"
+        if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] in ("QPSK", "OQPSK"):
             allowed.append(3 - case["map"])
+        if psk8 and case["kind"] == "sweep":
+            allowed = rm.psk8_group(case["rate"], case["phase"], case["map"])
         if not lock or not hypothesis_lock or m not in allowed or phase != case["phase"]:
             failures.append(name + ": state lock %d hypothesis lock %d map %d phase %d, want map %s phase %d"
                             % (lock, hypothesis_lock, m, phase, allowed, case["phase"]))
             continue
         want_slips = 1 if case["kind"] in ("slip", "flipstep") else 0
+        if psk8 and case["kind"] == "flip":
+            want_slips = case["applied_flips"]
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
         if case["kind"] == "dropout":
             fault = check_dropout(case, got, m, phase)
+        elif psk8 and case["kind"] == "flip":
+            fault = check_flip8(case, got, m, phase)
         elif case["kind"] in ("pullin", "flipstep"):
             # re-resolutions in pull-in mark the stream, and so do the flip and
             # the step; the tail check covers the end

@@ -40,6 +40,24 @@ STEP_CASE_WINDOWS = 4
 LOSS_CODE_WINDOWS = 4
 # length of the quarter-turn cases, in windows
 TURN_WINDOWS = 10
+# 8PSK: noise deviation per rail of a unit point, and the cases in windows
+PSK8_SIGMA = 0.1
+PSK8_CASE_WINDOWS = 6
+PSK8_STEP_WINDOWS = 8
+PSK8_FLIP_WINDOWS = 9
+# steps in multiples of 45 degrees after resolver lock: rate, symmetry, step.
+# At the rates with ties the symmetry is the lowest of its group, which the
+# first lock takes. A -90 degree step at 7/8 lands on the 180 degree partner.
+PSK8_STEPS = [("1/2", 0, 1), ("1/2", 3, 7), ("1/2", 9, 2), ("1/2", 5, 6), ("1/2", 12, 4), ("1/2", 2, 3),
+              ("3/4", 1, 1), ("3/4", 14, 4), ("3/4", 6, 6), ("3/4", 11, 2),
+              ("2/3", 0, 1), ("2/3", 1, 2), ("5/6", 2, 1), ("5/6", 0, 4),
+              ("7/8", 0, 1), ("7/8", 1, 2), ("7/8", 2, 7), ("7/8", 3, 6)]
+# transmitted symmetry, phase and flips: groups of two and four walked
+# through, a phase 7 hypothesis on a T45 symmetry reached by flips, and flips
+# dropped where nothing ties
+PSK8_FLIPS = [("2/3", 0, 4, 1), ("2/3", 1, 13, 1), ("2/3", 2, 11, 1), ("5/6", 0, 14, 1), ("5/6", 4, 9, 1),
+              ("7/8", 3, 4, 1), ("7/8", 5, 9, 2), ("7/8", 2, 10, 3), ("7/8", 7, 15, 2), ("7/8", 6, 0, 4),
+              ("1/2", 1, 6, 1), ("3/4", 3, 13, 2)]
 
 
 def rate_settings(path=HEADER):
@@ -95,6 +113,7 @@ def main():
     parser.add_argument("--soft-width", type=int, default=4)
     parser.add_argument("--window-log2", type=int, default=WINDOW_LOG2)
     parser.add_argument("--steps", action="store_true", help="the 90 degree step plan alone")
+    parser.add_argument("--psk8", action="store_true", help="the 8PSK plan alone")
     parser.add_argument("--stimulus", required=True)
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
@@ -104,7 +123,10 @@ def main():
     rate_rng = np.random.default_rng(args.seed + 1000)
     cases = []
     settings = rate_settings()
-    if args.steps:
+    if args.psk8:
+        psk8_self_check(args.soft_width)
+        cases = plan_psk8(rng)
+    elif args.steps:
         for rate, name, turn in STEP_PLAN:
             phases = [2 * j for j in range(rm.QPSK_PHASES[rate])]
             for symbol in range(1 << (settings[rate]["window_log2"] - 1)):
@@ -204,6 +226,57 @@ def plan(args, rng, rate_rng, settings):
     return cases
 
 
+def psk8_self_check(soft_width):
+    """The symmetry table of the chapter undoes the transmitter's conjugation
+    and rotation: noise-free symbols of every label decide to their own bits."""
+    rng = np.random.default_rng(1)
+    bits = list(rng.integers(0, 2, 3 * 64))
+    for s in range(16):
+        syms = psk8_quantized(rm.psk8_receive(bits, s >> 3, s & 7, 0.0, rng), soft_width)
+        hard = [int(v < 0) for sym in syms for v in rm.psk8_symmetry(s, sym)]
+        assert hard == [int(b) for b in bits], "symmetry %d does not undo its channel" % s
+
+
+def psk8_quantized(floats, soft_width):
+    step = 1.0 / (1 << (soft_width - 1))
+    return [[int(v) for v in rm.vm.quantize(np.array(f), step, soft_width)] for f in floats]
+
+
+def psk8_symbols(rng, rate, offset, n_bits, symmetries, switch_symbol, soft_width, sigma=PSK8_SIGMA):
+    """8PSK symbols of the code bits from 'offset' on, under symmetries[0]
+    before switch_symbol and symmetries[1] from it on."""
+    _, _, code = rm.code_stream(rng, rate, n_bits + offset + 16, 0.0, 1.0, soft_width)
+    stream = [int(b) for b in code[offset:offset + n_bits]]
+    out = []
+    for k in range(len(stream) // 3):
+        s = symmetries[1] if (switch_symbol is not None and k >= switch_symbol) else symmetries[0]
+        out += rm.psk8_receive(stream[3 * k:3 * k + 3], s >> 3, s & 7, sigma, rng)
+    return psk8_quantized(out, soft_width)
+
+
+def plan_psk8(rng):
+    """Every symmetry at every rate and phase, steps and flips."""
+    cases = []
+    for rate in rm.RATES:
+        for offset in range(rm.LENGTH[rate]):
+            for s in range(16):
+                cases.append({"kind": "sweep", "mod": "8PSK", "rate": rate, "offset": offset,
+                              "transform": ["S%d" % s], "symmetry": s})
+    for rate, s, step in PSK8_STEPS:
+        offset = int(rng.integers(0, rm.LENGTH[rate]))
+        s = min(rm.psk8_group(rate, offset, s))
+        cases.append({"kind": "slip", "mod": "8PSK", "rate": rate, "offset": offset,
+                      "transform": ["S%d" % s, "step%d" % step], "symmetry": s, "step": step})
+    # a 180 degree step inside a group of four changes no syndrome
+    for offset in (0, 5):
+        cases.append({"kind": "hidden", "mod": "8PSK", "rate": "7/8", "offset": offset,
+                      "transform": ["S1", "step4"], "symmetry": 1, "step": 4})
+    for rate, offset, s, flips in PSK8_FLIPS:
+        cases.append({"kind": "flip", "mod": "8PSK", "rate": rate, "offset": offset,
+                      "transform": ["S%d" % s], "symmetry": s, "flips": flips})
+    return cases
+
+
 def turn_plan(case, window_bits):
     """Carrier lock, flagged symbols, and the slips and marks that the resolver
     chapter gives for them. A turn counts at its symbol's first code bit when
@@ -256,7 +329,8 @@ def write(args, rng, rate_rng, cases):
             case["generation"] = g
             timeout = TIMEOUT_SYMBOLS if case["kind"] in ("timeout", "timeout_open") else NO_TIMEOUT
             lock_timer = 0 if case["kind"] == "timeout_open" else CARRIER_LOCK_TIMEOUT
-            window = SHORT_WINDOW_LOG2 if (rate == "1/2" and case["kind"] == "sweep") else args.window_log2
+            short = rate == "1/2" and case["kind"] == "sweep" and mod != "8PSK"
+            window = SHORT_WINDOW_LOG2 if short else args.window_log2
             threshold, margin = THRESHOLD[rate], MARGIN
             if case["kind"] in ("operating", "pullin", "dropout", "step", "flipstep", "loss"):
                 window, threshold, margin = case["window_log2"], case["threshold"], case["margin"]
@@ -269,9 +343,47 @@ def write(args, rng, rate_rng, cases):
             case["timeout"], case["lock_timeout"] = timeout, lock_timer
             lines.append("2 %d %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[mod], rm.RATES.index(rate),
                                                          window, threshold, margin, timeout, lock_timer))
-            bits_per_symbol = 1 if bpsk else 2
-            g0 = compose(case["transform"])
-            if case["kind"] == "slip":
+            bits_per_symbol = 1 if bpsk else 3 if mod == "8PSK" else 2
+            g0 = None if mod == "8PSK" else compose(case["transform"])
+            flip_symbols = []
+            if mod == "8PSK":
+                s0 = case["symmetry"]
+                window_symbols = (1 << window) // 3
+                if case["kind"] in ("slip", "hidden"):
+                    s1 = (s0 & 8) | ((s0 + case["step"]) & 7)
+                    switch = 3 * window_symbols + window_symbols // 3
+                    syms = psk8_symbols(rng, rate, case["offset"], PSK8_STEP_WINDOWS << window, [s0, s1], switch,
+                                        args.soft_width)
+                    case["switch_symbol"] = switch
+                    case["map_before"] = s0
+                    case["truth"] = s1
+                    if case["kind"] == "slip":
+                        phase = case["offset"] % rm.LENGTH[rate]
+                        case["map"] = rm.psk8_switch(rate, (min(rm.psk8_group(rate, phase, s1)), phase), s0)
+                    else:
+                        case["map"] = s0
+                elif case["kind"] == "flip":
+                    # the first lock takes the lowest member, and each flip moves one on
+                    syms = psk8_symbols(rng, rate, case["offset"], PSK8_FLIP_WINDOWS << window, [s0], None,
+                                        args.soft_width)
+                    phase = case["offset"] % rm.LENGTH[rate]
+                    held = min(rm.psk8_group(rate, phase, s0))
+                    applied = 0
+                    for k in range(case["flips"]):
+                        flip_symbols.append((2 + k) * window_symbols + window_symbols // 2)
+                        if rm.PSK8_TIES[rate][phase]:
+                            held = rm.psk8_flip(rate, phase, held)
+                            applied += 1
+                    case["map_before"] = min(rm.psk8_group(rate, phase, s0))
+                    case["map"] = held
+                    case["applied_flips"] = applied
+                    case["truth"] = s0
+                else:
+                    syms = psk8_symbols(rng, rate, case["offset"], PSK8_CASE_WINDOWS << window, [s0], None,
+                                        args.soft_width)
+                    case["map"] = s0
+                    case["truth"] = s0
+            elif case["kind"] == "slip":
                 n_bits = 2 * CASE_BITS
                 switch = (n_bits // 2 + 200) // bits_per_symbol
                 g1 = compose(case["transform"] + [case["turn"]])
@@ -384,12 +496,17 @@ def write(args, rng, rate_rng, cases):
             changes = dict((k, v) for k, v in case["lock_changes"])
             turns = set(case.get("turns", []))
             flip_symbol = {"flip": len(syms) // 2, "flipstep": 2 * ((1 << window) // bits_per_symbol)}
-            for k, (i, q) in enumerate(syms):
-                if k == flip_symbol.get(case["kind"]):
+            if mod == "8PSK":
+                flips = set(flip_symbols)
+            else:
+                flips = {flip_symbol[case["kind"]]} if case["kind"] in flip_symbol else set()
+            for k, sym in enumerate(syms):
+                values = list(sym) + [0] * (6 - len(sym))
+                if k in flips:
                     lines.append("3 %d 0 0 0 0 0 0 0" % c)
                 if k in changes:
                     lines.append("4 %d %d 0 0 0 0 0 0" % (c, changes[k]))
-                lines.append("1 %d %d %d %d 0 0 0 0" % (c, i, q, int(k in turns)))
+                lines.append("1 %d %d %d %d %d %d %d %d" % (c, values[0], values[1], int(k in turns), *values[2:]))
         streams.append(lines)
 
     # interleave the carriers at random

@@ -46,3 +46,21 @@ test-resolver_steps: venv
 	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_steps/stimulus.txt +log=$(BUILD)/resolver_steps/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_steps/plan.json \
 	  --log $(BUILD)/resolver_steps/events.log
+
+TESTS += resolver_ties
+.PHONY: test-resolver_ties
+test-resolver_ties: venv
+	mkdir -p $(BUILD)/resolver_ties
+	$(PYTHON) dv/resolver/tie_groups.py --package rtl/resolver/svk_resolver_pkg.sv
+
+TESTS += resolver_8psk
+.PHONY: test-resolver_8psk
+test-resolver_8psk: venv
+	mkdir -p $(BUILD)/resolver_8psk
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 16 --seed 11 --psk8 \
+	  --stimulus $(BUILD)/resolver_8psk/stimulus.txt --plan $(BUILD)/resolver_8psk/plan.json
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=11 +ready_percent=90 +valid_percent=100 \
+	  +max_cycles=20000000 +stimulus=$(BUILD)/resolver_8psk/stimulus.txt +log=$(BUILD)/resolver_8psk/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk/plan.json \
+	  --log $(BUILD)/resolver_8psk/events.log

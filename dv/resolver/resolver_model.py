@@ -14,7 +14,7 @@ import viterbi_model as vm  # noqa: E402
 RATES = ["1/2", "2/3", "3/4", "5/6", "7/8"]
 LENGTH = {r: len(vm.ORDERS[r]) for r in RATES}
 QPSK_PHASES = {"1/2": 1, "2/3": 3, "3/4": 2, "5/6": 3, "7/8": 4}
-MOD_CODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+MOD_CODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2, "8PSK": 3}
 
 
 def invert(v):
@@ -77,6 +77,97 @@ def code_stream(rng, rate, n_bits, sigma, step, soft_width):
     return vm.quantize(received, step, soft_width), positions, code
 
 
+# ----------------------------------------------------------------------------
+# 8PSK, from the resolver chapter: symmetry s = 8 j + m reads T0 (slots 0 to 2)
+# for even m and T45 (slots 3 to 5) for odd m, and takes (u0, u1, u2) as in
+# the symmetry table, one row per floor(m / 2): (triple index, negated)
+# ----------------------------------------------------------------------------
+PSK8_ROWS = [
+    [[(0, 0), (1, 0), (2, 0)], [(0, 1), (1, 0), (2, 0)]],
+    [[(1, 1), (0, 0), (2, 1)], [(1, 0), (0, 0), (2, 1)]],
+    [[(0, 1), (1, 1), (2, 0)], [(0, 0), (1, 1), (2, 0)]],
+    [[(1, 0), (0, 1), (2, 1)], [(1, 1), (0, 1), (2, 1)]],
+]
+# map changes that tie, per rate and phase, as the resolver chapter lists them
+PSK8_TIES = {
+    "1/2": [[], []],
+    "2/3": [[4], [12], [8]],
+    "3/4": [[], [], [], []],
+    "5/6": [[12], [8], [4], [12], [8], [4]],
+    "7/8": [[4, 8, 12]] * 8,
+}
+PSK8_A = 2.0 * np.sin(np.pi / 8)
+PSK8_B = np.cos(np.pi / 8) - np.sin(np.pi / 8)
+
+
+def psk8_symmetry(s, values):
+    """(u0, u1, u2) of symmetry s from the six soft values of a symbol."""
+    j, m = s >> 3, s & 7
+    base = 3 if m & 1 else 0
+    out = []
+    for index, negated in PSK8_ROWS[m >> 1][j]:
+        v = values[base + index]
+        out.append(invert(v) if negated else v)
+    return tuple(out)
+
+
+def psk8_group(rate, phase, s):
+    members = {s}
+    for change in PSK8_TIES[rate][phase]:
+        members |= {x ^ change for x in members}
+    return sorted(members)
+
+
+def psk8_flip(rate, phase, s):
+    """Next member of the tie group: the other one of a pair, and in a group
+    of four XOR 4 when bits 3 and 2 are equal and XOR 8 otherwise."""
+    ties = PSK8_TIES[rate][phase]
+    if len(ties) == 3:
+        return s ^ (4 if ((s >> 3) & 1) == ((s >> 2) & 1) else 8)
+    return s ^ ties[0]
+
+
+def psk8_switch(rate, best, current):
+    """Tie member taken by a switch of a locked carrier: the current j where
+    the group has it, and of a 180 degree pair the rotation -1 to +2 steps of
+    45 degrees from the current one."""
+    group = psk8_group(rate, best[1], best[0])
+    pool = [s for s in group if (s >> 3) == (current >> 3)] or [s for s in group if (s >> 3) == (best[0] >> 3)]
+    if len(pool) == 2:
+        return [s for s in pool if ((s & 7) - (current & 7)) % 8 in (7, 0, 1, 2)][0]
+    return pool[0]
+
+
+def psk8_point(label):
+    """Unit point of a label c0 c1 c2: point k carries k XOR (k >> 1)."""
+    k = [x for x in range(8) if x ^ (x >> 1) == label][0]
+    return np.exp(1j * (2 * k + 1) * np.pi / 8)
+
+
+def psk8_triple(y):
+    """Max-log (s0, s1, s2) of the chapter, positive for a 0."""
+    i, q = y.real, y.imag
+    s0 = PSK8_A * q + PSK8_B * np.sign(q) * np.maximum(0.0, abs(q) - abs(i))
+    s1 = PSK8_A * i + PSK8_B * np.sign(i) * np.maximum(0.0, abs(i) - abs(q))
+    s2 = PSK8_B * (abs(i) - abs(q))
+    return s0, s1, s2
+
+
+def psk8_receive(code_bits, j, m, sigma, rng):
+    """Symbols of three code bits each, conjugated when j is 1 and then
+    rotated by m x 45 degrees, with complex noise of deviation sigma per rail.
+    Returns float (T0, T45) six-tuples."""
+    out = []
+    for k in range(len(code_bits) // 3):
+        c0, c1, c2 = code_bits[3 * k:3 * k + 3]
+        x = psk8_point(4 * c0 + 2 * c1 + c2)
+        if j:
+            x = np.conj(x)
+        r = x * np.exp(1j * m * np.pi / 4) + sigma * (rng.standard_normal() + 1j * rng.standard_normal())
+        out.append(psk8_triple(r) + psk8_triple(r * np.exp(-1j * np.pi / 4)))
+    return out
+
+
 def read_checks(package_path):
     """Check masks as typed in the resolver package."""
     text = open(package_path).read()
@@ -117,7 +208,7 @@ class Resolver:
         self.margin = margin
         self.timeout = timeout
         self.lock_timeout = lock_timeout
-        self.maps = [0] if mod == "BPSK" else [0, 1, 2, 3]
+        self.maps = [0] if mod == "BPSK" else list(range(16)) if mod == "8PSK" else [0, 1, 2, 3]
         even_only = mod == "QPSK" and self.length % 2 == 0
         self.phases = [p for p in range(self.length) if not (even_only and p % 2)]
         self.history = {m: 0 for m in self.maps}
@@ -143,14 +234,20 @@ class Resolver:
     def leads(self, current, best):
         return current > best and (current - best) * 256 > self.margin << self.window_log2
 
-    def mapped(self, m, i, q):
-        return (i,) if self.mod == "BPSK" else MAPS[m](i, q)
+    def mapped(self, m, values):
+        if self.mod == "8PSK":
+            return psk8_symmetry(m, values)
+        return (values[0],) if self.mod == "BPSK" else MAPS[m](values[0], values[1])
 
-    def symbol(self, i, q, carrier_lock, quarter_turn=False):
-        for second in range(1 if self.mod == "BPSK" else 2):
-            self.code_bit(i, q, second, carrier_lock, quarter_turn and second == 0)
+    def symbol(self, i, q, carrier_lock, quarter_turn=False, values=None):
+        """values, the six soft values of an 8PSK symbol, replace (i, q)."""
+        if values is None:
+            values = (i, q)
+        bits = {"BPSK": 1, "8PSK": 3}.get(self.mod, 2)
+        for second in range(bits):
+            self.code_bit(values, second, carrier_lock, quarter_turn and second == 0)
 
-    def code_bit(self, i, q, second, carrier_lock, turn=False):
+    def code_bit(self, values, second, carrier_lock, turn=False):
         n = self.n
         window_bits = 1 << self.window_log2
         window_position = n % window_bits
@@ -161,7 +258,7 @@ class Resolver:
             self.filling = {}
         # bit t of a history is the hard bit t code bits back
         for m in self.maps:
-            hard = int(self.mapped(m, i, q)[second] < 0)
+            hard = int(self.mapped(m, values)[second] < 0)
             self.history[m] = ((self.history[m] << 1) | hard) & self.span_mask
         if n >= CHECK_SPAN - 1:
             for p in self.phases:
@@ -177,7 +274,7 @@ class Resolver:
         steady = self.steady_closed and carrier_lock
         confirmed = self.confirmed and carrier_lock
         if locked_before:
-            value = self.mapped(before[0], i, q)[second]
+            value = self.mapped(before[0], values)[second]
             mark = self.change_pending or not confirmed
             self.emitted.append((value, (n + before[1]) % self.length, int(mark)))
         if window_position == 0:
@@ -205,9 +302,11 @@ class Resolver:
                 lose = self.holdover
             self.holdover = hold
             if take:
-                if self.locked and self.rate == "5/6" and self.mod != "BPSK" and \
+                if self.locked and self.rate == "5/6" and self.mod in ("QPSK", "OQPSK") and \
                         (best[0] >> 1) != (before[0] >> 1):
                     best = (3 - best[0], best[1])
+                if self.locked and self.mod == "8PSK":
+                    best = (psk8_switch(self.rate, best, before[0]), best[1])
                 self.hypothesis = best
         # a switch and a quarter turn on the same code bit count once
         if confirmed and (turn or (take and self.locked)):

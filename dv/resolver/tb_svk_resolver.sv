@@ -59,7 +59,7 @@ module tb_svk_resolver;
 
   // ==========================================================================
   // Stimulus: kind carrier and seven fields per line
-  //   1 symbol   c soft_i soft_q quarter_turn
+  //   1 symbol   c slot0 slot1 quarter_turn slot2 slot3 slot4 slot5
   //   2 restart  c modulation rate window_log2 threshold margin timeout lock_timeout
   //   3 flip     c
   //   4 carrier  c lock, carried by the symbols that follow
@@ -133,7 +133,7 @@ module tb_svk_resolver;
           if (line_kind[line_index] == 2) begin
             if (generation[c] >= 0) begin
               $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d %0d", c, generation[c],
-                        resolver_regs_lock[c], resolver_regs_hypothesis[c][4:3],
+                        resolver_regs_lock[c], resolver_regs_hypothesis[c][6:3],
                         resolver_regs_hypothesis[c][2:0], resolver_carrier_lock[c]);
             end
             regs_config[c].modulation           <= svk_modulation_e'(line_field[line_index][0]);
@@ -157,8 +157,11 @@ module tb_svk_resolver;
             carrier_resolver_item              <= '0;
             carrier_resolver_item.tag.carrier  <= svk_carrier_t'(c);
             carrier_resolver_item.tag.epoch    <= regs_state[c].epoch;
-            carrier_resolver_item.soft_values[SOFT_SLOT_I] <= MAX_SOFT_WIDTH'(line_field[line_index][0]);
-            carrier_resolver_item.soft_values[SOFT_SLOT_Q] <= MAX_SOFT_WIDTH'(line_field[line_index][1]);
+            carrier_resolver_item.soft_values[0] <= MAX_SOFT_WIDTH'(line_field[line_index][0]);
+            carrier_resolver_item.soft_values[1] <= MAX_SOFT_WIDTH'(line_field[line_index][1]);
+            for (int slot = 2; slot < SOFT_VALUES; slot++) begin
+              carrier_resolver_item.soft_values[slot] <= MAX_SOFT_WIDTH'(line_field[line_index][slot+1]);
+            end
             carrier_resolver_item.carrier_lock <= carrier_lock[c];
             carrier_resolver_item.quarter_turn <= line_field[line_index][2][0];
           end
@@ -192,9 +195,9 @@ module tb_svk_resolver;
       end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if ((regs_config[c].modulation == MOD_BPSK) && !regs_restart[c] &&
-            (resolver_regs_hypothesis[c][4:3] != 2'd0)) begin
+            (resolver_regs_hypothesis[c][6:3] != 4'd0)) begin
           errors++;
-          $display("carrier %0d: BPSK on map %0d", c, resolver_regs_hypothesis[c][4:3]);
+          $display("carrier %0d: BPSK on map %0d", c, resolver_regs_hypothesis[c][6:3]);
         end
         if (resolver_regs_slip[c]) $fdisplay(log_fd, "SLIP %0d %0d", c, generation[c]);
         if (resolver_regs_timeout[c]) $fdisplay(log_fd, "TIMEOUT %0d %0d", c, generation[c]);
@@ -212,7 +215,7 @@ module tb_svk_resolver;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (generation[c] >= 0) begin
         $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d %0d", c, generation[c], resolver_regs_lock[c],
-                  resolver_regs_hypothesis[c][4:3], resolver_regs_hypothesis[c][2:0],
+                  resolver_regs_hypothesis[c][6:3], resolver_regs_hypothesis[c][2:0],
                   resolver_carrier_lock[c]);
       end
       if (!resolver_regs_idle[c]) begin

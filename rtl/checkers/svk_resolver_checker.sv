@@ -99,19 +99,33 @@ module svk_resolver_checker
       resolver_regs_slip[c] |=> !resolver_regs_slip[c])
     else $error("slip event of carrier %0d longer than a clock", c);
 
-    // Slips only on a carrier that was in resolver lock and stays there
+    // Slips only on a carrier that was in resolver lock and stays there. An
+    // 8PSK flip counts in hypothesis lock.
     assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] && !$past(
         regs_restart[c]
-    ) |-> $past(
+    ) && (regs_config[c].modulation != MOD_8PSK) |-> $past(
         resolver_regs_lock[c]
     ) && resolver_regs_lock[c])
     else $error("slip of carrier %0d outside lock", c);
 
+    assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] && !$past(
+        regs_restart[c]
+    ) |-> $past(
+        resolver_carrier_lock[c]
+    ) && resolver_carrier_lock[c])
+    else $error("slip of carrier %0d outside hypothesis lock", c);
+
     // BPSK holds the identity map once its restart clock has passed
     assert property (@(posedge clk) disable iff (!rst_n)
       (regs_config[c].modulation == MOD_BPSK) && !regs_restart[c] |->
-        (resolver_regs_hypothesis[c][4:3] == MAP_IDENTITY))
+        (resolver_regs_hypothesis[c][6:3] == MAP_IDENTITY))
     else $error("BPSK carrier %0d off the identity map", c);
+
+    // QPSK and OQPSK maps stay below 4
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((regs_config[c].modulation == MOD_QPSK) || (regs_config[c].modulation == MOD_OQPSK)) &&
+        !regs_restart[c] |-> (resolver_regs_hypothesis[c][6:5] == 2'b00))
+    else $error("QPSK carrier %0d on an 8PSK symmetry", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {

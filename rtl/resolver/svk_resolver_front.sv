@@ -34,10 +34,12 @@ module svk_resolver_front
   // ==========================================================================
   logic                                    item_valid;
   svk_soft_item_t                          item;
-  logic                                    item_second;
+  logic           [         SLOT_BITS-1:0] item_slot;
   logic           [CARRIER_INDEX_BITS-1:0] item_carrier;
   logic                                    item_current;
   logic                                    item_bpsk;
+  logic                                    item_8psk;
+  logic           [         SLOT_BITS-1:0] item_last_slot;
   logic                                    item_last_bit;
   logic                                    bit_fire;
 
@@ -45,7 +47,9 @@ module svk_resolver_front
   assign item_current  = regs_state[item_carrier].enable && !regs_restart[item_carrier] &&
                          (regs_state[item_carrier].epoch == item.tag.epoch);
   assign item_bpsk = (regs_config[item_carrier].modulation == MOD_BPSK);
-  assign item_last_bit = item_bpsk || item_second;
+  assign item_8psk = (regs_config[item_carrier].modulation == MOD_8PSK);
+  assign item_last_slot = item_bpsk ? 2'd0 : item_8psk ? 2'd2 : 2'd1;
+  assign item_last_bit = (item_slot == item_last_slot);
   assign bit_fire = item_valid && item_current && pipeline_advance;
 
   assign carrier_resolver_ready = !item_valid;
@@ -53,15 +57,15 @@ module svk_resolver_front
   // Stale symbols leave without a code bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      item_valid  <= 1'b0;
-      item_second <= 1'b0;
+      item_valid <= 1'b0;
+      item_slot  <= '0;
     end else if (!item_valid) begin
-      item_valid  <= carrier_resolver_valid;
-      item_second <= 1'b0;
+      item_valid <= carrier_resolver_valid;
+      item_slot  <= '0;
     end else if (!item_current || (bit_fire && item_last_bit)) begin
       item_valid <= 1'b0;
     end else if (bit_fire) begin
-      item_second <= 1'b1;
+      item_slot <= item_slot + 1'b1;
     end
   end
 
@@ -78,6 +82,8 @@ module svk_resolver_front
   logic           [  NUM_CARRIERS-1:0][    PHASE_BITS-1:0] position_base;
   logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_direct;
   logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_swapped;
+  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal;
+  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal_swapped;
   logic           [  NUM_CARRIERS-1:0]                     history_full;
   logic           [  NUM_CARRIERS-1:0]                     window_complete;
 
@@ -89,16 +95,25 @@ module svk_resolver_front
   logic           [    PHASE_BITS-1:0]                     position;
   logic           [    PHASE_BITS-1:0]                     position_next;
   logic           [    PHASE_BITS-1:0]                     phase;
-  logic                                                    sign_i;
-  logic                                                    sign_q;
+  logic           [  SLOT_BITS-1:0]                        slot_swapped;
   logic                                                    direct_bit;
   logic                                                    swapped_bit;
+  logic                                                    diagonal_bit;
+  logic                                                    diagonal_swapped_bit;
   logic           [    CHECK_SPAN-1:0]                     direct_next;
   logic           [    CHECK_SPAN-1:0]                     swapped_next;
+  logic           [    CHECK_SPAN-1:0]                     diagonal_next;
+  logic           [    CHECK_SPAN-1:0]                     diagonal_swapped_next;
   logic           [    CHECK_SPAN-1:0]                     mask;
   logic                                                    rail_parity;
   logic                                                    syndrome_direct;
   logic                                                    syndrome_swapped;
+  logic                                                    syndrome_diagonal;
+  logic                                                    syndrome_diagonal_swapped;
+  logic           [SLOTS_PER_TRIPLE-1:0]                   residue_parity;
+  logic           [SLOTS_PER_TRIPLE-1:0]                   slot_parity;
+  logic           [          MAPS-1:0]                     syndrome_qpsk;
+  logic           [          MAPS-1:0]                     syndrome_8psk;
   logic           [          MAPS-1:0]                     syndrome;
 
   assign rate = regs_config[item_carrier].code_rate;
@@ -114,22 +129,63 @@ module svk_resolver_front
   assign phase = (position <= PHASE_BITS'(CHECK_END)) ? PHASE_BITS'(CHECK_END) - position :
                  PHASE_BITS'(length + LENGTH_BITS'(CHECK_END) - LENGTH_BITS'(position));
 
-  // BPSK fills the direct history from I alone
-  assign sign_i = item.soft_values[SOFT_SLOT_I][SOFT_WIDTH-1];
-  assign sign_q = item.soft_values[SOFT_SLOT_Q][SOFT_WIDTH-1];
-  assign direct_bit = item_second ? sign_q : sign_i;
-  assign swapped_bit = item_second ? sign_i : sign_q;
+  // BPSK fills the direct history from I alone. The swapped histories take
+  // the first two slots of a triple in the other order. The diagonal ones
+  // read T45 and stay unused except for 8PSK.
+  assign slot_swapped = (item_slot == 2'd0) ? 2'd1 : (item_slot == 2'd1) ? 2'd0 : item_slot;
+  assign direct_bit = item.soft_values[SOFT_SLOT_T0+32'(item_slot)][SOFT_WIDTH-1];
+  assign swapped_bit = item.soft_values[SOFT_SLOT_T0+32'(slot_swapped)][SOFT_WIDTH-1];
+  assign diagonal_bit = item.soft_values[SOFT_SLOT_T45+32'(item_slot)][SOFT_WIDTH-1];
+  assign diagonal_swapped_bit = item.soft_values[SOFT_SLOT_T45+32'(slot_swapped)][SOFT_WIDTH-1];
   assign direct_next = {history_direct[item_carrier][CHECK_SPAN-2:0], direct_bit};
   assign swapped_next = {history_swapped[item_carrier][CHECK_SPAN-2:0], swapped_bit};
+  assign diagonal_next = {history_diagonal[item_carrier][CHECK_SPAN-2:0], diagonal_bit};
+  assign diagonal_swapped_next = {
+    history_diagonal_swapped[item_carrier][CHECK_SPAN-2:0], diagonal_swapped_bit
+  };
 
   assign mask = check_mask(rate);
   assign rail_parity = !item_bpsk && check_rail_parity(rate);
   assign syndrome_direct = ^(direct_next & mask);
   assign syndrome_swapped = ^(swapped_next & mask);
-  assign syndrome[MAP_IDENTITY] = syndrome_direct;
-  assign syndrome[MAP_ROTATE] = syndrome_swapped ^ rail_parity;
-  assign syndrome[MAP_SWAP] = syndrome_swapped;
-  assign syndrome[MAP_SWAP_ROTATE] = syndrome_direct ^ rail_parity;
+  assign syndrome_diagonal = ^(diagonal_next & mask);
+  assign syndrome_diagonal_swapped = ^(diagonal_swapped_next & mask);
+
+  always_comb begin
+    syndrome_qpsk                  = '0;
+    syndrome_qpsk[MAP_IDENTITY]    = syndrome_direct;
+    syndrome_qpsk[MAP_ROTATE]      = syndrome_swapped ^ rail_parity;
+    syndrome_qpsk[MAP_SWAP]        = syndrome_swapped;
+    syndrome_qpsk[MAP_SWAP_ROTATE] = syndrome_direct ^ rail_parity;
+  end
+
+  // Slot k of an earlier symbol sits at tap distances of (slot - k) mod 3
+  assign residue_parity = check_residue_parity(rate);
+
+  always_comb begin
+    unique case (item_slot)
+      2'd0:    slot_parity = {residue_parity[1], residue_parity[2], residue_parity[0]};
+      2'd1:    slot_parity = {residue_parity[2], residue_parity[0], residue_parity[1]};
+      default: slot_parity = {residue_parity[0], residue_parity[1], residue_parity[2]};
+    endcase
+  end
+
+  always_comb begin
+    for (int map = 0; map < MAPS; map++) begin
+      logic source;
+      logic [MAP_BITS-1:0] symmetry;
+      symmetry = MAP_BITS'(map);
+      unique case ({symmetry[0], symmetry[1]})
+        2'b00:   source = syndrome_direct;
+        2'b01:   source = syndrome_swapped;
+        2'b10:   source = syndrome_diagonal;
+        default: source = syndrome_diagonal_swapped;
+      endcase
+      syndrome_8psk[map] = source ^ (^(symmetry_inversion(symmetry[3], symmetry[2:1]) & slot_parity));
+    end
+  end
+
+  assign syndrome = item_8psk ? syndrome_8psk : syndrome_qpsk;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     logic fire_here;
@@ -161,8 +217,10 @@ module svk_resolver_front
 
     always_ff @(posedge clk) begin
       if (fire_here) begin
-        history_direct[c]  <= direct_next;
-        history_swapped[c] <= swapped_next;
+        history_direct[c]           <= direct_next;
+        history_swapped[c]          <= swapped_next;
+        history_diagonal[c]         <= diagonal_next;
+        history_diagonal_swapped[c] <= diagonal_swapped_next;
       end
     end
   end
@@ -185,13 +243,13 @@ module svk_resolver_front
     bit_s0.sweep_last = (window_position == BIT_COUNT_BITS'(length - 1'b1));
     bit_s0.decide        = window_complete[item_carrier] &&
                            (window_position == BIT_COUNT_BITS'(length - 1'b1));
-    bit_s0.symbol_first = !item_second;
-    bit_s0.second = item_second;
+    bit_s0.slot = item_slot;
+    bit_s0.symbol_first = (item_slot == '0);
+    bit_s0.second = (item_slot == 2'd1);
     bit_s0.carrier_lock = item.carrier_lock;
-    bit_s0.quarter_turn = item.quarter_turn && !item_second;
+    bit_s0.quarter_turn = item.quarter_turn && (item_slot == '0);
     bit_s0.position_base = position;
-    bit_s0.soft_i = item.soft_values[SOFT_SLOT_I];
-    bit_s0.soft_q = item.soft_values[SOFT_SLOT_Q];
+    bit_s0.soft_values = item.soft_values;
   end
 
   assign front_count_read    = bit_fire;

@@ -80,6 +80,7 @@ module svk_resolver_select
   candidate_t                                             word_best_s1;
   svk_modulation_e                                        modulation_s1;
   logic                                                   length_odd_s1;
+  candidate_t        [              MAPS-1:0]             map_candidate_s1;
 
   assign bit_s1 = front_select_bit_s1;
   assign carrier_s1 = CARRIER_INDEX_BITS'(bit_s1.carrier);
@@ -92,25 +93,40 @@ module svk_resolver_select
   // A BPSK Costas loop settles at 0 or 180 degrees only, so BPSK keeps the
   // identity map and its soft_q, held at zero, never enters a syndrome. QPSK
   // pairs bits on even offsets only.
-  assign map_allowed_s1 = (modulation_s1 == MOD_BPSK) ? 4'b0001 : 4'b1111;
+  always_comb begin
+    unique case (modulation_s1)
+      MOD_BPSK: map_allowed_s1 = MAPS'(1);
+      MOD_8PSK: map_allowed_s1 = '1;
+      default:  map_allowed_s1 = MAPS'((1 << QPSK_MAPS) - 1);
+    endcase
+  end
+
   assign phase_allowed_s1 = (modulation_s1 != MOD_QPSK) || length_odd_s1 || !bit_s1.phase[0];
 
   always_comb begin
-    word_best_s1 = '0;
     for (int m = 0; m < MAPS; m++) begin
       count_old_s1[m] = word_valid[carrier_s1][bit_s1.phase] ? count_select_word[m*COUNT_BITS+:COUNT_BITS] : '0;
       count_new_s1[m] = (bit_s1.sweep ? '0 : count_old_s1[m]) +
                         COUNT_BITS'(bit_s1.counted && bit_s1.syndrome[m]);
+      map_candidate_s1[m].found            = map_allowed_s1[m] && phase_allowed_s1;
+      map_candidate_s1[m].count            = count_old_s1[m];
+      map_candidate_s1[m].hypothesis.map   = MAP_BITS'(m);
+      map_candidate_s1[m].hypothesis.phase = bit_s1.phase;
     end
-    for (int m = MAPS - 1; m >= 0; m--) begin
-      if (map_allowed_s1[m] && phase_allowed_s1 &&
-          (!word_best_s1.found || (count_old_s1[m] <= word_best_s1.count))) begin
-        word_best_s1.found            = 1'b1;
-        word_best_s1.count            = count_old_s1[m];
-        word_best_s1.hypothesis.map   = svk_resolver_map_e'(m);
-        word_best_s1.hypothesis.phase = bit_s1.phase;
+  end
+
+  // Best map of the word, a four-level tree in which the lower map wins a tie
+  always_comb begin
+    candidate_t level[MAPS];
+    for (int m = 0; m < MAPS; m++) begin
+      level[m] = map_candidate_s1[m];
+    end
+    for (int width = MAPS / 2; width >= 1; width = width / 2) begin
+      for (int m = 0; m < width; m++) begin
+        level[m] = better(level[2*m], level[2*m+1]);
       end
     end
+    word_best_s1 = level[0];
   end
 
   assign select_count_write   = advance && current_s1;
@@ -230,6 +246,7 @@ module svk_resolver_select
   svk_code_rate_e                                             rate_s3;
   logic            [      TIMEOUT_BITS-1:0]                   timeout_limit_s3;
   logic                                                       bpsk_s3;
+  logic                                                       psk8_s3;
   logic                                                       carrier_locked_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_open;
   logic                                                       timeout_open_s3;
@@ -253,6 +270,7 @@ module svk_resolver_select
   assign rate_s3 = regs_config[carrier_s3].code_rate;
   assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
   assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
+  assign psk8_s3 = (regs_config[carrier_s3].modulation == MOD_8PSK);
   assign carrier_locked_s3 = bit_s3.carrier_lock;
   assign timeout_open_s3 = carrier_locked_s3 || (regs_config[carrier_s3].carrier_lock_timeout == '0);
   assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
@@ -274,6 +292,11 @@ module svk_resolver_select
   logic                               slip_s3;
   logic                               flip_s3;
   logic                               keep_class;
+  logic                               tied_pair_s3;
+  logic            [TIE_BITS-1:0]     best_ties_s3;
+  logic            [TIE_BITS-1:0]     current_ties_s3;
+  svk_resolver_map_t                  switch_map_8psk;
+  svk_resolver_map_t                  flip_map_8psk;
   svk_hypothesis_t                    hypothesis_next;
   logic                               locked_next;
   logic                               confirmed_next;
@@ -322,28 +345,66 @@ module svk_resolver_select
 
   // Every re-resolution of a confirmed carrier is a slip, and so is a quarter
   // turn of an OQPSK carrier loop, which keeps the map but may invert the stream
-  assign slip_s3 = current_s3 && (take_best || bit_s3.quarter_turn) && locked_s3 && confirmed_s3;
+  assign slip_s3 = (current_s3 && (take_best || bit_s3.quarter_turn) && locked_s3 && confirmed_s3) ||
+                   (flip_s3 && psk8_s3);
 
   // At 5/6 a map and its pair with Q inverted give the same syndromes, so the
   // framer's flip request is the only way to leave the wrong one of a pair.
-  // BPSK has no pair and drops the request.
+  // BPSK has no pair and drops the request. 8PSK steps through its tie group.
+  assign best_ties_s3 = tie_mask(rate_s3, final_best_s3.hypothesis.phase);
+  assign current_ties_s3 = tie_mask(rate_s3, hypothesis_s3.phase);
+  assign tied_pair_s3 = psk8_s3 ? (current_ties_s3 != '0) : ((rate_s3 == RATE_5_6) && !bpsk_s3);
   assign flip_s3 = current_s3 && flip_pending[carrier_s3] && !take_best && !lose_lock && locked_s3 &&
-                   (rate_s3 == RATE_5_6) && !bpsk_s3;
+                   tied_pair_s3;
 
   // A slip never swaps I and Q, so at 5/6 a locked carrier takes the map of
   // the tied pair that keeps its own swap state.
-  assign keep_class = locked_s3 && (rate_s3 == RATE_5_6) && !bpsk_s3 &&
+  assign keep_class = locked_s3 && (rate_s3 == RATE_5_6) && !bpsk_s3 && !psk8_s3 &&
                       (final_best_s3.hypothesis.map[1] != hypothesis_s3.map[1]);
+
+  // A phase step never conjugates, so an 8PSK switch takes the tie member
+  // with the current conjugation and the rotation nearest -45 to +90 degrees
+  // away. A -90 degree step is left to the flips.
+  always_comb begin
+    logic [2:0] rotation_change;
+    switch_map_8psk = final_best_s3.hypothesis.map;
+    if (switch_map_8psk[3] != hypothesis_s3.map[3]) begin
+      if (best_ties_s3[1]) begin
+        switch_map_8psk = switch_map_8psk ^ 4'd8;
+      end else if (best_ties_s3[2]) begin
+        switch_map_8psk = switch_map_8psk ^ 4'd12;
+      end
+    end
+    rotation_change = switch_map_8psk[2:0] - hypothesis_s3.map[2:0];
+    if (best_ties_s3[0] && (rotation_change >= 3'd3) && (rotation_change <= 3'd6)) begin
+      switch_map_8psk = switch_map_8psk ^ 4'd4;
+    end
+  end
+
+  // Group of four: 180 degrees and conjugation in turn, 0, 4, 12, 8
+  always_comb begin
+    if (current_ties_s3 == '1) begin
+      flip_map_8psk = hypothesis_s3.map ^ ((hypothesis_s3.map[3] == hypothesis_s3.map[2]) ? 4'd4 : 4'd8);
+    end else if (current_ties_s3[0]) begin
+      flip_map_8psk = hypothesis_s3.map ^ 4'd4;
+    end else if (current_ties_s3[1]) begin
+      flip_map_8psk = hypothesis_s3.map ^ 4'd8;
+    end else begin
+      flip_map_8psk = hypothesis_s3.map ^ 4'd12;
+    end
+  end
 
   always_comb begin
     hypothesis_next = hypothesis_s3;
     if (take_best) begin
       hypothesis_next = final_best_s3.hypothesis;
       if (keep_class) begin
-        hypothesis_next.map = svk_resolver_map_e'(~final_best_s3.hypothesis.map);
+        hypothesis_next.map = final_best_s3.hypothesis.map ^ 4'd3;
+      end else if (psk8_s3 && locked_s3) begin
+        hypothesis_next.map = switch_map_8psk;
       end
     end else if (flip_s3) begin
-      hypothesis_next.map = svk_resolver_map_e'(~hypothesis_s3.map);
+      hypothesis_next.map = psk8_s3 ? flip_map_8psk : (hypothesis_s3.map ^ 4'd3);
     end
   end
 
@@ -485,9 +546,16 @@ module svk_resolver_select
   svk_code_bit_item_t                      output_item;
 
   always_comb begin
-    logic take_q;
-    take_q    = 1'b0;
-    invert_s3 = 1'b0;
+    logic                               take_q;
+    logic [$clog2(SOFT_VALUES)-1:0]     slot_8psk;
+    logic [SLOTS_PER_TRIPLE-1:0]        inversion_8psk;
+    take_q         = 1'b0;
+    invert_s3      = 1'b0;
+    inversion_8psk = symmetry_inversion(hypothesis_s3.map[3], hypothesis_s3.map[2:1]);
+    slot_8psk      = (bit_s3.slot == 2'd2) ? 3'd2 : 3'(bit_s3.slot ^ {1'b0, hypothesis_s3.map[1]});
+    if (hypothesis_s3.map[0]) begin
+      slot_8psk = slot_8psk + 3'(SOFT_SLOT_T45);
+    end
     if (bpsk_s3) begin
       take_q = 1'b0;
     end else if (!bit_s3.second) begin
@@ -496,7 +564,11 @@ module svk_resolver_select
       take_q    = (hypothesis_s3.map == MAP_IDENTITY) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
       invert_s3 = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
     end
-    value_s3 = take_q ? bit_s3.soft_q : bit_s3.soft_i;
+    value_s3 = take_q ? bit_s3.soft_values[SOFT_SLOT_Q] : bit_s3.soft_values[SOFT_SLOT_I];
+    if (psk8_s3) begin
+      value_s3  = bit_s3.soft_values[slot_8psk];
+      invert_s3 = inversion_8psk[bit_s3.slot];
+    end
     if (invert_s3) begin
       value_s3 = ~value_s3;
     end
