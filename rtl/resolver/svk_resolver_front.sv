@@ -78,43 +78,43 @@ module svk_resolver_front
   // ==========================================================================
   // Per-carrier bit position and hard histories
   // ==========================================================================
-  logic           [  NUM_CARRIERS-1:0][BIT_COUNT_BITS-1:0] bit_count;
-  logic           [  NUM_CARRIERS-1:0][    PHASE_BITS-1:0] position_base;
-  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_direct;
-  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_swapped;
-  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal;
-  logic           [  NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal_swapped;
-  logic           [  NUM_CARRIERS-1:0]                     history_full;
-  logic           [  NUM_CARRIERS-1:0]                     window_complete;
+  logic           [    NUM_CARRIERS-1:0][BIT_COUNT_BITS-1:0] bit_count;
+  logic           [    NUM_CARRIERS-1:0][    PHASE_BITS-1:0] position_base;
+  logic           [    NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_direct;
+  logic           [    NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_swapped;
+  logic           [    NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal;
+  logic           [    NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal_swapped;
+  logic           [    NUM_CARRIERS-1:0]                     history_full;
+  logic           [    NUM_CARRIERS-1:0]                     window_complete;
 
-  svk_code_rate_e                                          rate;
-  logic           [   LENGTH_BITS-1:0]                     length;
-  logic           [               3:0]                     window_log2;
-  logic           [BIT_COUNT_BITS-1:0]                     window_mask;
-  logic           [BIT_COUNT_BITS-1:0]                     window_position;
-  logic           [    PHASE_BITS-1:0]                     position;
-  logic           [    PHASE_BITS-1:0]                     position_next;
-  logic           [    PHASE_BITS-1:0]                     phase;
-  logic           [  SLOT_BITS-1:0]                        slot_swapped;
-  logic                                                    direct_bit;
-  logic                                                    swapped_bit;
-  logic                                                    diagonal_bit;
-  logic                                                    diagonal_swapped_bit;
-  logic           [    CHECK_SPAN-1:0]                     direct_next;
-  logic           [    CHECK_SPAN-1:0]                     swapped_next;
-  logic           [    CHECK_SPAN-1:0]                     diagonal_next;
-  logic           [    CHECK_SPAN-1:0]                     diagonal_swapped_next;
-  logic           [    CHECK_SPAN-1:0]                     mask;
-  logic                                                    rail_parity;
-  logic                                                    syndrome_direct;
-  logic                                                    syndrome_swapped;
-  logic                                                    syndrome_diagonal;
-  logic                                                    syndrome_diagonal_swapped;
-  logic           [SLOTS_PER_TRIPLE-1:0]                   residue_parity;
-  logic           [SLOTS_PER_TRIPLE-1:0]                   slot_parity;
-  logic           [          MAPS-1:0]                     syndrome_qpsk;
-  logic           [          MAPS-1:0]                     syndrome_8psk;
-  logic           [          MAPS-1:0]                     syndrome;
+  svk_code_rate_e                                            rate;
+  logic           [     LENGTH_BITS-1:0]                     length;
+  logic           [                 3:0]                     window_log2;
+  logic           [  BIT_COUNT_BITS-1:0]                     window_mask;
+  logic           [  BIT_COUNT_BITS-1:0]                     window_position;
+  logic           [      PHASE_BITS-1:0]                     position;
+  logic           [      PHASE_BITS-1:0]                     position_next;
+  logic           [      PHASE_BITS-1:0]                     phase;
+  logic           [       SLOT_BITS-1:0]                     slot_swapped;
+  logic                                                      direct_bit;
+  logic                                                      swapped_bit;
+  logic                                                      diagonal_bit;
+  logic                                                      diagonal_swapped_bit;
+  logic           [      CHECK_SPAN-1:0]                     direct_next;
+  logic           [      CHECK_SPAN-1:0]                     swapped_next;
+  logic           [      CHECK_SPAN-1:0]                     diagonal_next;
+  logic           [      CHECK_SPAN-1:0]                     diagonal_swapped_next;
+  logic           [      CHECK_SPAN-1:0]                     mask;
+  logic                                                      rail_parity;
+  logic                                                      syndrome_direct;
+  logic                                                      syndrome_swapped;
+  logic                                                      syndrome_diagonal;
+  logic                                                      syndrome_diagonal_swapped;
+  logic           [SLOTS_PER_TRIPLE-1:0]                     residue_parity;
+  logic           [SLOTS_PER_TRIPLE-1:0]                     slot_parity;
+  logic           [            MAPS-1:0]                     syndrome_qpsk;
+  logic           [            MAPS-1:0]                     syndrome_8psk;
+  logic           [            MAPS-1:0]                     syndrome;
 
   assign rate = regs_config[item_carrier].code_rate;
   assign length = period_length(rate);
@@ -175,13 +175,16 @@ module svk_resolver_front
       logic source;
       logic [MAP_BITS-1:0] symmetry;
       symmetry = MAP_BITS'(map);
-      unique case ({symmetry[0], symmetry[1]})
+      unique case ({
+        symmetry[0], symmetry[1]
+      })
         2'b00:   source = syndrome_direct;
         2'b01:   source = syndrome_swapped;
         2'b10:   source = syndrome_diagonal;
         default: source = syndrome_diagonal_swapped;
       endcase
-      syndrome_8psk[map] = source ^ (^(symmetry_inversion(symmetry[3], symmetry[2:1]) & slot_parity));
+      syndrome_8psk[map] = source ^
+          (^(symmetry_inversion(symmetry[3], symmetry[2:1]) & slot_parity));
     end
   end
 

@@ -39,8 +39,8 @@ package svk_resolver_pkg;
   // fixed subset of (c0, c1, c2).
   localparam int unsigned SLOTS_PER_TRIPLE = 3;
 
-  function automatic logic [SLOTS_PER_TRIPLE-1:0] symmetry_inversion(input logic conjugate,
-                                                                     input logic [1:0] quarter_turns);
+  function automatic logic [SLOTS_PER_TRIPLE-1:0] symmetry_inversion(
+      input logic conjugate, input logic [1:0] quarter_turns);
     logic [SLOTS_PER_TRIPLE-1:0] inversion;
     unique case (quarter_turns)
       2'd0:    inversion = 3'b000;
@@ -90,8 +90,11 @@ package svk_resolver_pkg;
   localparam logic [CHECK_SPAN-1:0] TAPS_RESIDUE_2 = {2'b00, {16{3'b100}}};
 
   function automatic logic [SLOTS_PER_TRIPLE-1:0] check_residue_parity(input svk_code_rate_e rate);
-    return {^(check_mask(rate) & TAPS_RESIDUE_2), ^(check_mask(rate) & TAPS_RESIDUE_1),
-            ^(check_mask(rate) & TAPS_RESIDUE_0)};
+    return {
+      ^(check_mask(rate) & TAPS_RESIDUE_2),
+      ^(check_mask(rate) & TAPS_RESIDUE_1),
+      ^(check_mask(rate) & TAPS_RESIDUE_0)
+    };
   endfunction
 
   // --------------------------------------------------------------------------
@@ -140,23 +143,23 @@ package svk_resolver_pkg;
   // Code bit in flight
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                             valid;
-    svk_carrier_t                     carrier;
-    svk_epoch_t                       epoch;
-    logic [PHASE_BITS-1:0]            phase;
-    logic [MAPS-1:0]                  syndrome;
-    logic [SLOT_BITS-1:0]             slot;
-    logic                             counted;
-    logic                             sweep;
-    logic                             sweep_first;
-    logic                             sweep_last;
-    logic                             decide;
-    logic                             symbol_first;
-    logic                             second;
-    logic                             carrier_lock;
-    logic                             quarter_turn;
-    logic [PHASE_BITS-1:0]            position_base;
-    svk_soft_t [SOFT_VALUES-1:0]      soft_values;
+    logic                        valid;
+    svk_carrier_t                carrier;
+    svk_epoch_t                  epoch;
+    logic [PHASE_BITS-1:0]       phase;
+    logic [MAPS-1:0]             syndrome;
+    logic [SLOT_BITS-1:0]        slot;
+    logic                        counted;
+    logic                        sweep;
+    logic                        sweep_first;
+    logic                        sweep_last;
+    logic                        decide;
+    logic                        symbol_first;
+    logic                        second;
+    logic                        carrier_lock;
+    logic                        quarter_turn;
+    logic [PHASE_BITS-1:0]       position_base;
+    svk_soft_t [SOFT_VALUES-1:0] soft_values;
   } svk_resolver_bit_t;
 
 endpackage

@@ -28,13 +28,13 @@ module svk_resolver_select
     input  logic               resolver_viterbi_ready,
     output svk_code_bit_item_t resolver_viterbi_item,
 
-    output logic [NUM_CARRIERS-1:0]      resolver_acq_request,
-    output logic [NUM_CARRIERS-1:0]      resolver_carrier_lock,
-    output logic [NUM_CARRIERS-1:0]      resolver_regs_lock,
+    output logic [NUM_CARRIERS-1:0]                      resolver_acq_request,
+    output logic [NUM_CARRIERS-1:0]                      resolver_carrier_lock,
+    output logic [NUM_CARRIERS-1:0]                      resolver_regs_lock,
     output logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
-    output logic [NUM_CARRIERS-1:0]      resolver_regs_slip,
-    output logic [NUM_CARRIERS-1:0]      resolver_regs_timeout,
-    output logic [NUM_CARRIERS-1:0]      select_regs_idle
+    output logic [NUM_CARRIERS-1:0]                      resolver_regs_slip,
+    output logic [NUM_CARRIERS-1:0]                      resolver_regs_timeout,
+    output logic [NUM_CARRIERS-1:0]                      select_regs_idle
 );
 
   typedef logic [COUNT_BITS-1:0] count_t;
@@ -108,9 +108,9 @@ module svk_resolver_select
       count_old_s1[m] = word_valid[carrier_s1][bit_s1.phase] ? count_select_word[m*COUNT_BITS+:COUNT_BITS] : '0;
       count_new_s1[m] = (bit_s1.sweep ? '0 : count_old_s1[m]) +
                         COUNT_BITS'(bit_s1.counted && bit_s1.syndrome[m]);
-      map_candidate_s1[m].found            = map_allowed_s1[m] && phase_allowed_s1;
-      map_candidate_s1[m].count            = count_old_s1[m];
-      map_candidate_s1[m].hypothesis.map   = MAP_BITS'(m);
+      map_candidate_s1[m].found = map_allowed_s1[m] && phase_allowed_s1;
+      map_candidate_s1[m].count = count_old_s1[m];
+      map_candidate_s1[m].hypothesis.map = MAP_BITS'(m);
       map_candidate_s1[m].hypothesis.phase = bit_s1.phase;
     end
   end
@@ -276,33 +276,33 @@ module svk_resolver_select
   assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
   assign confirmed_s3 = confirmed[carrier_s3] && carrier_locked_s3;
 
-  svk_hypothesis_t                    hypothesis_s3;
-  logic                               locked_s3;
-  logic                               current_here;
-  count_t                             current_value;
-  logic                               over_threshold;
-  logic                               best_valid;
-  logic                               best_leads;
-  count_t                             lead_count;
-  logic                               decide_s3;
-  logic                               take_best;
-  logic                               hold_s3;
-  logic                               lose_lock;
-  logic                               valid_next;
-  logic                               slip_s3;
-  logic                               flip_s3;
-  logic                               keep_class;
-  logic                               tied_pair_s3;
-  logic            [TIE_BITS-1:0]     best_ties_s3;
-  logic            [TIE_BITS-1:0]     current_ties_s3;
-  svk_resolver_map_t                  switch_map_8psk;
-  svk_resolver_map_t                  flip_map_8psk;
-  svk_hypothesis_t                    hypothesis_next;
-  logic                               locked_next;
-  logic                               confirmed_next;
-  logic                               change_s3;
-  logic            [TIMEOUT_BITS-1:0] timeout_next;
-  logic                               timeout_s3;
+  svk_hypothesis_t                      hypothesis_s3;
+  logic                                 locked_s3;
+  logic                                 current_here;
+  count_t                               current_value;
+  logic                                 over_threshold;
+  logic                                 best_valid;
+  logic                                 best_leads;
+  count_t                               lead_count;
+  logic                                 decide_s3;
+  logic                                 take_best;
+  logic                                 hold_s3;
+  logic                                 lose_lock;
+  logic                                 valid_next;
+  logic                                 slip_s3;
+  logic                                 flip_s3;
+  logic                                 keep_class;
+  logic                                 tied_pair_s3;
+  logic              [    TIE_BITS-1:0] best_ties_s3;
+  logic              [    TIE_BITS-1:0] current_ties_s3;
+  svk_resolver_map_t                    switch_map_8psk;
+  svk_resolver_map_t                    flip_map_8psk;
+  svk_hypothesis_t                      hypothesis_next;
+  logic                                 locked_next;
+  logic                                 confirmed_next;
+  logic                                 change_s3;
+  logic              [TIMEOUT_BITS-1:0] timeout_next;
+  logic                                 timeout_s3;
 
   assign hypothesis_s3 = hypothesis[carrier_s3];
   assign locked_s3 = locked[carrier_s3];
@@ -546,9 +546,9 @@ module svk_resolver_select
   svk_code_bit_item_t                      output_item;
 
   always_comb begin
-    logic                               take_q;
-    logic [$clog2(SOFT_VALUES)-1:0]     slot_8psk;
-    logic [SLOTS_PER_TRIPLE-1:0]        inversion_8psk;
+    logic                           take_q;
+    logic [$clog2(SOFT_VALUES)-1:0] slot_8psk;
+    logic [   SLOTS_PER_TRIPLE-1:0] inversion_8psk;
     take_q         = 1'b0;
     invert_s3      = 1'b0;
     inversion_8psk = symmetry_inversion(hypothesis_s3.map[3], hypothesis_s3.map[2:1]);
