@@ -370,8 +370,11 @@ delivered codewords. The table gives the tests and their results.
        first slip after lock settles; two inversions within the first group
        after a first sync at group slot 7, which place a false group start
        that the next sync seems to confirm; a map timeout of two periods
-       with the first sync byte just after a period boundary
-     - every delivered codeword bit-exact, event counts as the model gives
+       with the first sync byte just after a period boundary; two 8PSK
+       carriers at rates 7/8 and 2/3 that hunt through at least three flip
+       periods of noise before their stream
+     - every delivered codeword bit-exact, event counts as the model gives,
+       including the flip requests of the 8PSK carriers
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the
        first clock after the reset

@@ -679,6 +679,26 @@ def generate(args):
     notes.append(("X", 11, 0, tx.codewords))
     timeout_flips = len(model.flip_bits)
 
+    # Carriers 12 and 13: 8PSK at rates 7/8 and 2/3, where the resolver steps
+    # through tie groups of four and two. Noise long enough for three flips at
+    # a map timeout of two periods, then a stream that locks.
+    modulation = {}
+    psk8_flips = {}
+    for carrier, rate in ((12, 4), (13, 1)):
+        tx = Transmitter(rng, identical=False)
+        lead = 7 * 8 * CODEWORD + rng.randrange(8 * CODEWORD)
+        bits = [rng.randrange(2) for _ in range(lead)] + tx.bits(args.codewords)
+        model = SpecSync(3, 3, timeout=2).run(bits)
+        if len(model.flip_bits) < 3:
+            raise SystemExit(f"carrier {carrier}: the specification's search flips at {model.flip_bits}")
+        items = []
+        stream(items, 0, bits)
+        carriers[carrier] = items
+        config[carrier] = (3, 3, 2)
+        modulation[carrier] = (3, rate)
+        notes.append(("X", carrier, 0, tx.codewords))
+        psk8_flips[carrier] = len(model.flip_bits)
+
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
     while any(cursors[c] < len(carriers[c]) for c in carriers):
@@ -690,6 +710,8 @@ def generate(args):
         for carrier in sorted(config):
             hits, misses, timeout = config[carrier]
             handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, (mod, rate) in sorted(modulation.items()):
+            handle.write(f"M {carrier} {mod} {rate} 0\n")
         for carrier, kind, epoch, value, mark in schedule:
             handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
     with open(args.expected, "w") as handle:
@@ -700,7 +722,8 @@ def generate(args):
             handle.write(f"! {carrier} {epoch} " + " ".join(str(w) for w in words) + "\n")
         handle.write(f"# noise {args.noise_bits} timeout {config[3][2]}"
                      f" double_slips {double_slips} noise_flips {noise_flips}"
-                     f" timeout_flips {timeout_flips}\n")
+                     f" timeout_flips {timeout_flips}"
+                     f" psk8_flips_12 {psk8_flips[12]} psk8_flips_13 {psk8_flips[13]}\n")
 
 
 def check(args):
@@ -826,7 +849,7 @@ def check(args):
     # Carrier, epoch, runs allowed, least codewords compared
     cases = [(0, 0, 1, 40), (1, 0, 1, 28), (2, 0, 2, 12), (3, 1, 1, 20), (3, 2, 1, 20),
              (4, 0, 1, 40), (5, 0, 1, 40), (6, 0, 1, 40), (7, 0, 1, 25), (8, 0, 1, 20),
-             (9, 0, 1, 40), (10, 0, 1, 30), (11, 0, 1, 40)]
+             (9, 0, 1, 40), (10, 0, 1, 30), (11, 0, 1, 40), (12, 0, 1, 40), (13, 0, 1, 40)]
     for carrier, epoch, runs_allowed, least in cases:
         runs, checked, last = segments((carrier, epoch))
         if runs == 0 or runs > runs_allowed:
@@ -844,7 +867,9 @@ def check(args):
                             (5, [0, 0, 0]), (6, [0, 0, 0]), (7, [0, 1, 0]),
                             (8, [0, 0, 0]), (9, [0, 0, 0]),
                             (10, [0, meta["double_slips"], 0]),
-                            (11, [0, 0, meta["timeout_flips"]])):
+                            (11, [0, 0, meta["timeout_flips"]]),
+                            (12, [0, 0, meta["psk8_flips_12"]]),
+                            (13, [0, 0, meta["psk8_flips_13"]])):
         got = events.get(carrier, [0, 0, 0, 0])[:3]
         if got != wanted:
             fail(f"carrier {carrier} losses, slips, flips {got}, expected {wanted}")

@@ -6,7 +6,7 @@ module svk_framer_tb;
 
   import svk_pkg::*;
 
-  localparam int unsigned NUM_CARRIERS = 12;
+  localparam int unsigned NUM_CARRIERS = 14;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned VALID_PERCENT = 60;
   localparam int unsigned READY_PERCENT = 70;
@@ -93,6 +93,9 @@ module svk_framer_tb;
         regs_config[item.carrier].framer_hits        = 4'(item.epoch);
         regs_config[item.carrier].framer_misses      = 4'(item.value);
         regs_config[item.carrier].framer_map_timeout = 16'(item.mark);
+      end else if (item.kind == "M") begin
+        regs_config[item.carrier].modulation = svk_modulation_e'(item.epoch);
+        regs_config[item.carrier].code_rate  = svk_code_rate_e'(item.value);
       end else begin
         stimulus.push_back(item);
       end
