@@ -324,11 +324,11 @@ gives each setting as one RESOLVER register value (for example
      - 4,096
      - 0x0008030A
 
-The same settings apply to 8PSK. A wrong hypothesis weighs the same, and the
-right one stays below the threshold at the noise the unit tests use (section
-11), a code-bit noise deviation of 0.1 of the point amplitude on I and Q.
-8PSK decodes at a lower Es/N0 than this, and the settings there have not been
-measured.
+The same settings apply to 8PSK, where a wrong hypothesis weighs the same.
+They are tested with a noise deviation of 0.15 of the point amplitude on I
+and Q (Es/N0 13.5 dB). 8PSK decodes at a lower Es/N0, where the right
+hypothesis comes closer to the threshold, and settings for that operating
+point have not been determined.
 
 The timeout does not depend on the rate. Because it does not count before
 carrier lock while the carrier lock timer runs, 4,096 symbols (the reset
@@ -740,8 +740,14 @@ against the plan as well as the unit against the reference.
      - Stimulus
      - Checks
    * - ``make test-resolver_checks``
-     - Check taps of the package against the encoder
-     - Every codeword satisfies every check at every rate and phase
+     - Check taps of the package against the encoder, and the 8PSK tie table
+       of the package against the encoder of the framing chapter and the
+       check taps
+     - Every codeword satisfies every check at every rate and phase. Every
+       inversion pattern of section 8.2 ties at exactly the phases where its
+       periodic pattern is a codeword, found by GF(2) elimination over the
+       periodic encoder and again from the check taps, and the package table
+       equals that list
    * - ``make test-resolver_hypotheses``
      - 16 carriers, every rate, map and phase of BPSK, QPSK and OQPSK, slips,
        flips, a timeout case under carrier lock and one without carrier lock
@@ -764,23 +770,24 @@ against the plan as well as the unit against the reference.
        resolver lock and none elsewhere, one slip for a turn and a switch on
        the same bit, a mark on the next code bit sent and on every bit sent
        outside resolver lock, and every code bit sent from the first decision
-   * - ``make test-resolver_ties``
-     - The 8PSK tie table of the resolver package, the encoder of the framing
-       chapter and the check taps
-     - Every inversion pattern of section 8.2 ties at exactly the phases
-       where its periodic pattern is a codeword, found independently by GF(2)
-       elimination over the periodic encoder and from the check taps, and
-       the package table equals that list
    * - ``make test-resolver_8psk``
-     - 16 carriers, every symmetry of 8PSK at every rate and phase at a
-       code-bit noise deviation of 0.1, steps of 45, 90 and 180 degrees in
-       resolver lock at every rate, flips through every tie group, and a
-       carrier locked on a T45 symmetry at phase 7
-     - Hypothesis lock on the transmitted symmetry or a member of its tie
-       group, the reported hypothesis in bits 6:0, the last 800 code bits
-       against the transmitted stream once the right member is held, one slip
-       per step and per flip, the flip order of section 8.2, and every code
-       bit, event and final state equal to the reference
+     - 16 carriers, every rate at its setting of section 4 with a noise
+       deviation of 0.15 of the point amplitude on I and Q, and at the window
+       of 2^9 code bits and a deviation of 0.1 every symmetry of 8PSK at every
+       rate and phase, steps of 45, -45, 90, -90, 135 and 180 degrees
+       in resolver lock at rates 1/2 and 3/4 and of 45, 90, -45 and -90
+       degrees at the rates with ties, 180 degree steps inside a group of
+       four, flips through every kind of tie group and flips that are
+       dropped at rates 1/2 and 3/4, and symmetry 15 at phase 7 at rate 7/8
+       reached by two flips
+     - Hypothesis lock on a member of the transmitted symmetry's tie group,
+       map and phase read from bits 6:3 and 2:0, the last 800 code bits, one
+       slip per step that leaves a tie group and none for a step inside one,
+       one slip and one mark per flip applied, the code bits before the first
+       and after the last flip, and for every case without flips each code
+       bit sent, event and final state equal to the reference. The stimulus
+       generator first checks that noise-free symbols under every symmetry
+       decide to their own code bits through the table of section 2.1
    * - ``make test-resolver_hypotheses_corner``
      - The same plan on a 1-carrier build with 3-bit soft values
      - As above

@@ -288,7 +288,7 @@ def main():
         psk8 = case["mod"] == "8PSK"
         if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] in ("QPSK", "OQPSK"):
             allowed.append(3 - case["map"])
-        if psk8 and case["kind"] == "sweep":
+        if psk8 and case["kind"] in ("sweep", "operating"):
             allowed = rm.psk8_group(case["rate"], case["phase"], case["map"])
         if not lock or not hypothesis_lock or m not in allowed or phase != case["phase"]:
             failures.append(name + ": state lock %d hypothesis lock %d map %d phase %d, want map %s phase %d"

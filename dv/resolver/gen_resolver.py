@@ -42,6 +42,8 @@ LOSS_CODE_WINDOWS = 4
 TURN_WINDOWS = 10
 # 8PSK: noise deviation per rail of a unit point, and the cases in windows
 PSK8_SIGMA = 0.1
+# the rate settings of the header hold the right symmetry below the threshold here
+PSK8_OPERATING_SIGMA = 0.15
 PSK8_CASE_WINDOWS = 6
 PSK8_STEP_WINDOWS = 8
 PSK8_FLIP_WINDOWS = 9
@@ -125,7 +127,7 @@ def main():
     settings = rate_settings()
     if args.psk8:
         psk8_self_check(args.soft_width)
-        cases = plan_psk8(rng)
+        cases = plan_psk8(rng, settings)
     elif args.steps:
         for rate, name, turn in STEP_PLAN:
             phases = [2 * j for j in range(rm.QPSK_PHASES[rate])]
@@ -254,9 +256,14 @@ def psk8_symbols(rng, rate, offset, n_bits, symmetries, switch_symbol, soft_widt
     return psk8_quantized(out, soft_width)
 
 
-def plan_psk8(rng):
-    """Every symmetry at every rate and phase, steps and flips."""
+def plan_psk8(rng, settings):
+    """Every symmetry at every rate and phase, the rate settings, steps and flips."""
     cases = []
+    for rate in rm.RATES:
+        offset = int(rng.integers(0, rm.LENGTH[rate]))
+        s = int(rng.integers(0, 16))
+        cases.append({"kind": "operating", "mod": "8PSK", "rate": rate, "offset": offset, "sigma": PSK8_OPERATING_SIGMA,
+                      "transform": ["S%d" % s], "symmetry": s, **settings[rate]})
     for rate in rm.RATES:
         for offset in range(rm.LENGTH[rate]):
             for s in range(16):
@@ -380,7 +387,7 @@ def write(args, rng, rate_rng, cases):
                     case["truth"] = s0
                 else:
                     syms = psk8_symbols(rng, rate, case["offset"], PSK8_CASE_WINDOWS << window, [s0], None,
-                                        args.soft_width)
+                                        args.soft_width, case.get("sigma", PSK8_SIGMA))
                     case["map"] = s0
                     case["truth"] = s0
             elif case["kind"] == "slip":

@@ -10,6 +10,7 @@ TESTS += resolver_checks
 test-resolver_checks: venv
 	mkdir -p $(BUILD)/resolver_checks
 	$(PYTHON) dv/resolver/check_equations.py --package rtl/resolver/svk_resolver_pkg.sv
+	$(PYTHON) dv/resolver/tie_groups.py --package rtl/resolver/svk_resolver_pkg.sv
 
 TESTS += resolver_hypotheses
 .PHONY: test-resolver_hypotheses
@@ -46,12 +47,6 @@ test-resolver_steps: venv
 	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_steps/stimulus.txt +log=$(BUILD)/resolver_steps/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_steps/plan.json \
 	  --log $(BUILD)/resolver_steps/events.log
-
-TESTS += resolver_ties
-.PHONY: test-resolver_ties
-test-resolver_ties: venv
-	mkdir -p $(BUILD)/resolver_ties
-	$(PYTHON) dv/resolver/tie_groups.py --package rtl/resolver/svk_resolver_pkg.sv
 
 TESTS += resolver_8psk
 .PHONY: test-resolver_8psk

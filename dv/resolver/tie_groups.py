@@ -3,6 +3,7 @@
 # ============================================================================
 
 import argparse
+import random
 import re
 import sys
 
@@ -142,6 +143,66 @@ def read_rtl_table(package_path):
     return table
 
 
+# symmetry table of the resolver chapter, one row per floor(m / 2), for j = 0
+# and j = 1: (triple index, negated) for u0, u1, u2
+SYMMETRY_ROWS = [
+    [[(0, 0), (1, 0), (2, 0)], [(0, 1), (1, 0), (2, 0)]],
+    [[(1, 1), (0, 0), (2, 1)], [(1, 0), (0, 0), (2, 1)]],
+    [[(0, 1), (1, 1), (2, 0)], [(0, 0), (1, 1), (2, 0)]],
+    [[(1, 0), (0, 1), (2, 1)], [(1, 1), (0, 1), (2, 1)]],
+]
+
+
+def label_bits(k):
+    label = k ^ (k >> 1)
+    return [(label >> 2) & 1, (label >> 1) & 1, label & 1]
+
+
+def serial_code(rate, steps, rng):
+    """Punctured serial code bits of random data, encoder state zero at start."""
+    order = ORDERS[rate]
+    per_period = max(int(name[1:]) for name in order)
+    data = [rng.randrange(2) for _ in range(steps)]
+    pairs = []
+    state = 0
+    for bit in data:
+        window = (bit << (CONSTRAINT - 1)) | state
+        pairs.append((parity(window & GENERATOR_X), parity(window & GENERATOR_Y)))
+        state = window >> 1
+    out = []
+    for start in range(0, steps - per_period + 1, per_period):
+        for name in order:
+            out.append(pairs[start + int(name[1:]) - 1][0 if name[0] == "X" else 1])
+    return out
+
+
+def ties_by_simulation(rate, taps, rng):
+    """Hypotheses with equal syndromes on a random stream, from the symbol
+    geometry: T0 decides to the label of the received point, and T45 to that
+    of the point 45 degrees below it. Returns, per hypothesis (s, p), the set
+    of hypotheses that gave the same syndromes."""
+    length = len(ORDERS[rate])
+    code = serial_code(rate, 4200, rng)
+    code = code[:len(code) // 3 * 3]
+    labels = [4 * code[3 * k] + 2 * code[3 * k + 1] + code[3 * k + 2] for k in range(len(code) // 3)]
+    points = [[k for k in range(8) if k ^ (k >> 1) == label][0] for label in labels]
+    sequences = {}
+    for s in range(16):
+        j, m = s >> 3, s & 7
+        hard = []
+        for k in points:
+            triple = label_bits(k) if m % 2 == 0 else label_bits((k - 1) % 8)
+            hard += [triple[index] ^ negated for index, negated in SYMMETRY_ROWS[m >> 1][j]]
+        for phase in range(length):
+            sequences[(s, phase)] = tuple(sum(hard[n - t] for t in taps) & 1
+                                          for n in range(CHECK_SPAN, len(hard))
+                                          if (n + phase) % length == CHECK_END)
+    same = {}
+    for h, seq in sequences.items():
+        same[h] = {g for g, other in sequences.items() if other == seq}
+    return same
+
+
 def group(found):
     members = {0}
     for change in found:
@@ -181,10 +242,18 @@ def main():
                     print("rate %s phase %d: package ties on an unused phase" % (rate, phase))
                     failures += 1
         print("rate %s ties (map xor) %s" % (rate, " ".join(line)))
+        same = ties_by_simulation(rate, taps[rate], random.Random(7))
+        for (s, phase), members in sorted(same.items()):
+            want = {(x, phase) for x in group(ties_from_encoder(rate, phase)) for x in [s ^ x]}
+            if members != want:
+                print("rate %s symmetry %d phase %d: equal syndromes with %s, table gives %s"
+                      % (rate, s, phase, sorted(members), sorted(want)))
+                failures += 1
     if failures:
         print("TEST FAILED %d tie table faults" % failures)
         sys.exit(1)
-    print("TEST PASSED tie groups of the package match the encoder and the check taps")
+    print("TEST PASSED tie groups of the package match the encoder and the check taps,"
+          " and a random stream ties exactly those hypotheses")
 
 
 if __name__ == "__main__":

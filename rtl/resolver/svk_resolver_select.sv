@@ -538,24 +538,29 @@ module svk_resolver_select
   // Outside resolver lock the carrier loop can still turn by 180 degrees, so
   // every bit sent there is marked and the framer settles the polarity again
   // before it counts an inversion.
-  logic signed        [MAX_SOFT_WIDTH-1:0] value_s3;
-  logic                                    invert_s3;
-  logic               [   LENGTH_BITS-1:0] position_sum;
-  logic               [   LENGTH_BITS-1:0] length_s3;
-  logic               [    PHASE_BITS-1:0] position_s3;
-  svk_code_bit_item_t                      output_item;
+  logic signed        [     MAX_SOFT_WIDTH-1:0] value_s3;
+  logic                                         invert_s3;
+  logic               [        LENGTH_BITS-1:0] position_sum;
+  logic               [        LENGTH_BITS-1:0] length_s3;
+  logic               [         PHASE_BITS-1:0] position_s3;
+  svk_code_bit_item_t                           output_item;
+
+  // 8PSK slot and inversion of the symmetry
+  logic               [$clog2(SOFT_VALUES)-1:0] slot_8psk;
+  logic               [   SLOTS_PER_TRIPLE-1:0] inversion_8psk;
 
   always_comb begin
-    logic                           take_q;
-    logic [$clog2(SOFT_VALUES)-1:0] slot_8psk;
-    logic [   SLOTS_PER_TRIPLE-1:0] inversion_8psk;
-    take_q         = 1'b0;
-    invert_s3      = 1'b0;
     inversion_8psk = symmetry_inversion(hypothesis_s3.map[3], hypothesis_s3.map[2:1]);
     slot_8psk      = (bit_s3.slot == 2'd2) ? 3'd2 : 3'(bit_s3.slot ^ {1'b0, hypothesis_s3.map[1]});
     if (hypothesis_s3.map[0]) begin
       slot_8psk = slot_8psk + 3'(SOFT_SLOT_T45);
     end
+  end
+
+  always_comb begin
+    logic take_q;
+    take_q    = 1'b0;
+    invert_s3 = 1'b0;
     if (bpsk_s3) begin
       take_q = 1'b0;
     end else if (!bit_s3.second) begin
