@@ -12,8 +12,8 @@ the turning constellation of a carrier loop in pull-in never counts as a slip.
 The 180 degree ambiguity of BPSK, QPSK and OQPSK is left to the framer.
 Hypotheses that give equal syndromes on every stream (the rate 5/6 pairs and
 the 8PSK tie groups) are told apart by the framer's flip request. The unit
-holds one context per
-carrier and processes symbols of all carriers interleaved.
+holds one context per carrier and processes symbols of all carriers
+interleaved.
 
 1. Configuration
 ~~~~~~~~~~~~~~~~
@@ -118,12 +118,12 @@ label k XOR (k >> 1). Code bit n is c0 of its symbol when n mod 3 = 0, so the
 symbols of a carrier start at its restart. Carrier recovery sends two triples
 of soft values per 8PSK symbol, T0 in soft_values slots 0 to 2 and T45 in
 slots 3 to 5, each ordered (s0, s1, s2) as the max-log values of c0, c1, c2,
-positive for a 0. T0 is taken from the derotated symbol y and T45 from
-y e^(-j pi/4).
+positive for a 0. T0 is taken from the derotated symbol y and T45 from y
+turned by -45 degrees.
 
-Symmetry s = 8 j + m (j = 0 or 1, m = 0 to 7) undoes a received symbol
-r = e^(j m pi/4) x*, where x* is the conjugate of the transmitted symbol x
-when j is 1 and x itself when j is 0. A 90 degree rotation of a symbol takes
+Symmetry s = 8 j + m (j = 0 or 1, m = 0 to 7) undoes a received symbol that
+is the transmitted one, conjugated when j is 1, then rotated by m x 45
+degrees. A 90 degree rotation of a symbol takes
 its triple (s0, s1, s2) to (s1, -s0, -s2), and conjugation takes it to
 (-s0, s1, s2). Symmetry s therefore reads the triple T0 for even m and T45 for
 odd m, turns it back by floor(m / 2) quarter turns and conjugates it again
@@ -392,12 +392,13 @@ lock follows.
   -45 to +90 degrees, and for every step where the group holds no 180 degree
   partner.
 * A step that keeps the symmetry inside its tie group (for example 180
-  degrees at rate 7/8) changes no syndrome, and the resolver does not count
-  it. So does a step of -90 degrees, after its switch, where the group holds
-  the 180 degree partner. The framer then loses sync, and the flips of section
-  8 recover the stream. Each flip counts one cycle slip, so such a step
-  counts one to G - 1 slips, where G is the group size, plus the switch if
-  there was one.
+  degrees at rate 7/8) changes no syndrome, and the resolver does not see it.
+  A step that the switch takes to the wrong member (for example -90 degrees
+  where the group holds the 180 degree partner) counts one slip at the
+  switch. In both cases the framer then loses sync, and the flips of section
+  8 recover the stream, each counted as one cycle slip. Such a step
+  therefore counts up to G - 1 slips, where G is the group size, plus the
+  one of the switch.
 
 6. Code bits in error after a step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
