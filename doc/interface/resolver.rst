@@ -790,7 +790,12 @@ against the plan as well as the unit against the reference.
        generator first checks that noise-free symbols under every symmetry
        decide to their own code bits through the table of section 2.1
    * - ``make test-resolver_hypotheses_corner``
-     - The same plan on a 1-carrier build with 3-bit soft values
+     - The plan of ``test-resolver_hypotheses`` on a 1-carrier build with
+       3-bit soft values
+     - As above
+   * - ``make test-resolver_8psk_corner``
+     - The plan of ``test-resolver_8psk`` on a 1-carrier build with 3-bit
+       soft values
      - As above
    * - ``make test-resolver_steps``
      - A 90 degree step at every symbol of a window after resolver lock,

@@ -59,3 +59,16 @@ test-resolver_8psk: venv
 	  +max_cycles=20000000 +stimulus=$(BUILD)/resolver_8psk/stimulus.txt +log=$(BUILD)/resolver_8psk/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk/plan.json \
 	  --log $(BUILD)/resolver_8psk/events.log
+
+TESTS += resolver_8psk_corner
+.PHONY: test-resolver_8psk_corner
+test-resolver_8psk_corner: venv
+	mkdir -p $(BUILD)/resolver_8psk_corner
+	$(call sim_build,resolver_1_3,tb_svk_resolver,-GNUM_CARRIERS=1 -GSOFT_WIDTH=3 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 1 --seed 12 --soft-width 3 --psk8 \
+	  --stimulus $(BUILD)/resolver_8psk_corner/stimulus.txt --plan $(BUILD)/resolver_8psk_corner/plan.json
+	$(BUILD)/tb/resolver_1_3/tb_svk_resolver $(SIM_RUN_ARGS) +seed=12 +ready_percent=50 +valid_percent=100 \
+	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_8psk_corner/stimulus.txt \
+	  +log=$(BUILD)/resolver_8psk_corner/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk_corner/plan.json \
+	  --log $(BUILD)/resolver_8psk_corner/events.log
