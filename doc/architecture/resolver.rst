@@ -23,8 +23,8 @@ The table gives the work of each stage.
    * - s0
      - hard bits into the four 50-bit histories, the check mask of the rate,
        four syndromes, the rail-parity and slot-parity constants, sixteen
-       syndromes, the phase that completes at this bit, window position, count
-       word read
+       syndromes, the phase that completes at this bit and whether the
+       modulation allows it, window position, count word read
    * - s1
      - count word update and write, best map of the word in a four-level tree
    * - s2

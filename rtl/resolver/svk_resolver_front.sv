@@ -247,6 +247,10 @@ module svk_resolver_front
     bit_s0.decide        = window_complete[item_carrier] &&
                            (window_position == BIT_COUNT_BITS'(length - 1'b1));
     bit_s0.slot = item_slot;
+    bit_s0.modulation = regs_config[item_carrier].modulation;
+    // QPSK pairs bits on even offsets only
+    bit_s0.phase_allowed = (regs_config[item_carrier].modulation != MOD_QPSK) ||
+                           (rate == RATE_2_3) || !phase[0];
     bit_s0.symbol_first = (item_slot == '0);
     bit_s0.second = (item_slot == 2'd1);
     bit_s0.carrier_lock = item.carrier_lock;

@@ -149,6 +149,8 @@ package svk_resolver_pkg;
     logic [PHASE_BITS-1:0]       phase;
     logic [MAPS-1:0]             syndrome;
     logic [SLOT_BITS-1:0]        slot;
+    svk_modulation_e             modulation;
+    logic                        phase_allowed;
     logic                        counted;
     logic                        sweep;
     logic                        sweep_first;

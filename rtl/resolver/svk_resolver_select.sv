@@ -78,8 +78,6 @@ module svk_resolver_select
   logic              [              MAPS-1:0]             map_allowed_s1;
   logic                                                   phase_allowed_s1;
   candidate_t                                             word_best_s1;
-  svk_modulation_e                                        modulation_s1;
-  logic                                                   length_odd_s1;
   candidate_t        [              MAPS-1:0]             map_candidate_s1;
 
   assign bit_s1 = front_select_bit_s1;
@@ -87,21 +85,19 @@ module svk_resolver_select
   assign current_s1 = bit_s1.valid && is_current(
       regs_state[carrier_s1], regs_restart[carrier_s1], bit_s1.epoch
   );
-  assign modulation_s1 = regs_config[carrier_s1].modulation;
-  assign length_odd_s1 = (regs_config[carrier_s1].code_rate == RATE_2_3);
 
   // A BPSK Costas loop settles at 0 or 180 degrees only, so BPSK keeps the
-  // identity map and its soft_q, held at zero, never enters a syndrome. QPSK
-  // pairs bits on even offsets only.
+  // identity map and its soft_q, held at zero, never enters a syndrome. Both
+  // masks come from s0 to keep the carrier's configuration off the tree.
   always_comb begin
-    unique case (modulation_s1)
+    unique case (bit_s1.modulation)
       MOD_BPSK: map_allowed_s1 = MAPS'(1);
       MOD_8PSK: map_allowed_s1 = '1;
       default:  map_allowed_s1 = MAPS'((1 << QPSK_MAPS) - 1);
     endcase
   end
 
-  assign phase_allowed_s1 = (modulation_s1 != MOD_QPSK) || length_odd_s1 || !bit_s1.phase[0];
+  assign phase_allowed_s1 = bit_s1.phase_allowed;
 
   always_comb begin
     for (int m = 0; m < MAPS; m++) begin
