@@ -11,6 +11,7 @@ module tb_acq;
   localparam int unsigned WAIT_LIMIT = 200_000;
   // Clocks from the transfer of the last used item to the result
   localparam int unsigned RESULT_LATENCY = 2087;
+  localparam int unsigned RESULT_LATENCY_8PSK = 2090;
 
   logic                                   clk;
   logic                                   rst_n;
@@ -19,7 +20,12 @@ module tb_acq;
   logic                [NUM_CARRIERS-1:0] regs_restart;
   logic                [NUM_CARRIERS-1:0] regs_acq_request;
   logic                [NUM_CARRIERS-1:0] carrier_acq_request;
+  logic                [NUM_CARRIERS-1:0] carrier_acq_request_parity;
   logic                [NUM_CARRIERS-1:0] resolver_acq_request;
+  logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity;
+  logic                [NUM_CARRIERS-1:0] preload_parity;
+  logic                [NUM_CARRIERS-1:0] carrier_stale;
+  logic                [NUM_CARRIERS-1:0] resolver_stale;
   logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded;
   logic                                   timing_acq_valid;
   logic                                   timing_acq_ready;
@@ -35,25 +41,27 @@ module tb_acq;
   svk_acq #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_config          (regs_config),
-      .regs_state           (regs_state),
-      .regs_restart         (regs_restart),
-      .regs_acq_request     (regs_acq_request),
-      .carrier_acq_request  (carrier_acq_request),
-      .resolver_acq_request (resolver_acq_request),
-      .carrier_acq_preloaded(carrier_acq_preloaded),
-      .timing_carrier_valid (timing_acq_valid),
-      .timing_carrier_ready (timing_acq_ready),
-      .timing_carrier_item  (timing_acq_item),
-      .acq_carrier_valid    (acq_carrier_valid),
-      .acq_carrier_item     (acq_carrier_item),
-      .acq_regs_result_valid(acq_regs_result_valid),
-      .acq_regs_result      (acq_regs_result),
-      .acq_regs_busy        (acq_regs_busy),
-      .acq_regs_carrier     (acq_regs_carrier),
-      .acq_regs_idle        (acq_regs_idle)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_config                (regs_config),
+      .regs_state                 (regs_state),
+      .regs_restart               (regs_restart),
+      .regs_acq_request           (regs_acq_request),
+      .carrier_acq_request        (carrier_acq_request),
+      .carrier_acq_request_parity (carrier_acq_request_parity),
+      .resolver_acq_request       (resolver_acq_request),
+      .resolver_acq_request_parity(resolver_acq_request_parity),
+      .carrier_acq_preloaded      (carrier_acq_preloaded),
+      .timing_carrier_valid       (timing_acq_valid),
+      .timing_carrier_ready       (timing_acq_ready),
+      .timing_carrier_item        (timing_acq_item),
+      .acq_carrier_valid          (acq_carrier_valid),
+      .acq_carrier_item           (acq_carrier_item),
+      .acq_regs_result_valid      (acq_regs_result_valid),
+      .acq_regs_result            (acq_regs_result),
+      .acq_regs_busy              (acq_regs_busy),
+      .acq_regs_carrier           (acq_regs_carrier),
+      .acq_regs_idle              (acq_regs_idle)
   );
 
   // ==========================================================================
@@ -96,7 +104,9 @@ module tb_acq;
     if (svk_acq_checker_pkg::frame_write) begin
       last_item_cycle <= cycle - 1;
     end
-    if (rst_n && acq_regs_result_valid === 1'b1 && cycle - last_item_cycle != RESULT_LATENCY) begin
+    if (rst_n && acq_regs_result_valid === 1'b1 && cycle - last_item_cycle != ((
+            regs_config[acq_regs_result.carrier].modulation == MOD_8PSK) ?
+            RESULT_LATENCY_8PSK : RESULT_LATENCY)) begin
       error($sformatf("result %0d clocks after the last item", cycle - last_item_cycle));
     end
   end
@@ -125,7 +135,10 @@ module tb_acq;
       end
       if (acq_regs_result_valid === 1'b1) begin
         automatic int unsigned carrier = acq_regs_result.carrier;
-        automatic int shift = (regs_config[carrier].modulation == MOD_BPSK) ? 21 : 20;
+        automatic
+        int
+        shift = (regs_config[carrier].modulation == MOD_BPSK) ? 21 :
+            (regs_config[carrier].modulation == MOD_8PSK) ? 19 : 20;
         automatic logic signed [BIN_WIDTH-1:0] bin_value = acq_regs_result.bin;
         automatic int bin_number = int'(bin_value);
         automatic logic [31:0] word = 32'(bin_number) << shift;
@@ -181,6 +194,22 @@ module tb_acq;
   end
 
   // ==========================================================================
+  // Preload parity, counted as carrier recovery counts it
+  // ==========================================================================
+  // Requests carry the parity of the last preload applied, or the other one
+  // where the stimulus plays a symbol issued before that preload.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preload_parity <= '0;
+    end else begin
+      preload_parity <= ~regs_restart & (preload_parity ^ carrier_acq_preloaded);
+    end
+  end
+
+  assign carrier_acq_request_parity  = preload_parity ^ carrier_stale;
+  assign resolver_acq_request_parity = preload_parity ^ resolver_stale;
+
+  // ==========================================================================
   // Command replay
   // ==========================================================================
   task automatic step();
@@ -191,6 +220,8 @@ module tb_acq;
     regs_acq_request     = '0;
     carrier_acq_request  = '0;
     resolver_acq_request = '0;
+    carrier_stale        = '0;
+    resolver_stale       = '0;
     regs_restart         = '0;
   endtask
 
@@ -227,6 +258,8 @@ module tb_acq;
     regs_acq_request      = '0;
     carrier_acq_request   = '0;
     resolver_acq_request  = '0;
+    carrier_stale         = '0;
+    resolver_stale        = '0;
     carrier_acq_preloaded = '0;
     preload_delay         = 10;
     timing_acq_valid      = 1'b0;
@@ -258,6 +291,14 @@ module tb_acq;
           regs_acq_request     = NUM_CARRIERS'(a);
           carrier_acq_request  = NUM_CARRIERS'(b);
           resolver_acq_request = NUM_CARRIERS'(c);
+          step();
+        end
+        "O": begin
+          count                = $fscanf(file, "%h %h", a, b);
+          carrier_acq_request  = NUM_CARRIERS'(a);
+          resolver_acq_request = NUM_CARRIERS'(b);
+          carrier_stale        = NUM_CARRIERS'(a);
+          resolver_stale       = NUM_CARRIERS'(b);
           step();
         end
         "P": begin

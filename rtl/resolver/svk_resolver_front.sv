@@ -254,6 +254,7 @@ module svk_resolver_front
     bit_s0.symbol_first = (item_slot == '0);
     bit_s0.second = (item_slot == 2'd1);
     bit_s0.carrier_lock = item.carrier_lock;
+    bit_s0.preload_parity = item.preload_parity;
     bit_s0.quarter_turn = item.quarter_turn && (item_slot == '0);
     bit_s0.position_base = position;
     bit_s0.soft_values = item.soft_values;

@@ -160,6 +160,7 @@ package svk_resolver_pkg;
     logic                        second;
     logic                        carrier_lock;
     logic                        quarter_turn;
+    logic                        preload_parity;
     logic [PHASE_BITS-1:0]       position_base;
     svk_soft_t [SOFT_VALUES-1:0] soft_values;
   } svk_resolver_bit_t;
