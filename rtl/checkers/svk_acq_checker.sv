@@ -26,6 +26,7 @@ module svk_acq_checker
     input svk_acq_result_t                       acq_regs_result,
     input logic                                  acq_regs_busy,
     input svk_carrier_t                          acq_regs_carrier,
+    input logic                                  job_eighth_power,
     input logic               [NUM_CARRIERS-1:0] acq_regs_idle,
     input logic               [NUM_CARRIERS-1:0] pending,
     input logic               [NUM_CARRIERS-1:0] preloading,
@@ -84,6 +85,13 @@ module svk_acq_checker
   ) <= LARGEST_BIN && $signed(
       acq_regs_result.bin
   ) >= LOWEST_BIN);
+
+  // 8PSK steps bins of 2^19, and the job mode holds through the result clock
+  a_eighth_word :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_regs_result_valid && job_eighth_power |->
+                   acq_regs_result.frequency == (PHASE_WIDTH'($signed(
+      acq_regs_result.bin
+  )) << 19));
 
   a_peak_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) peak_valid |-> acq_regs_busy);
@@ -169,6 +177,14 @@ module svk_acq_checker
       acq_regs_result.bin
   ) < FOLD_LOW));
 
+  c_eighth_fold_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_regs_result_valid && job_eighth_power &&
+                  ($signed(
+      acq_regs_result.bin
+  ) > FOLD_HIGH || $signed(
+      acq_regs_result.bin
+  ) < FOLD_LOW));
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) job_abort);
 
@@ -202,6 +218,7 @@ bind svk_acq svk_acq_checker #(
     .acq_regs_result            (acq_regs_result),
     .acq_regs_busy              (acq_regs_busy),
     .acq_regs_carrier           (acq_regs_carrier),
+    .job_eighth_power           (job_eighth_power_q),
     .acq_regs_idle              (acq_regs_idle),
     .pending                    (pending_q),
     .preloading                 (preloading_q),
