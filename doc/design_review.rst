@@ -12,7 +12,9 @@ part in it and had only the requirements and the plan. They worked concrete
 cases through the plan and recomputed its budgets. Each fault that they could
 show is listed in the table below with its fix and the run that covers it. A
 second review of the same plan, done by reading alone, added the cases SR-1 to
-SR-4. Where no test covers a case yet, the last column says so.
+SR-4. The 8PSK addition to the architecture was reviewed in the same way
+before its design work, and DR-12 to DR-16 are its findings. Where no test
+covers a case yet, the last column says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -139,6 +141,76 @@ SR-4. Where no test covers a case yet, the last column says so.
      - The tuner chapter states the mantissa width, the rounding and the
        bound, and the model uses the same table.
      - ``tuner_gain`` (every R from 2 to 64).
+   * - DR-12
+     - critical
+     - 8PSK at rate 2/3 with c0 on X1: a 180 degree rotation inverts X1 and
+       Y1 of every period, and 110 per period is the codeword of the input
+       1010..., so a symmetry and its 180 degree partner give equal
+       syndromes. The resolver picks the wrong one about half the time, the
+       decoded data are XORed with 1010..., the framer never locks, and no
+       timeout fires because carrier and resolver stay locked. Rates 5/6 and
+       7/8 tie in pairs and in groups of four.
+     - The resolver chapter lists the tie groups per rate and phase. The
+       framer's map flip request moves the resolver to the next member of
+       its tie group, each flip counted as one cycle slip. A step within a
+       group costs one sync loss and is recovered by the flips. A START of
+       an 8PSK carrier is refused when CARRIER_TIMEOUT leaves no room for
+       the flips.
+     - ``resolver_checks`` (tie list against an independent computation
+       from the check equations), ``resolver_8psk`` and
+       ``resolver_8psk_corner`` (every symmetry at every rate and phase,
+       flips through each group), ``regs_small`` (lock-timer rule per rate),
+       ``top_8psk_tie_start`` (first lock from every tie member at 2/3, 5/6
+       and 7/8) and ``top_8psk_steps`` (steps of 45, 90 and 180 degrees).
+   * - DR-13
+     - critical
+     - The traceback read one step per clock for 226 clocks a block, so the
+       decoder sustained 0.566 steps per clock. 80 Msym/s of 8PSK at rate
+       7/8 needs 0.63, or 0.79 with the 1.25 margin. One 40 Msym/s rate 7/8
+       carrier waiting behind fifteen others reaches 1,337 steps in a
+       1,024-step input buffer, stalls the resolver for every carrier, and
+       the engine input FIFOs overrun.
+     - The traceback reads two steps per clock from two-step ring words of
+       130 bits, in the same ring size. A block period is 136 clocks, the
+       decoder sustains 0.941 steps per clock, and the input-buffer bound is
+       854 steps.
+     - ``viterbi_decode`` (capacity run of at least 0.79 steps per clock,
+       and one carrier at 0.315 steps per clock behind fifteen others
+       peaking at 845 of the 854 steps) and ``top_8psk_sixteen`` (sixteen
+       carriers at 80 Msym/s in aggregate at rate 7/8).
+   * - DR-14
+     - major
+     - The eighth power of the mid and on-time interpolants correlates with
+       a mean of 2p^8 (about 0.04 at roll-off 0.35) against a spread of about
+       22 per symbol at Es/N0 14 dB, so the fold sign is wrong about 40% of
+       the time even at K = 16. A wrong alias leaves the loop Rs/8 off and
+       the lock detector reports a false lock.
+     - For 8PSK the fold sign comes from the fourth-power correlation, whose
+       phase at the fold is plus or minus pi/4. A START of an 8PSK carrier
+       with fewer than 4 acquisition frames is refused.
+     - ``acq_8psk_sweep`` (offsets to plus and minus Rs/16 and just inside
+       both sides of the fold, within one bin), ``regs_small`` (FRAMES rule)
+       and ``top_8psk_fold`` (offsets near plus and minus Rs/16 through the
+       whole chain).
+   * - DR-15
+     - minor
+     - STATUS.HYPOTHESIS and the resolver's hypothesis output were 5 bits,
+       so a T45 symmetry at phase 7 could not be reported.
+     - Both are 7 bits wide, STATUS.HYPOTHESIS at bits 22:16.
+     - ``regs_small`` and ``regs_unit`` (hypotheses with maps 8, 13 and 15
+       at phase 7 read back), ``resolver_8psk``.
+   * - DR-16
+     - minor
+     - Soft values of c0 and c1 taken linearly from Q and I are the max-log
+       values only where the point lies nearer its own axis. At 67.5 degrees
+       the linear form gives 0.707 where max-log gives 1.00, 3 dB low on half
+       the points, and a target against the same demapper cannot see it.
+     - The carrier chapter states the exact max-log forms, with the
+       max(0, abs(Q) - abs(I)) term in s0 and the matching term in s1.
+     - ``carrier_loops`` (both triples against the model at every sector,
+       points near 67.5 degrees included) and ``viterbi_ber_8psk_target``
+       (rate 2/3 against the floating-point decoder with the same
+       demapper).
    * - SR-1
      - critical
      - OQPSK realigned before carrier derotation works only near multiples of
