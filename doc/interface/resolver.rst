@@ -6,9 +6,10 @@ code bits for the Viterbi decoder. It finds the map of (I, Q) to code bits and
 the puncturing phase, or for 8PSK the symmetry of the constellation and
 the phase, by counting hard-decision syndrome weights for every
 hypothesis over a window of code bits, locks on the lightest one, and watches
-the weight of the hypothesis in use to detect cycle slips. Slips are counted
-only in resolver lock, which needs a window received under carrier lock, so
-the turning constellation of a carrier loop in pull-in never counts as a slip.
+the weight of the hypothesis in use to detect cycle slips. Switches are
+counted as slips only in resolver lock, which needs a window received under
+carrier lock, so the turning constellation of a carrier loop in pull-in never
+counts as a slip.
 The 180 degree ambiguity of BPSK, QPSK and OQPSK is left to the framer.
 Hypotheses that give equal syndromes on every stream (the rate 5/6 pairs and
 the 8PSK tie groups) are told apart by the framer's flip request. The unit
