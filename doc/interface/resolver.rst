@@ -352,8 +352,10 @@ cycle slip. So is the first code bit of a symbol that carries quarter_turn
 happen for OQPSK. Resolver lock is taken as it stands before the decision or
 the turn, after the code bit has been checked for carrier lock. Switches and
 turns outside resolver lock (carrier pull-in, the first steady window after
-carrier lock, the first lock) and changes of map by a flip (section 8) are
-never counted. A quarter turn and a switch on the same code bit count once.
+carrier lock, the first lock) and changes of map by a QPSK or OQPSK flip
+(section 8.1) are never counted. Every 8PSK flip is counted as a cycle slip,
+in resolver lock or not (section 8.2). A quarter turn and a switch on the
+same code bit count once.
 
 The rule that follows for a phase step of the received constellation is
 given below for the settings of section 4 at the operating point.
