@@ -648,10 +648,11 @@ at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 
   F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632
 
-decoded bits, where R is the code rate and H is framer_hits, as long as no
-false candidate holds a flip back (framer chapter, section 8). An 8PSK symbol
-carries 3 R decoded bits. A carrier that decodes below the lock threshold of
-carrier recovery is held only by decoding, so its lock timer must cover F:
+decoded bits, where R is the code rate and H is framer_hits (0 taken as 1),
+as long as no false candidate holds a flip back (framer chapter, section 8).
+An 8PSK symbol carries 3 R decoded bits. A carrier that decodes below the
+lock threshold of carrier recovery is held only by decoding, so its lock
+timer must cover F:
 
   256 x carrier_lock_timeout x 3 R >= F
 
@@ -790,13 +791,15 @@ against the plan as well as the unit against the reference.
        in resolver lock at rates 1/2 and 3/4 and of 45, 90, -45 and -90
        degrees at the rates with ties, 180 degree steps inside a group of
        four, flips through every kind of tie group and flips that are
-       dropped at rates 1/2 and 3/4, and symmetry 15 at phase 7 at rate 7/8
-       reached by two flips
+       dropped at rates 1/2 and 3/4, symmetry 15 at phase 7 at rate 7/8
+       reached by two flips, and steps of 90, 45 and -45 degrees at rates 7/8,
+       5/6 and 2/3 after flips onto a conjugated member
      - Hypothesis lock on a member of the transmitted symmetry's tie group,
        map and phase read from bits 6:3 and 2:0, the last 800 code bits, one
        slip per step that leaves a tie group and none for a step inside one,
        one slip and one mark per flip applied, the code bits before the first
-       and after the last flip, and for every case without flips each code
+       and after the last flip, the transmitted symmetry after a step that
+       follows flips, and for every case without flips each code
        bit sent, event and final state equal to the reference. The stimulus
        generator first checks that noise-free symbols under every symmetry
        decide to their own code bits through the table of section 2.1

@@ -297,6 +297,11 @@ def main():
         want_slips = 1 if case["kind"] in ("slip", "flipstep") else 0
         if psk8 and case["kind"] == "flip":
             want_slips = case["applied_flips"]
+        if psk8 and case["kind"] == "flipstep":
+            want_slips = case["applied_flips"] + 1
+            if case["map"] != case["truth"]:
+                failures.append(name + ": plan expects map %d after the step, transmitted %d"
+                                % (case["map"], case["truth"]))
         if ev["SLIP"] != want_slips or ev["TIMEOUT"]:
             failures.append(name + ": %d slips, %d timeouts" % (ev["SLIP"], ev["TIMEOUT"]))
         if case["kind"] == "dropout":

@@ -60,6 +60,8 @@ PSK8_STEPS = [("1/2", 0, 1), ("1/2", 3, 7), ("1/2", 9, 2), ("1/2", 5, 6), ("1/2"
 PSK8_FLIPS = [("2/3", 0, 4, 1), ("2/3", 1, 13, 1), ("2/3", 2, 11, 1), ("5/6", 0, 14, 1), ("5/6", 4, 9, 1),
               ("7/8", 3, 4, 1), ("7/8", 5, 9, 2), ("7/8", 2, 10, 3), ("7/8", 7, 15, 2), ("7/8", 6, 0, 4),
               ("1/2", 1, 6, 1), ("3/4", 3, 13, 2)]
+# flips onto a conjugated member, then a step: rate, phase, symmetry, flips, step
+PSK8_FLIP_STEPS = [("7/8", 4, 8, 3, 2), ("5/6", 1, 9, 1, 1), ("2/3", 1, 12, 1, 7)]
 
 
 def rate_settings(path=HEADER):
@@ -278,6 +280,10 @@ def plan_psk8(rng, settings):
     for offset in (0, 5):
         cases.append({"kind": "hidden", "mod": "8PSK", "rate": "7/8", "offset": offset,
                       "transform": ["S1", "step4"], "symmetry": 1, "step": 4})
+    for rate, offset, s, flips, step in PSK8_FLIP_STEPS:
+        cases.append({"kind": "flipstep", "mod": "8PSK", "rate": rate, "offset": offset,
+                      "transform": ["S%d" % s, "step%d" % step], "symmetry": s, "flips": flips, "step": step,
+                      "window_log2": WINDOW_LOG2, "threshold": THRESHOLD[rate], "margin": MARGIN})
     for rate, offset, s, flips in PSK8_FLIPS:
         cases.append({"kind": "flip", "mod": "8PSK", "rate": rate, "offset": offset,
                       "transform": ["S%d" % s], "symmetry": s, "flips": flips})
@@ -369,11 +375,18 @@ def write(args, rng, rate_rng, cases):
                         case["map"] = rm.psk8_switch(rate, (min(rm.psk8_group(rate, phase, s1)), phase), s0)
                     else:
                         case["map"] = s0
-                elif case["kind"] == "flip":
+                elif case["kind"] in ("flip", "flipstep"):
                     # the first lock takes the lowest member, and each flip moves one on
-                    syms = psk8_symbols(rng, rate, case["offset"], PSK8_FLIP_WINDOWS << window, [s0], None,
-                                        args.soft_width)
                     phase = case["offset"] % rm.LENGTH[rate]
+                    if case["kind"] == "flipstep":
+                        s1 = (s0 & 8) | ((s0 + case["step"]) & 7)
+                        switch = (3 + case["flips"]) * window_symbols + window_symbols // 3
+                        n_bits = (PSK8_FLIP_WINDOWS + 2) << window
+                        syms = psk8_symbols(rng, rate, case["offset"], n_bits, [s0, s1], switch, args.soft_width)
+                        case["switch_symbol"] = switch
+                    else:
+                        syms = psk8_symbols(rng, rate, case["offset"], PSK8_FLIP_WINDOWS << window, [s0], None,
+                                            args.soft_width)
                     held = min(rm.psk8_group(rate, phase, s0))
                     applied = 0
                     for k in range(case["flips"]):
@@ -385,6 +398,10 @@ def write(args, rng, rate_rng, cases):
                     case["map"] = held
                     case["applied_flips"] = applied
                     case["truth"] = s0
+                    if case["kind"] == "flipstep":
+                        # the switch keeps the conjugation of the member that the flips reached
+                        case["map"] = rm.psk8_switch(rate, (min(rm.psk8_group(rate, phase, s1)), phase), held)
+                        case["truth"] = s1
                 else:
                     syms = psk8_symbols(rng, rate, case["offset"], PSK8_CASE_WINDOWS << window, [s0], None,
                                         args.soft_width, case.get("sigma", PSK8_SIGMA))
