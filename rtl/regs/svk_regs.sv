@@ -10,70 +10,70 @@ module svk_regs
     parameter int unsigned INPUT_WIDTH  = 14,
     parameter int unsigned SOFT_WIDTH   = 4
 ) (
-    input  logic                                         clk,
+    input  logic                                                        clk,
     // The bound checker samples reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                         rst_n,
+    input  logic                                                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                         apb_psel,
-    input  logic                                         apb_penable,
-    input  logic                                         apb_pwrite,
-    input  logic                [            15:0]       apb_paddr,
-    input  logic                [            31:0]       apb_pwdata,
-    input  logic                [             3:0]       apb_pstrb,
+    input  logic                                                        apb_psel,
+    input  logic                                                        apb_penable,
+    input  logic                                                        apb_pwrite,
+    input  logic                [            15:0]                      apb_paddr,
+    input  logic                [            31:0]                      apb_pwdata,
+    input  logic                [             3:0]                      apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // The protection type is ignored by definition
-    input  logic                [             2:0]       apb_pprot,
+    input  logic                [             2:0]                      apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                [            31:0]       apb_prdata,
-    output logic                                         apb_pready,
-    output logic                                         apb_pslverr,
-    output svk_carrier_config_t [NUM_CARRIERS-1:0]       regs_config,
-    output svk_carrier_state_t  [NUM_CARRIERS-1:0]       regs_state,
-    output logic                [NUM_CARRIERS-1:0]       regs_restart,
-    output logic                [NUM_CARRIERS-1:0]       regs_acq_request,
-    output logic                                         regs_engine_coef_valid,
-    output svk_coef_address_t                            regs_engine_coef_address,
-    output logic                [  COEF_WIDTH-1:0]       regs_engine_coef_data,
-    output logic                                         regs_engine_norm_valid,
-    output svk_carrier_t                                 regs_engine_norm_carrier,
-    input  logic                                         engine_regs_norm_valid,
-    input  svk_carrier_t                                 engine_regs_norm_carrier,
-    input  logic                                         engine_regs_norm_error,
-    input  logic                [NUM_CARRIERS-1:0]       engine_regs_overrun,
-    input  logic                                         acq_regs_result_valid,
-    input  svk_acq_result_t                              acq_regs_result,
-    input  logic                                         acq_regs_busy,
-    input  svk_carrier_t                                 acq_regs_carrier,
-    input  logic                [NUM_CARRIERS-1:0]       carrier_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]       carrier_regs_lock_lost,
-    input  logic                [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
-    input  logic                [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
-    input  logic                [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
-    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_held,
+    output logic                [            31:0]                      apb_prdata,
+    output logic                                                        apb_pready,
+    output logic                                                        apb_pslverr,
+    output svk_carrier_config_t [NUM_CARRIERS-1:0]                      regs_config,
+    output svk_carrier_state_t  [NUM_CARRIERS-1:0]                      regs_state,
+    output logic                [NUM_CARRIERS-1:0]                      regs_restart,
+    output logic                [NUM_CARRIERS-1:0]                      regs_acq_request,
+    output logic                                                        regs_engine_coef_valid,
+    output svk_coef_address_t                                           regs_engine_coef_address,
+    output logic                [  COEF_WIDTH-1:0]                      regs_engine_coef_data,
+    output logic                                                        regs_engine_norm_valid,
+    output svk_carrier_t                                                regs_engine_norm_carrier,
+    input  logic                                                        engine_regs_norm_valid,
+    input  svk_carrier_t                                                engine_regs_norm_carrier,
+    input  logic                                                        engine_regs_norm_error,
+    input  logic                [NUM_CARRIERS-1:0]                      engine_regs_overrun,
+    input  logic                                                        acq_regs_result_valid,
+    input  svk_acq_result_t                                             acq_regs_result,
+    input  logic                                                        acq_regs_busy,
+    input  svk_carrier_t                                                acq_regs_carrier,
+    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_lock,
+    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_lock_lost,
+    input  logic                [NUM_CARRIERS-1:0][               31:0] carrier_regs_mer_error,
+    input  logic                [NUM_CARRIERS-1:0][               31:0] carrier_regs_mer_signal,
+    input  logic                [NUM_CARRIERS-1:0][               15:0] carrier_regs_noise,
+    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_lock,
+    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_held,
     input  logic                [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
-    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_slip,
-    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_timeout,
-    input  logic                [NUM_CARRIERS-1:0]       framer_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]       framer_regs_sync_loss,
-    input  logic                [NUM_CARRIERS-1:0]       framer_regs_polarity_slip,
-    input  logic                [NUM_CARRIERS-1:0]       framer_regs_hunt_overflow,
-    input  logic                                         rs_regs_corrected_valid,
-    input  svk_count_event_t                             rs_regs_corrected,
-    input  logic                [NUM_CARRIERS-1:0]       rs_regs_uncorrectable,
-    input  logic                [NUM_CARRIERS-1:0]       output_regs_delivered,
-    input  logic                [NUM_CARRIERS-1:0]       output_regs_dropped,
-    input  logic                [NUM_CARRIERS-1:0]       engine_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       timing_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       acq_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       carrier_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       resolver_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       viterbi_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       framer_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       rs_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]       output_regs_idle,
-    output logic                                         irq
+    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_slip,
+    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_timeout,
+    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_lock,
+    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_sync_loss,
+    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_polarity_slip,
+    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_hunt_overflow,
+    input  logic                                                        rs_regs_corrected_valid,
+    input  svk_count_event_t                                            rs_regs_corrected,
+    input  logic                [NUM_CARRIERS-1:0]                      rs_regs_uncorrectable,
+    input  logic                [NUM_CARRIERS-1:0]                      output_regs_delivered,
+    input  logic                [NUM_CARRIERS-1:0]                      output_regs_dropped,
+    input  logic                [NUM_CARRIERS-1:0]                      engine_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      timing_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      acq_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      viterbi_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      rs_regs_idle,
+    input  logic                [NUM_CARRIERS-1:0]                      output_regs_idle,
+    output logic                                                        irq
 );
 
   localparam int unsigned SLOT_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
@@ -108,6 +108,7 @@ module svk_regs
   logic                                                                         check_start;
   logic                                                                         check_done;
   logic                                                                         check_pass;
+  logic                                                                         mode_pass;
   logic                                                                         command_fire;
   logic                                                                         command_start;
   svk_carrier_t                                                                 command_carrier;
@@ -219,8 +220,20 @@ module svk_regs
       .active_ratio    (active_ratio),
       .active_halfbands(active_halfbands),
       .active_step     (active_step),
+      .mode_pass       (mode_pass),
       .check_done      (check_done),
       .check_pass      (check_pass)
+  );
+
+  // ==========================================================================
+  // 8PSK start checks
+  // ==========================================================================
+  svk_regs_mode_check u_mode_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .check_start(check_start),
+      .check_set  (shadow[request_slot]),
+      .mode_pass  (mode_pass)
   );
 
   // ==========================================================================
