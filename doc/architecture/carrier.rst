@@ -77,6 +77,13 @@ The scale written at R4 is four clocks after C7, and the next symbol of the
 carrier reads it at its own C6, at least thirteen clocks after the window end,
 so the new step applies from the next symbol without a stall.
 
+Synthesis of the unit alone in the 2-carrier build (``make synth
+SYNTH_TOP=svk_carrier SYNTH_CARRIERS=2``) gives a worst setup slack of
++535 ps on data pins at 3,000 ps and the slow corner, on a path from the
+front context store to the sine table, so the 8PSK stages are not the
+limit. The soft module is 20,005 of the 84,223 cells, most of them in the six
+scale multipliers.
+
 The OQPSK timing error leaves one clock later than with six stages, so timing
 recovery has its step 20 clocks after the sample instead of 19, and a symbol
 held for one clock in the input buffer adds one more. A one-off run of the
