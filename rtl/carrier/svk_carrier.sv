@@ -416,7 +416,7 @@ module svk_carrier
       .ideal_q_c5         (ideal_q_c5)
   );
 
-  // OQPSK Gardner terms and history
+  // OQPSK Gardner differences and history
   svk_carrier_back_t                  back_c4;
   svk_symbol_t                        on_time_c4;
   rail_t                              mid_q_c4;
@@ -433,6 +433,9 @@ module svk_carrier
     detector_q_c4 <= (SYMBOL_WIDTH + 1)'(back_c3.previous_mid_q) - (SYMBOL_WIDTH + 1)'(mid_c3.q);
   end
 
+  // ==========================================================================
+  // C4: OQPSK Gardner products
+  // ==========================================================================
   typedef logic signed [2*SYMBOL_WIDTH+2:0] detector_t;
   svk_carrier_back_t                      back_c5;
   svk_symbol_t                            on_time_c5;
