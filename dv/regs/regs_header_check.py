@@ -81,6 +81,53 @@ def main():
     if not m or int(m.group(1), 16) != limit:
         errors.append("rule 4 limit in the table is not floor(2^47 x 80 / 333.33)")
 
+    # Modulation and code rate values from the MODE descriptions
+    mode = {f.name: f.description for f in carrier_regs["MODE"].fields}
+    for value, name in re.findall(r"(\d) (BPSK|QPSK|OQPSK|8PSK)", mode["MODULATION"]):
+        expect(f"SVK_MODULATION_{name}", int(value))
+    if len(re.findall(r"\d (?:BPSK|QPSK|OQPSK|8PSK)", mode["MODULATION"])) != 4:
+        errors.append("MODULATION description does not name four modulations")
+
+    # Start checks of the shadow set
+    checks = {name: rule for name, rule in regs_map.parse_list_table(text, "Start checks of the shadow set")}
+    m = re.fullmatch(r"MODULATION = (\d) and FRAMES of ACQUISITION below (\d+)",
+                     checks.get("8PSK acquisition frames", ""))
+    if not m or int(m.group(1)) != header["SVK_MODULATION_8PSK"]:
+        errors.append("8PSK frames check missing from the start check table")
+    else:
+        expect("SVK_ACQUISITION_FRAMES_MIN_8PSK", int(m.group(2)))
+
+    # 8PSK lock timer: tie groups per rate and the smallest TIMEOUT column
+    from fractions import Fraction
+    timer = regs_map.parse_list_table(text, "8PSK lock timer per code rate")
+    names = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    if len(timer) != len(names):
+        errors.append("8PSK lock timer table does not list five rates")
+    settings = {name: header[f"SVK_RESOLVER_RATE_{name}_VALUE"] for name in names}
+    for index, (rate, period, group, smallest) in enumerate(timer[:len(names)]):
+        name = names[index]
+        expect(f"SVK_8PSK_TIE_GROUP_RATE_{name}", int(group))
+        numerator, denominator = (int(v) for v in rate.split("/"))
+        r = Fraction(numerator, denominator)
+        window = (settings[name] & header["SVK_RESOLVER_WINDOW_LOG2_MASK"]) >> header["SVK_RESOLVER_WINDOW_LOG2_SHIFT"]
+        map_timeout = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> header["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
+        hits = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_HITS_MASK"]) >> header["SVK_FRAMER_HITS_SHIFT"]
+        bound = (r * (2 * 2 ** window + int(period)) +
+                 ((int(group) - 1) * map_timeout + max(hits, 1) + 1) * header["SVK_FRAMER_PERIOD_BITS"])
+        least = -(-bound // (header["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * r))
+        if int(period) != denominator:
+            errors.append(f"rate {rate}: puncturing period {period} is not the rate's")
+        if least != int(smallest):
+            errors.append(f"rate {rate}: smallest TIMEOUT is {least}, table gives {smallest}")
+
+    # Hypothesis number layout
+    m = re.search(r"hypothesis number of the resolver, map x (\d+) \+\s+phase", text)
+    if not m:
+        errors.append("hypothesis number layout missing from the live status section")
+    else:
+        expect("SVK_HYPOTHESIS_MAP_SHIFT", int(m.group(1)).bit_length() - 1)
+        expect("SVK_HYPOTHESIS_PHASE_MASK", int(m.group(1)) - 1)
+
     # Every shadow field names a field of svk_carrier_config_t
     package = open("rtl/common/svk_pkg.sv").read()
     struct = package[package.index("typedef struct packed {\n    // tuner"):]

@@ -37,7 +37,6 @@ BANK_SLOTS = [7, 7, 7, 7, 33]
 LEGAL = {
     ("DECIMATION", "CIC_RATIO"): lambda v: 2 <= v <= 64,
     ("TIMING_STEP", "STEP"): lambda v: 0x400000 <= v <= 0x800000,
-    ("MODE", "MODULATION"): lambda v: v != 3,
     ("MODE", "CODE_RATE"): lambda v: v <= 4,
     ("ACQUISITION", "FRAMES"): lambda v: 1 <= v <= 16,
     ("CONTROL", "COMMAND"): lambda v: v != 3,
@@ -48,6 +47,33 @@ LEGAL = {
 
 # puncturing period L of each code rate, 1/2 to 7/8
 PERIOD = (2, 3, 4, 6, 8)
+MODULATION_8PSK = 3
+FRAMES_MIN_8PSK = 4
+CODE_RATE = (Fraction(1, 2), Fraction(2, 3), Fraction(3, 4), Fraction(5, 6), Fraction(7, 8))
+FRAMER_PERIOD_BITS = 1632
+TIMER_UNIT_SYMBOLS = 256
+
+
+def lock_timer_rows():
+    """L and tie group size G per code rate, from the 8PSK lock timer table."""
+    rows = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
+    return [(int(period), int(group)) for _rate, period, group, _smallest in rows]
+
+
+def flip_bound(shadow, rows):
+    """F in decoded bits: resolver lock and the flips through a tie group."""
+    period, group = rows[shadow["code_rate"]]
+    rate = CODE_RATE[shadow["code_rate"]]
+    hits = max(shadow["framer_hits"], 1)
+    return (rate * (2 * 2 ** shadow["resolver_window_log2"] + period) +
+            ((group - 1) * shadow["framer_map_timeout"] + hits + 1) * FRAMER_PERIOD_BITS)
+
+
+def lock_timer_pass(shadow, rows):
+    timeout = shadow["carrier_lock_timeout"]
+    if shadow["modulation"] != MODULATION_8PSK or timeout == 0:
+        return True
+    return TIMER_UNIT_SYMBOLS * timeout * 3 * CODE_RATE[shadow["code_rate"]] >= flip_bound(shadow, rows)
 
 
 def ratio_table(ratio):
@@ -138,6 +164,7 @@ class RegsModel:
         for register in self.shadow_regs.values():
             for f in register.fields:
                 self.shadow_reset[f.description.split()[0].rstrip(",")] = int(f.reset, 16)
+        self.timer_rows = lock_timer_rows()
         self.log = []
         self.set_levels_default()
         self.reset()
@@ -189,7 +216,7 @@ class RegsModel:
                   "HYPOTHESIS": self.levels["hyp"][c], "EPOCH": k.epoch}
         value = 0
         for f in self.carrier_regs["STATUS"].fields:
-            value |= fields[f.name] << f.lsb
+            value |= (fields[f.name] << f.lsb) & f.mask
         return value
 
     def carrier_interrupts(self):
@@ -278,6 +305,9 @@ class RegsModel:
             ok = strobe == 0xF and not k.starting and not k.busy
             ok = ok and not (k.shadow["cic_ratio"] == 2 and k.shadow["halfband_count"] == 0)
             ok = ok and k.shadow["resolver_threshold"] * PERIOD[k.shadow["code_rate"]] < 128
+            ok = ok and not (k.shadow["modulation"] == MODULATION_8PSK and
+                             k.shadow["acq_frames"] < FRAMES_MIN_8PSK)
+            ok = ok and lock_timer_pass(k.shadow, self.timer_rows)
             if ok:
                 members = []
                 for other in range(self.n):

@@ -142,7 +142,7 @@ def scenario_map(ops, rng):
             if register.name == "TIMING_STEP":
                 value = (value & ~0xFFFFFF) | rng.randint(0x400000, 0x800000)
             if register.name == "MODE":
-                value = (value & ~0x73) | rng.randint(0, 2) | (rng.randint(0, 4) << 4)
+                value = (value & ~0x73) | rng.randint(0, 3) | (rng.randint(0, 4) << 4)
             if register.name == "ACQUISITION":
                 value = (value & ~0x1F) | rng.randint(1, 16)
             if register.name == "TIMING_STEP_RECIP":
@@ -188,7 +188,7 @@ def scenario_map(ops, rng):
         ops.write(carrier_address(0, HEADER["SVK_DECIMATION"]), ratio)
     for step in (0, 0x3FFFFF, 0x800001, 0xFFFFFF):
         ops.write(carrier_address(0, HEADER["SVK_TIMING_STEP"]), step)
-    ops.write(carrier_address(0, HEADER["SVK_MODE"]), 3)
+    expect(not ops.write(carrier_address(0, HEADER["SVK_MODE"]), 3)["error"], "8PSK accepted")
     for rate in (5, 6, 7):
         ops.write(carrier_address(0, HEADER["SVK_MODE"]), 1 | (rate << 4))
     for frames in (0, 17, 31):
@@ -551,6 +551,14 @@ def scenario_events(ops, rng):
     for carrier in sorted({0, last}):
         for register in ("STATUS", "MER_ERROR", "MER_SIGNAL", "NOISE"):
             ops.read(carrier_address(carrier, HEADER[f"SVK_{register}"]))
+    # 8PSK hypotheses with a map of 8 or more at phase 7 need all seven bits
+    for map_number, phase in ((8, 7), (13, 7), (15, 7), (15, 0), (3, 7)):
+        ops.level("hyp", last, map_number * 8 + phase)
+        word = ops.read(carrier_address(last, HEADER["SVK_STATUS"]))["read"]
+        number = (word & HEADER["SVK_STATUS_HYPOTHESIS_MASK"]) >> HEADER["SVK_STATUS_HYPOTHESIS_SHIFT"]
+        expect(number >> HEADER["SVK_HYPOTHESIS_MAP_SHIFT"] == map_number and
+               number & HEADER["SVK_HYPOTHESIS_PHASE_MASK"] == phase,
+               f"hypothesis map {map_number} phase {phase}")
     # hypothesis lock below the carrier lock threshold
     ops.level("lock", 0)
     ops.level("rlock", 0)
@@ -653,6 +661,158 @@ def scenario_pairing(ops, rng):
     ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
 
 
+def scenario_frames(ops, rng):
+    """8PSK START refused below four acquisition frames, other modulations unaffected."""
+    ops.reset()
+    carrier = ops.n - 1
+    mode = carrier_address(carrier, HEADER["SVK_MODE"])
+    acquisition = carrier_address(carrier, HEADER["SVK_ACQUISITION"])
+    resolver = carrier_address(carrier, HEADER["SVK_RESOLVER"])
+    status = carrier_address(carrier, HEADER["SVK_STATUS"])
+    keep_mode = HEADER["SVK_MODE_RESET"] & ~HEADER["SVK_MODE_MODULATION_MASK"]
+    keep_acquisition = HEADER["SVK_ACQUISITION_RESET"] & ~HEADER["SVK_ACQUISITION_FRAMES_MASK"]
+    eight = HEADER["SVK_MODULATION_8PSK"]
+    minimum = HEADER["SVK_ACQUISITION_FRAMES_MIN_8PSK"]
+    program(ops, carrier, 8, 0, 0x600000)
+
+    # every modulation against frames around the bound
+    for modulation in (HEADER["SVK_MODULATION_BPSK"], HEADER["SVK_MODULATION_QPSK"],
+                       HEADER["SVK_MODULATION_OQPSK"], eight):
+        ops.write(mode, keep_mode | modulation)
+        for frames in (1, minimum - 1, minimum, minimum + 1, 16):
+            ops.write(acquisition, keep_acquisition | frames)
+            decision = start_and_answer(ops, carrier)
+            refused = modulation == eight and frames < minimum
+            expect(decision["error"] == int(refused), f"modulation {modulation} frames {frames}")
+            ops.read(status)
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+
+    # a running QPSK carrier restarted as 8PSK keeps its set until the frames suffice
+    ops.write(mode, keep_mode | HEADER["SVK_MODULATION_QPSK"])
+    ops.write(acquisition, keep_acquisition | 1)
+    expect(not start_and_answer(ops, carrier)["error"], "QPSK with one frame")
+    ops.write(mode, keep_mode | eight)
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "8PSK restart, one frame")
+    ops.read(status)
+    ops.write(acquisition, keep_acquisition | minimum)
+    expect(not start_and_answer(ops, carrier)["error"], "8PSK restart, enough frames")
+    ops.read(status)
+    ops.write(acquisition, keep_acquisition | (minimum - 1))
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "frames lowered")
+    ops.read(status)
+    ops.read(acquisition)
+
+    # another carrier with one frame is not held back by the 8PSK shadow
+    if ops.n > 1:
+        program(ops, 0, 8, 0, 0x600000)
+        ops.write(carrier_address(0, HEADER["SVK_ACQUISITION"]), keep_acquisition | 1)
+        expect(not start_and_answer(ops, 0)["error"], "QPSK beside an 8PSK carrier")
+        command(ops, 0, HEADER["SVK_COMMAND_STOP"])
+    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(4)
+
+    # 8PSK at every code rate with the rate's RESOLVER setting and a timer long enough
+    ops.write(acquisition, keep_acquisition | minimum)
+    ops.write(carrier_address(carrier, HEADER["SVK_CARRIER_TIMEOUT"]), 64)
+    for rate, name in enumerate(("1_2", "2_3", "3_4", "5_6", "7_8")):
+        ops.write(mode, eight | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+        ops.write(resolver, HEADER[f"SVK_RESOLVER_RATE_{name}_VALUE"])
+        expect(not start_and_answer(ops, carrier)["error"], f"8PSK at rate {name}")
+        ops.read(mode)
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(4)
+    ops.read(status)
+
+
+def scenario_timer(ops, rng):
+    """8PSK START refused when the carrier lock timer is shorter than the flip bound."""
+    from regs_model import flip_bound, lock_timer_pass
+    ops.reset()
+    carrier = ops.n - 1
+    rows = ops.model.timer_rows
+    address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
+               for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
+    framer_reset = HEADER["SVK_FRAMER_RESET"]
+    keep_framer = framer_reset & ~(HEADER["SVK_FRAMER_HITS_MASK"] | HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"])
+    names = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    program(ops, carrier, 8, 0, 0x600000)
+
+    def configure(modulation, rate, window, hits, map_timeout):
+        setting = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"]
+        setting = (setting & ~HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]) | window
+        ops.write(address["MODE"], modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+        ops.write(address["RESOLVER"], setting)
+        ops.write(address["FRAMER"], keep_framer | hits |
+                  (map_timeout << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+        shadow = dict(ops.model.carriers[carrier].shadow)
+        return shadow
+
+    def smallest(shadow):
+        from regs_model import CODE_RATE
+        bound = flip_bound(shadow, rows)
+        unit = HEADER["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * CODE_RATE[shadow["code_rate"]]
+        return -(-bound // unit)
+
+    def try_start(timeout, shadow, label):
+        ops.write(address["CARRIER_TIMEOUT"], timeout)
+        shadow = dict(shadow, carrier_lock_timeout=timeout)
+        passes = lock_timer_pass(shadow, rows)
+        decision = start_and_answer(ops, carrier)
+        expect(decision["error"] == int(not passes), f"{label} TIMEOUT {timeout}")
+        if not decision["error"]:
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+        return passes
+
+    eight = HEADER["SVK_MODULATION_8PSK"]
+    reset_timeout = HEADER["SVK_CARRIER_TIMEOUT_RESET"]
+    default_hits = framer_reset & HEADER["SVK_FRAMER_HITS_MASK"]
+    default_map = (framer_reset & HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
+
+    # every rate at its RESOLVER setting and the reset FRAMER: the table's smallest TIMEOUT
+    table = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
+    for rate in range(len(names)):
+        window = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"] & HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]
+        shadow = configure(eight, rate, window, default_hits, default_map)
+        least = smallest(shadow)
+        expect(least == int(table[rate][3]), f"rate {names[rate]} smallest TIMEOUT against the table")
+        for timeout in (least - 1, least, reset_timeout, 0):
+            try_start(timeout, shadow, f"rate {names[rate]}")
+        ops.read(address["STATUS"])
+
+    # HITS of 0 counts as 1, large windows, no map timeout, the largest map timeout
+    cases = [(4, 10, 0, 4), (4, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
+             (3, 15, 2, 9), (4, 10, 3, 0), (1, 8, 3, 0xFFFF), (4, 10, 3, 0xFFFF)]
+    for rate, window, hits, map_timeout in cases:
+        shadow = configure(eight, rate, window, hits, map_timeout)
+        least = smallest(shadow)
+        label = f"rate {names[rate]} w {window} H {hits} MAP_TIMEOUT {map_timeout}"
+        if least <= 0xFFFF:
+            expect(try_start(least, shadow, label), f"{label} smallest passes")
+            expect(not try_start(least - 1, shadow, label), f"{label} one below fails")
+        else:
+            expect(not try_start(0xFFFF, shadow, label), f"{label} out of reach")
+        expect(try_start(0, shadow, label), f"{label} timer off")
+    expect(smallest(configure(eight, 4, 10, 0, 4)) == smallest(configure(eight, 4, 10, 1, 4)),
+           "HITS 0 as 1")
+
+    # other modulations are not checked
+    for modulation in (HEADER["SVK_MODULATION_BPSK"], HEADER["SVK_MODULATION_QPSK"],
+                       HEADER["SVK_MODULATION_OQPSK"]):
+        shadow = configure(modulation, 4, 10, 3, 0xFFFF)
+        expect(try_start(1, shadow, f"modulation {modulation}"), "only 8PSK is checked")
+
+    # a running 8PSK carrier keeps its set when a restart fails the check
+    shadow = configure(eight, 4, 10, 3, 4)
+    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow))
+    expect(not start_and_answer(ops, carrier)["error"], "8PSK running")
+    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow) - 1)
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
+    ops.read(address["STATUS"])
+    ops.read(address["CARRIER_TIMEOUT"])
+
+
 def scenario_reset(ops, rng):
     """Access in the first clock after reset, reset in mid-access."""
     ops.reset()
@@ -732,7 +892,8 @@ def scenario_random(ops, rng):
 SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
              "equal": scenario_rate_equal, "busy": scenario_busy,
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
-             "pairing": scenario_pairing}
+             "pairing": scenario_pairing, "frames": scenario_frames,
+             "timer": scenario_timer}
 
 
 def generate(directory, names, carriers, seed):

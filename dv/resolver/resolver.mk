@@ -10,6 +10,7 @@ TESTS += resolver_checks
 test-resolver_checks: venv
 	mkdir -p $(BUILD)/resolver_checks
 	$(PYTHON) dv/resolver/check_equations.py --package rtl/resolver/svk_resolver_pkg.sv
+	$(PYTHON) dv/resolver/tie_groups.py --package rtl/resolver/svk_resolver_pkg.sv
 
 TESTS += resolver_hypotheses
 .PHONY: test-resolver_hypotheses
@@ -46,3 +47,28 @@ test-resolver_steps: venv
 	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_steps/stimulus.txt +log=$(BUILD)/resolver_steps/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_steps/plan.json \
 	  --log $(BUILD)/resolver_steps/events.log
+
+TESTS += resolver_8psk
+.PHONY: test-resolver_8psk
+test-resolver_8psk: venv
+	mkdir -p $(BUILD)/resolver_8psk
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 16 --seed 11 --psk8 \
+	  --stimulus $(BUILD)/resolver_8psk/stimulus.txt --plan $(BUILD)/resolver_8psk/plan.json
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=11 +ready_percent=90 +valid_percent=100 \
+	  +max_cycles=20000000 +stimulus=$(BUILD)/resolver_8psk/stimulus.txt +log=$(BUILD)/resolver_8psk/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk/plan.json \
+	  --log $(BUILD)/resolver_8psk/events.log
+
+TESTS += resolver_8psk_corner
+.PHONY: test-resolver_8psk_corner
+test-resolver_8psk_corner: venv
+	mkdir -p $(BUILD)/resolver_8psk_corner
+	$(call sim_build,resolver_1_3,tb_svk_resolver,-GNUM_CARRIERS=1 -GSOFT_WIDTH=3 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 1 --seed 12 --soft-width 3 --psk8 \
+	  --stimulus $(BUILD)/resolver_8psk_corner/stimulus.txt --plan $(BUILD)/resolver_8psk_corner/plan.json
+	$(BUILD)/tb/resolver_1_3/tb_svk_resolver $(SIM_RUN_ARGS) +seed=12 +ready_percent=50 +valid_percent=100 \
+	  +max_cycles=40000000 +stimulus=$(BUILD)/resolver_8psk_corner/stimulus.txt \
+	  +log=$(BUILD)/resolver_8psk_corner/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk_corner/plan.json \
+	  --log $(BUILD)/resolver_8psk_corner/events.log
