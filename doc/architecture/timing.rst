@@ -87,8 +87,10 @@ For BPSK and QPSK the result of sample k is written at T0 + 14 clocks and
 needed at sample k + 7, which is 21 clocks later at the per-carrier limit of
 one sample per three clocks. For OQPSK the error returns from carrier
 recovery, whose pipeline sits in the loop. With carrier recovery accepting
-the item into its input buffer at once, the step is ready 19 clocks after T0,
-still inside the 21.
+the item into its input buffer at once, the step is ready 20 clocks after T0,
+still inside the 21. It is ready after 21 clocks when the carrier's previous
+symbol entered carrier recovery six clocks before, because the input buffer
+then holds the item for one clock.
 A carrier that is back-pressured downstream holds its samples until the error
 returns, and this is the only way that back-pressure reaches the engine.
 
