@@ -124,9 +124,12 @@ class CarrierLoop:
         self.timer = None
         self.request = False
         self.lock_losses = 0
+        self.score = 0.0
+        self.turns = []
 
     def preload(self, cycles):
         self.frequency = cycles
+        self.score = 0.0
         self.held = False
         self.locked = False
         self.lock_sum = 0.0
@@ -147,10 +150,20 @@ class CarrierLoop:
             d_i, d_q = self.previous_on.real, mid_rotated.imag
         else:
             d_i, d_q = on_rotated.real, on_rotated.imag
+        if self.modulation == "OQPSK" and not first:
+            # quarter-turn score against the decision point turned by a quarter cycle
+            turned_i, turned_q = self.previous_on.imag, mid_rotated.real
+            metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
+            turned = 2 * min(abs(turned_i), abs(turned_q)) - max(abs(turned_i), abs(turned_q))
+            score = self.score + (turned - metric - self.score) / 16
+        else:
+            score = 0.0
         self.previous_on, self.previous_mid = on_rotated, mid_rotated
         self.items += 1
         if self.modulation == "OQPSK" and first:
             return timing_error
+        if score > 0:
+            timing_error = 0.0
 
         if self.modulation == "BPSK":
             error = d_q * sgn(d_i)
@@ -161,6 +174,11 @@ class CarrierLoop:
         else:
             self.frequency += loops.carrier_ki * error
             self.phase += self.frequency + loops.carrier_kp * error
+        if self.locked and score > loops.lock_threshold:
+            self.phase += 0.25
+            self.turns.append(self.items)
+            score = 0.0
+        self.score = score
 
         if self.modulation == "BPSK":
             magnitude = abs(d_i)

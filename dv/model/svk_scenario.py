@@ -34,6 +34,7 @@ CARRIER_DEFAULTS = {
     "carrier_bandwidth": 0.01,
     "onset_sample": 0,
     "silences": "",
+    "uncoded": "",
     "slip_steps": 0,
     "lock_jumps": "",
     "lock_threshold": 0,

@@ -36,6 +36,10 @@ SLIP_TRACE_LEAD = 1000
 # cycles that the reads of one at_cycle can take before the next one
 SLIP_TRACE_GAP = 200
 START_ACCESS_CYCLES = 2
+# a quarter-turn trace polls CYCLE_SLIP from this many cycles ahead of its step
+# over a span that holds the chain delay and 64 symbols at 4 Msym/s and above
+TURN_TRACE_LEAD = 200
+TURN_TRACE_CYCLES = 8000
 
 # clocks from the end of the START write to the enable, most of them the norm
 # check of the matched filter by the engine
@@ -69,6 +73,13 @@ def build_carrier(number, config, samples, rng):
     tx = fr.Transmission(packets, config["rate"], config["modulation"], errors, rng)
     if tx.symbols.size < symbols_needed - 2 * ch.PULSE_SPAN:
         raise RuntimeError(f"carrier {number}: transmission too short")
+    # uncoded spans: random constellation points in place of the coded symbols,
+    # which keep the carrier loop locked while no resolver hypothesis is valid
+    uncoded_rng = np.random.default_rng([config["seed"], number, 17])
+    for first, length in svk_scenario.pairs(config["uncoded"]):
+        begin = int(first * symbol_rate / ch.FS)
+        end = int((first + length) * symbol_rate / ch.FS)
+        tx.symbols[begin:end] = uncoded_rng.choice(tx.symbols, end - begin)
     symbols = tx.symbols
     skipped = [int(float(word)) for word in config["skip_symbols"].split(",") if word.strip()]
     if skipped:
@@ -233,10 +244,51 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier, count, budget = int(args[0]), int(args[1]), int(float(args[2]))
             program.op("packets", carrier, count, budget)
             model.append(f"packets_required {carrier} {count}")
+        elif op in ("turn_trace", "turn_quiet"):
+            # turn_trace C I: CYCLE_SLIP events of C polled from just before its
+            # lock_jumps step I, which must give one event within the turn bound
+            # (turn_trace) or none (turn_quiet)
+            carrier, index = int(args[0]), int(args[1])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            sample, degrees, decision = config["lock_steps"][index]
+            begin = sample + ADC_FIRST_CYCLE - TURN_TRACE_LEAD
+            if begin <= cycle_now + SLIP_TRACE_GAP:
+                raise ValueError(f"carrier {carrier}: trace of step {index} at cycle {begin}, "
+                                 f"not after cycle {cycle_now}")
+            cycle_now = begin + TURN_TRACE_CYCLES
+            name = f"turn_{carrier}_{index}"
+            program.op("at_cycle", begin)
+            # optional STATUS fields that must hold just ahead of the step
+            fields = args[2:]
+            if len(fields) % 2:
+                raise ValueError(f"{scenario.path}: {op} needs STATUS field and level pairs")
+            if fields:
+                value = mask = 0
+                for field, level in zip(fields[0::2], fields[1::2]):
+                    value |= regmap.field("STATUS", field, int(level))
+                    mask |= regmap[f"STATUS_{field}_MASK"]
+                program.read(regmap.carrier(carrier, "STATUS"), value, mask)
+            program.op("event_trace", f"{regmap.carrier(carrier, 'EVENT_STATUS'):04x}",
+                       f"{1 << EVENT_BITS['CYCLE_SLIP']:08x}", TURN_TRACE_CYCLES,
+                       regmap["WAIT_STATES"], name)
+            model.append(f"{op} {carrier} {name} {index} {sample} {degrees:g} {decision}")
+        elif op == "count_range":
+            # count_range C NAME LOW HIGH: a counter read against a range
+            carrier, counter = int(args[0]), args[1]
+            name = f"range_{counter.lower()}_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, counter), name)
+            model.append(f"count_limit {carrier} {name} {int(args[2])} {int(args[3])} {counter}")
+        elif op == "packets_after_mer":
+            # packets_after_mer C N CYCLE: N more good packets from the end of
+            # the carrier's MER windows, all of them received after the last one
+            carrier, count, budget = int(args[0]), int(args[1]), int(float(args[2]))
+            program.op("packets_more", carrier, count, budget)
+            model.append(f"packets_after_mer {carrier} {count}")
         elif op == "mer":
             carrier, timeout = int(args[0]), int(float(args[1]))
             program.op("mer_windows", f"{regmap.carrier(carrier, 'MER_ERROR'):04x}",
-                       f"{regmap.carrier(carrier, 'MER_SIGNAL'):04x}", MER_WINDOWS, timeout)
+                       f"{regmap.carrier(carrier, 'MER_SIGNAL'):04x}", MER_WINDOWS, timeout,
+                       carrier)
             model.append(f"mer_check {carrier} {MER_TOLERANCE_DB}")
         elif op == "carrier_lock":
             carrier, timeout = int(args[0]), int(float(args[1]))
@@ -637,12 +689,17 @@ def place_slips(scenario, regmap, starts, model):
             rate = symbol_rate_of(config)
             k0 = int(np.floor(start * rate / ch.FS))
             jumps = []
-            for after, degrees in svk_scenario.pairs(config["lock_jumps"], float):
+            config["lock_steps"] = []
+            for index, (after, degrees) in enumerate(
+                    svk_scenario.pairs(config["lock_jumps"], float)):
                 symbol = k0 + run.lock_item + after - delay
                 sample = int(round((symbol - 0.5 + config["timing_offset"]) * ch.FS / rate))
                 print(f"model carrier {number}: {degrees:+g} degree step at sample {sample}, "
                       f"{after} symbols after the model's carrier lock")
                 jumps.append(f"{sample}:{degrees:g}")
+                config["lock_steps"].append((sample, degrees, run.lock_item + after))
+                model.append(f"lock_step {number} {index} {sample} {degrees:g} "
+                             f"{run.lock_item + after} {ch.FS / rate:.6f}")
             config["jumps"] = ",".join([config["jumps"]] * bool(config["jumps"]) + jumps)
         if not config["slip_steps"]:
             continue
@@ -730,6 +787,10 @@ def main():
         if scenario.carriers[number]["esn0_db"] >= MODEL_CHECK_ESN0_DB and ser > MODEL_SER_LIMIT:
             raise RuntimeError(f"carrier {number}: the model's own receiver sees a symbol "
                                f"error rate of {ser:.2e}, so the stimulus is suspect")
+        if run.carrier.turns:
+            print(f"model carrier {number}: quarter turns at items "
+                  f"{' '.join(str(item) for item in run.carrier.turns)}")
+        model.append(f"model_turns {number} {' '.join(str(item) for item in run.carrier.turns)}")
         model.append(f"model_bin {number} {run.bin}")
         model.append(f"model_lock_losses {number} {run.lock_losses}")
         model.append(f"model_clean {number} "

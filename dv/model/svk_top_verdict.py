@@ -24,6 +24,12 @@ ACQ_POINTS = 1024
 # Indices lost per phase step (resolver chapter of the interface specification)
 SLIP_LOST_LIMIT = 0
 
+# Symbols from an OQPSK step to its quarter turn (resolver chapter, section 5),
+# and the margin of the item estimate: two symbols of model against block and
+# one for the first item
+TURN_LIMIT_SYMBOLS = 64
+TURN_ALIGN_SYMBOLS = 3
+
 
 def mer_db(error, signal):
     if error <= 0 or signal <= 0:
@@ -274,6 +280,53 @@ def check_slips(model, results, failures):
                             "every step")
 
 
+def check_turns(model, results, marks, failures):
+    """Quarter turns of OQPSK steps timed by their CYCLE_SLIP event. Item i of
+    the block cannot leave carrier recovery before the enable plus i - 1
+    symbols, so the event cycle bounds the turned item from above, and the
+    bound is checked with a margin for the model's symbol count."""
+    steps = {(line[1], int(line[2])): line for line in model if line[0] == "lock_step"}
+    turns = {line[1]: [int(word) for word in line[2:]] for line in model
+             if line[0] == "model_turns"}
+    for line in model:
+        if line[0] not in ("turn_trace", "turn_quiet"):
+            continue
+        carrier, name, index, sample = line[1], line[2], int(line[3]), int(line[4])
+        degrees, decision = line[5], int(line[6])
+        step = steps.get((carrier, index))
+        enable = marks.get(f"enable_{carrier}")
+        if step is None or enable is None:
+            failures.append(f"carrier {carrier}: step {index} or enable cycle not recorded")
+            continue
+        if not any(entry[0] == "event_trace_end" and entry[1] == name for entry in results):
+            failures.append(f"carrier {carrier}: step {index} not traced to its end")
+            continue
+        clocks = float(step[6])
+        events = [int(entry[3]) for entry in results
+                  if entry[0] == "event_time" and entry[1] == name and entry[2] == "2"]
+        later = [item - decision for item in turns.get(carrier, []) if item >= decision]
+        model_text = f"{later[0]} symbols" if later else "no turn"
+        if line[0] == "turn_quiet":
+            print(f"carrier {carrier}: {degrees} degree step {index} at sample {sample}, "
+                  f"{len(events)} CYCLE_SLIP events, none allowed (model turn after "
+                  f"{model_text})")
+            if events:
+                failures.append(f"carrier {carrier}: step {index} outside resolver lock gave "
+                                f"{len(events)} CYCLE_SLIP events")
+            continue
+        if len(events) != 1:
+            failures.append(f"carrier {carrier}: step {index} gave {len(events)} CYCLE_SLIP "
+                            "events, one expected")
+            continue
+        bound = (events[0] - enable) / clocks + TURN_ALIGN_SYMBOLS - decision
+        print(f"carrier {carrier}: {degrees} degree step {index} at sample {sample}, item "
+              f"{decision}, turn counted at cycle {events[0]}, at most {bound:.1f} symbols "
+              f"after the step (limit {TURN_LIMIT_SYMBOLS}), model turn after {model_text}")
+        if events[0] < sample or bound > TURN_LIMIT_SYMBOLS:
+            failures.append(f"carrier {carrier}: turn of step {index} up to {bound:.1f} symbols "
+                            f"after it, at most {TURN_LIMIT_SYMBOLS} allowed")
+
+
 def check_acq_trace(line, results, captures, failures):
     """ACQ_DONE events traced in spans of a few thousand cycles. Once every job
     is started by a resolver timeout, the jobs follow one another at the period
@@ -397,22 +450,29 @@ def main():
                                 "packets after lock")
 
     captures = {line[1]: int(line[2], 16) for line in results if line[0] == "capture"}
-    model_mer = {int(line[1]): float(line[2]) for line in model if line[0] == "model_mer"}
-    windows = [line for line in results if line[0] == "mer_window"]
+    records = [line for line in results if line[0] == "mer_window"]
     marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
+    if any(len(line) != 6 for line in records):
+        failures.append("MER window record without its carrier")
     for line in model:
         if line[0] == "mer_check":
+            # the block's windows of this carrier alone, against the model's
+            # windows of the same index from the carrier's enable
             carrier, tolerance = int(line[1]), float(line[2])
+            windows = [record for record in records
+                       if len(record) == 6 and int(record[5]) == carrier]
+            size = next((entry for entry in model if entry[0] == "model_mer_size"
+                         and int(entry[1]) == carrier), None)
+            if size is None:
+                failures.append(f"carrier {carrier}: MER measured on a carrier without a planned "
+                                "start, so its windows cannot be matched to the model's")
+                continue
+            expected = matched_model_mer(model, size, marks.get(f"enable_{carrier}"),
+                                         windows, failures)
             error = sum(int(window[2], 16) for window in windows)
             signal = sum(int(window[3], 16) for window in windows)
             measured = mer_db(error, signal)
-            expected = model_mer.get(carrier)
-            size = next((entry for entry in model if entry[0] == "model_mer_size"
-                         and int(entry[1]) == carrier), None)
-            if size is not None:
-                expected = matched_model_mer(model, size, marks.get(f"enable_{carrier}"),
-                                             windows, failures)
-            if measured is None or expected is None:
+            if measured is None or expected is None or not windows:
                 failures.append(f"carrier {carrier}: MER not available (block windows "
                                 f"{len(windows)}, model {expected})")
                 continue
@@ -422,6 +482,21 @@ def main():
             if abs(measured - expected) > tolerance:
                 failures.append(f"carrier {carrier}: MER {measured:.2f} dB against model "
                                 f"{expected:.2f} dB")
+        if line[0] == "packets_after_mer":
+            # good packets that arrive after the carrier's last MER window
+            carrier, required = line[1], int(line[2])
+            closes = [int(record[4]) for record in records
+                      if len(record) == 6 and record[5] == carrier]
+            if not closes:
+                failures.append(f"carrier {carrier}: no MER window to place the packets after")
+                continue
+            later = [entry for entry in results if entry[0] == "rx" and entry[1] == carrier
+                     and int(entry[2]) > max(closes) and entry[3] == "0" and int(entry[4]) >= 0]
+            print(f"carrier {carrier}: {len(later)} good packets after its last MER window at "
+                  f"cycle {max(closes)}, {required} required")
+            if len(later) < required:
+                failures.append(f"carrier {carrier}: {len(later)} good packets after the MER "
+                                f"windows, {required} required")
 
     model_bins = {int(line[1]): int(line[2]) for line in model if line[0] == "model_bin"}
     noisy = {int(line[1]) for line in model if line[0] == "phase_noise"}
@@ -527,6 +602,7 @@ def main():
 
     check_counters(model, results, captures, failures)
     check_slips(model, results, failures)
+    check_turns(model, results, marks, failures)
     for line in model:
         if line[0] == "count_limit":
             value = captures.get(line[2])

@@ -383,7 +383,9 @@ module svk_top_tb
           logic [31:0] signal;
           logic [31:0] error_last;
           int          seen;
-          fields = $sscanf(line, "%s %h %h %d %d", op, address, mask, count, limit);
+          int          mer_carrier;
+          fields = $sscanf(line, "%s %h %h %d %d %d", op, address, mask, count, limit,
+                           mer_carrier);
           start = longint'(cycle);
           seen  = -1;
           apb_read(address[15:0], error_last, 1'b0);
@@ -392,8 +394,8 @@ module svk_top_tb
             apb_read(mask[15:0], signal, 1'b0);
             apb_read(address[15:0], error_again, 1'b0);
             if (error_first == error_again && error_first != error_last) begin
-              if (seen >= 0) $fdisplay(results_fd, "mer_window %0d 0x%08h 0x%08h %0d", seen,
-                                       error_first, signal, cycle);
+              if (seen >= 0) $fdisplay(results_fd, "mer_window %0d 0x%08h 0x%08h %0d %0d", seen,
+                                       error_first, signal, cycle, mer_carrier);
               seen++;
               error_last = error_first;
             end
@@ -481,6 +483,23 @@ module svk_top_tb
                                    event_counts[k], cycle);
           end
         end
+        "event_trace": begin
+          // As event_count, with one record per event seen and the cycle of
+          // its poll, so that an event can be timed against a stimulus step
+          int unsigned waits;
+          fields = $sscanf(line, "%s %h %h %d %d %s", op, address, mask, limit, waits, name);
+          start = longint'(cycle);
+          while (longint'(cycle) - start <= limit) begin
+            apb_read(address[15:0], rdata, 1'b0);
+            for (int unsigned k = 0; k < 32; k++) begin
+              if (mask[k] && rdata[k])
+                $fdisplay(results_fd, "event_time %s %0d %0d", name, k, cycle);
+            end
+            if ((rdata & mask) != 0) apb_write(address[15:0], rdata & mask, 1'b0, waits);
+            repeat (16) @(posedge clk);
+          end
+          $fdisplay(results_fd, "event_trace_end %s %0d", name, cycle);
+        end
         "budget": begin
           fields = $sscanf(line, "%s %d", op, count);
           watchdog_limit = cycle + longint'(count);
@@ -501,6 +520,22 @@ module svk_top_tb
           else
             $display("[%0t] carrier %0d: %0d packets after lock at cycle %0d", $time,
                      address, count, cycle);
+        end
+        "packets_more": begin
+          // count more good packets from now on, up to an absolute cycle
+          int unsigned good_before;
+          fields = $sscanf(line, "%s %d %d %d", op, address, count, limit);
+          good_before = scoreboard[address].good_aligned;
+          while (scoreboard[address].good_aligned < good_before + count &&
+                 scoreboard[address].errors == 0 &&
+                 longint'(cycle) < limit)
+            @(posedge clk);
+          $fdisplay(results_fd, "packets_more %0d %0d %0d %0d", address, good_before,
+                    scoreboard[address].good_aligned, cycle);
+          if (scoreboard[address].good_aligned < good_before + count)
+            fail($sformatf("carrier %0d: %0d of %0d packets after cycle %0d by cycle %0d",
+                           address, scoreboard[address].good_aligned - good_before, count,
+                           cycle, limit));
         end
         "expect": begin
           fields = $sscanf(line, "%s %d %s", op, address, name);
