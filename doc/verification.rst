@@ -45,7 +45,7 @@ listed in the table below.
        (quantized) coefficients and output gain, the timing controller,
        Farrow interpolator and Gardner PI loop, acquisition on the on-time
        interpolants, and carrier recovery with AGC, Costas loop, lock
-       detector and MER windows
+       detector, OQPSK quarter turn and MER windows
    * - ``dv/model/svk_top_gen.py``, ``svk_top_verdict.py``
      - Scenario reader, stimulus and program writer, and the test verdict
 
@@ -64,8 +64,8 @@ change taking effect seven samples after the on-time sample, the one-symbol
 carrier and AGC delays, the preload after the settle items and K frames plus
 the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
-detector, the carrier lock timer with the acquisition that it requests, and
-the MER windows. It does not round the derotation phase, the
+detector, the quarter turn of a locked OQPSK carrier with its score, the
+carrier lock timer with the acquisition that it requests, and the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison. The
 MER sums alone are taken in register units with the floor of each decision's
 term, as the carrier chapter defines them, because above about 30 dB that
@@ -136,6 +136,10 @@ one, and disturb the channel on purpose with the keys below.
    * - ``silences``
      - The carrier switched off (zero amplitude) over each span, as first
        sample and length pairs
+   * - ``uncoded``
+     - Random constellation points sent in place of the coded symbols over
+       each span, as first sample and length pairs, so carrier recovery stays
+       locked while no resolver hypothesis is valid
    * - ``slip_steps``, ``slip_first``, ``slip_spacing``
      - Phase steps of 90, -90 and 180 degrees placed in the resolver window
        (section 4), the first near ``slip_first`` and the others
@@ -200,7 +204,10 @@ contains the following parts.
   compare runs.
 * Event counts. A step polls EVENT_STATUS of a carrier over a span of cycles
   and clears each event it sees, so it counts every event that is more than
-  one poll (about 70 cycles) after the one before.
+  one poll (about 70 cycles) after the one before. A trace step polls every
+  20 cycles or so and records the cycle of each event it sees.
+* MER windows. Each window closed during a step is recorded with its carrier
+  and the cycle of the read that saw it close.
 * Interrupt checks. For each event the testbench waits until the bit is
   pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
   event masked, enabled, masked again, after a W1C write of zeros, enabled
@@ -278,8 +285,8 @@ figure is within its limit.
        10 ppm offset, 1,700,000 samples
      - MER over five consecutive windows of 4,096 symbols (20,480 symbols)
        that start after carrier lock, read from MER_ERROR and MER_SIGNAL,
-       within 0.3 dB of the model's MER over its first five windows after
-       lock
+       within 0.3 dB of the model's MER over the windows of the same index
+       counted from the carrier's enable at a planned cycle
    * - ``top_identical``
      - Identical payload, rate 3/4, roll-off 0.25
      - 12 packets equal to the payload, which the framer yields only at the
@@ -356,7 +363,10 @@ figure is within its limit.
        the first and last symbol of a window, from the time the carriers
        deliver packets, 3,000,000 samples
      - Every 90 degree step counted once in CYCLE_SLIP_COUNT and every 180
-       degree step once in POLARITY_SLIP_COUNT, no lock or sync loss, every
+       degree step once in POLARITY_SLIP_COUNT. The two counts are read
+       1,000 cycles ahead of every step after a carrier's first, and each
+       read must hold exactly the steps before it, by kind, so a step counted
+       twice and another missed fails. No lock or sync loss, every
        packet without TUSER bit-exact and in order, and for each step no
        index lost and at most the packets flagged that the resolver chapter
        allows (14 or 15) among the packets that the step can reach. The test
@@ -365,22 +375,29 @@ figure is within its limit.
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
        starting later, because OQPSK pulls in more slowly
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
-       slip through the quarter turn of the carrier loop. The cycle-slip and
-       polarity-slip counts are also read 1,000 cycles ahead of every step
-       after a carrier's first, and each read must hold exactly the steps
-       before it, by kind
+       slip through the quarter turn of the carrier loop, with the counts
+       read ahead of every step in the same way
    * - ``top_determinism``
-     - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
-       samples, with carrier 4 at rate 7/8, no phase noise and phase steps
-       of 90 and -90 degrees one and three resolver windows after the
-       model's carrier lock and 180 degrees 3,000 symbols after it. Two runs of the same
-       build, carrier 4 alone and beside the fifteen others, started at the
-       same cycle
+     - The carriers of ``top_sixteen`` on one stimulus of 3,600,000 samples,
+       with carrier 10 at the same 1,000 Hz of phase noise and carrier 4 at
+       rate 7/8, no phase noise and phase steps of 90, -90 and 180 degrees
+       543, 2,591 and 4,600 symbols after the model's carrier lock. Carrier
+       4's acquisition settle (476 items) places its carrier lock one symbol
+       into a resolver window, so that window is not steady, and its first
+       step early in the next window, ahead of resolver lock. Two runs of the
+       same build, carrier 4 alone and beside the fifteen others, started at
+       the same cycle. Carrier 10 starts once carrier 4's acquisition is
+       done, and the others queue behind it
      - Each run against the model (acquisition bin, bit-exact packets, no
-       index lost). Between the runs the same packets of carrier 4 in the
-       same order with the same TUSER and bytes, the same counters and
-       status, and the same count of every event but DELIVERED, counted
-       from cycle 130,000 to 1,630,000
+       index lost), and in the busy run every carrier's acquisition bin and
+       at least one bit-exact packet per carrier. Between the runs the same
+       packets of carrier 4 in the same order with the same TUSER and bytes,
+       the same counters and status, and the same count of every event but
+       DELIVERED, counted from cycle 136,000 to 1,636,000. A resolver that
+       read the live carrier lock when a code bit arrives, instead of the
+       flag that the symbol carries, would take that window as steady in the
+       busy run, where carrier 4's symbols wait longer, and count the first
+       step there alone
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -454,7 +471,41 @@ figure is within its limit.
      - One QPSK carrier, rate 1/2, 8 Msym/s, roll-off 0.20, Es/N0 12 dB,
        2,400,000 samples
      - MER over five windows within 0.3 dB of the model with the same loop
-       gains, 4 bit-exact packets after it, no cycle slip, no drop
+       gains, over the windows of the same index from the planned enable,
+       then 4 more bit-exact packets, all received after the last MER
+       window, no cycle slip, no drop
+   * - ``top_oqpsk_turns``
+     - Two OQPSK carriers at rate 1/2, 20 Msym/s, Es/N0 20 dB, 1,800,000
+       samples. Carrier 0 sends uncoded symbols up to sample 67,000, so it
+       locks with no valid resolver hypothesis, and meets a 90 degree step
+       600 symbols after the model's carrier lock. Carrier 1 sends 24,000
+       samples of uncoded symbols once it delivers, which unlocks its
+       resolver with carrier lock held, and meets a -90 degree step inside
+       them. Two later steps of each carrier of 90 and -90 degrees come in
+       resolver lock
+     - STATUS just ahead of the two early steps shows carrier lock without
+       hypothesis or resolver lock. These steps give no CYCLE_SLIP event in
+       a trace of 8,000 cycles, and the model turns for them. Each later
+       step gives exactly one CYCLE_SLIP event, whose cycle bounds the turned
+       symbol from above (it cannot leave carrier recovery before the enable
+       plus its index in symbols), and that bound, with three symbols of
+       margin for the model's symbol count, must lie within 64 symbols of
+       the step. Two cycle slips and no polarity slip per carrier, no lock
+       loss or resolver timeout, no sync loss on carrier 0 and at most one
+       on carrier 1, and 12 bit-exact packets per carrier, 12 and 6 of them
+       sent after the uncoded spans. The marks of the early turns (resolver
+       chapter, section 7) cannot be seen from the top, because the framer
+       has not locked yet on carrier 0 and hunts again on carrier 1, whose
+       code bits stop while its resolver is unlocked
+   * - ``top_oqpsk_low_esn0``
+     - One OQPSK carrier at rate 1/2, 20 Msym/s, with the reset lock
+       threshold of A / 4, at the lowest Es/N0 at which the model's receiver
+       locks and its hard-decision decoder recovers every packet, 3,450,000
+       samples and no phase step, outside ``make test``
+     - CYCLE_SLIP and LOCK_LOSS events counted over 3,320,000 cycles (about
+       199,000 symbols) from cycle 100,000, the carrier locked before then,
+       no event of either, CYCLE_SLIP_COUNT and LOCK_LOSS_COUNT 0, the three
+       locks set at the end and 100 bit-exact packets
    * - ``top_integer_sps``
      - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
        QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
@@ -769,13 +820,18 @@ design they ran on where it is not this release.
      - 1,190,129
      - 211 s simulation (5,647 cycles/s)
    * - ``make test-top_slip_random``
-     - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), no
-       lock or sync loss, at most 12 packets flagged per step and none
-       lost. Window positions covered: 0, 14, 40, 116 and 254 of 256 code
-       bits at rate 1/2, and 0, 158, 258, 284, 828, 890, 1022 and 0, 116,
-       164, 508, 710, 728, 940, 1022 of 1,024 at rates 3/4 and 7/8
+     - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), and
+       each of the 17 reads ahead of a step after a carrier's first held
+       exactly the steps before it, by kind. No lock or sync loss, at most
+       12 packets flagged per step and none lost. Window positions covered:
+       0, 14, 40, 116 and 254 of 256 code bits at rate 1/2, and 0, 158, 258,
+       284, 828, 890, 1022 and 0, 116, 164, 508, 710, 728, 940, 1022 of 1,024
+       at rates 3/4 and 7/8. The reads were checked against a copy of this
+       run's results in which carrier 1's first step was counted twice and
+       its second missed, which fails them with ``carrier 1: 2 cycle slips,
+       1 expected`` while the final counts alone pass
      - 2,950,228
-     - 513 s simulation (5,749 cycles/s on one core beside the CI run)
+     - 1,244 s simulation (2,372 cycles/s on a loaded machine)
    * - ``make test-top_slip_random_oqpsk``
      - pass, 18 steps on three OQPSK carriers (11 of 90 degrees, 7 of 180),
        the slip counts read ahead of every step equal to the steps before
