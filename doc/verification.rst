@@ -499,13 +499,16 @@ figure is within its limit.
        code bits stop while its resolver is unlocked
    * - ``top_oqpsk_low_esn0``
      - One OQPSK carrier at rate 1/2, 20 Msym/s, with the reset lock
-       threshold of A / 4, at the lowest Es/N0 at which the model's receiver
-       locks and its hard-decision decoder recovers every packet, 3,450,000
-       samples and no phase step, outside ``make test``
-     - CYCLE_SLIP and LOCK_LOSS events counted over 3,320,000 cycles (about
-       199,000 symbols) from cycle 100,000, the carrier locked before then,
-       no event of either, CYCLE_SLIP_COUNT and LOCK_LOSS_COUNT 0, the three
-       locks set at the end and 100 bit-exact packets
+       threshold of A / 4, which is also the quarter-turn threshold, at
+       Es/N0 7.5 dB, 3,600,000 samples and no phase step. 7.5 dB is the
+       lowest Es/N0, in steps of 0.5 dB, at which the model's receiver locks
+       and its hard-decision decoder recovers every packet: at 7 dB the model
+       loses lock and recovers none
+     - Every event counted over 3,360,000 cycles (201,600 symbols) from
+       cycle 150,000, with the carrier locked before then. No CYCLE_SLIP,
+       LOCK_LOSS, POLARITY_SLIP, SYNC_LOSS or RESOLVER_TIMEOUT event, no
+       cycle or polarity slip counted and LOCK_LOSS_COUNT 0, the three locks
+       set at the end and 100 bit-exact packets
    * - ``top_integer_sps``
      - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
        QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
@@ -617,9 +620,9 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
-The six longest cases (``top_sixteen``, ``top_rate_extremes``,
-``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020`` and
-``top_determinism``) run in ``make test-extended``, side by side and with the
+The seven longest cases (``top_sixteen``, ``top_rate_extremes``,
+``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
+``top_determinism`` and ``top_oqpsk_low_esn0``) run in ``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per
@@ -748,9 +751,11 @@ design they ran on where it is not this release.
      - model only
      - no simulation
    * - ``make test-top_mer``
-     - pass
-     - 1,197,989
-     - 198 s simulation (6,047 cycles/s)
+     - pass, 11.92 dB against the model's 11.89 dB (+0.02 dB) over windows
+       3 to 7 from the planned enable, each window within 0.03 dB of the
+       model's
+     - 1,210,220
+     - 413 s simulation (2,930 cycles/s on a loaded machine)
    * - ``make test-top_oqpsk_45``
      - pass
      - 737,645

@@ -412,6 +412,14 @@ change of phase alone do not count as a change of map. Because a decision takes 
 bit, the marked bit is the code bit after the decision when the carrier stays
 locked, and the first code bit sent after a new lock otherwise.
 
+Carrier recovery can also make a quarter turn while the resolver is unlocked,
+before the first lock after a restart or after a lost lock, because the turn
+needs only carrier lock. No code bit is sent then and no slip is counted, but
+the turn is still a change of map. The first code bit sent after the next
+lock is therefore marked, also when that lock is the first after a restart or
+takes the map last held, so the framer settles the polarity again whichever
+way the turn went.
+
 Every code bit sent outside resolver lock is marked as well, because the
 carrier loop can still turn by 180 degrees there. The framer therefore
 settles the polarity again at its first sync byte with a known group phase

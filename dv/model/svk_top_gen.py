@@ -636,11 +636,11 @@ def quiet_span(number, config, start, settle, size, length=8192, guard=64):
 def receive_carrier(received, setting, start, tx):
     """The model's receiver of one carrier from its start sample, with the
     symbol error rate against the transmitted symbols from that sample on."""
-    # A lock threshold that the link cannot reach is a test of the block's lock
-    # rules. The model then locks at the usual threshold, so that it still
-    # checks the stimulus.
+    # A lock threshold above the usual one is a test of the block's lock rules
+    # that the link may not reach. The model then locks at the usual
+    # threshold, so that it still checks the stimulus.
     programmed = setting.fields[("LOCK", "THRESHOLD")]
-    if setting.config["lock_threshold"]:
+    if setting.config["lock_threshold"] > MODEL_LOCK_THRESHOLD:
         setting.fields[("LOCK", "THRESHOLD")] = MODEL_LOCK_THRESHOLD
     run = rx.ModelRun(received[start:], setting)
     setting.fields[("LOCK", "THRESHOLD")] = programmed
