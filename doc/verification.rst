@@ -899,6 +899,21 @@ design they ran on where it is not this release.
        dB against model 22.01 dB``
      - 26,245,414
      - 2,198 s simulation (11,943 cycles/s on one core beside the CI run)
+   * - ``make test-top_oqpsk_turns``
+     - pass. The four steps in resolver lock each gave one CYCLE_SLIP event,
+       whose cycle bounds the turn at 30.5, 33.9 and 40.8 symbols after the
+       step on carrier 0 and 24.8 on carrier 1 (limit 64), where the model
+       turns after 23, 26, 33 and 18 symbols. The step before the first
+       resolver lock (carrier 0) and the one after the lost resolver lock
+       (carrier 1) came with carrier lock and without hypothesis or
+       resolver lock, gave no CYCLE_SLIP event, and the model turned 26 and
+       40 symbols after them. 3 and 1 cycle slips and no polarity slip
+       counted, no lock loss or resolver timeout, one sync loss on
+       carrier 1, and 32 and 15 bit-exact packets. Carrier 0's carrier lock
+       was seen at cycle 67,596, about 1,500 symbols after the model's, on
+       its uncoded start
+     - 1,416,014
+     - 292 s simulation (4,844 cycles/s)
    * - ``make test-top_rolloff_020``
      - pass, MER 11.87 dB against the model's 11.85 dB (+0.03 dB), bin 13
        in both
