@@ -382,22 +382,26 @@ figure is within its limit.
        with carrier 10 at the same 1,000 Hz of phase noise and carrier 4 at
        rate 7/8, no phase noise and phase steps of 90, -90 and 180 degrees
        543, 2,591 and 4,600 symbols after the model's carrier lock. Carrier
-       4's acquisition settle (476 items) places its carrier lock one symbol
-       into a resolver window, so that window is not steady, and its first
-       step early in the next window, ahead of resolver lock. Two runs of the
-       same build, carrier 4 alone and beside the fifteen others, started at
-       the same cycle. Carrier 10 starts once carrier 4's acquisition is
-       done, and the others queue behind it
+       4's acquisition settle of 732 items places its carrier lock two
+       symbols into a resolver window in the model, so that window is not
+       steady, and its first step 66 code bits into the next window, ahead
+       of resolver lock. Two runs of the same build, carrier 4 alone and
+       beside the fifteen others, started at the same cycle. Carrier 10
+       starts once carrier 4's acquisition is done, and the others queue
+       behind it
      - Each run against the model (acquisition bin, bit-exact packets, no
-       index lost), and in the busy run every carrier's acquisition bin and
-       at least one bit-exact packet per carrier. Between the runs the same
-       packets of carrier 4 in the same order with the same TUSER and bytes,
-       the same counters and status, and the same count of every event but
-       DELIVERED, counted from cycle 136,000 to 1,636,000. A resolver that
-       read the live carrier lock when a code bit arrives, instead of the
-       flag that the symbol carries, would take that window as steady in the
-       busy run, where carrier 4's symbols wait longer, and count the first
-       step there alone
+       index lost), exactly one cycle slip on carrier 4 (the -90 degree
+       step, the first step coming before resolver lock), and in the busy
+       run every carrier's acquisition bin and at least one bit-exact
+       packet per carrier. Between the runs the same packets of carrier 4
+       in the same order with the same TUSER and bytes, the same counters
+       and status, and the same count of every event but DELIVERED, counted
+       from cycle 146,000 to 1,646,000. A resolver that read the live
+       carrier lock when a code bit arrives, instead of the flag that the
+       symbol carries, would label the symbol ahead of the lock symbol as
+       locked once carrier 4's symbols wait behind others, take that window
+       as steady, enter resolver lock one window early and count the first
+       step
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -914,6 +918,18 @@ design they ran on where it is not this release.
        its uncoded start
      - 1,416,014
      - 292 s simulation (4,844 cycles/s)
+   * - ``make test-top_oqpsk_low_esn0``
+     - fail (known issues). The carrier makes 4 quarter turns without a
+       phase step, in two pairs of a turn and a turn back 12 to 16 symbols
+       apart, counted as 4 CYCLE_SLIP events and CYCLE_SLIP_COUNT 4, and
+       24 packets arrive with TUSER, from cycles 1,500,147 and 3,104,429 on.
+       The model's receiver turns at the same places (items 88,117, 88,129,
+       183,841 and 183,857), so the false turns follow from the turn score
+       of the carrier chapter at this Es/N0 and threshold. No lock loss,
+       polarity slip, sync loss or resolver timeout, bin 3 as the model. At
+       8.5 and 10 dB the model makes no turn over 107,000 symbols
+     - 3,510,138
+     - 949 s simulation (3,700 cycles/s)
    * - ``make test-top_rolloff_020``
      - pass, MER 11.87 dB against the model's 11.85 dB (+0.03 dB), bin 13
        in both

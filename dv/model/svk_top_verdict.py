@@ -604,6 +604,9 @@ def main():
     check_slips(model, results, failures)
     check_turns(model, results, marks, failures)
     for line in model:
+        if line[0] == "model_turns" and len(line) > 2:
+            print(f"model carrier {line[1]}: quarter turns at items {' '.join(line[2:])}")
+    for line in model:
         if line[0] == "count_limit":
             value = captures.get(line[2])
             low, high = int(line[3]), int(line[4])
