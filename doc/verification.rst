@@ -725,6 +725,12 @@ The items below are not covered by a top-level test yet.
   event, which no scenario provokes.
 * The slow carrier's packets and MER, which only ``top_rate_extremes_long``
   checks, outside ``make test``.
+* The mark that a quarter turn while the resolver is unlocked leaves on the
+  first code bit sent after the next lock (resolver chapter, section 7).
+  ``top_oqpsk_turns`` places such turns but cannot see the mark, because the
+  framer has not locked yet before the first resolver lock and hunts again
+  after a lost one. The resolver unit test covers a turn before hypothesis
+  lock, and no test covers one after a lost lock.
 
 7. Results
 ~~~~~~~~~~
@@ -931,10 +937,12 @@ design they ran on where it is not this release.
      - 3,510,138
      - 949 s simulation (3,700 cycles/s)
    * - ``make test-top_rolloff_020``
-     - pass, MER 11.87 dB against the model's 11.85 dB (+0.03 dB), bin 13
-       in both
-     - 1,574,850
-     - 266 s simulation (5,914 cycles/s)
+     - pass, MER 11.87 dB against the model's 11.86 dB (+0.01 dB) over
+       windows 3 to 7 from the planned enable, each window within 0.05 dB of
+       the model's, bin 13 in both, and 4 bit-exact packets received after
+       the last MER window at cycle 1,208,177
+     - 1,570,663
+     - 272 s simulation (5,785 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
