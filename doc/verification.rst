@@ -394,9 +394,10 @@ figure is within its limit.
        step, the first step coming before resolver lock), and in the busy
        run every carrier's acquisition bin and at least one bit-exact
        packet per carrier. Between the runs the same packets of carrier 4
-       in the same order with the same TUSER and bytes, the same counters
-       and status, and the same count of every event but DELIVERED, counted
-       from cycle 146,000 to 1,646,000. A resolver that read the live
+       up to the end of the shorter run (at least its first 12) in the same
+       order with the same TUSER and bytes, the same counters and status
+       read after its twelfth packet, and the same count of every event but
+       DELIVERED, counted from cycle 146,000 to 1,646,000. A resolver that read the live
        carrier lock when a code bit arrives, instead of the flag that the
        symbol carries, would label the symbol ahead of the lock symbol as
        locked once carrier 4's symbols wait behind others, take that window

@@ -373,14 +373,22 @@ def compare_runs(first_dir, second_dir, carriers):
     """Delivered stream, counters and events of the given carriers in two runs."""
     failures = []
     runs = [read_lines(os.path.join(folder, "results.txt")) for folder in (first_dir, second_dir)]
+    # packets are compared up to the end of the shorter run, because the
+    # other one can go on for carriers of its own
+    ends = [next((int(line[1]) for line in results if line[0] == "cycles"), None)
+            for results in runs]
+    if None in ends:
+        failures.append("a run ended without its cycle count")
+        ends = [0, 0]
+    end = min(ends)
     for carrier in carriers:
-        streams = [[tuple(line[3:6]) for line in results if line[0] == "rx" and line[1] == carrier]
-                   for results in runs]
+        streams = [[tuple(line[3:6]) for line in results if line[0] == "rx" and line[1] == carrier
+                    and int(line[2]) <= end] for results in runs]
         counters = [{line[1]: line[2] for line in results if line[0] == "capture"
                      and line[1].endswith(f"_{carrier}") and not line[1].startswith("acq_bin")}
                     for results in runs]
         events = [event_counts(results, f"events_{carrier}") for results in runs]
-        print(f"carrier {carrier}: {len(streams[0])} and {len(streams[1])} packets, "
+        print(f"carrier {carrier}: {len(streams[0])} and {len(streams[1])} packets up to cycle {end}, "
               f"{len(counters[0])} registers, {sum(events[0].values())} and "
               f"{sum(events[1].values())} events")
         if not streams[0] or not counters[0] or not events[0]:
