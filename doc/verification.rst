@@ -853,9 +853,11 @@ design they ran on where it is not this release.
        the slip counts read ahead of every step equal to the steps before
        it by kind (2, 4 and 5 cycle slips, 2, 2 and 3 polarity slips), no
        lock loss and no sync loss from the start, no packet lost, at most
-       12 packets flagged per step against 14 or 15
+       12 packets flagged per step against 14 or 15. Run again with the
+       quarter turn in the model's receiver: the same result, and the model
+       turns once for every 90 degree step and loses no lock
      - 2,950,228
-     - 492 s simulation (5,992 cycles/s)
+     - 492 s simulation (5,992 cycles/s), 673 s in the second run
    * - ``make test-top_determinism``
      - pass, both runs match the model and agree with each other on the
        packets, counters and events of carrier 4. The busy run does not
