@@ -832,7 +832,7 @@ design they ran on where it is not this release.
      - 1,004,474
      - 180 s simulation (5,594 cycles/s)
    * - ``make test-top_oqpsk_phases``
-     - pass
+     - pass, and again with the quarter turn in the model's receiver
      - 1,190,129
      - 211 s simulation (5,647 cycles/s)
    * - ``make test-top_slip_random``
@@ -859,12 +859,18 @@ design they ran on where it is not this release.
      - 2,950,228
      - 492 s simulation (5,992 cycles/s), 673 s in the second run
    * - ``make test-top_determinism``
-     - pass, both runs match the model and agree with each other on the
-       packets, counters and events of carrier 4. The busy run does not
-       check that the fifteen other carriers deliver, and on the design
-       before the RV-06 fix this stimulus gave the same result
-     - 1,630,120 per run
-     - 264 s and 320 s simulation
+     - pass. Both runs match the model, with every acquisition bin of the
+       busy run equal to the model's (carrier 10 at 1.000 of its peak) and
+       every busy carrier delivering bit-exact packets (1 to 19 each, the
+       last at cycle 3,288,903). Carrier 4 counts exactly one cycle slip in
+       each run, and the runs agree on its 12 packets, 13 registers and 6
+       events. Alone runs of carrier 4 at acquisition settles of 731 and
+       732 items entered resolver lock at the decisions of windows 4 and 5,
+       so at 732 exactly one symbol of window 4 lacks carrier lock in the
+       block. The planted fault of a live carrier lock at the resolver has
+       not been run on this stimulus
+     - 2,028,922 and 3,289,023
+     - 404 s and 532 s simulation
    * - ``make test-top_sixteen``
      - pass. Every acquisition bin equals the model's, and carriers 4 and
        10 (phase noise) read the model's peak bin (1.000 of its power) with
