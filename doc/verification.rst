@@ -864,10 +864,10 @@ design they ran on where it is not this release.
        every busy carrier delivering bit-exact packets (1 to 19 each, the
        last at cycle 3,288,903). Carrier 4 counts exactly one cycle slip in
        each run, and the runs agree on its 12 packets, 13 registers and 6
-       events. Alone runs of carrier 4 at acquisition settles of 731 and
-       732 items entered resolver lock at the decisions of windows 4 and 5,
-       so at 732 exactly one symbol of window 4 lacks carrier lock in the
-       block. The planted fault of a live carrier lock at the resolver has
+       events. Hand runs of a one-carrier copy of the scenario, outside
+       the suite, entered resolver lock at the decisions of windows 4 and 5
+       with acquisition settles of 731 and 732 items, so at 732 exactly one
+       symbol of window 4 lacks carrier lock in the block. The planted fault of a live carrier lock at the resolver has
        not been run on this stimulus
      - 2,028,922 and 3,289,023
      - 404 s and 532 s simulation
