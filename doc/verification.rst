@@ -691,6 +691,10 @@ hold them as cover properties, and the testbench records the others in
        and 7/8
      - scenario keys ``slip_steps``, printed positions
      - ``top_slip_random``, ``top_slip_random_oqpsk``
+   * - OQPSK quarter turns before the first resolver lock, after a lost
+       resolver lock and in resolver lock
+     - scenario keys ``uncoded`` and ``lock_jumps``, event traces
+     - ``top_oqpsk_turns``
    * - One carrier alone and beside fifteen busy carriers
      - two runs of one stimulus
      - ``top_determinism``
