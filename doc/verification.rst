@@ -481,13 +481,13 @@ figure is within its limit.
        window, no cycle slip, no drop
    * - ``top_oqpsk_turns``
      - Two OQPSK carriers at rate 1/2, 20 Msym/s, Es/N0 20 dB, 1,800,000
-       samples. Carrier 0 sends uncoded symbols up to sample 67,000, so it
+       samples. Carrier 0 sends uncoded symbols up to sample 100,000, so it
        locks with no valid resolver hypothesis, and meets a 90 degree step
-       600 symbols after the model's carrier lock. Carrier 1 sends 24,000
+       2,500 symbols after the model's carrier lock. Carrier 1 sends 24,000
        samples of uncoded symbols once it delivers, which unlocks its
        resolver with carrier lock held, and meets a -90 degree step inside
-       them. Two later steps of each carrier of 90 and -90 degrees come in
-       resolver lock
+       them. Three later steps of carrier 0 and one of carrier 1, of 90 and
+       -90 degrees, come in resolver lock
      - STATUS just ahead of the two early steps shows carrier lock without
        hypothesis or resolver lock. These steps give no CYCLE_SLIP event in
        a trace of 8,000 cycles, and the model turns for them. Each later
@@ -495,7 +495,7 @@ figure is within its limit.
        symbol from above (it cannot leave carrier recovery before the enable
        plus its index in symbols), and that bound, with three symbols of
        margin for the model's symbol count, must lie within 64 symbols of
-       the step. Two cycle slips and no polarity slip per carrier, no lock
+       the step. Three and one cycle slips and no polarity slip, no lock
        loss or resolver timeout, no sync loss on carrier 0 and at most one
        on carrier 1, and 12 bit-exact packets per carrier, 12 and 6 of them
        sent after the uncoded spans. The marks of the early turns (resolver
