@@ -45,7 +45,7 @@ listed in the table below.
        (quantized) coefficients and output gain, the timing controller,
        Farrow interpolator and Gardner PI loop, acquisition on the on-time
        interpolants, and carrier recovery with AGC, Costas loop, lock
-       detector and MER windows
+       detector, OQPSK quarter turn and MER windows
    * - ``dv/model/svk_top_gen.py``, ``svk_top_verdict.py``
      - Scenario reader, stimulus and program writer, and the test verdict
 
@@ -64,8 +64,8 @@ change taking effect seven samples after the on-time sample, the one-symbol
 carrier and AGC delays, the preload after the settle items and K frames plus
 the 2,087-clock result latency, the OQPSK pairing after derotation and its
 error returned to timing with the loop closed only while locked, the lock
-detector, the carrier lock timer with the acquisition that it requests, and
-the MER windows. It does not round the derotation phase, the
+detector, the quarter turn of a locked OQPSK carrier with its score, the
+carrier lock timer with the acquisition that it requests, and the MER windows. It does not round the derotation phase, the
 interpolator or any stage output, which is the point of the comparison. The
 MER sums alone are taken in register units with the floor of each decision's
 term, as the carrier chapter defines them, because above about 30 dB that
@@ -136,6 +136,10 @@ one, and disturb the channel on purpose with the keys below.
    * - ``silences``
      - The carrier switched off (zero amplitude) over each span, as first
        sample and length pairs
+   * - ``uncoded``
+     - Random constellation points sent in place of the coded symbols over
+       each span, as first sample and length pairs, so carrier recovery stays
+       locked while no resolver hypothesis is valid
    * - ``slip_steps``, ``slip_first``, ``slip_spacing``
      - Phase steps of 90, -90 and 180 degrees placed in the resolver window
        (section 4), the first near ``slip_first`` and the others
@@ -200,7 +204,10 @@ contains the following parts.
   compare runs.
 * Event counts. A step polls EVENT_STATUS of a carrier over a span of cycles
   and clears each event it sees, so it counts every event that is more than
-  one poll (about 70 cycles) after the one before.
+  one poll (about 70 cycles) after the one before. A trace step polls every
+  20 cycles or so and records the cycle of each event it sees.
+* MER windows. Each window closed during a step is recorded with its carrier
+  and the cycle of the read that saw it close.
 * Interrupt checks. For each event the testbench waits until the bit is
   pending, and then checks ``irq``, IRQ_STATUS and EVENT_PENDING with the
   event masked, enabled, masked again, after a W1C write of zeros, enabled
@@ -278,8 +285,8 @@ figure is within its limit.
        10 ppm offset, 1,700,000 samples
      - MER over five consecutive windows of 4,096 symbols (20,480 symbols)
        that start after carrier lock, read from MER_ERROR and MER_SIGNAL,
-       within 0.3 dB of the model's MER over its first five windows after
-       lock
+       within 0.3 dB of the model's MER over the windows of the same index
+       counted from the carrier's enable at a planned cycle
    * - ``top_identical``
      - Identical payload, rate 3/4, roll-off 0.25
      - 12 packets equal to the payload, which the framer yields only at the
@@ -356,7 +363,10 @@ figure is within its limit.
        the first and last symbol of a window, from the time the carriers
        deliver packets, 3,000,000 samples
      - Every 90 degree step counted once in CYCLE_SLIP_COUNT and every 180
-       degree step once in POLARITY_SLIP_COUNT, no lock or sync loss, every
+       degree step once in POLARITY_SLIP_COUNT. The two counts are read
+       1,000 cycles ahead of every step after a carrier's first, and each
+       read must hold exactly the steps before it, by kind, so a step counted
+       twice and another missed fails. No lock or sync loss, every
        packet without TUSER bit-exact and in order, and for each step no
        index lost and at most the packets flagged that the resolver chapter
        allows (14 or 15) among the packets that the step can reach. The test
@@ -365,22 +375,34 @@ figure is within its limit.
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
        starting later, because OQPSK pulls in more slowly
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
-       slip through the quarter turn of the carrier loop. The cycle-slip and
-       polarity-slip counts are also read 1,000 cycles ahead of every step
-       after a carrier's first, and each read must hold exactly the steps
-       before it, by kind
+       slip through the quarter turn of the carrier loop, with the counts
+       read ahead of every step in the same way
    * - ``top_determinism``
-     - The carriers of ``top_sixteen`` on one stimulus of 1,700,000
-       samples, with carrier 4 at rate 7/8, no phase noise and phase steps
-       of 90 and -90 degrees one and three resolver windows after the
-       model's carrier lock and 180 degrees 3,000 symbols after it. Two runs of the same
-       build, carrier 4 alone and beside the fifteen others, started at the
-       same cycle
+     - The carriers of ``top_sixteen`` on one stimulus of 3,600,000 samples,
+       with carrier 10 at the same 1,000 Hz of phase noise and carrier 4 at
+       rate 7/8, no phase noise and phase steps of 90, -90 and 180 degrees
+       543, 2,591 and 4,600 symbols after the model's carrier lock. Carrier
+       4's acquisition settle of 732 items places its carrier lock two
+       symbols into a resolver window in the model, so that window is not
+       steady, and its first step 66 code bits into the next window, ahead
+       of resolver lock. Two runs of the same build, carrier 4 alone and
+       beside the fifteen others, started at the same cycle. Carrier 10
+       starts once carrier 4's acquisition is done, and the others queue
+       behind it
      - Each run against the model (acquisition bin, bit-exact packets, no
-       index lost). Between the runs the same packets of carrier 4 in the
-       same order with the same TUSER and bytes, the same counters and
-       status, and the same count of every event but DELIVERED, counted
-       from cycle 130,000 to 1,630,000
+       index lost), exactly one cycle slip on carrier 4 (the -90 degree
+       step, the first step coming before resolver lock), and in the busy
+       run every carrier's acquisition bin and at least one bit-exact
+       packet per carrier. Between the runs the same packets of carrier 4
+       up to the end of the shorter run (at least its first 12) in the same
+       order with the same TUSER and bytes, the same counters and status
+       read after its twelfth packet, and the same count of every event but
+       DELIVERED, counted from cycle 146,000 to 1,646,000. A resolver that read the live
+       carrier lock when a code bit arrives, instead of the flag that the
+       symbol carries, would label the symbol ahead of the lock symbol as
+       locked once carrier 4's symbols wait behind others, take that window
+       as steady, enter resolver lock one window early and count the first
+       step
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -454,7 +476,44 @@ figure is within its limit.
      - One QPSK carrier, rate 1/2, 8 Msym/s, roll-off 0.20, Es/N0 12 dB,
        2,400,000 samples
      - MER over five windows within 0.3 dB of the model with the same loop
-       gains, 4 bit-exact packets after it, no cycle slip, no drop
+       gains, over the windows of the same index from the planned enable,
+       then 4 more bit-exact packets, all received after the last MER
+       window, no cycle slip, no drop
+   * - ``top_oqpsk_turns``
+     - Two OQPSK carriers at rate 1/2, 20 Msym/s, Es/N0 20 dB, 1,800,000
+       samples. Carrier 0 sends uncoded symbols up to sample 100,000, so it
+       locks with no valid resolver hypothesis, and meets a 90 degree step
+       2,500 symbols after the model's carrier lock. Carrier 1 sends 24,000
+       samples of uncoded symbols once it delivers, which unlocks its
+       resolver with carrier lock held, and meets a -90 degree step inside
+       them. Three later steps of carrier 0 and one of carrier 1, of 90 and
+       -90 degrees, come in resolver lock
+     - STATUS just ahead of the two early steps shows carrier lock without
+       hypothesis or resolver lock. These steps give no CYCLE_SLIP event in
+       a trace of 8,000 cycles, and the model turns for them. Each later
+       step gives exactly one CYCLE_SLIP event, whose cycle bounds the turned
+       symbol from above (it cannot leave carrier recovery before the enable
+       plus its index in symbols), and that bound, with three symbols of
+       margin for the model's symbol count, must lie within 64 symbols of
+       the step. Three and one cycle slips and no polarity slip, no lock
+       loss or resolver timeout, no sync loss on carrier 0 and at most one
+       on carrier 1, and 12 bit-exact packets per carrier, 12 and 6 of them
+       sent after the uncoded spans. The marks of the early turns (resolver
+       chapter, section 7) cannot be seen from the top, because the framer
+       has not locked yet on carrier 0 and hunts again on carrier 1, whose
+       code bits stop while its resolver is unlocked
+   * - ``top_oqpsk_low_esn0``
+     - One OQPSK carrier at rate 1/2, 20 Msym/s, with the reset lock
+       threshold of A / 4, which is also the quarter-turn threshold, at
+       Es/N0 7.5 dB, 3,600,000 samples and no phase step. 7.5 dB is the
+       lowest Es/N0, in steps of 0.5 dB, at which the model's receiver locks
+       and its hard-decision decoder recovers every packet: at 7 dB the model
+       loses lock and recovers none
+     - Every event counted over 3,360,000 cycles (201,600 symbols) from
+       cycle 150,000, with the carrier locked before then. No CYCLE_SLIP,
+       LOCK_LOSS, POLARITY_SLIP, SYNC_LOSS or RESOLVER_TIMEOUT event, no
+       cycle or polarity slip counted and LOCK_LOSS_COUNT 0, the three locks
+       set at the end and 100 bit-exact packets
    * - ``top_integer_sps``
      - QPSK rate 2/3 at exactly 2 samples per symbol (D = 5, W = 1.0) and
        QPSK rate 7/8 at exactly 4 (D = 8, W = 0.5), no symbol-rate offset,
@@ -566,9 +625,9 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
-The six longest cases (``top_sixteen``, ``top_rate_extremes``,
-``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020`` and
-``top_determinism``) run in ``make test-extended``, side by side and with the
+The seven longest cases (``top_sixteen``, ``top_rate_extremes``,
+``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
+``top_determinism`` and ``top_oqpsk_low_esn0``) run in ``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per
@@ -632,6 +691,10 @@ hold them as cover properties, and the testbench records the others in
        and 7/8
      - scenario keys ``slip_steps``, printed positions
      - ``top_slip_random``, ``top_slip_random_oqpsk``
+   * - OQPSK quarter turns before the first resolver lock, after a lost
+       resolver lock and in resolver lock
+     - scenario keys ``uncoded`` and ``lock_jumps``, event traces
+     - ``top_oqpsk_turns``
    * - One carrier alone and beside fifteen busy carriers
      - two runs of one stimulus
      - ``top_determinism``
@@ -667,6 +730,12 @@ The items below are not covered by a top-level test yet.
   event, which no scenario provokes.
 * The slow carrier's packets and MER, which only ``top_rate_extremes_long``
   checks, outside ``make test``.
+* The mark that a quarter turn while the resolver is unlocked leaves on the
+  first code bit sent after the next lock (resolver chapter, section 7).
+  ``top_oqpsk_turns`` places such turns but cannot see the mark, because the
+  framer has not locked yet before the first resolver lock and hunts again
+  after a lost one. The resolver unit test covers a turn before hypothesis
+  lock, and no test covers one after a lost lock.
 
 7. Results
 ~~~~~~~~~~
@@ -697,9 +766,11 @@ design they ran on where it is not this release.
      - model only
      - no simulation
    * - ``make test-top_mer``
-     - pass
-     - 1,197,989
-     - 198 s simulation (6,047 cycles/s)
+     - pass, 11.92 dB against the model's 11.89 dB (+0.02 dB) over windows
+       3 to 7 from the planned enable, each window within 0.03 dB of the
+       model's
+     - 1,210,220
+     - 413 s simulation (2,930 cycles/s on a loaded machine)
    * - ``make test-top_oqpsk_45``
      - pass
      - 737,645
@@ -765,32 +836,45 @@ design they ran on where it is not this release.
      - 1,004,474
      - 180 s simulation (5,594 cycles/s)
    * - ``make test-top_oqpsk_phases``
-     - pass
+     - pass, and again with the quarter turn in the model's receiver
      - 1,190,129
      - 211 s simulation (5,647 cycles/s)
    * - ``make test-top_slip_random``
-     - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), no
-       lock or sync loss, at most 12 packets flagged per step and none
-       lost. Window positions covered: 0, 14, 40, 116 and 254 of 256 code
-       bits at rate 1/2, and 0, 158, 258, 284, 828, 890, 1022 and 0, 116,
-       164, 508, 710, 728, 940, 1022 of 1,024 at rates 3/4 and 7/8
+     - pass, 20 steps counted exactly (13 cycle and 7 polarity slips), and
+       each of the 17 reads ahead of a step after a carrier's first held
+       exactly the steps before it, by kind. No lock or sync loss, at most
+       12 packets flagged per step and none lost. Window positions covered:
+       0, 14, 40, 116 and 254 of 256 code bits at rate 1/2, and 0, 158, 258,
+       284, 828, 890, 1022 and 0, 116, 164, 508, 710, 728, 940, 1022 of 1,024
+       at rates 3/4 and 7/8. The reads were checked against a copy of this
+       run's results in which carrier 1's first step was counted twice and
+       its second missed, which fails them with ``carrier 1: 2 cycle slips,
+       1 expected`` while the final counts alone pass
      - 2,950,228
-     - 513 s simulation (5,749 cycles/s on one core beside the CI run)
+     - 1,244 s simulation (2,372 cycles/s on a loaded machine)
    * - ``make test-top_slip_random_oqpsk``
      - pass, 18 steps on three OQPSK carriers (11 of 90 degrees, 7 of 180),
        the slip counts read ahead of every step equal to the steps before
        it by kind (2, 4 and 5 cycle slips, 2, 2 and 3 polarity slips), no
        lock loss and no sync loss from the start, no packet lost, at most
-       12 packets flagged per step against 14 or 15
+       12 packets flagged per step against 14 or 15. Run again with the
+       quarter turn in the model's receiver: the same result, and the model
+       turns once for every 90 degree step and loses no lock
      - 2,950,228
-     - 492 s simulation (5,992 cycles/s)
+     - 492 s simulation (5,992 cycles/s), 673 s in the second run
    * - ``make test-top_determinism``
-     - pass, both runs match the model and agree with each other on the
-       packets, counters and events of carrier 4. The busy run does not
-       check that the fifteen other carriers deliver, and on the design
-       before the RV-06 fix this stimulus gave the same result
-     - 1,630,120 per run
-     - 264 s and 320 s simulation
+     - pass. Both runs match the model, with every acquisition bin of the
+       busy run equal to the model's (carrier 10 at 1.000 of its peak) and
+       every busy carrier delivering bit-exact packets (1 to 19 each, the
+       last at cycle 3,288,903). Carrier 4 counts exactly one cycle slip in
+       each run, and the runs agree on its 12 packets, 13 registers and 6
+       events. Hand runs of a one-carrier copy of the scenario, outside
+       the suite, entered resolver lock at the decisions of windows 4 and 5
+       with acquisition settles of 731 and 732 items, so at 732 exactly one
+       symbol of window 4 lacks carrier lock in the block. The planted fault of a live carrier lock at the resolver has
+       not been run on this stimulus
+     - 2,028,922 and 3,289,023
+     - 404 s and 532 s simulation
    * - ``make test-top_sixteen``
      - pass. Every acquisition bin equals the model's, and carriers 4 and
        10 (phase noise) read the model's peak bin (1.000 of its power) with
@@ -838,11 +922,40 @@ design they ran on where it is not this release.
        dB against model 22.01 dB``
      - 26,245,414
      - 2,198 s simulation (11,943 cycles/s on one core beside the CI run)
+   * - ``make test-top_oqpsk_turns``
+     - pass. The four steps in resolver lock each gave one CYCLE_SLIP event,
+       whose cycle bounds the turn at 30.5, 33.9 and 40.8 symbols after the
+       step on carrier 0 and 24.8 on carrier 1 (limit 64), where the model
+       turns after 23, 26, 33 and 18 symbols. The step before the first
+       resolver lock (carrier 0) and the one after the lost resolver lock
+       (carrier 1) came with carrier lock and without hypothesis or
+       resolver lock, gave no CYCLE_SLIP event, and the model turned 26 and
+       40 symbols after them. 3 and 1 cycle slips and no polarity slip
+       counted, no lock loss or resolver timeout, one sync loss on
+       carrier 1, and 32 and 15 bit-exact packets. Carrier 0's carrier lock
+       was seen at cycle 67,596, about 1,500 symbols after the model's, on
+       its uncoded start
+     - 1,416,014
+     - 292 s simulation (4,844 cycles/s)
+   * - ``make test-top_oqpsk_low_esn0``
+     - fail (known issues). The carrier makes 4 quarter turns without a
+       phase step, in two pairs of a turn and a turn back 12 to 16 symbols
+       apart, counted as 4 CYCLE_SLIP events and CYCLE_SLIP_COUNT 4, and
+       24 packets arrive with TUSER, from cycles 1,500,147 and 3,104,429 on.
+       The model's receiver turns at the same places (items 88,117, 88,129,
+       183,841 and 183,857), so the false turns follow from the turn score
+       of the carrier chapter at this Es/N0 and threshold. No lock loss,
+       polarity slip, sync loss or resolver timeout, bin 3 as the model. At
+       8.5 and 10 dB the model makes no turn over 107,000 symbols
+     - 3,510,138
+     - 949 s simulation (3,700 cycles/s)
    * - ``make test-top_rolloff_020``
-     - pass, MER 11.87 dB against the model's 11.85 dB (+0.03 dB), bin 13
-       in both
-     - 1,574,850
-     - 266 s simulation (5,914 cycles/s)
+     - pass, MER 11.87 dB against the model's 11.86 dB (+0.01 dB) over
+       windows 3 to 7 from the planned enable, each window within 0.05 dB of
+       the model's, bin 13 in both, and 4 bit-exact packets received after
+       the last MER window at cycle 1,208,177
+     - 1,570,663
+     - 272 s simulation (5,785 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
