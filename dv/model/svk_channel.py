@@ -69,6 +69,8 @@ def baseband(symbols, modulation, sample_count, symbol_rate, rolloff, timing_off
     if modulation == "BPSK":
         i = shape(symbols.real, sample_count, symbol_rate, rolloff, timing_offset)
         return i + 0j
+    if modulation == "8PSK":
+        return shape(symbols, sample_count, symbol_rate, rolloff, timing_offset)
     scale = 1 / np.sqrt(2)
     if modulation == "QPSK":
         return shape(symbols * scale, sample_count, symbol_rate, rolloff, timing_offset)

@@ -33,8 +33,13 @@ PUNCTURE_STEPS = {"1/2": 1, "2/3": 2, "3/4": 3, "5/6": 5, "7/8": 7}
 CODE_RATE_INDEX = {"1/2": 0, "2/3": 1, "3/4": 2, "5/6": 3, "7/8": 4}
 CODE_RATE_VALUE = {"1/2": 1 / 2, "2/3": 2 / 3, "3/4": 3 / 4, "5/6": 5 / 6, "7/8": 7 / 8}
 
-BITS_PER_SYMBOL = {"BPSK": 1, "QPSK": 2, "OQPSK": 2}
-MODULATION_INDEX = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+BITS_PER_SYMBOL = {"BPSK": 1, "QPSK": 2, "OQPSK": 2, "8PSK": 3}
+MODULATION_INDEX = {"BPSK": 0, "QPSK": 1, "OQPSK": 2, "8PSK": 3}
+
+# 8PSK point k at angle (2k + 1) pi/8 carries the Gray label k XOR (k >> 1)
+PSK8_POINTS = np.exp(1j * (2 * np.arange(8) + 1) * np.pi / 8)
+PSK8_LABELS = np.arange(8) ^ (np.arange(8) >> 1)
+PSK8_POINT_OF_LABEL = np.argsort(PSK8_LABELS)
 
 
 def rs_codec():
@@ -201,7 +206,13 @@ def depuncture(serial, rate):
 # Mapping
 # ----------------------------------------------------------------------------
 def map_symbols(code_bits, modulation):
-    """Code bits to complex symbols, bit 0 to +1. OQPSK delay is applied by shaping."""
+    """Code bits to complex symbols, bit 0 to +1. OQPSK delay is applied by
+    shaping. 8PSK takes c0 c1 c2 of the serial stream as the label 4 c0 + 2 c1 + c2."""
+    if modulation == "8PSK":
+        bits = np.asarray(code_bits, dtype=np.int64)
+        triples = bits[:bits.size // 3 * 3].reshape(-1, 3)
+        labels = 4 * triples[:, 0] + 2 * triples[:, 1] + triples[:, 2]
+        return PSK8_POINTS[PSK8_POINT_OF_LABEL[labels]]
     levels = 1.0 - 2.0 * np.asarray(code_bits, dtype=float)
     if modulation == "BPSK":
         return levels + 0j

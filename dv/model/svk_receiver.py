@@ -8,8 +8,20 @@ import numpy as np
 from scipy import signal
 
 import svk_filters as flt
+import svk_framing as fr
 
 ACQ_POINTS = 1024
+ACQ_POWER = {"BPSK": 2, "QPSK": 4, "OQPSK": 4, "8PSK": 8}
+# an 8PSK peak this close to the fold takes its sign from the fourth-power correlation
+ACQ_FOLD_BINS = 2
+
+# 8PSK decision point, Costas constants and max-log soft values
+PSK8_COS = math.cos(math.pi / 8)
+PSK8_SIN = math.sin(math.pi / 8)
+PSK8_RAIL_MEAN = (PSK8_COS + PSK8_SIN) / 2
+SOFT_A = 2 * PSK8_SIN
+SOFT_B = PSK8_COS - PSK8_SIN
+PSK8_LOCK_SLOPE = 6.0
 
 
 # ----------------------------------------------------------------------------
@@ -40,17 +52,32 @@ def filter_chain(stream, settings):
 # ----------------------------------------------------------------------------
 # Acquisition
 # ----------------------------------------------------------------------------
-def acquire(on_time, modulation, frames, settle=0):
+def acquire(on_time, modulation, frames, settle=0, mids=None):
     """Peak bin of the accumulated spectrum of the nonlinearity of K frames of
     on-time symbols, starting after the settle items. Returns the phase
-    increment per symbol in cycles, the bin and the spectrum in FFT order."""
-    power = 2 if modulation == "BPSK" else 4
+    increment per symbol in cycles, the bin and the spectrum in FFT order.
+
+    8PSK takes the eighth power, and near the fold the sign of the correlation
+    of the fourth powers of each mid interpolant (mids[j + 1], half a symbol
+    later) and its on-time symbol chooses the alias."""
+    power = ACQ_POWER[modulation]
     spectrum = np.zeros(ACQ_POINTS)
+    correlation = 0.0
     for frame in range(frames):
-        block = on_time[settle + frame * ACQ_POINTS:settle + (frame + 1) * ACQ_POINTS] ** power
+        first = settle + frame * ACQ_POINTS
+        block = on_time[first:first + ACQ_POINTS] ** power
         spectrum += np.abs(np.fft.fft(block)) ** 2
+        if modulation == "8PSK":
+            later = mids[first + 1:first + ACQ_POINTS + 1] ** 4
+            correlation += np.sum((later * np.conj(on_time[first:first + ACQ_POINTS] ** 4)).imag)
     k = int(np.argmax(spectrum))
     k = k - ACQ_POINTS if k >= ACQ_POINTS // 2 else k
+    if modulation == "8PSK":
+        edge = ACQ_POINTS // 2 - ACQ_FOLD_BINS
+        if k >= edge and correlation < 0:
+            k -= ACQ_POINTS
+        elif k <= -edge and correlation > 0:
+            k += ACQ_POINTS
     return k / (ACQ_POINTS * power), k, spectrum
 
 
@@ -99,6 +126,32 @@ def sgn(value):
     return 1.0 if value >= 0 else -1.0
 
 
+def psk8_point(i, q):
+    """Index k of the nearest 8PSK point, the one at (2k + 1) pi/8."""
+    octant = 0 if abs(i) >= abs(q) else 1
+    if i >= 0 and q >= 0:
+        return octant
+    if i < 0 <= q:
+        return 3 - octant
+    if i < 0 and q < 0:
+        return 4 + octant
+    return 7 - octant
+
+
+def psk8_triple(i, q):
+    """Max-log soft values (s0, s1, s2) of c0, c1 and c2, positive for a 0."""
+    s0 = SOFT_A * q + SOFT_B * sgn(q) * max(0.0, abs(q) - abs(i))
+    s1 = SOFT_A * i + SOFT_B * sgn(i) * max(0.0, abs(i) - abs(q))
+    s2 = SOFT_B * (abs(i) - abs(q))
+    return s0, s1, s2
+
+
+def psk8_soft(i, q):
+    """T0 from the point and T45 from the point turned by -45 degrees."""
+    turned = complex(i, q) * complex(math.cos(math.pi / 4), -math.sin(math.pi / 4))
+    return psk8_triple(i, q) + psk8_triple(turned.real, turned.imag)
+
+
 class CarrierLoop:
     """Carrier recovery of one carrier, per item, in the order of the specification."""
 
@@ -124,6 +177,7 @@ class CarrierLoop:
         self.timer = None
         self.request = False
         self.lock_losses = 0
+        self.soft = []
 
     def preload(self, cycles):
         self.frequency = cycles
@@ -152,7 +206,11 @@ class CarrierLoop:
         if self.modulation == "OQPSK" and first:
             return timing_error
 
-        if self.modulation == "BPSK":
+        point = None
+        if self.modulation == "8PSK":
+            point = fr.PSK8_POINTS[psk8_point(d_i, d_q)]
+            error = d_q * point.real - d_i * point.imag
+        elif self.modulation == "BPSK":
             error = d_q * sgn(d_i)
         else:
             error = d_q * sgn(d_i) - d_i * sgn(d_q)
@@ -169,7 +227,11 @@ class CarrierLoop:
         self.gain = min(max(self.gain + loops.agc_step * (loops.reference - magnitude), 0.0), 16.0)
 
         if not self.held:
-            if self.modulation == "BPSK":
+            if self.modulation == "8PSK":
+                along = d_i * point.real + d_q * point.imag
+                across = d_q * point.real - d_i * point.imag
+                self.lock_sum += PSK8_RAIL_MEAN * (along - PSK8_LOCK_SLOPE * abs(across))
+            elif self.modulation == "BPSK":
                 self.lock_sum += abs(d_i) - abs(d_q)
             else:
                 self.lock_sum += 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
@@ -198,8 +260,12 @@ class CarrierLoop:
                 self.held = True
                 self.request = True
 
-        ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
-        ideal_i = loops.reference * sgn(d_i)
+        if self.modulation == "8PSK":
+            ideal_i = loops.reference / PSK8_RAIL_MEAN * point.real
+            ideal_q = loops.reference / PSK8_RAIL_MEAN * point.imag
+        else:
+            ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
+            ideal_i = loops.reference * sgn(d_i)
         self.mer_error += math.floor(((d_i - ideal_i) ** 2 + (d_q - ideal_q) ** 2)
                                      * MER_TERM_SCALE)
         self.mer_signal += math.floor((ideal_i ** 2 + ideal_q ** 2) * MER_TERM_SCALE)
@@ -208,7 +274,11 @@ class CarrierLoop:
             self.windows.append((self.items, self.mer_error, self.mer_signal))
             self.mer_error = self.mer_signal = 0.0
             self.mer_count = 0
-        self.decisions.append(complex(sgn(d_i), 0.0 if self.modulation == "BPSK" else sgn(d_q)))
+        if self.modulation == "8PSK":
+            self.decisions.append(point)
+            self.soft.append(psk8_soft(d_i, d_q))
+        else:
+            self.decisions.append(complex(sgn(d_i), 0.0 if self.modulation == "BPSK" else sgn(d_q)))
         return timing_error
 
 
@@ -226,6 +296,9 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
     last_mid = 0j
     previous_on = 0j
     on_time = []
+    mids = []
+    # the 8PSK fold sign needs the mid interpolant of the item after the last symbol
+    acq_extra = 1 if modulation == "8PSK" else 0
     acq_start = loops.acq_settle
     acq_end = acq_start + loops.acq_frames * ACQ_POINTS
     preload_item = None
@@ -249,11 +322,12 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
             next_is_mid = True
             index = len(on_time)
             on_time.append(value)
-            if index + 1 == acq_end:
+            mids.append(last_mid)
+            if index + 1 == acq_end + acq_extra:
                 result["cycles"], result["bin"], result["spectrum"] = acquire(
-                    np.array(on_time), modulation, loops.acq_frames, acq_start)
+                    np.array(on_time), modulation, loops.acq_frames, acq_start, np.array(mids))
                 result["acquisitions"] += 1
-                preload_item = index + 1 + preload_delay_items
+                preload_item = index + 1 - acq_extra + preload_delay_items
             if preload_item is not None and index == preload_item:
                 carrier.preload(result["cycles"])
             oqpsk_error = carrier.item(last_mid, value)
@@ -287,6 +361,8 @@ def align(decided, transmitted, modulation, max_delay=64):
     the four rotations, the I/Q swap and the chain delay. The decisions lag the
     transmitted symbols. Returns (error rate, delay)."""
     best = (1.0, None)
+    if modulation == "8PSK":
+        return align_8psk(decided, transmitted, max_delay)
     rotations = [1j ** r for r in range(4)]
     streams = [decided]
     if modulation == "OQPSK":
@@ -308,6 +384,41 @@ def align(decided, transmitted, modulation, max_delay=64):
     return best
 
 
+def psk8_index(points):
+    return np.mod(np.floor(np.angle(points) / (np.pi / 4)).astype(np.int64), 8)
+
+
+def align_8psk(decided, transmitted, max_delay=64):
+    """align() for 8PSK over the eight rotations, with and without conjugation."""
+    best = (1.0, None)
+    received_all, sent = psk8_index(decided), psk8_index(transmitted)
+    for delay in range(max_delay):
+        received = received_all[delay:]
+        length = min(received.size, sent.size)
+        if length < 100:
+            return best
+        for turn in range(8):
+            for trial in ((received[:length] - turn) % 8, (7 - received[:length] - turn) % 8):
+                errors = np.mean(trial != sent[:length])
+                if errors < best[0]:
+                    best = (errors, delay)
+    return best
+
+
+def psk8_symmetry(decided, transmitted, delay):
+    """Symmetry conj x 8 + turn that takes the sent symbols to the decisions
+    at the given delay: decision = sent, conjugated if conj, turned by turn x
+    45 degrees."""
+    received, sent = psk8_index(decided)[delay:], psk8_index(transmitted)
+    length = min(received.size, sent.size)
+    scores = []
+    for symmetry in range(16):
+        turn, conjugate = symmetry % 8, symmetry // 8
+        image = ((7 - sent[:length]) if conjugate else sent[:length]) + turn
+        scores.append(np.mean(received[:length] == image % 8))
+    return int(np.argmax(scores))
+
+
 class ModelRun:
     """Double-precision receiver run over one carrier of a stimulus stream."""
 
@@ -326,6 +437,7 @@ class ModelRun:
         self.frequency = acquisition["cycles"]
         self.acquisitions = acquisition["acquisitions"]
         self.decided = np.array(self.carrier.decisions)
+        self.soft = np.array(self.carrier.soft)
         self.lock_item = self.carrier.lock_item
         self.lock_losses = self.carrier.lock_losses
 
