@@ -35,6 +35,8 @@ CARRIER_DEFAULTS = {
     "onset_sample": 0,
     "silences": "",
     "slip_steps": 0,
+    "slip_kinds": "",
+    "symmetry": -1,
     "lock_jumps": "",
     "lock_threshold": 0,
     "carrier_timeout": -1,

@@ -22,6 +22,8 @@ MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
 OUTPUT_EXPONENT_MAX = 7
+FRAMER_HITS = 3
+FRAMER_MISSES = 3
 
 
 class CarrierSettings:
@@ -61,11 +63,14 @@ class CarrierSettings:
             ("ACQUISITION", "FRAMES"): config["acq_frames"],
             ("ACQUISITION", "SETTLE"): config["acq_settle"],
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
-            ("FRAMER", "HITS"): 3,
-            ("FRAMER", "MISSES"): 3,
+            ("FRAMER", "HITS"): FRAMER_HITS,
+            ("FRAMER", "MISSES"): FRAMER_MISSES,
             ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
             ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
         }
+        if config["modulation"] == "8PSK":
+            # A / 4, which the 8PSK lock metric passes from about Es/N0 12 dB
+            self.fields[("LOCK", "THRESHOLD")] = 0x1000
         if config["lock_threshold"]:
             self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
         if config["carrier_timeout"] >= 0:
@@ -147,6 +152,9 @@ class CarrierSettings:
 
         reference = self.fields[("AGC", "REFERENCE")] / 2 ** 15
         carrier_detector = 2 * np.pi * reference * (1 if rails == 1 else 2)
+        if self.config["modulation"] == "8PSK":
+            # Im(y conj(p)) with a unit point p and the point at radius A / 0.653
+            carrier_detector = 2 * np.pi * reference / rx.PSK8_RAIL_MEAN
         k1, k2 = loop_constants(self.config["carrier_bandwidth"])
         self.fields[("CARRIER_GAIN", "KP")] = gain_code(k1 / carrier_detector, 16)
         self.fields[("CARRIER_GAIN", "KI")] = gain_code(k2 / carrier_detector, 22)
@@ -281,8 +289,9 @@ def quantize(value, width=18, fraction=17):
 # ----------------------------------------------------------------------------
 # Sequences
 # ----------------------------------------------------------------------------
-def register_checks(regmap, program, build=(16, 14, 4)):
-    """Identification, refused accesses and a rejected field value."""
+def register_checks(regmap, program, build=(16, 14, 4), psk8=False):
+    """Identification, refused accesses and a rejected field value, and with
+    psk8 the MODULATION value of 8PSK accepted."""
     carriers, input_width, soft_width = build
     program.comment("identification and build")
     program.read(regmap["ID"], regmap["ID_RESET"])
@@ -296,8 +305,14 @@ def register_checks(regmap, program, build=(16, 14, 4)):
     program.write(regmap["ID"], 0, error=True)
     program.read(0x0020, 0, error=True)
     program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
-    program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3), error=True)
+    program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", CODE_RATE=5), error=True)
     program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
+    if psk8:
+        program.comment("8PSK is a legal modulation")
+        program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3, CODE_RATE=4))
+        program.read(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3, CODE_RATE=4))
+        program.write(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
+        program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
     program.write(regmap.carrier(0, "DECIMATION"), regmap.pack("DECIMATION", CIC_RATIO=1),
                   error=True)
     program.read(regmap.carrier(0, "DECIMATION"), regmap["DECIMATION_RESET"])

@@ -15,6 +15,7 @@ import svk_receiver as rx
 import svk_regmap
 import svk_scenario
 import svk_settings
+import svk_symmetry
 
 MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
 REPO_DIR = os.path.dirname(os.path.dirname(MODEL_DIR))
@@ -192,7 +193,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
         if op == "at_cycle":
             cycle_now = int(float(args[0]))
         if op == "check_registers":
-            svk_settings.register_checks(regmap, program, build)
+            # check_registers [8psk]
+            svk_settings.register_checks(regmap, program, build, "8psk" in args)
         elif op == "configure":
             # configure C [S]: DUT carrier C receives the signal of scenario carrier S
             carrier = int(args[0])
@@ -237,7 +239,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier, timeout = int(args[0]), int(float(args[1]))
             program.op("mer_windows", f"{regmap.carrier(carrier, 'MER_ERROR'):04x}",
                        f"{regmap.carrier(carrier, 'MER_SIGNAL'):04x}", MER_WINDOWS, timeout)
-            model.append(f"mer_check {carrier} {MER_TOLERANCE_DB}")
+            model.append(f"mer_check {carrier} {MER_TOLERANCE_DB} "
+                         f"{regmap.carrier(carrier, 'MER_ERROR'):04x}")
         elif op == "carrier_lock":
             carrier, timeout = int(args[0]), int(float(args[1]))
             lock = regmap["STATUS_CARRIER_LOCK_MASK"]
@@ -278,8 +281,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
             name = f"slip_check_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
             program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
-            cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
-            model.append(f"slip_check {carrier} {name} {cycle} {len(kinds) - cycle}")
+            cycle, polarity = slip_counts(scenario.carriers[source_of.get(carrier, carrier)], kinds)
+            model.append(f"slip_check {carrier} {name} {cycle} {polarity}")
         elif op == "slip_trace_plan":
             # cycle and polarity slips of every carrier with planned steps, read
             # ahead of each of its steps after the first, so that every step is
@@ -289,9 +292,9 @@ def translate(scenario, settings, regmap, program, model, run=""):
                 samples, kinds = config.get("planned_samples", []), config.get("planned_kinds", [])
                 for index in range(1, len(samples)):
                     done = kinds[:index]
-                    cycle = sum(1 for degrees in done if abs(degrees) == 90)
+                    cycle, polarity = slip_counts(config, done)
                     reads.append((samples[index] + ADC_FIRST_CYCLE - SLIP_TRACE_LEAD, carrier, index,
-                                  cycle, len(done) - cycle))
+                                  cycle, polarity))
             for cycle_at, carrier, index, cycle, polarity in sorted(reads):
                 if cycle_at <= cycle_now + SLIP_TRACE_GAP:
                     raise ValueError(f"carrier {carrier}: slip read ahead of step {index} at cycle "
@@ -307,7 +310,8 @@ def translate(scenario, settings, regmap, program, model, run=""):
             # of every planned step
             carrier = int(args[0])
             config = scenario.carriers[source_of.get(carrier, carrier)]
-            model.append(f"loss_check {carrier} 0 {sum(config['planned_limits'])}")
+            lost = sum(config.get("planned_lost", []))
+            model.append(f"loss_check {carrier} {lost} {sum(config['planned_limits'])}")
         elif op == "sync_mark":
             # sync_mark C: SYNC_LOSS_COUNT after the last at_cycle, which must
             # fall after the carrier decodes and before its first planned step
@@ -326,11 +330,14 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier = int(args[0])
             name = f"sync_loss_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
+            # an 8PSK step within a tie group costs one sync loss
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            allowed = sum(1 for limit in config.get("planned_lost", []) if limit)
             if carrier in sync_marks:
-                model.append(f"count_since {carrier} {sync_marks[carrier]} {name} 0 "
+                model.append(f"count_since {carrier} {sync_marks[carrier]} {name} {allowed} "
                              "SYNC_LOSS_COUNT")
             else:
-                model.append(f"count_limit {carrier} {name} 0 0 SYNC_LOSS_COUNT")
+                model.append(f"count_limit {carrier} {name} 0 {allowed} SYNC_LOSS_COUNT")
         elif op == "good_after":
             # good_after C SAMPLE N: N good packets sent after the given ADC sample
             carrier = int(args[0])
@@ -517,8 +524,9 @@ def plan_slips(number, config, regmap, start, delay):
     rate = symbol_rate_of(config)
     k0 = int(np.floor(start * rate / ch.FS))
     kinds = []
+    choices = [int(float(word)) for word in config["slip_kinds"].split(",") if word.strip()]
     while len(kinds) < config["slip_steps"]:
-        kinds += list(rng.permutation([90, -90, 180]))
+        kinds += list(rng.permutation(choices or [90, -90, 180]))
     positions = [0, window - bits]
     while len(positions) < config["slip_steps"]:
         positions.append(int(rng.integers(0, window // bits)) * bits)
@@ -537,6 +545,37 @@ def plan_slips(number, config, regmap, start, delay):
     return jumps, records
 
 
+def slip_counts(config, kinds):
+    """Cycle and polarity slips of a list of phase steps. Every 8PSK step is
+    one cycle slip, a resolver switch or a tie-group flip, and 8PSK counts no
+    polarity slip."""
+    if config["modulation"] == "8PSK":
+        return len(kinds), 0
+    cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
+    return cycle, len(kinds) - cycle
+
+
+def within_tie_group(config, degrees):
+    """An 8PSK step that moves the received symbols within the tie group of
+    the right symmetry, which no syndrome shows."""
+    if config["modulation"] != "8PSK" or degrees % 45:
+        return False
+    turn = (int(degrees) // 45) % 8
+    # code bit 0 of the carrier is c0 of a symbol, so the phase is a multiple
+    # of 3 modulo the period, and every such phase has the same group
+    return turn != 0 and turn in svk_symmetry.tie_group(config["rate"], 0)
+
+
+def flip_packets(config, regmap):
+    """Packets that a step within a tie group can cost: the misses to sync
+    loss, one map timeout per flip through the group, the hits to lock, and
+    the interleaver spread."""
+    group = len(svk_symmetry.tie_group(config["rate"], 0))
+    periods = (svk_settings.FRAMER_MISSES + (group - 1) * config["map_timeout"]
+               + svk_settings.FRAMER_HITS + 2)
+    return periods + fr.INTERLEAVER_BRANCHES + 1
+
+
 def slip_packets(config, regmap, info_byte, degrees):
     """Transmitted packets that a step at an interleaved byte can spoil, and the
     packets that may be flagged for it (resolver chapter of the interface
@@ -546,7 +585,7 @@ def slip_packets(config, regmap, info_byte, degrees):
     window = window_bits(regmap, config["rate"])
     rate = fr.CODE_RATE_VALUE[config["rate"]]
     period = len(fr.PUNCTURE_ORDERS[config["rate"]])
-    if abs(degrees) == 90:
+    if abs(degrees) == 90 or config["modulation"] == "8PSK":
         decoded = int(np.ceil((rate * (2 * window + period) + SLIP_TRACEBACK_BITS) / 8)) + 1
     else:
         decoded = int(np.ceil(SLIP_TRACEBACK_BITS / 8))
@@ -555,7 +594,12 @@ def slip_packets(config, regmap, info_byte, degrees):
     first_packet = begin // fr.CODEWORD_BYTES - (fr.INTERLEAVER_BRANCHES - 1)
     last_packet = (begin + run) // fr.CODEWORD_BYTES + 1
     flagged = fr.INTERLEAVER_BRANCHES + int(np.ceil(run / fr.CODEWORD_BYTES))
-    return first_packet, last_packet, flagged
+    lost = 0
+    if within_tie_group(config, degrees):
+        lost = flip_packets(config, regmap)
+        last_packet += lost
+        flagged += lost
+    return first_packet, last_packet, flagged, lost
 
 
 def quiet_span(number, config, start, settle, size, length=8192, guard=64):
@@ -604,6 +648,15 @@ def receive_carrier(received, setting, start, tx):
     if delay is None:
         raise RuntimeError(f"carrier {setting.number}: too few symbols after lock to check "
                            "the model")
+    # the symmetry at which the model's 8PSK carrier locked, where the
+    # scenario plans one through the carrier phase
+    wanted = setting.config["symmetry"]
+    if tx.modulation == "8PSK" and wanted >= 0:
+        found = rx.psk8_symmetry(run.decided[first:last], tx.symbols[k0 + first:], delay)
+        print(f"model carrier {setting.number}: locked at symmetry {found}, planned {wanted}")
+        if found != wanted:
+            raise RuntimeError(f"carrier {setting.number}: the model locks at symmetry {found}, "
+                               f"the scenario plans {wanted}")
     return run, ser, delay
 
 
@@ -650,19 +703,21 @@ def place_slips(scenario, regmap, starts, model):
         config["planned_kinds"] = [degrees for _, degrees in jumps]
         config["planned_samples"] = [sample for sample, _ in jumps]
         config["planned_limits"] = []
+        config["planned_lost"] = []
         text = ",".join(f"{sample}:{degrees}" for sample, degrees in jumps)
         config["jumps"] = ",".join(part for part in (config["jumps"], text) if part)
         window = window_bits(regmap, config["rate"])
         for sample, degrees, bit, window_index, position, info_byte in records:
-            first, last, flagged = slip_packets(config, regmap, info_byte, degrees)
+            first, last, flagged, lost = slip_packets(config, regmap, info_byte, degrees)
             print(f"model carrier {number}: {degrees:+d} degree step at sample {sample}, "
                   f"code bit {bit}, window {window_index} of {window} bits, position {position}, "
-                  f"packets {first} to {last}, at most {flagged} flagged and none lost")
+                  f"packets {first} to {last}, at most {flagged} flagged and {lost} lost")
             model.append(f"slip_step {number} {sample} {degrees} {bit} {window} {position} "
                          f"{first} {last} {symbol_rate_of(config):.6f} "
                          f"{fr.BITS_PER_SYMBOL[config['modulation']]} "
-                         f"{start + ADC_FIRST_CYCLE} {flagged}")
+                         f"{start + ADC_FIRST_CYCLE} {flagged} {lost}")
             config["planned_limits"].append(flagged)
+            config["planned_lost"].append(lost)
 
 
 # ----------------------------------------------------------------------------

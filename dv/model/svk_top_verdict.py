@@ -250,6 +250,8 @@ def check_slips(model, results, failures):
         for record in records:
             sample, degrees, bit = (int(word) for word in record[:3])
             first, last, limit = int(record[5]), int(record[6]), int(record[10])
+            # an 8PSK step within a tie group may lose packets until the flips
+            lost_limit = int(record[11]) if len(record) > 11 else SLIP_LOST_LIMIT
             bit -= shift
             position = bit % window
             span = range(max(first, good[0]), last + 1)
@@ -259,15 +261,15 @@ def check_slips(model, results, failures):
             print(f"carrier {carrier}: {degrees:+d} degree step at sample {sample}, code bit "
                   f"{bit}, position {position}: {len(step_flagged)} packets flagged, "
                   f"{len(step_lost)} lost among packets {first} to {last} "
-                  f"(limits {limit} and {SLIP_LOST_LIMIT})")
+                  f"(limits {limit} and {lost_limit})")
             # packets ahead of the first delivered one were never to be delivered
             if good[-1] < last or last < good[0]:
                 failures.append(f"carrier {carrier}: packets {first} to {last} of the step at "
                                 f"sample {sample} not all received")
-            if len(step_flagged) > limit or len(step_lost) > SLIP_LOST_LIMIT:
+            if len(step_flagged) > limit or len(step_lost) > lost_limit:
                 failures.append(f"carrier {carrier}: step at sample {sample} flagged "
                                 f"{len(step_flagged)} and lost {len(step_lost)} packets, limits "
-                                f"{limit} and {SLIP_LOST_LIMIT}")
+                                f"{limit} and {lost_limit}")
         stray = sorted(set(flagged + lost) - claimed)
         if stray:
             failures.append(f"carrier {carrier}: packets {stray[:8]} flagged or lost away from "
@@ -398,11 +400,16 @@ def main():
 
     captures = {line[1]: int(line[2], 16) for line in results if line[0] == "capture"}
     model_mer = {int(line[1]): float(line[2]) for line in model if line[0] == "model_mer"}
-    windows = [line for line in results if line[0] == "mer_window"]
+    all_windows = [line for line in results if line[0] == "mer_window"]
     marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
     for line in model:
         if line[0] == "mer_check":
             carrier, tolerance = int(line[1]), float(line[2])
+            # the windows of this carrier's MER_ERROR address alone
+            windows = all_windows
+            if len(line) > 3:
+                windows = [window for window in all_windows
+                           if len(window) > 5 and window[5] == line[3]]
             error = sum(int(window[2], 16) for window in windows)
             signal = sum(int(window[3], 16) for window in windows)
             measured = mer_db(error, signal)

@@ -392,8 +392,8 @@ module svk_top_tb
             apb_read(mask[15:0], signal, 1'b0);
             apb_read(address[15:0], error_again, 1'b0);
             if (error_first == error_again && error_first != error_last) begin
-              if (seen >= 0) $fdisplay(results_fd, "mer_window %0d 0x%08h 0x%08h %0d", seen,
-                                       error_first, signal, cycle);
+              if (seen >= 0) $fdisplay(results_fd, "mer_window %0d 0x%08h 0x%08h %0d %04h", seen,
+                                       error_first, signal, cycle, address[15:0]);
               seen++;
               error_last = error_first;
             end

@@ -17,18 +17,23 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5 \
                  top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases \
                  top_slip_random top_slip_random_oqpsk top_determinism top_acq_single \
-                 top_lock_fsm
+                 top_lock_fsm top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
+                 top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen \
+                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
 # Long cases, outside make test so that CI fits two cores; make test-extended
 # runs them side by side with the known-failure list
 TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_oqpsk \
-                 top_rolloff_020 top_determinism
+                 top_rolloff_020 top_determinism top_8psk_steps top_8psk_tie_start \
+                 top_8psk_sixteen
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
 top_corner_1_12_3_CONFIG      := 1_12_3
 top_corner_2_16_5_CONFIG      := 2_16_5
 top_corner_5_12_5_CONFIG      := 5_12_5
+top_corner_1_12_3_8psk_CONFIG := 1_12_3
+top_corner_2_16_5_8psk_CONFIG := 2_16_5
 top_rate_extremes_long_CONFIG := 3_14_4
 
 TESTS         += model_framing $(TOP_CI)
