@@ -22,7 +22,8 @@ listed in the table below.
    * - ``dv/model/svk_framing.py``
      - Transmitter of the framing chapter: packet groups with 0xB8, RS(204,188)
        through reedsolo, 12 x 17 convolutional interleaver, eight-packet
-       scrambler, K = 7 encoder, puncturing 1/2 to 7/8 and mapping
+       scrambler, K = 7 encoder, puncturing 1/2 to 7/8 and mapping, with
+       the 8PSK Gray map of three serial code bits per symbol
    * - ``dv/model/svk_inverse.py``
      - Independent inverse (hard-decision Viterbi decoder with full traceback,
        bit-serial descrambler, FIFO deinterleaver, reedsolo decoder) and the
@@ -44,8 +45,13 @@ listed in the table below.
        CIC, halfbands, compensator and matched filter with the programmed
        (quantized) coefficients and output gain, the timing controller,
        Farrow interpolator and Gardner PI loop, acquisition on the on-time
-       interpolants, and carrier recovery with AGC, Costas loop, lock
-       detector and MER windows
+       interpolants (eighth power and the fold sign for 8PSK), and carrier
+       recovery with AGC, Costas loop, lock detector, MER windows and, for
+       8PSK, the max-log soft triples T0 and T45
+   * - ``dv/model/svk_symmetry.py``
+     - The sixteen 8PSK symmetries, their permutation and negation of a soft
+       triple, and the tie groups per rate and puncturing phase, found from
+       the encoder alone
    * - ``dv/model/svk_top_gen.py``, ``svk_top_verdict.py``
      - Scenario reader, stimulus and program writer, and the test verdict
 
@@ -71,10 +77,25 @@ MER sums alone are taken in register units with the floor of each decision's
 term, as the carrier chapter defines them, because above about 30 dB that
 floor raises the block's MER by more than the test tolerance.
 
+For 8PSK the model follows the carrier chapter in double precision. It
+decides the nearest of the eight points p (unit amplitude), forms the Costas
+error e = Im(y conj(p)), runs the AGC on the projection a = Re(y conj(p)), so
+a locked point lies at radius A with A the AGC reference, and measures the
+MER against A p. The lock metric is a - 5 |e|, and the 8PSK scenarios program
+a lock threshold of A / 4. The soft triples T0 and T45 are the max-log values
+of the chapter without the rounding of its weights. Acquisition takes the
+eighth power with bins of Rs/8,192, and within two bins of the fold the sign
+of the correlation of the fourth powers of each on-time symbol and the mid
+interpolant after it chooses the alias, with the rule of the fourth power.
+The acquisition chapter has no 8PSK text yet, so this part follows the plan.
+Every 8PSK scenario programs the smallest CARRIER_TIMEOUT that covers the
+flip bound F of the registers chapter, or the reset value where that is
+larger.
+
 The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
 T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
-carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK, with
-A the AGC reference. The Gardner gain is taken from the S-curve slope of a
+carrier detector gain is 2 A per radian for QPSK and OQPSK and A for BPSK and
+8PSK, with A the AGC reference. The Gardner gain is taken from the S-curve slope of a
 raised-cosine pulse of the scenario's roll-off, at the signal level that the
 level plan gives (after the AGC for OQPSK). The level plan raises the
 compensator to its coefficient or norm limit, scales the matched filter to an
@@ -87,6 +108,45 @@ modulation through the independent inverse, with and without channel bit
 errors, and requires every packet after the 11-codeword deinterleaver delay to
 be recovered. It also checks that three byte errors in a codeword are
 corrected and that the first scrambler byte after a load is 0x03.
+
+For 8PSK the self-check confirms the Gray map (neighbours differ in one bit,
+c0 set in the lower and c1 in the left half plane, c2 set where |Q| > |I|)
+and the hard demap of the transmitter's symbols. It then sends packets at
+every rate through a symmetry (all sixteen at rate 1/2, two at each other
+rate), forms the max-log triples, undoes the symmetry by permutation and
+negation alone and decodes every packet, also at Es/N0 9 dB (rate 1/2) and
+12 dB (rate 3/4). Last, it checks the tie groups: for each rate and phase it
+sends a short stream under a drawn symmetry, and the hard bits under a
+hypothesis must re-encode without error exactly when the hypothesis is in the
+group that the encoder search gives. The groups of symmetry 0 are shown in
+the table below. Symmetry c x 8 + t stands for the sent symbols conjugated
+when c is 1 and then turned by t x 45 degrees, and phase p puts code bit n of
+the carrier at position (n + p) mod L of the puncturing order.
+
+.. list-table:: 8PSK tie groups of symmetry 0
+   :header-rows: 1
+
+   * - Rate
+     - Phases
+     - Group
+   * - 1/2, 3/4
+     - all
+     - 0 alone
+   * - 2/3
+     - 0, 1, 2
+     - {0, 4}, {0, 12}, {0, 8}
+   * - 5/6
+     - 0 and 3, 1 and 4, 2 and 5
+     - {0, 12}, {0, 8}, {0, 4}
+   * - 7/8
+     - all
+     - {0, 4, 8, 12}
+
+Symmetry 4 is the 180 degree turn, 8 the conjugate and 12 the conjugate
+turned by 180 degrees. An 8PSK carrier starts on c0 of a symbol, so at rate
+2/3 its phase is always 0 and at rate 5/6 it is 0 or 3. A 180 degree step
+therefore stays within the group at rates 2/3 and 7/8, and no other step of
+a multiple of 45 degrees does.
 
 Before any simulation the model receives its own stimulus. It reports the
 symbol error rate against the transmitted symbols, over every rotation, the
@@ -472,6 +532,75 @@ figure is within its limit.
        its own frequency and symbol-rate offset, 1,800,000 samples
      - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
        counters against the scoreboard
+   * - ``top_8psk_mer``
+     - 8PSK rate 2/3, roll-off 0.35, 8 Msym/s, R = 8, h = 1, Es/N0 16 dB,
+       30 kHz and 10 ppm offset, started at cycle 20,000, 1,800,000 samples
+     - 8PSK accepted in MODE. MER over five consecutive windows of 4,096
+       symbols (20,480 symbols) after carrier lock, read from MER_ERROR and
+       MER_SIGNAL, within 0.3 dB of the model's MER over the windows of the
+       same index from the carrier's enable. Each MER check takes the
+       windows of its own carrier only
+   * - ``top_8psk_rates``
+     - Five 8PSK carriers at 12 Msym/s, one per code rate, each with its
+       own frequency and symbol-rate offset and Es/N0 (20 to 24 dB),
+       200 Hz of phase noise on the rate 2/3 and 5/6 carriers, 820,000
+       samples
+     - Acquisition bins of the three carriers without phase noise, 3 or 4
+       bit-exact packets per carrier, no cycle or polarity slip, counters
+       against the scoreboard
+   * - ``top_8psk_fold``
+     - Three 8PSK carriers at 12 Msym/s with offsets of +749.4, -749.4 and
+       +751.2 kHz (true bins 511.6, -511.6 and 512.8, Rs/16 = 750 kHz),
+       Es/N0 20 dB, 760,000 samples
+     - Acquisition bins within one bin of the model's 512, -512 and 513,
+       which need the fold sign on the first and third carriers, 2 or 3
+       bit-exact packets per carrier, no cycle slip
+   * - ``top_8psk_steps``
+     - Four 8PSK carriers at 16 Msym/s, rates 1/2, 3/4, 2/3 and 7/8, Es/N0
+       20 dB, four phase steps each of 45, 90, 180 and -45 degrees in a
+       drawn order at drawn positions of the resolver window, from the time
+       the carriers deliver packets, map timeout of 2 at rates 2/3 and 7/8,
+       2,500,000 samples
+     - Every step one cycle slip and no polarity slip, read 1,000 cycles
+       ahead of every step after the first and at the end. At rates 1/2 and
+       3/4 no sync loss and per step no index lost and at most the packets
+       flagged of a 90 degree QPSK step. At rates 2/3 and 7/8 the 180 degree
+       step, which stays within the tie group, may cost one sync loss and
+       the packets of the flips through the group (misses, one map timeout
+       per flip, hits, two sync periods and the 13 codewords of the
+       interleaver spread), every other step as at rate 1/2. No lock loss,
+       6 bit-exact packets per carrier at the end
+   * - ``top_8psk_tie_start``
+     - Twelve 8PSK carriers at 6 Msym/s, four at each of rates 2/3, 5/6 and
+       7/8, with no frequency offset and carrier phases of 10, 190, 280 and
+       100 degrees (the last two with I and Q exchanged), so that the
+       carriers lock at symmetries 0, 4, 8 and 12. The ADC stream is held
+       until every carrier has started, so that every NCO starts at sample
+       0. Map timeout 2, 1,500,000 samples
+     - The model must lock each carrier at its planned symmetry. Every
+       carrier delivers 4 bit-exact packets, with steady counters from the
+       second packet on and counters against the scoreboard
+   * - ``top_8psk_reprogram``
+     - QPSK carriers 0 and 1 at 20 Msym/s, carrier 1 stopped and restarted
+       on an 8PSK rate 3/4 signal at another frequency, 2,000,000 samples
+     - Carrier 1 decodes the 8PSK signal, carrier 0 delivers 20 consecutive
+       packets throughout, no cycle or polarity slip on either carrier
+   * - ``top_8psk_sixteen``
+     - Sixteen carriers at rate 7/8, 80 Msym/s in all: 8PSK at 12 Msym/s on
+       carrier 0 and at 4 Msym/s on carriers 1 to 8, BPSK at 8 Msym/s on
+       carriers 9 and 10, QPSK and OQPSK at 4 Msym/s on the others,
+       1,500,000 samples
+     - 2 bit-exact packets per carrier, counters against the scoreboard
+       (no drop, no overrun) and no OVERRUN event on any carrier
+   * - ``top_corner_1_12_3_8psk``
+     - Build of ``top_corner_1_12_3`` with one 8PSK rate 2/3 carrier at
+       30 Msym/s
+     - 8PSK accepted in MODE, acquisition bin, 6 bit-exact packets, steady
+       counters and counters against the scoreboard
+   * - ``top_corner_2_16_5_8psk``
+     - Build of ``top_corner_2_16_5`` with 8PSK at rate 7/8 (20 Msym/s) and
+       rate 5/6 (16 Msym/s)
+     - As above, 6 packets per carrier
 
 Every packet deadline covers the longest time that the specification allows
 from a start to the required packets: acquisition with the settle items and
@@ -566,9 +695,10 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
-The six longest cases (``top_sixteen``, ``top_rate_extremes``,
-``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020`` and
-``top_determinism``) run in ``make test-extended``, side by side and with the
+The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
+``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
+``top_determinism``, ``top_8psk_steps``, ``top_8psk_tie_start`` and
+``top_8psk_sixteen``) run in ``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per

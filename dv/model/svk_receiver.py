@@ -18,10 +18,9 @@ ACQ_FOLD_BINS = 2
 # 8PSK decision point, Costas constants and max-log soft values
 PSK8_COS = math.cos(math.pi / 8)
 PSK8_SIN = math.sin(math.pi / 8)
-PSK8_RAIL_MEAN = (PSK8_COS + PSK8_SIN) / 2
 SOFT_A = 2 * PSK8_SIN
 SOFT_B = PSK8_COS - PSK8_SIN
-PSK8_LOCK_SLOPE = 6.0
+PSK8_LOCK_SLOPE = 5.0
 
 
 # ----------------------------------------------------------------------------
@@ -220,7 +219,10 @@ class CarrierLoop:
             self.frequency += loops.carrier_ki * error
             self.phase += self.frequency + loops.carrier_kp * error
 
-        if self.modulation == "BPSK":
+        if self.modulation == "8PSK":
+            # projection on the decided point, so the point settles at radius A
+            magnitude = d_i * point.real + d_q * point.imag
+        elif self.modulation == "BPSK":
             magnitude = abs(d_i)
         else:
             magnitude = (abs(d_i) + abs(d_q)) / 2
@@ -228,9 +230,7 @@ class CarrierLoop:
 
         if not self.held:
             if self.modulation == "8PSK":
-                along = d_i * point.real + d_q * point.imag
-                across = d_q * point.real - d_i * point.imag
-                self.lock_sum += PSK8_RAIL_MEAN * (along - PSK8_LOCK_SLOPE * abs(across))
+                self.lock_sum += magnitude - PSK8_LOCK_SLOPE * abs(error)
             elif self.modulation == "BPSK":
                 self.lock_sum += abs(d_i) - abs(d_q)
             else:
@@ -261,8 +261,8 @@ class CarrierLoop:
                 self.request = True
 
         if self.modulation == "8PSK":
-            ideal_i = loops.reference / PSK8_RAIL_MEAN * point.real
-            ideal_q = loops.reference / PSK8_RAIL_MEAN * point.imag
+            ideal_i = loops.reference * point.real
+            ideal_q = loops.reference * point.imag
         else:
             ideal_q = 0.0 if self.modulation == "BPSK" else loops.reference * sgn(d_q)
             ideal_i = loops.reference * sgn(d_i)

@@ -8,6 +8,7 @@ import svk_channel as ch
 import svk_filters as flt
 import svk_framing as fr
 import svk_receiver as rx
+import svk_symmetry
 
 PHASE_BITS = 32
 TIMING_STEP_FRACTION = 23
@@ -71,6 +72,9 @@ class CarrierSettings:
         if config["modulation"] == "8PSK":
             # A / 4, which the 8PSK lock metric passes from about Es/N0 12 dB
             self.fields[("LOCK", "THRESHOLD")] = 0x1000
+        if config["modulation"] == "8PSK":
+            self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
+                self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], psk8_lock_timeout(config))
         if config["lock_threshold"]:
             self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
         if config["carrier_timeout"] >= 0:
@@ -153,8 +157,8 @@ class CarrierSettings:
         reference = self.fields[("AGC", "REFERENCE")] / 2 ** 15
         carrier_detector = 2 * np.pi * reference * (1 if rails == 1 else 2)
         if self.config["modulation"] == "8PSK":
-            # Im(y conj(p)) with a unit point p and the point at radius A / 0.653
-            carrier_detector = 2 * np.pi * reference / rx.PSK8_RAIL_MEAN
+            # Im(y conj(p)) with a unit point p and the point at radius A
+            carrier_detector = 2 * np.pi * reference
         k1, k2 = loop_constants(self.config["carrier_bandwidth"])
         self.fields[("CARRIER_GAIN", "KP")] = gain_code(k1 / carrier_detector, 16)
         self.fields[("CARRIER_GAIN", "KI")] = gain_code(k2 / carrier_detector, 22)
@@ -232,6 +236,23 @@ class CarrierSettings:
         program.comment(f"carrier {carrier}: coefficients")
         for bank, index, word in self.coefficient_words():
             program.write(regmap.coefficient(carrier, bank, index), word)
+
+
+# resolver window per rate, as the RESOLVER values of the header set it
+RESOLVER_WINDOW_LOG2 = {"1/2": 8, "2/3": 9, "3/4": 10, "5/6": 10, "7/8": 10}
+
+
+def psk8_lock_timeout(config):
+    """Smallest CARRIER_TIMEOUT whose timer covers the 8PSK flip bound
+    F = R (2 x 2^w + L) + ((G - 1) MAP_TIMEOUT + H + 1) x 1,632 decoded bits,
+    with 3 R decoded bits per symbol."""
+    rate = config["program_rate"] or config["rate"]
+    value = fr.CODE_RATE_VALUE[rate]
+    period = len(fr.PUNCTURE_ORDERS[rate])
+    group = len(svk_symmetry.tie_group(rate, 0))
+    bound = (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
+             + ((group - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
+    return int(np.ceil(bound / (256 * 3 * value)))
 
 
 def loop_constants(bandwidth, damping=0.7071):

@@ -8,6 +8,7 @@ import math
 import numpy as np
 
 import svk_framing as fr
+import svk_receiver as rx
 
 SYMMETRIES = 16
 
@@ -57,7 +58,6 @@ def undo_stream(soft, symmetry):
 # ----------------------------------------------------------------------------
 def hard_labels(symmetry_sent, hypothesis):
     """Hard bits (c0, c1, c2) under a hypothesis for each sent label, noise free."""
-    import svk_receiver as rx
     out = []
     for label in range(8):
         point = fr.PSK8_POINTS[fr.PSK8_POINT_OF_LABEL[label]]
@@ -131,3 +131,33 @@ def tie_table():
     return {(rate, phase): tie_group(rate, phase)
             for rate in fr.PUNCTURE_ORDERS
             for phase in range(len(fr.PUNCTURE_ORDERS[rate]))}
+
+
+# ----------------------------------------------------------------------------
+# Flips
+# ----------------------------------------------------------------------------
+def next_member(symmetry, group):
+    """Member that a map flip moves to: the other one of a pair, and in a
+    group of four s XOR 4 where bits 3 and 2 of s are equal, else s XOR 8."""
+    if len(group) == 2:
+        return group[1] if symmetry == group[0] else group[0]
+    if len(group) == 4:
+        return symmetry ^ (4 if (symmetry >> 3 & 1) == (symmetry >> 2 & 1) else 8)
+    return symmetry
+
+
+def members(rate, phase, symmetry):
+    return sorted(symmetry ^ value for value in tie_group(rate, phase))
+
+
+def first_lock_flips(rate, phase, symmetry):
+    """Flips from the lowest member of the group, which the first lock takes,
+    to the right symmetry."""
+    group = members(rate, phase, symmetry)
+    held, flips = group[0], 0
+    while held != symmetry:
+        held = next_member(held, group)
+        flips += 1
+        if flips > len(group):
+            raise ValueError(f"flip order of group {group} never reaches {symmetry}")
+    return flips

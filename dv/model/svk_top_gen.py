@@ -274,6 +274,21 @@ def translate(scenario, settings, regmap, program, model, run=""):
             expected = int(args[1]) if op == "slip_check" and len(args) > 1 else 0
             polarity = args[2] if op == "slip_check" and len(args) > 2 else "-"
             model.append(f"{op} {carrier} {name} {expected} {polarity}")
+        elif op == "slip_check_ties":
+            # slip_check_ties C: the map flips of an 8PSK first lock since the
+            # last slip_mark, from the lowest member of the tie group of the
+            # planned symmetry to that symmetry
+            carrier = int(args[0])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            if config["modulation"] != "8PSK" or config["symmetry"] < 0:
+                raise ValueError(f"carrier {carrier}: slip_check_ties needs 8PSK and a symmetry")
+            # the first 8PSK symbol of a carrier is its code bit 0, so the phase
+            # is a multiple of 3 and every such phase has the same group
+            flips = svk_symmetry.first_lock_flips(config["rate"], 0, config["symmetry"])
+            name = f"slip_check_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+            program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
+            model.append(f"slip_check {carrier} {name} {flips} 0")
         elif op == "slip_check_plan":
             # the cycle and polarity slips of the carrier's planned steps
             carrier = int(args[0])
@@ -546,13 +561,24 @@ def plan_slips(number, config, regmap, start, delay):
 
 
 def slip_counts(config, kinds):
-    """Cycle and polarity slips of a list of phase steps. Every 8PSK step is
-    one cycle slip, a resolver switch or a tie-group flip, and 8PSK counts no
-    polarity slip."""
-    if config["modulation"] == "8PSK":
-        return len(kinds), 0
-    cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
-    return cycle, len(kinds) - cycle
+    """Cycle slips, as "low:high" where they can differ, and polarity slips of
+    a list of phase steps. An 8PSK step is one switch, except that a step
+    within the tie group costs one to G - 1 flips and a -90 degree step next
+    to a 180 degree partner the switch and those flips (resolver chapter,
+    section 5). 8PSK counts no polarity slip."""
+    if config["modulation"] != "8PSK":
+        cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
+        return cycle, len(kinds) - cycle
+    group = len(svk_symmetry.tie_group(config["rate"], 0))
+    low = high = 0
+    for degrees in kinds:
+        if within_tie_group(config, degrees):
+            low, high = low + 1, high + group - 1
+        elif within_tie_group(config, 180) and degrees % 360 == 270:
+            low, high = low + 2, high + group
+        else:
+            low, high = low + 1, high + 1
+    return (str(low) if low == high else f"{low}:{high}"), 0
 
 
 def within_tie_group(config, degrees):
@@ -589,7 +615,8 @@ def slip_packets(config, regmap, info_byte, degrees):
         decoded = int(np.ceil((rate * (2 * window + period) + SLIP_TRACEBACK_BITS) / 8)) + 1
     else:
         decoded = int(np.ceil(SLIP_TRACEBACK_BITS / 8))
-    run = decoded + SLIP_POLARITY_BYTES
+    # an 8PSK switch lands on the right symmetry, which never inverts the stream
+    run = decoded + (0 if config["modulation"] == "8PSK" else SLIP_POLARITY_BYTES)
     begin = info_byte - int(np.ceil(SLIP_TRACEBACK_BITS / 2 / 8))
     first_packet = begin // fr.CODEWORD_BYTES - (fr.INTERLEAVER_BRANCHES - 1)
     last_packet = (begin + run) // fr.CODEWORD_BYTES + 1

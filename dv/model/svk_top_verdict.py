@@ -471,9 +471,12 @@ def main():
             if mark.get(line[1]) is None or final is None:
                 failures.append(f"carrier {line[1]}: cycle-slip count not read")
             else:
-                slips, expected = final - mark[line[1]], int(line[3])
+                # "low:high" where the count may lie in a range
+                slips = final - mark[line[1]]
+                low, high = (int(word) for word in (line[3].split(":") * 2)[:2])
+                expected = line[3].replace(":", " to ")
                 print(f"carrier {line[1]}: {slips} cycle slips counted, {expected} expected")
-                if slips != expected:
+                if not low <= slips <= high:
                     failures.append(f"carrier {line[1]}: {slips} cycle slips, {expected} expected")
             if len(line) > 4 and line[4] != "-":
                 before = captures.get(polarity_mark.get(line[1], ""))
