@@ -559,27 +559,36 @@ figure is within its limit.
      - Four 8PSK carriers at 16 Msym/s, rates 1/2, 3/4, 2/3 and 7/8, Es/N0
        20 dB, four phase steps each of 45, 90, 180 and -45 degrees in a
        drawn order at drawn positions of the resolver window, from the time
-       the carriers deliver packets, map timeout of 2 at rates 2/3 and 7/8,
-       2,500,000 samples
-     - Every step one cycle slip and no polarity slip, read 1,000 cycles
-       ahead of every step after the first and at the end. At rates 1/2 and
-       3/4 no sync loss and per step no index lost and at most the packets
-       flagged of a 90 degree QPSK step. At rates 2/3 and 7/8 the 180 degree
-       step, which stays within the tie group, may cost one sync loss and
-       the packets of the flips through the group (misses, one map timeout
-       per flip, hits, two sync periods and the 13 codewords of the
-       interleaver spread), every other step as at rate 1/2. No lock loss,
-       6 bit-exact packets per carrier at the end
+       the carriers deliver packets, map timeout of 3 at rates 2/3 and 7/8,
+       2,600,000 samples
+     - Cycle and polarity slips read 1,000 cycles ahead of every step after
+       the first and at the end. Every step at rates 1/2 and 3/4, and every
+       step but the 180 degree one at rates 2/3 and 7/8, is one cycle slip
+       with no sync loss, no index lost and at most the packets flagged that
+       the resolver chapter allows (13 at rate 1/2, 14 at 3/4, the same
+       formula without the 204 bytes of old polarity at 2/3 and 7/8). The
+       180 degree step stays within the tie group and counts one to G - 1
+       flips (1 at rate 2/3, 1 to 3 at rate 7/8, depending on the symmetry
+       held), may cost one sync loss, and may lose or flag the packets of
+       the framer's recovery (misses, one map timeout per flip, hits and two
+       sync periods, spread over 13 more codewords by the interleaver). No
+       polarity slip, no lock loss, 6 bit-exact packets per carrier at the
+       end
    * - ``top_8psk_tie_start``
      - Twelve 8PSK carriers at 6 Msym/s, four at each of rates 2/3, 5/6 and
        7/8, with no frequency offset and carrier phases of 10, 190, 280 and
        100 degrees (the last two with I and Q exchanged), so that the
        carriers lock at symmetries 0, 4, 8 and 12. The ADC stream is held
        until every carrier has started, so that every NCO starts at sample
-       0. Map timeout 2, 1,500,000 samples
-     - The model must lock each carrier at its planned symmetry. Every
-       carrier delivers 4 bit-exact packets, with steady counters from the
-       second packet on and counters against the scoreboard
+       0. Map timeout 3, 1,800,000 samples
+     - The model must lock each carrier at its planned symmetry. The first
+       lock takes the lowest member of the tie group and the flips move
+       through the group in the order of the resolver chapter, so each
+       carrier counts exactly the flips from that member to its own
+       symmetry (0 or 1 at rates 2/3 and 5/6, 0, 1, 3 and 2 at rate 7/8) as
+       cycle slips. Every carrier delivers 4 bit-exact packets, with steady
+       counters from the second packet on and counters against the
+       scoreboard
    * - ``top_8psk_reprogram``
      - QPSK carriers 0 and 1 at 20 Msym/s, carrier 1 stopped and restarted
        on an 8PSK rate 3/4 signal at another frequency, 2,000,000 samples
@@ -589,7 +598,7 @@ figure is within its limit.
      - Sixteen carriers at rate 7/8, 80 Msym/s in all: 8PSK at 12 Msym/s on
        carrier 0 and at 4 Msym/s on carriers 1 to 8, BPSK at 8 Msym/s on
        carriers 9 and 10, QPSK and OQPSK at 4 Msym/s on the others,
-       1,500,000 samples
+       1,900,000 samples
      - 2 bit-exact packets per carrier, counters against the scoreboard
        (no drop, no overrun) and no OVERRUN event on any carrier
    * - ``top_corner_1_12_3_8psk``
@@ -773,6 +782,25 @@ hold them as cover properties, and the testbench records the others in
        SOFT_WIDTH of 3, 4 and 5
      - build configurations
      - ``top_corner_*`` and the default build
+   * - 8PSK at every code rate, and at SOFT_WIDTH 3, 4 and 5
+     - scenario files
+     - ``top_8psk_rates``, ``top_corner_1_12_3_8psk``,
+       ``top_corner_2_16_5_8psk``
+   * - 8PSK first lock from every member of the tie groups at rates 2/3,
+       5/6 and 7/8, with the flips counted
+     - scenario key ``symmetry``, ADC held through the starts
+     - ``top_8psk_tie_start``
+   * - 8PSK phase steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4,
+       2/3 and 7/8
+     - scenario keys ``slip_steps`` and ``slip_kinds``
+     - ``top_8psk_steps``
+   * - 8PSK offsets on both sides of the eighth-power fold
+     - scenario file
+     - ``top_8psk_fold``
+   * - A carrier moved from QPSK to 8PSK while another runs, and 8PSK beside
+       BPSK, QPSK and OQPSK at 80 Msym/s
+     - scenario files
+     - ``top_8psk_reprogram``, ``top_8psk_sixteen``
 
 6. Not covered yet
 ~~~~~~~~~~~~~~~~~~
@@ -797,6 +825,14 @@ The items below are not covered by a top-level test yet.
   event, which no scenario provokes.
 * The slow carrier's packets and MER, which only ``top_rate_extremes_long``
   checks, outside ``make test``.
+* An 8PSK input-buffer stall of the Viterbi decoder. The testbench sees only
+  the ports, so ``top_8psk_sixteen`` shows the absence of a stall through
+  bit-exact packets and the OVERRUN counters and events alone.
+* A step of -90 degrees on 8PSK at a rate with ties, whose switch lands 180
+  degrees away and is then recovered by flips. ``top_8psk_steps`` draws its
+  steps from 45, 90, 180 and -45 degrees.
+* The 8PSK acquisition of the model follows the plan, because the
+  acquisition chapter has no 8PSK text yet.
 
 7. Results
 ~~~~~~~~~~

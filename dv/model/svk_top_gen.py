@@ -624,7 +624,8 @@ def slip_packets(config, regmap, info_byte, degrees):
     lost = 0
     if within_tie_group(config, degrees):
         lost = flip_packets(config, regmap)
-        last_packet += lost
+        # the interleaver spread is already in the range
+        last_packet += lost - fr.INTERLEAVER_BRANCHES - 1
         flagged += lost
     return first_packet, last_packet, flagged, lost
 
