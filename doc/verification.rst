@@ -86,8 +86,8 @@ a lock threshold of A / 4. The soft triples T0 and T45 are the max-log values
 of the chapter without the rounding of its weights. Acquisition takes the
 eighth power with bins of Rs/8,192, and within two bins of the fold the sign
 of the correlation of the fourth powers of each on-time symbol and the mid
-interpolant after it chooses the alias, with the rule of the fourth power.
-The acquisition chapter has no 8PSK text yet, so this part follows the plan.
+interpolant after it chooses the alias, with the rule of the fourth power,
+and the preload follows the 8PSK result latency of 2,090 clocks.
 Every 8PSK scenario programs the smallest CARRIER_TIMEOUT that covers the
 flip bound F of the registers chapter, or the reset value where that is
 larger.
@@ -831,8 +831,6 @@ The items below are not covered by a top-level test yet.
 * A step of -90 degrees on 8PSK at a rate with ties, whose switch lands 180
   degrees away and is then recovered by flips. ``top_8psk_steps`` draws its
   steps from 45, 90, 180 and -45 degrees.
-* The 8PSK acquisition of the model follows the plan, because the
-  acquisition chapter has no 8PSK text yet.
 
 7. Results
 ~~~~~~~~~~

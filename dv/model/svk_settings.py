@@ -15,6 +15,7 @@ TIMING_STEP_FRACTION = 23
 TIMING_RECIP_FRACTION = 16
 START_TIMEOUT = 70_000
 ACQ_RESULT_CLOCKS = 2087
+ACQ_RESULT_CLOCKS_8PSK = 2090
 
 # target levels per rail: 18-bit matched-filter output and 16-bit engine output
 MATCHED_RMS = 2 ** 14
@@ -166,7 +167,8 @@ class CarrierSettings:
     def preload_delay_items(self):
         """Items between the last acquisition item and the one that takes the preload."""
         clocks_per_symbol = ch.FS / self.config["symbol_rate"]
-        return int(np.ceil(ACQ_RESULT_CLOCKS / clocks_per_symbol)) + 1
+        latency = ACQ_RESULT_CLOCKS_8PSK if self.config["modulation"] == "8PSK" else ACQ_RESULT_CLOCKS
+        return int(np.ceil(latency / clocks_per_symbol)) + 1
 
     def quantized_filters(self):
         """The programmed filters as the engine sees them, as real taps."""
