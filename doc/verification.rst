@@ -591,7 +591,7 @@ figure is within its limit.
        scoreboard
    * - ``top_8psk_reprogram``
      - QPSK carriers 0 and 1 at 20 Msym/s, carrier 1 stopped and restarted
-       on an 8PSK rate 3/4 signal at another frequency, 2,000,000 samples
+       on an 8PSK rate 3/4 signal at another frequency, 1,600,000 samples
      - Carrier 1 decodes the 8PSK signal, carrier 0 delivers 20 consecutive
        packets throughout, no cycle or polarity slip on either carrier
    * - ``top_8psk_sixteen``
