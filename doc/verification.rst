@@ -543,7 +543,7 @@ figure is within its limit.
    * - ``top_8psk_rates``
      - Five 8PSK carriers at 12 Msym/s, one per code rate, each with its
        own frequency and symbol-rate offset and Es/N0 (20 to 24 dB),
-       200 Hz of phase noise on the rate 2/3 and 5/6 carriers, 820,000
+       200 Hz of phase noise on the rate 2/3 and 5/6 carriers, 1,250,000
        samples
      - Acquisition bins of the three carriers without phase noise, 3 or 4
        bit-exact packets per carrier, no cycle or polarity slip, counters
@@ -551,7 +551,7 @@ figure is within its limit.
    * - ``top_8psk_fold``
      - Three 8PSK carriers at 12 Msym/s with offsets of +749.4, -749.4 and
        +751.2 kHz (true bins 511.6, -511.6 and 512.8, Rs/16 = 750 kHz),
-       Es/N0 20 dB, 760,000 samples
+       Es/N0 20 dB, 1,100,000 samples
      - Acquisition bins within one bin of the model's 512, -512 and 513,
        which need the fold sign on the first and third carriers, 2 or 3
        bit-exact packets per carrier, no cycle slip
@@ -559,8 +559,8 @@ figure is within its limit.
      - Four 8PSK carriers at 16 Msym/s, rates 1/2, 3/4, 2/3 and 7/8, Es/N0
        20 dB, four phase steps each of 45, 90, 180 and -45 degrees in a
        drawn order at drawn positions of the resolver window, from the time
-       the carriers deliver packets, map timeout of 3 at rates 2/3 and 7/8,
-       2,600,000 samples
+       the carriers deliver packets (from cycle 1,000,000), map timeout of 3
+       at rates 2/3 and 7/8, 2,950,000 samples
      - Cycle and polarity slips read 1,000 cycles ahead of every step after
        the first and at the end. Every step at rates 1/2 and 3/4, and every
        step but the 180 degree one at rates 2/3 and 7/8, is one cycle slip
@@ -575,17 +575,18 @@ figure is within its limit.
        polarity slip, no lock loss, 6 bit-exact packets per carrier at the
        end
    * - ``top_8psk_tie_start``
-     - Twelve 8PSK carriers at 6 Msym/s, four at each of rates 2/3, 5/6 and
-       7/8, with no frequency offset and carrier phases of 10, 190, 280 and
-       100 degrees (the last two with I and Q exchanged), so that the
-       carriers lock at symmetries 0, 4, 8 and 12. The ADC stream is held
-       until every carrier has started, so that every NCO starts at sample
-       0. Map timeout 3, 1,800,000 samples
+     - Eight 8PSK carriers at 10 Msym/s with no frequency offset, locking
+       at symmetries 0, 4, 8 and 12 at rate 7/8, 0 and 12 at rate 5/6 and 0
+       and 4 at rate 2/3, every member of one tie group per rate, through
+       carrier phases of 10, 190, 280 and 100 degrees (the last two with I
+       and Q exchanged). The ADC stream is held until every carrier has
+       started, so that every NCO starts at sample 0. Map timeout 3,
+       2,100,000 samples
      - The model must lock each carrier at its planned symmetry. The first
        lock takes the lowest member of the tie group and the flips move
        through the group in the order of the resolver chapter, so each
        carrier counts exactly the flips from that member to its own
-       symmetry (0 or 1 at rates 2/3 and 5/6, 0, 1, 3 and 2 at rate 7/8) as
+       symmetry (0 and 1 at rates 2/3 and 5/6, 0, 1, 3 and 2 at rate 7/8) as
        cycle slips. Every carrier delivers 4 bit-exact packets, with steady
        counters from the second packet on and counters against the
        scoreboard
@@ -595,10 +596,11 @@ figure is within its limit.
      - Carrier 1 decodes the 8PSK signal, carrier 0 delivers 20 consecutive
        packets throughout, no cycle or polarity slip on either carrier
    * - ``top_8psk_sixteen``
-     - Sixteen carriers at rate 7/8, 80 Msym/s in all: 8PSK at 12 Msym/s on
-       carrier 0 and at 4 Msym/s on carriers 1 to 8, BPSK at 8 Msym/s on
-       carriers 9 and 10, QPSK and OQPSK at 4 Msym/s on the others,
-       1,900,000 samples
+     - Sixteen carriers at rate 7/8, 80 Msym/s in all: BPSK at 6 Msym/s on
+       carriers 0 and 1, QPSK and OQPSK at 2.8 Msym/s on carriers 2 to 11
+       and 8PSK at 10 Msym/s on carriers 12 to 15, 3,900,000 samples. The
+       acquisition engine serves the carriers in turn, and the slow carriers
+       come first because they take longest to fill the deinterleaver
      - 2 bit-exact packets per carrier, counters against the scoreboard
        (no drop, no overrun) and no OVERRUN event on any carrier
    * - ``top_corner_1_12_3_8psk``
