@@ -229,10 +229,14 @@ the held pulse and the record of the last score are cleared when the carrier
 enters LOCK and at restart. A framer_map_timeout of 0 disables the request.
 The request is raised at every code rate.
 
-A candidate needs two sync bytes under one map before it can hold the
-request off, so framer_map_timeout must be at least 2 wherever the request is
-needed (rate 5/6). The reset value of 4 periods moves a rate 5/6 carrier off
-the wrong map of its pair within about 6,500 bits. With random payload a
+The resolver acts on the request only where hypotheses tie: QPSK and OQPSK
+at rate 5/6, and 8PSK at rates 2/3, 5/6 and 7/8, where it steps through a tie
+group of two or four symmetries (resolver chapter, section 8). A candidate
+needs two sync bytes under one map before it can hold the request off, so
+framer_map_timeout must be at least 2 wherever the request is needed. The
+reset value of 4 periods moves a carrier off the wrong member of a pair
+within about 6,500 bits, and through a group of four within about 19,600
+bits. With random payload a
 false candidate scores in about one period in ten and rarely twice in a row,
 so on the wrong map the pulse is
 seldom held back for more than one period. Restarting the count at every
@@ -366,8 +370,11 @@ delivered codewords. The table gives the tests and their results.
        first slip after lock settles; two inversions within the first group
        after a first sync at group slot 7, which place a false group start
        that the next sync seems to confirm; a map timeout of two periods
-       with the first sync byte just after a period boundary
-     - every delivered codeword bit-exact, event counts as the model gives
+       with the first sync byte just after a period boundary; two 8PSK
+       carriers at rates 7/8 and 2/3 that hunt through at least three flip
+       periods of noise before their stream
+     - every delivered codeword bit-exact, event counts as the model gives,
+       including the flip requests of the 8PSK carriers
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the
        first clock after the reset

@@ -13,8 +13,10 @@ import numpy as np
 
 import acq_model
 
-MODULATION_CODE = {"bpsk": 0, "qpsk": 1, "oqpsk": 2}
+MODULATION_CODE = {"bpsk": 0, "qpsk": 1, "oqpsk": 2, "8psk": 3}
 SYMBOL_RATE = 8.0e6
+# Es/N0 14 dB of the 8PSK cases, as the transmitter's Eb/N0
+EBN0_8PSK = 14.0 - 10.0 * np.log10(3.0)
 PERIOD = 9
 EXTRA_ITEMS = 16
 # Clocks from a result to the preload's use in carrier recovery, as the testbench plays it
@@ -53,6 +55,14 @@ class Scenario:
             mask |= 1 << carrier
         masks = [mask if name in sources else 0 for name in ("regs", "carrier", "resolver")]
         self.lines.append("R %x %x %x" % tuple(masks))
+
+    def stale_request(self, carriers, sources=("carrier", "resolver")):
+        """Requests with the preload parity before the carrier's last preload."""
+        mask = 0
+        for carrier in carriers:
+            mask |= 1 << carrier
+        masks = [mask if name in sources else 0 for name in ("carrier", "resolver")]
+        self.lines.append("O %x %x" % tuple(masks))
 
     def preload_delay(self, clocks):
         self.lines.append("P %d" % clocks)
@@ -171,6 +181,9 @@ def case_sweep(scenario):
         scenario.configure(carrier, "qpsk", 0 if offset == 0.0 else 1, 4)
         scenario.state(carrier, True, True)
         scenario.job(carrier, offset, 8.0, 200 + index, "qpsk %+.5f" % offset)
+    scenario.configure(carrier, "qpsk", 2, 4)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, -0.1248, 8.0, 211, "qpsk -0.12480 louder frame 1", gains=[0.25, 1.0])
     for index, offset in enumerate([0.125, -0.1, 0.06]):
         scenario.configure(carrier, "oqpsk", 1, 4)
         scenario.state(carrier, True, True)
@@ -393,8 +406,89 @@ def case_merge(scenario):
     scenario.idle(50)
 
 
+def case_stale(scenario):
+    """Requests of symbols issued before the carrier's last preload start no job."""
+    carrier = 6
+    scenario.jobs = {carrier: 4}
+    scenario.configure(carrier, "qpsk", 1, 8)
+    scenario.state(carrier, True, False)
+    scenario.preload_delay(600)
+
+    scenario.mark(" first job")
+    scenario.request([carrier])
+    scenario.job(carrier, 0.031, 8.0, 711, "first")
+
+    scenario.mark(" old parity after the preload")
+    scenario.idle(700)
+    scenario.stale_request([carrier], sources=("resolver",))
+    scenario.idle(20)
+    scenario.stale_request([carrier], sources=("carrier",))
+    scenario.idle(20)
+    scenario.stale_request([carrier])
+    filler = acq_model.transmit("qpsk", 1200, 0.021, 8.0, 712)
+    scenario.stream(carrier, filler)
+    scenario.idle(2500)
+
+    scenario.mark(" current parity")
+    scenario.request([carrier], sources=("resolver",))
+    scenario.job(carrier, -0.052, 8.0, 713, "resolver request, current parity")
+
+    scenario.mark(" old parity, then a restart")
+    scenario.idle(700)
+    scenario.stale_request([carrier], sources=("resolver",))
+    scenario.idle(20)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.077, 8.0, 714, "restart")
+
+    scenario.mark(" old parity after the restart and preload, then current")
+    scenario.idle(700)
+    scenario.stale_request([carrier])
+    scenario.stream(carrier, filler)
+    scenario.idle(2500)
+    scenario.request([carrier], sources=("carrier",))
+    scenario.job(carrier, -0.11, 8.0, 715, "carrier request, current parity")
+    scenario.idle(50)
+
+
+def case_8psk_target(scenario):
+    """8PSK at 8 Msym/s, Es/N0 14 dB, 1,024 points, K = 4."""
+    offset = 50.0e3 / SYMBOL_RATE
+    scenario.configure(5, "8psk", 4, 32)
+    scenario.state(5, True, False)
+    scenario.request([5])
+    scenario.job(5, offset, EBN0_8PSK, 111, "8psk target K=4")
+    scenario.configure(5, "8psk", 4, 0)
+    scenario.state(5, True, True)
+    scenario.job(5, -offset, EBN0_8PSK, 112, "8psk target K=4 negative")
+
+
+def case_8psk_sweep(scenario):
+    """8PSK offsets up to Rs/16 and just inside both sides of the fold, K = 4."""
+    bin_width = 1.0 / 8192
+    fold = 0.0625
+    offsets = [fold, -fold]
+    for inside in (0.5, 1.6, 3.0):
+        offsets += [fold - inside * bin_width, -fold + inside * bin_width]
+    offsets += [0.041, -0.017, 0.0]
+    carrier = 9
+    for index, offset in enumerate(offsets):
+        scenario.configure(carrier, "8psk", 4, 4)
+        scenario.state(carrier, True, True)
+        scenario.job(carrier, offset, EBN0_8PSK, 800 + index, "8psk %+.6f" % offset)
+    scenario.configure(carrier, "8psk", 4, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.031, EBN0_8PSK, 820, "8psk gain steps", gains=[1.0, 0.1, 3.0, 0.02])
+    scenario.configure(carrier, "8psk", 16, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 37.0 / 8192, None, 0, "8psk tone K=16 full scale", amplitude=32000.0)
+    scenario.configure(carrier, "8psk", 4, 0)
+    scenario.state(carrier, True, True)
+    scenario.job(carrier, 0.0, None, 0, "8psk zero input, all bins tie", amplitude=0.0)
+
+
 CASES = {"target": case_target, "sweep": case_sweep, "control": case_control, "random": case_random,
-         "merge": case_merge}
+         "merge": case_merge, "stale": case_stale, "8psk_target": case_8psk_target,
+         "8psk_sweep": case_8psk_sweep}
 
 
 # ----------------------------------------------------------------------------

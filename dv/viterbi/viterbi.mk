@@ -19,11 +19,16 @@ test-viterbi_decode: venv
 	  --stimulus $(BUILD)/viterbi_decode/stimulus.txt --expected $(BUILD)/viterbi_decode/expected.txt
 	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=11 +ready_percent=35 +valid_percent=70 +stall_start=8000 +stall_cycles=30000 \
 	  +stimulus=$(BUILD)/viterbi_decode/stimulus.txt +expected=$(BUILD)/viterbi_decode/expected.txt
-	@# sixteen carriers at 7/8 offered faster than the array decodes
+	@# sixteen carriers at 7/8 at one code bit per clock, 0.875 steps per clock offered
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 13 --steps 2800 --rate 7/8 \
 	  --stimulus $(BUILD)/viterbi_decode/capacity_stimulus.txt --expected $(BUILD)/viterbi_decode/capacity_expected.txt
-	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=525 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=790 \
 	  +stimulus=$(BUILD)/viterbi_decode/capacity_stimulus.txt +expected=$(BUILD)/viterbi_decode/capacity_expected.txt
+	@# one carrier at 0.315 steps per clock and fifteen at 0.021, 0.63 in all, against the buffer bound
+	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 19 --steps 896 --lead-steps 13440 --rate 7/8 \
+	  --stimulus $(BUILD)/viterbi_decode/bound_stimulus.txt --expected $(BUILD)/viterbi_decode/bound_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=19 +valid_percent=72 +level_bound=854 \
+	  +stimulus=$(BUILD)/viterbi_decode/bound_stimulus.txt +expected=$(BUILD)/viterbi_decode/bound_expected.txt
 	@# every rate at low Eb/N0, where paths do not always merge within the traceback
 	$(PYTHON) dv/viterbi/gen_noisy.py --soft-width 4 --seed 17 \
 	  --stimulus $(BUILD)/viterbi_decode/noisy_stimulus.txt --expected $(BUILD)/viterbi_decode/noisy_expected.txt
@@ -39,6 +44,17 @@ test-viterbi_decode_corner: venv
 	$(BUILD)/tb/viterbi_1_5/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=12 +ready_percent=90 +valid_percent=100 \
 	  +stimulus=$(BUILD)/viterbi_decode_corner/stimulus.txt +expected=$(BUILD)/viterbi_decode_corner/expected.txt
 
+# Four restarts of one carrier inside one of its blocks, while another runs
+TESTS += viterbi_epoch_wrap
+.PHONY: test-viterbi_epoch_wrap
+test-viterbi_epoch_wrap: venv
+	$(call build-viterbi-tb,$(BUILD)/viterbi_epoch_wrap,16,4)
+	$(PYTHON) dv/viterbi/gen_wrap.py --soft-width 4 --seed 23 --restarts 4 \
+	  --stimulus $(BUILD)/viterbi_epoch_wrap/stimulus.txt --expected $(BUILD)/viterbi_epoch_wrap/expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=23 +ready_percent=80 +valid_percent=100 \
+	  +min_block_restarts=4 \
+	  +stimulus=$(BUILD)/viterbi_epoch_wrap/stimulus.txt +expected=$(BUILD)/viterbi_epoch_wrap/expected.txt
+
 # Rate-1/2 BER against the floating-point decoder, 200,000 bits per point
 TESTS += viterbi_ber_target
 
@@ -53,6 +69,22 @@ test-viterbi_ber_target: venv
 	  > $(BUILD)/viterbi_ber_target/sim.log
 	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_target/reference.json \
 	  --log $(BUILD)/viterbi_ber_target/sim.log
+
+# Rate-2/3 8PSK with max-log soft values against the floating-point decoder
+# on the unquantized values, 200,000 bits per point
+TESTS += viterbi_ber_8psk_target
+
+.PHONY: test-viterbi_ber_8psk_target
+test-viterbi_ber_8psk_target: venv
+	$(call build-viterbi-tb,$(BUILD)/viterbi_ber_8psk_target,16,4)
+	$(PYTHON) dv/viterbi/gen_ber_8psk.py --points 4.75,5.0,5.25,5.5,5.75,6.0,6.25 --seed 7 \
+	  --stimulus $(BUILD)/viterbi_ber_8psk_target/stimulus.txt --expected $(BUILD)/viterbi_ber_8psk_target/expected.txt \
+	  --reference $(BUILD)/viterbi_ber_8psk_target/reference.json
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=7 +count_only +max_cycles=8000000 \
+	  +stimulus=$(BUILD)/viterbi_ber_8psk_target/stimulus.txt +expected=$(BUILD)/viterbi_ber_8psk_target/expected.txt \
+	  > $(BUILD)/viterbi_ber_8psk_target/sim.log
+	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_8psk_target/reference.json \
+	  --log $(BUILD)/viterbi_ber_8psk_target/sim.log
 
 # The same comparison on 2,000,000 bits per point, where the error counts
 # near BER 1e-4 resolve a fraction of a decibel. Three points keep 1e-4

@@ -15,7 +15,9 @@ module svk_acq
     input  logic                [NUM_CARRIERS-1:0] regs_restart,
     input  logic                [NUM_CARRIERS-1:0] regs_acq_request,
     input  logic                [NUM_CARRIERS-1:0] carrier_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] carrier_acq_request_parity,
     input  logic                [NUM_CARRIERS-1:0] resolver_acq_request,
+    input  logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity,
     input  logic                [NUM_CARRIERS-1:0] carrier_acq_preloaded,
     input  logic                                   timing_carrier_valid,
     input  logic                                   timing_carrier_ready,
@@ -42,6 +44,9 @@ module svk_acq
   logic               [    NUM_CARRIERS-1:0] delivered;
   logic               [    NUM_CARRIERS-1:0] pending_q;
   logic               [    NUM_CARRIERS-1:0] preloading_q;
+  logic               [    NUM_CARRIERS-1:0] preload_parity_q;
+  logic               [    NUM_CARRIERS-1:0] carrier_request_current;
+  logic               [    NUM_CARRIERS-1:0] resolver_request_current;
   logic               [    NUM_CARRIERS-1:0] eligible;
   logic               [    NUM_CARRIERS-1:0] eligible_after;
   logic               [    NUM_CARRIERS-1:0] grant;
@@ -53,6 +58,7 @@ module svk_acq
   logic                                      job_active_q;
   svk_tag_t                                  job_tag_q;
   logic                                      job_fourth_power_q;
+  logic                                      job_eighth_power_q;
   logic               [    FRAMES_WIDTH-1:0] job_frames_q;
   svk_carrier_state_t                        job_state;
   logic                                      job_abort;
@@ -68,6 +74,7 @@ module svk_acq
   logic                                      frame_first;
   logic                                      frame_last;
   logic               [BLOCK_SHIFT_BITS-1:0] frame_shift;
+  logic               [     MOMENT_BITS-1:0] frame_moment;
   logic                                      frame_read_enable;
   logic               [        FFT_BITS-1:0] frame_read_address;
   frame_word_t                               frame_read_data;
@@ -103,7 +110,7 @@ module svk_acq
 
   // A job ends as soon as its carrier restarts or is disabled, so the engine
   // never waits for symbols that will not come.
-  assign job_abort   = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
+  assign job_abort = job_active_q & (~job_state.enable | (job_state.epoch != job_tag_q.epoch));
 
   // ==========================================================================
   // Requests, one outstanding per carrier
@@ -111,7 +118,12 @@ module svk_acq
   // A carrier's request stays outstanding while pending, in service, and until
   // carrier recovery applies its preload. Requests raised meanwhile come from
   // symbols decided on the old frequency, so they are merged into it.
-  assign acq_request = regs_acq_request | carrier_acq_request | resolver_acq_request;
+  // Symbols issued before the preload can still raise requests after it, so a
+  // request whose preload parity is not the carrier's own is ignored.
+  assign carrier_request_current  = carrier_acq_request & ~(carrier_acq_request_parity ^ preload_parity_q);
+  assign resolver_request_current = resolver_acq_request &
+                                    ~(resolver_acq_request_parity ^ preload_parity_q);
+  assign acq_request = regs_acq_request | carrier_request_current | resolver_request_current;
   assign outstanding = pending_q | serving | preloading_q;
 
   always_comb begin
@@ -129,6 +141,15 @@ module svk_acq
     end else begin
       pending_q <= enabled & ~grant & (pending_q | (acq_request & ~outstanding) | regs_restart);
       preloading_q <= enabled & ~regs_restart & ~carrier_acq_preloaded & (preloading_q | delivered);
+    end
+  end
+
+  // Preloads applied since the restart, modulo 2, as carrier recovery counts them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_parity_q <= '0;
+    end else begin
+      preload_parity_q <= ~regs_restart & (preload_parity_q ^ carrier_acq_preloaded);
     end
   end
 
@@ -197,12 +218,14 @@ module svk_acq
       job_active_q       <= 1'b0;
       job_tag_q          <= '0;
       job_fourth_power_q <= 1'b0;
+      job_eighth_power_q <= 1'b0;
       job_frames_q       <= '0;
       last_carrier_q     <= '0;
     end else if (grant_valid) begin
       job_active_q       <= 1'b1;
       job_tag_q          <= '{carrier: grant_carrier, epoch: grant_epoch};
       job_fourth_power_q <= (grant_modulation != MOD_BPSK);
+      job_eighth_power_q <= (grant_modulation == MOD_8PSK);
       job_frames_q       <= grant_frames;
       last_carrier_q     <= grant_carrier;
     end else if (job_abort || result_valid) begin
@@ -230,6 +253,7 @@ module svk_acq
       .frame_first       (frame_first),
       .frame_last        (frame_last),
       .frame_shift       (frame_shift),
+      .frame_moment      (frame_moment),
       .frame_read_enable (frame_read_enable),
       .frame_read_address(frame_read_address),
       .frame_read_data   (frame_read_data)
@@ -243,10 +267,12 @@ module svk_acq
       .rst_n             (rst_n),
       .job_abort         (job_abort),
       .job_fourth_power  (job_fourth_power_q),
+      .job_eighth_power  (job_eighth_power_q),
       .frame_done        (frame_done),
       .frame_first       (frame_first),
       .frame_last        (frame_last),
       .frame_shift       (frame_shift),
+      .frame_moment      (frame_moment),
       .frame_read_enable (frame_read_enable),
       .frame_read_address(frame_read_address),
       .frame_read_data   (frame_read_data),
@@ -260,6 +286,7 @@ module svk_acq
   // Fold sign and preload word
   // ==========================================================================
   // Near the fold the sign of the mid to on-time correlation picks the alias.
+  // 8PSK takes it from the fourth powers and steps bins of 2^19.
   always_comb begin
     for (int bit_index = 0; bit_index < FFT_BITS; bit_index++) begin
       peak_bin[bit_index] = peak_position[FFT_BITS-1-bit_index];
@@ -271,7 +298,9 @@ module svk_acq
     end else if (signed_bin <= -MARGIN_BIN && peak_sign_positive) begin
       result_bin = signed_bin + FOLD_BIN;
     end
-    if (job_fourth_power_q) begin
+    if (job_eighth_power_q) begin
+      result_frequency = PHASE_WIDTH'(result_bin) << 19;
+    end else if (job_fourth_power_q) begin
       result_frequency = PHASE_WIDTH'(result_bin) << 20;
     end else begin
       result_frequency = PHASE_WIDTH'(result_bin) << 21;

@@ -172,7 +172,7 @@ module svk_regs_apb
                                 (apb_pwdata[17:0] <= TIMING_RECIP_MAX);
         end
         WORD_MODE: begin
-          request_value_legal = (apb_pwdata[1:0] <= MOD_OQPSK) && (apb_pwdata[6:4] <= RATE_7_8);
+          request_value_legal = (apb_pwdata[6:4] <= RATE_7_8);
         end
         WORD_AGC: begin
           request_value_legal = (apb_pwdata[15:0] >= AGC_REFERENCE_MIN) &&
