@@ -560,7 +560,7 @@ figure is within its limit.
        20 dB, four phase steps each of 45, 90, 180 and -45 degrees in a
        drawn order at drawn positions of the resolver window, from the time
        the carriers deliver packets (from cycle 1,000,000), map timeout of 3
-       at rates 2/3 and 7/8, 2,950,000 samples
+       at rates 2/3 and 7/8, 3,250,000 samples
      - Cycle and polarity slips read 1,000 cycles ahead of every step after
        the first and at the end. Every step at rates 1/2 and 3/4, and every
        step but the 180 degree one at rates 2/3 and 7/8, is one cycle slip
@@ -1011,6 +1011,40 @@ design they ran on where it is not this release.
        in both
      - 1,574,850
      - 266 s simulation (5,914 cycles/s)
+
+The 8PSK tests were first run on the 8PSK design as merged, with the
+figures below. Where a row names an earlier combination of the 8PSK unit
+changes, the test has not yet been run on the merged design.
+
+.. list-table:: 8PSK results
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Simulated cycles
+     - Time
+   * - ``make test-model_framing``
+     - pass, with the 8PSK map, every symmetry at rate 1/2, two at every
+       other rate, noise at 9 and 12 dB, and the tie groups of every rate
+       and phase
+     - model only
+     - about 80 s
+   * - ``make test-top_8psk_mer``
+     - pass, MER 15.93 dB against the model's 15.92 dB (+0.01 dB, limit
+       0.3 dB) over windows 3 to 7 from the enable, each window within
+       0.04 dB of the model, bin 31 as the model
+     - 1,218,220
+     - 212 s simulation (5,739 cycles/s)
+   * - ``make test-top_8psk_rates``
+     - pass, bins 14, 6 and 27 as the model, bit-exact packets on every
+       rate (12, 14, 12, 9 and 4 packets), no slip, no RS correction
+     - 952,869
+     - 136 s simulation (6,998 cycles/s)
+   * - ``make test-top_8psk_fold``
+     - pass, bins 512, -512 and 513 as the model (the first and third
+       through the fold sign), 16, 2 and 8 bit-exact packets, no slip
+     - 881,545
+     - 159 s simulation (5,550 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
