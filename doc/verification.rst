@@ -588,8 +588,8 @@ figure is within its limit.
        carrier counts exactly the flips from that member to its own
        symmetry (0 and 1 at rates 2/3 and 5/6, 0, 1, 3 and 2 at rate 7/8) as
        cycle slips. Every carrier delivers 4 bit-exact packets, with steady
-       counters from the second packet on, and after carrier lock the
-       counters against the scoreboard. With no offset a carrier decodes
+       counters from the second packet on, and after carrier and resolver
+       lock the counters against the scoreboard. With no offset a carrier decodes
        with its loop held before its turn at the acquisition engine, so the
        late carriers take their preload inside the steady window
    * - ``top_8psk_reprogram``
