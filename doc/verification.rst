@@ -1045,6 +1045,12 @@ changes, the test has not yet been run on the merged design.
        through the fold sign), 16, 2 and 8 bit-exact packets, no slip
      - 881,545
      - 159 s simulation (5,550 cycles/s)
+   * - ``make test-top_8psk_reprogram``
+     - pass, bins 2 and -2 and then 10 for the 8PSK signal as the model,
+       carrier 1 delivers transmitted packets 64 to 75 of the 8PSK signal
+       bit-exact, carrier 0 delivers packets 8 to 27 throughout, no slip
+     - 1,064,383
+     - 165 s simulation (6,452 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
