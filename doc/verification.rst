@@ -1051,6 +1051,11 @@ changes, the test has not yet been run on the merged design.
        bit-exact, carrier 0 delivers packets 8 to 27 throughout, no slip
      - 1,064,383
      - 165 s simulation (6,452 cycles/s)
+   * - ``make test-top_corner_1_12_3_8psk``
+     - pass, bin 4 as the model, packets 16 to 21 bit-exact with steady
+       counters, 3-bit soft values
+     - 301,423
+     - 26 s simulation (11,684 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
