@@ -708,10 +708,10 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
-The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
+The eight longest cases (``top_sixteen``, ``top_rate_extremes``,
 ``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
-``top_determinism``, ``top_8psk_steps``, ``top_8psk_tie_start`` and
-``top_8psk_sixteen``) run in ``make test-extended``, side by side and with the
+``top_determinism``, ``top_8psk_steps`` and ``top_8psk_sixteen``) run in
+``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per
@@ -1056,6 +1056,18 @@ changes, the test has not yet been run on the merged design.
        counters, 3-bit soft values
      - 301,423
      - 26 s simulation (11,684 cycles/s)
+   * - ``make test-top_corner_2_16_5_8psk``
+     - pass, bins -7 and 14 as the model, 16 and 6 bit-exact packets with
+       steady counters, 5-bit soft values
+     - 451,875
+     - 36 s simulation (12,586 cycles/s)
+   * - ``make test-top_8psk_tie_start``
+     - pass, every carrier at its planned symmetry counts exactly the flips
+       of the resolver chapter's order (0, 1, 3 and 2 at rate 7/8, 0 and 1
+       at rates 5/6 and 2/3) and delivers bit-exact packets (22 to 36 per
+       carrier) with steady counters, no RS correction
+     - 1,147,337
+     - 193 s simulation (5,935 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several

@@ -24,8 +24,7 @@ TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
 # Long cases, outside make test so that CI fits two cores; make test-extended
 # runs them side by side with the known-failure list
 TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_oqpsk \
-                 top_rolloff_020 top_determinism top_8psk_steps top_8psk_tie_start \
-                 top_8psk_sixteen
+                 top_rolloff_020 top_determinism top_8psk_steps top_8psk_sixteen
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
