@@ -624,8 +624,10 @@ def slip_packets(config, regmap, info_byte, degrees):
     lost = 0
     if within_tie_group(config, degrees):
         lost = flip_packets(config, regmap)
-        # the interleaver spread is already in the range
-        last_packet += lost - fr.INTERLEAVER_BRANCHES - 1
+        # the interleaver spread is already in the range, and the framer can
+        # wait a sync period for its first byte after the last flip and
+        # another for a false candidate that holds the flip back
+        last_packet += lost - fr.INTERLEAVER_BRANCHES + 1
         flagged += lost
     return first_packet, last_packet, flagged, lost
 
