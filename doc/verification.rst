@@ -1068,6 +1068,15 @@ changes, the test has not yet been run on the merged design.
        carrier) with steady counters, no RS correction
      - 1,147,337
      - 193 s simulation (5,935 cycles/s)
+   * - ``make test-top_8psk_sixteen``
+     - fail. Fifteen carriers deliver bit-exact packets in order with no
+       overrun, the four 8PSK carriers 80 to 96 packets each. Carrier 8
+       (OQPSK, 307 degrees, +7.6 kHz) delivers none by cycle 3,880,000,
+       although the model's receiver locks on it with no symbol error. The
+       failure reads "carrier 8: 0 of 2 packets after lock by cycle
+       3880000"
+     - 3,880,512
+     - 576 s simulation (6,740 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
