@@ -1070,7 +1070,7 @@ changes, the test has not yet been run on the merged design.
      - 193 s simulation (5,935 cycles/s)
    * - ``make test-top_8psk_sixteen``
      - fail. Fifteen carriers deliver bit-exact packets in order with no
-       overrun, the four 8PSK carriers 80 to 96 packets each. Carrier 8
+       overrun, the four 8PSK carriers 72 to 96 packets each. Carrier 8
        (OQPSK, 307 degrees, +7.6 kHz) delivers none by cycle 3,880,000,
        although the model's receiver locks on it with no symbol error. The
        failure reads "carrier 8: 0 of 2 packets after lock by cycle
