@@ -1068,6 +1068,19 @@ changes, the test has not yet been run on the merged design.
        carrier) with steady counters, no RS correction
      - 1,147,337
      - 193 s simulation (5,935 cycles/s)
+   * - ``make test-top_8psk_steps``
+     - pass. At rates 1/2 and 3/4 every step is one cycle slip with no sync
+       loss, no packet lost and at most 12 flagged (limits 13 and 14). At
+       rates 2/3 and 7/8 the 45, 90 and -45 degree steps are one slip each
+       with at most 12 packets flagged and none lost, and the 180 degree
+       step counts 1 flip at rate 2/3 and 3 at rate 7/8 (the symmetry held
+       needed all three), one sync loss, and 24 packets lost with 2 and 3
+       flagged. At rate 2/3 that is exactly the bound of 24 derived in
+       section 4, so the bound has no margin there. No polarity slip and
+       no lock loss anywhere, and every read ahead of a step held exactly
+       the steps before it
+     - 3,200,304
+     - 432 s simulation (7,411 cycles/s)
    * - ``make test-top_8psk_sixteen``
      - fail. Fifteen carriers deliver bit-exact packets in order with no
        overrun, the four 8PSK carriers 72 to 96 packets each. Carrier 8
