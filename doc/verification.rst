@@ -600,7 +600,7 @@ figure is within its limit.
    * - ``top_8psk_sixteen``
      - Sixteen carriers at rate 7/8, 80 Msym/s in all: BPSK at 6 Msym/s on
        carriers 0 and 1, QPSK and OQPSK at 2.8 Msym/s on carriers 2 to 11
-       and 8PSK at 10 Msym/s on carriers 12 to 15, 3,900,000 samples. The
+       and 8PSK at 10 Msym/s on carriers 12 to 15, 4,600,000 samples. The
        acquisition engine serves the carriers in turn, and the slow carriers
        come first because they take longest to fill the deinterleaver
      - 2 bit-exact packets per carrier, counters against the scoreboard
