@@ -1082,14 +1082,16 @@ changes, the test has not yet been run on the merged design.
      - 3,200,304
      - 432 s simulation (7,411 cycles/s)
    * - ``make test-top_8psk_sixteen``
-     - fail. Fifteen carriers deliver bit-exact packets in order with no
-       overrun, the four 8PSK carriers 72 to 96 packets each. Carrier 8
-       (OQPSK, 307 degrees, +7.6 kHz) delivers none by cycle 3,880,000,
-       although the model's receiver locks on it with no symbol error. The
-       failure reads "carrier 8: 0 of 2 packets after lock by cycle
-       3880000"
-     - 3,880,512
-     - 576 s simulation (6,740 cycles/s)
+     - pass, every carrier delivers bit-exact packets in order (the four
+       8PSK carriers 41 to 65 each, the slow ones 2 to 12) with no
+       overrun, no OVERRUN event and no drop. An earlier version of the
+       case with 3,900,000 samples, whose noise draw differs, failed on
+       carrier 8 alone (OQPSK, 307 degrees, +7.6 kHz), which had delivered
+       no packet by cycle 3,880,000 while the other OQPSK carriers
+       delivered from cycle 3,125,000. In this run carrier 8 delivers from
+       cycle 3,125,000 too. The cause of the earlier failure is not known
+     - 3,239,329
+     - 483 s simulation (6,708 cycles/s)
 
 In ``top_sixteen`` the fourth power widens a Wiener phase-noise line by a
 factor of 16, so the two carriers with phase noise have a line of several
