@@ -36,6 +36,8 @@ CARRIER_DEFAULTS = {
     "silences": "",
     "uncoded": "",
     "slip_steps": 0,
+    "slip_kinds": "",
+    "symmetry": -1,
     "lock_jumps": "",
     "lock_threshold": 0,
     "carrier_timeout": -1,

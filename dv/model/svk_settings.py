@@ -8,12 +8,14 @@ import svk_channel as ch
 import svk_filters as flt
 import svk_framing as fr
 import svk_receiver as rx
+import svk_symmetry
 
 PHASE_BITS = 32
 TIMING_STEP_FRACTION = 23
 TIMING_RECIP_FRACTION = 16
 START_TIMEOUT = 70_000
 ACQ_RESULT_CLOCKS = 2087
+ACQ_RESULT_CLOCKS_8PSK = 2090
 
 # target levels per rail: 18-bit matched-filter output and 16-bit engine output
 MATCHED_RMS = 2 ** 14
@@ -22,6 +24,8 @@ MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
 OUTPUT_EXPONENT_MAX = 7
+FRAMER_HITS = 3
+FRAMER_MISSES = 3
 
 
 class CarrierSettings:
@@ -61,11 +65,17 @@ class CarrierSettings:
             ("ACQUISITION", "FRAMES"): config["acq_frames"],
             ("ACQUISITION", "SETTLE"): config["acq_settle"],
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
-            ("FRAMER", "HITS"): 3,
-            ("FRAMER", "MISSES"): 3,
+            ("FRAMER", "HITS"): FRAMER_HITS,
+            ("FRAMER", "MISSES"): FRAMER_MISSES,
             ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
             ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
         }
+        if config["modulation"] == "8PSK":
+            # A / 4, which the 8PSK lock metric passes from about Es/N0 12 dB
+            self.fields[("LOCK", "THRESHOLD")] = 0x1000
+        if config["modulation"] == "8PSK":
+            self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
+                self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], psk8_lock_timeout(config))
         if config["lock_threshold"]:
             self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
         if config["carrier_timeout"] >= 0:
@@ -147,6 +157,9 @@ class CarrierSettings:
 
         reference = self.fields[("AGC", "REFERENCE")] / 2 ** 15
         carrier_detector = 2 * np.pi * reference * (1 if rails == 1 else 2)
+        if self.config["modulation"] == "8PSK":
+            # Im(y conj(p)) with a unit point p and the point at radius A
+            carrier_detector = 2 * np.pi * reference
         k1, k2 = loop_constants(self.config["carrier_bandwidth"])
         self.fields[("CARRIER_GAIN", "KP")] = gain_code(k1 / carrier_detector, 16)
         self.fields[("CARRIER_GAIN", "KI")] = gain_code(k2 / carrier_detector, 22)
@@ -154,7 +167,8 @@ class CarrierSettings:
     def preload_delay_items(self):
         """Items between the last acquisition item and the one that takes the preload."""
         clocks_per_symbol = ch.FS / self.config["symbol_rate"]
-        return int(np.ceil(ACQ_RESULT_CLOCKS / clocks_per_symbol)) + 1
+        latency = ACQ_RESULT_CLOCKS_8PSK if self.config["modulation"] == "8PSK" else ACQ_RESULT_CLOCKS
+        return int(np.ceil(latency / clocks_per_symbol)) + 1
 
     def quantized_filters(self):
         """The programmed filters as the engine sees them, as real taps."""
@@ -226,6 +240,23 @@ class CarrierSettings:
             program.write(regmap.coefficient(carrier, bank, index), word)
 
 
+# resolver window per rate, as the RESOLVER values of the header set it
+RESOLVER_WINDOW_LOG2 = {"1/2": 8, "2/3": 9, "3/4": 10, "5/6": 10, "7/8": 10}
+
+
+def psk8_lock_timeout(config):
+    """Smallest CARRIER_TIMEOUT whose timer covers the 8PSK flip bound
+    F = R (2 x 2^w + L) + ((G - 1) MAP_TIMEOUT + H + 1) x 1,632 decoded bits,
+    with 3 R decoded bits per symbol."""
+    rate = config["program_rate"] or config["rate"]
+    value = fr.CODE_RATE_VALUE[rate]
+    period = len(fr.PUNCTURE_ORDERS[rate])
+    group = len(svk_symmetry.tie_group(rate, 0))
+    bound = (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
+             + ((group - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
+    return int(np.ceil(bound / (256 * 3 * value)))
+
+
 def loop_constants(bandwidth, damping=0.7071):
     """Proportional and integral gains per symbol for a noise bandwidth B_L T."""
     theta = bandwidth / (damping + 1 / (4 * damping))
@@ -281,8 +312,9 @@ def quantize(value, width=18, fraction=17):
 # ----------------------------------------------------------------------------
 # Sequences
 # ----------------------------------------------------------------------------
-def register_checks(regmap, program, build=(16, 14, 4)):
-    """Identification, refused accesses and a rejected field value."""
+def register_checks(regmap, program, build=(16, 14, 4), psk8=False):
+    """Identification, refused accesses and a rejected field value, and with
+    psk8 the MODULATION value of 8PSK accepted."""
     carriers, input_width, soft_width = build
     program.comment("identification and build")
     program.read(regmap["ID"], regmap["ID_RESET"])
@@ -296,8 +328,14 @@ def register_checks(regmap, program, build=(16, 14, 4)):
     program.write(regmap["ID"], 0, error=True)
     program.read(0x0020, 0, error=True)
     program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
-    program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3), error=True)
+    program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", CODE_RATE=5), error=True)
     program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
+    if psk8:
+        program.comment("8PSK is a legal modulation")
+        program.write(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3, CODE_RATE=4))
+        program.read(regmap.carrier(0, "MODE"), regmap.pack("MODE", MODULATION=3, CODE_RATE=4))
+        program.write(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
+        program.read(regmap.carrier(0, "MODE"), regmap["MODE_RESET"])
     program.write(regmap.carrier(0, "DECIMATION"), regmap.pack("DECIMATION", CIC_RATIO=1),
                   error=True)
     program.read(regmap.carrier(0, "DECIMATION"), regmap["DECIMATION_RESET"])

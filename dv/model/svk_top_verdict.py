@@ -256,6 +256,8 @@ def check_slips(model, results, failures):
         for record in records:
             sample, degrees, bit = (int(word) for word in record[:3])
             first, last, limit = int(record[5]), int(record[6]), int(record[10])
+            # an 8PSK step within a tie group may lose packets until the flips
+            lost_limit = int(record[11]) if len(record) > 11 else SLIP_LOST_LIMIT
             bit -= shift
             position = bit % window
             span = range(max(first, good[0]), last + 1)
@@ -265,15 +267,15 @@ def check_slips(model, results, failures):
             print(f"carrier {carrier}: {degrees:+d} degree step at sample {sample}, code bit "
                   f"{bit}, position {position}: {len(step_flagged)} packets flagged, "
                   f"{len(step_lost)} lost among packets {first} to {last} "
-                  f"(limits {limit} and {SLIP_LOST_LIMIT})")
+                  f"(limits {limit} and {lost_limit})")
             # packets ahead of the first delivered one were never to be delivered
             if good[-1] < last or last < good[0]:
                 failures.append(f"carrier {carrier}: packets {first} to {last} of the step at "
                                 f"sample {sample} not all received")
-            if len(step_flagged) > limit or len(step_lost) > SLIP_LOST_LIMIT:
+            if len(step_flagged) > limit or len(step_lost) > lost_limit:
                 failures.append(f"carrier {carrier}: step at sample {sample} flagged "
                                 f"{len(step_flagged)} and lost {len(step_lost)} packets, limits "
-                                f"{limit} and {SLIP_LOST_LIMIT}")
+                                f"{limit} and {lost_limit}")
         stray = sorted(set(flagged + lost) - claimed)
         if stray:
             failures.append(f"carrier {carrier}: packets {stray[:8]} flagged or lost away from "
@@ -547,9 +549,12 @@ def main():
             if mark.get(line[1]) is None or final is None:
                 failures.append(f"carrier {line[1]}: cycle-slip count not read")
             else:
-                slips, expected = final - mark[line[1]], int(line[3])
+                # "low:high" where the count may lie in a range
+                slips = final - mark[line[1]]
+                low, high = (int(word) for word in (line[3].split(":") * 2)[:2])
+                expected = line[3].replace(":", " to ")
                 print(f"carrier {line[1]}: {slips} cycle slips counted, {expected} expected")
-                if slips != expected:
+                if not low <= slips <= high:
                     failures.append(f"carrier {line[1]}: {slips} cycle slips, {expected} expected")
             if len(line) > 4 and line[4] != "-":
                 before = captures.get(polarity_mark.get(line[1], ""))
