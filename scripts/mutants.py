@@ -44,10 +44,10 @@ CONTROL_WORDS = re.compile(
     r"full|empty|first|last|flush|if \(|case|start|done")
 
 
-def read_rows():
+def read_rows(table=TABLE):
     rows = []
-    if TABLE.exists():
-        for text in TABLE.read_text().splitlines():
+    if table.exists():
+        for text in table.read_text().splitlines():
             if text.startswith("#") or not text.strip():
                 continue
             rows.append(dict(zip(COLUMNS, text.split("\t"))))
@@ -188,7 +188,7 @@ def run_one(row, build, timeout):
 def run(arguments):
     enabled = {line.strip() for line in ENABLED.read_text().splitlines()
                if line.strip() and not line.startswith("#")}
-    rows = [row for row in read_rows() if row["unit"] in enabled
+    rows = [row for row in read_rows(ROOT / arguments.table) if row["unit"] in enabled
             and (not arguments.ids or row["id"] in arguments.ids)]
     if not rows:
         print("mutants: 0 rows enabled (no unit listed in dv/mutants/enabled_units.txt)")
@@ -245,6 +245,8 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--parallel", type=int, default=max(1, (len(os.sched_getaffinity(0)) * 3 + 3) // 4))
     run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--table", default=TABLE.relative_to(ROOT).as_posix(),
+                            help="the mutant table, or the table of deliberate test bugs")
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)

@@ -40,7 +40,8 @@ module svk_acq_checker
     input logic               [    FFT_BITS-1:0] spectrum_position,
     input logic               [   ACC_WIDTH-1:0] spectrum_sum,
     input logic signed        [  CORR_WIDTH-1:0] fold_correlation,
-    input logic                                  frame_write
+    input logic                                  frame_write,
+    input logic                                  moment_valid
 );
 
   localparam logic signed [BIN_WIDTH-1:0] LARGEST_BIN = 514;
@@ -194,6 +195,10 @@ module svk_acq_checker
   c_request_merged_preloading :
   cover property (@(posedge clk) disable iff (!rst_n) (acq_request & preloading) != '0);
 
+  // 8PSK frame moment pipeline
+  a_moment_follows_write :
+  assert property (@(posedge clk) disable iff (!rst_n) moment_valid |-> $past(frame_write));
+
   c_grant_of_several :
   cover property (@(posedge clk) disable iff (!rst_n) (grant != '0) && !$onehot(pending));
 
@@ -232,5 +237,6 @@ bind svk_acq svk_acq_checker #(
     .spectrum_position          (u_pass.write_position),
     .spectrum_sum               (u_pass.sum_q),
     .fold_correlation           (u_pass.correlation_q),
-    .frame_write                (u_collect.write_enable)
+    .frame_write                (u_collect.write_enable),
+    .moment_valid               (u_collect.moment_valid_1_q)
 );
