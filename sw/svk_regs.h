@@ -34,7 +34,7 @@
 #define SVK_ID_VALUE_MASK               0xFFFFFFFFu
 
 #define SVK_VERSION                     0x0004u
-#define SVK_VERSION_RESET               0x00010000u
+#define SVK_VERSION_RESET               0x00010001u
 #define SVK_VERSION_MINOR_SHIFT         0u
 #define SVK_VERSION_MINOR_MASK          0x0000FFFFu
 #define SVK_VERSION_MAJOR_SHIFT         16u

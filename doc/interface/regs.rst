@@ -129,7 +129,7 @@ of that build parameter.
      - MINOR
      - 15:0
      - RO
-     - 0x0000
+     - 0x0001
      - Minor version
    * - 0x0004
      - VERSION

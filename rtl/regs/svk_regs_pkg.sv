@@ -10,7 +10,7 @@ package svk_regs_pkg;
   // Identification
   // --------------------------------------------------------------------------
   localparam logic [31:0] BLOCK_ID = 32'h5356_4B44;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
 
   // --------------------------------------------------------------------------
   // Address map
