@@ -47,7 +47,7 @@ TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
 
-.PHONY: all ci lint test elab coverage mutants synth pnr venv clean
+.PHONY: all ci lint test elab coverage mutants synth pnr harden-multiplier gls venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -135,12 +135,40 @@ SYNTH_DIR    = $(BUILD)/synth
 SYNTH_CARRIERS ?= 16
 SYNTH_NAME   = $(SYNTH_TOP)_$(SYNTH_CARRIERS)c
 
+# Hardened tap multiplier, laid out once and used through its views by every
+# run whose top holds the filter engine
+HARD_DIR     = $(abspath $(BUILD))/hard
+HARD_VIEWS   = $(HARD_DIR)/views
+HARD_CELL    = svk_engine_tap_multiplier
+HARD_LEF     = $(HARD_VIEWS)/$(HARD_CELL).lef
+HARD_RESULTS = $(HARD_DIR)/results/asap7/svk_engine_multiplier_1c/base
+HARD_ARGS    = $(FLOW_ARGS) SVK_TOP=svk_engine_multiplier SVK_CARRIERS=1
+HARD_SOURCES = rtl/common/svk_pkg.sv rtl/engine/svk_engine_pkg.sv rtl/engine/svk_engine_multiplier.sv \
+               syn/config.mk syn/multiplier.sdc syn/harden_views.tcl
+HARD_TOPS    = svk_demod_top svk_filter_engine
+hard_args    = $(if $(filter $(1),$(HARD_TOPS)),SVK_HARD_VIEWS=$(HARD_VIEWS))
+hard_deps    = $(if $(filter $(1),$(HARD_TOPS)),$(HARD_LEF))
+
+harden-multiplier: $(HARD_LEF)
+
+$(HARD_LEF): $(HARD_SOURCES)
+	mkdir -p $(HARD_VIEWS)
+	cd $(HARD_DIR) && TMPDIR=/tmp $(MAKE) $(HARD_ARGS) generate_abstract
+	cd $(HARD_DIR) && $(MAKE) $(HARD_ARGS) SVK_HARD_VIEWS=$(HARD_VIEWS) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/harden_views.tcl RUN_LOG_NAME_STEM=7_harden_views
+	sed 's/\bsvk_engine_multiplier\b/$(HARD_CELL)/' $(HARD_RESULTS)/1_2_yosys.v > $(HARD_VIEWS)/$(HARD_CELL).v
+	python3 syn/rename_gds.py $(HARD_RESULTS)/6_final.gds svk_engine_multiplier $(HARD_CELL) \
+	  $(HARD_VIEWS)/$(HARD_CELL).gds
+	sed 's/\bsvk_engine_multiplier\b/$(HARD_CELL)/' $(HARD_RESULTS)/svk_engine_multiplier.lef > $@
+
 # SYNTH_TOP names a unit to synthesize it alone with the same settings, and
 # SYNTH_CARRIERS sets NUM_CARRIERS (16 unless given)
-synth:
+synth: $(call hard_deps,$(SYNTH_TOP))
 	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) synth-report
-	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) $(call hard_args,$(SYNTH_TOP)) \
+	  SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $(call hard_args,$(SYNTH_TOP)) \
+	  SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 syn/synth_report.py $(SYNTH_DIR)/reports/asap7/$(SYNTH_NAME)/base \
 	  $(SYNTH_DIR)/logs/asap7/$(SYNTH_NAME)/base $(SYNTH_TOP) $(SYNTH_DIR)/$(SYNTH_NAME)_report.txt
@@ -150,11 +178,42 @@ synth:
 PNR_UNITS    ?= svk_regs svk_tuner svk_filter_engine svk_timing svk_acq svk_carrier \
                 svk_resolver svk_viterbi svk_framer svk_rs_decoder svk_output
 PNR_DIR      = $(BUILD)/pnr
+# PNR_RESET_TIMED=1 times recovery and removal of the synchronized reset in a
+# flow variant of its own (reset_timed)
+PNR_RESET_TIMED ?=
+PNR_ARGS     = $(FLOW_ARGS) SVK_CARRIERS=2 $(if $(PNR_RESET_TIMED),SVK_RESET_TIMED=1)
 
-pnr:
+pnr: $(foreach unit,$(PNR_UNITS),$(call hard_deps,$(unit)))
 	mkdir -p $(PNR_DIR)
 	set -e; for unit in $(PNR_UNITS); do \
-	  ( cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 ); \
-	  ( cd $(PNR_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 \
+	  hard=""; \
+	  case " $(HARD_TOPS) " in *" $$unit "*) hard="SVK_HARD_VIEWS=$(HARD_VIEWS)";; esac; \
+	  ( cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) $(PNR_ARGS) $$hard SVK_TOP=$$unit ); \
+	  ( cd $(PNR_DIR) && $(MAKE) $(PNR_ARGS) $$hard SVK_TOP=$$unit \
 	      run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary ); \
 	done
+
+# ----------------------------------------------------------------------------
+# Gate-level reset check in Icarus, from unknown state
+# ----------------------------------------------------------------------------
+# The netlist is the two-carrier synthesis of GLS_TOP (the full build, or one
+# unit), from make synth SYNTH_TOP=<GLS_TOP> SYNTH_CARRIERS=2
+GLS_TOP      ?= $(TOP)
+GLS_NETLIST  ?= $(SYNTH_DIR)/results/asap7/$(GLS_TOP)_2c/base/1_2_yosys.v
+GLS_DIR      = $(BUILD)/gls/$(GLS_TOP)
+GLS_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MODELS   = $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
+               $(wildcard rtl/common/asap7/*.sv) $(if $(call hard_deps,$(GLS_TOP)),$(HARD_VIEWS)/$(HARD_CELL).v)
+GLS_RESET    ?= 16
+GLS_CLOCKS   ?= 2000
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST)"; exit 1; }
+	@for model in $(GLS_MODELS); do test -f $$model || { echo "gls: no model $$model"; exit 1; }; done
+	mkdir -p $(GLS_DIR)
+	python3 dv/gls/gls_bench.py $(GLS_NETLIST) $(GLS_TOP) $(GLS_DIR)/svk_gls_tb.v $(GLS_RESET) $(GLS_CLOCKS)
+	iverilog -g2012 -o $(GLS_DIR)/svk_gls_tb.vvp -s svk_gls_tb $(GLS_DIR)/svk_gls_tb.v $(GLS_NETLIST) \
+	  $(GLS_MODELS) > $(GLS_DIR)/build.log 2>&1 || { tail -n 20 $(GLS_DIR)/build.log; exit 1; }
+	vvp -n $(GLS_DIR)/svk_gls_tb.vvp > $(GLS_DIR)/sim.log 2>&1
+	tail -n 5 $(GLS_DIR)/sim.log
+	grep -q "^GLS PASSED" $(GLS_DIR)/sim.log

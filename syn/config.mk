@@ -17,6 +17,14 @@ export SDC_FILE            = $(SVK_ROOT)/syn/constraint.sdc
 ifneq ($(SVK_TOP),svk_demod_top)
 export SVK_IO_DELAY        = 1500
 endif
+# A unit run may time its synchronized reset (recovery and removal) instead of
+# treating rst_n as a false path, in a flow variant of its own
+ifneq ($(SVK_RESET_TIMED),)
+ifneq ($(SVK_TOP),svk_demod_top)
+export SVK_RESET_TIMED
+export FLOW_VARIANT        = reset_timed
+endif
+endif
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
@@ -26,7 +34,8 @@ export ADDER_MAP_FILE      =
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(filter-out $(SVK_HARD_WC_LIB),$(ADDITIONAL_LIBS)) \
+                             $(SVK_HARD_BC_LIB)
 
 export ADDITIONAL_LEFS     = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
 export ADDITIONAL_LIBS     = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
@@ -40,3 +49,31 @@ endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export HOLD_SLACK_MARGIN   = 10
+
+# ----------------------------------------------------------------------------
+# Hardened tap multiplier
+# ----------------------------------------------------------------------------
+SVK_HARD_CELL             = svk_engine_tap_multiplier
+
+# The block run of the multiplier itself
+ifeq ($(SVK_TOP),svk_engine_multiplier)
+export SDC_FILE            = $(SVK_ROOT)/syn/multiplier.sdc
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export CORE_UTILIZATION    = 50
+export SVK_HARD_CELL
+endif
+
+# Every other run maps the tap multipliers onto the macro views in
+# SVK_HARD_VIEWS. The cell name differs from the module name, so the two gain
+# multipliers of other widths stay in the unit's own logic.
+ifneq ($(SVK_TOP),svk_engine_multiplier)
+ifneq ($(SVK_HARD_VIEWS),)
+export SYNTH_CANONICALIZE_TCL = $(SVK_ROOT)/syn/tap_multiplier.tcl
+export SVK_HARD_CELL
+export ADDITIONAL_LEFS    += $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL).lef
+export ADDITIONAL_GDS     += $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL).gds
+SVK_HARD_WC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_WC.lib
+SVK_HARD_BC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_BC.lib
+export ADDITIONAL_LIBS    += $(SVK_HARD_WC_LIB)
+endif
+endif
