@@ -25,5 +25,10 @@ set_input_delay  -min $input_delay_min  -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
-# rst_n is asynchronous and enters the reset synchronizer only
-set_false_path -from [get_ports rst_n]
+# rst_n is asynchronous and enters the reset synchronizer only. A unit run
+# with SVK_RESET_TIMED set keeps the input delays on rst_n instead, because
+# there it is the synchronized reset, and times recovery and removal at the
+# unit flops.
+if {![info exists ::env(SVK_RESET_TIMED)]} {
+  set_false_path -from [get_ports rst_n]
+}

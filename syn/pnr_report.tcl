@@ -30,6 +30,26 @@ foreach corner {WC BC} {
   }
 }
 
+# Recovery and removal at the asynchronous reset pins, in a timed-reset run
+if {[info exists ::env(SVK_RESET_TIMED)]} {
+  set sta_recovery_removal_checks_enabled 1
+  set reset_pins [all_registers -async_pins]
+  foreach corner {WC BC} {
+    foreach {check delay} {recovery max removal min} {
+      set paths [find_timing_paths -to $reset_pins -path_delay $delay -corner $corner \
+                   -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] == 0} {
+        error "pnr_report: no $check path at corner $corner"
+      }
+      set path_end [lindex $paths 0]
+      puts $output [format "%s_%s_slack_ps %.1f %s %s %s" $corner $check \
+                      [get_property $path_end slack] [$path_end check_role] \
+                      [get_full_name [get_property $path_end startpoint]] \
+                      [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+}
+
 # Signal nets with pins on more than one instance and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
