@@ -47,7 +47,7 @@ TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
 
-.PHONY: all ci lint test elab coverage mutants synth pnr harden-multiplier gls venv clean
+.PHONY: all ci lint test elab coverage mutants synth synth-models pnr harden-multiplier gls venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -144,7 +144,7 @@ HARD_LEF     = $(HARD_VIEWS)/$(HARD_CELL).lef
 HARD_RESULTS = $(HARD_DIR)/results/asap7/svk_engine_multiplier_1c/base
 HARD_ARGS    = $(FLOW_ARGS) SVK_TOP=svk_engine_multiplier SVK_CARRIERS=1
 HARD_SOURCES = rtl/common/svk_pkg.sv rtl/engine/svk_engine_pkg.sv rtl/engine/svk_engine_multiplier.sv \
-               syn/config.mk syn/multiplier.sdc syn/harden_views.tcl
+               syn/multiplier.sdc syn/timing_model.tcl
 HARD_TOPS    = svk_demod_top svk_filter_engine
 hard_args    = $(if $(filter $(1),$(HARD_TOPS)),SVK_HARD_VIEWS=$(HARD_VIEWS))
 hard_deps    = $(if $(filter $(1),$(HARD_TOPS)),$(HARD_LEF))
@@ -154,8 +154,8 @@ harden-multiplier: $(HARD_LEF)
 $(HARD_LEF): $(HARD_SOURCES)
 	mkdir -p $(HARD_VIEWS)
 	cd $(HARD_DIR) && TMPDIR=/tmp $(MAKE) $(HARD_ARGS) generate_abstract
-	cd $(HARD_DIR) && $(MAKE) $(HARD_ARGS) SVK_HARD_VIEWS=$(HARD_VIEWS) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/harden_views.tcl RUN_LOG_NAME_STEM=7_harden_views
+	cd $(HARD_DIR) && $(MAKE) $(HARD_ARGS) SVK_MODEL_DIR=$(HARD_VIEWS) SVK_MODEL_CELL=$(HARD_CELL) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model
 	sed 's/\bsvk_engine_multiplier\b/$(HARD_CELL)/' $(HARD_RESULTS)/1_2_yosys.v > $(HARD_VIEWS)/$(HARD_CELL).v
 	python3 syn/rename_gds.py $(HARD_RESULTS)/6_final.gds svk_engine_multiplier $(HARD_CELL) \
 	  $(HARD_VIEWS)/$(HARD_CELL).gds
@@ -172,6 +172,34 @@ synth: $(call hard_deps,$(SYNTH_TOP))
 	  run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 syn/synth_report.py $(SYNTH_DIR)/reports/asap7/$(SYNTH_NAME)/base \
 	  $(SYNTH_DIR)/logs/asap7/$(SYNTH_NAME)/base $(SYNTH_TOP) $(SYNTH_DIR)/$(SYNTH_NAME)_report.txt
+
+# Full build timed from unit models: each unit of MODEL_UNITS is synthesized
+# alone and modelled from its netlist, then the top is synthesized with every
+# unit as a black box and timed against the unit models
+UNITS        = svk_regs svk_tuner svk_filter_engine svk_timing svk_acq svk_carrier \
+               svk_resolver svk_viterbi svk_framer svk_rs_decoder svk_output
+MODEL_UNITS  ?= $(UNITS)
+MODEL_DIR    = $(abspath $(SYNTH_DIR))/unit_models_$(SYNTH_CARRIERS)c
+MODEL_RESULTS = $(SYNTH_DIR)/results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models
+MODEL_LIBS   = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*) \
+               $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+
+synth-models: $(HARD_LEF)
+	set -e; for unit in $(MODEL_UNITS); do \
+	  hard=""; \
+	  case " $(HARD_TOPS) " in *" $$unit "*) hard="SVK_HARD_VIEWS=$(HARD_VIEWS)";; esac; \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit SYNTH_CARRIERS=$(SYNTH_CARRIERS); \
+	  ( cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $$hard SVK_TOP=$$unit SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	      SVK_MODEL_DIR=$(MODEL_DIR) SVK_MODEL_CELL=$$unit \
+	      run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model ); \
+	done
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	  SVK_UNIT_MODELS=$(MODEL_DIR) results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models/1_2_yosys.v
+	SVK_TIMING_LIBS="$(MODEL_LIBS) $(HARD_VIEWS)/$(HARD_CELL)_WC.lib $(wildcard $(MODEL_DIR)/*_WC.lib)" \
+	  SVK_NETLIST=$(MODEL_RESULTS)/1_2_yosys.v SVK_SDC=syn/constraint.sdc \
+	  SVK_REPORT=$(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt \
+	  sta -no_splash -exit syn/top_timing.tcl > $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_timing.log
+	cat $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt
 
 # Layout of the 2-carrier build, one flow run per unit so that each stays
 # under about 40,000 cells

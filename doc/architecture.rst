@@ -100,16 +100,48 @@ budget, so every such path (a ready that follows the downstream ready, for
 example) must pass through a flop. The unit runs use the same SDC as the full
 build with the two boundary delays raised from 600 ps to 1,500 ps
 (``SVK_IO_DELAY`` in the flow configuration). ``rst_n`` is asynchronous and
-feeds only the reset synchronizer, so it is a false path. Recovery and removal
-of the synchronized reset at the unit flops are outside the unit runs. They
-must be checked on the full build after placement, because the reset net is
-buffered only there.
+feeds only the reset synchronizer, so it is a false path. In a unit run the
+same port carries the synchronized reset, and the timed-reset layout variant
+(``make pnr PNR_RESET_TIMED=1``) keeps its input delays of 1,500 ps and 50 ps
+instead of the false path, so recovery and removal at the unit flops are
+timed after the reset net has been buffered.
 
 The budget composes only if nothing lies between the units. ``svk_demod_top``
 therefore contains the unit instances, their connections and the reset
 synchronizer, and no other logic. A term that combines the outputs of several
 units is formed in the unit that receives it. The AND of the nine idle flags,
 for example, is placed in ``svk_regs``, which takes one idle input per unit.
+
+Hard macros and unit models
+---------------------------
+
+The tap multiplier (``svk_engine_multiplier`` at its default widths, 19 by 18
+bits) is hardened once by ``make harden-multiplier``. The block is
+synthesized, placed and routed alone, and OpenSTA writes a timing model per
+corner from its synthesized netlist, as cell ``svk_engine_tap_multiplier``.
+The abstract and the layout come from the routed block. Every run whose top
+contains the filter engine maps each tap multiplier instance onto this cell
+during elaboration and reads the model, the abstract and the layout. The two
+output gain multipliers of the matched filter are 18 by 18 bits and stay in
+the engine's own logic. The multiplier has no flops, so its arcs run from the
+presum and coefficient flops to the product flops within one period.
+
+``make synth-models`` times the full build in the same way one level up.
+Each unit is synthesized alone, OpenSTA writes its timing model, and the top
+is synthesized with every unit as a black box and timed with the full-chip
+constraints against the unit models. This times every path between units and
+at the chip ports. Paths inside a unit are timed by the unit's own run.
+
+Gate-level reset check
+----------------------
+
+``make gls`` simulates a synthesized netlist of ``GLS_TOP`` (the full build or
+one unit, at two carriers) in Icarus with the ASAP7 cell models, the macro
+models of ``rtl/common/asap7`` and the netlist of the hardened multiplier.
+Every flop and RAM word starts unknown. The testbench holds every input idle
+(valid low, ready high, data zero), releases reset and then checks at every
+clock that each control output and each valid, ready and idle net of the
+netlist top is known.
 
 Memories
 --------

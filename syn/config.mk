@@ -60,7 +60,6 @@ ifeq ($(SVK_TOP),svk_engine_multiplier)
 export SDC_FILE            = $(SVK_ROOT)/syn/multiplier.sdc
 export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export CORE_UTILIZATION    = 50
-export SVK_HARD_CELL
 endif
 
 # Every other run maps the tap multipliers onto the macro views in
@@ -75,5 +74,18 @@ export ADDITIONAL_GDS     += $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL).gds
 SVK_HARD_WC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_WC.lib
 SVK_HARD_BC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_BC.lib
 export ADDITIONAL_LIBS    += $(SVK_HARD_WC_LIB)
+endif
+endif
+
+# ----------------------------------------------------------------------------
+# Full build from unit timing models
+# ----------------------------------------------------------------------------
+# Every unit is a black box from its own model in SVK_UNIT_MODELS, in a flow
+# variant of its own that stops after Yosys
+ifeq ($(SVK_TOP),svk_demod_top)
+ifneq ($(SVK_UNIT_MODELS),)
+export FLOW_VARIANT        = unit_models
+export ADDITIONAL_LIBS    += $(sort $(wildcard $(SVK_UNIT_MODELS)/*_WC.lib))
+export SYNTH_CANONICALIZE_TCL = $(SVK_ROOT)/syn/unit_models.tcl
 endif
 endif
