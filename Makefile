@@ -47,7 +47,7 @@ TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
 
-.PHONY: all ci lint test elab coverage mutants synth synth-models pnr harden-multiplier gls venv clean
+.PHONY: all ci lint test elab coverage mutants synth synth-models unit-models pnr harden-multiplier gls gls-test venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -184,15 +184,18 @@ MODEL_RESULTS = $(SYNTH_DIR)/results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models
 MODEL_LIBS   = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*) \
                $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 
-synth-models: $(HARD_LEF)
-	set -e; for unit in $(MODEL_UNITS); do \
-	  hard=""; \
-	  case " $(HARD_TOPS) " in *" $$unit "*) hard="SVK_HARD_VIEWS=$(HARD_VIEWS)";; esac; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit SYNTH_CARRIERS=$(SYNTH_CARRIERS); \
-	  ( cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $$hard SVK_TOP=$$unit SVK_CARRIERS=$(SYNTH_CARRIERS) \
-	      SVK_MODEL_DIR=$(MODEL_DIR) SVK_MODEL_CELL=$$unit \
-	      run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model ); \
-	done
+# A unit's model is redone whenever any RTL file changes
+MODEL_FILES  = $(foreach unit,$(MODEL_UNITS),$(MODEL_DIR)/$(unit)_WC.lib)
+
+unit-models: $(MODEL_FILES)
+
+$(MODEL_DIR)/%_WC.lib: $(SVK_FILES) $(HARD_LEF)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_CARRIERS=$(SYNTH_CARRIERS)
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $(call hard_args,$*) SVK_TOP=$* SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	  SVK_MODEL_DIR=$(MODEL_DIR) SVK_MODEL_CELL=$* \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model
+
+synth-models: $(foreach unit,$(UNITS),$(MODEL_DIR)/$(unit)_WC.lib)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
 	  SVK_UNIT_MODELS=$(MODEL_DIR) results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models/1_2_yosys.v
 	SVK_TIMING_LIBS="$(MODEL_LIBS) $(HARD_VIEWS)/$(HARD_CELL)_WC.lib $(wildcard $(MODEL_DIR)/*_WC.lib)" \
@@ -245,3 +248,30 @@ gls:
 	vvp -n $(GLS_DIR)/svk_gls_tb.vvp > $(GLS_DIR)/sim.log 2>&1
 	tail -n 5 $(GLS_DIR)/sim.log
 	grep -q "^GLS PASSED" $(GLS_DIR)/sim.log
+
+# One top-level test with the netlist of GLS_TOP in place of its RTL (a unit in
+# the RTL top, or the whole build), in Verilator with the ASAP7 cell models.
+# The checkers bound into the units are left out, because a netlist has none
+# of their signals.
+GLS_TEST     ?= top_qpsk_basic
+GLS_RUN      = $(BUILD)/gls/$(GLS_TOP)_$(GLS_TEST)
+GLS_UNIT_F   = $(if $(filter $(TOP),$(GLS_TOP)),$(DESIGN_F),$(wildcard rtl/*/$(GLS_TOP).f))
+GLS_SIM_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps
+
+gls-test: venv
+	@test -f $(GLS_NETLIST) || { echo "gls-test: no netlist $(GLS_NETLIST)"; exit 1; }
+	@test -n "$(GLS_UNIT_F)" || { echo "gls-test: no file list for $(GLS_TOP)"; exit 1; }
+	rm -rf $(GLS_RUN)
+	mkdir -p $(GLS_RUN)
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(GLS_TEST).txt $(GLS_RUN)
+	scripts/expand_filelist.sh $(GLS_UNIT_F) | grep -v '_pkg\.sv$$' > $(GLS_RUN)/netlist_replaces.txt
+	scripts/expand_filelist.sh $(DESIGN_F) | grep -v -x -F -f $(GLS_RUN)/netlist_replaces.txt \
+	  > $(GLS_RUN)/rtl_files.txt
+	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_RUN)/obj -o svk_top_tb \
+	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_NETLIST) \
+	  $(GLS_MODELS) $(TOP_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
+	$(GLS_RUN)/obj/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
+	  echo $$? > $(GLS_RUN)/sim.rc
+	tail -n 25 $(GLS_RUN)/sim.log
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(GLS_RUN)
