@@ -47,7 +47,7 @@ TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
 
-.PHONY: all ci lint test elab coverage mutants synth synth-models unit-models pnr harden-multiplier gls gls-test venv clean
+.PHONY: all ci lint test elab coverage mutants synth synth-models unit-models pnr harden-multiplier gls gls-assemble gls-test venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -238,6 +238,15 @@ GLS_MODELS   = $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
 GLS_RESET    ?= 16
 GLS_CLOCKS   ?= 2000
 
+# The full build assembled from the top of make synth-models and the netlist of
+# every unit from its own run, for make gls GLS_NETLIST=$(GLS_ASSEMBLED)
+GLS_ASSEMBLED = $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_assembled.v
+
+gls-assemble:
+	cat $(MODEL_RESULTS)/1_2_yosys.v \
+	  $(foreach unit,$(UNITS),$(SYNTH_DIR)/results/asap7/$(unit)_$(SYNTH_CARRIERS)c/base/1_2_yosys.v) \
+	  > $(GLS_ASSEMBLED)
+
 gls:
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST)"; exit 1; }
 	@for model in $(GLS_MODELS); do test -f $$model || { echo "gls: no model $$model"; exit 1; }; done
@@ -251,11 +260,14 @@ gls:
 
 # One top-level test with the netlist of GLS_TOP in place of its RTL (a unit in
 # the RTL top, or the whole build), in Verilator with the ASAP7 cell models.
+# The scenario of the test is run on a two-carrier build.
 # The checkers bound into the units are left out, because a netlist has none
 # of their signals.
 GLS_TEST     ?= top_qpsk_basic
 GLS_RUN      = $(BUILD)/gls/$(GLS_TOP)_$(GLS_TEST)
+GLS_OBJ      = $(BUILD)/gls/$(GLS_TOP)_obj
 GLS_UNIT_F   = $(if $(filter $(TOP),$(GLS_TOP)),$(DESIGN_F),$(wildcard rtl/*/$(GLS_TOP).f))
+GLS_VL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_MODELS)) dv/gls/svk_gls_seq_cells.v
 GLS_SIM_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps
 
@@ -264,14 +276,15 @@ gls-test: venv
 	@test -n "$(GLS_UNIT_F)" || { echo "gls-test: no file list for $(GLS_TOP)"; exit 1; }
 	rm -rf $(GLS_RUN)
 	mkdir -p $(GLS_RUN)
-	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(GLS_TEST).txt $(GLS_RUN)
+	{ echo "num_carriers = 2"; grep -v '^num_carriers' $(TOP_CASE_DIR)/$(GLS_TEST).txt; } > $(GLS_RUN)/case.txt
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(GLS_RUN)/case.txt $(GLS_RUN)
 	scripts/expand_filelist.sh $(GLS_UNIT_F) | grep -v '_pkg\.sv$$' > $(GLS_RUN)/netlist_replaces.txt
 	scripts/expand_filelist.sh $(DESIGN_F) | grep -v -x -F -f $(GLS_RUN)/netlist_replaces.txt \
 	  > $(GLS_RUN)/rtl_files.txt
-	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_RUN)/obj -o svk_top_tb \
+	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_OBJ) -o svk_top_tb \
 	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_NETLIST) \
-	  $(GLS_MODELS) $(TOP_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
-	$(GLS_RUN)/obj/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
+	  $(GLS_VL_MODELS) $(TOP_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
+	$(GLS_OBJ)/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
 	  echo $$? > $(GLS_RUN)/sim.rc
 	tail -n 25 $(GLS_RUN)/sim.log
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(GLS_RUN)

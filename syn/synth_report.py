@@ -39,7 +39,7 @@ def read_modules(stat_text):
                 children[fields[2]] = children.get(fields[2], 0) + int(fields[0])
                 continue
             in_children = False
-            if len(fields) == 3 and re.match(r"fake(ram|regfile)", fields[2]):
+            if len(fields) == 3 and re.match(r"fake(ram|regfile)|svk_engine_tap_multiplier", fields[2]):
                 macros[fields[2]] = int(fields[0])
         modules[name] = {
             "cells": int(cells.group(1)) - sum(children.values()),
