@@ -2,10 +2,10 @@
 // svk_gls_seq_cells.v : ASAP7 flop and latch models for Verilator
 // ============================================================================
 
-// Verilator runs neither the UDP tables nor the $setuphold delayed signals of
-// the platform's sequential models, so their flops would never load. These
-// models follow the same tables for known inputs. Icarus keeps the platform's
-// own models, which also propagate unknown values.
+// The platform's sequential models load through UDP tables and $setuphold
+// delayed signals, and neither runs in Verilator, so their flops would never
+// load there. These models follow the same tables for known inputs. Icarus
+// keeps the platform's own models, which also propagate unknown values.
 
 module DFFASRHQNx1_ASAP7_75t_R (QN, D, RESETN, SETN, CLK);
   output reg QN;
