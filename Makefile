@@ -47,7 +47,7 @@ TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
 
-.PHONY: all ci lint test elab coverage mutants synth pnr venv clean
+.PHONY: all ci lint test elab coverage mutants synth synth-models unit-models pnr harden-multiplier gls gls-assemble gls-test venv clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -135,26 +135,156 @@ SYNTH_DIR    = $(BUILD)/synth
 SYNTH_CARRIERS ?= 16
 SYNTH_NAME   = $(SYNTH_TOP)_$(SYNTH_CARRIERS)c
 
+# Hardened tap multiplier, laid out once and used through its views by every
+# run whose top holds the filter engine
+HARD_DIR     = $(abspath $(BUILD))/hard
+HARD_VIEWS   = $(HARD_DIR)/views
+HARD_CELL    = svk_engine_tap_multiplier
+HARD_LEF     = $(HARD_VIEWS)/$(HARD_CELL).lef
+HARD_RESULTS = $(HARD_DIR)/results/asap7/svk_engine_multiplier_1c/base
+HARD_ARGS    = $(FLOW_ARGS) SVK_TOP=svk_engine_multiplier SVK_CARRIERS=1
+HARD_SOURCES = rtl/common/svk_pkg.sv rtl/engine/svk_engine_pkg.sv rtl/engine/svk_engine_multiplier.sv \
+               syn/multiplier.sdc syn/timing_model.tcl
+HARD_TOPS    = svk_demod_top svk_filter_engine
+hard_args    = $(if $(filter $(1),$(HARD_TOPS)),SVK_HARD_VIEWS=$(HARD_VIEWS))
+hard_deps    = $(if $(filter $(1),$(HARD_TOPS)),$(HARD_LEF))
+
+harden-multiplier: $(HARD_LEF)
+
+$(HARD_LEF): $(HARD_SOURCES)
+	mkdir -p $(HARD_VIEWS)
+	cd $(HARD_DIR) && TMPDIR=/tmp $(MAKE) $(HARD_ARGS) generate_abstract
+	cd $(HARD_DIR) && $(MAKE) $(HARD_ARGS) SVK_MODEL_DIR=$(HARD_VIEWS) SVK_MODEL_CELL=$(HARD_CELL) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model
+	sed 's/\bsvk_engine_multiplier\b/$(HARD_CELL)/' $(HARD_RESULTS)/1_2_yosys.v > $(HARD_VIEWS)/$(HARD_CELL).v
+	python3 syn/rename_gds.py $(HARD_RESULTS)/6_final.gds svk_engine_multiplier $(HARD_CELL) \
+	  $(HARD_VIEWS)/$(HARD_CELL).gds
+	sed 's/\bsvk_engine_multiplier\b/$(HARD_CELL)/' $(HARD_RESULTS)/svk_engine_multiplier.lef > $@
+
 # SYNTH_TOP names a unit to synthesize it alone with the same settings, and
 # SYNTH_CARRIERS sets NUM_CARRIERS (16 unless given)
-synth:
+synth: $(call hard_deps,$(SYNTH_TOP))
 	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) synth-report
-	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) $(call hard_args,$(SYNTH_TOP)) \
+	  SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $(call hard_args,$(SYNTH_TOP)) \
+	  SVK_TOP=$(SYNTH_TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 syn/synth_report.py $(SYNTH_DIR)/reports/asap7/$(SYNTH_NAME)/base \
 	  $(SYNTH_DIR)/logs/asap7/$(SYNTH_NAME)/base $(SYNTH_TOP) $(SYNTH_DIR)/$(SYNTH_NAME)_report.txt
+
+# Full build timed from unit models: each unit of MODEL_UNITS is synthesized
+# alone and modelled from its netlist, then the top is synthesized with every
+# unit as a black box and timed against the unit models
+UNITS        = svk_regs svk_tuner svk_filter_engine svk_timing svk_acq svk_carrier \
+               svk_resolver svk_viterbi svk_framer svk_rs_decoder svk_output
+MODEL_UNITS  ?= $(UNITS)
+MODEL_DIR    = $(abspath $(SYNTH_DIR))/unit_models_$(SYNTH_CARRIERS)c
+MODEL_RESULTS = $(SYNTH_DIR)/results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models
+MODEL_LIBS   = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*) \
+               $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+
+# A unit's model is redone whenever any RTL file changes
+MODEL_FILES  = $(foreach unit,$(MODEL_UNITS),$(MODEL_DIR)/$(unit)_WC.lib)
+
+unit-models: $(MODEL_FILES)
+
+$(MODEL_DIR)/%_WC.lib: $(SVK_FILES) $(HARD_LEF)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_CARRIERS=$(SYNTH_CARRIERS)
+	cd $(SYNTH_DIR) && $(MAKE) $(FLOW_ARGS) $(call hard_args,$*) SVK_TOP=$* SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	  SVK_MODEL_DIR=$(MODEL_DIR) SVK_MODEL_CELL=$* \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model
+
+synth-models: $(foreach unit,$(UNITS),$(MODEL_DIR)/$(unit)_WC.lib)
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
+	  SVK_UNIT_MODELS=$(MODEL_DIR) results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models/1_2_yosys.v
+	SVK_TIMING_LIBS="$(MODEL_LIBS) $(HARD_VIEWS)/$(HARD_CELL)_WC.lib $(wildcard $(MODEL_DIR)/*_WC.lib)" \
+	  SVK_NETLIST=$(MODEL_RESULTS)/1_2_yosys.v SVK_SDC=syn/constraint.sdc \
+	  SVK_REPORT=$(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt \
+	  sta -no_splash -exit syn/top_timing.tcl > $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_timing.log
+	cat $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt
 
 # Layout of the 2-carrier build, one flow run per unit so that each stays
 # under about 40,000 cells
 PNR_UNITS    ?= svk_regs svk_tuner svk_filter_engine svk_timing svk_acq svk_carrier \
                 svk_resolver svk_viterbi svk_framer svk_rs_decoder svk_output
 PNR_DIR      = $(BUILD)/pnr
+# PNR_RESET_TIMED=1 times recovery and removal of the synchronized reset in a
+# flow variant of its own (reset_timed)
+PNR_RESET_TIMED ?=
+PNR_ARGS     = $(FLOW_ARGS) SVK_CARRIERS=2 $(if $(PNR_RESET_TIMED),SVK_RESET_TIMED=1)
 
-pnr:
+pnr: $(foreach unit,$(PNR_UNITS),$(call hard_deps,$(unit)))
 	mkdir -p $(PNR_DIR)
 	set -e; for unit in $(PNR_UNITS); do \
-	  ( cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 ); \
-	  ( cd $(PNR_DIR) && $(MAKE) $(FLOW_ARGS) SVK_TOP=$$unit SVK_CARRIERS=2 \
+	  hard=""; \
+	  case " $(HARD_TOPS) " in *" $$unit "*) hard="SVK_HARD_VIEWS=$(HARD_VIEWS)";; esac; \
+	  ( cd $(PNR_DIR) && TMPDIR=/tmp $(MAKE) $(PNR_ARGS) $$hard SVK_TOP=$$unit ); \
+	  ( cd $(PNR_DIR) && $(MAKE) $(PNR_ARGS) $$hard SVK_TOP=$$unit \
 	      run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_summary ); \
 	done
+
+# ----------------------------------------------------------------------------
+# Gate-level reset check in Icarus, from unknown state
+# ----------------------------------------------------------------------------
+# The netlist is the two-carrier synthesis of GLS_TOP (the full build, or one
+# unit), from make synth SYNTH_TOP=<GLS_TOP> SYNTH_CARRIERS=2
+GLS_TOP      ?= $(TOP)
+GLS_NETLIST  ?= $(SYNTH_DIR)/results/asap7/$(GLS_TOP)_2c/base/1_2_yosys.v
+GLS_DIR      = $(BUILD)/gls/$(GLS_TOP)
+GLS_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MODELS   = $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
+               $(wildcard rtl/common/asap7/*.sv) $(if $(call hard_deps,$(GLS_TOP)),$(HARD_VIEWS)/$(HARD_CELL).v)
+GLS_RESET    ?= 16
+GLS_CLOCKS   ?= 2000
+
+# The full build assembled from the top of make synth-models and the netlist of
+# every unit from its own run, for make gls GLS_NETLIST=$(GLS_ASSEMBLED)
+GLS_ASSEMBLED = $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_assembled.v
+
+gls-assemble:
+	cat $(MODEL_RESULTS)/1_2_yosys.v \
+	  $(foreach unit,$(UNITS),$(SYNTH_DIR)/results/asap7/$(unit)_$(SYNTH_CARRIERS)c/base/1_2_yosys.v) \
+	  > $(GLS_ASSEMBLED)
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST)"; exit 1; }
+	@for model in $(GLS_MODELS); do test -f $$model || { echo "gls: no model $$model"; exit 1; }; done
+	mkdir -p $(GLS_DIR)
+	python3 dv/gls/gls_bench.py $(GLS_NETLIST) $(GLS_TOP) $(GLS_DIR)/svk_gls_tb.v $(GLS_RESET) $(GLS_CLOCKS)
+	iverilog -g2012 -o $(GLS_DIR)/svk_gls_tb.vvp -s svk_gls_tb $(GLS_DIR)/svk_gls_tb.v $(GLS_NETLIST) \
+	  $(GLS_MODELS) > $(GLS_DIR)/build.log 2>&1 || { tail -n 20 $(GLS_DIR)/build.log; exit 1; }
+	vvp -n $(GLS_DIR)/svk_gls_tb.vvp > $(GLS_DIR)/sim.log 2>&1
+	tail -n 5 $(GLS_DIR)/sim.log
+	grep -q "^GLS PASSED" $(GLS_DIR)/sim.log
+
+# One top-level test with the netlist of GLS_TOP in place of its RTL (a unit in
+# the RTL top, or the whole build), in Verilator with the ASAP7 cell models.
+# The scenario of the test is run on a two-carrier build.
+# The checkers bound into the units are left out, because a netlist has none
+# of their signals.
+GLS_TEST     ?= top_qpsk_basic
+GLS_RUN      = $(BUILD)/gls/$(GLS_TOP)_$(GLS_TEST)
+GLS_OBJ      = $(BUILD)/gls/$(GLS_TOP)_obj
+GLS_UNIT_F   = $(if $(filter $(TOP),$(GLS_TOP)),$(DESIGN_F),$(wildcard rtl/*/$(GLS_TOP).f))
+GLS_VL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_MODELS)) dv/gls/svk_gls_seq_cells.v
+GLS_SIM_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps
+
+gls-test: venv
+	@test -f $(GLS_NETLIST) || { echo "gls-test: no netlist $(GLS_NETLIST)"; exit 1; }
+	@test -n "$(GLS_UNIT_F)" || { echo "gls-test: no file list for $(GLS_TOP)"; exit 1; }
+	rm -rf $(GLS_RUN)
+	mkdir -p $(GLS_RUN)
+	{ echo "num_carriers = 2"; grep -v '^num_carriers' $(TOP_CASE_DIR)/$(GLS_TEST).txt; } > $(GLS_RUN)/case.txt
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(GLS_RUN)/case.txt $(GLS_RUN)
+	scripts/expand_filelist.sh $(GLS_UNIT_F) | grep -v '_pkg\.sv$$' > $(GLS_RUN)/netlist_replaces.txt
+	scripts/expand_filelist.sh $(DESIGN_F) | grep -v -x -F -f $(GLS_RUN)/netlist_replaces.txt \
+	  > $(GLS_RUN)/rtl_files.txt
+	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_OBJ) -o svk_top_tb \
+	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_NETLIST) \
+	  $(GLS_VL_MODELS) $(TOP_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
+	$(GLS_OBJ)/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
+	  echo $$? > $(GLS_RUN)/sim.rc
+	tail -n 25 $(GLS_RUN)/sim.log
+	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_verdict.py $(GLS_RUN)
