@@ -360,7 +360,9 @@ module svk_output
 
   assign axis_tvalid = stream_pop_valid;
   assign axis_tdata  = stream_pop_beat.data;
-  assign axis_tlast  = stream_pop_beat.tag.last;
+  // The stream FIFO's data has no reset, so TLAST is gated to stay known while
+  // TVALID is low.
+  assign axis_tlast  = stream_pop_valid && stream_pop_beat.tag.last;
   assign axis_tid    = stream_pop_beat.tag.id;
   assign axis_tuser  = stream_pop_beat.tag.user;
 
