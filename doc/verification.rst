@@ -1565,3 +1565,20 @@ or a missing line fails the row, and so does a row whose test failed
 unmutated in the last test run. Survivors marked ``eqy`` are judged by their
 equivalence proof in ``dv/mutants/eqy``, and at most two rows are waived with
 a reason.
+
+The twelve rows 50 to 61 were drawn by the script from the lines that this
+release added to the acquisition engine, carrier recovery, resolver, Viterbi
+decoder and register file, and committed before their first run. Rows 50,
+51, 52 and 56 survived the acquisition tests of the other modulations, so
+they are judged by ``acq_8psk_sweep``. Row 51 sets the reset value of the
+first valid flag of the 8PSK moment pipeline, which no output shows, and is
+killed by the checker property ``a_moment_follows_write``. Row 56 sets a bit
+that the 17-bit level drops, and is proved equivalent by eqy. The sat
+strategy passed a gate with the shift changed too, so that proof uses sby.
+
+Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
+same columns, and run outside ``make mutants`` with ``python3
+scripts/mutants.py run --table dv/mutants/deliberate.tsv``, because their
+tests are long. Row D1 restores the behaviour before the carrier lock
+travelled with each symbol: the resolver reads the live lock of carrier
+recovery where a code bit reaches it. It is judged by ``top_determinism``.

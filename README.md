@@ -1,7 +1,7 @@
 # Sivakasi-DEMOD
 
-Sivakasi-DEMOD is a 16-carrier BPSK, QPSK and OQPSK receiver in synthesizable
-SystemVerilog. It takes one wideband complex baseband stream at the clock rate
+Sivakasi-DEMOD is a 16-carrier BPSK, QPSK, OQPSK and 8PSK receiver in
+synthesizable SystemVerilog. It takes one wideband complex baseband stream at the clock rate
 (333.33 MHz nominal, one 14-bit I/Q sample per clock), demodulates carriers of
 0.25 to 40 Msym/s each up to an aggregate of 80 Msym/s, and delivers 188-byte
 packets per carrier on AXI4-Stream after soft-decision Viterbi and
@@ -36,31 +36,33 @@ technology is ASAP7.
 
 ## Features
 
-Release 1.0 (the VERSION register reads 0x00010000). Every feature that the
-requirements ask of the first release is built, and the table gives each one
-with the top-level test that shows it, run by `make test-<name>`; the unit
-tests and proofs behind it are in the verification plan. The release does
-not meet every sign-off target of the requirements: no unit has been routed
-to the end, the full build has not been timed, the filter engine misses its
-timing budget and two top-level tests fail, as the known issues say.
+Release 1.1 (the VERSION register reads 0x00010001). It holds every feature
+that the requirements ask of the first release, and adds 8PSK with its own
+ambiguity resolution, the first item of the requirements' later work. The
+table gives each feature with the top-level test that shows it, run by
+`make test-<name>`; the unit tests and proofs behind it are in the
+verification plan. The release does not meet every sign-off target of the
+requirements: the full build has not been timed, three units are routed, and
+two top-level tests fail, as the known issues say.
 
 | Feature | Shown at the top level by |
 |---|---|
-| 16 carriers of BPSK, QPSK or OQPSK at once, 0.25 to 40 Msym/s each, up to 80 Msym/s in aggregate | `top_sixteen`, `top_determinism`, `top_rate_extremes`, `top_rate_extremes_long` |
-| Build parameters NUM_CARRIERS 1 to 16, INPUT_WIDTH 12 to 16, SOFT_WIDTH 3 to 5 | `top_corner_1_12_3`, `top_corner_2_16_5`, `top_corner_5_12_5`, and the default build in every other test |
+| 16 carriers of BPSK, QPSK, OQPSK or 8PSK at once, 0.25 to 40 Msym/s each, up to 80 Msym/s in aggregate | `top_sixteen`, `top_8psk_sixteen`, `top_determinism`, `top_rate_extremes`, `top_rate_extremes_long` |
+| 8PSK at every code rate: Gray map of three code bits, max-log soft triples, eighth-power acquisition, sixteen symmetries with tie groups resolved by framer flips | `top_8psk_rates`, `top_8psk_mer`, `top_8psk_fold`, `top_8psk_steps`, `top_8psk_tie_start`, `top_8psk_reprogram` |
+| Build parameters NUM_CARRIERS 1 to 16, INPUT_WIDTH 12 to 16, SOFT_WIDTH 3 to 5 | `top_corner_1_12_3`, `top_corner_2_16_5`, `top_corner_5_12_5`, `top_corner_1_12_3_8psk`, `top_corner_2_16_5_8psk`, and the default build in every other test |
 | Tuner: 16 NCOs with 32-bit phase, quarter-wave table with Taylor correction, complex mixers, five-stage CIC (R = 2 to 64) with exact gain normalization | every top-level test (R = 2 to 512 overall with the halfbands); SFDR and gain figures at unit level |
 | Shared filter engine: droop compensation, up to three halfbands, matched filter of roll-off 0.20 to 0.35 and up to 65 taps on 96 multipliers, delay lines and coefficients in RAM | `top_mer`, `top_rolloff_020`, `top_sixteen` |
-| Acquisition: squaring or fourth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier | `top_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
+| Acquisition: squaring, fourth or eighth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier, requests from symbols of an earlier preload ignored | `top_fold`, `top_8psk_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
 | Timing recovery: cubic Farrow, Gardner, PI loop, skip and stuff, per-carrier context, OQPSK half-symbol offset | `top_integer_sps`, `top_oqpsk_45`, `top_oqpsk_phases`, `top_rate_extremes` |
-| Carrier recovery: AGC, Costas loop with a second-order filter, quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer | `top_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk` |
-| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase, hysteresis, re-resolution after a slip with every slip counted once | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq` |
-| Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps, shared in overlapping blocks of 128 steps | every packet of every top-level test; BER figure at unit level |
+| Carrier recovery: AGC, Costas loop with a second-order filter (8PSK nearest-point decision), quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer (two max-log triples for 8PSK) | `top_mer`, `top_8psk_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk`, `top_oqpsk_turns` |
+| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_tie_start` |
+| Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps at two steps per clock, shared in overlapping blocks of 128 steps, a restart cancelling the carrier's blocks in flight | every packet of every top-level test, `top_8psk_sixteen` at full load; BER figures at unit level |
 | Frame sync with flywheel and parallel candidate hunt, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades` |
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
 | Registers: shadowed per-carrier parameters applied at restart, start checks, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
 | Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
-| One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_sixteen_reprogram` (one of sixteen) |
+| One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_8psk_reprogram` (QPSK to 8PSK), `top_sixteen_reprogram` (one of sixteen) |
 
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, the verification plan in `doc/verification.rst` and
@@ -78,19 +80,25 @@ runs `make ci`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the parameter corners, and on the ASAP7 macro view of the RAM wrappers |
 | `make test` | Every unit test and every top-level test but the long cases, side by side, with the known-failure list applied; every build carries coverage counters |
-| `make test-extended` | The six long top-level cases (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`), outside CI |
+| `make test-extended` | The nine long top-level cases (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`, `top_oqpsk_low_esn0`, `top_8psk_steps`, `top_8psk_sixteen`), outside CI |
 | `make elab` | Yosys elaboration of the whole design, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the RTL and every cover point, merged from the data that `make test` left |
 | `make formal` | The SymbiYosys proofs listed below, at two carriers |
 | `make mutants` | The one-line RTL faults of `dv/mutants/table.tsv`, each run against the test that catches it |
 | `make ci` | `lint`, `test`, `elab`, `coverage`, `formal` and `mutants` |
 | `make synth` | OpenROAD flow synthesis of the full build, or of one unit with `SYNTH_TOP=<unit>`, at `SYNTH_CARRIERS` carriers (16 unless given; outside CI) |
-| `make pnr` | OpenROAD flow layout of each unit of `PNR_UNITS` at two carriers, from the one config and SDC (outside CI) |
+| `make pnr` | OpenROAD flow layout of each unit of `PNR_UNITS` at two carriers, from the one config and SDC; `PNR_RESET_TIMED=1` times recovery and removal of the synchronized reset instead of a false path (outside CI) |
+| `make harden-multiplier` | Layout of the engine's tap multiplier as a block of its own, with timing models that OpenSTA writes from its netlist; every synthesis or layout that holds the engine uses these views (outside CI) |
+| `make unit-models`, `make synth-models` | Each unit synthesized alone and modelled from its netlist, then the top synthesized with the units as black boxes and timed against the models (outside CI) |
+| `make gls GLS_TOP=<unit>` | The two-carrier netlist of a unit, or of the full build, in Icarus from unknown state: every control output must be known after reset (outside CI) |
+| `make gls-test GLS_TOP=<unit>` | `top_qpsk_basic` at two carriers with the unit's netlist in place of its RTL, in Verilator with the ASAP7 cell models (outside CI) |
 
 A single test runs with `make test-<name>`. The long runs
 `test-viterbi_ber_long_target`, `test-top_rate_extremes_long` and
 `test-top_sixteen_reprogram` run by name only. A release runs `make ci`,
-`make test-extended` and these three.
+`make test-extended` and these three. The deliberate test bugs of
+`dv/mutants/deliberate.tsv` run outside `make mutants`, with `python3
+scripts/mutants.py run --table dv/mutants/deliberate.tsv`.
 
 ## Measured results
 
@@ -102,13 +110,23 @@ none.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols after lock | within 0.3 dB of the double-precision model | 11.91 dB against 11.90 dB (+0.02 dB) | `make test-top_mer` |
+| MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols, windows 3 to 7 from the carrier's planned enable | within 0.3 dB of the double-precision model | 11.92 dB against 11.89 dB (+0.03 dB) | `make test-top_mer` |
+| MER at the decision point, 8PSK, roll-off 0.35, 8 Msym/s, Es/N0 16 dB, 20,480 symbols from the planned enable | within 0.3 dB of the model | 15.93 dB against 15.92 dB (+0.01 dB), every window within 0.04 dB | `make test-top_8psk_mer` |
+| The same 8PSK case at unit level, 20,000 symbols, the carrier chain alone | within 0.3 dB of the model | 16.01 dB against 15.96 dB (+0.06 dB) | `make test-carrier_chain` |
 | MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.85 dB (+0.03 dB) | `make test-top_rolloff_020` |
 | Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB, 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
-| Acquisition sweep to plus and minus Rs/8, both sides of the fold | within one bin | at most 0.5 bin | `make test-acq_sweep` |
+| Acquisition sweep to plus and minus Rs/8, both sides of the fold, 21 cases | within one bin | at most 0.5 bin | `make test-acq_sweep` |
+| 8PSK acquisition, 8 Msym/s, Es/N0 14 dB, 1,024 points, K = 4 | within one bin of 8 MHz/(8 x 1,024) | bins 51 and -51 for a true plus and minus 51.2 | `make test-acq_8psk_target` |
+| 8PSK acquisition sweep to plus and minus Rs/16 and 0.5, 1.6 and 3 bins inside both sides of the fold, 14 cases | within one bin | at most 0.5 bin, every bin as the model | `make test-acq_8psk_sweep` |
+| 8PSK offsets near plus and minus Rs/16 through the whole chain | bins as the model, packets bit-exact | bins 512, -512 and 513 as the model (two through the fold sign), packets bit-exact | `make test-top_8psk_fold` |
+| A request from a symbol of an earlier preload, placed at unit level | ignored, one job per preload | 4 jobs as the acquisition chapter gives (6 jobs on a copy of the previous RTL) | `make test-acq_stale` |
 | Offsets of plus and minus 0.99 Rs/8 through the whole chain | bins as the model, packets bit-exact | bins 507 and -507 as the model, packets bit-exact | `make test-top_fold` |
 | Rate-1/2 decoding with 4-bit soft decisions at BER 1e-4, 200,000 bits per point, soft values scaled by the carrier-recovery noise rule | within 0.2 dB of the floating-point soft decoder | 0.042 dB | `make test-viterbi_ber_target` |
-| The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder before its input buffer was added | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
+| The same comparison on 2,000,000 bits per point (3.0, 3.5 and 4.0 dB), on the decoder with its two-step traceback | within 0.2 dB | 0.056 dB | `make test-viterbi_ber_long_target` |
+| Rate-2/3 8PSK decoding with 4-bit max-log soft values at BER 1e-4, 200,000 bits per point | within 0.2 dB of the floating-point soft decoder with the same demapper | 0.018 dB | `make test-viterbi_ber_8psk_target` |
+| Viterbi capacity with the two-step traceback, sixteen carriers at rate 7/8 | at least 0.79 steps per clock | 0.878 steps per clock, bounded by the stimulus's one code bit per clock (0.875 steps); a block period of 136 clocks gives 0.941 | `make test-viterbi_decode` |
+| Input buffer of one carrier at 0.315 steps per clock behind fifteen others | within the Viterbi chapter's bound of 854 of 1,024 steps, ready never low | peak 845 steps | `make test-viterbi_decode` |
+| Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL) | `make test-viterbi_epoch_wrap` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
 | Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,515 cycles, 659 s simulation) | `make test-top_sixteen` |
@@ -132,6 +150,14 @@ none.
 | A slip at every code-bit position of the resolver window, every rate | each counted once within two windows, no code bit dropped | 1,920 cases pass | `make test-resolver_steps` |
 | Framer lock and first codeword after the first error-free sync byte, random payload, framer_hits = 3 | at most 3,264 and 34,264 bits (framer chapter, section 9) | at the bound, every case at the bit the model gives | `make test-framer_bounds` |
 | Build corners 1/12/3, 2/16/5 and 5/12/5 (carriers, input width, soft width) | packets bit-exact | pass | `make test-top_corner_*` |
+| 8PSK at build corners 1/12/3 and 2/16/5 | packets bit-exact | pass | `make test-top_corner_1_12_3_8psk`, `make test-top_corner_2_16_5_8psk` |
+| 8PSK at every code rate with frequency, symbol-rate offset, noise and phase noise | packets bit-exact against the model | all five rates bit-exact | `make test-top_8psk_rates` |
+| 8PSK first lock from every member of every tie group at rates 2/3, 5/6 and 7/8 | packets bit-exact, flips as the resolver chapter gives | flip counts 0, 1, 3 and 2 at 7/8, 0 and 1 at 5/6 and 2/3, as the chapter predicts; packets bit-exact | `make test-top_8psk_tie_start` |
+| 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass; the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 | `make test-top_8psk_steps` |
+| One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
+| Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero | `make test-top_8psk_sixteen` |
+| OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 40.8 symbols (30.5, 33.9, 40.8 and 24.8), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
+| A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | fails (known issues): 4 false turns, where the model with the chapter's turn rule also turns | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on this release's RTL before the last, bit-exact engine timing change) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 98.97 % line (1,148 of 1,160 points), 99.54 % branch (1,296 of 1,302); 25 of 25 cover points hit | `make coverage` |
@@ -173,22 +199,22 @@ release unless the row names an earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs` (before ACQ_DONE_COUNT and the idle inputs were added) | 119,157 | 15,513.4 | 0 | +484.5 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_regs` (release 1.0 RTL, before the 8PSK start checks) | 124,981 | 16,102.2 | 0 | +487.7 ps | `make synth SYNTH_TOP=svk_regs` |
 | `svk_tuner` (ABC area script) | 688,203 | 78,383.3 | 0 | +857.7 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
-| `svk_filter_engine`, the 96 tap multipliers as black boxes (hand step, known issues); cells and area without them (each 2,155 cells and 246.6 um2 at two carriers) | 354,949 | 57,680.1 | 96 | +118.8 ps | `make synth SYNTH_TOP=svk_filter_engine FLOW_VARIANT=nomult SYNTH_BLACKBOXES=svk_engine_multiplier SYNTH_MINIMUM_KEEP_SIZE=` and a netlist edit |
+| `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
-| `svk_acq` | 96,611 | 18,297.1 | 25 | +716 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
-| `svk_resolver` | 23,531 | 3,348.0 | 1 | +246.2 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi` | 35,006 | 22,856.9 | 79 | +19.3 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
+| `svk_carrier` (release 1.0 RTL, before the 8PSK stages; at two carriers the present RTL has +535 ps) | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_viterbi` (release 1.0 RTL, before the two-step traceback) | 35,006 | 22,856.9 | 79 | +19.3 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
-| `svk_demod_top`, two carriers (ABC area script) | not finished | | | | `make synth SYNTH_CARRIERS=2 ABC_AREA=1` |
+| `svk_demod_top`, two carriers, timed from unit models | stopped at the top step (known issues) | | | | `make synth-models SYNTH_CARRIERS=2` |
 
-Area changes measured in this release: the register file went from 128,136
-cells and 16,316.5 um2 to the figures above when each shadow field was given
+Area changes measured in release 1.0: the register file went from 128,136
+cells and 16,316.5 um2 to 119,157 and 15,513.4 when each shadow field was given
 its own load enable (the shadow sets alone from 38,674 to 30,118 cells). One
 tuner channel went from 30,167 cells and 3,788.8 um2 to 29,331 and 3,691.4
 when the mixer moved ahead of the input alignment. The carrier and timing
@@ -200,12 +226,13 @@ area and was not kept.
 
 The table below gives the layouts of the units that were routed, each alone
 at two carriers, with the slack of the worst path at each corner. At two
-carriers the resolver's counts are flops, not a macro.
+carriers the resolver's counts were flops, not a macro.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `svk_output` | 1,103 | 425.0 | 1 | +888.2 ps | +17.0 ps | +1,216.7 ps | +15.4 ps | 0 | `make pnr PNR_UNITS=svk_output` |
-| `svk_resolver` | 10,761 | 1,503.5 | 0 | +267.4 ps | +46.7 ps | +953.1 ps | +32.8 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_output`, reset timed (recovery +1,414.2 and +1,475.9 ps, removal +31.0 and +31.4 ps at WC and BC), before TLAST was gated | 1,107 | 425.3 | 1 | +888.4 ps | +16.7 ps | +1,217.1 ps | +15.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
+| `svk_resolver`, release 1.0 RTL | 10,761 | 1,503.5 | 0 | +267.4 ps | +46.7 ps | +953.1 ps | +32.8 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 
 ## Known issues
@@ -234,19 +261,23 @@ Verification and function:
   at 0.25 Msym/s and rate 7/8 is about 0.7 to 1.4 million clocks.
 - A phase step before a carrier's first packet delays delivery by up to
   about 19 codeword periods.
-- An OQPSK carrier meets a 90 degree step by a quarter turn of its carrier
-  loop. The chapter's bound of 64 symbols from the step to the turn comes
-  from the double-precision model (20 to 30 symbols there) and is not
-  measured in the RTL. A false turn of a locked OQPSK carrier was not seen in
-  any test, but low Es/N0 and the long runs were not tried with it.
-- The top-level reference receiver has no quarter turn, so the OQPSK
-  90 degree steps of `top_slip_random_oqpsk` are judged by the chapter's
-  counting rules and bounds alone, and the model-against-block lock-loss
-  comparison is skipped there (LOCK_LOSS_COUNT must still read 0). The
-  test does not check the turn's 64-symbol bound or read HYPOTHESIS around
-  a step. The resolver chapter does not say how a quarter turn before the
-  first lock, or while unlocked after a lost lock, marks the stream, and no
-  stimulus places one there.
+- `top_oqpsk_low_esn0` fails: at Es/N0 7.5 dB, the lowest at which the model
+  decodes rate 1/2, a locked OQPSK carrier makes 4 false quarter turns in
+  201,600 symbols with no phase step (two turn-and-back pairs, 12 packets
+  flagged each). The model's receiver with the carrier chapter's turn score
+  turns at the same symbols, so the rule of the carrier chapter (section 5),
+  whose turn threshold is the lock threshold, is at fault near the decoding
+  floor and not the RTL. At 8.5 and 10 dB the model makes no turn. A longer
+  score average or a higher turn threshold needs a change of the chapter.
+- The mark that a quarter turn while the resolver is unlocked leaves on the
+  first code bit sent after the next lock cannot be seen at the top level.
+  `top_oqpsk_turns` places a turn before the first lock and one after a
+  forced lock loss and checks the counts and packets, and the resolver unit
+  test covers a turn before hypothesis lock only. In `top_oqpsk_turns` the
+  block's OQPSK carrier lock after an uncoded start came about 1,500 symbols
+  after the model's, which is not explained.
+- `top_slip_random_oqpsk` still skips the model-against-block lock-loss
+  comparison, although the model now makes the quarter turn.
 - A link that cannot reach LOCK.THRESHOLD stays up only while it decodes: its
   resolver and framer must both lock within one CARRIER_TIMEOUT period of
   the preload, or the carrier is acquired again, and CARRIER_LOCK stays low.
@@ -254,24 +285,12 @@ Verification and function:
   which then holds its integrator.
 - A resolver timeout whose acquisition request was merged into an
   outstanding one still counts in RESOLVER_TIMEOUT_COUNT. A request from a
-  symbol still in the pipeline after the preload has been applied can start
-  a second job; no test places one there.
-- `top_slip_random` compares each carrier's slip counts as totals over the
-  run, so one step counted twice and another missed would pass; its OQPSK
-  version reads the counts ahead of every step.
-- `top_mer` and `top_rolloff_020` compare the model's first five MER
-  windows after its own lock, which fits a carrier that has settled by then;
-  only carriers started at a planned cycle (`top_rate_extremes_long`) are
-  compared window by window from the enable. The verdict pools every
-  recorded MER window whatever its carrier. `top_rolloff_020` does not
-  enforce that its four packets arrive after the MER windows.
-- The busy run of `top_determinism` does not check that the fifteen other
-  carriers acquire or deliver, and its carrier 10 has 150 Hz of phase noise
-  where `top_sixteen` has 1,000 Hz.
-- `top_determinism` passed on the design before the change that carries the
-  lock state with each symbol, so its stimulus does not show the fault it
-  guards against, and the fifteen other carriers deliver no packet within
-  its run.
+  symbol issued before the current preload is ignored, which `acq_stale`
+  shows at unit level. No top-level test places such a symbol: with an idle
+  resolver the request arrives in the clock of the preload and is merged,
+  and the case-file commands cannot hold a symbol in carrier recovery's
+  input buffer while the resolver is busy.
+DETERMINISM_PLACEHOLDER
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
   other one. FRAMER.MAP_TIMEOUT must be at least 2 there (reset value 4).
@@ -292,14 +311,35 @@ Verification and function:
 - `viterbi_ber_target` passes at 0.042 dB, but a 200,000-bit point near BER
   1e-4 holds about 20 errors in bursts, so the figure moves by tenths of a
   decibel with the noise draw.
+- The per-rate RESOLVER settings are tested for 8PSK down to Es/N0 13.5 dB
+  only, and the 8PSK lock metric reaches the reset threshold of A/4 only from
+  about 11 dB, so settings for 8PSK at its decoding floor are not determined.
+- 8PSK at rates 2/3, 5/6 and 7/8: a phase step within a tie group (180
+  degrees at 2/3 and 7/8), or a -90 degree step where the group holds the
+  180 degree partner, costs one framer sync loss and up to G - 1 flips, each
+  counted as a cycle slip (resolver chapter, section 8.2). No test places a
+  -90 degree step at a rate with ties. In `top_8psk_steps` the 180 degree
+  step at rate 2/3 lost 24 packets against a limit of 24 that the test
+  derives, because the resolver chapter bounds this case in bits only.
+- An earlier noise draw of `top_8psk_sixteen` left its OQPSK carrier 8 with
+  no packet by cycle 3,880,000. The committed draw passes, and the cause is
+  not known. The test shows the absence of a Viterbi input-buffer stall only
+  through bit-exact packets and zero OVERRUN counts.
+- A START of an 8PSK carrier is refused when CARRIER_TIMEOUT leaves no room
+  for the flips through a tie group, so the reset value of 32 is refused at
+  rate 7/8 (42 needed). The check covers 8PSK only: by computation, not
+  simulation, QPSK and OQPSK at rate 5/6 with the reset values have a timer
+  shorter than their own flip bound, and a FRAMER.MAP_TIMEOUT below 2 at a
+  rate with ties is not refused.
+- The Viterbi capacity of 0.941 steps per clock follows from the measured
+  block period of 136 clocks. The capacity run measures 0.878, the most its
+  stimulus of one code bit per clock allows, and the buffer run peaks at 845
+  steps against the bound of 854.
+- The 8PSK soft stage of carrier recovery holds six scale multipliers
+  (20,005 of 84,223 cells at two carriers); sharing them was not tried.
 - The START check refuses a RESOLVER threshold at or above the
   wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
   so software must write the per-rate value with CODE_RATE.
-- With its 2-bit epoch, four restarts of one carrier during one of its
-  Viterbi blocks make that block's end look current, and the carrier's next
-  block starts from older saved metrics. Decoding recovers within the
-  traceback depth, and no packet is delivered that early after a restart;
-  this was found by reading and no test shows it.
 - Every unit's idle report lags by one clock. A restart is correct because
   the register file ignores idle for two clocks after it (BUSY_HOLD_CLOCKS);
   lowering that would break it. A COUNTER_CLEAR in the clock after a TLAST
@@ -338,43 +378,50 @@ Proofs, timing and layout:
   wrapper; the macro view is covered by `common_context_store` in
   simulation. The RS proof takes the choice of buffer half from the decoder,
   so it does not show that a half is reused only after its release.
-- The filter engine's synthesis at 16 carriers does not finish in the time
-  available: hierarchical synthesis keeps each of the 96 tap multipliers as
-  a module of its own, and ABC maps them one after another (15 to 78 s each
-  on a loaded machine). Its 16-carrier figure (+118.8 ps) therefore comes
-  from a run with the multipliers as black boxes, which needed a hand edit of
-  the netlist (instance parameters removed, a port-only stub added) before
-  the timing step, so no make target reproduces it. The multipliers' own
-  paths run register to register and had +1,710 ps in the full two-carrier
-  run (`make synth SYNTH_TOP=svk_filter_engine SYNTH_CARRIERS=2`, -202.0 ps
-  on the stale check that the last change registered; not repeated after
-  it, 70 minutes). The two-carrier run has no macros and one carrier per
-  prefilter lane, so it does not time the eight-carrier schedulers. The
-  worst remaining path, `regs_state` to the prefilter window-valid flags,
-  has +118.8 ps before placement buffering.
+- The filter engine meets its budget at 16 carriers (+219.5 ps) only with
+  the tap multiplier hardened: it is laid out once as a block of its own and
+  timed through models that OpenSTA writes from its netlist before placement,
+  which ignore input slew. Its abstract is 24.4 by 24.4 um against 251 um2 of
+  logic, so the engine's area will grow in layout, and the engine has not
+  been laid out.
 - The engine's output item can be offered for the first time in the restart
   clock of its carrier, because the stale check uses the run state of the
   previous clock; svk_timing discards it by its epoch. The engine testbench's
   stop command changes the run state without a restart pulse, which the
   register interface never does.
-- The register file figure predates ACQ_DONE_COUNT, the idle inputs and the
-  HYPOTHESIS_LOCK input. The Viterbi decoder meets the budget by +19.3 ps
-  only.
+- The synthesis rows of `svk_viterbi`, `svk_carrier` and `svk_regs` at 16
+  carriers predate this release's changes to those units (two-step
+  traceback and restart cancel, the 8PSK stages, the 8PSK start checks), and
+  `svk_viterbi` then met the budget by +19.3 ps only. Its worst path runs
+  from `regs_restart` through the 16-way block scheduler (one unbuffered net
+  of fanout 27); registering the scheduler's decision is the proposed fix,
+  not made. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
+  cosine multiply, and `svk_tuner` was not synthesized again at 16
+  carriers.
 - The full build has not been timed, so the composition of the units is not
-  checked. At 16 carriers with the ABC speed script the run stalled in ABC on
-  the matched-filter datapath; at two carriers with the ABC area script it
-  was still in ABC after three hours, on the engine datapath of that time.
-  The slang front end gives every instance its own module, so the 16 tuner
-  channels are mapped 16 times.
-- `make pnr` has routed two units, the output stage and the resolver, each
-  at two carriers, with no DRC violation and positive setup and hold slack at
-  both corners. The framer and RS decoder layouts did not finish detailed
-  routing in the time available (+435.6 and +486.2 ps estimated after global
-  routing), and no other unit was laid out, so the layout target of the
-  requirements is shown for two units only. Detailed routing of a unit of
-  10,000 to 17,000 cells takes 30 to 60 minutes on two threads here.
-- No run checks recovery and removal of the synchronized reset: the unit
-  runs treat `rst_n` as a false path and the full build was never placed.
+  checked. `make synth-models SYNTH_CARRIERS=2` synthesized and modelled all
+  eleven units and then stopped at the top: Yosys refuses the output stage's
+  `STREAM_LEVEL_BITS` parameter on its black box before the step that strips
+  unit parameters runs. The flat two-carrier run was not repeated. So no
+  full-build netlist exists, and `make gls` and `make gls-test` have run on
+  unit netlists only.
+- `make pnr` has routed three units at two carriers: the RS decoder, the
+  output stage and the resolver (the resolver on the RTL before its 8PSK
+  path). The timing recovery layout had not finished detailed routing when
+  this release was cut (+304.4 ps setup estimated after global routing), and
+  the tuner, filter engine, acquisition, carrier recovery, Viterbi, framer
+  and register file were not laid out, so the layout target of the
+  requirements is shown for three units only.
+- Recovery and removal of the synchronized reset are timed in the output
+  stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
+  every other run treats `rst_n` as a false path.
+- The gate-level check from unknown state (`make gls`) passed for the RS
+  decoder, resolver, framer, Viterbi and filter engine netlists at two
+  carriers, and `make gls-test` passed `top_qpsk_basic` with the RS decoder,
+  Viterbi, framer, resolver and output netlists each in the RTL top, all on
+  the RTL before this release's unit changes. The output stage's TLAST came
+  straight from unreset FIFO data and was unknown after reset; it is now
+  gated by TVALID.
 - Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
   onto DFFASRHQNx1; in a tuner CIC these flops are 28 % of the area.
 - Each read-enable copy of the engine still drives 288 (matched filter) or
@@ -386,4 +433,8 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) took 86.0 minutes on the previous release, under 100 but not well under: the mutant step alone took about half an hour there. It was not measured on this release, whose suite has the same tests and a few longer unit cases.
+- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) took
+  86.0 minutes on an earlier state of release 1.0, over the 75 minutes
+  allowed. It was not measured on this release, whose `make test` adds about
+  16 minutes of 8PSK simulation and the new unit tests, and whose mutant
+  table has twelve more rows, so it is expected to be further over.
