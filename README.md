@@ -421,7 +421,9 @@ Proofs, timing and layout:
   Viterbi, framer, resolver and output netlists each in the RTL top, all on
   the RTL before this release's unit changes. The output stage's TLAST came
   straight from unreset FIFO data and was unknown after reset; it is now
-  gated by TVALID.
+  gated by TVALID, and `make gls GLS_TOP=svk_output` passes on the present
+  RTL. The other unit netlists were not checked again after this release's
+  changes.
 - Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
   onto DFFASRHQNx1; in a tuner CIC these flops are 28 % of the area.
 - Each read-enable copy of the engine still drives 288 (matched filter) or
