@@ -446,9 +446,10 @@ figure is within its limit.
        symbols into a resolver window in the model, so that window is not
        steady, and its first step 66 code bits into the next window, ahead
        of resolver lock. Two runs of the same build, carrier 4 alone and
-       beside the fifteen others, started at the same cycle. Carrier 10
-       starts once carrier 4's acquisition is done, and the others queue
-       behind it
+       beside the fifteen others, with carrier 4 started at cycle 1,330,000
+       in both. The fifteen others start from cycle 14,000 and finish their
+       acquisitions first, so carrier 4 locks while they load the shared
+       queues
      - Each run against the model (acquisition bin, bit-exact packets, no
        index lost), exactly one cycle slip on carrier 4 (the -90 degree
        step, the first step coming before resolver lock), and in the busy
@@ -457,12 +458,12 @@ figure is within its limit.
        up to the end of the shorter run (at least its first 12) in the same
        order with the same TUSER and bytes, the same counters and status
        read after its twelfth packet, and the same count of every event but
-       DELIVERED, counted from cycle 146,000 to 1,646,000. A resolver that read the live
+       DELIVERED, counted from cycle 1,464,000 to 2,964,000. A resolver that read the live
        carrier lock when a code bit arrives, instead of the flag that the
        symbol carries, would label the symbol ahead of the lock symbol as
        locked once carrier 4's symbols wait behind others, take that window
        as steady, enter resolver lock one window early and count the first
-       step
+       step. That planted fault still survives the present stimulus
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -1031,18 +1032,22 @@ design they ran on where it is not this release.
      - 2,950,228
      - 492 s simulation (5,992 cycles/s), 673 s in the second run
    * - ``make test-top_determinism``
-     - pass. Both runs match the model, with every acquisition bin of the
-       busy run equal to the model's (carrier 10 at 1.000 of its peak) and
-       every busy carrier delivering bit-exact packets (1 to 19 each, the
-       last at cycle 3,288,903). Carrier 4 counts exactly one cycle slip in
-       each run, and the runs agree on its 12 packets, 13 registers and 6
-       events. Hand runs of a one-carrier copy of the scenario, outside
-       the suite, entered resolver lock at the decisions of windows 4 and 5
-       with acquisition settles of 731 and 732 items, so at 732 exactly one
-       symbol of window 4 lacks carrier lock in the block. The planted fault of a live carrier lock at the resolver has
-       not been run on this stimulus
-     - 2,028,922 and 3,289,023
-     - 404 s and 532 s simulation
+     - pass. Both runs match the model. Every acquisition bin of the busy
+       run equals the model's except that of carrier 10 (phase noise), which
+       is the next bin at 0.657 of the model's peak (limit 0.6), and every
+       busy carrier delivers bit-exact packets (3 to 18 each). Carrier 4
+       counts exactly one cycle slip in each run, and the runs agree on its
+       12 packets, 13 registers and 8 events. Hand runs of a one-carrier
+       copy of the scenario, outside the suite, entered resolver lock at
+       the decisions of windows 4 and 5 with acquisition settles of 731 and
+       732 items, so at 732 exactly one symbol of window 4 lacks carrier
+       lock in the block. The planted fault of a live carrier lock at the
+       resolver survives this stimulus. Both of its runs count one cycle
+       slip and read the same registers as the design, so the symbol ahead
+       of carrier 4's lock symbol does not wait behind the other carriers
+       until the lock rises
+     - 3,269,754 and 3,270,000
+     - 485 s and 560 s simulation
    * - ``make test-top_sixteen``
      - pass. Every acquisition bin equals the model's, and carriers 4 and
        10 (phase noise) read the model's peak bin (1.000 of its power) with
