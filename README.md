@@ -137,7 +137,7 @@ none.
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
 | Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 513 s simulation) | `make test-top_slip_random` |
 | The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
-| One carrier alone and beside fifteen busy carriers, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other | `make test-top_determinism` |
+| One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (12 packets, 13 registers, 8 events), every busy carrier 3 to 18 bit-exact packets; the deliberate test bug D1 survives (known issues) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
 | TUSER and RS counters after fades and phase steps | packets without TUSER bit-exact, UNCORRECTABLE_COUNT equal to the TUSER packets | 32 of 58 with TUSER, counter 32, 0 lost | `make test-top_fades` |
@@ -290,7 +290,17 @@ Verification and function:
   resolver the request arrives in the clock of the preload and is merged,
   and the case-file commands cannot hold a symbol in carrier recovery's
   input buffer while the resolver is busy.
-DETERMINISM_PLACEHOLDER
+- `top_determinism` cannot see the fault it guards against. The deliberate
+  test bug D1 (`dv/mutants/deliberate.tsv`), which restores the live carrier
+  lock sampled where a code bit reaches the resolver, survives it: both runs
+  still count one cycle slip. The fifteen busy carriers now start first and
+  deliver 3 to 18 bit-exact packets each, so carrier 4 locks under full
+  resolver load, but its last symbol without lock has left the queue before
+  the live lock rises. A fade on carrier 4 under load, or more resolver
+  traffic, was not tried. The test's lock position (settle of 732 items) was
+  found by hand runs, so a change of the block's latency in symbols means it
+  must be found again, and carrier 10's bin reads 0.657 of the model's peak
+  against a limit of 0.6.
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
   other one. FRAMER.MAP_TIMEOUT must be at least 2 there (reset value 4).
