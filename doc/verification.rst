@@ -1586,4 +1586,7 @@ same columns, and run outside ``make mutants`` with ``python3
 scripts/mutants.py run --table dv/mutants/deliberate.tsv``, because their
 tests are long. Row D1 restores the behaviour before the carrier lock
 travelled with each symbol: the resolver reads the live lock of carrier
-recovery where a code bit reaches it. It is judged by ``top_determinism``.
+recovery where a code bit reaches it. It is judged by ``top_determinism``
+and survives it on the committed stimulus: both runs still count one cycle
+slip, because carrier 4's last symbol without lock leaves the resolver's
+queue before the live lock rises, even with fifteen carriers delivering.
