@@ -207,7 +207,7 @@ release unless the row names an earlier state.
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
 | `svk_carrier` (release 1.0 RTL, before the 8PSK stages; at two carriers the present RTL has +535 ps) | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi` (release 1.0 RTL, before the two-step traceback) | 35,006 | 22,856.9 | 79 | +19.3 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_viterbi` (misses the budget, 17 failing endpoints; release 1.0 RTL had +19.3 ps) | 36,439 | 23,075.1 | 79 | -127.8 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
@@ -399,13 +399,14 @@ Proofs, timing and layout:
   previous clock; svk_timing discards it by its epoch. The engine testbench's
   stop command changes the run state without a restart pulse, which the
   register interface never does.
-- The synthesis rows of `svk_viterbi`, `svk_carrier` and `svk_regs` at 16
-  carriers predate this release's changes to those units (two-step
-  traceback and restart cancel, the 8PSK stages, the 8PSK start checks), and
-  `svk_viterbi` then met the budget by +19.3 ps only. Its worst path runs
-  from `regs_restart` through the 16-way block scheduler (one unbuffered net
-  of fanout 27); registering the scheduler's decision is the proposed fix,
-  not made. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
+- `svk_viterbi` misses its unit budget at 16 carriers by 127.8 ps (17
+  failing endpoints, one synthesis run), where release 1.0 met it by
+  +19.3 ps. The worst path runs from `regs_restart` through the restart
+  cancel and the 16-way block scheduler (one unbuffered net of fanout 27)
+  into the input buffer's level. Registering the scheduler's decision, with
+  a pending flag per carrier and the level and read-pointer steps one clock
+  later, is the proposed fix, not made. The synthesis rows of `svk_carrier`
+  and `svk_regs` at 16 carriers predate this release's changes to them. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
   cosine multiply, and `svk_tuner` was not synthesized again at 16
   carriers.
 - The full build has not been timed, so the composition of the units is not
