@@ -42,8 +42,9 @@ ambiguity resolution, the first item of the requirements' later work. The
 table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
-requirements: the full build has not been timed, three units are routed, and
-two top-level tests fail, as the known issues say.
+requirements: the full build has not been timed, three units are routed,
+the Viterbi decoder misses its unit timing budget, and two top-level tests
+fail, as the known issues say.
 
 | Feature | Shown at the top level by |
 |---|---|
