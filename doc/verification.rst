@@ -910,9 +910,9 @@ The items below are not covered by a top-level test yet.
 ~~~~~~~~~~
 
 The table gives the results of the top-level tests. The rows of the tests in
-``make test`` come from one clean-clone ``.ci/run`` of this release on six
-cores of a shared machine, beside other jobs, so the simulation rates depend
-on the load of the moment. The rows of the extended and long tests name the
+``make test`` come from one clean-clone ``.ci/run`` of this release on eight
+cores, beside the extended tests and synthesis and layout runs, so the
+simulation rates depend on the load of the moment. The rows of the extended and long tests name the
 design they ran on where it is not this release.
 
 .. list-table:: Top-level results
@@ -924,12 +924,12 @@ design they ran on where it is not this release.
      - Time
    * - ``make test-top_qpsk_basic``
      - pass
-     - 737,719
-     - 121 s simulation (6,082 cycles/s)
+     - 737,603
+     - 161 s simulation (4,574 cycles/s)
    * - ``make test-top_reset``
      - pass
-     - 1,531,310
-     - 277 s simulation (5,519 cycles/s)
+     - 1,308,901
+     - 260 s simulation (5,043 cycles/s)
    * - ``make test-model_framing``
      - pass
      - model only
@@ -942,68 +942,68 @@ design they ran on where it is not this release.
      - 413 s simulation (2,930 cycles/s on a loaded machine)
    * - ``make test-top_oqpsk_45``
      - pass
-     - 737,645
-     - 135 s simulation (5,472 cycles/s)
+     - 737,535
+     - 169 s simulation (4,375 cycles/s)
    * - ``make test-top_identical``
      - pass
-     - 564,853
-     - 105 s simulation (5,361 cycles/s)
+     - 564,749
+     - 112 s simulation (5,034 cycles/s)
    * - ``make test-top_carrier_timeout``
      - pass
-     - 901,867
-     - 145 s simulation (6,210 cycles/s)
+     - 901,755
+     - 174 s simulation (5,179 cycles/s)
    * - ``make test-top_reprogram``
      - pass
-     - 1,673,970
-     - 296 s simulation (5,660 cycles/s)
+     - 1,673,747
+     - 364 s simulation (4,604 cycles/s)
    * - ``make test-top_slip``
      - pass
-     - 1,252,650
-     - 212 s simulation (5,902 cycles/s)
+     - 1,252,542
+     - 281 s simulation (4,465 cycles/s)
    * - ``make test-top_restarts``
      - pass
-     - 1,163,866
-     - 205 s simulation (5,674 cycles/s)
+     - 1,163,761
+     - 263 s simulation (4,421 cycles/s)
    * - ``make test-top_iq_swap``
      - pass
-     - 639,879
-     - 108 s simulation (5,897 cycles/s)
+     - 639,776
+     - 146 s simulation (4,389 cycles/s)
    * - ``make test-top_fades``
      - pass
-     - 1,432,660
-     - 237 s simulation (6,054 cycles/s)
+     - 1,432,550
+     - 282 s simulation (5,075 cycles/s)
    * - ``make test-top_irq``
      - pass
      - 1,454,586
-     - 257 s simulation (5,662 cycles/s)
+     - 305 s simulation (4,769 cycles/s)
    * - ``make test-top_lock_fsm``
      - pass
      - 1,400,124
-     - 258 s simulation (5,424 cycles/s)
+     - 281 s simulation (4,980 cycles/s)
    * - ``make test-top_acq_single``
      - pass
      - 962,944
-     - 174 s simulation (5,528 cycles/s)
+     - 207 s simulation (4,659 cycles/s)
    * - ``make test-top_corner_1_12_3``
      - pass
-     - 305,057
-     - 24 s simulation (12,772 cycles/s)
+     - 304,950
+     - 22 s simulation (14,147 cycles/s)
    * - ``make test-top_corner_2_16_5``
      - pass
-     - 794,863
-     - 68 s simulation (11,699 cycles/s)
+     - 794,755
+     - 190 s simulation (4,181 cycles/s)
    * - ``make test-top_corner_5_12_5``
      - pass
-     - 753,658
-     - 84 s simulation (8,984 cycles/s)
+     - 753,562
+     - 188 s simulation (4,005 cycles/s)
    * - ``make test-top_integer_sps``
      - pass
-     - 690,290
-     - 118 s simulation (5,833 cycles/s)
+     - 690,183
+     - 151 s simulation (4,582 cycles/s)
    * - ``make test-top_fold``
      - pass
-     - 1,004,474
-     - 180 s simulation (5,594 cycles/s)
+     - 1,004,359
+     - 225 s simulation (4,471 cycles/s)
    * - ``make test-top_oqpsk_phases``
      - pass, and again with the quarter turn in the model's receiver
      - 1,190,129
@@ -1540,10 +1540,9 @@ The exclusions are listed in the table below.
        it is never counted, although the arm runs (for example the seed table
        of ``svk_carrier_reciprocal``)
 
-The last measurement is given in the table below. It merged the data of 41
-tests, which were every unit test and the top-level tests ``top_qpsk_basic``,
-``top_reset``, ``top_mer``, ``top_identical``, ``top_oqpsk_45`` and the three
-build corners. The other top-level tests did not run in it.
+The last measurement is given in the table below. It merged the data of
+every test of ``make test`` in the clean-clone ``.ci/run`` of this release.
+The extended and long tests did not run in it.
 
 .. list-table:: Coverage results
    :header-rows: 1
@@ -1551,12 +1550,11 @@ build corners. The other top-level tests did not run in it.
    * - Figure
      - Result
    * - Line coverage
-     - 99.08 % (1,082 of 1,092 points)
+     - 99.14 % (1,266 of 1,277 points)
    * - Branch coverage
-     - 99.58 % (1,197 of 1,202 points)
+     - 99.43 % (1,404 of 1,412 points)
    * - Cover points
-     - 19 of 21 hit. ``c_back_to_back`` and ``c_tuser_packet`` of
-       ``svk_top_axis_checker`` are not hit and are listed as known issues
+     - 28 of 28 hit
 
 10. Mutation runs
 ~~~~~~~~~~~~~~~~~

@@ -111,7 +111,7 @@ none.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols, windows 3 to 7 from the carrier's planned enable | within 0.3 dB of the double-precision model | 11.92 dB against 11.89 dB (+0.03 dB) | `make test-top_mer` |
+| MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols, windows 3 to 7 from the carrier's planned enable | within 0.3 dB of the double-precision model | 11.92 dB against 11.89 dB (+0.02 dB) | `make test-top_mer` |
 | MER at the decision point, 8PSK, roll-off 0.35, 8 Msym/s, Es/N0 16 dB, 20,480 symbols from the planned enable | within 0.3 dB of the model | 15.93 dB against 15.92 dB (+0.01 dB), every window within 0.04 dB | `make test-top_8psk_mer` |
 | The same 8PSK case at unit level, 20,000 symbols, the carrier chain alone | within 0.3 dB of the model | 16.01 dB against 15.96 dB (+0.06 dB) | `make test-carrier_chain` |
 | MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.85 dB (+0.03 dB) | `make test-top_rolloff_020` |
