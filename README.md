@@ -206,7 +206,7 @@ release unless the row names an earlier state.
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` (release 1.0 RTL, before the 8PSK stages; at two carriers the present RTL has +535 ps) | 82,619 | 12,216.0 | 8 | +552 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_carrier` | 103,346 | 14,783.7 | 8 | +555.4 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` (misses the budget, 17 failing endpoints; release 1.0 RTL had +19.3 ps) | 36,439 | 23,075.1 | 79 | -127.8 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
@@ -369,8 +369,8 @@ Verification and function:
   at unit level only for BPSK and QPSK.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
-- Two mutants are waived with their reasons in the table (rows 13 and 31),
-  the most allowed.
+- One mutant is waived with its reason in the table (row 31). Row 13 left
+  the table because this release rewrote its line in the acquisition pass.
 
 Proofs, timing and layout:
 
@@ -406,8 +406,8 @@ Proofs, timing and layout:
   cancel and the 16-way block scheduler (one unbuffered net of fanout 27)
   into the input buffer's level. Registering the scheduler's decision, with
   a pending flag per carrier and the level and read-pointer steps one clock
-  later, is the proposed fix, not made. The synthesis rows of `svk_carrier`
-  and `svk_regs` at 16 carriers predate this release's changes to them. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
+  later, is the proposed fix, not made. The synthesis row of `svk_regs` at 16
+  carriers predates this release's 8PSK start checks. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
   cosine multiply, and `svk_tuner` was not synthesized again at 16
   carriers.
 - The full build has not been timed, so the composition of the units is not
