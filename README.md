@@ -130,14 +130,14 @@ none.
 | Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL) | `make test-viterbi_epoch_wrap` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,515 cycles, 659 s simulation) | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,394 cycles, 1,139 s simulation beside other runs) | `make test-top_sixteen` |
 | Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
-| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers, on the RTL before this release's lock, quarter-turn and engine changes | `make test-top_rate_extremes` |
+| 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers (3,507,505 cycles) | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
 | Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 513 s simulation) | `make test-top_slip_random` |
-| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
+| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (12 packets, 13 registers, 8 events), every busy carrier 3 to 18 bit-exact packets; the deliberate test bug D1 survives (known issues) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
@@ -154,18 +154,18 @@ none.
 | 8PSK at build corners 1/12/3 and 2/16/5 | packets bit-exact | pass | `make test-top_corner_1_12_3_8psk`, `make test-top_corner_2_16_5_8psk` |
 | 8PSK at every code rate with frequency, symbol-rate offset, noise and phase noise | packets bit-exact against the model | all five rates bit-exact | `make test-top_8psk_rates` |
 | 8PSK first lock from every member of every tie group at rates 2/3, 5/6 and 7/8 | packets bit-exact, flips as the resolver chapter gives | flip counts 0, 1, 3 and 2 at 7/8, 0 and 1 at 5/6 and 2/3, as the chapter predicts; packets bit-exact | `make test-top_8psk_tie_start` |
-| 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass; the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 | `make test-top_8psk_steps` |
+| 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 in the run of the test's author | `make test-top_8psk_steps` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
-| Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero | `make test-top_8psk_sixteen` |
+| Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
 | OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 40.8 symbols (30.5, 33.9, 40.8 and 24.8), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
 | A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | fails (known issues): 4 false turns, where the model with the chapter's turn rule also turns | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on this release's RTL before the last, bit-exact engine timing change) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 99.14 % line (1,266 of 1,277 points), 99.43 % branch (1,404 of 1,412); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 47 rows: 41 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 34.4 minutes on six cores (`taskset -c 2-7`), beside two long top-level runs on the machine's other cores; passed, 57 tests passed, none failed | `taskset -c 2-7 .ci/run` |
-| `.ci/run` wall time, 2 cores | well under 100 minutes | 86.0 minutes on an earlier commit of the previous release with the same test split, beside other jobs on the other cores; not measured on this release | `taskset -c 0,1 .ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 42.7 minutes on eight cores beside the extended tests and synthesis and layout runs: lint, 72 tests passed with none failed, elab, coverage and 20 proofs passed, and `make mutants` failed on three rows whose lines had moved or gone; after the table was corrected, `make mutants` alone passed in the same clone in 10.5 minutes | `.ci/run`, `make mutants` |
+| `.ci/run` wall time, 2 cores | at most 75 minutes | 86.0 minutes on an earlier state of release 1.0, beside other jobs; not measured on this release | `taskset -c 0,1 .ci/run` |
 
 ## Formal proofs
 
