@@ -154,7 +154,7 @@ none.
 | 8PSK at build corners 1/12/3 and 2/16/5 | packets bit-exact | pass | `make test-top_corner_1_12_3_8psk`, `make test-top_corner_2_16_5_8psk` |
 | 8PSK at every code rate with frequency, symbol-rate offset, noise and phase noise | packets bit-exact against the model | all five rates bit-exact | `make test-top_8psk_rates` |
 | 8PSK first lock from every member of every tie group at rates 2/3, 5/6 and 7/8 | packets bit-exact, flips as the resolver chapter gives | flip counts 0, 1, 3 and 2 at 7/8, 0 and 1 at 5/6 and 2/3, as the chapter predicts; packets bit-exact | `make test-top_8psk_tie_start` |
-| 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 in the run of the test's author | `make test-top_8psk_steps` |
+| 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 and flagged 2 | `make test-top_8psk_steps` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
 | Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
 | OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 40.8 symbols (30.5, 33.9, 40.8 and 24.8), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
