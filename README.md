@@ -200,7 +200,7 @@ release unless the row names an earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs` (release 1.0 RTL, before the 8PSK start checks) | 124,981 | 16,102.2 | 0 | +487.7 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_regs` | 135,726 | 17,208.5 | 0 | +484.0 ps | `make synth SYNTH_TOP=svk_regs` |
 | `svk_tuner` (ABC area script) | 688,203 | 78,383.3 | 0 | +857.7 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
@@ -406,8 +406,7 @@ Proofs, timing and layout:
   cancel and the 16-way block scheduler (one unbuffered net of fanout 27)
   into the input buffer's level. Registering the scheduler's decision, with
   a pending flag per carrier and the level and read-pointer steps one clock
-  later, is the proposed fix, not made. The synthesis row of `svk_regs` at 16
-  carriers predates this release's 8PSK start checks. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
+  later, is the proposed fix, not made. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
   cosine multiply, and `svk_tuner` was not synthesized again at 16
   carriers.
 - The full build has not been timed, so the composition of the units is not
