@@ -1098,7 +1098,7 @@ design they ran on where it is not this release.
    * - ``make test-top_oqpsk_turns``
      - pass. The four steps in resolver lock each gave one CYCLE_SLIP event,
        whose cycle bounds the turn at 30.5, 33.9 and 40.8 symbols after the
-       step on carrier 0 and 24.8 on carrier 1 (limit 64), where the model
+       step on carrier 0 and 25.9 on carrier 1 (limit 64), where the model
        turns after 23, 26, 33 and 18 symbols. The step before the first
        resolver lock (carrier 0) and the one after the lost resolver lock
        (carrier 1) came with carrier lock and without hypothesis or
