@@ -114,7 +114,7 @@ none.
 | MER at the decision point, QPSK, roll-off 0.35, 8 Msym/s, Es/N0 12 dB, 20,480 symbols, windows 3 to 7 from the carrier's planned enable | within 0.3 dB of the double-precision model | 11.92 dB against 11.89 dB (+0.02 dB) | `make test-top_mer` |
 | MER at the decision point, 8PSK, roll-off 0.35, 8 Msym/s, Es/N0 16 dB, 20,480 symbols from the planned enable | within 0.3 dB of the model | 15.93 dB against 15.92 dB (+0.01 dB), every window within 0.04 dB | `make test-top_8psk_mer` |
 | The same 8PSK case at unit level, 20,000 symbols, the carrier chain alone | within 0.3 dB of the model | 16.01 dB against 15.96 dB (+0.06 dB) | `make test-carrier_chain` |
-| MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets | within 0.3 dB of the model | 11.87 dB against 11.85 dB (+0.03 dB) | `make test-top_rolloff_020` |
+| MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets after the MER windows | within 0.3 dB of the model | 11.87 dB against 11.86 dB (+0.01 dB), 4 good packets after the last window | `make test-top_rolloff_020` |
 | Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB, 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
 | Acquisition sweep to plus and minus Rs/8, both sides of the fold, 21 cases | within one bin | at most 0.5 bin | `make test-acq_sweep` |
 | 8PSK acquisition, 8 Msym/s, Es/N0 14 dB, 1,024 points, K = 4 | within one bin of 8 MHz/(8 x 1,024) | bins 51 and -51 for a true plus and minus 51.2 | `make test-acq_8psk_target` |
@@ -136,7 +136,7 @@ none.
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
-| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 513 s simulation) | `make test-top_slip_random` |
+| Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 582 s simulation) | `make test-top_slip_random` |
 | The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (12 packets, 13 registers, 8 events), every busy carrier 3 to 18 bit-exact packets; the deliberate test bug D1 survives (known issues) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
