@@ -1075,12 +1075,12 @@ design they ran on where it is not this release.
      - 886 s simulation (5,797 cycles/s on two cores). Three earlier
        designs gave the same result in 852 to 898 s
    * - ``make test-top_rate_extremes``
-     - On the design before this release's lock, quarter-turn and engine
-       changes: pass, bins 3, -6 and 41 equal the model's, 238 and 76
-       bit-exact packets on the 40 and 12 Msym/s carriers, the 0.25 Msym/s
-       carrier in carrier and resolver lock at cycle 3,507,000
+     - pass, bins 3, -6 and 41 equal the model's, 238 and 83 bit-exact
+       packets after lock on the 40 and 12 Msym/s carriers (packets 8 to 245
+       and 8 to 90), the 0.25 Msym/s carrier in carrier and resolver lock at
+       cycle 3,507,000
      - 3,507,505
-     - 367 s simulation (9,552 cycles/s)
+     - 779 s simulation (4,502 cycles/s, beside other runs)
    * - ``make test-top_rate_extremes_long``
      - pass at NUM_CARRIERS = 3. Bins 3, -6 and 41 equal the model's. The
        0.25 Msym/s carrier's MER is 29.95 dB against 29.95 dB in the model
