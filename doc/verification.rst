@@ -1077,8 +1077,7 @@ design they ran on where it is not this release.
    * - ``make test-top_rate_extremes``
      - pass, bins 3, -6 and 41 equal the model's, 238 and 83 bit-exact
        packets after lock on the 40 and 12 Msym/s carriers (packets 8 to 245
-       and 8 to 90), the 0.25 Msym/s carrier in carrier and resolver lock at
-       cycle 3,507,000
+       and 8 to 90)
      - 3,507,505
      - 779 s simulation (4,502 cycles/s, beside other runs)
    * - ``make test-top_rate_extremes_long``
