@@ -565,8 +565,8 @@ figure is within its limit.
        code bits stop while its resolver is unlocked
    * - ``top_oqpsk_low_esn0``
      - One OQPSK carrier at rate 1/2, 20 Msym/s, with the reset lock
-       threshold of A / 4, which is also the quarter-turn threshold, at
-       Es/N0 7.5 dB, 3,600,000 samples and no phase step. 7.5 dB is the
+       threshold of A / 4, at Es/N0 7.5 dB, 3,600,000 samples and no phase
+       step. 7.5 dB is the
        lowest Es/N0, in steps of 0.5 dB, at which the model's receiver locks
        and its hard-decision decoder recovers every packet: at 7 dB the model
        loses lock and recovers none

@@ -180,7 +180,8 @@ the same loop bandwidth.
 
 For every accepted item m of an OQPSK carrier the unit returns one error on
 ``carrier_timing_error_valid``, in item order, tagged with the item's tag. The
-error is zero while the quarter-turn score R' of section 5 is positive. The
+error is zero while the quarter-turn score R' of section 5 is above its hold
+level. The
 I rail uses its own on-time points and the mid point between them. The Q rail
 has its symbol instants at the mid interpolants, so its midpoint is the
 on-time interpolant between them. With derotated values of item m (on-time O,
@@ -229,21 +230,35 @@ would otherwise move there and the decoded stream would gain or lose a code
 bit. The unit therefore compares, for every OQPSK decision, the metric m with
 the metric m90 of the decision point turned by a quarter cycle, which pairs
 d_I90 = Q' of the previous on-time point with d_Q90 = I' of this mid point
-(same formula as m). A score R per carrier follows the difference:
+(same formula as m). A score R per carrier sums the difference, is held at
+or above zero and is limited to H = 16 x agc_reference:
 
-  R' = R + floor((m90 - m - R) / 16)
+  R' = min(max(R + m90 - m, 0), 16 x agc_reference)
 
-R is cleared at a start, by a preload before the update of the preloaded item,
-and on every item that is not an OQPSK decision. A carrier in the locked state
-whose R' exceeds T (lock_threshold) makes a quarter turn: 2^30 is added to P
+R is unsigned and 19 bits wide, and the sum before the limits needs 21 bits
+with sign. R is cleared at a start, by a preload before the update of the
+preloaded item, and on every item that is not an OQPSK decision. A carrier in
+the locked state whose R' reaches H makes a quarter turn: 2^30 is added to P
 after the loop update, R is cleared, and the soft item of the symbol carries
-quarter_turn = 1. Otherwise R = R'. The turn restores
-the constellation at unchanged timing, either unrotated or inverted, and the
-resolver counts it as a cycle slip (resolver chapter, section 5). While R' is
-positive the OQPSK timing error of the item is returned as zero, so timing
-holds its sampling point until the turn. A locked carrier has R near -1.25 A,
-so neither happens in normal tracking, and a lost signal gives R near zero.
-BPSK and QPSK carriers never turn.
+quarter_turn = 1. Otherwise R = R'. The turn restores the constellation at
+unchanged timing, either unrotated or inverted, and the resolver counts it as
+a cycle slip (resolver chapter, section 5). While R' is above the hold level
+of 4 x agc_reference, the OQPSK timing error of the item is returned as zero,
+so timing holds its sampling point until the turn. BPSK and QPSK carriers
+never turn.
+
+In normal tracking m90 - m has a negative mean, about -1.0 A at Es/N0 20 dB,
+-0.77 A at 12 dB and -0.45 A at 7.5 dB, so R stays near zero. A 90 degree
+step changes the sign of the mean, and R then rises to H. The limit is set by
+the lowest Es/N0 at which rate 1/2 decodes, 7.5 dB. There the double-precision
+receiver model reached at most about 12 A in 955,000 locked symbols without a
+step, and the number of excursions above a level fell by a factor of about
+nine for every further 2 A, which puts false turns below one in 10^8 symbols.
+The same model turns 12 to 37 symbols after a 90 degree step at 12 and 20 dB
+and at most 51 symbols after it at 10 dB, within the bound of the resolver
+chapter (section 5). Between 7.5 and 8.5 dB the turn can take up to about 90
+symbols. The score of a locked carrier whose signal is lost drifts without
+bias, so such a carrier can still turn before a bad window ends its lock.
 
 6. Lock state machine
 ~~~~~~~~~~~~~~~~~~~~~

@@ -365,7 +365,8 @@ given below for the settings of section 4 at the operating point.
   cycle slip, at the decision of the window that holds the step or of the
   next one.
 * A 90 degree step of an OQPSK carrier is met by one quarter turn of the
-  carrier loop at unchanged timing, within 64 symbols of the step. The map
+  carrier loop at unchanged timing, within 64 symbols of the step (carrier
+  chapter, section 5). The map
   and the phase stay, no code bit is gained or lost, and the stream comes back
   unrotated or inverted. Every such step in resolver lock gives exactly one
   cycle slip, at the turn.
