@@ -6,7 +6,9 @@ BPSK, QPSK, OQPSK, PSK8 = 0, 1, 2, 3
 PHASE_MASK = (1 << 32) - 1
 GAIN_ONE = 1 << 20
 GAIN_MAX = (1 << 24) - 1
-TURN_SCORE_SHIFT = 4
+# quarter-turn score limit and timing hold level as shifts of the AGC reference
+TURN_LIMIT_SHIFT = 4
+TURN_HOLD_SHIFT = 2
 QUARTER_TURN = 1 << 30
 TABLE_BITS = 10
 SEED_BITS = 6
@@ -190,10 +192,11 @@ class CarrierContext:
             if modulation == OQPSK:
                 t_i, t_q = abs(self.prev_on[1]), abs(mid_d[0])
                 turned = 2 * min(t_i, t_q) - max(t_i, t_q)
-                score = self.turn_score + ((turned - metric - self.turn_score) >> TURN_SCORE_SHIFT)
-                if score > 0:
+                limit = cfg["agc_reference"] << TURN_LIMIT_SHIFT
+                score = min(max(self.turn_score + turned - metric, 0), limit)
+                if score > cfg["agc_reference"] << TURN_HOLD_SHIFT:
                     out["timing_error"] = 0
-                if state == LOCKED and score > cfg["lock_threshold"]:
+                if state == LOCKED and score == limit:
                     out["quarter_turn"] = True
                     phase_next = (phase_next + QUARTER_TURN) & PHASE_MASK
                     score = 0

@@ -22,6 +22,10 @@ SOFT_A = 2 * PSK8_SIN
 SOFT_B = PSK8_COS - PSK8_SIN
 PSK8_LOCK_SLOPE = 5.0
 
+# OQPSK quarter-turn score limit and timing hold level, in units of the AGC reference
+TURN_LIMIT = 16
+TURN_HOLD = 4
+
 
 # ----------------------------------------------------------------------------
 # Tuner and filter chain
@@ -208,14 +212,14 @@ class CarrierLoop:
             turned_i, turned_q = self.previous_on.imag, mid_rotated.real
             metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
             turned = 2 * min(abs(turned_i), abs(turned_q)) - max(abs(turned_i), abs(turned_q))
-            score = self.score + (turned - metric - self.score) / 16
+            score = min(max(self.score + turned - metric, 0.0), TURN_LIMIT * loops.reference)
         else:
             score = 0.0
         self.previous_on, self.previous_mid = on_rotated, mid_rotated
         self.items += 1
         if self.modulation == "OQPSK" and first:
             return timing_error
-        if score > 0:
+        if score > TURN_HOLD * loops.reference:
             timing_error = 0.0
 
         point = None
@@ -231,7 +235,7 @@ class CarrierLoop:
         else:
             self.frequency += loops.carrier_ki * error
             self.phase += self.frequency + loops.carrier_kp * error
-        if self.locked and score > loops.lock_threshold:
+        if self.locked and score >= TURN_LIMIT * loops.reference:
             self.phase += 0.25
             self.turns.append(self.items)
             score = 0.0
