@@ -253,7 +253,8 @@ step changes the sign of the mean, and R then rises to H. The limit is set by
 the lowest Es/N0 at which rate 1/2 decodes, 7.5 dB. There the double-precision
 receiver model reached at most about 12 A in 955,000 locked symbols without a
 step, and the number of excursions above a level fell by a factor of about
-nine for every further 2 A, which puts false turns below one in 10^8 symbols.
+nine for every further 2 A, which extrapolates to fewer than one false turn in
+10^8 symbols.
 The same model turns 12 to 37 symbols after a 90 degree step at 12 and 20 dB
 and at most 51 symbols after it at 10 dB, within the bound of the resolver
 chapter (section 5). Between 7.5 and 8.5 dB the turn can take up to about 90
