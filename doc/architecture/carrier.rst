@@ -109,7 +109,7 @@ must be carried through the pipeline.
      - C0
      - C7
    * - Back context
-     - 16 x 253 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history)
+     - 16 x 252 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history)
      - C2
      - C7
    * - Preload

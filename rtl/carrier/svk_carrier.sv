@@ -523,22 +523,39 @@ module svk_carrier
   // ==========================================================================
   // A 90 degree step leaves OQPSK at an unstable point of the loop at fixed
   // timing, from which the timing loop would move half a symbol and slip a code
-  // bit. The loop is turned by a quarter cycle instead, as soon as the turned
-  // decision point scores better, and the timing error is held meanwhile.
-  typedef logic signed [TURN_SCORE_BITS:0] score_sum_t;
-  score_sum_t                        turn_score_sum_c6;
-  logic signed [TURN_SCORE_BITS-1:0] turn_score_next_c6;
-  logic                              turn_hold_c6;
-  logic                              quarter_turn_c6;
-  logic        [    PHASE_WIDTH-1:0] turn_offset_c6;
-  logic                              oqpsk_c6;
+  // bit. The loop is turned by a quarter cycle instead, once the turned decision
+  // point has scored better for long enough, and the timing error is held
+  // meanwhile.
+  typedef logic signed [TURN_SCORE_BITS+1:0] score_sum_t;
+  score_sum_t                  turn_score_sum_c6;
+  logic [TURN_SCORE_BITS-1:0]  turn_limit_c6;
+  logic [TURN_SCORE_BITS-1:0]  turn_hold_level_c6;
+  logic [TURN_SCORE_BITS-1:0]  turn_score_c6;
+  logic [TURN_SCORE_BITS-1:0]  turn_score_next_c6;
+  logic                        turn_hold_c6;
+  logic                        quarter_turn_c6;
+  logic [    PHASE_WIDTH-1:0]  turn_offset_c6;
+  logic                        oqpsk_c6;
 
-  assign oqpsk_c6 = (config_q[carrier_c6].modulation == MOD_OQPSK);
-  assign turn_score_sum_c6 = score_sum_t'(back_c6.turn_score) + (score_sum_t'(
-      score_sum_t'(turn_difference_c6) - score_sum_t'(back_c6.turn_score)) >>> TURN_SCORE_SHIFT);
-  assign turn_hold_c6 = decide_c6 && oqpsk_c6 && (turn_score_sum_c6 > 0);
-  assign quarter_turn_c6 = turn_hold_c6 && carrier_regs_lock[carrier_c6] && !control[6].preload &&
-                           (turn_score_sum_c6 > score_sum_t'({1'b0, config_q[carrier_c6].lock_threshold}));
+  assign oqpsk_c6           = (config_q[carrier_c6].modulation == MOD_OQPSK);
+  assign turn_limit_c6      = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
+  assign turn_hold_level_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_HOLD_SHIFT;
+  assign turn_score_sum_c6  = score_sum_t'({1'b0, back_c6.turn_score}) + score_sum_t'(turn_difference_c6);
+
+  // Score clamped to the range 0 to the turn limit
+  always_comb begin
+    if (turn_score_sum_c6 < 0) begin
+      turn_score_c6 = '0;
+    end else if (turn_score_sum_c6 >= score_sum_t'({1'b0, turn_limit_c6})) begin
+      turn_score_c6 = turn_limit_c6;
+    end else begin
+      turn_score_c6 = turn_score_sum_c6[TURN_SCORE_BITS-1:0];
+    end
+  end
+
+  assign turn_hold_c6    = decide_c6 && oqpsk_c6 && (turn_score_c6 > turn_hold_level_c6);
+  assign quarter_turn_c6 = decide_c6 && oqpsk_c6 && carrier_regs_lock[carrier_c6] && !control[6].preload &&
+                           (turn_score_c6 == turn_limit_c6);
 
   // A quarter turn needs lock, so the loop is closed whenever it applies
   assign turn_offset_c6 = quarter_turn_c6 ? QUARTER_TURN : '0;
@@ -547,7 +564,7 @@ module svk_carrier
     if (!decide_c6 || !oqpsk_c6 || quarter_turn_c6) begin
       turn_score_next_c6 = '0;
     end else begin
-      turn_score_next_c6 = turn_score_sum_c6[TURN_SCORE_BITS-1:0];
+      turn_score_next_c6 = turn_score_c6;
     end
   end
 
