@@ -490,26 +490,42 @@ def translate(scenario, settings, regmap, program, model, run=""):
             # event_range C EVENT LOW HIGH: the count of the last event_count of C
             model.append(f"event_range {int(args[0])} events_{int(args[0])} "
                          f"{EVENT_BITS[args[1]]} {int(args[2])} {int(args[3])}")
-        elif op == "acq_trace":
+        elif op in ("acq_trace", "acq_relock"):
             # acq_trace C CYCLES STEP: ACQ_DONE events of C in consecutive spans of
             # STEP cycles, and the period that the request rules give while every
-            # job is started by a resolver timeout (carrier lock timer off)
+            # job is started by a resolver timeout (carrier lock timer off).
+            # acq_relock C CYCLES STEP: the same for a carrier that locks again one
+            # lock window after every preload and is then asked for the next job
+            # by its resolver timeout (lock timer on)
             carrier, span, step = int(args[0]), int(float(args[1])), int(float(args[2]))
             config = scenario.carriers[source_of.get(carrier, carrier)]
             setting = settings[source_of.get(carrier, carrier)]
             clocks = ch.FS / symbol_rate_of(config)
             timeout = config["resolver_timeout"]
-            if setting.fields[("CARRIER_TIMEOUT", "TIMEOUT")] != 0 or not timeout:
-                raise ValueError("acq_trace needs the lock timer off and a resolver timeout")
+            timer = setting.fields[("CARRIER_TIMEOUT", "TIMEOUT")]
+            window = 2 ** setting.fields[("LOCK", "LOCK_WINDOW_LOG2")]
+            latency = (svk_settings.ACQ_RESULT_CLOCKS_8PSK if config["modulation"] == "8PSK"
+                       else svk_settings.ACQ_RESULT_CLOCKS)
             # request to job start and the first used item, the used items, and
             # the result latency
             job = (2 + config["acq_settle"] + 1024 * max(config["acq_frames"], 1)
-                   + svk_settings.ACQ_RESULT_CLOCKS / clocks)
-            period = timeout * int(np.ceil(job / timeout))
-            margin = min(period - job, job - (period - timeout))
-            if margin < ACQ_TRACE_MARGIN:
-                raise ValueError(f"acq_trace: a resolver timeout falls {margin:.0f} symbols "
-                                 "from a job's end, too close to tell merged from new")
+                   + latency / clocks)
+            if op == "acq_trace":
+                if timer != 0 or not timeout:
+                    raise ValueError("acq_trace needs the lock timer off and a resolver timeout")
+                period = timeout * int(np.ceil(job / timeout))
+                margin = min(period - job, job - (period - timeout))
+                if margin < ACQ_TRACE_MARGIN:
+                    raise ValueError(f"acq_trace: a resolver timeout falls {margin:.0f} symbols "
+                                     "from a job's end, too close to tell merged from new")
+            else:
+                if not timeout or 256 * timer <= window:
+                    raise ValueError("acq_relock needs a resolver timeout and a lock timer "
+                                     "longer than the lock window")
+                # The item after the result takes the preload, and the code bits
+                # from it on carry no carrier lock until the window that it opens
+                # gives lock. Only then does the timeout count start again.
+                period = job + window + timeout - 1
             # the per-carrier job counter, where the register header has one
             counter = "SVK_ACQ_DONE_COUNT" in regmap.values
             if counter:
@@ -524,6 +540,10 @@ def translate(scenario, settings, regmap, program, model, run=""):
                                 f"acq_count_after_{carrier}")
             model.append(f"acq_trace {carrier} acq_trace_{carrier}_ {period * clocks:.0f} "
                          f"{job * clocks:.0f} {step} {int(counter)}")
+        elif op == "stale_requests":
+            # stale_requests C N: at least N requests of C that reached the
+            # acquisition engine with the parity of an earlier preload
+            model.append(f"stale_requests {int(args[0])} {int(args[1])}")
         elif op == "resolver_lock":
             carrier, timeout = int(args[0]), int(float(args[1]))
             lock = regmap["STATUS_CARRIER_LOCK_MASK"] | regmap["STATUS_RESOLVER_LOCK_MASK"]

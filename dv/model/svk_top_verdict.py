@@ -371,6 +371,26 @@ def check_acq_trace(line, results, captures, failures):
               "counted from the ACQ_DONE event alone")
 
 
+def check_stale_requests(line, test_dir, failures):
+    """Requests that reached the acquisition engine with the parity of an
+    earlier preload, as the monitor on the engine's ports records them. The
+    count shows that the test placed what it is meant to, and the ACQ_DONE
+    trace shows that the engine ignored them."""
+    carrier, required = line[1], int(line[2])
+    records = read_lines(os.path.join(test_dir, "acq_requests.txt"))
+    stale = [record for record in records
+             if record[0] == "stale_request" and record[1] == carrier]
+    preloads = next((record[2] for record in records
+                     if record[0] == "preloads" and record[1] == carrier), "0")
+    delays = sorted({int(record[4]) for record in stale})
+    print(f"carrier {carrier}: {len(stale)} requests of an earlier preload over {preloads} "
+          f"preloads, {' '.join(str(delay) for delay in delays) or 'none'} clocks after the "
+          f"preload, at least {required} required")
+    if len(stale) < required:
+        failures.append(f"carrier {carrier}: {len(stale)} requests of an earlier preload "
+                        f"reached the engine, at least {required} required")
+
+
 def compare_runs(first_dir, second_dir, carriers):
     """Delivered stream, counters and events of the given carriers in two runs."""
     failures = []
@@ -638,6 +658,8 @@ def main():
                                     f"after the mark, at most {line[4]} allowed")
         if line[0] == "acq_trace":
             check_acq_trace(line, results, captures, failures)
+        if line[0] == "stale_requests":
+            check_stale_requests(line, test_dir, failures)
         if line[0] == "event_range":
             count = event_counts(results, line[2]).get(int(line[3]))
             low, high = int(line[4]), int(line[5])

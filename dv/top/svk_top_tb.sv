@@ -718,3 +718,17 @@ bind svk_demod_top svk_top_axis_checker #(
   .axis_tuser        (axis_tuser),
   .axis_carrier_ready(axis_carrier_ready)
 );
+
+// requests of an earlier preload, recorded for the verdict
+bind svk_acq svk_top_acq_monitor #(
+  .NUM_CARRIERS(NUM_CARRIERS)
+) u_top_acq_monitor (
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .regs_restart               (regs_restart),
+  .carrier_acq_request        (carrier_acq_request),
+  .carrier_acq_request_parity (carrier_acq_request_parity),
+  .resolver_acq_request       (resolver_acq_request),
+  .resolver_acq_request_parity(resolver_acq_request_parity),
+  .carrier_acq_preloaded      (carrier_acq_preloaded)
+);

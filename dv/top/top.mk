@@ -7,6 +7,7 @@ TOP_CASE_DIR  := dv/tests/cases
 TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
                  dv/top/svk_top_apb_checker.sv \
                  dv/top/svk_top_axis_checker.sv \
+                 dv/top/svk_top_acq_monitor.sv \
                  dv/top/svk_top_tb.sv
 
 # Build configuration of each test, NUM_CARRIERS_INPUT_WIDTH_SOFT_WIDTH.
@@ -17,7 +18,7 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_corner_1_12_3 top_corner_2_16_5 top_corner_5_12_5 \
                  top_rolloff_020 top_integer_sps top_fold top_oqpsk_phases \
                  top_slip_random top_slip_random_oqpsk top_determinism top_acq_single \
-                 top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
+                 top_acq_stale top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
                  top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen \
                  top_corner_1_12_3_8psk top_corner_2_16_5_8psk
