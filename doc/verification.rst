@@ -273,6 +273,12 @@ contains the following parts.
   event masked, enabled, masked again, after a W1C write of zeros, enabled
   again, and after a W1C write of its own bit.
 * Bound checkers ``svk_top_apb_checker`` and ``svk_top_axis_checker``.
+* Acquisition request monitor. ``svk_top_acq_monitor`` is bound to
+  ``svk_acq`` and keeps the engine's preload parity of every carrier from
+  ``carrier_acq_preloaded`` and ``regs_restart``, as the acquisition chapter
+  defines it. Every request of carrier recovery or the resolver whose parity
+  differs is written to ``acq_requests.txt`` with its cycle and the clocks
+  since the carrier's last preload.
 * A cycle watchdog, set by the program of every test.
 
 The properties of the bound checkers are listed in the table below.
@@ -474,6 +480,16 @@ figure is within its limit.
        request rules give, with the tolerance of one span and 200 cycles.
        Where the register header has ACQ_DONE_COUNT, it must move by the
        results traced
+   * - ``top_acq_stale``
+     - Uncoded QPSK at 40 Msym/s (carrier 0), carrier lock timer on and
+       resolver timeout of one symbol, beside coded 8PSK at 40 Msym/s
+       (carrier 1, rate 3/4, lock timer and resolver timeout off) that loads
+       the resolver, 520,000 samples
+     - At least two requests of an earlier preload recorded by the request
+       monitor. ACQ_DONE traced in spans of 1,000 cycles over 300,000
+       cycles, and from the second result on one result per job and lock
+       window (14,903 cycles), with the tolerance of one span and 200
+       cycles. ACQ_DONE_COUNT must move by the results traced
    * - ``top_lock_fsm``
      - Two QPSK carriers at 20 Msym/s. Carrier 0 (rate 1/2) has a lock
        threshold of 32,767, above the AGC reference, and a lock timeout of
@@ -768,6 +784,22 @@ block's internal latencies. A request inside the short time between a result
 and the applied preload cannot be placed from the top, so that case is left
 to the unit test of the acquisition engine.
 
+In ``top_acq_stale`` every code bit of carrier 0 that carries carrier lock
+raises a resolver timeout. A preload ends carrier lock, so from the item that
+takes it no symbol raises a timeout until the lock window that the preload
+opens gives lock again, 256 decisions later. The symbols just before the
+preload still carry carrier lock and the parity of the preload before. Where
+such a symbol waits behind a symbol of carrier 1 in the output queue of
+carrier recovery, its timeout reaches the engine after
+``carrier_acq_preloaded``, and the engine must ignore it. The expected period
+is the job length as in ``top_acq_single`` (1,532 symbols, with 256 settle
+items and one frame) plus one lock window, 1,788 symbols or 14,903 cycles.
+It does not depend on whether a given preload catches a queued symbol. An
+engine that took such a request would start the next job at the preload and
+give its result about 2,100 cycles early. How many preloads catch a symbol
+depends on the queueing of the two carriers, so the test also requires the
+monitor to have recorded at least two such requests.
+
 The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
 ``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
 ``top_determinism``, ``top_oqpsk_low_esn0``, ``top_8psk_steps`` and
@@ -798,6 +830,10 @@ hold them as cover properties, and the testbench records the others in
    * - START with NUM_CARRIERS + 6 wait states
      - APB driver
      - every top-level test
+   * - Resolver request with the parity of an earlier preload, after the
+       preload
+     - ``svk_top_acq_monitor`` (``acq_requests.txt``)
+     - ``top_acq_stale``
    * - APB access whose setup phase is the first cycle after ``rst_n`` rises
      - APB driver (``first_access_waits``)
      - every top-level test, and after the mid-traffic reset
@@ -984,6 +1020,14 @@ design they ran on where it is not this release.
      - pass
      - 962,944
      - 207 s simulation (4,659 cycles/s)
+   * - ``make test-top_acq_stale``
+     - pass, 20 results traced 15,079 or 14,074 cycles apart (the spans
+       round each result time up to the next poll) against the period of
+       14,903 cycles, and ACQ_DONE_COUNT moved by 20. The monitor recorded
+       3 resolver requests of an earlier preload over 21 preloads, 1 and 2
+       clocks after the preload
+     - 353,534
+     - 51 s simulation (6,920 cycles/s)
    * - ``make test-top_corner_1_12_3``
      - pass
      - 304,950
@@ -1587,3 +1631,13 @@ recovery where a code bit reaches it. It is judged by ``top_determinism``
 and survives it on the committed stimulus: both runs still count one cycle
 slip, because carrier 4's last symbol without lock leaves the resolver's
 queue before the live lock rises, even with fifteen carriers delivering.
+
+Row D2 removes the parity check of resolver requests from the acquisition
+engine, which restores the behaviour before requests carried a preload
+parity. ``top_acq_stale`` kills it. The designers' checker assertion
+``a_stale_request_ignored`` stops the simulation at the first request of an
+earlier preload (cycle 126,325). With that stop let through
+(``+verilator+error+limit``), the test fails on its own trace: the four
+stale requests each start a job at the preload, and the results that follow
+come 12,064 or 13,069 cycles after the one before, against the period of
+14,903 cycles.

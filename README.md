@@ -285,12 +285,17 @@ Verification and function:
   An OQPSK carrier in pull-in that stops decoding opens its timing loop again,
   which then holds its integrator.
 - A resolver timeout whose acquisition request was merged into an
-  outstanding one still counts in RESOLVER_TIMEOUT_COUNT. A request from a
-  symbol issued before the current preload is ignored, which `acq_stale`
-  shows at unit level. No top-level test places such a symbol: with an idle
-  resolver the request arrives in the clock of the preload and is merged,
-  and the case-file commands cannot hold a symbol in carrier recovery's
-  input buffer while the resolver is busy.
+  outstanding one, or ignored because its symbol was issued before the
+  current preload, still counts in RESOLVER_TIMEOUT_COUNT. `acq_stale` shows
+  the ignored request at unit level and `top_acq_stale` at the top, where
+  uncoded QPSK with a resolver timeout of one symbol runs beside 8PSK that
+  loads the resolver. Only 3 of its 21 preloads catch a queued symbol, whose
+  request reaches the engine 1 or 2 clocks after the preload, because the
+  wait depends on where the two carriers' symbols fall in the queue. The test
+  therefore requires its monitor to record at least two such requests, and a
+  change of the queueing can make it fail on that count alone. The
+  deliberate test bug D2, which drops the parity check of resolver requests,
+  is killed by it.
 - `top_determinism` cannot see the fault it guards against. The deliberate
   test bug D1 (`dv/mutants/deliberate.tsv`), which restores the live carrier
   lock sampled where a code bit reaches the resolver, survives it: both runs
