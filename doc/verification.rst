@@ -1025,7 +1025,8 @@ design they ran on where it is not this release.
        round each result time up to the next poll) against the period of
        14,903 cycles, and ACQ_DONE_COUNT moved by 20. The monitor recorded
        3 resolver requests of an earlier preload over 21 preloads, 1 and 2
-       clocks after the preload
+       clocks after the preload. From a run by name, outside the release's
+       CI run
      - 353,534
      - 51 s simulation (6,920 cycles/s)
    * - ``make test-top_corner_1_12_3``
