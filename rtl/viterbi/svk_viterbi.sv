@@ -53,6 +53,7 @@ module svk_viterbi
   logic                                                  traceback_schedule_accept;
   logic                                                  traceback_schedule_busy;
   logic       [CARRIER_INDEX_BITS-1:0]                   traceback_schedule_carrier;
+  logic                                                  traceback_schedule_last;
   logic       [      NUM_CARRIERS-1:0]                   traceback_regs_idle;
 
   logic                                                  schedule_issue;
@@ -152,26 +153,37 @@ module svk_viterbi
   // ==========================================================================
   // Block scheduler, round robin
   // ==========================================================================
+  // The pick is registered and the block issues a clock later, to keep the
+  // restart and enable inputs away from the level adders and the array. Each
+  // condition of the pick looks a clock ahead to keep the block period.
   logic [      NUM_CARRIERS-1:0] request;
   logic [      NUM_CARRIERS-1:0] request_after;
-  logic [CARRIER_INDEX_BITS-1:0] pointer;
   logic                          request_found;
   logic [CARRIER_INDEX_BITS-1:0] request_first;
   logic                          after_found;
   logic [CARRIER_INDEX_BITS-1:0] after_first;
+  logic                          job_possible;
+  logic                          array_free;
+  logic                          job_free;
+  logic                          pick;
+  logic [CARRIER_INDEX_BITS-1:0] pick_carrier;
 
   // A carrier waits while its own traceback runs, because its next block
-  // would overwrite ring slots that the traceback has not read yet.
+  // would overwrite ring slots that the traceback has not read yet. The wait
+  // ends in the last traceback clock and also covers a job being accepted.
   always_comb begin
     request = input_schedule_eligible;
-    if (traceback_schedule_busy) begin
+    if (traceback_schedule_busy && !traceback_schedule_last) begin
       request[traceback_schedule_carrier] = 1'b0;
+    end
+    if (job_valid) begin
+      request[job_carrier] = 1'b0;
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      request_after[c] = request[c] && (c > int'(pointer));
+      request_after[c] = request[c] && (c > int'(schedule_carrier));
     end
   end
 
@@ -192,14 +204,26 @@ module svk_viterbi
     end
   end
 
-  assign schedule_issue   = request_found && !acs_schedule_busy && !job_valid;
-  assign schedule_carrier = after_found ? after_first : request_first;
+  // A pick in the best-state clock issues as the array goes idle, unless the
+  // block can leave a traceback job. The test leaves out the restart and
+  // state inputs, which costs a clock only after a block that was not current.
+  assign job_possible = !acs_schedule_cancelled &&
+                        (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS));
+  assign array_free   = !schedule_issue && (!acs_schedule_busy || (acs_schedule_done && !job_possible));
+  assign job_free     = !job_valid || traceback_schedule_accept;
+  assign pick         = request_found && array_free && job_free;
+  assign pick_carrier = after_found ? after_first : request_first;
 
+  // The carrier of the last pick is the round-robin pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer <= '0;
-    end else if (schedule_issue) begin
-      pointer <= schedule_carrier;
+      schedule_issue   <= 1'b0;
+      schedule_carrier <= '0;
+    end else begin
+      schedule_issue <= pick;
+      if (pick) begin
+        schedule_carrier <= pick_carrier;
+      end
     end
   end
 
@@ -300,6 +324,7 @@ module svk_viterbi
       .schedule_traceback_cancelled(job_cancelled),
       .traceback_schedule_busy     (traceback_schedule_busy),
       .traceback_schedule_carrier  (traceback_schedule_carrier),
+      .traceback_schedule_last     (traceback_schedule_last),
       .viterbi_framer_valid        (viterbi_framer_valid),
       .viterbi_framer_ready        (viterbi_framer_ready),
       .viterbi_framer_item         (viterbi_framer_item),
@@ -314,10 +339,13 @@ module svk_viterbi
   logic [NUM_CARRIERS-1:0] idle_q;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
+    logic issue_old;
     logic block_old;
     logic job_old;
     logic buffer_old;
 
+    // A restart in the issue clock cancels the block as the array takes it
+    assign issue_old = schedule_issue && (schedule_carrier == CARRIER_INDEX_BITS'(c)) && regs_restart[c];
     assign block_old = acs_schedule_busy && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c)) &&
                        ((acs_schedule_epoch != regs_state[c].epoch) || acs_schedule_cancelled);
     assign job_old   = job_valid && (job_carrier == CARRIER_INDEX_BITS'(c)) &&
@@ -334,8 +362,8 @@ module svk_viterbi
       end
     end
 
-    assign current_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !block_old && !job_old &&
-                             !buffer_old;
+    assign current_idle[c] = input_regs_idle[c] && traceback_regs_idle[c] && !issue_old && !block_old &&
+                             !job_old && !buffer_old;
   end
 
   // Idle leaves a clock late, so a code bit of an old run arriving at the

@@ -31,6 +31,7 @@ module svk_viterbi_traceback
     input  logic                                schedule_traceback_cancelled,
     output logic                                traceback_schedule_busy,
     output logic       [CARRIER_INDEX_BITS-1:0] traceback_schedule_carrier,
+    output logic                                traceback_schedule_last,
 
     // decoded bits
     output logic          viterbi_framer_valid,
@@ -132,6 +133,7 @@ module svk_viterbi_traceback
   assign traceback_schedule_accept = job_accept;
   assign traceback_schedule_busy = busy;
   assign traceback_schedule_carrier = job_carrier;
+  assign traceback_schedule_last = trace_valid && trace_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
