@@ -15,6 +15,8 @@ def main():
     parser.add_argument("--soft-width", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--restarts", type=int, default=4)
+    parser.add_argument("--issue-restart", action="store_true",
+                        help="one restart in the issue clock of a block instead")
     parser.add_argument("--first-steps", type=int, default=384)
     parser.add_argument("--steps", type=int, default=2400)
     parser.add_argument("--stimulus", required=True)
@@ -34,8 +36,9 @@ def main():
 
     # Every run decodes from zero metrics, so the run after the restarts is
     # expected to decode exactly as a fresh start
+    restarts = 1 if args.issue_restart else args.restarts
     with open(args.expected, "w") as f:
-        for c, g, items, r in ((0, 0, first, rate), (0, args.restarts, fresh, rate), (1, 0, other, other_rate)):
+        for c, g, items, r in ((0, 0, first, rate), (0, restarts, fresh, rate), (1, 0, other, other_rate)):
             for b, t in vm.decode_bitexact(vm.assemble_steps(items, r), args.soft_width):
                 f.write("%d %d %d %d\n" % (c, g, b, t))
 
@@ -58,11 +61,18 @@ def main():
                     value, position, change = own[own_index]
                     own_index += 1
                     f.write("1 0 %d %d %d\n" % (position, value, change))
-            if own is first:
+                    # The wait follows the last step at once, so the level
+                    # cannot reach the last block before the wait starts
+                    if own is first and own_index == len(own) and args.issue_restart:
+                        f.write("4 0 0 0 0\n")
+            if own is first and not args.issue_restart:
                 f.write("3 0 0 0 0\n")
                 for _ in range(args.restarts):
                     f.write("2 0 0 0 0\n")
-    print("generated %d restarts inside one block" % args.restarts)
+    if args.issue_restart:
+        print("generated a restart in the issue clock of a block")
+    else:
+        print("generated %d restarts inside one block" % args.restarts)
 
 
 if __name__ == "__main__":

@@ -86,7 +86,8 @@ module tb_svk_viterbi;
   // Stimulus, loaded whole and replayed by a clocked driver
   // ==========================================================================
   // kind 0 configures and starts a carrier, 1 is a code bit, 2 restarts,
-  // 3 waits until the carrier's last full block is in the array
+  // 3 waits until the carrier's last full block is in the array, 4 waits
+  // for the carrier's next block pick and restarts it in the issue clock
   int stimulus_kind[$];
   int stimulus_carrier[$];
   int stimulus_position[$];
@@ -156,19 +157,25 @@ module tb_svk_viterbi;
         resolver_viterbi_valid <= 1'b0;
         if (stimulus_index < stimulus_kind.size() && (($urandom % 100) < valid_percent)) begin
           int c;
-          c = stimulus_carrier[stimulus_index];
+          bit picked;
+          c      = stimulus_carrier[stimulus_index];
+          picked = dut.pick && int'(dut.pick_carrier) == c;
           if (stimulus_kind[stimulus_index] == 3) begin
             if (dut.acs_schedule_busy && int'(dut.acs_schedule_carrier) == c &&
                 dut.u_input.level[c] == 0) begin
               stimulus_index <= stimulus_index + 1;
               wait_block     <= blocks;
             end
+          end else if (stimulus_kind[stimulus_index] == 4) begin
+            if (picked) begin
+              stimulus_index <= stimulus_index + 1;
+            end
           end else begin
             stimulus_index <= stimulus_index + 1;
           end
-          if (stimulus_kind[stimulus_index] == 3) begin
-            // held until the block is in the array
-          end else if (stimulus_kind[stimulus_index] == 2) begin
+          if (stimulus_kind[stimulus_index] == 3 || (stimulus_kind[stimulus_index] == 4 && !picked)) begin
+            // held until the block is in the array or picked
+          end else if (stimulus_kind[stimulus_index] == 2 || stimulus_kind[stimulus_index] == 4) begin
             regs_restart[c]     <= 1'b1;
             regs_state[c].epoch <= regs_state[c].epoch + 1'b1;
             generation[c]       <= generation[c] + 1;
@@ -376,6 +383,21 @@ module tb_svk_viterbi;
   end
 
   // ==========================================================================
+  // Restarts that land in the issue clock of their carrier's block
+  // ==========================================================================
+  int issue_restarts;
+  int min_issue_restarts;
+
+  initial begin
+    issue_restarts = 0;
+    if (!$value$plusargs("min_issue_restarts=%d", min_issue_restarts)) min_issue_restarts = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.schedule_issue && regs_restart[dut.schedule_carrier]) issue_restarts++;
+  end
+
+  // ==========================================================================
   // End of test
   // ==========================================================================
   initial begin
@@ -447,6 +469,13 @@ module tb_svk_viterbi;
       if (block_restarts < min_block_restarts) begin
         errors++;
         $display("fewer than %0d restarts landed inside the block", min_block_restarts);
+      end
+    end
+    if (min_issue_restarts > 0) begin
+      $display("%0d restarts in the issue clock of their carrier's block", issue_restarts);
+      if (issue_restarts < min_issue_restarts) begin
+        errors++;
+        $display("fewer than %0d restarts landed in an issue clock", min_issue_restarts);
       end
     end
     if (errors == 0) begin

@@ -44,7 +44,8 @@ test-viterbi_decode_corner: venv
 	$(BUILD)/tb/viterbi_1_5/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=12 +ready_percent=90 +valid_percent=100 \
 	  +stimulus=$(BUILD)/viterbi_decode_corner/stimulus.txt +expected=$(BUILD)/viterbi_decode_corner/expected.txt
 
-# Four restarts of one carrier inside one of its blocks, while another runs
+# Four restarts of one carrier inside one of its blocks, while another runs,
+# and one restart in the issue clock of a block
 TESTS += viterbi_epoch_wrap
 .PHONY: test-viterbi_epoch_wrap
 test-viterbi_epoch_wrap: venv
@@ -54,6 +55,12 @@ test-viterbi_epoch_wrap: venv
 	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=23 +ready_percent=80 +valid_percent=100 \
 	  +min_block_restarts=4 \
 	  +stimulus=$(BUILD)/viterbi_epoch_wrap/stimulus.txt +expected=$(BUILD)/viterbi_epoch_wrap/expected.txt
+	@# one restart in the clock that the carrier's block issues in, a clock after its pick
+	$(PYTHON) dv/viterbi/gen_wrap.py --soft-width 4 --seed 29 --issue-restart \
+	  --stimulus $(BUILD)/viterbi_epoch_wrap/issue_stimulus.txt --expected $(BUILD)/viterbi_epoch_wrap/issue_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=29 +ready_percent=80 +valid_percent=100 \
+	  +min_issue_restarts=1 \
+	  +stimulus=$(BUILD)/viterbi_epoch_wrap/issue_stimulus.txt +expected=$(BUILD)/viterbi_epoch_wrap/issue_expected.txt
 
 # Rate-1/2 BER against the floating-point decoder, 200,000 bits per point
 TESTS += viterbi_ber_target
