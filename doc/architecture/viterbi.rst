@@ -120,7 +120,8 @@ avoided.
      - Handling
    * - A block of carrier c overwrites ring slots that c's own traceback has
        not read yet
-     - the scheduler skips the carrier whose traceback is running
+     - the scheduler skips the carrier whose job waits or whose traceback
+       runs, up to the traceback's last clock
    * - A block reads its path metrics before the previous block of the same
        carrier has written them
      - the next issue waits until the best-state tree is done, four clocks
@@ -140,15 +141,35 @@ avoided.
        running traceback and on each release bank is set by a restart of its
        carrier. Write-back, job creation and the drain also require it clear
    * - More than one traceback job waiting
-     - the scheduler issues only when no job waits
+     - the scheduler picks only when no job waits or the traceback accepts
+       the waiting one in that clock, and never in the best-state clock of a
+       block that can leave a job
+   * - A restart of c between the pick and the issue of c's block
+     - the array sets the block's cancel flop at issue, and the restart
+       clears c's level and read pointer ahead of the block's step
 
 4. Scheduling
 ~~~~~~~~~~~~~
 
 A carrier requests a block when it is enabled, not restarting, holds at least
-128 steps and is not in traceback. A round-robin arbiter with a pointer at the
-last served carrier picks among the requests when the array is idle and no
-traceback job waits.
+128 steps and is not in traceback. A round-robin arbiter picks among the
+requests, starting after the carrier of the last pick. The pick is registered
+and the block issues in the next clock, which keeps the restart and state
+inputs away from the buffer levels and the array registers. Its level and read
+pointer step in the issue clock.
+
+To keep the block periods of 135 and 136 clocks, the pick is made one clock
+before the array can take the block. A pick is allowed in these clocks:
+
+* any clock in which the array is idle, no block issues and no job waits
+* the best-state clock of a block that cannot leave a traceback job (the
+  carrier's first block, or a cancelled block)
+* the clock in which the traceback accepts the waiting job, with the job's
+  carrier excluded
+
+A carrier in traceback requests again in the last clock of its traceback. The
+test for a job leaves out the restart and state inputs, so a block that ends
+without a job for another reason issues its successor a clock late.
 
 5. Verification
 ~~~~~~~~~~~~~~~
@@ -172,8 +193,9 @@ decoder, or count errors against the encoder input. The table lists them.
        bit-exact against the model
    * - ``viterbi_epoch_wrap``
      - Four restarts of one carrier inside one of its blocks while a second
-       carrier runs. The run after the restarts must match the model's
-       decode from zero metrics
+       carrier runs, and in a second run one restart in the issue clock of
+       the carrier's block. The run after the restarts must match the
+       model's decode from zero metrics
    * - ``viterbi_decode_corner``
      - One carrier with 5-bit soft decisions, bit-exact against the model
    * - ``viterbi_ber_target``

@@ -188,15 +188,15 @@ nothing back and its decoded bits are dropped.
 
 The rule does not rely on the epoch tag, which wraps after four restarts. A
 restart of c cancels every block, waiting or running traceback and filled
-release bank of c that exists in its clock. A cancelled block writes neither its path
-metrics nor the valid flag, written-step count or ring base of c and creates no
-traceback job, and a cancelled job or bank releases no bit. The next block of c
-therefore starts from zero path metrics and decodes as after reset, however
-many restarts of c fell within one block. Bits of c that already sit in
-the two-entry output queue leave with their old epoch. viterbi_regs_idle[c] is
-driven from a flop and reports the clock before. It is low in the clock after
-any clock in which a step, block, traceback or decoded bit of c with an old
-epoch is held, or such a code bit is presented on resolver_viterbi_item. From
-the clock after the one with regs_restart[c] on, a high viterbi_regs_idle[c]
-therefore means that the unit holds nothing of an earlier epoch of c in that
-same clock.
+release bank of c that exists in its clock, and a block of c that issues in
+that clock. A cancelled block writes neither its path metrics nor the valid
+flag, written-step count or ring base of c and creates no traceback job, and a
+cancelled job or bank releases no bit. The next block of c therefore starts
+from zero path metrics and decodes as after reset, however many restarts of c
+fell within one block. Bits of c that already sit in the two-entry output
+queue leave with their old epoch. viterbi_regs_idle[c] is driven from a flop
+and reports the clock before. It is low in the clock after any clock in which
+a step, block, traceback or decoded bit of c with an old epoch is held, or
+such a code bit is presented on resolver_viterbi_item. From the clock after
+the one with regs_restart[c] on, a high viterbi_regs_idle[c] therefore means
+that the unit holds nothing of an earlier epoch of c in that same clock.
