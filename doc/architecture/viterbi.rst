@@ -103,9 +103,10 @@ pipeline is:
 A later traceback reads 112 words and takes 115 clocks from accept to its last
 bank write, and the first of a carrier reads 128 words in 131 clocks. The
 drain reads the banks in step order, each word twice, into a two-entry output
-queue, counting reads in flight against the queue space. The unit has not
-been synthesized with the two-step traceback, so its slack against the
-1,500 ps budget is not yet measured.
+queue, counting reads in flight against the queue space. Synthesized alone at
+16 carriers, the unit meets the 1,500 ps budget with 752.6 ps of slack at the
+slow corner. Its worst path runs from regs_state to the write enable of the
+path-metric macros.
 
 3. Hazards
 ~~~~~~~~~~
@@ -155,8 +156,8 @@ A carrier requests a block when it is enabled, not restarting, holds at least
 128 steps and is not in traceback. A round-robin arbiter picks among the
 requests, starting after the carrier of the last pick. The pick is registered
 and the block issues in the next clock, which keeps the restart and state
-inputs away from the buffer levels and the array registers. Its level and read
-pointer step in the issue clock.
+inputs away from the buffer levels and the array registers. The carrier's level
+and read pointer step in the issue clock.
 
 To keep the block periods of 135 and 136 clocks, the pick is made one clock
 before the array can take the block. A pick is allowed in these clocks:
