@@ -170,7 +170,7 @@ module svk_viterbi
 
   // A carrier waits while its own traceback runs, because its next block
   // would overwrite ring slots that the traceback has not read yet. The wait
-  // ends in the last traceback clock and also covers a job being accepted.
+  // starts when the carrier's job waits and ends in the last traceback clock.
   always_comb begin
     request = input_schedule_eligible;
     if (traceback_schedule_busy && !traceback_schedule_last) begin
