@@ -1141,31 +1141,26 @@ design they ran on where it is not this release.
      - 2,198 s simulation (11,943 cycles/s on one core beside the CI run)
    * - ``make test-top_oqpsk_turns``
      - pass. The four steps in resolver lock each gave one CYCLE_SLIP event,
-       whose cycle bounds the turn at 30.5, 33.9 and 40.8 symbols after the
-       step on carrier 0 and 25.9 on carrier 1 (limit 64), where the model
-       turns after 23, 26, 33 and 18 symbols. The step before the first
+       whose cycle bounds the turn at 25.9, 28.2 and 32.8 symbols after the
+       step on carrier 0 and 21.4 on carrier 1 (limit 64), where the model
+       turns after 18, 21, 25 and 14 symbols. The step before the first
        resolver lock (carrier 0) and the one after the lost resolver lock
        (carrier 1) came with carrier lock and without hypothesis or
-       resolver lock, gave no CYCLE_SLIP event, and the model turned 26 and
-       40 symbols after them. 3 and 1 cycle slips and no polarity slip
+       resolver lock, gave no CYCLE_SLIP event, and the model turned 20 and
+       31 symbols after them. 3 and 1 cycle slips and no polarity slip
        counted, no lock loss or resolver timeout, one sync loss on
-       carrier 1, and 32 and 15 bit-exact packets. Carrier 0's carrier lock
-       was seen at cycle 67,596, about 1,500 symbols after the model's, on
-       its uncoded start
+       carrier 1, and 32 and 8 bit-exact packets
      - 1,416,014
-     - 292 s simulation (4,844 cycles/s)
+     - 239 s simulation (5,922 cycles/s)
    * - ``make test-top_oqpsk_low_esn0``
-     - fail (known issues). The carrier makes 4 quarter turns without a
-       phase step, in two pairs of a turn and a turn back 12 to 16 symbols
-       apart, counted as 4 CYCLE_SLIP events and CYCLE_SLIP_COUNT 4, and
-       24 packets arrive with TUSER, from cycles 1,500,147 and 3,104,429 on.
-       The model's receiver turns at the same places (items 88,117, 88,129,
-       183,841 and 183,857), so the false turns follow from the turn score
-       of the carrier chapter at this Es/N0 and threshold. No lock loss,
-       polarity slip, sync loss or resolver timeout, bin 3 as the model. At
-       8.5 and 10 dB the model makes no turn over 107,000 symbols
-     - 3,510,138
-     - 949 s simulation (3,700 cycles/s)
+     - pass. No quarter turn, no CYCLE_SLIP, LOCK_LOSS, POLARITY_SLIP,
+       SYNC_LOSS or RESOLVER_TIMEOUT event and no slip counted over
+       201,600 symbols, bin 3 as the model, and 100 bit-exact packets. The
+       model's receiver makes no turn on this case either, where the
+       earlier score average with the lock threshold as its turn level
+       turned four times (items 88,117, 88,129, 183,841 and 183,857)
+     - 3,510,097
+     - 1,411 s simulation (2,488 cycles/s, beside other runs)
    * - ``make test-top_rolloff_020``
      - pass, MER 11.87 dB against the model's 11.86 dB (+0.01 dB) over
        windows 3 to 7 from the planned enable, each window within 0.05 dB of

@@ -157,8 +157,8 @@ none.
 | 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 and flagged 2 | `make test-top_8psk_steps` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
 | Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
-| OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 40.8 symbols (30.5, 33.9, 40.8 and 25.9), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
-| A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | fails (known issues): 4 false turns, where the model with the chapter's turn rule also turns | `make test-top_oqpsk_low_esn0` |
+| OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 32.8 symbols (25.9, 28.2, 32.8 and 21.4), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
+| A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | pass: no turn, no slip or lock loss, 100 bit-exact packets (3,510,097 cycles) | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 99.14 % line (1,266 of 1,277 points), 99.43 % branch (1,404 of 1,412); 28 of 28 cover points hit | `make coverage` |
@@ -262,14 +262,13 @@ Verification and function:
   at 0.25 Msym/s and rate 7/8 is about 0.7 to 1.4 million clocks.
 - A phase step before a carrier's first packet delays delivery by up to
   about 19 codeword periods.
-- `top_oqpsk_low_esn0` fails: at Es/N0 7.5 dB, the lowest at which the model
-  decodes rate 1/2, a locked OQPSK carrier makes 4 false quarter turns in
-  201,600 symbols with no phase step (two turn-and-back pairs, 12 packets
-  flagged each). The model's receiver with the carrier chapter's turn score
-  turns at the same symbols, so the rule of the carrier chapter (section 5),
-  whose turn threshold is the lock threshold, is at fault near the decoding
-  floor and not the RTL. At 8.5 and 10 dB the model makes no turn. A longer
-  score average or a higher turn threshold needs a change of the chapter.
+- The quarter-turn score of the carrier chapter (section 5) turns 14 to 31
+  symbols after a 90 degree step in the model at 20 dB, but between 7.5 and
+  8.5 dB the model takes up to about 91 symbols, beyond the bound of 64 that
+  the resolver chapter gives at the operating point. Its false-turn rate at
+  7.5 dB, below one in 10^8 symbols, is extrapolated from the model's score
+  excursions over 955,000 symbols, not measured. A locked carrier whose
+  signal is lost can still turn on noise before a bad window ends its lock.
 - The mark that a quarter turn while the resolver is unlocked leaves on the
   first code bit sent after the next lock cannot be seen at the top level.
   `top_oqpsk_turns` places a turn before the first lock and one after a
