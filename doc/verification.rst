@@ -438,18 +438,20 @@ figure is within its limit.
        slip through the quarter turn of the carrier loop, with the counts
        read ahead of every step in the same way
    * - ``top_determinism``
-     - The carriers of ``top_sixteen`` on one stimulus of 3,600,000 samples,
-       with carrier 10 at the same 1,000 Hz of phase noise and carrier 4 at
-       rate 7/8, no phase noise and phase steps of 90, -90 and 180 degrees
-       543, 2,591 and 4,600 symbols after the model's carrier lock. Carrier
-       4's acquisition settle of 732 items places its carrier lock two
-       symbols into a resolver window in the model, so that window is not
-       steady, and its first step 66 code bits into the next window, ahead
-       of resolver lock. Two runs of the same build, carrier 4 alone and
-       beside the fifteen others, with carrier 4 started at cycle 1,330,000
-       in both. The fifteen others start from cycle 14,000 and finish their
-       acquisitions first, so carrier 4 locks while they load the shared
-       queues
+     - Sixteen carriers on one stimulus of 4,000,000 samples, 77.4 Msym/s in
+       aggregate. Carrier 4 is QPSK at rate 7/8 and 25 Msym/s, with no phase
+       noise and phase steps of 90, -90 and 180 degrees 542, 2,590 and 4,599
+       symbols after the model's carrier lock. Fourteen busy carriers share
+       3.47222 Msym/s and a CIC ratio of 48, and carrier 10 keeps the 1,000 Hz
+       phase noise of ``top_sixteen``. Two runs of the same build, carrier 4
+       alone and beside the fifteen others. Carrier 4 starts at cycle 16,000
+       in both runs and is acquired before any busy carrier starts. The busy
+       carriers start from cycle 34,028, the fourteen of one rate 96 clocks
+       (one symbol) apart, so their symbols reach carrier recovery in bursts
+       while carrier 4 locks. Carrier 4's acquisition settle of 101 items
+       places its carrier lock on the second symbol of resolver window 3 in
+       the block, so that window is not steady, and its first step comes 33
+       symbols into window 4, ahead of resolver lock
      - Each run against the model (acquisition bin, bit-exact packets, no
        index lost), exactly one cycle slip on carrier 4 (the -90 degree
        step, the first step coming before resolver lock), and in the busy
@@ -458,12 +460,11 @@ figure is within its limit.
        up to the end of the shorter run (at least its first 12) in the same
        order with the same TUSER and bytes, the same counters and status
        read after its twelfth packet, and the same count of every event but
-       DELIVERED, counted from cycle 1,464,000 to 2,964,000. A resolver that read the live
-       carrier lock when a code bit arrives, instead of the flag that the
-       symbol carries, would label the symbol ahead of the lock symbol as
-       locked once carrier 4's symbols wait behind others, take that window
-       as steady, enter resolver lock one window early and count the first
-       step. That planted fault still survives the present stimulus
+       DELIVERED, counted from cycle 37,000 to 637,000. In the busy run a
+       burst holds carrier 4's last symbol without lock in the queue until
+       after the lock has risen, so a resolver that read the live carrier
+       lock would take window 3 as steady, enter resolver lock one window
+       early and count the first step
    * - ``top_acq_single``
      - One QPSK carrier, rate 1/2, 20 Msym/s, carrier lock timer off,
        resolver timeout 600 symbols, switched off at sample 400,000 after
@@ -1033,21 +1034,21 @@ design they ran on where it is not this release.
      - 492 s simulation (5,992 cycles/s), 673 s in the second run
    * - ``make test-top_determinism``
      - pass. Both runs match the model. Every acquisition bin of the busy
-       run equals the model's except that of carrier 10 (phase noise), which
-       is the next bin at 0.657 of the model's peak (limit 0.6), and every
-       busy carrier delivers bit-exact packets (3 to 18 each). Carrier 4
-       counts exactly one cycle slip in each run, and the runs agree on its
-       12 packets, 13 registers and 8 events. Hand runs of a one-carrier
-       copy of the scenario, outside the suite, entered resolver lock at
-       the decisions of windows 4 and 5 with acquisition settles of 731 and
-       732 items, so at 732 exactly one symbol of window 4 lacks carrier
-       lock in the block. The planted fault of a live carrier lock at the
-       resolver survives this stimulus. Both of its runs count one cycle
-       slip and read the same registers as the design, so the symbol ahead
-       of carrier 4's lock symbol does not wait behind the other carriers
-       until the lock rises
-     - 3,269,754 and 3,270,000
-     - 485 s and 560 s simulation
+       run equals the model's, carrier 10 (phase noise) with 1.000 of the
+       model's peak and its enable one clock after the planned cycle, and
+       every busy carrier delivers bit-exact packets (1 to 18 each). Carrier
+       4 counts exactly one cycle slip in each run, and the runs agree on its
+       24 packets, 13 registers and 27 events. Hand runs with a monitor on
+       the stream from carrier recovery to the resolver, outside the suite,
+       place carrier 4's lock on item 1,537 of both runs, the second symbol
+       of window 3. Item 1,536 reaches the resolver 11 clocks before the lock
+       rises in the alone run and 8 clocks after it in the busy run. The
+       planted fault of a live carrier lock at the resolver is killed. Its
+       alone run counts one cycle slip and its busy run two, so the busy run
+       fails the model's count and the runs differ in CYCLE_SLIP_COUNT and
+       in the CYCLE_SLIP events
+     - 637,102 and 3,232,376
+     - 134 s and 538 s simulation (4,761 and 6,012 cycles/s)
    * - ``make test-top_sixteen``
      - pass. Every acquisition bin equals the model's, and carriers 4 and
        10 (phase noise) read the model's peak bin (1.000 of its power) with
@@ -1584,6 +1585,6 @@ scripts/mutants.py run --table dv/mutants/deliberate.tsv``, because their
 tests are long. Row D1 restores the behaviour before the carrier lock
 travelled with each symbol: the resolver reads the live lock of carrier
 recovery where a code bit reaches it. It is judged by ``top_determinism``
-and survives it on the committed stimulus: both runs still count one cycle
-slip, because carrier 4's last symbol without lock leaves the resolver's
-queue before the live lock rises, even with fifteen carriers delivering.
+and killed there. A burst of the busy carriers holds carrier 4's last symbol
+without lock in the queue until the live lock has risen, so the busy run
+counts a second cycle slip and differs from the alone run.

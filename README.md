@@ -291,17 +291,17 @@ Verification and function:
   resolver the request arrives in the clock of the preload and is merged,
   and the case-file commands cannot hold a symbol in carrier recovery's
   input buffer while the resolver is busy.
-- `top_determinism` cannot see the fault it guards against. The deliberate
-  test bug D1 (`dv/mutants/deliberate.tsv`), which restores the live carrier
-  lock sampled where a code bit reaches the resolver, survives it: both runs
-  still count one cycle slip. The fifteen busy carriers now start first and
-  deliver 3 to 18 bit-exact packets each, so carrier 4 locks under full
-  resolver load, but its last symbol without lock has left the queue before
-  the live lock rises. A fade on carrier 4 under load, or more resolver
-  traffic, was not tried. The test's lock position (settle of 732 items) was
-  found by hand runs, so a change of the block's latency in symbols means it
-  must be found again, and carrier 10's bin reads 0.657 of the model's peak
-  against a limit of 0.6.
+- `top_determinism` catches the deliberate test bug D1
+  (`dv/mutants/deliberate.tsv`) through the timing of one symbol. Fourteen
+  busy carriers of one rate start one symbol apart, so their symbols reach
+  carrier recovery in bursts, and their start cycles place a burst just
+  ahead of carrier 4's last symbol without carrier lock. That symbol reaches
+  the resolver 8 clocks after the lock has risen, and hand runs with every
+  busy start moved by -8 to +11 clocks still held it back long enough. Those
+  start cycles and carrier 4's acquisition settle (101 items) were found by
+  hand runs with the block, so a change of the block's latency, of its
+  queues or of the engine's schedule means they must be found again. The
+  model places carrier 4's lock two symbols after the block's.
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
   other one. FRAMER.MAP_TIMEOUT must be at least 2 there (reset value 4).
