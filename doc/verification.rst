@@ -313,7 +313,7 @@ The testbench takes NUM_CARRIERS, INPUT_WIDTH and SOFT_WIDTH as parameters.
 Each build configuration has one Verilator build, shared by its tests, and a
 scenario names the build that it was written for, which the testbench
 checks. Every simulation runs with ``+verilator+rand+reset+2``, so flops and RAMs start
-from random values, and with assertions on. The designers' bound checkers
+from random values, and with assertions on. The bound checkers
 (``rtl/svk_checkers.f``) are part of the build.
 
 4. Top-level tests
