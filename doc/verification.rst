@@ -806,6 +806,14 @@ The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
 ``top_determinism``, ``top_oqpsk_low_esn0``, ``top_8psk_steps`` and
 ``top_8psk_sixteen``) run in ``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
+Twelve more run there for the same reason: ``top_reprogram``,
+``top_oqpsk_turns``, ``top_lock_fsm``, ``top_fades``, ``top_oqpsk_phases``,
+``top_8psk_mer``, ``top_mer``, ``top_fold``, ``top_acq_single``,
+``top_restarts``, ``top_iq_swap`` and ``top_integer_sps``. The coverage
+files of a two-core CI run on the RTL before this move's last design
+changes, merged without these twelve, give 99.06 % of lines against
+99.14 % with them (one line), with branch coverage and all 28 cover points
+unchanged.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per
 build configuration. A release runs ``make test``, ``make test-extended`` and
