@@ -360,8 +360,9 @@ faults shown are listed in the table below.
      - ``resolver_hypotheses`` (the reference follows the flags of the
        stimulus whatever the interleaving of 16 carriers). ``top_determinism``
        (in ``make test-extended``) compares one carrier alone and beside
-       fifteen others, although it passed on the design before this fix as
-       well.
+       fifteen others, whose bursts hold its last symbol without lock in the
+       queue past the lock rise, so the design before this fix, kept as the
+       deliberate test bug D1, fails it.
    * - RV-07
      - minor
      - A resolver timeout or lock loss from a symbol already in flight when
@@ -370,7 +371,10 @@ faults shown are listed in the table below.
        until carrier recovery applies its preload. Requests from any source
        in that time are merged into it.
      - ``acq_merge`` (jobs started and results per request source), and
-       ``top_acq_single`` (ACQ_DONE event and ACQ_DONE_COUNT).
+       ``top_acq_single`` (ACQ_DONE event and ACQ_DONE_COUNT). A request
+       from a symbol issued before the current preload is ignored by its
+       preload parity: ``acq_stale`` at unit level and ``top_acq_stale`` at
+       the top, which the deliberate test bug D2 fails.
    * - RV-08
      - minor
      - RESOLVER left at its rate-1/2 reset value with CODE_RATE 7/8 lets
