@@ -14,7 +14,9 @@ show is listed in the table below with its fix and the run that covers it. A
 second review of the same plan, done by reading alone, added the cases SR-1 to
 SR-4. The 8PSK addition to the architecture was reviewed in the same way
 before its design work, and DR-12 to DR-16 are its findings. Where no test
-covers a case yet, the last column says so.
+covers a case yet, the last column says so. A named top-level test runs in
+``make test`` unless the verification plan lists it under ``make
+test-extended``.
 
 .. list-table:: Review findings
    :header-rows: 1
