@@ -127,7 +127,7 @@ none.
 | Rate-2/3 8PSK decoding with 4-bit max-log soft values at BER 1e-4, 200,000 bits per point | within 0.2 dB of the floating-point soft decoder with the same demapper | 0.018 dB | `make test-viterbi_ber_8psk_target` |
 | Viterbi capacity with the two-step traceback, sixteen carriers at rate 7/8 | at least 0.79 steps per clock | 0.878 steps per clock, bounded by the stimulus's one code bit per clock (0.875 steps); a block period of 136 clocks gives 0.941 | `make test-viterbi_decode` |
 | Input buffer of one carrier at 0.315 steps per clock behind fifteen others | within the Viterbi chapter's bound of 854 of 1,024 steps, ready never low | peak 845 steps | `make test-viterbi_decode` |
-| Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL) | `make test-viterbi_epoch_wrap` |
+| Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL); a second run restarts the carrier in the clock its block issues | `make test-viterbi_epoch_wrap` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
 | Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,394 cycles, 1,139 s simulation beside other runs) | `make test-top_sixteen` |
@@ -208,7 +208,7 @@ release unless the row names an earlier state.
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
 | `svk_carrier` | 103,346 | 14,783.7 | 8 | +555.4 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi` (misses the budget, 17 failing endpoints; release 1.0 RTL had +19.3 ps) | 36,439 | 23,075.1 | 79 | -127.8 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_viterbi` (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
@@ -404,13 +404,7 @@ Proofs, timing and layout:
   previous clock; svk_timing discards it by its epoch. The engine testbench's
   stop command changes the run state without a restart pulse, which the
   register interface never does.
-- `svk_viterbi` misses its unit budget at 16 carriers by 127.8 ps (17
-  failing endpoints, one synthesis run), where release 1.0 met it by
-  +19.3 ps. The worst path runs from `regs_restart` through the restart
-  cancel and the 16-way block scheduler (one unbuffered net of fanout 27)
-  into the input buffer's level. Registering the scheduler's decision, with
-  a pending flag per carrier and the level and read-pointer steps one clock
-  later, is the proposed fix, not made. `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
+- `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
   cosine multiply, and `svk_tuner` was not synthesized again at 16
   carriers.
 - The full build has not been timed, so the composition of the units is not
