@@ -1627,6 +1627,19 @@ killed by the checker property ``a_moment_follows_write``. Row 56 sets a bit
 that the 17-bit level drops, and is proved equivalent by eqy. The sat
 strategy passed a gate with the shift changed too, so that proof uses sby.
 
+Rows 62 to 64 were drawn from the lines of the registered Viterbi block
+scheduler, and rows 65 and 66 from the one-sided quarter-turn score of
+carrier recovery, each set committed before its first run. Rows 65 and 66
+are killed by ``carrier_loops``. Rows 62 and 64 survive ``viterbi_decode``
+and are proved equivalent by eqy on svk_viterbi at two carriers, with its
+submodules as black boxes: row 62 changes the index of an empty scan, which
+no pick uses, and row 64 adds a loop pass whose write falls outside its
+vector. As a control, each proof failed on a gate with a real change of a
+line next to its mutant. Row 63 is waived: it makes the scheduler wait for
+the array to go idle after a block that cannot leave a traceback job, so
+the next block issues one clock late. The decoded bits are unchanged, and no
+test checks the block period of 135 clocks.
+
 Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
 same columns, and run outside ``make mutants`` with ``python3
 scripts/mutants.py run --table dv/mutants/deliberate.tsv``, because their

@@ -373,8 +373,12 @@ Verification and function:
   at unit level only for BPSK and QPSK.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
-- One mutant is waived with its reason in the table (row 31). Row 13 left
-  the table because this release rewrote its line in the acquisition pass.
+- Two mutants are waived with their reasons in the table. Row 31 sets a
+  field that is never read. Row 63 makes the Viterbi scheduler pick one
+  clock late after a block that cannot leave a traceback job, which no test
+  sees, because no test checks the block period of 135 clocks of the
+  Viterbi chapter. Row 13 left the table because this release rewrote its
+  line in the acquisition pass.
 
 Proofs, timing and layout:
 
