@@ -137,7 +137,7 @@ none.
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
 | Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 582 s simulation) | `make test-top_slip_random` |
-| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
+| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | fails (known issues): every step counted once with its kind, the counts read ahead of every step, no lock loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15, but carrier 0 loses framer sync once (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (24 packets, 13 registers, 27 events), every busy carrier 1 to 18 bit-exact packets; the deliberate test bug D1 is killed (`python3 scripts/mutants.py run --table dv/mutants/deliberate.tsv`) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
@@ -206,7 +206,7 @@ release unless the row names an earlier state.
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` | 103,346 | 14,783.7 | 8 | +555.4 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_carrier` | 102,016 | 14,660.6 | 8 | +433.1 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
