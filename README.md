@@ -269,6 +269,12 @@ Verification and function:
   7.5 dB, below one in 10^8 symbols, is extrapolated from the model's score
   excursions over 955,000 symbols, not measured. A locked carrier whose
   signal is lost can still turn on noise before a bad window ends its lock.
+- `top_slip_random_oqpsk` fails: its carrier 0 (OQPSK rate 1/2, 20 dB)
+  counts one framer sync loss, against none allowed, while every step is
+  counted once with its kind and no packet is lost. It passed on the RTL
+  with the earlier turn score and the present Viterbi scheduler, so the
+  one-sided turn score, whose timing hold starts only above 4 A, is the
+  cause. Which step loses sync is not yet known.
 - The mark that a quarter turn while the resolver is unlocked leaves on the
   first code bit sent after the next lock cannot be seen at the top level.
   `top_oqpsk_turns` places a turn before the first lock and one after a
