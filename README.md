@@ -231,7 +231,7 @@ carriers the resolver's counts were flops, not a macro.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `svk_output`, reset timed (recovery +1,414.2 and +1,475.9 ps, removal +31.0 and +31.4 ps at WC and BC), before TLAST was gated | 1,107 | 425.3 | 1 | +888.4 ps | +16.7 ps | +1,217.1 ps | +15.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
+| `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_resolver`, release 1.0 RTL | 10,761 | 1,503.5 | 0 | +267.4 ps | +46.7 ps | +953.1 ps | +32.8 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
