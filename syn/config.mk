@@ -81,11 +81,12 @@ endif
 # Full build from unit timing models
 # ----------------------------------------------------------------------------
 # Every unit is a black box from its own model in SVK_UNIT_MODELS, in a flow
-# variant of its own that stops after Yosys
+# variant of its own that stops after Yosys. The models are read by the
+# canonicalize script, not through ADDITIONAL_LIBS.
 ifeq ($(SVK_TOP),svk_demod_top)
 ifneq ($(SVK_UNIT_MODELS),)
 export FLOW_VARIANT        = unit_models
-export ADDITIONAL_LIBS    += $(sort $(wildcard $(SVK_UNIT_MODELS)/*_WC.lib))
+export SVK_UNIT_MODELS
 export SYNTH_CANONICALIZE_TCL = $(SVK_ROOT)/syn/unit_models.tcl
 endif
 endif
