@@ -195,14 +195,20 @@ $(MODEL_DIR)/%_WC.lib: $(SVK_FILES) $(HARD_LEF)
 	  SVK_MODEL_DIR=$(MODEL_DIR) SVK_MODEL_CELL=$* \
 	  run RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=7_timing_model
 
+# The top is redone on every call, because the models are not among the
+# flow's own dependencies
+MODEL_TIMING_LOG = $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_timing.log
+
 synth-models: $(foreach unit,$(UNITS),$(MODEL_DIR)/$(unit)_WC.lib)
+	rm -rf $(MODEL_RESULTS)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp $(MAKE) $(FLOW_ARGS) SVK_TOP=$(TOP) SVK_CARRIERS=$(SYNTH_CARRIERS) \
 	  SVK_UNIT_MODELS=$(MODEL_DIR) results/asap7/$(TOP)_$(SYNTH_CARRIERS)c/unit_models/1_2_yosys.v
-	SVK_TIMING_LIBS="$(MODEL_LIBS) $(HARD_VIEWS)/$(HARD_CELL)_WC.lib $(wildcard $(MODEL_DIR)/*_WC.lib)" \
+	SVK_TIMING_LIBS="$(MODEL_LIBS) $(foreach unit,$(UNITS),$(MODEL_DIR)/$(unit)_WC.lib)" \
 	  SVK_NETLIST=$(MODEL_RESULTS)/1_2_yosys.v SVK_SDC=syn/constraint.sdc \
-	  SVK_REPORT=$(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt \
-	  sta -no_splash -exit syn/top_timing.tcl > $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_timing.log
-	cat $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt
+	  sta -no_splash -exit syn/top_timing.tcl > $(MODEL_TIMING_LOG) 2>&1 || \
+	  { tail -n 20 $(MODEL_TIMING_LOG); exit 1; }
+	python3 syn/top_report.py $(MODEL_TIMING_LOG) $(words $(UNITS)) \
+	  $(SYNTH_DIR)/$(TOP)_$(SYNTH_CARRIERS)c_models_report.txt
 
 # Layout of the 2-carrier build, one flow run per unit so that each stays
 # under about 40,000 cells
@@ -271,11 +277,21 @@ GLS_VL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_MODELS)) dv/gls/svk_gls
 GLS_SIM_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps
 
+# A netlist top has no parameters, so the AXI4-Stream checker bound into the
+# full-build netlist takes the run's carrier count in place of the DUT's own
+# NUM_CARRIERS, in a copy of the testbench
+GLS_TB_SRC   = $(if $(filter $(TOP),$(GLS_TOP)),$(filter-out dv/top/svk_top_tb.sv,$(TOP_TB_SRC)) \
+                 $(GLS_RUN)/svk_top_tb.sv,$(TOP_TB_SRC))
+
 gls-test: venv
 	@test -f $(GLS_NETLIST) || { echo "gls-test: no netlist $(GLS_NETLIST)"; exit 1; }
 	@test -n "$(GLS_UNIT_F)" || { echo "gls-test: no file list for $(GLS_TOP)"; exit 1; }
 	rm -rf $(GLS_RUN)
 	mkdir -p $(GLS_RUN)
+	sed '/^bind svk_demod_top svk_top_axis_checker/,/^)/s/\.NUM_CARRIERS(NUM_CARRIERS)/.NUM_CARRIERS(2)/' \
+	  dv/top/svk_top_tb.sv > $(GLS_RUN)/svk_top_tb.sv
+	grep -q '^  \.NUM_CARRIERS(2),$$' $(GLS_RUN)/svk_top_tb.sv || \
+	  { echo "gls-test: no carrier count in the bound checker"; exit 1; }
 	{ echo "num_carriers = 2"; grep -v '^num_carriers' $(TOP_CASE_DIR)/$(GLS_TEST).txt; } > $(GLS_RUN)/case.txt
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(GLS_RUN)/case.txt $(GLS_RUN)
 	scripts/expand_filelist.sh $(GLS_UNIT_F) | grep -v '_pkg\.sv$$' > $(GLS_RUN)/netlist_replaces.txt
@@ -283,7 +299,7 @@ gls-test: venv
 	  > $(GLS_RUN)/rtl_files.txt
 	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_OBJ) -o svk_top_tb \
 	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_NETLIST) \
-	  $(GLS_VL_MODELS) $(TOP_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
+	  $(GLS_VL_MODELS) $(GLS_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
 	$(GLS_OBJ)/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
 	  echo $$? > $(GLS_RUN)/sim.rc
 	tail -n 25 $(GLS_RUN)/sim.log
