@@ -7,6 +7,8 @@ import sys
 
 CONTROL = re.compile(r"(valid|ready|tlast|pslverr|irq|idle)$")
 DECLARATION = re.compile(r"^\s*(input|output|wire)\s+(?:signed\s+)?(\[\d+:\d+\]\s+)?([A-Za-z_][A-Za-z0-9_]*)\s*;")
+# One bit of a vector split into single-bit wires, an escaped name such as \tuner_engine_valid[0]
+SPLIT_BIT = re.compile(r"^\s*wire\s+\\([A-Za-z_][A-Za-z0-9_]*)\[(\d+)\]\s+;")
 
 
 def module_text(netlist, top):
@@ -18,12 +20,16 @@ def module_text(netlist, top):
 
 
 def declarations(text):
-    found = {"input": {}, "output": {}, "wire": {}}
+    found = {"input": {}, "output": {}, "wire": {}, "split": {}}
     for line in text.splitlines():
         match = DECLARATION.match(line)
         if match:
             kind, width, name = match.groups()
             found[kind][name] = (width or "").strip()
+            continue
+        match = SPLIT_BIT.match(line)
+        if match:
+            found["split"].setdefault(match.group(1), []).append(int(match.group(2)))
     return found
 
 
@@ -48,8 +54,11 @@ def main():
 
     # Boundary nets inside the netlist top, and the control outputs
     checked = [name for name in outputs if CONTROL.search(name)]
-    internal = [name for name in found["wire"] if CONTROL.search(name) and name not in outputs
-                and name not in inputs]
+    internal = [(name, name) for name in found["wire"] if CONTROL.search(name)
+                and name not in outputs and name not in inputs]
+    internal += [(f"\\{name}[{bit}] ", f"{name}[{bit}]") for name, bits in found["split"].items()
+                 if CONTROL.search(name) and name not in outputs and name not in inputs
+                 for bit in sorted(bits)]
     if not checked:
         sys.exit(f"gls_bench: {top} has no control output")
 
@@ -64,9 +73,9 @@ def main():
     for name in checked:
         lines.append(f"      if (^{name} === 1'bx) begin unknown = unknown + 1; "
                      f"$display(\"GLS unknown output {name} = %b\", {name}); end")
-    for name in internal:
-        lines.append(f"      if (^u_dut.{name} === 1'bx) begin unknown = unknown + 1; "
-                     f"$display(\"GLS unknown net {name} = %b\", u_dut.{name}); end")
+    for reference, label in internal:
+        lines.append(f"      if (^u_dut.{reference} === 1'bx) begin unknown = unknown + 1; "
+                     f"$display(\"GLS unknown net {label} = %b\", u_dut.{reference}); end")
     lines += ["      if (unknown != 0) begin",
               "        $display(\"GLS FAILED at %0t ns, %0d unknown control signals\", $time, unknown);",
               "        $finish;", "      end", "    end",
