@@ -212,7 +212,7 @@ release unless the row names an earlier state.
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
-| `svk_demod_top`, two carriers, timed from unit models | stopped at the top step (known issues) | | | | `make synth-models SYNTH_CARRIERS=2` |
+| `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers (before this release's Viterbi scheduler and quarter-turn changes) | 642,300 | 120,110 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
 
 Area changes measured in release 1.0: the register file went from 128,136
 cells and 16,316.5 um2 to 119,157 and 15,513.4 when each shadow field was given
@@ -417,13 +417,13 @@ Proofs, timing and layout:
 - `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
   cosine multiply, and `svk_tuner` was not synthesized again at 16
   carriers.
-- The full build has not been timed, so the composition of the units is not
-  checked. `make synth-models SYNTH_CARRIERS=2` synthesized and modelled all
-  eleven units and then stopped at the top: Yosys refuses the output stage's
-  `STREAM_LEVEL_BITS` parameter on its black box before the step that strips
-  unit parameters runs. The flat two-carrier run was not repeated. So no
-  full-build netlist exists, and `make gls` and `make gls-test` have run on
-  unit netlists only.
+- The full build is timed at two carriers from timing models of the unit
+  netlists, written before placement with ideal clocks (`make synth-models
+  SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
+  were made on the RTL before this release's Viterbi scheduler and
+  quarter-turn changes and were not made again. 56 top endpoints are
+  unconstrained: each is an upper bit that is constant at two carriers, and
+  a check outside the target found a tie-low cell driving each of them.
 - `make pnr` has routed three units at two carriers: the RS decoder, the
   output stage and the resolver (the resolver on the RTL before its 8PSK
   path). The timing recovery layout had not finished detailed routing when
@@ -434,15 +434,18 @@ Proofs, timing and layout:
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
-- The gate-level check from unknown state (`make gls`) passed for the RS
-  decoder, resolver, framer, Viterbi and filter engine netlists at two
-  carriers, and `make gls-test` passed `top_qpsk_basic` with the RS decoder,
-  Viterbi, framer, resolver and output netlists each in the RTL top, all on
-  the RTL before this release's unit changes. The output stage's TLAST came
-  straight from unreset FIFO data and was unknown after reset; it is now
-  gated by TVALID, and `make gls GLS_TOP=svk_output` passes on the present
-  RTL. The other unit netlists were not checked again after this release's
-  changes.
+- The netlist of the full build at two carriers, assembled from the unit
+  netlists of `make synth-models` (`make gls-assemble`), leaves reset from
+  unknown state with every control output and 40 unit-boundary nets known
+  (`make gls GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`). The
+  run of `top_qpsk_basic` on that netlist (`make gls-test
+  GLS_TOP=svk_demod_top`) did not finish: it spent 62 minutes in the
+  Verilator front end on about 840,000 cells and was stopped, so the full
+  netlist has not been simulated with traffic. `make gls-test` passed
+  `top_qpsk_basic` with the RS decoder, Viterbi, framer, resolver and output
+  netlists each in the RTL top, on the RTL before this release's unit
+  changes, and the output stage's TLAST, now gated by TVALID, passes `make
+  gls GLS_TOP=svk_output` on the present RTL.
 - Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
   onto DFFASRHQNx1; in a tuner CIC these flops are 28 % of the area.
 - Each read-enable copy of the engine still drives 288 (matched filter) or
