@@ -194,7 +194,7 @@ class CarrierContext:
                 turned = 2 * min(t_i, t_q) - max(t_i, t_q)
                 limit = cfg["agc_reference"] << TURN_LIMIT_SHIFT
                 score = min(max(self.turn_score + turned - metric, 0), limit)
-                if score > cfg["agc_reference"] << TURN_HOLD_SHIFT:
+                if state == LOCKED and score > cfg["agc_reference"] << TURN_HOLD_SHIFT:
                     out["timing_error"] = 0
                 if state == LOCKED and score == limit:
                     out["quarter_turn"] = True

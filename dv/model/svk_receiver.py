@@ -219,7 +219,7 @@ class CarrierLoop:
         self.items += 1
         if self.modulation == "OQPSK" and first:
             return timing_error
-        if score > TURN_HOLD * loops.reference:
+        if self.locked and score > TURN_HOLD * loops.reference:
             timing_error = 0.0
 
         point = None

@@ -553,7 +553,11 @@ module svk_carrier
     end
   end
 
-  assign turn_hold_c6    = decide_c6 && oqpsk_c6 && (turn_score_c6 > turn_hold_level_c6);
+  // The timing error is held on a locked carrier only, because no turn can
+  // follow before lock. A score pinned at the limit in pull-in would otherwise
+  // freeze a timing loop that closed on decoding, at the quarter-off point.
+  assign turn_hold_c6    = decide_c6 && oqpsk_c6 && carrier_regs_lock[carrier_c6] &&
+                           (turn_score_c6 > turn_hold_level_c6);
   assign quarter_turn_c6 = decide_c6 && oqpsk_c6 && carrier_regs_lock[carrier_c6] && !control[6].preload &&
                            (turn_score_c6 == turn_limit_c6);
 
