@@ -1076,15 +1076,18 @@ design they ran on where it is not this release.
      - 2,950,228
      - 1,244 s simulation (2,372 cycles/s on a loaded machine)
    * - ``make test-top_slip_random_oqpsk``
-     - fail (known issues). The slip counts read ahead of every step equal
-       the steps before it by kind (2, 4 and 5 cycle slips, 2, 2 and 3
-       polarity slips), no lock loss, no packet lost, and at most 12
-       packets flagged per step against 14 or 15, but carrier 0 counts one
-       sync loss. The model's receiver turns once for every 90 degree step,
-       15 to 24 symbols after it. The same test passed on the RTL before the
-       one-sided turn score, with the Viterbi scheduler change already in
+     - pass, 18 steps on three OQPSK carriers (11 of 90 degrees, 7 of 180),
+       the slip counts read ahead of every step equal to the steps before
+       it by kind (2, 4 and 5 cycle slips, 2, 2 and 3 polarity slips), no
+       lock loss and no sync loss, no packet lost, at most 12 packets
+       flagged per step against 14 or 15. The model's receiver turns once
+       for every 90 degree step, 15 to 24 symbols after it. With the timing
+       hold of the one-sided score also in pull-in, carrier 0 sat at the
+       point a quarter cycle off for about 8,100 symbols of its start, slipped
+       a code bit on leaving it and lost framer sync once, which the hold on
+       a locked carrier only removes
      - 2,950,228
-     - 1,345 s simulation (2,194 cycles/s, beside other runs)
+     - 627 s simulation
    * - ``make test-top_determinism``
      - pass. Both runs match the model. Every acquisition bin of the busy
        run equals the model's, carrier 10 (phase noise) with 1.000 of the

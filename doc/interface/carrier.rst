@@ -180,9 +180,8 @@ the same loop bandwidth.
 
 For every accepted item m of an OQPSK carrier the unit returns one error on
 ``carrier_timing_error_valid``, in item order, tagged with the item's tag. The
-error is zero while the quarter-turn score R' of section 5 is above its hold
-level. The
-I rail uses its own on-time points and the mid point between them. The Q rail
+error is zero while the carrier is locked and the quarter-turn score R' of
+section 5 is above its hold level. The I rail uses its own on-time points and the mid point between them. The Q rail
 has its symbol instants at the mid interpolants, so its midpoint is the
 on-time interpolant between them. With derotated values of item m (on-time O,
 mid M) and of item m - 1 (on-time O_p, mid M_p, all zero for the first item):
@@ -242,10 +241,16 @@ the locked state whose R' reaches H makes a quarter turn: 2^30 is added to P
 after the loop update, R is cleared, and the soft item of the symbol carries
 quarter_turn = 1. Otherwise R = R'. The turn restores the constellation at
 unchanged timing, either unrotated or inverted, and the resolver counts it as
-a cycle slip (resolver chapter, section 5). While R' is above the hold level
-of 4 x agc_reference, the OQPSK timing error of the item is returned as zero,
-so timing holds its sampling point until the turn. BPSK and QPSK carriers
-never turn.
+a cycle slip (resolver chapter, section 5). While the carrier is in the
+locked state and R' is above the hold level of 4 x agc_reference, the OQPSK
+timing error of the item is returned as zero, so timing holds its sampling
+point until the turn. BPSK and QPSK carriers never turn.
+
+The hold needs lock because a turn does. In pull-in a carrier can sit for
+thousands of symbols near the point a quarter cycle off, where the score
+has no drift and rises to H. A timing loop closed on decoding (carrier_timing_lock)
+and held there would keep the carrier at that point until noise moved it a
+quarter cycle, which shifts the code bits by one and costs framer sync.
 
 In normal tracking m90 - m has a negative mean, about -1.0 A at Es/N0 20 dB,
 -0.77 A at 12 dB and -0.45 A at 7.5 dB, so R stays near zero. A 90 degree

@@ -168,8 +168,9 @@ symbol rate that it tracked, and its sampling point does not move while the
 carrier loop alone settles. This matters at a 90 degree phase step of an
 OQPSK carrier, which a closed timing loop would meet by moving half a symbol
 and so by gaining or losing a code bit. Carrier recovery also returns a zero
-error while its quarter-turn score is above its hold level (carrier recovery
-section), so the step is held in the same way while the carrier stays locked.
+error while it is locked and its quarter-turn score is above its hold level
+(carrier recovery section), so the step is held in the same way while the
+carrier stays locked.
 
 W is in units of 2^-23, so the step changes by K_p e + K_i sum(e), with e
 taken as e / 2^15. The new W takes effect from sample k + 7 of the carrier,

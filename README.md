@@ -137,7 +137,7 @@ none.
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
 | Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 582 s simulation) | `make test-top_slip_random` |
-| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | fails (known issues): every step counted once with its kind, the counts read ahead of every step, no lock loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15, but carrier 0 loses framer sync once (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
+| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (24 packets, 13 registers, 27 events), every busy carrier 1 to 18 bit-exact packets; the deliberate test bug D1 is killed (`python3 scripts/mutants.py run --table dv/mutants/deliberate.tsv`) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
@@ -269,12 +269,6 @@ Verification and function:
   7.5 dB, below one in 10^8 symbols, is extrapolated from the model's score
   excursions over 955,000 symbols, not measured. A locked carrier whose
   signal is lost can still turn on noise before a bad window ends its lock.
-- `top_slip_random_oqpsk` fails: its carrier 0 (OQPSK rate 1/2, 20 dB)
-  counts one framer sync loss, against none allowed, while every step is
-  counted once with its kind and no packet is lost. It passed on the RTL
-  with the earlier turn score and the present Viterbi scheduler, so the
-  one-sided turn score, whose timing hold starts only above 4 A, is the
-  cause. Which step loses sync is not yet known.
 - The mark that a quarter turn while the resolver is unlocked leaves on the
   first code bit sent after the next lock cannot be seen at the top level.
   `top_oqpsk_turns` places a turn before the first lock and one after a
