@@ -42,9 +42,10 @@ ambiguity resolution, the first item of the requirements' later work. The
 table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
-requirements: the full build has not been timed, three units are routed,
-the Viterbi decoder misses its unit timing budget, and two top-level tests
-fail, as the known issues say.
+requirements: the full build is timed only from unit models before
+placement, three units are routed on the present RTL, the full netlist has
+not been simulated with traffic, CI on two cores has not been shown within
+its time, and one top-level test fails, as the known issues say.
 
 | Feature | Shown at the top level by |
 |---|---|
