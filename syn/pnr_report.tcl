@@ -50,6 +50,13 @@ if {[info exists ::env(SVK_RESET_TIMED)]} {
   }
 }
 
+# Ports without an input or output delay
+set unconstrained_ports 0
+foreach error [sta::check_timing_cmd 1 1 0 0 0 0 0] {
+  incr unconstrained_ports [expr {[llength $error] - 1}]
+}
+puts $output "ports_without_delay $unconstrained_ports"
+
 # Signal nets with pins on more than one instance and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -70,6 +77,18 @@ if {![file exists $drc_file]} {
 set handle [open $drc_file r]
 set violations [regexp -all -line {^\s*violation type:} [read $handle]]
 close $handle
+
+# The report is empty when the router ends clean, so its count must match the
+# router's own final metric before it is trusted
+set handle [open $::env(LOG_DIR)/5_2_route.json r]
+set metrics [read $handle]
+close $handle
+if {![regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} $metrics -> router_violations]} {
+  error "pnr_report: no final DRC count in 5_2_route.json"
+}
+if {$router_violations != $violations} {
+  error "pnr_report: 5_route_drc.rpt has $violations violations, the router $router_violations"
+}
 puts $output "drc_violations $violations"
 
 # Cells and area without fill and tap cells, macros counted apart
