@@ -43,7 +43,7 @@ table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
 requirements: the full build is timed only from unit models before
-placement, three units are routed on the present RTL, the full netlist has
+placement, two units are routed on the present RTL, the full netlist has
 not been simulated with traffic, CI on two cores has not been shown within
 its time, and one top-level test fails, as the known issues say.
 
@@ -227,13 +227,11 @@ and why. A rippled counter carry in the register file saved 532 cells and no
 area and was not kept.
 
 The table below gives the layouts of the units that were routed, each alone
-at two carriers, with the slack of the worst path at each corner. At two
-carriers the resolver's counts were flops, not a macro.
+at two carriers, with the slack of the worst path at each corner.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
-| `svk_resolver`, release 1.0 RTL | 10,761 | 1,503.5 | 0 | +267.4 ps | +46.7 ps | +953.1 ps | +32.8 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 
@@ -419,13 +417,18 @@ Proofs, timing and layout:
   quarter-turn changes and were not made again. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
   a check outside the target found a tie-low cell driving each of them.
-- `make pnr` has routed three units at two carriers: the RS decoder, the
-  output stage and the resolver (the resolver on the RTL before its 8PSK
-  path). The timing recovery layout had not finished detailed routing when
-  this release was cut (+304.4 ps setup estimated after global routing), and
-  the tuner, filter engine, acquisition, carrier recovery, Viterbi, framer
-  and register file were not laid out, so the layout target of the
-  requirements is shown for three units only.
+- `make pnr` has routed two units at two carriers on the present RTL: the
+  RS decoder and the output stage. Detailed routing of the larger units
+  needs more memory than this machine had free beside other work. The
+  resolver's first route on the present RTL was stopped by the kernel when
+  memory ran out, and its second, resumed from global routing (+310.4 ps
+  setup and +35.4 ps hold at WC), had not finished when this release was
+  cut. Timing recovery reached global routing twice (+304.4 ps setup,
+  +23.6 ps hold at WC) and was stopped in detailed routing both times.
+  Carrier recovery (83,802 cells) and the Viterbi decoder were stopped in
+  placement and detailed routing, and the tuner, filter engine, acquisition,
+  framer and register file were not laid out, so the layout target of the
+  requirements is shown for two units only.
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
