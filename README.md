@@ -420,10 +420,11 @@ Proofs, timing and layout:
 - `make pnr` has routed two units at two carriers on the present RTL: the
   RS decoder and the output stage. Detailed routing of the larger units
   needs more memory than this machine had free beside other work. The
-  resolver's first route on the present RTL was stopped by the kernel when
-  memory ran out, and its second, resumed from global routing (+310.4 ps
-  setup and +35.4 ps hold at WC), had not finished when this release was
-  cut. Timing recovery reached global routing twice (+304.4 ps setup,
+  resolver reached global routing on the present RTL (+310.4 ps setup and
+  +35.4 ps hold at WC, no overflow). Its first detailed route was stopped by
+  the kernel when memory ran out, at half of the first iteration with 1,284
+  violations left, and its second, resumed from global routing, was stopped
+  at 30 % of the first iteration with 5,078 left. Timing recovery reached global routing twice (+304.4 ps setup,
   +23.6 ps hold at WC) and was stopped in detailed routing both times.
   Carrier recovery (83,802 cells) and the Viterbi decoder were stopped in
   placement and detailed routing, and the tuner, filter engine, acquisition,
