@@ -207,7 +207,7 @@ release unless the row names an earlier state.
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` | 102,016 | 14,660.6 | 8 | +433.1 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_carrier` | 102,291 | 14,705.6 | 8 | +497.8 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
