@@ -1601,9 +1601,9 @@ The extended and long tests did not run in it.
    * - Figure
      - Result
    * - Line coverage
-     - 99.14 % (1,266 of 1,277 points)
+     - 99.06 % (1,268 of 1,280 points)
    * - Branch coverage
-     - 99.43 % (1,404 of 1,412 points)
+     - 99.44 % (1,408 of 1,416 points)
    * - Cover points
      - 28 of 28 hit
 

@@ -162,7 +162,7 @@ none.
 | A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | pass: no turn, no slip or lock loss, 100 bit-exact packets (3,510,097 cycles) | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_sixteen_reprogram` |
-| Line and branch coverage of the RTL | at least 90 % each | 99.14 % line (1,266 of 1,277 points), 99.43 % branch (1,404 of 1,412); 28 of 28 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each | 99.06 % line (1,268 of 1,280 points), 99.44 % branch (1,408 of 1,416); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 | `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores | 42.7 minutes on eight cores beside the extended tests and synthesis and layout runs: lint, 72 tests passed with none failed, elab, coverage and 20 proofs passed, and `make mutants` failed on three rows whose lines had moved or gone; after the table was corrected, `make mutants` alone passed in the same clone in 10.5 minutes | `.ci/run`, `make mutants` |
