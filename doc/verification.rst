@@ -1633,7 +1633,11 @@ strategy passed a gate with the shift changed too, so that proof uses sby.
 Rows 62 to 64 were drawn from the lines of the registered Viterbi block
 scheduler, and rows 65 and 66 from the one-sided quarter-turn score of
 carrier recovery, each set committed before its first run. Rows 65 and 66
-are killed by ``carrier_loops``. Rows 62 and 64 survive ``viterbi_decode``
+are killed by ``carrier_loops``. Row 54, which keeps the score on items that
+are not OQPSK decisions, survived ``carrier_loops`` once the score became a
+one-sided sum, and is now killed there by the checker property
+``a_turn_score_cleared``, which states the clear rule of the carrier
+chapter. Rows 62 and 64 survive ``viterbi_decode``
 and are proved equivalent by eqy on svk_viterbi at two carriers, with its
 submodules as black boxes: row 62 changes the index of an empty scan, which
 no pick uses, and row 64 adds a loop pass whose write falls outside its

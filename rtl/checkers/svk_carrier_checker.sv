@@ -45,7 +45,10 @@ module svk_carrier_checker
     input logic                                        push_ready,
     input logic                [             3:0]      output_level,
     input logic                [NUM_CARRIERS-1:0][3:0] queued_items,
-    input logic                [NUM_CARRIERS-1:0][3:0] stale_items
+    input logic                [NUM_CARRIERS-1:0][3:0] stale_items,
+    input logic                                        turn_item_c6,
+    input logic                                        turn_decision_c6,
+    input logic                [TURN_SCORE_BITS-1:0]   turn_score_next_c6
 );
 
   localparam int unsigned OUTPUT_DEPTH = 9;
@@ -225,6 +228,13 @@ module svk_carrier_checker
       carrier_regs_lock_lost[c] && !carrier_acq_request[c]);
   end
 
+  // ==========================================================================
+  // Quarter-turn score
+  // ==========================================================================
+  a_turn_score_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_item_c6 && !turn_decision_c6 |-> turn_score_next_c6 == '0);
+
 endmodule
 
 bind svk_carrier svk_carrier_checker #(
@@ -281,5 +291,8 @@ bind svk_carrier svk_carrier_checker #(
     .push_ready(output_push_ready),
     .output_level(output_level),
     .queued_items(queued_items),
-    .stale_items(stale_items)
+    .stale_items(stale_items),
+    .turn_item_c6(control[6].valid && !stale_c6),
+    .turn_decision_c6(decide_c6 && oqpsk_c6),
+    .turn_score_next_c6(back_next_c6.turn_score)
 );
