@@ -456,8 +456,13 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) took
-  86.0 minutes on an earlier state of release 1.0, over the 75 minutes
-  allowed. It was not measured on this release, whose `make test` adds about
-  16 minutes of 8PSK simulation and the new unit tests, and whose mutant
-  table has twelve more rows, so it is expected to be further over.
+- `.ci/run` on two cores misses its 75 minutes. Two clean-clone runs with
+  an empty HOME, pinned to two cores while the other six ran synthesis,
+  layout and simulations, took 91.6 minutes on the state of release 1.1
+  before this one's changes (72 tests, all passed) and 100.4 minutes on a
+  state with twelve top-level cases moved to `make test-extended` (61
+  tests, all passed). On the second run the same tests took 1.3 to 1.7
+  times as long as on the first, so the machine's load moved the figure by
+  more than the move saved. That run failed in `make mutants` on row 54,
+  which the checker property `a_turn_score_cleared` now kills. In both runs
+  the tests took about 55 minutes, the proofs 6 and the mutants about 28.
