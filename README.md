@@ -464,5 +464,6 @@ CI:
   tests, all passed). On the second run the same tests took 1.3 to 1.7
   times as long as on the first, so the machine's load moved the figure by
   more than the move saved. That run failed in `make mutants` on row 54,
-  which the checker property `a_turn_score_cleared` now kills. In both runs
-  the tests took about 55 minutes, the proofs 6 and the mutants about 28.
+  which the checker property `a_turn_score_cleared` now kills. The tests with
+  coverage took about 54 and 53 minutes, the proofs 6 and 8, and the
+  mutants 28 and 37. A run on an otherwise idle machine was not made.
