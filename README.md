@@ -165,7 +165,7 @@ none.
 | Line and branch coverage of the RTL | at least 90 % each | 99.06 % line (1,268 of 1,280 points), 99.44 % branch (1,408 of 1,416); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 54 killed, 7 proved equivalent by eqy, 2 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | on eight cores, with no other work after its first minutes: lint, 61 tests passed with none failed, elab, coverage, 20 proofs and the mutants; on two cores, 91.6 and 100.4 minutes beside other work (known issues) | `.ci/run` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | 40.5 minutes on eight cores, with no other work after its first minutes: lint, 61 tests passed with none failed, elab, coverage, 20 proofs and the mutants; on two cores, 91.6 and 100.4 minutes beside other work (known issues) | `.ci/run` |
 | `.ci/run` wall time, 2 cores | at most 75 minutes | 86.0 minutes on an earlier state of release 1.0, beside other jobs; not measured on this release | `taskset -c 0,1 .ci/run` |
 
 ## Formal proofs
