@@ -335,10 +335,18 @@ Verification and function:
   -90 degree step at a rate with ties. In `top_8psk_steps` the 180 degree
   step at rate 2/3 lost 24 packets against a limit of 24 that the test
   derives, because the resolver chapter bounds this case in bits only.
-- An earlier noise draw of `top_8psk_sixteen` left its OQPSK carrier 8 with
-  no packet by cycle 3,880,000. The committed draw passes, and the cause is
-  not known. The test shows the absence of a Viterbi input-buffer stall only
-  through bit-exact packets and zero OVERRUN counts.
+- `top_8psk_sixteen` asks every carrier for two packets by a fixed cycle, so
+  its margin rests on the pull-in of its slow OQPSK carriers, which moves with
+  the start sample in the model and the block alike. On an earlier stimulus
+  of 3,900,000 samples its carrier 8 (OQPSK, timing offset 0.49 of a symbol)
+  locked 5,630 decisions after its preload, within the lock timer of 8,192
+  (Carrier recovery, section 7). Its framer then locked two periods after
+  the first code bits, within the bounds of the Framer chapter, section 9, so
+  its first deliverable packet was sent after the stimulus ended. The
+  committed stimulus of 4,600,000 samples passes, but by computation, not
+  simulation, a pull-in near the full timer would miss its deadline of
+  4,580,000 cycles too. The test shows the absence of a Viterbi input-buffer
+  stall only through bit-exact packets and zero OVERRUN counts.
 - A START of an 8PSK carrier is refused when CARRIER_TIMEOUT leaves no room
   for the flips through a tie group, so the reset value of 32 is refused at
   rate 7/8 (42 needed). The check covers 8PSK only: by computation, not
