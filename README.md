@@ -272,9 +272,20 @@ Verification and function:
   first code bit sent after the next lock cannot be seen at the top level.
   `top_oqpsk_turns` places a turn before the first lock and one after a
   forced lock loss and checks the counts and packets, and the resolver unit
-  test covers a turn before hypothesis lock only. In `top_oqpsk_turns` the
-  block's OQPSK carrier lock after an uncoded start came about 1,500 symbols
-  after the model's, which is not explained.
+  test covers a turn before hypothesis lock only.
+- In `top_oqpsk_turns` the block's OQPSK carrier lock after the uncoded start
+  comes 2,048 decisions after the preload and the model's after 512. While an
+  OQPSK carrier does not decode, its timing loop is open, and the carrier loop
+  can first sit near the point a quarter cycle off (Carrier recovery, section
+  5), with lock-window means near -0.2 A, for a time set by the sampling phase
+  of the start. Delayed by half a sample at its input, the model locks on this
+  stimulus at the block's decision. Over 25 starts one clock apart with the
+  carrier alone, the model locks 256 to more than 13,000 decisions after its
+  preload, and the block is later at 11 starts, earlier at 10 and in the same
+  window at 4 (medians 1,792 and 1,536). Both need a second acquisition at the
+  same starts, and the block always locks within its lock timer. The test's
+  first step comes about 960 symbols after the block's lock, so a change that
+  delays this lock by four more lock windows would fail it without a fault.
 - `top_slip_random_oqpsk` still skips the model-against-block lock-loss
   comparison, although the model now makes the quarter turn.
 - A link that cannot reach LOCK.THRESHOLD stays up only while it decodes: its
