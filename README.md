@@ -232,6 +232,7 @@ at two carriers, with the slack of the worst path at each corner.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
+| `svk_framer` | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 
