@@ -42,10 +42,12 @@ export CCACHE_BASEDIR := $(CURDIR)
 # Parameter corners checked by lint: NUM_CARRIERS INPUT_WIDTH SOFT_WIDTH
 LINT_BUILDS  := 16_14_4 1_12_3 16_16_5
 
-# Test list, and the tests that start early or late in the run
+# Test list, the tests that start early or late in the run, and the unit
+# tests that only make test-extended runs
 TESTS        :=
 TESTS_FIRST  :=
 TESTS_LAST   :=
+TESTS_EXTENDED :=
 
 .PHONY: all ci lint test elab coverage mutants synth synth-models unit-models pnr harden-multiplier gls gls-assemble gls-test venv clean
 all: lint test elab

@@ -36,7 +36,7 @@ test-resolver_hypotheses_corner: venv
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_hypotheses_corner/plan.json \
 	  --log $(BUILD)/resolver_hypotheses_corner/events.log
 
-TESTS += resolver_steps
+TESTS_EXTENDED += resolver_steps
 .PHONY: test-resolver_steps
 test-resolver_steps: venv
 	mkdir -p $(BUILD)/resolver_steps
@@ -60,7 +60,7 @@ test-resolver_8psk: venv
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk/plan.json \
 	  --log $(BUILD)/resolver_8psk/events.log
 
-TESTS += resolver_8psk_corner
+TESTS_EXTENDED += resolver_8psk_corner
 .PHONY: test-resolver_8psk_corner
 test-resolver_8psk_corner: venv
 	mkdir -p $(BUILD)/resolver_8psk_corner
