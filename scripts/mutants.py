@@ -185,6 +185,21 @@ def run_one(row, build, timeout):
     return row, "killed"
 
 
+def judge(row, build, timeout):
+    """Verdict and note of one row. A surviving row's equivalence proof runs in
+    the same worker, so that it overlaps the other rows' tests."""
+    verdict = run_one(row, build, timeout)[1]
+    if verdict == "survived" and row["waiver"] == "eqy":
+        proof = subprocess.run([str(ROOT / "dv/mutants/eqy/run.sh"), row["id"]],
+                               cwd=ROOT, capture_output=True, text=True)
+        if proof.returncode == 0:
+            return "equivalent", " (eqy proof passed)"
+        return "survived", " (eqy proof failed)"
+    if verdict == "survived" and row["waiver"] != "-":
+        return "waived", f" ({row['waiver']})"
+    return verdict, ""
+
+
 def run(arguments):
     enabled = {line.strip() for line in ENABLED.read_text().splitlines()
                if line.strip() and not line.startswith("#")}
@@ -209,27 +224,20 @@ def run(arguments):
         print(f"mutants: the test run failed {', '.join(sorted(broken))}, so their rows cannot be judged")
         return 1
 
-    # Longest test first
-    order = sorted(rows, key=lambda row: results.get(row["test"], ("PASS", 0))[1], reverse=True)
+    # Rows with an equivalence proof first, because a proof can outlast any
+    # test, then the longest test first
+    order = sorted(rows, key=lambda row: (row["waiver"] == "eqy",
+                                          results.get(row["test"], ("PASS", 0))[1]), reverse=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.parallel) as pool:
-        verdicts = dict(pool.map(lambda row: (row["id"], run_one(row, build, arguments.timeout)[1]),
+        verdicts = dict(pool.map(lambda row: (row["id"], judge(row, build, arguments.timeout)),
                                  order))
-        for row in rows:
-            verdict = verdicts[row["id"]]
-            note = ""
-            if verdict == "survived" and row["waiver"] == "eqy":
-                proof = subprocess.run([str(ROOT / "dv/mutants/eqy/run.sh"), row["id"]],
-                                       cwd=ROOT, capture_output=True, text=True)
-                verdict = "equivalent" if proof.returncode == 0 else "survived"
-                note = " (eqy proof passed)" if proof.returncode == 0 else " (eqy proof failed)"
-            elif verdict == "survived" and row["waiver"] != "-":
-                verdict = "waived"
-                note = f" ({row['waiver']})"
-            ok = verdict in ("killed", "equivalent", "waived")
-            failures += 0 if ok else 1
-            print(f"mutant {row['id']:>3} {row['unit']:<9} {row['file']}:{row['line']} "
-                  f"{verdict}{note}")
+    for row in rows:
+        verdict, note = verdicts[row["id"]]
+        ok = verdict in ("killed", "equivalent", "waived")
+        failures += 0 if ok else 1
+        print(f"mutant {row['id']:>3} {row['unit']:<9} {row['file']}:{row['line']} "
+              f"{verdict}{note}")
     print(f"mutants: {len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
