@@ -806,14 +806,19 @@ The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
 ``top_determinism``, ``top_oqpsk_low_esn0``, ``top_8psk_steps`` and
 ``top_8psk_sixteen``) run in ``make test-extended``, side by side and with the
 known-failure list, so that CI stays well within its time on two cores.
-Twelve more run there for the same reason: ``top_reprogram``,
+Fifteen more run there for the same reason: ``top_reprogram``,
 ``top_oqpsk_turns``, ``top_lock_fsm``, ``top_fades``, ``top_oqpsk_phases``,
 ``top_8psk_mer``, ``top_mer``, ``top_fold``, ``top_acq_single``,
-``top_restarts``, ``top_iq_swap`` and ``top_integer_sps``. The coverage
+``top_restarts``, ``top_iq_swap``, ``top_integer_sps``,
+``top_8psk_tie_start``, ``top_irq`` and ``top_8psk_fold``. The coverage
 files of a two-core CI run on the RTL before this move's last design
-changes, merged without these twelve, give 99.06 % of lines against
+changes, merged without the first twelve, give 99.06 % of lines against
 99.14 % with them (one line), with branch coverage and all 28 cover points
-unchanged.
+unchanged. Every line, branch and cover point that the last three reach is
+also reached by the rest of ``make test`` on the present RTL.
+The unit tests ``resolver_steps`` and ``resolver_8psk_corner`` run in
+``make test-extended`` too, because every line, branch and cover point they
+reach is reached by the other resolver and top-level tests of ``make test``.
 ``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
 Every other top-level test runs in ``make test``, with one testbench build per
 build configuration. A release runs ``make test``, ``make test-extended`` and
@@ -1618,13 +1623,26 @@ testbench builds and the test then fails. A build error, a wall-clock time-out
 or a missing line fails the row, and so does a row whose test failed
 unmutated in the last test run. Survivors marked ``eqy`` are judged by their
 equivalence proof in ``dv/mutants/eqy``, and at most two rows are waived with
-a reason.
+a reason. A proof runs in the worker of its row right after the row's test,
+so that it overlaps the other rows' tests, and the rows with a proof start
+first.
+
+A row names the cheapest test that was shown to kill it, so that the
+mutation runs fit CI on two cores. The register rows are judged by
+``regs_single``, the resolver rows by ``resolver_hypotheses_corner``, and
+rows 2, 25, 33 and 34 by ``framer_reset``. Rows 9, 35 and 36 survive ``framer_reset`` and
+``framer_bounds`` and stay with ``framer_sync``, and row 14 survives
+``viterbi_epoch_wrap`` and ``viterbi_decode_corner`` and stays with
+``viterbi_decode``. A row with an equivalence proof survives every test, so
+it runs the cheapest test of its unit, and so does the waived row 63, which
+survives ``viterbi_decode`` and ``viterbi_epoch_wrap`` alike.
 
 The twelve rows 50 to 61 were drawn by the script from the lines that this
 release added to the acquisition engine, carrier recovery, resolver, Viterbi
 decoder and register file, and committed before their first run. Rows 50,
 51, 52 and 56 survived the acquisition tests of the other modulations, so
-they are judged by ``acq_8psk_sweep``. Row 51 sets the reset value of the
+they were judged by ``acq_8psk_sweep``, and now by ``acq_8psk_target``,
+which kills rows 50 to 52 too. Row 51 sets the reset value of the
 first valid flag of the 8PSK moment pipeline, which no output shows, and is
 killed by the checker property ``a_moment_follows_write``. Row 56 sets a bit
 that the 17-bit level drops, and is proved equivalent by eqy. The sat
@@ -1637,8 +1655,8 @@ are killed by ``carrier_loops``. Row 54, which keeps the score on items that
 are not OQPSK decisions, survived ``carrier_loops`` once the score became a
 one-sided sum, and is now killed there by the checker property
 ``a_turn_score_cleared``, which states the clear rule of the carrier
-chapter. Rows 62 and 64 survive ``viterbi_decode``
-and are proved equivalent by eqy on svk_viterbi at two carriers, with its
+chapter. Rows 62 and 64 survive ``viterbi_decode`` and
+``viterbi_epoch_wrap``, which now runs them, and are proved equivalent by eqy on svk_viterbi at two carriers, with its
 submodules as black boxes: row 62 changes the index of an empty scan, which
 no pick uses, and row 64 adds a loop pass whose write falls outside its
 vector. As a control, each proof failed on a gate with a real change of a

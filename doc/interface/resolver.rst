@@ -816,11 +816,11 @@ against the plan as well as the unit against the reference.
      - The plan of ``test-resolver_hypotheses`` on a 1-carrier build with
        3-bit soft values
      - As above
-   * - ``make test-resolver_8psk_corner``
+   * - ``make test-resolver_8psk_corner`` (run by ``make test-extended``)
      - The plan of ``test-resolver_8psk`` on a 1-carrier build with 3-bit
        soft values
      - As above
-   * - ``make test-resolver_steps``
+   * - ``make test-resolver_steps`` (run by ``make test-extended``)
      - A 90 degree step at every symbol of a window after resolver lock,
        every rate at its setting of section 4, code-bit noise deviation 0.25
      - The reference counts exactly one slip within two windows of the step

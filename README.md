@@ -82,7 +82,7 @@ runs `make ci`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the parameter corners, and on the ASAP7 macro view of the RAM wrappers |
 | `make test` | Every unit test and every top-level test but the long cases, side by side, with the known-failure list applied; every build carries coverage counters |
-| `make test-extended` | Twenty-one top-level cases outside CI: the nine longest (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`, `top_oqpsk_low_esn0`, `top_8psk_steps`, `top_8psk_sixteen`), and twelve whose RTL lines and cover points the rest of `make test` also reaches (`top_reprogram`, `top_oqpsk_turns`, `top_lock_fsm`, `top_fades`, `top_oqpsk_phases`, `top_8psk_mer`, `top_mer`, `top_fold`, `top_acq_single`, `top_restarts`, `top_iq_swap`, `top_integer_sps`) |
+| `make test-extended` | Twenty-four top-level cases and two unit tests outside CI: the nine longest top-level cases (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`, `top_oqpsk_low_esn0`, `top_8psk_steps`, `top_8psk_sixteen`), fifteen whose RTL lines and cover points the rest of `make test` also reaches (`top_reprogram`, `top_oqpsk_turns`, `top_lock_fsm`, `top_fades`, `top_oqpsk_phases`, `top_8psk_mer`, `top_mer`, `top_fold`, `top_acq_single`, `top_restarts`, `top_iq_swap`, `top_integer_sps`, `top_8psk_tie_start`, `top_irq`, `top_8psk_fold`), and the unit tests `resolver_steps` and `resolver_8psk_corner`, for the same reason |
 | `make elab` | Yosys elaboration of the whole design, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the RTL and every cover point, merged from the data that `make test` left |
 | `make formal` | The SymbiYosys proofs listed below, at two carriers |
