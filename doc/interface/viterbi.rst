@@ -172,11 +172,11 @@ carrier that reaches 128 steps is served after at most the block in progress,
 clocks. At 0.315 steps per clock it gains at most 727 steps meanwhile, so it
 holds at most 127 + 727 = 854 steps, within the 1,024 of its buffer.
 
-The ``viterbi_decode`` test measures the block periods, traceback lengths
-and one-carrier period of the table and checks the peak level against the
-bound. Its 16-carrier capacity run offers one code bit per clock, 0.875 steps
-per clock at rate 7/8, so it measures 0.878 steps per clock, limited by the
-input and not by the array.
+The ``viterbi_decode`` test checks the block periods, traceback lengths and
+one-carrier period of the table, and the peak level against the bound. Its
+16-carrier capacity run offers one code bit per clock, 0.875 steps per clock
+at rate 7/8, so it measures 0.878 steps per clock, limited by the input and
+not by the array.
 
 6. Restart and idle
 ~~~~~~~~~~~~~~~~~~~

@@ -340,6 +340,195 @@ module tb_svk_viterbi;
   end
 
   // ==========================================================================
+  // Block period and traceback length against the unit rate figures
+  // ==========================================================================
+  localparam int BLOCK_STEPS            = 128;
+  localparam int PERIOD_CLOCKS          = 135;
+  localparam int JOB_PERIOD_CLOCKS      = 136;
+  localparam int TRACEBACK_CLOCKS       = 115;
+  localparam int FIRST_TRACEBACK_CLOCKS = 131;
+  localparam int ALONE_PERIOD_CLOCKS    = 250;
+
+  typedef struct {
+    int     carrier;
+    int     clocks;
+    int     restarts;
+  } traceback_job_t;
+
+  int             restart_count      [NUM_CARRIERS];
+  int             carrier_blocks     [NUM_CARRIERS];
+  int             level_at_issue     [NUM_CARRIERS];
+  int             restarts_at_issue  [NUM_CARRIERS];
+  longint         block_issue;
+  int             block_carrier;
+  int             block_index;
+  bit             block_job;
+  longint         block_job_made;
+  bit             block_job_taken;
+  traceback_job_t jobs_waiting       [$];
+  traceback_job_t job_running;
+  bit             job_active;
+  longint         job_accept;
+  bit             jobs_lost;
+  int             period_checks;
+  int             job_period_checks;
+  int             held_periods;
+  int             alone_checks;
+  int             traceback_checks;
+  int             first_traceback_checks;
+  int             timing_report;
+  int             min_timing_checks;
+  int             min_alone_periods;
+
+  initial begin
+    block_carrier          = -1;
+    job_active             = 1'b0;
+    jobs_lost              = 1'b0;
+    period_checks          = 0;
+    job_period_checks      = 0;
+    held_periods           = 0;
+    alone_checks           = 0;
+    traceback_checks       = 0;
+    first_traceback_checks = 0;
+    timing_report          = 0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      restart_count[c]  = 0;
+      carrier_blocks[c] = 0;
+    end
+    if (!$value$plusargs("min_timing_checks=%d", min_timing_checks)) min_timing_checks = 0;
+    if (!$value$plusargs("min_alone_periods=%d", min_alone_periods)) min_alone_periods = 0;
+  end
+
+  function automatic void timing_error(string message);
+    errors++;
+    if (timing_report < 10) $display("%s", message);
+    timing_report++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Traceback end
+      if (job_active && dut.u_traceback.trace_valid && dut.u_traceback.trace_last) begin
+        int length;
+        length     = int'(cycle - job_accept) + 1;
+        job_active = 1'b0;
+        if (job_running.clocks > 0 &&
+            restart_count[job_running.carrier] == job_running.restarts) begin
+          if (job_running.clocks == FIRST_TRACEBACK_CLOCKS) first_traceback_checks++;
+          else traceback_checks++;
+          if (length != job_running.clocks) begin
+            timing_error($sformatf("traceback of carrier %0d took %0d clocks at cycle %0d, want %0d",
+                                   job_running.carrier, length, cycle, job_running.clocks));
+          end
+        end
+      end
+
+      // Job hand-over
+      if (dut.traceback_schedule_accept) begin
+        if (block_job && cycle == block_job_made + 1) block_job_taken = 1'b1;
+        if (jobs_waiting.size() != 0 && !jobs_lost) begin
+          job_running = jobs_waiting.pop_front();
+          job_active  = 1'b1;
+          job_accept  = cycle;
+        end
+      end
+
+      // Job made by the block in the array
+      if (dut.block_traceback && block_carrier >= 0) begin
+        traceback_job_t job;
+        job.carrier  = block_carrier;
+        job.clocks   = block_index == 1 ? FIRST_TRACEBACK_CLOCKS :
+                       block_index > 1  ? TRACEBACK_CLOCKS : 0;
+        job.restarts = restarts_at_issue[block_carrier];
+        jobs_waiting.push_back(job);
+        block_job      = 1'b1;
+        block_job_made = cycle;
+      end
+
+      // Period of the previous block, judged at the next issue
+      if (dut.schedule_issue) begin
+        int  next;
+        int  period;
+        bit  settled;
+        bit  job_due;
+        bit  waiting;
+        next = int'(dut.schedule_carrier);
+        if (block_carrier >= 0) begin
+          period  = int'(cycle - block_issue);
+          settled = restart_count[block_carrier] == restarts_at_issue[block_carrier] &&
+                    !regs_restart[block_carrier];
+          job_due = block_index >= 1;
+          if (settled && block_job != job_due) begin
+            timing_error($sformatf(
+                "block %0d of carrier %0d issued at cycle %0d made %0s traceback job, want %0s",
+                block_index, block_carrier, block_issue, block_job ? "a" : "no",
+                job_due ? "one" : "none"));
+          end
+
+          // The array had work if another carrier held a block, or if the same
+          // carrier held a second one and owed no traceback. The level still
+          // counts the issued block in its issue clock.
+          waiting = !job_due && level_at_issue[block_carrier] >= 2 * BLOCK_STEPS;
+          for (int c = 0; c < NUM_CARRIERS; c++) begin
+            if (c != block_carrier && level_at_issue[c] >= BLOCK_STEPS &&
+                restart_count[c] == restarts_at_issue[c] && !regs_restart[c]) begin
+              waiting = 1'b1;
+            end
+          end
+
+          // A job not accepted in the clock after it is made holds the array
+          // while it waits, and the table gives no period for that case.
+          if (settled && waiting && (!job_due || block_job_taken)) begin
+            int want;
+            want = job_due ? JOB_PERIOD_CLOCKS : PERIOD_CLOCKS;
+            if (job_due) job_period_checks++;
+            else period_checks++;
+            if (period != want) begin
+              timing_error($sformatf(
+                  "block period %0d clocks at cycle %0d after block %0d of carrier %0d, want %0d",
+                  period, cycle, block_index, block_carrier, want));
+            end
+          end else if (settled && waiting) begin
+            held_periods++;
+          end
+
+          // One carrier alone, waiting only for its own later traceback
+          if (settled && next == block_carrier && block_index >= 2 && block_job_taken &&
+              level_at_issue[block_carrier] >= 2 * BLOCK_STEPS) begin
+            alone_checks++;
+            if (period != ALONE_PERIOD_CLOCKS) begin
+              timing_error($sformatf("period of carrier %0d alone %0d clocks at cycle %0d, want %0d",
+                                     block_carrier, period, cycle, ALONE_PERIOD_CLOCKS));
+            end
+          end
+        end
+
+        block_issue     = cycle;
+        block_carrier   = next;
+        block_index     = carrier_blocks[next];
+        block_job       = 1'b0;
+        block_job_taken = 1'b0;
+        carrier_blocks[next]++;
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          level_at_issue[c]    = int'(dut.u_input.level[c]);
+          restarts_at_issue[c] = restart_count[c];
+        end
+      end
+
+      // Restarts, after the issue so that one in the issue clock cancels the
+      // block. A cancelled job that still waits may never be accepted, so the
+      // order of later jobs is unknown from then on.
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          restart_count[c]++;
+          carrier_blocks[c] = 0;
+          foreach (jobs_waiting[j]) if (jobs_waiting[j].carrier == c) jobs_lost = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Input-buffer occupancy against a stated bound
   // ==========================================================================
   int level_bound;
@@ -446,6 +635,22 @@ module tb_svk_viterbi;
     $display(
         "shortest block period %0d clocks, %0d after a traceback job, of one carrier %0d clocks",
         period_clocks, job_period_clocks, carrier_period_clocks);
+    $display("block periods checked: %0d at %0d clocks, %0d at %0d, %0d held by a waiting job",
+             period_checks, PERIOD_CLOCKS, job_period_checks, JOB_PERIOD_CLOCKS, held_periods);
+    $display("one-carrier periods checked: %0d at %0d clocks", alone_checks, ALONE_PERIOD_CLOCKS);
+    $display("tracebacks checked: %0d at %0d clocks, %0d at %0d", traceback_checks,
+             TRACEBACK_CLOCKS, first_traceback_checks, FIRST_TRACEBACK_CLOCKS);
+    if (jobs_lost) $display("tracebacks unchecked after a restart of a carrier with a waiting job");
+    if (timing_report > 0) $display("%0d block timing errors", timing_report);
+    if (period_checks < min_timing_checks || job_period_checks < min_timing_checks ||
+        traceback_checks < min_timing_checks || first_traceback_checks < min_timing_checks) begin
+      errors++;
+      $display("fewer than %0d checks of a block period or traceback length", min_timing_checks);
+    end
+    if (alone_checks < min_alone_periods) begin
+      errors++;
+      $display("fewer than %0d checks of the one-carrier period", min_alone_periods);
+    end
     if (min_rate_milli > 0) begin
       longint rate_milli;
       rate_milli = (blocks * 128 * 1000) / (last_done - first_issue + 1);
