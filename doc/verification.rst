@@ -1637,15 +1637,19 @@ are killed by ``carrier_loops``. Row 54, which keeps the score on items that
 are not OQPSK decisions, survived ``carrier_loops`` once the score became a
 one-sided sum, and is now killed there by the checker property
 ``a_turn_score_cleared``, which states the clear rule of the carrier
-chapter. Rows 62 and 64 survive ``viterbi_decode``
-and are proved equivalent by eqy on svk_viterbi at two carriers, with its
-submodules as black boxes: row 62 changes the index of an empty scan, which
-no pick uses, and row 64 adds a loop pass whose write falls outside its
-vector. As a control, each proof failed on a gate with a real change of a
-line next to its mutant. Row 63 is waived: it makes the scheduler wait for
-the array to go idle after a block that cannot leave a traceback job, so
-the next block issues one clock late. The decoded bits are unchanged, and no
-test checks the block period of 135 clocks.
+chapter. Row 62 survives ``viterbi_decode``
+and is proved equivalent by eqy on svk_viterbi at two carriers, with its
+submodules as black boxes, because it changes the index of an empty scan,
+which no pick uses. Row 64 adds a loop pass whose write falls outside its
+vector. The same proof passes for it, but its simulation schedules blocks
+differently, so the buffer-bound run of ``viterbi_decode`` never finds the
+lead carrier waiting alone for its own traceback and fails its count of
+one-carrier periods. As a control, each proof failed on a
+gate with a real change of a line next to its mutant. Row 63 makes the
+scheduler wait for the array to go idle after a block that cannot leave a
+traceback job, so the next block issues one clock late. The decoded bits are
+unchanged, and ``viterbi_decode`` kills it with its check of the block
+period of 135 clocks.
 
 Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
 same columns, and run outside ``make mutants`` with ``python3
