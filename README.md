@@ -214,7 +214,7 @@ release unless the row names an earlier state.
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
-| `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers (before this release's Viterbi scheduler and quarter-turn changes) | 642,300 | 120,110 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
+| `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
 
 Area changes measured in release 1.0: the register file went from 128,136
 cells and 16,316.5 um2 to 119,157 and 15,513.4 when each shadow field was given
@@ -434,8 +434,7 @@ Proofs, timing and layout:
 - The full build is timed at two carriers from timing models of the unit
   netlists, written before placement with ideal clocks (`make synth-models
   SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
-  were made on the RTL before this release's Viterbi scheduler and
-  quarter-turn changes and were not made again. 56 top endpoints are
+  were made on the present RTL. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
   a check outside the target found a tie-low cell driving each of them.
 - `make pnr` has routed two units at two carriers on the present RTL: the
