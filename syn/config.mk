@@ -60,6 +60,9 @@ ifeq ($(SVK_TOP),svk_engine_multiplier)
 export SDC_FILE            = $(SVK_ROOT)/syn/multiplier.sdc
 export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export CORE_UTILIZATION    = 50
+# Signals stay on M5 and below, because the abstract obstructs every layer the
+# block uses and the parent must reach its M5 power rails from M6
+export MAX_ROUTING_LAYER   = M5
 endif
 
 # Every other run maps the tap multipliers onto the macro views in
@@ -74,6 +77,10 @@ export ADDITIONAL_GDS     += $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL).gds
 SVK_HARD_WC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_WC.lib
 SVK_HARD_BC_LIB            = $(SVK_HARD_VIEWS)/$(SVK_HARD_CELL)_BC.lib
 export ADDITIONAL_LIBS    += $(SVK_HARD_WC_LIB)
+# The macro grid of this strategy ties the block's M5 rails to the M6 straps.
+# Its M5 and M6 ring needs about 1.7 um between core and die.
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN         = 2
 endif
 endif
 
