@@ -130,7 +130,9 @@ The tap multiplier (``svk_engine_multiplier`` at its default widths, 19 by 18
 bits) is hardened once by ``make harden-multiplier``. The block is
 synthesized, placed and routed alone, and OpenSTA writes a timing model per
 corner from its synthesized netlist, as cell ``svk_engine_tap_multiplier``.
-The abstract and the layout come from the routed block. Every run whose top
+The abstract and the layout come from the routed block. The block is routed
+on M2 to M5, because its abstract obstructs every layer that its routing uses
+and the parent must reach its M5 power rails from M6. Every run whose top
 contains the filter engine maps each tap multiplier instance onto this cell
 during elaboration and reads the model, the abstract and the layout. The two
 output gain multipliers of the matched filter are 18 by 18 bits and stay in

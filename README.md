@@ -234,6 +234,28 @@ at two carriers, with the slack of the worst path at each corner.
 | `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
+The filter engine is laid out with its 94 tap multipliers as hardened macros
+from `make harden-multiplier`, at its full tap count. The macro is routed on
+M2 to M5, so that the engine's M6 straps reach its M5 power rails through the
+macro grid of the flow's block power strategy, and the engine's core has a
+2 um margin for the ring of that strategy. At two carriers every engine
+memory is two words deep and stays in flops, so the multipliers are the only
+macros. The engine has 210,643 cells after synthesis, and the floorplan is
+469.5 by 469.5 um at 40 % utilization (86,687 um2, of which 55,987 um2 are
+macros). The multiplier block alone routes with no DRC violation, and its
+slowest arc takes 1,512 ps at WC. The engine's run (`make pnr
+PNR_UNITS=svk_filter_engine`) was stopped in clock tree synthesis, so it has
+no routed figure. Synthesis took 8 min 44 s. The table below gives the worst
+path after each later stage that finished, with ideal clocks and the corner
+of each path in parentheses.
+
+| Stage | Runtime | Worst setup slack | Worst hold slack |
+|---|---|---|---|
+| Floorplan, macro placement and power grid | 9 min 25 s | +577.0 ps (WC) | +31.1 ps (WC) |
+| Global placement | 49 min 17 s | +211.7 ps (WC) | +36.4 ps (BC) |
+| Placement resizing | 12 min 59 s | +237.0 ps (WC) | +36.4 ps (BC) |
+| Detailed placement | 13 min 13 s | +240.6 ps (WC) | +36.9 ps (BC) |
+
 
 ## Known issues
 
@@ -400,8 +422,8 @@ Proofs, timing and layout:
   the tap multiplier hardened: it is laid out once as a block of its own and
   timed through models that OpenSTA writes from its netlist before placement,
   which ignore input slew. Its abstract is 24.4 by 24.4 um against 251 um2 of
-  logic, so the engine's area will grow in layout, and the engine has not
-  been laid out.
+  logic, so the engine's area grows in layout, and its layout at two
+  carriers has been taken through placement only.
 - The engine's output item can be offered for the first time in the restart
   clock of its carrier, because the stale check uses the run state of the
   previous clock; svk_timing discards it by its epoch. The engine testbench's
@@ -427,9 +449,10 @@ Proofs, timing and layout:
   at 30 % of the first iteration with 5,078 left. Timing recovery reached global routing twice (+304.4 ps setup,
   +23.6 ps hold at WC) and was stopped in detailed routing both times.
   Carrier recovery (83,802 cells) and the Viterbi decoder were stopped in
-  placement and detailed routing, and the tuner, filter engine, acquisition,
-  framer and register file were not laid out, so the layout target of the
-  requirements is shown for two units only.
+  placement and detailed routing, the filter engine was stopped in clock
+  tree synthesis, and the tuner, acquisition, framer and register file were
+  not laid out, so the layout target of the requirements is shown for two
+  units only.
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
