@@ -244,10 +244,10 @@ macros. The engine has 210,643 cells after synthesis, and the floorplan is
 469.5 by 469.5 um at 40 % utilization (86,687 um2, of which 55,987 um2 are
 macros). The multiplier block alone routes with no DRC violation, and its
 slowest arc takes 1,512 ps at WC. The engine's run (`make pnr
-PNR_UNITS=svk_filter_engine`) was stopped in clock tree synthesis, so it has
-no routed figure. Synthesis took 8 min 44 s. The table below gives the worst
-path after each later stage that finished, with ideal clocks and the corner
-of each path in parentheses.
+PNR_UNITS=svk_filter_engine`) was stopped in the timing repair of clock tree
+synthesis, so it has no routed figure. Synthesis took 8 min 44 s. The table
+below gives the worst path after each later stage that finished, with ideal
+clocks and the corner of each path in parentheses.
 
 | Stage | Runtime | Worst setup slack | Worst hold slack |
 |---|---|---|---|
@@ -255,6 +255,15 @@ of each path in parentheses.
 | Global placement | 49 min 17 s | +211.7 ps (WC) | +36.4 ps (BC) |
 | Placement resizing | 12 min 59 s | +237.0 ps (WC) | +36.4 ps (BC) |
 | Detailed placement | 13 min 13 s | +240.6 ps (WC) | +36.9 ps (BC) |
+
+The clock tree of the engine drives 38,934 flops through 11 to 12 levels.
+With the clock propagated, the 39 outputs of the output item missed setup by
+up to 629.6 ps and 12,652 endpoints missed hold by up to 936.3 ps, the worst of
+them flops loaded from the unit inputs (`coef_write`, the input FIFOs).
+Every port met its budget with ideal clocks, so the loss comes from the
+insertion delay of the tree against port delays that take the clock as
+ideal. Repair had reached -222.8 ps of setup and -862.7 ps of hold slack
+after 17 minutes of the stage when the run was stopped.
 
 
 ## Known issues
@@ -423,7 +432,10 @@ Proofs, timing and layout:
   timed through models that OpenSTA writes from its netlist before placement,
   which ignore input slew. Its abstract is 24.4 by 24.4 um against 251 um2 of
   logic, so the engine's area grows in layout, and its layout at two
-  carriers has been taken through placement only.
+  carriers has been taken through placement only. Its clock tree is deep
+  enough that the unit budget at the ports, which takes the clock as ideal,
+  fails by up to 629.6 ps of setup at the outputs and 936.3 ps of hold at
+  the inputs before repair.
 - The engine's output item can be offered for the first time in the restart
   clock of its carrier, because the stale check uses the run state of the
   previous clock; svk_timing discards it by its epoch. The engine testbench's
