@@ -257,9 +257,11 @@ clocks and the corner of each path in parentheses.
 | Detailed placement | 13 min 13 s | +240.6 ps (WC) | +36.9 ps (BC) |
 
 The clock tree of the engine drives 38,934 flops through 11 to 12 levels.
-With the clock propagated, the 39 outputs of the output item missed setup by
-up to 629.6 ps and 12,652 endpoints missed hold by up to 936.3 ps, the worst of
-them flops loaded from the unit inputs (`coef_write`, the input FIFOs).
+With the clock propagated, 39 endpoints missed setup by up to 629.6 ps, the
+worst of them outputs of the output item (`engine_timing_item`,
+`engine_timing_valid`), and 12,652 endpoints missed hold by up to 936.3 ps,
+the worst of them flops loaded from the unit inputs (`coef_write`, the input
+FIFOs).
 Every port met its budget with ideal clocks, so the loss comes from the
 insertion delay of the tree against port delays that take the clock as
 ideal. Repair had reached -222.8 ps of setup and -862.7 ps of hold slack
