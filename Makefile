@@ -265,7 +265,7 @@ gls:
 	grep -q "^GLS PASSED" $(GLS_DIR)/sim.log
 
 # One top-level test with the netlist of GLS_TOP in place of its RTL (a unit in
-# the RTL top, or the whole build), in Verilator with the ASAP7 cell models.
+# the RTL top, or the whole build), in Verilator.
 # The scenario of the test is run on a two-carrier build.
 # The checkers bound into the units are left out, because a netlist has none
 # of their signals.
@@ -273,33 +273,53 @@ GLS_TEST     ?= top_qpsk_basic
 GLS_RUN      = $(BUILD)/gls/$(GLS_TOP)_$(GLS_TEST)
 GLS_OBJ      = $(BUILD)/gls/$(GLS_TOP)_obj
 GLS_UNIT_F   = $(if $(filter $(TOP),$(GLS_TOP)),$(DESIGN_F),$(wildcard rtl/*/$(GLS_TOP).f))
-GLS_VL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_MODELS)) dv/gls/svk_gls_seq_cells.v
 GLS_SIM_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps
 
-# A netlist top has no parameters, so the AXI4-Stream checker bound into the
-# full-build netlist takes the run's carrier count in place of the DUT's own
-# NUM_CARRIERS, in a copy of the testbench
-GLS_TB_SRC   = $(if $(filter $(TOP),$(GLS_TOP)),$(filter-out dv/top/svk_top_tb.sv,$(TOP_TB_SRC)) \
-                 $(GLS_RUN)/svk_top_tb.sv,$(TOP_TB_SRC))
+# Verilator is slow on hundreds of thousands of cell instances, so Yosys
+# first replaces every cell by the function and flop of its ASAP7 Liberty view
+# and flattens each unit into one module of plain gates and flops. The units
+# keep their own modules, which the testbench binds into, and the RAM macros
+# keep their simulation models. Every combinational cell's Liberty function is
+# proved equal to its Verilog model, which Icarus runs, before the netlist is
+# flattened.
+GLS_LIBERTY  = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*)
+GLS_MACROS   = $(wildcard rtl/common/asap7/*.sv)
+GLS_FLAT     = $(GLS_RUN)/netlist_flat.v
+GLS_FLATTEN  = read_liberty -ignore_miss_func $(GLS_LIBERTY); read_verilog -sv -lib $(GLS_MACROS); \
+               read_verilog $(GLS_NETLIST) $(if $(call hard_deps,$(GLS_TOP)),$(HARD_VIEWS)/$(HARD_CELL).v); \
+               hierarchy -check -top $(GLS_TOP); setattr -mod -unset keep_hierarchy; \
+               $(if $(filter $(TOP),$(GLS_TOP)),setattr -mod -set keep_hierarchy 1 $(UNITS);) \
+               flatten -noscopeinfo; opt_clean; stat; write_verilog -noattr $(GLS_FLAT)
+
+# A netlist unit has no parameters, so the checkers bound into the full-build
+# netlist and into the acquisition unit take the run's carrier count in place
+# of NUM_CARRIERS, in a copy of the testbench
+GLS_TB_SRC   = $(filter-out dv/top/svk_top_tb.sv,$(TOP_TB_SRC)) $(GLS_RUN)/svk_top_tb.sv
 
 gls-test: venv
 	@test -f $(GLS_NETLIST) || { echo "gls-test: no netlist $(GLS_NETLIST)"; exit 1; }
 	@test -n "$(GLS_UNIT_F)" || { echo "gls-test: no file list for $(GLS_TOP)"; exit 1; }
 	rm -rf $(GLS_RUN)
 	mkdir -p $(GLS_RUN)
-	sed '/^bind svk_demod_top svk_top_axis_checker/,/^)/s/\.NUM_CARRIERS(NUM_CARRIERS)/.NUM_CARRIERS(2)/' \
+	sed -e '/^bind svk_demod_top svk_top_axis_checker/,/^)/s/\.NUM_CARRIERS(NUM_CARRIERS)/.NUM_CARRIERS(2)/' \
+	  -e '/^bind svk_acq svk_top_acq_monitor/,/^)/s/\.NUM_CARRIERS(NUM_CARRIERS)/.NUM_CARRIERS(2)/' \
 	  dv/top/svk_top_tb.sv > $(GLS_RUN)/svk_top_tb.sv
-	grep -q '^  \.NUM_CARRIERS(2),$$' $(GLS_RUN)/svk_top_tb.sv || \
-	  { echo "gls-test: no carrier count in the bound checker"; exit 1; }
+	test $$(grep -c '^  \.NUM_CARRIERS(2)$$\|^  \.NUM_CARRIERS(2),$$' $(GLS_RUN)/svk_top_tb.sv) -eq 2 || \
+	  { echo "gls-test: no carrier count in the bound checkers"; exit 1; }
 	{ echo "num_carriers = 2"; grep -v '^num_carriers' $(TOP_CASE_DIR)/$(GLS_TEST).txt; } > $(GLS_RUN)/case.txt
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(GLS_RUN)/case.txt $(GLS_RUN)
+	sed -e '/^primitive/,/^endprimitive/d' -e '/^\s*specify/,/^\s*endspecify/d' \
+	  $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELLS)/*RVT*.v)) > $(GLS_RUN)/cell_models.v
+	GLS_CELL_MODELS=$(GLS_RUN)/cell_models.v GLS_LIBERTY="$(GLS_LIBERTY)" $(YOSYS) -q -l $(GLS_RUN)/cells.log \
+	  -c dv/gls/gls_cells.tcl || { tail -n 20 $(GLS_RUN)/cells.log; exit 1; }
+	$(YOSYS) -q -l $(GLS_RUN)/flatten.log -p "$(GLS_FLATTEN)" || { tail -n 20 $(GLS_RUN)/flatten.log; exit 1; }
 	scripts/expand_filelist.sh $(GLS_UNIT_F) | grep -v '_pkg\.sv$$' > $(GLS_RUN)/netlist_replaces.txt
 	scripts/expand_filelist.sh $(DESIGN_F) | grep -v -x -F -f $(GLS_RUN)/netlist_replaces.txt \
 	  > $(GLS_RUN)/rtl_files.txt
 	$(VERILATOR) $(GLS_SIM_FLAGS) -Wno-PINNOTFOUND --top-module svk_top_tb -Mdir $(GLS_OBJ) -o svk_top_tb \
-	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_NETLIST) \
-	  $(GLS_VL_MODELS) $(GLS_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
+	  -GNUM_CARRIERS=2 -GINPUT_WIDTH=14 -GSOFT_WIDTH=4 $$(cat $(GLS_RUN)/rtl_files.txt) $(GLS_FLAT) \
+	  $(GLS_MACROS) $(GLS_TB_SRC) > $(GLS_RUN)/build.log 2>&1 || { tail -n 40 $(GLS_RUN)/build.log; exit 1; }
 	$(GLS_OBJ)/svk_top_tb +verilator+rand+reset+2 +test_dir=$(GLS_RUN) > $(GLS_RUN)/sim.log 2>&1; \
 	  echo $$? > $(GLS_RUN)/sim.rc
 	tail -n 25 $(GLS_RUN)/sim.log
