@@ -10,10 +10,11 @@ read_verilog -sv -lib {*}$::env(GLS_MACROS)
 read_verilog {*}$::env(GLS_PIECE)
 hierarchy -auto-top
 
-# The units stay modules of their own, because the testbench binds into them
+# The units stay modules, because the testbench binds into them, and so does
+# the hardened multiplier, which the engine holds 94 times
 setattr -mod -unset keep_hierarchy
-foreach unit $::env(GLS_UNITS) {
-  setattr -mod -set keep_hierarchy 1 =$unit
+foreach module $::env(GLS_KEEP) {
+  setattr -mod -set keep_hierarchy 1 =$module
 }
 
 # Plain gates and flops
