@@ -93,7 +93,7 @@ runs `make ci`.
 | `make harden-multiplier` | Layout of the engine's tap multiplier as a block of its own, with timing models that OpenSTA writes from its netlist; every synthesis or layout that holds the engine uses these views (outside CI) |
 | `make unit-models`, `make synth-models` | Each unit synthesized alone and modelled from its netlist, then the top synthesized with the units as black boxes and timed against the models (outside CI) |
 | `make gls GLS_TOP=<unit>` | The two-carrier netlist of a unit, or of the full build, in Icarus from unknown state: every control output must be known after reset (outside CI) |
-| `make gls-test GLS_TOP=<unit>` | `top_qpsk_basic` at two carriers with the unit's netlist in place of its RTL, in Verilator with the ASAP7 cell models (outside CI) |
+| `make gls-test GLS_TOP=<unit>` | `top_qpsk_basic` at two carriers with the two-carrier netlist of a unit, or of the full build, in place of its RTL, in Verilator. Yosys first proves every combinational ASAP7 Liberty function equal to its Verilog model and flattens each unit onto these functions and the Liberty flops (outside CI) |
 
 A single test runs with `make test-<name>`. The long runs
 `test-viterbi_ber_long_target`, `test-top_rate_extremes_long` and
@@ -433,18 +433,39 @@ Proofs, timing and layout:
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
-- The netlist of the full build at two carriers, assembled from the unit
-  netlists of `make synth-models` (`make gls-assemble`), leaves reset from
+- The full netlist has not been simulated with traffic on the present RTL.
+  `make gls-test` hands Verilator each unit as one flat module of
+  Liberty gates and flops, and it passed `top_qpsk_basic` with each unit
+  netlist of the present RTL that `make unit-models SYNTH_CARRIERS=2` had
+  written in time, as the table below gives. The carrier recovery, resolver
+  and Viterbi netlists and the top from unit models were not yet written,
+  so neither `make gls` nor `make gls-test GLS_TOP=svk_demod_top` was run
+  on the full netlist of the present RTL. The filter engine alone took 33
+  minutes to build and 31 to simulate, so a run of the full netlist on two
+  cores can be expected to take well over an hour. On the RTL before this release's unit
+  changes, the full netlist assembled by `make gls-assemble` left reset from
   unknown state with every control output and 40 unit-boundary nets known
-  (`make gls GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`). The
-  run of `top_qpsk_basic` on that netlist (`make gls-test
-  GLS_TOP=svk_demod_top`) did not finish: it spent 62 minutes in the
-  Verilator front end on about 840,000 cells and was stopped, so the full
-  netlist has not been simulated with traffic. `make gls-test` passed
-  `top_qpsk_basic` with the RS decoder, Viterbi, framer, resolver and output
-  netlists each in the RTL top, on the RTL before this release's unit
-  changes, and the output stage's TLAST, now gated by TVALID, passes `make
-  gls GLS_TOP=svk_output` on the present RTL.
+  (`make gls GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`), and its
+  run of `top_qpsk_basic` with one instance per cell was stopped after 62
+  minutes in the Verilator front end. The output stage's TLAST, gated by
+  TVALID, passes `make gls GLS_TOP=svk_output` on the present RTL.
+
+  The runs below were made on two cores beside other work, so their times
+  vary with the machine's load. The build times count the compiler cache's
+  hits on the RTL that earlier runs had compiled. A copy of the framer
+  netlist with one AO21 cell on an output data bit changed to OA21 failed
+  the test (0 of 8 packets).
+
+  | Netlist in the RTL top | Cells | Flat gates | Result | Build | Simulation |
+  |---|---|---|---|---|---|
+  | `svk_regs` | 23,889 | 65,228 | pass | 260 s | 88 s |
+  | `svk_tuner` | 58,649 | 174,182 | pass | 144 s | 170 s |
+  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 1,115,217, of which 708,102 in the multipliers | pass | 1,956 s | 1,831 s |
+  | `svk_timing` | 68,088 | 205,891 | pass | 719 s | 155 s |
+  | `svk_acq` | 108,320 | 331,351 | pass | 559 s | 212 s |
+  | `svk_framer` | 13,163 | 30,266 | pass | 253 s | 59 s |
+  | `svk_rs_decoder` | 17,628 | 41,769 | pass | 353 s | 137 s |
+  | `svk_output` | 988 | 2,326 | pass | 126 s | 33 s |
 - Yosys maps every flop without reset onto DFFHQx4 and every flop with reset
   onto DFFASRHQNx1; in a tuner CIC these flops are 28 % of the area.
 - Each read-enable copy of the engine still drives 288 (matched filter) or
