@@ -442,9 +442,10 @@ Proofs, timing and layout:
   so neither `make gls` nor `make gls-test GLS_TOP=svk_demod_top` was run
   on the full netlist of the present RTL. The filter engine alone took 33
   minutes to build and 31 to simulate, so a run of the full netlist on two
-  cores can be expected to take well over an hour. On the RTL before this release's unit
-  changes, the full netlist assembled by `make gls-assemble` left reset from
-  unknown state with every control output and 40 unit-boundary nets known
+  cores can be expected to take well over an hour. On the RTL before this
+  release's unit changes, the full netlist assembled by `make gls-assemble`
+  left reset from unknown state with every control output and 40
+  unit-boundary nets known
   (`make gls GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`), and its
   run of `top_qpsk_basic` with one instance per cell was stopped after 62
   minutes in the Verilator front end. The output stage's TLAST, gated by
@@ -452,7 +453,7 @@ Proofs, timing and layout:
 
   The runs below were made on two cores beside other work, so their times
   vary with the machine's load. The build times count the compiler cache's
-  hits on the RTL that earlier runs had compiled. A copy of the framer
+  hits on the RTL that earlier runs had compiled. A copy of a framer
   netlist with one AO21 cell on an output data bit changed to OA21 failed
   the test (0 of 8 packets).
 
