@@ -435,10 +435,9 @@ Proofs, timing and layout:
   every other run treats `rst_n` as a false path.
 - The full netlist has not been simulated with traffic on the present RTL.
   `make gls-test` hands Verilator each unit as one flat module of
-  Liberty gates and flops, and it passed `top_qpsk_basic` with ten of the
-  eleven unit netlists of the present RTL, as the table below gives. The
-  Viterbi netlist of `make unit-models SYNTH_CARRIERS=2` came too late for
-  its run to finish, and the top from unit models was not yet written, so
+  Liberty gates and flops, and it passed `top_qpsk_basic` with each of the
+  eleven unit netlists of the present RTL in the RTL top, as the table below
+  gives. The top from unit models was written too late for a run, so
   neither `make gls` nor `make gls-test GLS_TOP=svk_demod_top` was run on
   the full netlist of the present RTL. The filter engine alone took 33
   minutes to build and 31 to simulate, so a run of the full netlist on two
@@ -466,6 +465,7 @@ Proofs, timing and layout:
   | `svk_acq` | 108,320 | 331,351 | pass | 559 s | 212 s |
   | `svk_carrier` | 83,914 | 252,375 | pass | 470 s | 160 s |
   | `svk_resolver` | 30,940 | 63,178 | pass | 179 s | 35 s |
+  | `svk_viterbi` | 25,700 | 65,850 | pass | 157 s | 60 s |
   | `svk_framer` | 13,163 | 30,266 | pass | 253 s | 59 s |
   | `svk_rs_decoder` | 17,628 | 41,769 | pass | 353 s | 137 s |
   | `svk_output` | 988 | 2,326 | pass | 126 s | 33 s |
