@@ -426,12 +426,13 @@ Verification and function:
   at unit level only for BPSK and QPSK.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
-- Two mutants are waived with their reasons in the table. Row 31 sets a
-  field that is never read. Row 63 makes the Viterbi scheduler pick one
-  clock late after a block that cannot leave a traceback job, which no test
-  sees, because no test checks the block period of 135 clocks of the
-  Viterbi chapter. Row 13 left the table because this release rewrote its
-  line in the acquisition pass.
+- One mutant is waived with its reason in the table: row 31 sets a field
+  that is never read. Row 13 left the table because release 1.1 rewrote its
+  line in the acquisition pass. Row 64 of the Viterbi decoder, a loop pass
+  whose write falls outside its vector, passes its eqy proof, yet it
+  schedules blocks differently in simulation and `viterbi_decode` kills it.
+  Why the proof and the simulation differ was not traced, so the six rows
+  that rest on an eqy proof may hide the same gap.
 
 Proofs, timing and layout:
 
@@ -473,20 +474,30 @@ Proofs, timing and layout:
   were made on the present RTL. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
   a check outside the target found a tie-low cell driving each of them.
-- `make pnr` has routed two units at two carriers on the present RTL: the
-  RS decoder and the output stage. Detailed routing of the larger units
-  needs more memory than this machine had free beside other work. The
-  resolver reached global routing on the present RTL (+310.4 ps setup and
-  +35.4 ps hold at WC, no overflow). Its first detailed route was stopped by
-  the kernel when memory ran out, at half of the first iteration with 1,284
-  violations left, and its second, resumed from global routing, was stopped
-  at 30 % of the first iteration with 5,078 left. Timing recovery reached global routing twice (+304.4 ps setup,
-  +23.6 ps hold at WC) and was stopped in detailed routing both times.
-  Carrier recovery (83,802 cells) and the Viterbi decoder were stopped in
-  placement and detailed routing, the filter engine was stopped in clock
-  tree synthesis, and the tuner, acquisition, framer and register file were
-  not laid out, so the layout target of the requirements is shown for two
-  units only.
+- `make pnr` has routed three units at two carriers on the present RTL: the
+  framer, the RS decoder and the output stage. The other eight miss the
+  layout target of the requirements, as the table below gives with the best
+  figure of each. Detailed routing of a unit over about 25,000 cells took
+  more than an hour on two or three threads and 5 to 10 GB, beside other
+  runs. Two units show that the unit budget at the ports, which takes the
+  clock as ideal, does not hold once a deep clock tree is built: the tree's
+  insertion delay moves every capture later against inputs timed from the
+  ideal edge, so hold fails at the inputs, and the hold buffers then take
+  the setup budget. The acquisition engine's worst setup path after global
+  routing is a chain of 20 hold buffers behind `regs_state`. Port delays
+  that include the insertion delay of the neighbouring unit's tree were not
+  tried.
+
+  | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
+  |---|---|---|---|---|
+  | `svk_resolver` | 30,937 | 2 | detailed routing, stopped at 50 % and 30 % of the first iteration | setup +310.4 ps, hold +35.4 ps after global routing |
+  | `svk_timing` | 68,082 | 2 | detailed routing, stopped twice | setup +304.4 ps, hold +23.6 ps after global routing |
+  | `svk_viterbi` | 25,703 | 2 | detailed routing, stopped at 40 % and 20 % of the first iteration | setup +411.8 ps, hold +10.1 ps after global routing |
+  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2 | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
+  | `svk_acq` | 108,328 | 1 | global routing, stopped before detailed routing | setup -9.5 ps, hold -51.3 ps |
+  | `svk_carrier` | 83,903 | 1 | placement, stopped | none |
+  | `svk_tuner` | 58,643 | 1 | TUNER_STAGE | TUNER_FIGURE |
+  | `svk_regs` | 23,881 | 1 | REGS_STAGE | REGS_FIGURE |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
