@@ -505,18 +505,18 @@ Proofs, timing and layout:
   `make gls-test` hands Verilator each unit as one flat module of
   Liberty gates and flops, and it passed `top_qpsk_basic` with each of the
   eleven unit netlists of the present RTL in the RTL top, as the table below
-  gives. The top from unit models was written too late for a run, so
-  neither `make gls` nor `make gls-test GLS_TOP=svk_demod_top` was run on
-  the full netlist of the present RTL. The filter engine alone took 33
-  minutes to build and 31 to simulate, so a run of the full netlist on two
-  cores can be expected to take well over an hour. On the RTL before this
-  release's unit changes, the full netlist assembled by `make gls-assemble`
-  left reset from unknown state with every control output and 40
-  unit-boundary nets known
-  (`make gls GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`), and its
-  run of `top_qpsk_basic` with one instance per cell was stopped after 62
-  minutes in the Verilator front end. The output stage's TLAST, gated by
-  TVALID, passes `make gls GLS_TOP=svk_output` on the present RTL.
+  gives. The full netlist of the present RTL, assembled by `make
+  gls-assemble` from the top of `make synth-models SYNTH_CARRIERS=2` and the
+  eleven unit netlists (641,927 cell instances), leaves reset from unknown
+  state in Icarus with every control output and 40 unit-boundary nets known
+  for 2,000 clocks (`make gls
+  GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`). Its run of
+  `top_qpsk_basic` (`make gls-test GLS_TOP=svk_demod_top`) was not made,
+  because the top netlist was written too late for it. The filter engine
+  alone took 33 minutes to build and 31 to simulate, so a run of the full
+  netlist on two cores can be expected to take well over an hour. On the RTL
+  before release 1.1's unit changes, that run with one instance per cell was
+  stopped after 62 minutes in the Verilator front end.
 
   The runs below were made on two cores beside other work, so their times
   vary with the machine's load. The build times count the compiler cache's
