@@ -1634,8 +1634,8 @@ rows 2, 25, 33 and 34 by ``framer_reset``. Rows 9, 35 and 36 survive ``framer_re
 ``framer_bounds`` and stay with ``framer_sync``, and row 14 survives
 ``viterbi_epoch_wrap`` and ``viterbi_decode_corner`` and stays with
 ``viterbi_decode``. A row with an equivalence proof survives every test, so
-it runs the cheapest test of its unit, and so does the waived row 63, which
-survives ``viterbi_decode`` and ``viterbi_epoch_wrap`` alike.
+it runs the cheapest test of its unit. Rows 63 and 64 are killed only by the
+block-period checks of ``viterbi_decode``.
 
 The twelve rows 50 to 61 were drawn by the script from the lines that this
 release added to the acquisition engine, carrier recovery, resolver, Viterbi

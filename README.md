@@ -43,7 +43,7 @@ table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
 requirements: the full build is timed only from unit models before
-placement, two units are routed on the present RTL, the full netlist has
+placement, three units are routed on the present RTL, the full netlist has
 not been simulated with traffic, CI on two cores has not been shown within
 its time, and one top-level test fails, as the known issues say.
 
@@ -164,10 +164,8 @@ none.
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 99.06 % line (1,268 of 1,280 points), 99.44 % branch (1,408 of 1,416); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 54 killed, 7 proved equivalent by eqy, 2 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | 40.5 minutes on eight cores, with no other work after its first minutes: lint, 61 tests passed with none failed, elab, coverage, 20 proofs and the mutants; on two cores, 91.6 and 100.4 minutes beside other work (known issues) | `.ci/run` |
-| `.ci/run` wall time, 2 cores | at most 75 minutes | 86.0 minutes on an earlier state of release 1.0, beside other jobs; not measured on this release | `taskset -c 0,1 .ci/run` |
-| CPU time of the `make ci` phases, user and system, each phase pinned to two cores beside layout runs | at most 150 minutes, so that two fully used cores finish within 75 | 126.5 minutes (63.2 on two cores): lint 1.3, test 69.9 (56 tests passed), elab 0.6, coverage 0.1, formal 13.1, mutants 41.5 (63 rows passed, of which the eqy proofs took 15.2) | `make ci` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy, 1 waived | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | 79.6 minutes on two cores (`taskset -c 0,1`, every other process of the machine held on the other six cores), passed: lint 1.8, tests 48.9 (56 passed, none failed), elab and coverage 0.7, proofs 6.3, mutants 21.2; CI4_FIGURE | `.ci/run` |
 
 ## Formal proofs
 
@@ -548,19 +546,13 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores misses its 75 minutes. Two clean-clone runs with
-  an empty HOME, pinned to two cores while the other six ran synthesis,
-  layout and simulations, took 91.6 minutes on the state of release 1.1
-  before this one's changes (72 tests, all passed) and 100.4 minutes on a
-  state with twelve top-level cases moved to `make test-extended` (61
-  tests, all passed). On the second run the same tests took 1.3 to 1.7
-  times as long as on the first, so the machine's load moved the figure by
-  more than the move saved. That run failed in `make mutants` on row 54,
-  which the checker property `a_turn_score_cleared` now kills. The tests with
-  coverage took about 54 and 53 minutes, the proofs 6 and 8, and the
-  mutants 28 and 37. A run on an otherwise idle machine was not made.
-  The CPU time of the phases of `make ci` after this release's last moves
-  is 126.5 minutes, so two fully used cores need 63.2 minutes, against at
-  least 149 minutes before them. The test phase took 8 % more CPU time per
-  test than in the run before the moves, because of the load beside it. A
-  whole `.ci/run` on two cores has not been timed since.
+- `.ci/run` on two cores misses its 75 minutes. Its best figure is 79.6
+  minutes, from a clean clone with an empty HOME pinned to cores 0 and 1
+  while every other process of the machine was held on the other six, which
+  ran layouts and a second CI run. Five long cases moved to `make
+  test-extended`, and 32 mutant rows now name a cheaper test that kills
+  them, which brought the CPU time of `make ci`, pinned to two cores, from at
+  least 149 to 126.5 minutes. The test phase still took 48.9 minutes on two
+  cores against 35 minutes of its CPU time per core, and where the
+  difference goes was not measured. Earlier runs on two cores
+  beside other work took 91.6 and 100.4 minutes.
