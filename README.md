@@ -165,7 +165,7 @@ none.
 | Line and branch coverage of the RTL | at least 90 % each | 99.06 % line (1,268 of 1,280 points), 99.44 % branch (1,408 of 1,416); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy, 1 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | 79.6 minutes on two cores (`taskset -c 0,1`, every other process of the machine held on the other six cores), passed: lint 1.8, tests 48.9 (56 passed, none failed), elab and coverage 0.7, proofs 6.3, mutants 21.2; CI4_FIGURE | `.ci/run` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 75 on two | 79.6 minutes on two cores (`taskset -c 0,1`, every other process of the machine held on the other six cores), passed: lint 1.8, tests 48.9 (56 passed, none failed), elab and coverage 0.7, proofs 6.3, mutants 21.2; 39.9 minutes on four cores (`taskset -c 2-5`) beside layouts on the other two, passed with the same counts | `.ci/run` |
 
 ## Formal proofs
 
