@@ -43,7 +43,7 @@ table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
 requirements: the full build is timed only from unit models before
-placement, three units are routed on the present RTL, the full netlist has
+placement, four units are routed on the present RTL, the full netlist has
 not been simulated with traffic, CI on two cores has not been shown within
 its time, and one top-level test fails, as the known issues say.
 
@@ -232,6 +232,7 @@ at two carriers, with the slack of the worst path at each corner.
 |---|---|---|---|---|---|---|---|---|---|
 | `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_framer` | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_regs` | 27,673 | 3,335.9 | 0 | +343.2 ps | +68.0 ps | +967.1 ps | +30.3 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
@@ -472,17 +473,18 @@ Proofs, timing and layout:
   were made on the present RTL. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
   a check outside the target found a tie-low cell driving each of them.
-- `make pnr` has routed three units at two carriers on the present RTL: the
-  framer, the RS decoder and the output stage. The other eight miss the
-  layout target of the requirements, as the table below gives with the best
-  figure of each. Detailed routing of a unit over about 25,000 cells took
-  more than an hour on two or three threads and 5 to 10 GB, beside other
-  runs. Two units show that the unit budget at the ports, which takes the
+- `make pnr` has routed four units at two carriers on the present RTL: the
+  register file, the framer, the RS decoder and the output stage. The other
+  seven miss the layout target of the requirements, as the table below gives
+  with the best figure of each. Detailed routing took 70 minutes for the
+  framer (13,213 cells) on three threads and 2 hours 36 minutes for the
+  register file (27,673 cells) on two, in up to 8.0 GB, beside other runs. Two units show that the unit budget at the ports, which takes the
   clock as ideal, does not hold once a deep clock tree is built: the tree's
   insertion delay moves every capture later against inputs timed from the
   ideal edge, so hold fails at the inputs, and the hold buffers then take
   the setup budget. The acquisition engine's worst setup path after global
-  routing is a chain of 20 hold buffers behind `regs_state`. Port delays
+  routing, from `regs_state` to its collection state, passes 53 hold
+  buffers. Port delays
   that include the insertion delay of the neighbouring unit's tree were not
   tried.
 
@@ -494,8 +496,7 @@ Proofs, timing and layout:
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2 | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
   | `svk_acq` | 108,328 | 1 | global routing, stopped before detailed routing | setup -9.5 ps, hold -51.3 ps |
   | `svk_carrier` | 83,903 | 1 | placement, stopped | none |
-  | `svk_tuner` | 58,643 | 1 | TUNER_STAGE | TUNER_FIGURE |
-  | `svk_regs` | 23,881 | 1 | REGS_STAGE | REGS_FIGURE |
+  | `svk_tuner` | 58,643 | 1 | global routing, stopped before detailed routing | setup +220.5 ps, hold +46.7 ps, no overflow |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
   every other run treats `rst_n` as a false path.
