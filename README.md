@@ -472,21 +472,22 @@ Proofs, timing and layout:
   SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
   were made on the present RTL. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
-  a check outside the target found a tie-low cell driving each of them.
+  on the netlist of release 1.1 a check outside the target found a tie-low
+  cell driving each of them.
 - `make pnr` has routed four units at two carriers on the present RTL: the
   register file, the framer, the RS decoder and the output stage. The other
   seven miss the layout target of the requirements, as the table below gives
   with the best figure of each. Detailed routing took 70 minutes for the
   framer (13,213 cells) on three threads and 2 hours 36 minutes for the
-  register file (27,673 cells) on two, in up to 8.0 GB, beside other runs. Two units show that the unit budget at the ports, which takes the
+  register file (27,673 cells) on two, in up to 8.0 GB, beside other runs.
+  Two units show that the unit budget at the ports, which takes the
   clock as ideal, does not hold once a deep clock tree is built: the tree's
   insertion delay moves every capture later against inputs timed from the
   ideal edge, so hold fails at the inputs, and the hold buffers then take
   the setup budget. The acquisition engine's worst setup path after global
   routing, from `regs_state` to its collection state, passes 53 hold
-  buffers. Port delays
-  that include the insertion delay of the neighbouring unit's tree were not
-  tried.
+  buffers. Port delays that include the insertion delay of the neighbouring
+  unit's tree were not tried.
 
   | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
