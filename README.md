@@ -472,7 +472,7 @@ Proofs, timing and layout:
   SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
   were made on the present RTL. 56 top endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
-  on the netlist of release 1.1 a check outside the target found a tie-low
+  on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
 - `make pnr` has routed four units at two carriers on the present RTL: the
   register file, the framer, the RS decoder and the output stage. The other
