@@ -423,6 +423,12 @@ Verification and function:
   input-buffer state.
 - OQPSK timing recovery at the limit of one sample per 3 clocks is exercised
   at unit level only for BPSK and QPSK.
+- The Viterbi chapter gives no block period for a block whose traceback job
+  waits for the traceback engine. In the capacity run of `viterbi_decode`
+  the block after a carrier's second block issues 155 or 160 clocks after
+  it, while the job of that second block waits, and the test counts such
+  periods as held without checking them. A fault that only delays the
+  acceptance of a job would therefore not be seen by the period checks.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
 - One mutant is waived with its reason in the table: row 31 sets a field
