@@ -117,6 +117,29 @@ same port carries the synchronized reset, and the timed-reset layout variant
 instead of the false path, so recovery and removal at the unit flops are
 timed after the reset net has been buffered.
 
+The port delays of a unit run are referred to a virtual clock
+(``clk_boundary``) whose source latency is 200 ps, and until its own tree is
+built the unit's clock carries the same latency as an ideal figure. The
+figure stands for the insertion delay that the flops on the far side of the
+boundary see. It lies between the tree latencies of the framer, RS decoder
+and register file after clock tree synthesis at two carriers, which are 137
+to 187 ps at the fast corner and 211 to 262 ps at the slow corner (``make
+pnr`` reports them for every unit as ``BC_clock_latency_ps`` and
+``WC_clock_latency_ps``). Minimum delays refer to
+the same clock. The full-chip SDC keeps its own port delays against ``clk``.
+
+The latency of the virtual clock and of each unit's own tree cancel when two
+unit runs are put together. For a path from unit A to unit B, where the chip
+clock reaches the clock pin of A at C\ :sub:`A` and that of B at C\ :sub:`B`,
+the chip's setup slack is the sum of the two units' setup slacks at the
+boundary plus C\ :sub:`B` - C\ :sub:`A`, and its hold slack is the sum of
+the two hold slacks plus C\ :sub:`A` - C\ :sub:`B`. Integration must
+therefore deliver the clock to the clock pins of neighbouring units with a
+skew below the smaller of these sums. A balanced chip tree with zero skew
+between unit clock pins meets the budget, and each unit's own tree may be as
+deep as its run has built it. The figure of 200 ps only sets how the budget
+of each side is shared between the unit's tree and its logic.
+
 The budget composes only if nothing lies between the units. ``svk_demod_top``
 therefore contains the unit instances, their connections and the reset
 synchronizer, and no other logic. A term that combines the outputs of several

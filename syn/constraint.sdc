@@ -9,21 +9,35 @@ set input_delay_min     50
 set output_delay_max    600
 set output_delay_min    50
 
+create_clock -name clk -period $clk_period [get_ports clk]
+set port_clock clk
+
 # A unit synthesized or laid out alone (SVK_IO_DELAY set by the flow config)
 # sees every input arrive and every output required at half the period, so
 # that two units meeting this budget also meet the clock across their boundary
 if {[info exists ::env(SVK_IO_DELAY)]} {
   set input_delay_max  $::env(SVK_IO_DELAY)
   set output_delay_max $::env(SVK_IO_DELAY)
+
+  # Port delays of a unit run refer to a virtual clock that arrives with the
+  # insertion delay of the chip tree at the unit boundary, because the flops
+  # of the neighbouring unit see that delay too. 200 ps lies between the tree
+  # latencies of the framer, RS decoder and register file at BC (137 to
+  # 187 ps) and WC (211 to 262 ps). Before clock tree synthesis the unit's own
+  # clock carries the same latency as an ideal figure, so the ports are timed
+  # alike before and after the tree is built.
+  set boundary_latency 200
+  create_clock -name clk_boundary -period $clk_period
+  set_clock_latency -source $boundary_latency [get_clocks clk_boundary]
+  set_clock_latency $boundary_latency [get_clocks clk]
+  set port_clock clk_boundary
 }
 
-create_clock -name clk -period $clk_period [get_ports clk]
-
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay  -max $input_delay_max  -clock $port_clock $data_inputs
+set_input_delay  -min $input_delay_min  -clock $port_clock $data_inputs
+set_output_delay -max $output_delay_max -clock $port_clock [all_outputs]
+set_output_delay -min $output_delay_min -clock $port_clock [all_outputs]
 
 # rst_n is asynchronous and enters the reset synchronizer only. A unit run
 # with SVK_RESET_TIMED set keeps the input delays on rst_n instead, because

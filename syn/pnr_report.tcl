@@ -50,6 +50,17 @@ if {[info exists ::env(SVK_RESET_TIMED)]} {
   }
 }
 
+# Clock tree insertion delay per corner, against the boundary latency of the SDC
+foreach corner {WC BC} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner -digits 1
+  set latency_report [sta::redirect_string_end]
+  if {![regexp {\n\s*([-0-9.]+)\s+([-0-9.]+) latency\n} $latency_report -> low high]} {
+    error "pnr_report: no clock latency at corner $corner"
+  }
+  puts $output [format "%s_clock_latency_ps %s %s" $corner $low $high]
+}
+
 # Ports without an input or output delay
 set unconstrained_ports 0
 foreach error [sta::check_timing_cmd 1 1 0 0 0 0 0] {
