@@ -48,7 +48,10 @@ export CORE_UTILIZATION    = 20
 endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
-export HOLD_SLACK_MARGIN   = 10
+# Hold is repaired with 40 ps to spare, because detailed routing comes after
+# the last repair. With 10 ps, the output stage's outputs, timed against a
+# boundary clock later than its own shallow tree, ended at -7.4 ps at BC.
+export HOLD_SLACK_MARGIN   = 40
 
 # ----------------------------------------------------------------------------
 # Hardened tap multiplier
