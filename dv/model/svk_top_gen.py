@@ -371,6 +371,13 @@ def translate(scenario, settings, regmap, program, model, run=""):
                 program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
                 program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
                 model.append(f"slip_check {carrier} {name} {cycle} {polarity}")
+        elif op == "lock_loss_check":
+            # lock_loss_check C: LOCK_LOSS_COUNT against the lock losses of the
+            # model's receiver over the whole stimulus
+            carrier = int(args[0])
+            name = f"lock_loss_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "LOCK_LOSS_COUNT"), name)
+            model.append(f"lock_loss_check {carrier} {source_of.get(carrier, carrier)} {name}")
         elif op == "loss_check_plan":
             # no packet inserted, no index lost and at most the flagged packets
             # of every planned step

@@ -143,6 +143,24 @@ def check_counters(model, results, captures, failures):
                             f"{low_words} to {high_words} expected from TUSER and the transmitter")
 
 
+def check_lock_losses(model, captures, failures):
+    """LOCK_LOSS_COUNT of a carrier against its model receiver. The model
+    counts over the whole stimulus, so a loss of its own after the read also
+    fails the test."""
+    losses = {line[1]: int(line[2]) for line in model if line[0] == "model_lock_losses"}
+    for line in model:
+        if line[0] != "lock_loss_check":
+            continue
+        carrier, source = line[1], line[2]
+        block = captures.get(line[3])
+        if block is None or source not in losses:
+            failures.append(f"carrier {carrier}: lock losses of the block or the model missing")
+            continue
+        print(f"carrier {carrier}: {block} lock losses counted, model {losses[source]}")
+        if block != losses[source]:
+            failures.append(f"carrier {carrier}: {block} lock losses, model {losses[source]}")
+
+
 EVENT_NAMES = {0: "OVERRUN", 1: "LOCK_LOSS", 2: "CYCLE_SLIP", 3: "RESOLVER_TIMEOUT",
                4: "POLARITY_SLIP", 5: "SYNC_LOSS", 6: "CORRECTED", 7: "UNCORRECTABLE",
                8: "DELIVERED", 9: "DROPPED", 10: "NORM_ERROR", 11: "ACQ_DONE",
@@ -634,6 +652,7 @@ def main():
                                 f"{8 * (packets - flagged)} expected")
 
     check_counters(model, results, captures, failures)
+    check_lock_losses(model, captures, failures)
     check_slips(model, results, failures)
     check_turns(model, results, marks, failures)
     for line in model:
