@@ -398,19 +398,21 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
             sync_marks[carrier] = name
         elif op == "sync_check_plan":
-            # no sync loss through the planned steps, from the sync mark where
-            # the carrier has one and otherwise from its start
+            # sync_check_plan C [exact]: no sync loss through the planned steps,
+            # from the sync mark where the carrier has one and otherwise from
+            # its start. An 8PSK step recovered by flips may cost one sync loss,
+            # and exactly one where asked.
             carrier = int(args[0])
             name = f"sync_loss_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "SYNC_LOSS_COUNT"), name)
-            # an 8PSK step within a tie group costs one sync loss
             config = scenario.carriers[source_of.get(carrier, carrier)]
             allowed = sum(1 for limit in config.get("planned_lost", []) if limit)
+            least = allowed if "exact" in args[1:] else 0
             if carrier in sync_marks:
                 model.append(f"count_since {carrier} {sync_marks[carrier]} {name} {allowed} "
-                             "SYNC_LOSS_COUNT")
+                             f"SYNC_LOSS_COUNT {least}")
             else:
-                model.append(f"count_limit {carrier} {name} 0 {allowed} SYNC_LOSS_COUNT")
+                model.append(f"count_limit {carrier} {name} {least} {allowed} SYNC_LOSS_COUNT")
         elif op == "good_after":
             # good_after C SAMPLE N: N good packets sent after the given ADC sample
             carrier = int(args[0])
@@ -652,7 +654,7 @@ def slip_counts(config, kinds):
     for degrees in kinds:
         if within_tie_group(config, degrees):
             low, high = low + 1, high + group - 1
-        elif within_tie_group(config, 180) and degrees % 360 == 270:
+        elif flip_recovered(config, degrees):
             low, high = low + 2, high + group
         else:
             low, high = low + 1, high + 1
@@ -670,8 +672,15 @@ def within_tie_group(config, degrees):
     return turn != 0 and turn in svk_symmetry.tie_group(config["rate"], 0)
 
 
+def flip_recovered(config, degrees):
+    """An 8PSK step that the framer recovers by flips: a step within the tie
+    group, or a -90 degree step whose switch lands on the 180 degree partner."""
+    return within_tie_group(config, degrees) or (within_tie_group(config, 180)
+                                                 and degrees % 360 == 270)
+
+
 def flip_packets(config, regmap):
-    """Packets that a step within a tie group can cost: the misses to sync
+    """Packets that a step recovered by flips can cost: the misses to sync
     loss, one map timeout per flip through the group, the hits to lock, and
     the interleaver spread."""
     group = len(svk_symmetry.tie_group(config["rate"], 0))
@@ -700,7 +709,7 @@ def slip_packets(config, regmap, info_byte, degrees):
     last_packet = (begin + run) // fr.CODEWORD_BYTES + 1
     flagged = fr.INTERLEAVER_BRANCHES + int(np.ceil(run / fr.CODEWORD_BYTES))
     lost = 0
-    if within_tie_group(config, degrees):
+    if flip_recovered(config, degrees):
         lost = flip_packets(config, regmap)
         # the interleaver spread is already in the range, and the framer can
         # wait a sync period for its first byte after the last flip and

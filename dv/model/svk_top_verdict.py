@@ -670,11 +670,12 @@ def main():
             if before is None or after is None:
                 failures.append(f"carrier {line[1]}: {line[5]} not read at the mark and the end")
             else:
+                least = int(line[6]) if len(line) > 6 else 0
                 print(f"carrier {line[1]}: {line[5]} {before} at the mark, {after} at the end, "
-                      f"at most {line[4]} more allowed")
-                if after - before > int(line[4]):
+                      f"{least} to {line[4]} more allowed")
+                if not least <= after - before <= int(line[4]):
                     failures.append(f"carrier {line[1]}: {line[5]} rose by {after - before} "
-                                    f"after the mark, at most {line[4]} allowed")
+                                    f"after the mark, {least} to {line[4]} allowed")
         if line[0] == "acq_trace":
             check_acq_trace(line, results, captures, failures)
         if line[0] == "stale_requests":
