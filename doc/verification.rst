@@ -250,7 +250,9 @@ contains the following parts.
 * Counter checks. At the end of a test DELIVERED_COUNT must lie between the
   scoreboard's counts before and after its read, DROPPED_COUNT and
   OVERRUN_COUNT must be 0, the three lock bits of STATUS must be set, and
-  LOCK_LOSS_COUNT must be 0 where the model loses no lock.
+  LOCK_LOSS_COUNT must be 0 where the model loses no lock. A test that
+  compares lock losses requires LOCK_LOSS_COUNT to equal the lock losses of
+  the model's receiver over the whole stimulus.
   CORRECTED_BYTE_COUNT must equal the byte errors that the transmitter put
   into the packets received, and UNCORRECTABLE_COUNT the TUSER packets
   received, each plus what the up to three packets still held in the block
@@ -442,7 +444,9 @@ figure is within its limit.
        starting later, because OQPSK pulls in more slowly
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
        slip through the quarter turn of the carrier loop, with the counts
-       read ahead of every step in the same way
+       read ahead of every step in the same way. LOCK_LOSS_COUNT is read
+       against 0 and against the lock losses of the model's receiver, which
+       makes the quarter turns too
    * - ``top_determinism``
      - Sixteen carriers on one stimulus of 4,000,000 samples, 77.4 Msym/s in
        aggregate. Carrier 4 is QPSK at rate 7/8 and 25 Msym/s, with no phase
@@ -651,6 +655,19 @@ figure is within its limit.
        sync periods, spread over 13 more codewords by the interleaver). No
        polarity slip, no lock loss, 6 bit-exact packets per carrier at the
        end
+   * - ``top_8psk_minus90``
+     - Two 8PSK carriers at 32 Msym/s, rates 2/3 and 7/8, whose tie groups
+       hold the 180 degree partner, Es/N0 20 dB, map timeout 3, two steps of
+       -90 degrees each at the first and the last symbol of a resolver
+       window, from cycle 290,000 and 240,000 samples apart, 800,000 samples
+     - Resolver and framer lock at a mark at cycle 200,000. From the mark,
+       each step counts the switch, which lands 180 degrees from the right
+       member, and the flips that follow as cycle slips, exactly 2 at rate
+       2/3 and 2 to 4 at rate 7/8, read 1,000 cycles ahead of the second
+       step and at the end. Each step costs exactly one sync loss and loses
+       and flags no more packets than the 180 degree step of
+       ``top_8psk_steps`` may. No polarity slip, no lock loss, and
+       LOCK_LOSS_COUNT equal to the model's
    * - ``top_8psk_tie_start``
      - Eight 8PSK carriers at 10 Msym/s with no frequency offset, locking
        at symmetries 0, 4, 8 and 12 at rate 7/8, 0 and 12 at rate 5/6 and 0
@@ -912,6 +929,10 @@ hold them as cover properties, and the testbench records the others in
        2/3 and 7/8
      - scenario keys ``slip_steps`` and ``slip_kinds``
      - ``top_8psk_steps``
+   * - 8PSK phase steps of -90 degrees at rates 2/3 and 7/8, recovered by
+       flips after a switch onto the 180 degree partner
+     - scenario keys ``slip_steps`` and ``slip_kinds``
+     - ``top_8psk_minus90``
    * - 8PSK offsets on both sides of the eighth-power fold
      - scenario file
      - ``top_8psk_fold``
@@ -952,9 +973,16 @@ The items below are not covered by a top-level test yet.
 * An 8PSK input-buffer stall of the Viterbi decoder. The testbench sees only
   the ports, so ``top_8psk_sixteen`` shows the absence of a stall through
   bit-exact packets and the OVERRUN counters and events alone.
-* A step of -90 degrees on 8PSK at a rate with ties, whose switch lands 180
-  degrees away and is then recovered by flips. ``top_8psk_steps`` draws its
-  steps from 45, 90, 180 and -45 degrees.
+* The exact flip count of an 8PSK step at rate 7/8 at the top level. It
+  depends on the symmetry held, which the model does not predict for the
+  block when the carrier starts at a planned cycle with a frequency offset.
+  In a trial of ``top_8psk_minus90`` the model locked both carriers at
+  symmetry 3, while the block's slip counts and final HYPOTHESIS fit
+  symmetries 4 and 1. The block was enabled one clock after the model's
+  planned enable, which turns the constellation by one NCO step (86.4 and
+  64.8 degrees there). ``top_8psk_steps`` and ``top_8psk_minus90`` therefore
+  accept 1 to 3 flips per step at rate 7/8, and the resolver unit test
+  checks the flip order.
 
 7. Results
 ~~~~~~~~~~
@@ -1086,13 +1114,14 @@ design they ran on where it is not this release.
        it by kind (2, 4 and 5 cycle slips, 2, 2 and 3 polarity slips), no
        lock loss and no sync loss, no packet lost, at most 12 packets
        flagged per step against 14 or 15. The model's receiver turns once
-       for every 90 degree step, 15 to 24 symbols after it. With the timing
+       for every 90 degree step, 15 to 24 symbols after it, and loses no
+       lock, and LOCK_LOSS_COUNT reads 0 on every carrier. With the timing
        hold of the one-sided score also in pull-in, carrier 0 sat at the
        point a quarter cycle off for about 8,100 symbols of its start, slipped
        a code bit on leaving it and lost framer sync once, which the hold on
        a locked carrier only removes
-     - 2,950,228
-     - 627 s simulation
+     - 2,950,240
+     - 528 s simulation (5,593 cycles/s)
    * - ``make test-top_determinism``
      - pass. Both runs match the model. Every acquisition bin of the busy
        run equals the model's, carrier 10 (phase noise) with 1.000 of the
@@ -1255,6 +1284,17 @@ changes, the test has not yet been run on the merged design.
        the steps before it
      - 3,200,304
      - 432 s simulation (7,411 cycles/s)
+   * - ``make test-top_8psk_minus90``
+     - pass. Every step counts 2 cycle slips, the switch and one flip, at
+       rate 2/3 against exactly 2 and at rate 7/8 against 2 to 4, and the
+       read ahead of the second step holds the first step alone. Each step
+       costs one sync loss. At rate 2/3 the steps lose 22 and 18 packets
+       (limit 24) and at rate 7/8 19 and 22 (limit 30), with 3 flagged each.
+       No polarity slip, no lock loss, and the model loses no lock either.
+       Before the mark the rate 7/8 carrier counted 5 cycle slips and the
+       rate 2/3 carrier 1
+     - 770,160
+     - 93 s simulation (8,260 cycles/s)
    * - ``make test-top_8psk_sixteen``
      - pass, every carrier delivers bit-exact packets in order (the four
        8PSK carriers 41 to 65 each, the slow ones 2 to 12) with no

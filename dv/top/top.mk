@@ -20,7 +20,7 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_slip_random top_slip_random_oqpsk top_determinism top_acq_single \
                  top_acq_stale top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
                  top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
-                 top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen \
+                 top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen top_8psk_minus90 \
                  top_corner_1_12_3_8psk top_corner_2_16_5_8psk
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
 # Long cases, and the cases whose lines and cover points the rest of make test
