@@ -980,9 +980,22 @@ The items below are not covered by a top-level test yet.
   symmetry 3, while the block's slip counts and final HYPOTHESIS fit
   symmetries 4 and 1. The block was enabled one clock after the model's
   planned enable, which turns the constellation by one NCO step (86.4 and
-  64.8 degrees there). ``top_8psk_steps`` and ``top_8psk_minus90`` therefore
-  accept 1 to 3 flips per step at rate 7/8, and the resolver unit test
-  checks the flip order.
+  64.8 degrees there), and the block's acquisition engine took the rate 7/8
+  carrier only after the rate 2/3 one, about 40,000 clocks later than the
+  model, while its constellation turned with the loop held.
+  ``top_8psk_steps`` and ``top_8psk_minus90`` therefore accept 1 to 3 flips
+  per step at rate 7/8, and the resolver unit test checks the flip order.
+* The cycle slips that an 8PSK carrier at a rate with ties counts before
+  carrier lock. The resolver locks on the turning constellation of a
+  carrier that waits for its acquisition, the framer hunts, and every flip
+  it requests is counted (resolver chapter, section 8.2). In a run of the
+  two carriers of ``top_8psk_minus90`` without steps, with STATUS and the
+  events read every 3,000 clocks, the rate 7/8 carrier counted 3 such flips
+  before its carrier
+  lock and 2 more on its way from symmetry 13 to 1 after it, 5 in all,
+  where a first lock on the settled constellation would need none. No test
+  bounds this count, and the tests with planned steps read the slips from a
+  mark after lock.
 
 7. Results
 ~~~~~~~~~~
