@@ -666,7 +666,11 @@ figure is within its limit.
        2/3 and 2 to 4 at rate 7/8, read 1,000 cycles ahead of the second
        step and at the end. Each step costs exactly one sync loss and loses
        and flags no more packets than the 180 degree step of
-       ``top_8psk_steps`` may. No polarity slip, no lock loss, and
+       ``top_8psk_steps`` may. FRAMER_LOCK is read low four sync periods
+       after each step, after the misses and before any flip can act, and
+       high again by the flip bound F of the resolver chapter (section 8.2)
+       after that, plus one period per flip of the group for a false
+       candidate that holds it back. No polarity slip, no lock loss, and
        LOCK_LOSS_COUNT equal to the model's
    * - ``top_8psk_tie_start``
      - Eight 8PSK carriers at 10 Msym/s with no frequency offset, locking
@@ -1301,13 +1305,17 @@ changes, the test has not yet been run on the merged design.
      - pass. Every step counts 2 cycle slips, the switch and one flip, at
        rate 2/3 against exactly 2 and at rate 7/8 against 2 to 4, and the
        read ahead of the second step holds the first step alone. Each step
-       costs one sync loss. At rate 2/3 the steps lose 22 and 18 packets
-       (limit 24) and at rate 7/8 19 and 22 (limit 30), with 3 flagged each.
-       No polarity slip, no lock loss, and the model loses no lock either.
-       Before the mark the rate 7/8 carrier counted 5 cycle slips and the
-       rate 2/3 carrier 1
+       costs one sync loss, and FRAMER_LOCK is low after each step and high
+       again by its bound (12.4 sync periods after the step at rate 2/3 and
+       21.1 at rate 7/8). In two runs that polled FRAMER_LOCK after the
+       first step, the framer was back in lock 8.9 and 9.0 periods after
+       it. At rate 2/3 the steps lose 22 and 18 packets (limit 24) and at
+       rate 7/8 19 and 22 (limit 30), with 3 flagged each. No polarity
+       slip, no lock loss, and the model loses no lock either. Before the
+       mark the rate 7/8 carrier counted 5 cycle slips and the rate 2/3
+       carrier 1
      - 770,160
-     - 93 s simulation (8,260 cycles/s)
+     - 103 s simulation (7,511 cycles/s), 1 min 37 s for the whole target
    * - ``make test-top_8psk_sixteen``
      - pass, every carrier delivers bit-exact packets in order (the four
        8PSK carriers 41 to 65 each, the slow ones 2 to 12) with no

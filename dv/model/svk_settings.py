@@ -244,17 +244,22 @@ class CarrierSettings:
 RESOLVER_WINDOW_LOG2 = {"1/2": 8, "2/3": 9, "3/4": 10, "5/6": 10, "7/8": 10}
 
 
-def psk8_lock_timeout(config):
-    """Smallest CARRIER_TIMEOUT whose timer covers the 8PSK flip bound
-    F = R (2 x 2^w + L) + ((G - 1) MAP_TIMEOUT + H + 1) x 1,632 decoded bits,
-    with 3 R decoded bits per symbol."""
+def psk8_flip_bound(config):
+    """8PSK flip bound F = R (2 x 2^w + L) + ((G - 1) MAP_TIMEOUT + H + 1) x
+    1,632 in decoded bits."""
     rate = config["program_rate"] or config["rate"]
     value = fr.CODE_RATE_VALUE[rate]
     period = len(fr.PUNCTURE_ORDERS[rate])
     group = len(svk_symmetry.tie_group(rate, 0))
-    bound = (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
-             + ((group - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
-    return int(np.ceil(bound / (256 * 3 * value)))
+    return (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
+            + ((group - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
+
+
+def psk8_lock_timeout(config):
+    """Smallest CARRIER_TIMEOUT whose timer covers the 8PSK flip bound, with
+    3 R decoded bits per symbol."""
+    value = fr.CODE_RATE_VALUE[config["program_rate"] or config["rate"]]
+    return int(np.ceil(psk8_flip_bound(config) / (256 * 3 * value)))
 
 
 def loop_constants(bandwidth, damping=0.7071):

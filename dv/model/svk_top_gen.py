@@ -350,9 +350,11 @@ def translate(scenario, settings, regmap, program, model, run=""):
             cycle, polarity = slip_counts(scenario.carriers[source_of.get(carrier, carrier)], kinds)
             model.append(f"slip_check {carrier} {name} {cycle} {polarity}")
         elif op == "slip_trace_plan":
-            # cycle and polarity slips of every carrier with planned steps, read
-            # ahead of each of its steps after the first, so that every step is
-            # counted once with its kind and not only in the final sum
+            # slip_trace_plan [recovery]: cycle and polarity slips of every
+            # carrier with planned steps, read ahead of each of its steps after
+            # the first, so that every step is counted once with its kind and
+            # not only in the final sum. With recovery, FRAMER_LOCK is also read
+            # around every step that flips recover (recovery_reads).
             reads = []
             for carrier, config in scenario.carriers.items():
                 samples, kinds = config.get("planned_samples", []), config.get("planned_kinds", [])
@@ -360,17 +362,26 @@ def translate(scenario, settings, regmap, program, model, run=""):
                     done = kinds[:index]
                     cycle, polarity = slip_counts(config, done)
                     reads.append((samples[index] + ADC_FIRST_CYCLE - SLIP_TRACE_LEAD, carrier, index,
-                                  cycle, polarity))
-            for cycle_at, carrier, index, cycle, polarity in sorted(reads):
+                                  "slips", (cycle, polarity)))
+                if "recovery" in args:
+                    reads += recovery_reads(carrier, config)
+            for cycle_at, carrier, index, kind, values in sorted(reads):
                 if cycle_at <= cycle_now + SLIP_TRACE_GAP:
-                    raise ValueError(f"carrier {carrier}: slip read ahead of step {index} at cycle "
+                    raise ValueError(f"carrier {carrier}: {kind} read of step {index} at cycle "
                                      f"{cycle_at}, not after cycle {cycle_now}")
                 cycle_now = cycle_at
                 program.op("at_cycle", cycle_at)
-                name = f"slip_trace_{carrier}_{index}"
-                program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
-                program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"), f"{name}_polarity")
-                model.append(f"slip_check {carrier} {name} {cycle} {polarity}")
+                if kind == "slips":
+                    name = f"slip_trace_{carrier}_{index}"
+                    program.capture(regmap.carrier(carrier, "CYCLE_SLIP_COUNT"), name)
+                    program.capture(regmap.carrier(carrier, "POLARITY_SLIP_COUNT"),
+                                    f"{name}_polarity")
+                    model.append(f"slip_check {carrier} {name} {values[0]} {values[1]}")
+                else:
+                    program.comment(f"carrier {carrier}: framer {kind} after step {index}")
+                    program.read(regmap.carrier(carrier, "STATUS"),
+                                 regmap.field("STATUS", "FRAMER_LOCK", values),
+                                 regmap["STATUS_FRAMER_LOCK_MASK"])
         elif op == "lock_loss_check":
             # lock_loss_check C: LOCK_LOSS_COUNT against the lock losses of the
             # model's receiver over the whole stimulus
@@ -677,6 +688,32 @@ def flip_recovered(config, degrees):
     group, or a -90 degree step whose switch lands on the 180 degree partner."""
     return within_tie_group(config, degrees) or (within_tie_group(config, 180)
                                                  and degrees % 360 == 270)
+
+
+def recovery_reads(carrier, config):
+    """FRAMER_LOCK reads around each step that flips recover. Sync is lost at
+    the framer_misses-th sync position after the step, within misses + 1
+    periods with the decoder latency, and no flip can come before a map
+    timeout in HUNT, so the framer is out of lock at that time. It must be
+    back within the flip bound F of the resolver chapter (section 8.2), plus
+    one period per flip for a false candidate that holds it back."""
+    rate = symbol_rate_of(config)
+    bits = fr.BITS_PER_SYMBOL[config["modulation"]] * fr.CODE_RATE_VALUE[config["rate"]]
+    clocks = ch.FS / (rate * bits)
+    period = fr.CODEWORD_BYTES * 8 * clocks
+    group = len(svk_symmetry.tie_group(config["rate"], 0))
+    if config["map_timeout"] < 2:
+        raise ValueError(f"carrier {carrier}: a recovery read needs a map timeout of 2 or more")
+    reads = []
+    for index, (sample, degrees) in enumerate(zip(config.get("planned_samples", []),
+                                                  config.get("planned_kinds", []))):
+        if not flip_recovered(config, degrees):
+            continue
+        lost = sample + ADC_FIRST_CYCLE + (svk_settings.FRAMER_MISSES + 1) * period
+        back = lost + svk_settings.psk8_flip_bound(config) * clocks + (group - 1) * period
+        reads.append((int(np.ceil(lost)), carrier, index, "out of lock", 0))
+        reads.append((int(np.ceil(back)), carrier, index, "back in lock", 1))
+    return reads
 
 
 def flip_packets(config, regmap):
