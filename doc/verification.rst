@@ -1315,7 +1315,8 @@ changes, the test has not yet been run on the merged design.
        mark the rate 7/8 carrier counted 5 cycle slips and the rate 2/3
        carrier 1
      - 770,160
-     - 103 s simulation (7,511 cycles/s), 1 min 37 s for the whole target
+     - 103 s simulation (7,511 cycles/s). Four runs on the shared machine
+       took 84 to 143 s of simulation and 97 to 160 s for the whole target
    * - ``make test-top_8psk_sixteen``
      - pass, every carrier delivers bit-exact packets in order (the four
        8PSK carriers 41 to 65 each, the slow ones 2 to 12) with no
