@@ -1316,7 +1316,8 @@ changes, the test has not yet been run on the merged design.
        carrier 1
      - 770,160
      - 103 s simulation (7,511 cycles/s). Four runs on the shared machine
-       took 84 to 143 s of simulation and 97 to 160 s for the whole target
+       took 84 to 143 s of simulation, and the whole target 97 and 160 s in
+       the two that were timed
    * - ``make test-top_8psk_sixteen``
      - pass, every carrier delivers bit-exact packets in order (the four
        8PSK carriers 41 to 65 each, the slow ones 2 to 12) with no
