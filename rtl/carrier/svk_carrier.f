@@ -5,4 +5,5 @@ rtl/carrier/svk_carrier_reciprocal.sv
 rtl/carrier/svk_carrier_decision.sv
 rtl/carrier/svk_carrier_soft.sv
 rtl/carrier/svk_carrier_estimator.sv
+rtl/carrier/svk_carrier_output.sv
 rtl/carrier/svk_carrier.sv

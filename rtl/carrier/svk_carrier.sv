@@ -527,18 +527,18 @@ module svk_carrier
   // point has scored better for long enough, and the timing error is held
   // meanwhile.
   typedef logic signed [TURN_SCORE_BITS+1:0] score_sum_t;
-  score_sum_t                  turn_score_sum_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_limit_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_hold_level_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_score_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_score_next_c6;
-  logic                        turn_hold_c6;
-  logic                        quarter_turn_c6;
-  logic [    PHASE_WIDTH-1:0]  turn_offset_c6;
-  logic                        oqpsk_c6;
+  score_sum_t                       turn_score_sum_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_limit_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_hold_level_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_score_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_score_next_c6;
+  logic                             turn_hold_c6;
+  logic                             quarter_turn_c6;
+  logic       [    PHASE_WIDTH-1:0] turn_offset_c6;
+  logic                             oqpsk_c6;
 
-  assign oqpsk_c6           = (config_q[carrier_c6].modulation == MOD_OQPSK);
-  assign turn_limit_c6      = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
+  assign oqpsk_c6 = (config_q[carrier_c6].modulation == MOD_OQPSK);
+  assign turn_limit_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
   assign turn_hold_level_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_HOLD_SHIFT;
   assign turn_score_sum_c6  = score_sum_t'({1'b0, back_c6.turn_score}) + score_sum_t'(turn_difference_c6);
 
@@ -698,109 +698,31 @@ module svk_carrier
   assign push_c7 = control[7].valid && decide_c7 && !stale(control[7].tag, regs_state);
 
   // ==========================================================================
-  // Output queue
+  // Output queue and idle
   // ==========================================================================
-  // The issue credit keeps the queue from being full at a push, so push_ready
-  // is only watched by the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic output_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic output_pop;
-
-  svk_fifo #(
-      .WIDTH($bits(svk_soft_item_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_output_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(push_c7),
-      .push_ready(output_push_ready),
-      .push_data (soft_item_c7),
-      .pop_valid (carrier_resolver_valid),
-      .pop_ready (carrier_resolver_ready),
-      .pop_data  (carrier_resolver_item),
-      .level     (output_level)
+  svk_carrier_output #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .OUTPUT_DEPTH(OUTPUT_DEPTH),
+      .STAGES      (STAGES),
+      .INPUT_SLOTS (INPUT_SLOTS)
+  ) u_output (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_state            (regs_state),
+      .regs_restart          (regs_restart),
+      .input_slot_valid      (input_slot_valid),
+      .input_slot_tag        (input_slot_tag),
+      .accept_valid          (timing_carrier_valid && timing_carrier_ready),
+      .accept_tag            (timing_carrier_item.tag),
+      .control               (control),
+      .soft_stale            (soft_stale),
+      .push_valid            (push_c7),
+      .push_item             (soft_item_c7),
+      .carrier_resolver_valid(carrier_resolver_valid),
+      .carrier_resolver_ready(carrier_resolver_ready),
+      .carrier_resolver_item (carrier_resolver_item),
+      .output_level          (output_level),
+      .carrier_regs_idle     (carrier_regs_idle)
   );
-
-  assign output_pop = carrier_resolver_valid && carrier_resolver_ready;
-
-  // ==========================================================================
-  // Idle report
-  // ==========================================================================
-  // Items of a carrier in the queue, and how many of them precede its last
-  // restart. The queue keeps order, so the old items leave first.
-  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] queued_items;
-  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] stale_items;
-  index_t                                    pop_carrier;
-  index_t                                    push_carrier;
-
-  assign pop_carrier  = carrier_index(carrier_resolver_item.tag.carrier);
-  assign push_carrier = carrier_index(control[7].tag.carrier);
-
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queued
-    logic push_here;
-    logic pop_here;
-
-    assign push_here = push_c7 && (push_carrier == index_t'(c));
-    assign pop_here  = output_pop && (pop_carrier == index_t'(c));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queued_items[c] <= '0;
-        stale_items[c]  <= '0;
-      end else begin
-        if (push_here != pop_here) begin
-          queued_items[c] <= push_here ? queued_items[c] + 1'b1 : queued_items[c] - 1'b1;
-        end
-        if (regs_restart[c]) begin
-          stale_items[c] <= queued_items[c] - LEVEL_BITS'(pop_here);
-        end else if (pop_here && (stale_items[c] != '0)) begin
-          stale_items[c] <= stale_items[c] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Idle is registered to keep regs_state and the input item off a path to an
-  // output. It counts the symbol accepted in the clock, which is held in the
-  // next, and the registers ignore it in the restart clock and the one after.
-  localparam int unsigned HELD_ITEMS = STAGES + INPUT_SLOTS + 1;
-
-  logic     [  HELD_ITEMS-1:0] held_valid;
-  svk_tag_t [  HELD_ITEMS-1:0] held_tag;
-  logic     [NUM_CARRIERS-1:0] idle_next;
-
-  always_comb begin
-    held_valid[INPUT_SLOTS-1:0] = input_slot_valid;
-    held_tag[INPUT_SLOTS-1:0]   = input_slot_tag;
-    held_valid[INPUT_SLOTS]     = timing_carrier_valid && timing_carrier_ready;
-    held_tag[INPUT_SLOTS]       = timing_carrier_item.tag;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      held_valid[INPUT_SLOTS+stage] = control[stage].valid;
-      held_tag[INPUT_SLOTS+stage]   = control[stage].tag;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      idle_next[c] = (stale_items[c] == '0) && !soft_stale[c];
-      for (int item = 0; item < HELD_ITEMS; item++) begin
-        if (held_valid[item] && (carrier_index(
-                held_tag[item].carrier
-            ) == index_t'(c)) && (held_tag[item].epoch != regs_state[c].epoch)) begin
-          idle_next[c] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carrier_regs_idle <= '1;
-    end else begin
-      carrier_regs_idle <= idle_next;
-    end
-  end
 
 endmodule

@@ -288,10 +288,10 @@ bind svk_carrier svk_carrier_checker #(
     .soft_values_c7(soft_item_c7.soft_values),
     .push_c7(push_c7),
     .push_parity_c7(soft_item_c7.preload_parity),
-    .push_ready(output_push_ready),
+    .push_ready(u_output.output_push_ready),
     .output_level(output_level),
-    .queued_items(queued_items),
-    .stale_items(stale_items),
+    .queued_items(u_output.queued_items),
+    .stale_items(u_output.stale_items),
     .turn_item_c6(control[6].valid && !stale_c6),
     .turn_decision_c6(decide_c6 && oqpsk_c6),
     .turn_score_next_c6(back_next_c6.turn_score)
