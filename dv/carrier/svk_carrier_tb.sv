@@ -10,6 +10,7 @@ module svk_carrier_tb #(
   localparam int unsigned NUM_CARRIERS = 16;
   localparam int unsigned MAX_RUNS = 4;
   localparam int unsigned WATCHDOG = 1_000_000;
+  localparam int EIGHT_PHASE_SPACING = 3;
 
   logic                                            clk;
   logic                                            rst_n;
@@ -102,6 +103,7 @@ module svk_carrier_tb #(
   int                        spacing;
   int                        input_stalls;
   int                        last_accept    [NUM_CARRIERS];
+  int                        last_eight_phase;
   longint                    cycle;
 
   function automatic int run_of(int carrier, svk_epoch_t epoch);
@@ -270,8 +272,13 @@ module svk_carrier_tb #(
         acq_carrier_valid = 1'b0;
         continue;
       end
-      // Optional minimum spacing between items of one carrier
-      while (cycle - last_accept[v[1]] < spacing) @(negedge clk);
+      // Optional minimum spacing between items of one carrier, and of every
+      // item behind an 8PSK item (interface specification, carrier chapter,
+      // section 10)
+      while ((cycle - last_accept[v[1]] < spacing) ||
+             ((spacing != 0) && (cycle - last_eight_phase < EIGHT_PHASE_SPACING))) begin
+        @(negedge clk);
+      end
       timing_carrier_valid            = 1'b1;
       timing_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
       timing_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
@@ -285,6 +292,7 @@ module svk_carrier_tb #(
         @(negedge clk);
       end
       last_accept[v[1]]    = cycle - 1;
+      if (regs_config[v[1]].modulation == MOD_8PSK) last_eight_phase = cycle - 1;
       timing_carrier_valid = 1'b0;
       if (spacing == 0 && $urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
     end
@@ -393,6 +401,7 @@ module svk_carrier_tb #(
     input_stalls = 0;
     cycle = 0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_accept[c] = -1000;
+    last_eight_phase = -1000;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       run_now[c] = 0;
       for (int r = 0; r < MAX_RUNS; r++) begin

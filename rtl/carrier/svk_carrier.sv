@@ -42,9 +42,9 @@ module svk_carrier
   // Constants and helpers
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
-  localparam int unsigned OUTPUT_DEPTH = 9;
-  localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned OUTPUT_DEPTH = 11;
   localparam int unsigned STAGES = 7;
+  localparam int unsigned SOFT_STAGES = 9;
   localparam int unsigned INPUT_SLOTS = 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
@@ -133,27 +133,29 @@ module svk_carrier
   // ==========================================================================
   // C0: issue
   // ==========================================================================
-  index_t                                carrier_c0;
-  logic                                  stale_c0;
-  logic                                  retire_hit_c0;
-  logic                                  credit_ok_c0;
-  logic                                  issue_c0;
-  logic                 [LEVEL_BITS-1:0] output_level;
-  logic                 [LEVEL_BITS-1:0] inflight_items;
-  svk_carrier_control_t [      STAGES:1] control;
-  logic                                  context_write_c7;
+  index_t                               carrier_c0;
+  logic                                 stale_c0;
+  logic                                 retire_hit_c0;
+  logic                                 credit_ok_c0;
+  logic                                 soft_free_c0;
+  logic                                 issue_c0;
+  svk_carrier_control_t [SOFT_STAGES:1] control;
+  logic                                 context_write_c7;
 
   assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
   assign stale_c0 = stale(symbol_item.tag, regs_state);
   assign retire_hit_c0 = control[STAGES].valid && (carrier_index(
       control[STAGES].tag.carrier
   ) == carrier_c0);
-  assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
+  // The soft scale multiplies an 8PSK symbol over three clocks
+  assign soft_free_c0 = !(control[1].valid && control[1].eight_phase) &&
+                        !(control[2].valid && control[2].eight_phase);
 
   // One symbol of a carrier in flight; the next may issue while the last retires
-  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0);
+  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0 &&
+                                     soft_free_c0);
   assign issue_c0     = symbol_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
-                        credit_ok_c0;
+                        credit_ok_c0 && soft_free_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,13 +188,6 @@ module svk_carrier
     end
   end
 
-  always_comb begin
-    inflight_items = '0;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
-    end
-  end
-
   // ==========================================================================
   // Pipeline control
   // ==========================================================================
@@ -204,10 +199,11 @@ module svk_carrier
     if (!rst_n) begin
       control <= '0;
     end else begin
-      control[1].valid   <= issue_c0;
-      control[1].tag     <= symbol_item.tag;
-      control[1].preload <= symbol_entry.preload;
-      for (int stage = 2; stage <= STAGES; stage++) begin
+      control[1].valid       <= issue_c0;
+      control[1].tag         <= symbol_item.tag;
+      control[1].preload     <= symbol_entry.preload;
+      control[1].eight_phase <= config_q[carrier_c0].modulation == MOD_8PSK;
+      for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
         control[stage] <= control[stage-1];
       end
     end
@@ -226,7 +222,7 @@ module svk_carrier
   // including its own, so that a request it raises after a later preload has
   // ended the job can be recognized and ignored by the acquisition engine.
   logic [NUM_CARRIERS-1:0] preload_parity_q;
-  logic [        STAGES:1] symbol_parity;
+  logic [   SOFT_STAGES:1] symbol_parity;
   logic                    preload_applied_c6;
 
   assign preload_applied_c6 = control[6].valid && control[6].preload && !stale(
@@ -251,7 +247,7 @@ module svk_carrier
 
   always_ff @(posedge clk) begin
     symbol_parity[1] <= preload_parity_q[carrier_c0] ^ symbol_entry.preload;
-    for (int stage = 2; stage <= STAGES; stage++) begin
+    for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
       symbol_parity[stage] <= symbol_parity[stage-1];
     end
   end
@@ -631,7 +627,7 @@ module svk_carrier
   end
 
   // ==========================================================================
-  // C7: retire, timing error, soft scaling
+  // C7: retire, timing error, soft item
   // ==========================================================================
   logic        decide_c7;
   logic        mer_end_c7;
@@ -664,7 +660,9 @@ module svk_carrier
 
   // Soft decisions
   svk_soft_item_t                     soft_item_c7;
-  logic                               push_c7;
+  svk_soft_item_t                     soft_item_c9;
+  logic                               decide_c9;
+  logic                               push_c9;
   svk_modulation_e                    modulation_c4;
   logic            [NUM_CARRIERS-1:0] soft_stale;
 
@@ -673,6 +671,7 @@ module svk_carrier
   assign soft_item_c7.carrier_lock = carrier_regs_lock[carrier_index(control[7].tag.carrier)];
   assign soft_item_c7.quarter_turn = quarter_turn_c7;
   assign soft_item_c7.preload_parity = symbol_parity[7];
+  assign soft_item_c7.soft_values = '0;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -688,14 +687,18 @@ module svk_carrier
       .magnitude_i_c4(magnitude_i_c4),
       .magnitude_q_c4(magnitude_q_c4),
       .carrier_c6    (control[6].tag.carrier),
-      .soft_values_c7(soft_item_c7.soft_values),
+      .eight_phase_c6(control[6].valid && control[6].eight_phase),
+      .item_c7       (soft_item_c7),
+      .decide_c7     (decide_c7),
+      .item_c9       (soft_item_c9),
+      .decide_c9     (decide_c9),
       .window_end_c7 (context_write_c7 && mer_end_c7),
       .tag_c7        (control[7].tag),
       .noise_c7      (noise_c7),
       .stale_pending (soft_stale)
   );
 
-  assign push_c7 = control[7].valid && decide_c7 && !stale(control[7].tag, regs_state);
+  assign push_c9 = control[9].valid && decide_c9 && !stale(control[9].tag, regs_state);
 
   // ==========================================================================
   // Output queue and idle
@@ -703,7 +706,7 @@ module svk_carrier
   svk_carrier_output #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .OUTPUT_DEPTH(OUTPUT_DEPTH),
-      .STAGES      (STAGES),
+      .STAGES      (SOFT_STAGES),
       .INPUT_SLOTS (INPUT_SLOTS)
   ) u_output (
       .clk                   (clk),
@@ -716,12 +719,12 @@ module svk_carrier
       .accept_tag            (timing_carrier_item.tag),
       .control               (control),
       .soft_stale            (soft_stale),
-      .push_valid            (push_c7),
-      .push_item             (soft_item_c7),
+      .push_valid            (push_c9),
+      .push_item             (soft_item_c9),
       .carrier_resolver_valid(carrier_resolver_valid),
       .carrier_resolver_ready(carrier_resolver_ready),
       .carrier_resolver_item (carrier_resolver_item),
-      .output_level          (output_level),
+      .credit_ok             (credit_ok_c0),
       .carrier_regs_idle     (carrier_regs_idle)
   );
 

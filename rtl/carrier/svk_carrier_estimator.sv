@@ -17,7 +17,10 @@ module svk_carrier_estimator
     input logic                [NUM_CARRIERS-1:0] resolver_carrier_lock,
     input logic                [NUM_CARRIERS-1:0] framer_carrier_lock,
 
+    // The soft schedule flag is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  svk_carrier_control_t                      control_c6,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      decide_c6,
     input  svk_carrier_back_t                         back_c6,
     input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c6,

@@ -6,11 +6,10 @@ module svk_carrier_output
   import svk_pkg::*;
   import svk_carrier_pkg::*;
 #(
-    parameter  int unsigned NUM_CARRIERS = 16,
-    parameter  int unsigned OUTPUT_DEPTH = 9,
-    parameter  int unsigned STAGES       = 7,
-    parameter  int unsigned INPUT_SLOTS  = 2,
-    localparam int unsigned LEVEL_BITS   = $clog2(OUTPUT_DEPTH + 1)
+    parameter int unsigned NUM_CARRIERS = 16,
+    parameter int unsigned OUTPUT_DEPTH = 9,
+    parameter int unsigned STAGES       = 7,
+    parameter int unsigned INPUT_SLOTS  = 2
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -27,11 +26,12 @@ module svk_carrier_output
     output logic                                    carrier_resolver_valid,
     input  logic                                    carrier_resolver_ready,
     output svk_soft_item_t                          carrier_resolver_item,
-    output logic                 [  LEVEL_BITS-1:0] output_level,
+    output logic                                    credit_ok,
     output logic                 [NUM_CARRIERS-1:0] carrier_regs_idle
 );
 
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
+  localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
 
@@ -48,9 +48,11 @@ module svk_carrier_output
   // The issue credit keeps the queue from being full at a push, so push_ready
   // is only watched by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic output_push_ready;
+  logic                  output_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic output_pop;
+  logic                  output_pop;
+  logic [LEVEL_BITS-1:0] output_level;
+  logic [LEVEL_BITS-1:0] inflight_items;
 
   svk_fifo #(
       .WIDTH($bits(svk_soft_item_t)),
@@ -69,6 +71,17 @@ module svk_carrier_output
   );
 
   assign output_pop = carrier_resolver_valid && carrier_resolver_ready;
+
+  // Room for the item at issue and every item under way, so a push never
+  // meets a full queue
+  always_comb begin
+    inflight_items = '0;
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
+    end
+  end
+
+  assign credit_ok = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
 
   // ==========================================================================
   // Queued and stale counts

@@ -53,17 +53,17 @@ package svk_carrier_pkg;
 
   // Estimator state and decision history, read two clocks later
   typedef struct packed {
-    logic signed [SUM_BITS-1:0]        lock_sum;
-    logic [COUNT_BITS-1:0]             lock_count;
-    logic [TIMER_BITS-1:0]             timer_count;
-    logic [SUM_BITS-1:0]               error_sum;
-    logic [SUM_BITS-1:0]               signal_sum;
-    logic [SUM_BITS-1:0]               noise_sum;
-    logic [COUNT_BITS-1:0]             mer_count;
-    logic [TURN_SCORE_BITS-1:0]        turn_score;
-    logic                              primed;
-    svk_symbol_t                       previous_on_time;
-    rail_t                             previous_mid_q;
+    logic signed [SUM_BITS-1:0] lock_sum;
+    logic [COUNT_BITS-1:0]      lock_count;
+    logic [TIMER_BITS-1:0]      timer_count;
+    logic [SUM_BITS-1:0]        error_sum;
+    logic [SUM_BITS-1:0]        signal_sum;
+    logic [SUM_BITS-1:0]        noise_sum;
+    logic [COUNT_BITS-1:0]      mer_count;
+    logic [TURN_SCORE_BITS-1:0] turn_score;
+    logic                       primed;
+    svk_symbol_t                previous_on_time;
+    rail_t                      previous_mid_q;
   } svk_carrier_back_t;
 
   localparam svk_carrier_front_t FRONT_INITIAL = '{phase: '0, frequency: '0, gain: GAIN_ONE};
@@ -79,6 +79,7 @@ package svk_carrier_pkg;
     logic     valid;
     svk_tag_t tag;
     logic     preload;
+    logic     eight_phase;
   } svk_carrier_control_t;
 
   // --------------------------------------------------------------------------

@@ -38,10 +38,12 @@ module svk_carrier_checker
     input wide_rail_t                                  amplitude_c5,
     input logic signed         [SYMBOL_WIDTH+1:0]      metric_c5,
     input svk_carrier_config_t [NUM_CARRIERS-1:0]      regs_config,
-    input svk_carrier_t                                carrier_c7,
-    input svk_soft_t           [ SOFT_VALUES-1:0]      soft_values_c7,
-    input logic                                        push_c7,
-    input logic                                        push_parity_c7,
+    input logic                                        soft_first_pair,
+    input logic                                        soft_later_pair,
+    input svk_carrier_t                                carrier_c9,
+    input svk_soft_t           [ SOFT_VALUES-1:0]      soft_values_c9,
+    input logic                                        push_c9,
+    input logic                                        push_parity_c9,
     input logic                                        push_ready,
     input logic                [             3:0]      output_level,
     input logic                [NUM_CARRIERS-1:0][3:0] queued_items,
@@ -51,7 +53,7 @@ module svk_carrier_checker
     input logic                [TURN_SCORE_BITS-1:0]   turn_score_next_c6
 );
 
-  localparam int unsigned OUTPUT_DEPTH = 9;
+  localparam int unsigned OUTPUT_DEPTH = 11;
   localparam int signed PHASE_ERROR_LIMIT = 17736;
   localparam int signed SOFT_MAX = (1 <<< (SOFT_WIDTH - 1)) - 1;
   localparam int signed SOFT_MIN = -(1 <<< (SOFT_WIDTH - 1));
@@ -96,7 +98,7 @@ module svk_carrier_checker
   assert property (@(posedge clk) disable iff (!rst_n) output_level <= 4'(OUTPUT_DEPTH));
 
   a_output_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_c9 |-> push_ready);
 
   // Per-carrier counts add up to the queue level
   logic [7:0] queued_total;
@@ -130,9 +132,9 @@ module svk_carrier_checker
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
 
-  svk_modulation_e modulation_c7;
+  svk_modulation_e modulation_c9;
 
-  assign modulation_c7 = regs_config[CARRIER_INDEX_BITS'(carrier_c7)].modulation;
+  assign modulation_c9 = regs_config[CARRIER_INDEX_BITS'(carrier_c9)].modulation;
 
   a_decision_known :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] |-> !$isunknown(
@@ -145,22 +147,27 @@ module svk_carrier_checker
     (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
     (amplitude_c5 >= 0));
 
+  // The issue interlock keeps C6 empty while an 8PSK symbol uses the
+  // multipliers for its later pairs
+  a_soft_pairs_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_later_pair |-> !soft_first_pair);
+
   a_soft_known :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c7 |-> !$isunknown(soft_values_c7));
+  assert property (@(posedge clk) disable iff (!rst_n) push_c9 |-> !$isunknown(soft_values_c9));
 
   for (genvar slot = 0; slot < SOFT_VALUES; slot++) begin : g_slot
     a_soft_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) push_c7 |->
-      (int'(soft_values_c7[slot]) <= SOFT_MAX) && (int'(soft_values_c7[slot]) >= SOFT_MIN));
+    assert property (@(posedge clk) disable iff (!rst_n) push_c9 |->
+      (int'(soft_values_c9[slot]) <= SOFT_MAX) && (int'(soft_values_c9[slot]) >= SOFT_MIN));
   end
 
   a_soft_unused_slots_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 != MOD_8PSK) |->
-    (soft_values_c7[SOFT_VALUES-1:SOFT_SLOT_Q+1] == '0) &&
-    ((modulation_c7 != MOD_BPSK) || (soft_values_c7[SOFT_SLOT_Q] == '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) push_c9 && (modulation_c9 != MOD_8PSK) |->
+    (soft_values_c9[SOFT_VALUES-1:SOFT_SLOT_Q+1] == '0) &&
+    ((modulation_c9 != MOD_BPSK) || (soft_values_c9[SOFT_SLOT_Q] == '0)));
 
   c_eight_decision :
-  cover property (@(posedge clk) disable iff (!rst_n) push_c7 && (modulation_c7 == MOD_8PSK));
+  cover property (@(posedge clk) disable iff (!rst_n) push_c9 && (modulation_c9 == MOD_8PSK));
 
   // ==========================================================================
   // Lock events
@@ -200,7 +207,7 @@ module svk_carrier_checker
     // No later symbol of the carrier can pass its preload before this one leaves
     a_push_parity_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      push_c7 && carrier_c7 == CARRIER_BITS'(c) |-> push_parity_c7 == preload_parity[c]);
+      push_c9 && carrier_c9 == CARRIER_BITS'(c) |-> push_parity_c9 == preload_parity[c]);
 
     // One symbol of a carrier is in flight, so its own requests are never stale
     a_request_parity_current :
@@ -284,12 +291,14 @@ bind svk_carrier svk_carrier_checker #(
     .amplitude_c5(amplitude_c5),
     .metric_c5(metric_c5),
     .regs_config(config_q),
-    .carrier_c7(control[7].tag.carrier),
-    .soft_values_c7(soft_item_c7.soft_values),
-    .push_c7(push_c7),
-    .push_parity_c7(soft_item_c7.preload_parity),
+    .soft_first_pair(control[6].valid),
+    .soft_later_pair(u_soft.eight_phase_c7 || u_soft.eight_phase_c8),
+    .carrier_c9(control[9].tag.carrier),
+    .soft_values_c9(soft_item_c9.soft_values),
+    .push_c9(push_c9),
+    .push_parity_c9(soft_item_c9.preload_parity),
     .push_ready(u_output.output_push_ready),
-    .output_level(output_level),
+    .output_level(u_output.output_level),
     .queued_items(u_output.queued_items),
     .stale_items(u_output.stale_items),
     .turn_item_c6(control[6].valid && !stale_c6),
