@@ -1,11 +1,13 @@
 Carrier recovery microarchitecture
 ----------------------------------
 
-svk_carrier is an in-order pipeline of seven stages shared by all carriers.
-One symbol of a carrier is in flight at a time. Its context is read at issue
-and written back seven clocks later, and the next symbol of the carrier may
-issue in the clock of that write, so the loop delay is one symbol with no
-forwarding path other than the RAM bypass. At the per-carrier limit of one
+svk_carrier is an in-order pipeline shared by all carriers, seven stages for
+the loops and two more for the soft item. One symbol of a carrier is in flight
+in the loops at a time. Its context is read at issue and written back seven
+clocks later, and the next symbol of the carrier may issue in the clock of
+that write, so the loop delay is one symbol with no forwarding path other than
+the RAM bypass. The soft item enters the output queue two clocks after the
+write-back and does not feed the loops. At the per-carrier limit of one
 symbol per 8.33 clocks (one sample per three clocks, at least two samples per
 symbol) a carrier's symbols leave timing recovery six or nine clocks apart. A
 symbol that follows its predecessor by six clocks waits one clock in the input
@@ -22,7 +24,7 @@ lists them.
    * - Module
      - Contents
    * - svk_carrier
-     - Issue, preloads, AGC and derotation datapath, loop update, output queue, idle
+     - Issue, preloads, AGC and derotation datapath, loop update
    * - svk_carrier_decision
      - Decision point, Costas error, AGC amplitude, lock metrics and MER terms of every modulation
    * - svk_carrier_input
@@ -34,7 +36,9 @@ lists them.
    * - svk_carrier_rotator, svk_carrier_sine
      - Derotation by the table sine and cosine
    * - svk_carrier_soft, svk_carrier_reciprocal
-     - 8PSK soft triples, soft quantizer and the noise-driven scale
+     - 8PSK soft triples, the two shared scale multipliers, soft quantizer and the noise-driven scale
+   * - svk_carrier_output
+     - Output queue and its issue credit, per-carrier queue counts, idle
    * - svk_carrier_pkg
      - Context types and shared arithmetic
 
@@ -55,7 +59,7 @@ when it was captured at issue. The table lists the stages.
    * - Stage
      - Work
    * - C0
-     - Issue from the input buffer head (carrier not busy, output credit); front context RAM read
+     - Issue from the input buffer head (carrier not busy, output credit, no 8PSK issue in the two clocks before); front context RAM read
    * - C1
      - Front context (phase, frequency, gain) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
    * - C2
@@ -67,9 +71,13 @@ when it was captured at issue. The table lists the stages.
    * - C5
      - Loop gain products, error and signal powers, 8PSK lock metric; weighted soft triples
    * - C6
-     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; soft products
+     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; scale read, soft products of slots 0 and 1
    * - C7
-     - Context write-back; soft quantization into the output queue; timing error out
+     - Context write-back; timing error out; quantization of slots 0 and 1; 8PSK soft products of slots 2 and 3
+   * - C8
+     - Quantization of slots 2 and 3; 8PSK soft products of slots 4 and 5
+   * - C9
+     - Quantization of slots 4 and 5; soft item into the output queue
    * - R1 to R4
      - After a window end: normalize, seed, Newton-Raphson, then the carrier's scale flops
 
@@ -78,11 +86,14 @@ carrier reads it at its own C6, at least thirteen clocks after the window end,
 so the new step applies from the next symbol without a stall.
 
 Synthesis of the unit alone in the 2-carrier build (``make synth
-SYNTH_TOP=svk_carrier SYNTH_CARRIERS=2``) gives a worst setup slack of
-+535 ps on data pins at 3,000 ps and the slow corner, on a path from the
-front context store to the sine table, so the 8PSK stages are not the
-limit. The soft module is 20,005 of the 84,223 cells, most of them in the six
-scale multipliers.
+SYNTH_TOP=svk_carrier SYNTH_CARRIERS=2``) gives 77,527 cells and a worst setup
+slack of +599.4 ps on data pins at 3,000 ps and the slow corner, on a path
+from the front context store to the sine table, so the soft stages are not
+the limit. The soft module is 13,448 of the cells. With one scale multiplier
+per slot the unit had 84,223 cells, 20,005 of them in the soft module. OpenSTA
+on the same netlist gives +1,288.9 ps for the worst path into the shared
+products, from the C6 control flops through the scale read and the operand
+multiplexer.
 
 The OQPSK timing error leaves one clock later than with six stages, so timing
 recovery has its step 20 clocks after the sample instead of 19, and a symbol
@@ -168,10 +179,11 @@ holds the loop from the next symbol on.
 4. Output queue and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The output queue is a nine-entry svk_fifo. A symbol issues only when the
-queue has room for it and for every symbol between C1 and C7, so a push never
-meets a full queue. Nine entries keep a stream of one symbol per clock
-flowing into a ready output, with seven stages and one queued item. Per carrier, a 4-bit count holds the items of the carrier
+The output queue is an eleven-entry svk_fifo. A symbol issues only when the
+queue has room for it and for every symbol between C1 and C9, so a push never
+meets a full queue. Eleven entries keep a stream of BPSK or QPSK symbols at one
+per clock flowing into a ready output, with nine stages and one queued item.
+Per carrier, a 4-bit count holds the items of the carrier
 in the queue, and a second count takes its value at a restart of the carrier.
 Because the queue keeps order, the items counted at the restart are the first
 of that carrier to leave, and each of them decrements the second count.
@@ -201,10 +213,30 @@ those against the decided point. The lock metric a - 5 abs(e) follows at C5.
 The soft triples take the rails and their magnitudes from the C4 registers of
 the decision. T45 works on (I + Q, Q - I), whose magnitudes are the sum and
 the difference of the rail magnitudes, swapped when the rail signs differ. C4
-forms the excess of the larger magnitude with its rail's sign, C5 applies the
-weights by shift and add with the floor as an arithmetic shift, and C6
-multiplies all six values by the carrier's scale. Every weight product is a
-tree of at most five shifted terms.
+forms the excess of the larger magnitude with its rail's sign, and C5 applies
+the weights by shift and add with the floor as an arithmetic shift. Every
+weight product is a tree of at most five shifted terms.
+
+The six values are multiplied by the carrier's scale on two shared 18 by 17
+bit multipliers, one pair of slots a clock. Every symbol uses them at C6 for
+slots 0 and 1 (I and Q for the other modulations), and an 8PSK symbol also at
+C7 and C8 for slots 2 to 5. The products go through one shared quantizer and
+are collected in the soft registers of C8 and C9, and slots 2 to 5 of a
+symbol of another modulation are zero. The scale is read at C6 and held for
+the later pairs, so the products equal those of a multiplier per slot.
+
+An 8PSK symbol blocks issue for the two clocks after its own, so C6 is empty
+while it uses the multipliers at C7 and C8, and its values are held in the C6
+registers. The flag that sets the schedule is taken from the modulation at
+issue and travels with the symbol, so a restart in flight cannot change it.
+The block never holds a symbol behind one of its own carrier, whose symbols
+are at least seven clocks apart, and it leaves room for one 8PSK symbol in
+three clocks against 0.24 symbols a clock in all. A burst of symbols of
+several carriers is delayed by at most two clocks for each 8PSK symbol ahead
+of it and waits in the input buffer and in the output queue of timing
+recovery. The resolver takes one 8PSK symbol in four clocks, so over a long
+burst the output credit and not the block sets the pace. The checker asserts
+that C6 is empty whenever a later pair is in the multipliers.
 
 6. Configuration copy
 ~~~~~~~~~~~~~~~~~~~~~

@@ -462,17 +462,22 @@ applies from the symbol after the one that completed the window.
 10. Flow control, preloads and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both streams are valid/ready. An item of a carrier is held while the previous
-item of the same carrier is still being processed (seven clocks) or while the
-output buffer cannot take every item under way. Items of one carrier spaced
-seven or more clocks apart are never held when the output is ready. At the
+Both streams are valid/ready. An item is held while the previous item of the
+same carrier is still being processed (seven clocks), while the output buffer
+cannot take every item under way, or in the two clocks after an 8PSK item
+starts, because the soft scale of an 8PSK item takes three clocks. The unit
+therefore starts at most one 8PSK item in three clocks, more than the rate
+rules need (0.24 symbols a clock in all) and more than the resolver takes (one
+8PSK symbol in four clocks). Items of one carrier spaced seven or more clocks
+apart are never held when the output is ready, provided that every item
+follows the last accepted 8PSK item by at least three clocks. At the
 per-carrier limit of one symbol per 8.33 clocks, timing recovery can deliver
-two symbols of a carrier six clocks apart, and the second is then held for one
-clock. An item
-with a stale epoch, or of a disabled carrier, is accepted and discarded. The
-unit takes items into a two-entry input buffer, so ``timing_carrier_ready``
-comes from a flop and never depends on the offered item. A held item waits in
-the buffer, and the ready falls once a second item has been taken behind it.
+two symbols of a carrier six clocks apart, and the first then holds the second
+for one clock. An item with a stale epoch, or of a disabled carrier, is accepted and
+discarded. The unit takes items into a two-entry input buffer, so
+``timing_carrier_ready`` comes from a flop and never depends on the offered
+item. A held item waits in the buffer, and the ready falls once a second item
+has been taken behind it.
 
 A preload applies to the first item of its carrier accepted after the clock in
 which it arrives. An item accepted in the same clock as the preload does not
@@ -584,6 +589,7 @@ chapter, written from the specification.
        radii, with points on the sector boundaries and next to 22.5 and
        67.5 degrees, decoding with lock windows of four decisions; a reset of the unit late in the stream; 3-bit and 5-bit
        soft values, with output stalls and with items seven clocks apart
+       and three clocks behind an 8PSK item
      - Soft items (all six slots) with their quarter-turn flags; for every
        decision the six values w ahead of the soft scale, the lock metric,
        the Costas error and the AGC amplitude; OQPSK timing errors, MER
