@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_carrier_soft.sv : 8PSK soft triples, soft quantizer and step
+// svk_carrier_soft.sv : 8PSK soft triples, shared scale multipliers and step
 // ============================================================================
 
 module svk_carrier_soft
