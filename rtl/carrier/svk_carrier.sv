@@ -42,9 +42,9 @@ module svk_carrier
   // Constants and helpers
   // ==========================================================================
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
-  localparam int unsigned OUTPUT_DEPTH = 9;
-  localparam int unsigned LEVEL_BITS = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned OUTPUT_DEPTH = 11;
   localparam int unsigned STAGES = 7;
+  localparam int unsigned SOFT_STAGES = 9;
   localparam int unsigned INPUT_SLOTS = 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
@@ -133,27 +133,29 @@ module svk_carrier
   // ==========================================================================
   // C0: issue
   // ==========================================================================
-  index_t                                carrier_c0;
-  logic                                  stale_c0;
-  logic                                  retire_hit_c0;
-  logic                                  credit_ok_c0;
-  logic                                  issue_c0;
-  logic                 [LEVEL_BITS-1:0] output_level;
-  logic                 [LEVEL_BITS-1:0] inflight_items;
-  svk_carrier_control_t [      STAGES:1] control;
-  logic                                  context_write_c7;
+  index_t                               carrier_c0;
+  logic                                 stale_c0;
+  logic                                 retire_hit_c0;
+  logic                                 credit_ok_c0;
+  logic                                 soft_free_c0;
+  logic                                 issue_c0;
+  svk_carrier_control_t [SOFT_STAGES:1] control;
+  logic                                 context_write_c7;
 
   assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
   assign stale_c0 = stale(symbol_item.tag, regs_state);
   assign retire_hit_c0 = control[STAGES].valid && (carrier_index(
       control[STAGES].tag.carrier
   ) == carrier_c0);
-  assign credit_ok_c0 = (output_level + inflight_items) < LEVEL_BITS'(OUTPUT_DEPTH);
+  // The soft scale multiplies an 8PSK symbol over three clocks
+  assign soft_free_c0 = !(control[1].valid && control[1].eight_phase) &&
+                        !(control[2].valid && control[2].eight_phase);
 
   // One symbol of a carrier in flight; the next may issue while the last retires
-  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0);
+  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0 &&
+                                     soft_free_c0);
   assign issue_c0     = symbol_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
-                        credit_ok_c0;
+                        credit_ok_c0 && soft_free_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,13 +188,6 @@ module svk_carrier
     end
   end
 
-  always_comb begin
-    inflight_items = '0;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      inflight_items = inflight_items + LEVEL_BITS'(control[stage].valid);
-    end
-  end
-
   // ==========================================================================
   // Pipeline control
   // ==========================================================================
@@ -204,10 +199,11 @@ module svk_carrier
     if (!rst_n) begin
       control <= '0;
     end else begin
-      control[1].valid   <= issue_c0;
-      control[1].tag     <= symbol_item.tag;
-      control[1].preload <= symbol_entry.preload;
-      for (int stage = 2; stage <= STAGES; stage++) begin
+      control[1].valid       <= issue_c0;
+      control[1].tag         <= symbol_item.tag;
+      control[1].preload     <= symbol_entry.preload;
+      control[1].eight_phase <= config_q[carrier_c0].modulation == MOD_8PSK;
+      for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
         control[stage] <= control[stage-1];
       end
     end
@@ -226,7 +222,7 @@ module svk_carrier
   // including its own, so that a request it raises after a later preload has
   // ended the job can be recognized and ignored by the acquisition engine.
   logic [NUM_CARRIERS-1:0] preload_parity_q;
-  logic [        STAGES:1] symbol_parity;
+  logic [   SOFT_STAGES:1] symbol_parity;
   logic                    preload_applied_c6;
 
   assign preload_applied_c6 = control[6].valid && control[6].preload && !stale(
@@ -251,7 +247,7 @@ module svk_carrier
 
   always_ff @(posedge clk) begin
     symbol_parity[1] <= preload_parity_q[carrier_c0] ^ symbol_entry.preload;
-    for (int stage = 2; stage <= STAGES; stage++) begin
+    for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
       symbol_parity[stage] <= symbol_parity[stage-1];
     end
   end
@@ -527,18 +523,18 @@ module svk_carrier
   // point has scored better for long enough, and the timing error is held
   // meanwhile.
   typedef logic signed [TURN_SCORE_BITS+1:0] score_sum_t;
-  score_sum_t                  turn_score_sum_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_limit_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_hold_level_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_score_c6;
-  logic [TURN_SCORE_BITS-1:0]  turn_score_next_c6;
-  logic                        turn_hold_c6;
-  logic                        quarter_turn_c6;
-  logic [    PHASE_WIDTH-1:0]  turn_offset_c6;
-  logic                        oqpsk_c6;
+  score_sum_t                       turn_score_sum_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_limit_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_hold_level_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_score_c6;
+  logic       [TURN_SCORE_BITS-1:0] turn_score_next_c6;
+  logic                             turn_hold_c6;
+  logic                             quarter_turn_c6;
+  logic       [    PHASE_WIDTH-1:0] turn_offset_c6;
+  logic                             oqpsk_c6;
 
-  assign oqpsk_c6           = (config_q[carrier_c6].modulation == MOD_OQPSK);
-  assign turn_limit_c6      = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
+  assign oqpsk_c6 = (config_q[carrier_c6].modulation == MOD_OQPSK);
+  assign turn_limit_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
   assign turn_hold_level_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_HOLD_SHIFT;
   assign turn_score_sum_c6  = score_sum_t'({1'b0, back_c6.turn_score}) + score_sum_t'(turn_difference_c6);
 
@@ -631,7 +627,7 @@ module svk_carrier
   end
 
   // ==========================================================================
-  // C7: retire, timing error, soft scaling
+  // C7: retire, timing error, soft item
   // ==========================================================================
   logic        decide_c7;
   logic        mer_end_c7;
@@ -664,7 +660,9 @@ module svk_carrier
 
   // Soft decisions
   svk_soft_item_t                     soft_item_c7;
-  logic                               push_c7;
+  svk_soft_item_t                     soft_item_c9;
+  logic                               decide_c9;
+  logic                               push_c9;
   svk_modulation_e                    modulation_c4;
   logic            [NUM_CARRIERS-1:0] soft_stale;
 
@@ -673,6 +671,7 @@ module svk_carrier
   assign soft_item_c7.carrier_lock = carrier_regs_lock[carrier_index(control[7].tag.carrier)];
   assign soft_item_c7.quarter_turn = quarter_turn_c7;
   assign soft_item_c7.preload_parity = symbol_parity[7];
+  assign soft_item_c7.soft_values = '0;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -688,119 +687,45 @@ module svk_carrier
       .magnitude_i_c4(magnitude_i_c4),
       .magnitude_q_c4(magnitude_q_c4),
       .carrier_c6    (control[6].tag.carrier),
-      .soft_values_c7(soft_item_c7.soft_values),
+      .eight_phase_c6(control[6].valid && control[6].eight_phase),
+      .item_c7       (soft_item_c7),
+      .decide_c7     (decide_c7),
+      .item_c9       (soft_item_c9),
+      .decide_c9     (decide_c9),
       .window_end_c7 (context_write_c7 && mer_end_c7),
       .tag_c7        (control[7].tag),
       .noise_c7      (noise_c7),
       .stale_pending (soft_stale)
   );
 
-  assign push_c7 = control[7].valid && decide_c7 && !stale(control[7].tag, regs_state);
+  assign push_c9 = control[9].valid && decide_c9 && !stale(control[9].tag, regs_state);
 
   // ==========================================================================
-  // Output queue
+  // Output queue and idle
   // ==========================================================================
-  // The issue credit keeps the queue from being full at a push, so push_ready
-  // is only watched by the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic output_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic output_pop;
-
-  svk_fifo #(
-      .WIDTH($bits(svk_soft_item_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_output_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(push_c7),
-      .push_ready(output_push_ready),
-      .push_data (soft_item_c7),
-      .pop_valid (carrier_resolver_valid),
-      .pop_ready (carrier_resolver_ready),
-      .pop_data  (carrier_resolver_item),
-      .level     (output_level)
+  svk_carrier_output #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .OUTPUT_DEPTH(OUTPUT_DEPTH),
+      .STAGES      (SOFT_STAGES),
+      .INPUT_SLOTS (INPUT_SLOTS)
+  ) u_output (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_state            (regs_state),
+      .regs_restart          (regs_restart),
+      .input_slot_valid      (input_slot_valid),
+      .input_slot_tag        (input_slot_tag),
+      .accept_valid          (timing_carrier_valid && timing_carrier_ready),
+      .accept_tag            (timing_carrier_item.tag),
+      .control               (control),
+      .soft_stale            (soft_stale),
+      .push_valid            (push_c9),
+      .push_item             (soft_item_c9),
+      .carrier_resolver_valid(carrier_resolver_valid),
+      .carrier_resolver_ready(carrier_resolver_ready),
+      .carrier_resolver_item (carrier_resolver_item),
+      .credit_ok             (credit_ok_c0),
+      .carrier_regs_idle     (carrier_regs_idle)
   );
-
-  assign output_pop = carrier_resolver_valid && carrier_resolver_ready;
-
-  // ==========================================================================
-  // Idle report
-  // ==========================================================================
-  // Items of a carrier in the queue, and how many of them precede its last
-  // restart. The queue keeps order, so the old items leave first.
-  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] queued_items;
-  logic   [NUM_CARRIERS-1:0][LEVEL_BITS-1:0] stale_items;
-  index_t                                    pop_carrier;
-  index_t                                    push_carrier;
-
-  assign pop_carrier  = carrier_index(carrier_resolver_item.tag.carrier);
-  assign push_carrier = carrier_index(control[7].tag.carrier);
-
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queued
-    logic push_here;
-    logic pop_here;
-
-    assign push_here = push_c7 && (push_carrier == index_t'(c));
-    assign pop_here  = output_pop && (pop_carrier == index_t'(c));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queued_items[c] <= '0;
-        stale_items[c]  <= '0;
-      end else begin
-        if (push_here != pop_here) begin
-          queued_items[c] <= push_here ? queued_items[c] + 1'b1 : queued_items[c] - 1'b1;
-        end
-        if (regs_restart[c]) begin
-          stale_items[c] <= queued_items[c] - LEVEL_BITS'(pop_here);
-        end else if (pop_here && (stale_items[c] != '0)) begin
-          stale_items[c] <= stale_items[c] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Idle is registered to keep regs_state and the input item off a path to an
-  // output. It counts the symbol accepted in the clock, which is held in the
-  // next, and the registers ignore it in the restart clock and the one after.
-  localparam int unsigned HELD_ITEMS = STAGES + INPUT_SLOTS + 1;
-
-  logic     [  HELD_ITEMS-1:0] held_valid;
-  svk_tag_t [  HELD_ITEMS-1:0] held_tag;
-  logic     [NUM_CARRIERS-1:0] idle_next;
-
-  always_comb begin
-    held_valid[INPUT_SLOTS-1:0] = input_slot_valid;
-    held_tag[INPUT_SLOTS-1:0]   = input_slot_tag;
-    held_valid[INPUT_SLOTS]     = timing_carrier_valid && timing_carrier_ready;
-    held_tag[INPUT_SLOTS]       = timing_carrier_item.tag;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      held_valid[INPUT_SLOTS+stage] = control[stage].valid;
-      held_tag[INPUT_SLOTS+stage]   = control[stage].tag;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      idle_next[c] = (stale_items[c] == '0) && !soft_stale[c];
-      for (int item = 0; item < HELD_ITEMS; item++) begin
-        if (held_valid[item] && (carrier_index(
-                held_tag[item].carrier
-            ) == index_t'(c)) && (held_tag[item].epoch != regs_state[c].epoch)) begin
-          idle_next[c] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carrier_regs_idle <= '1;
-    end else begin
-      carrier_regs_idle <= idle_next;
-    end
-  end
 
 endmodule
