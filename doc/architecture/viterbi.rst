@@ -172,6 +172,25 @@ A carrier in traceback requests again in the last clock of its traceback. The
 test for a job leaves out the restart and state inputs, so a block that ends
 without a job for another reason issues its successor a clock late.
 
+A block that leaves a job issues its successor in the clock after the
+traceback accepts the job, which gives 136 clocks when the job is accepted
+as soon as it is made. The traceback engine itself is always idle by then.
+The job before was accepted at the latest in the clock before the block
+issued, and it runs for at most 131 clocks, fewer than the 135 clocks from
+issue to best state. A job therefore waits only for its release bank, which
+still holds the bits of the job two before it. From the accept of the
+previous job on, the drain reads that bank at one bit per clock, except in
+clocks in which viterbi_framer_valid is high and viterbi_framer_ready is low.
+The period of a block whose job waits is thus at most the larger of 136 and
+R + H clocks, where R is the number of bits released by the job two before
+(160 for a carrier's first traceback, 128 otherwise) and H is the number of
+clocks with viterbi_framer_valid high and viterbi_framer_ready low from the
+accept of the previous job up to the accept of the block's own job. The
+period reaches the bound when the drain turns to that bank in the accept
+clock of the previous job and every clock counted in H finds the output queue
+full. With viterbi_framer_ready held high, only the bank of a first traceback
+holds a job, for a period of at most 160 clocks.
+
 5. Verification
 ~~~~~~~~~~~~~~~
 
@@ -186,12 +205,13 @@ decoder, or count errors against the encoder input. The table lists them.
    * - ``viterbi_decode``
      - Eight active carriers of a 16-carrier build at every rate, with a
        restart, resolution changes, random input gaps and a long output
-       stall. A 16-carrier capacity run at rate 7/8 with one code bit per
-       clock, which must decode at least 0.79 steps per clock. A buffer-bound
-       run at rate 7/8 with one carrier at 0.315 steps per clock and fifteen
-       at 0.021, whose peak input-buffer level must stay within the bound of
-       the specification with ready never low. Every rate at low Eb/N0. All
-       bit-exact against the model
+       stall. Every block period is checked, that of a block whose job
+       waits against the bound of section 4. A 16-carrier capacity run at
+       rate 7/8 with one code bit per clock, which must decode at least 0.79
+       steps per clock. A buffer-bound run at rate 7/8 with one carrier at
+       0.315 steps per clock and fifteen at 0.021, whose peak input-buffer
+       level must stay within the bound of the specification with ready
+       never low. Every rate at low Eb/N0. All bit-exact against the model
    * - ``viterbi_epoch_wrap``
      - Four restarts of one carrier inside one of its blocks while a second
        carrier runs, and in a second run one restart in the issue clock of

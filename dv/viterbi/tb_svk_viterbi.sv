@@ -348,10 +348,13 @@ module tb_svk_viterbi;
   localparam int TRACEBACK_CLOCKS       = 115;
   localparam int FIRST_TRACEBACK_CLOCKS = 131;
   localparam int ALONE_PERIOD_CLOCKS    = 250;
+  localparam int FIRST_RELEASE_BITS     = 160;
+  localparam int LATER_RELEASE_BITS     = 128;
 
   typedef struct {
     int     carrier;
     int     clocks;
+    int     bits;
     int     restarts;
   } traceback_job_t;
 
@@ -379,6 +382,15 @@ module tb_svk_viterbi;
   int             timing_report;
   int             min_timing_checks;
   int             min_alone_periods;
+  int             min_held_checks;
+  longint         output_held;
+  longint         accept_cycle       [2];
+  longint         accept_held        [2];
+  int             accept_bits        [3];
+  int             accepts_known;
+  int             held_checks;
+  int             held_at_bound;
+  int             held_longest;
 
   initial begin
     block_carrier          = -1;
@@ -391,12 +403,18 @@ module tb_svk_viterbi;
     traceback_checks       = 0;
     first_traceback_checks = 0;
     timing_report          = 0;
+    output_held            = 0;
+    accepts_known          = 0;
+    held_checks            = 0;
+    held_at_bound          = 0;
+    held_longest           = 0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       restart_count[c]  = 0;
       carrier_blocks[c] = 0;
     end
     if (!$value$plusargs("min_timing_checks=%d", min_timing_checks)) min_timing_checks = 0;
     if (!$value$plusargs("min_alone_periods=%d", min_alone_periods)) min_alone_periods = 0;
+    if (!$value$plusargs("min_held_checks=%d", min_held_checks)) min_held_checks = 0;
   end
 
   function automatic void timing_error(string message);
@@ -423,13 +441,25 @@ module tb_svk_viterbi;
         end
       end
 
-      // Job hand-over
+      // Job hand-over, with the clock, held output count and released bits of
+      // the latest accepts
       if (dut.traceback_schedule_accept) begin
         if (block_job && cycle == block_job_made + 1) block_job_taken = 1'b1;
+        accept_cycle[1] = accept_cycle[0];
+        accept_held[1]  = accept_held[0];
+        accept_cycle[0] = cycle;
+        accept_held[0]  = output_held;
+        accept_bits[2]  = accept_bits[1];
+        accept_bits[1]  = accept_bits[0];
+        accept_bits[0]  = FIRST_RELEASE_BITS;
         if (jobs_waiting.size() != 0 && !jobs_lost) begin
           job_running = jobs_waiting.pop_front();
           job_active  = 1'b1;
           job_accept  = cycle;
+          accept_bits[0] = job_running.bits;
+          accepts_known++;
+        end else begin
+          accepts_known = 0;
         end
       end
 
@@ -439,6 +469,7 @@ module tb_svk_viterbi;
         job.carrier  = block_carrier;
         job.clocks   = block_index == 1 ? FIRST_TRACEBACK_CLOCKS :
                        block_index > 1  ? TRACEBACK_CLOCKS : 0;
+        job.bits     = block_index == 1 ? FIRST_RELEASE_BITS : LATER_RELEASE_BITS;
         job.restarts = restarts_at_issue[block_carrier];
         jobs_waiting.push_back(job);
         block_job      = 1'b1;
@@ -476,8 +507,8 @@ module tb_svk_viterbi;
             end
           end
 
-          // A job not accepted in the clock after it is made holds the array
-          // while it waits, and the table gives no period for that case.
+          // A job not accepted in the clock after it is made waits for the
+          // drain of the release bank of the job two before it
           if (settled && waiting && (!job_due || block_job_taken)) begin
             int want;
             want = job_due ? JOB_PERIOD_CLOCKS : PERIOD_CLOCKS;
@@ -489,7 +520,29 @@ module tb_svk_viterbi;
                   period, cycle, block_index, block_carrier, want));
             end
           end else if (settled && waiting) begin
+            int bits;
+            int held;
+            int bound;
             held_periods++;
+
+            // Bits of the bank that the job waits for, and clocks the output held
+            bits  = accepts_known >= 3 ? accept_bits[2] : FIRST_RELEASE_BITS;
+            held  = int'(accept_held[0] - accept_held[1]);
+            bound = bits + held > JOB_PERIOD_CLOCKS ? bits + held : JOB_PERIOD_CLOCKS;
+            if (block_job && accept_cycle[0] == cycle - 1 && accept_cycle[1] < block_issue) begin
+              held_checks++;
+              if (period == bound) held_at_bound++;
+              if (period > held_longest) held_longest = period;
+              if (period > bound) begin
+                timing_error($sformatf({"held block period %0d clocks at cycle %0d after block %0d of ",
+                                        "carrier %0d, bound %0d (%0d bits, %0d held output clocks)"},
+                                       period, cycle, block_index, block_carrier, bound, bits, held));
+              end
+            end else begin
+              timing_error($sformatf({"held block %0d of carrier %0d issued at cycle %0d, next issue at ",
+                                      "cycle %0d not in the clock after the accept of its job"},
+                                     block_index, block_carrier, block_issue, cycle));
+            end
           end
 
           // One carrier alone, waiting only for its own later traceback
@@ -514,6 +567,8 @@ module tb_svk_viterbi;
           restarts_at_issue[c] = restart_count[c];
         end
       end
+
+      if (viterbi_framer_valid && !viterbi_framer_ready) output_held++;
 
       // Restarts, after the issue so that one in the issue clock cancels the
       // block. A cancelled job that still waits may never be accepted, so the
@@ -637,6 +692,8 @@ module tb_svk_viterbi;
         period_clocks, job_period_clocks, carrier_period_clocks);
     $display("block periods checked: %0d at %0d clocks, %0d at %0d, %0d held by a waiting job",
              period_checks, PERIOD_CLOCKS, job_period_checks, JOB_PERIOD_CLOCKS, held_periods);
+    $display("held block periods checked: %0d, %0d at their bound, longest %0d clocks", held_checks,
+             held_at_bound, held_longest);
     $display("one-carrier periods checked: %0d at %0d clocks", alone_checks, ALONE_PERIOD_CLOCKS);
     $display("tracebacks checked: %0d at %0d clocks, %0d at %0d", traceback_checks,
              TRACEBACK_CLOCKS, first_traceback_checks, FIRST_TRACEBACK_CLOCKS);
@@ -646,6 +703,10 @@ module tb_svk_viterbi;
         traceback_checks < min_timing_checks || first_traceback_checks < min_timing_checks) begin
       errors++;
       $display("fewer than %0d checks of a block period or traceback length", min_timing_checks);
+    end
+    if (held_checks < min_held_checks) begin
+      errors++;
+      $display("fewer than %0d checks of a held block period", min_held_checks);
     end
     if (alone_checks < min_alone_periods) begin
       errors++;

@@ -18,22 +18,23 @@ test-viterbi_decode: venv
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 11 \
 	  --stimulus $(BUILD)/viterbi_decode/stimulus.txt --expected $(BUILD)/viterbi_decode/expected.txt
 	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=11 +ready_percent=35 +valid_percent=70 +stall_start=8000 +stall_cycles=30000 \
+	  +min_held_checks=10 \
 	  +stimulus=$(BUILD)/viterbi_decode/stimulus.txt +expected=$(BUILD)/viterbi_decode/expected.txt
 	@# sixteen carriers at 7/8 at one code bit per clock, 0.875 steps per clock offered
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 13 --steps 2800 --rate 7/8 \
 	  --stimulus $(BUILD)/viterbi_decode/capacity_stimulus.txt --expected $(BUILD)/viterbi_decode/capacity_expected.txt
-	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=790 +min_timing_checks=10 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=13 +min_rate_milli=790 +min_timing_checks=10 +min_held_checks=10 \
 	  +stimulus=$(BUILD)/viterbi_decode/capacity_stimulus.txt +expected=$(BUILD)/viterbi_decode/capacity_expected.txt
 	@# one carrier at 0.315 steps per clock and fifteen at 0.021, 0.63 in all, against the buffer bound
 	$(PYTHON) dv/viterbi/gen_decode.py --carriers 16 --soft-width 4 --seed 19 --steps 896 --lead-steps 13440 --rate 7/8 \
 	  --stimulus $(BUILD)/viterbi_decode/bound_stimulus.txt --expected $(BUILD)/viterbi_decode/bound_expected.txt
 	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=19 +valid_percent=72 +level_bound=854 \
-	  +min_timing_checks=10 +min_alone_periods=10 \
+	  +min_timing_checks=10 +min_alone_periods=10 +min_held_checks=10 \
 	  +stimulus=$(BUILD)/viterbi_decode/bound_stimulus.txt +expected=$(BUILD)/viterbi_decode/bound_expected.txt
 	@# every rate at low Eb/N0, where paths do not always merge within the traceback
 	$(PYTHON) dv/viterbi/gen_noisy.py --soft-width 4 --seed 17 \
 	  --stimulus $(BUILD)/viterbi_decode/noisy_stimulus.txt --expected $(BUILD)/viterbi_decode/noisy_expected.txt
-	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=17 +ready_percent=60 +valid_percent=90 \
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=17 +ready_percent=60 +valid_percent=90 +min_held_checks=10 \
 	  +stimulus=$(BUILD)/viterbi_decode/noisy_stimulus.txt +expected=$(BUILD)/viterbi_decode/noisy_expected.txt
 
 TESTS += viterbi_decode_corner
