@@ -1,7 +1,10 @@
 # ============================================================================
 # m24.eqy : mutant 24, output idle loop bound
 # ============================================================================
-# The gate file list is written by run.sh before eqy starts.
+# The extra iteration reads and writes index NUM_CARRIERS. The language drops
+# the write, and in the simulator's reading, in which the index wraps to
+# carrier 0, it repeats the first iteration. run.sh proves both readings and
+# puts the gate file list of each in place of @GATE_LIST@.
 
 [gold]
 read_slang -f rtl/common/svk_common.f -f rtl/output/svk_output.f --top svk_output -G NUM_CARRIERS=4
@@ -9,7 +12,7 @@ prep -top svk_output
 memory -nomap
 
 [gate]
-read_slang -f rtl/common/svk_common.f -f build/eqy/m24/gate.f --top svk_output -G NUM_CARRIERS=4
+read_slang -f rtl/common/svk_common.f -f @GATE_LIST@ --top svk_output -G NUM_CARRIERS=4
 prep -top svk_output
 memory -nomap
 

@@ -1,7 +1,7 @@
 # ============================================================================
 # m28.eqy : mutant 28, norm pick default
 # ============================================================================
-# The gate file list is written by run.sh before eqy starts. The mutated line
+# run.sh puts the gate file list in place of @GATE_LIST@. The mutated line
 # is in the sequencer, so the sequencer alone is compared, and its equivalence
 # carries over to svk_regs.
 
@@ -11,7 +11,7 @@ prep -top svk_regs_sequencer
 memory -nomap
 
 [gate]
-read_slang -f rtl/common/svk_common.f -f build/eqy/m28/gate.f --top svk_regs_sequencer -G NUM_CARRIERS=2
+read_slang -f rtl/common/svk_common.f -f @GATE_LIST@ --top svk_regs_sequencer -G NUM_CARRIERS=2
 prep -top svk_regs_sequencer
 memory -nomap
 

@@ -1,7 +1,7 @@
 # ============================================================================
 # m5.eqy : mutant 5, busy hold counter reset value
 # ============================================================================
-# The gate file list is written by run.sh before eqy starts. The mutated line
+# run.sh puts the gate file list in place of @GATE_LIST@. The mutated line
 # is in the sequencer, so the sequencer alone is compared, and its equivalence
 # carries over to svk_regs. Internal aliases are purged after prep, because
 # an alias of busy_q that stays a separate net is cut as a partition input
@@ -14,7 +14,7 @@ opt_clean -purge
 memory -nomap
 
 [gate]
-read_slang -f rtl/common/svk_common.f -f build/eqy/m5/gate.f --top svk_regs_sequencer -G NUM_CARRIERS=2
+read_slang -f rtl/common/svk_common.f -f @GATE_LIST@ --top svk_regs_sequencer -G NUM_CARRIERS=2
 prep -top svk_regs_sequencer
 opt_clean -purge
 memory -nomap

@@ -1,7 +1,7 @@
 # ============================================================================
 # m56.eqy : mutant 56, moment level carry bit
 # ============================================================================
-# The gate file list is written by run.sh before eqy starts. The mutated bit
+# run.sh puts the gate file list in place of @GATE_LIST@. The mutated bit
 # lands at bit 17 of the shifted sum, above the 17-bit level, so the collector
 # alone is compared and its equivalence carries over to svk_acq.
 
@@ -11,7 +11,7 @@ prep -top svk_acq_collect
 memory -nomap
 
 [gate]
-read_slang -f rtl/common/svk_common.f -f build/eqy/m56/gate.f --top svk_acq_collect
+read_slang -f rtl/common/svk_common.f -f @GATE_LIST@ --top svk_acq_collect
 prep -top svk_acq_collect
 memory -nomap
 

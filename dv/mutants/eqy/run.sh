@@ -2,54 +2,109 @@
 # ============================================================================
 # run.sh : equivalence proofs for surviving mutants
 # ============================================================================
-# Arguments are mutant ids. With none, every m<id>.eqy in this folder is run.
+# Arguments are mutant ids. With none, every row of the mutant table waived
+# by eqy is run. With --planted first, the rows of dv/mutants/eqy_planted.tsv
+# are run through the proofs that they name instead, and each must fail.
 
 set -eu
 
 cd "$(dirname "$0")/../../.."
 proofs=dv/mutants/eqy
-table=dv/mutants/table.tsv
 work=build/eqy
 
-if [ "$#" -eq 0 ]; then
-    set -- $(ls "$proofs" | sed -n 's/^m\([0-9]*\)\.eqy$/\1/p' | sort -n)
+mode=mutant
+table=dv/mutants/table.tsv
+if [ "${1:-}" = "--planted" ]; then
+    mode=planted
+    table=dv/mutants/eqy_planted.tsv
+    shift
 fi
+
+# Ids to run
+if [ "$#" -eq 0 ]; then
+    if [ "$mode" = planted ]; then
+        set -- $(awk -F '\t' '!/^#/ && NF { print $1 }' "$table")
+    else
+        set -- $(awk -F '\t' '!/^#/ && $9 == "eqy" { print $1 }' "$table")
+    fi
+fi
+
+# Row fields: proof id, file, line, old and new text
+fields() {
+    if [ "$mode" = planted ]; then
+        awk -F '\t' -v id="$1" '$1 == id { print $2; print $3; print $4; print $5; print $6 }' "$table"
+    else
+        awk -F '\t' -v id="$1" '$1 == id { print $1; print $4; print $5; print $6; print $7 }' "$table"
+    fi
+}
 
 failures=0
 for id in "$@"; do
-    # Gate copy of the mutated file
-    file=$(awk -F '\t' -v id="$id" '$1 == id { print $4 }' "$table")
-    if [ -z "$file" ] || [ ! -f "$proofs/m$id.eqy" ]; then
-        echo "mutant $id: no table row or no proof"
+    row=$work/$id.row
+    mkdir -p "$work"
+    fields "$id" > "$row"
+    proof=$(sed -n 1p "$row")
+    file=$(sed -n 2p "$row")
+    line=$(sed -n 3p "$row")
+    if [ -z "$file" ] || [ ! -f "$proofs/m$proof.eqy" ]; then
+        echo "$mode $id: no table row or no proof"
         failures=$((failures + 1))
         continue
     fi
-    gate=$work/m$id/gate/$(basename "$file")
-    mkdir -p "$work/m$id/gate"
-    awk -F '\t' -v id="$id" '$1 == id { print $5; print $6; print $7 }' "$table" > "$work/m$id/row"
-    awk 'NR == FNR { row[FNR] = $0; next }
-         FNR == row[1] {
-             at = index($0, row[2])
-             if (at == 0) { print "line " FNR " does not hold the old text" > "/dev/stderr"; exit 1 }
-             $0 = substr($0, 1, at - 1) row[3] substr($0, at + length(row[2]))
-         }
-         { print }' "$work/m$id/row" "$file" > "$gate"
 
-    # Unit file list with the gate copy in place of the original
-    list=$(grep -lx "$file" "$(dirname "$file")"/*.f)
-    sed "s#^$file\$#$gate#" "$list" > "$work/m$id/gate.f"
-
-    # Proof
-    if eqy -f -j 2 -d "$work/m$id/eqy" "$proofs/m$id.eqy" > "$work/m$id/eqy.log" 2>&1; then
-        verdict=PASS
-    else
-        verdict=ERROR
-        for result in FAIL UNKNOWN TIMEOUT; do
-            [ -e "$work/m$id/eqy/$result" ] && verdict=$result
-        done
+    # Gate copies, one per reading of the mutated file
+    rm -rf "$work/$mode$id"
+    if ! readings=$(python3 "$proofs/gate.py" --file "$file" --line "$line" \
+            --old "$(sed -n 4p "$row")" --new "$(sed -n 5p "$row")" --out "$work/$mode$id"); then
+        echo "$mode $id $file:$line ERROR"
         failures=$((failures + 1))
+        continue
     fi
-    echo "mutant $id $file:$(sed -n 1p "$work/m$id/row") $verdict"
+
+    # Every reading is proved with the unit file list, the gate copy in place
+    # of the original
+    list=$(grep -lx "$file" "$(dirname "$file")"/*.f)
+    proved=yes
+    found=no
+    undecided=no
+    for reading in $readings; do
+        folder=$work/$mode$id/$reading
+        sed "s#^$file\$#$folder/$(basename "$file")#" "$list" > "$folder/gate.f"
+        sed "s#@GATE_LIST@#$folder/gate.f#" "$proofs/m$proof.eqy" > "$folder/proof.eqy"
+        if eqy -f -j 2 -d "$folder/eqy" "$folder/proof.eqy" > "$folder/eqy.log" 2>&1 &&
+                [ -e "$folder/eqy/PASS" ]; then
+            result=PASS
+        else
+            result=ERROR
+            for status in FAIL UNKNOWN TIMEOUT; do
+                [ -e "$folder/eqy/$status" ] && result=$status
+            done
+        fi
+        echo "$mode $id $file:$line $reading reading $result"
+        case $result in
+            PASS) ;;
+            FAIL) proved=no; found=yes ;;
+            *) proved=no; undecided=yes ;;
+        esac
+    done
+
+    # A mutant must be proved in every reading. A planted bug must fail in
+    # some reading, and an undecided reading leaves it unjudged.
+    if [ "$mode" = planted ]; then
+        if [ "$found" = yes ] && [ "$undecided" = no ]; then
+            echo "planted $id $file:$line FOUND"
+        else
+            echo "planted $id $file:$line MISSED"
+            failures=$((failures + 1))
+        fi
+    else
+        if [ "$proved" = yes ]; then
+            echo "mutant $id $file:$line PASS"
+        else
+            echo "mutant $id $file:$line FAIL"
+            failures=$((failures + 1))
+        fi
+    fi
 done
 
 exit $((failures > 0))
