@@ -1627,6 +1627,29 @@ a reason. A proof runs in the worker of its row right after the row's test,
 so that it overlaps the other rows' tests, and the rows with a proof start
 first.
 
+A proof compares the mutated file with the original in the unit or submodule
+that holds it, with eqy and its sby strategy (smtbmc with bitwuzla, depth 5).
+No proof uses the sat strategy, because it passed a planted reset value fault
+of svk_acq and a partition of svk_viterbi that sby fails. ``run.sh`` in
+``dv/mutants/eqy`` writes one gate copy for each reading of the mutated file,
+and a row is proved only when every reading passes. The slang front end,
+which elaborates both the proofs and synthesis, follows the language for a
+select outside its range, so the write is dropped and the read gives x.
+Verilator 5.052 cuts a variable index to the address bits of the selected
+range, so an index past the end of a vector of power-of-two size lands inside
+it (shown for vectors of 2 and 16 bits, with the loop unrolled or not). A mutant of a loop
+header therefore gets a second gate, the simulator reading, in which every
+select by the loop variable inside the loop is taken modulo that power of
+two. Only loop headers get it, so a mutant that moves an index past its range
+anywhere else is proved in the language reading alone.
+
+The proofs are checked in turn by deliberate test bugs, kept apart in
+``dv/mutants/eqy_planted.tsv`` and run outside ``make mutants`` with
+``dv/mutants/eqy/run.sh --planted``. Each row changes an output of the logic
+that a proof compares and names that proof, which must fail on it. Rows P1
+to P9 hold a reset value or a logic change for each of the seven proofs, and
+P10 repeats the change of mutant row 64. Every one of them fails its proof.
+
 A row names the cheapest test that was shown to kill it, so that the
 mutation runs fit CI on two cores. The register rows are judged by
 ``regs_single``, the resolver rows by ``resolver_hypotheses_corner``, and
@@ -1658,12 +1681,19 @@ one-sided sum, and is now killed there by the checker property
 chapter. Row 62 survives ``viterbi_decode`` and ``viterbi_epoch_wrap``,
 which now runs it, and is proved equivalent by eqy on svk_viterbi at two
 carriers, with its submodules as black boxes, because it changes the index of
-an empty scan, which no pick uses. Row 64 adds a loop pass whose write falls
-outside its vector. The same proof passes for it, but its simulation
-schedules blocks differently, so the buffer-bound run of ``viterbi_decode``
-never finds the lead carrier waiting alone for its own traceback and fails
-its count of one-carrier periods. As a control, each proof failed on a gate
-with a real change of a line next to its mutant. Row 63 makes the scheduler
+an empty scan, which no pick uses. The found flag of the scan and the pick
+stay inside the partition of the round-robin pointer, because with the pick
+cut as a free input sby finds a pick with no request. Row 64 adds a loop pass
+that writes request_after[NUM_CARRIERS]. The language drops that write, so
+the mutant is equivalent in the language reading and in the synthesized
+netlist. Verilator writes request_after[0] with request[0] instead, so
+carrier 0 always counts as after the round-robin pointer, and the
+buffer-bound run of ``viterbi_decode`` never finds the lead carrier waiting
+alone for its own traceback and fails its count of one-carrier periods. The
+kill thus rests on the simulator's reading, and the proof fails in that
+reading. Rows 24 and 49 are loop-bound mutants of the same kind and are
+proved in both readings, because there the extra pass of the simulator
+repeats the pass of carrier 0. Row 63 makes the scheduler
 wait for the array to go idle after a block that cannot leave a traceback
 job, so the next block issues one clock late. The decoded bits are
 unchanged, and ``viterbi_decode`` kills it with its check of the block
@@ -1688,3 +1718,12 @@ earlier preload (cycle 126,325). With that stop let through
 stale requests each start a job at the preload, and the results that follow
 come 12,064 or 13,069 cycles after the one before, against the period of
 14,903 cycles.
+
+Row D3 lets the traceback accept a job only when its release bank was free in
+the clock before as well, which delays the accept of a waiting job by one
+clock and changes no decoded bit. ``viterbi_decode`` kills it with its check
+of the periods of blocks whose job waits, against the bound of the Viterbi
+architecture chapter. Its first run stops with periods one clock above their
+bound (344 clocks against 343 at cycle 7,701). The same copy passed
+``viterbi_decode`` before that check existed. In the four runs of the
+unmutated test, 378 of the 382 held periods reach their bound exactly.
