@@ -801,21 +801,24 @@ give its result about 2,100 cycles early. How many preloads catch a symbol
 depends on the queueing of the two carriers, so the test also requires the
 monitor to have recorded at least two such requests.
 
-The nine longest cases (``top_sixteen``, ``top_rate_extremes``,
-``top_slip_random``, ``top_slip_random_oqpsk``, ``top_rolloff_020``,
-``top_determinism``, ``top_oqpsk_low_esn0``, ``top_8psk_steps`` and
-``top_8psk_sixteen``) run in ``make test-extended``, side by side and with the
-known-failure list, so that CI stays well within its time on two cores.
-Fifteen more run there for the same reason: ``top_reprogram``,
-``top_oqpsk_turns``, ``top_lock_fsm``, ``top_fades``, ``top_oqpsk_phases``,
-``top_8psk_mer``, ``top_mer``, ``top_fold``, ``top_acq_single``,
-``top_restarts``, ``top_iq_swap``, ``top_integer_sps``,
-``top_8psk_tie_start``, ``top_irq`` and ``top_8psk_fold``. The coverage
-files of a two-core CI run on the RTL before this move's last design
-changes, merged without the first twelve, give 99.06 % of lines against
-99.14 % with them (one line), with branch coverage and all 28 cover points
-unchanged. Every line, branch and cover point that the last three reach is
-also reached by the rest of ``make test`` on the present RTL.
+Every case that measures a target of the requirements, or one of their
+special cases, runs in ``make test``. These are ``top_mer``, ``top_8psk_mer``,
+``top_rolloff_020``, ``top_sixteen``, ``top_fold``, ``top_8psk_fold``,
+``top_integer_sps`` and ``top_reprogram``, beside the shorter cases.
+Sixteen cases run in ``make test-extended`` instead, side by side and with
+the known-failure list, so that CI stays within its time on two cores. Seven
+of them are the longest cases that measure no target (``top_rate_extremes``,
+``top_slip_random``, ``top_slip_random_oqpsk``, ``top_determinism``,
+``top_oqpsk_low_esn0``, ``top_8psk_steps`` and ``top_8psk_sixteen``). The
+other nine (``top_oqpsk_turns``, ``top_lock_fsm``, ``top_fades``,
+``top_oqpsk_phases``, ``top_acq_single``, ``top_restarts``, ``top_iq_swap``,
+``top_8psk_tie_start`` and ``top_irq``) add little coverage to the rest of
+``make test``. On the RTL before the last design changes, the coverage files
+of a two-core CI run merged without the first seven of them and five of the
+target cases gave 99.06 % of lines against 99.14 % with them (one line), with
+branch coverage and all 28 cover points unchanged. Every line, branch and
+cover point that ``top_8psk_tie_start`` and ``top_irq`` reach is also reached
+by the rest of ``make test``.
 The unit tests ``resolver_steps`` and ``resolver_8psk_corner`` run in
 ``make test-extended`` too, because every line, branch and cover point they
 reach is reached by the other resolver and top-level tests of ``make test``.

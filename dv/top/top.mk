@@ -24,14 +24,14 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_corner_1_12_3_8psk top_corner_2_16_5_8psk
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
 # Long cases, and the cases whose lines and cover points the rest of make test
-# also reaches, outside make test so that CI fits two cores; make test-extended
-# runs them and the unit tests of TESTS_EXTENDED side by side with the
-# known-failure list
-TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_oqpsk \
-                 top_rolloff_020 top_determinism top_oqpsk_low_esn0 top_8psk_steps \
-                 top_8psk_sixteen top_reprogram top_oqpsk_turns top_lock_fsm top_fades \
-                 top_oqpsk_phases top_8psk_mer top_mer top_fold top_acq_single top_restarts \
-                 top_iq_swap top_integer_sps top_8psk_tie_start top_irq top_8psk_fold
+# also reaches, outside make test so that CI fits two cores. Every case that
+# measures a target of the requirements, or one of their special cases, stays
+# in make test. make test-extended runs the others and the unit tests of
+# TESTS_EXTENDED side by side with the known-failure list.
+TOP_EXTENDED  := top_rate_extremes top_slip_random top_slip_random_oqpsk top_determinism \
+                 top_oqpsk_low_esn0 top_8psk_steps top_8psk_sixteen top_oqpsk_turns \
+                 top_lock_fsm top_fades top_oqpsk_phases top_acq_single top_restarts \
+                 top_iq_swap top_8psk_tie_start top_irq
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
