@@ -44,6 +44,11 @@ top_rate_extremes_long_CONFIG := 3_14_4
 
 TESTS         += model_framing $(TOP_CI)
 
+# Verilator -O3 inlines every module into the top-level builds. It takes
+# about a tenth off each top-level simulation for an eighth more build time,
+# and the unit testbenches and mutant copies keep the shorter build.
+TOP_BUILD_FLAGS := -O3
+
 .PHONY: test-model_framing test-extended $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
@@ -79,7 +84,7 @@ test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(TOP_BUILD_FLAGS) $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	date +%s.%N > $(BUILD)/$(1)/sim.time
 	$(BUILD)/tb/top_$(call top_config,$(1))/svk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
 	  > $(BUILD)/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/$(1)/sim.rc
@@ -95,7 +100,7 @@ test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(TOP_BUILD_FLAGS) $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	status=0; \
 	for run in $(subst $(comma), ,$(call top_key,$(1),runs)); do \
 	  date +%s.%N > $(BUILD)/$(1)/$$$$run/sim.time; \
