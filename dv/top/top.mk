@@ -23,11 +23,11 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen \
                  top_corner_1_12_3_8psk top_corner_2_16_5_8psk
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
-# Long cases, and the cases whose lines and cover points the rest of make test
-# also reaches, outside make test so that CI fits two cores. Every case that
-# measures a target of the requirements, or one of their special cases, stays
-# in make test. make test-extended runs the others and the unit tests of
-# TESTS_EXTENDED side by side with the known-failure list.
+# Long cases that measure no target, and cases that add little coverage to the
+# rest of make test, run outside make test so that CI fits two cores. Every
+# case that measures a target of the requirements, or one of their special
+# cases, stays in make test. make test-extended runs the others and the unit
+# tests of TESTS_EXTENDED side by side with the known-failure list.
 TOP_EXTENDED  := top_rate_extremes top_slip_random top_slip_random_oqpsk top_determinism \
                  top_oqpsk_low_esn0 top_8psk_steps top_8psk_sixteen top_oqpsk_turns \
                  top_lock_fsm top_fades top_oqpsk_phases top_acq_single top_restarts \
