@@ -969,8 +969,11 @@ The items below are not covered by a top-level test yet.
 The table gives the results of the top-level tests. The rows of the tests in
 ``make test`` come from one clean-clone ``.ci/run`` of this release on eight
 cores, beside the extended tests and synthesis and layout runs, so the
-simulation rates depend on the load of the moment. The rows of the extended and long tests name the
-design they ran on where it is not this release.
+simulation rates depend on the load of the moment. The rows of the eight
+target cases that returned to ``make test`` (marked two-core run) come from a
+clean-clone ``.ci/run`` on two otherwise idle cores (``taskset -c 0,1``) with
+the top-level builds at ``-O3``. The rows of the extended and long tests name
+the design they ran on where it is not this release.
 
 .. list-table:: Top-level results
    :header-rows: 1
@@ -996,7 +999,7 @@ design they ran on where it is not this release.
        3 to 7 from the planned enable, each window within 0.03 dB of the
        model's
      - 1,210,220
-     - 413 s simulation (2,930 cycles/s on a loaded machine)
+     - 133 s simulation (9,099 cycles/s, two-core run)
    * - ``make test-top_oqpsk_45``
      - pass
      - 737,535
@@ -1011,8 +1014,8 @@ design they ran on where it is not this release.
      - 174 s simulation (5,179 cycles/s)
    * - ``make test-top_reprogram``
      - pass
-     - 1,673,747
-     - 364 s simulation (4,604 cycles/s)
+     - 1,673,750
+     - 185 s simulation (9,028 cycles/s, two-core run)
    * - ``make test-top_slip``
      - pass
      - 1,252,542
@@ -1064,12 +1067,12 @@ design they ran on where it is not this release.
      - 188 s simulation (4,005 cycles/s)
    * - ``make test-top_integer_sps``
      - pass
-     - 690,183
-     - 151 s simulation (4,582 cycles/s)
+     - 690,184
+     - 74 s simulation (9,339 cycles/s, two-core run)
    * - ``make test-top_fold``
      - pass
-     - 1,004,359
-     - 225 s simulation (4,471 cycles/s)
+     - 1,004,360
+     - 102 s simulation (9,818 cycles/s, two-core run)
    * - ``make test-top_oqpsk_phases``
      - pass, and again with the quarter turn in the model's receiver
      - 1,190,129
@@ -1123,8 +1126,8 @@ design they ran on where it is not this release.
        enables one clock after the planned cycles. Every carrier delivers
        bit-exact packets in order with steady counters and no overrun.
        Carrier 10 counts 2 lock losses over the run
-     - 3,574,515
-     - 659 s simulation (5,429 cycles/s on two cores beside the CI run)
+     - 3,574,395
+     - 457 s simulation (7,830 cycles/s, two-core run)
    * - ``make test-top_sixteen_reprogram``
      - fail. Every acquisition bin equals the model's, carriers 4 and 10
        (phase noise) at 1.0 of the model's peak with their enables recorded
@@ -1190,8 +1193,8 @@ design they ran on where it is not this release.
        windows 3 to 7 from the planned enable, each window within 0.05 dB of
        the model's, bin 13 in both, and 4 bit-exact packets received after
        the last MER window at cycle 1,208,177
-     - 1,570,663
-     - 272 s simulation (5,785 cycles/s)
+     - 1,570,552
+     - 163 s simulation (9,635 cycles/s, two-core run)
 
 The 8PSK tests were first run on the 8PSK design as merged, with the
 figures below. Where a row names an earlier combination of the 8PSK unit
@@ -1215,7 +1218,7 @@ changes, the test has not yet been run on the merged design.
        0.3 dB) over windows 3 to 7 from the enable, each window within
        0.04 dB of the model, bin 31 as the model
      - 1,218,220
-     - 212 s simulation (5,739 cycles/s)
+     - 129 s simulation (9,429 cycles/s, two-core run)
    * - ``make test-top_8psk_rates``
      - pass, bins 14, 6 and 27 as the model, bit-exact packets on every
        rate (12, 14, 12, 9 and 4 packets), no slip, no RS correction
@@ -1224,8 +1227,8 @@ changes, the test has not yet been run on the merged design.
    * - ``make test-top_8psk_fold``
      - pass, bins 512, -512 and 513 as the model (the first and third
        through the fold sign), 16, 2 and 8 bit-exact packets, no slip
-     - 881,545
-     - 159 s simulation (5,550 cycles/s)
+     - 881,546
+     - 94 s simulation (9,418 cycles/s, two-core run)
    * - ``make test-top_8psk_reprogram``
      - pass, bins 2 and -2 and then 10 for the 8PSK signal as the model,
        carrier 1 delivers transmitted packets 64 to 75 of the 8PSK signal
