@@ -23,15 +23,15 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen top_8psk_minus90 \
                  top_corner_1_12_3_8psk top_corner_2_16_5_8psk
 TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
-# Long cases, and the cases whose lines and cover points the rest of make test
-# also reaches, outside make test so that CI fits two cores; make test-extended
-# runs them and the unit tests of TESTS_EXTENDED side by side with the
-# known-failure list
-TOP_EXTENDED  := top_sixteen top_rate_extremes top_slip_random top_slip_random_oqpsk \
-                 top_rolloff_020 top_determinism top_oqpsk_low_esn0 top_8psk_steps \
-                 top_8psk_sixteen top_reprogram top_oqpsk_turns top_lock_fsm top_fades \
-                 top_oqpsk_phases top_8psk_mer top_mer top_fold top_acq_single top_restarts \
-                 top_iq_swap top_integer_sps top_8psk_tie_start top_irq top_8psk_fold
+# Long cases that measure no target, and cases that add little coverage to the
+# rest of make test, run outside make test so that CI fits two cores. Every
+# case that measures a target of the requirements, or one of their special
+# cases, stays in make test. make test-extended runs the others and the unit
+# tests of TESTS_EXTENDED side by side with the known-failure list.
+TOP_EXTENDED  := top_rate_extremes top_slip_random top_slip_random_oqpsk top_determinism \
+                 top_oqpsk_low_esn0 top_8psk_steps top_8psk_sixteen top_oqpsk_turns \
+                 top_lock_fsm top_fades top_oqpsk_phases top_acq_single top_restarts \
+                 top_iq_swap top_8psk_tie_start top_irq
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
@@ -43,6 +43,11 @@ top_corner_2_16_5_8psk_CONFIG := 2_16_5
 top_rate_extremes_long_CONFIG := 3_14_4
 
 TESTS         += model_framing $(TOP_CI)
+
+# Verilator -O3 inlines every module into the top-level builds. It takes
+# about a tenth off each top-level simulation for an eighth more build time,
+# and the unit testbenches and mutant copies keep the shorter build.
+TOP_BUILD_FLAGS := -O3
 
 .PHONY: test-model_framing test-extended $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
@@ -79,7 +84,7 @@ test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(TOP_BUILD_FLAGS) $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	date +%s.%N > $(BUILD)/$(1)/sim.time
 	$(BUILD)/tb/top_$(call top_config,$(1))/svk_top_tb $(SIM_RUN_ARGS) +test_dir=$(BUILD)/$(1) \
 	  > $(BUILD)/$(1)/sim.log 2>&1; echo $$$$? > $(BUILD)/$(1)/sim.rc
@@ -95,7 +100,7 @@ test-$(1): venv
 	rm -rf $(BUILD)/$(1)
 	mkdir -p $(BUILD)/$(1)
 	$(PYTHON) $(TOP_MODEL_DIR)/svk_top_gen.py $(TOP_CASE_DIR)/$(1).txt $(BUILD)/$(1)
-	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
+	$(call sim_build,top_$(call top_config,$(1)),svk_top_tb,--timescale 1ns/1ps $(TOP_BUILD_FLAGS) $(call top_params,$(1)) -f $(DESIGN_F) -f $(CHECKERS_F) $(TOP_TB_SRC))
 	status=0; \
 	for run in $(subst $(comma), ,$(call top_key,$(1),runs)); do \
 	  date +%s.%N > $(BUILD)/$(1)/$$$$run/sim.time; \
