@@ -290,17 +290,34 @@
 #define SVK_FRAMER_MAP_TIMEOUT_MASK     0xFFFF0000u
 
 #define SVK_CARRIER_TIMEOUT             0x0B8u
-#define SVK_CARRIER_TIMEOUT_RESET       0x00000020u
+#define SVK_CARRIER_TIMEOUT_RESET       0x00000040u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_SHIFT 0u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_MASK 0x0000FFFFu
-/* 8PSK START: 256 TIMEOUT 3R >= R (2^(w+1) + L) + ((G - 1) MAP_TIMEOUT + max(H, 1) + 1) 1632 */
+
+/* ----------------------------------------------------------------------------
+ * START lock timer and map timeout
+ * ------------------------------------------------------------------------- */
+/* 256 TIMEOUT b R >= R (2^(w+1) + L) + ((G - 1) MAP_TIMEOUT + max(H, 1) + 1) 1632,
+   checked for 8PSK at every rate and for QPSK and OQPSK where G > 1 */
 #define SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS 256u
 #define SVK_FRAMER_PERIOD_BITS          1632u
+#define SVK_SYMBOL_BITS_BPSK            1u
+#define SVK_SYMBOL_BITS_QPSK            2u
+#define SVK_SYMBOL_BITS_OQPSK           2u
+#define SVK_SYMBOL_BITS_8PSK            3u
+/* MAP_TIMEOUT below this is refused wherever G > 1 */
+#define SVK_FRAMER_MAP_TIMEOUT_MIN_TIE  2u
 #define SVK_8PSK_TIE_GROUP_RATE_1_2     1u
 #define SVK_8PSK_TIE_GROUP_RATE_2_3     2u
 #define SVK_8PSK_TIE_GROUP_RATE_3_4     1u
 #define SVK_8PSK_TIE_GROUP_RATE_5_6     2u
 #define SVK_8PSK_TIE_GROUP_RATE_7_8     4u
+/* QPSK and OQPSK share their groups */
+#define SVK_QPSK_TIE_GROUP_RATE_1_2     1u
+#define SVK_QPSK_TIE_GROUP_RATE_2_3     1u
+#define SVK_QPSK_TIE_GROUP_RATE_3_4     1u
+#define SVK_QPSK_TIE_GROUP_RATE_5_6     2u
+#define SVK_QPSK_TIE_GROUP_RATE_7_8     1u
 
 /* ----------------------------------------------------------------------------
  * Coefficient windows

@@ -377,7 +377,7 @@ chapter, section 7).
 
 Lock can only be set at the end of a lock window, so the timeout should be a
 whole number of lock windows with room for the loop to pull in. The reset
-value of 32 units (8,192 decisions) is 32 windows at the default lock window
+value of 64 units (16,384 decisions) is 64 windows at the default lock window
 of 256 decisions. A carrier that has lost its signal while locked first needs
 a bad window. If it still decodes then, it enters pull-in, and it is requested
 again one timer period after decoding stops.
@@ -385,9 +385,10 @@ again one timer period after decoding stops.
 A link that stays below the lock threshold is held only by decoding. Its
 resolver and framer must therefore both lock within one timer period of the
 preload, and the timeout must be set with room for the frame sync hunt at the
-carrier's code rate. For 8PSK at a code rate with tie groups the hunt also
-contains the framer's map flips, and the resolver chapter (section 8.2) gives
-the least timeout for each rate.
+carrier's code rate. At a code rate with tie groups (8PSK at 2/3, 5/6 and
+7/8, QPSK and OQPSK at 5/6) the hunt also contains the framer's map flips. The
+register chapter (section 5) gives the least timeout for each modulation and
+rate, and the reset value covers all of them.
 
 8. MER and noise estimators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

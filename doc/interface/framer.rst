@@ -233,7 +233,8 @@ The resolver acts on the request only where hypotheses tie: QPSK and OQPSK
 at rate 5/6, and 8PSK at rates 2/3, 5/6 and 7/8, where it steps through a tie
 group of two or four symmetries (resolver chapter, section 8). A candidate
 needs two sync bytes under one map before it can hold the request off, so
-framer_map_timeout must be at least 2 wherever the request is needed. The
+framer_map_timeout must be at least 2 wherever the request is needed, and a
+START refuses a lower value there (register chapter, section 5). The
 reset value of 4 periods moves a carrier off the wrong member of a pair
 within about 6,500 bits, and through a group of four within about 19,600
 bits. With random payload a

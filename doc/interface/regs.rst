@@ -650,7 +650,7 @@ own.
      - TIMEOUT
      - 15:0
      - RW
-     - 0x0020
+     - 0x0040
      - carrier_lock_timeout
 
 5. Shadow parameter set
@@ -695,9 +695,12 @@ is refused when any of them fails.
        or more
    * - 8PSK acquisition frames
      - MODULATION = 3 and FRAMES of ACQUISITION below 4
-   * - 8PSK lock timer
-     - MODULATION = 3, TIMEOUT of CARRIER_TIMEOUT not 0, and 256 x TIMEOUT x
-       3 R below the flip bound F
+   * - Map timeout
+     - MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER
+       is below 2
+   * - Lock timer
+     - MODULATION and CODE_RATE are checked, TIMEOUT of CARRIER_TIMEOUT is not
+       0, and 256 x TIMEOUT x b x R is below the flip bound F
 
 The rate rules of section 7 are checked in the same START and add the
 carriers that already run.
@@ -725,55 +728,102 @@ The reset value of FRAMES is 4 and passes.
 
 A carrier that decodes below LOCK.THRESHOLD is held only by decoding, so its
 resolver and framer must both lock within one period of the carrier lock
-timer, 256 x TIMEOUT symbols (carrier recovery chapter, section 7). At the
-code rates at which 8PSK symmetries tie, the framer may first have to move the
-resolver through a tie group of G members by map flips, one after every
-MAP_TIMEOUT x 1,632 decoded bits in HUNT. The resolver chapter (section 8.2)
-bounds the time to framer lock of an 8PSK carrier, flips included, by F
-decoded bits::
+timer, 256 x TIMEOUT symbols (carrier recovery chapter, section 7). Where the
+hypotheses of the modulation tie at the code rate, the framer may first have
+to move the resolver through a tie group of G members by map flips, one after
+every MAP_TIMEOUT x 1,632 decoded bits in HUNT. The groups are those of the
+resolver chapter (section 8): 8PSK has groups of 2 at rates 2/3 and 5/6 and of
+4 at rate 7/8, QPSK and OQPSK have pairs at rate 5/6, and BPSK has none,
+because the resolver drops every flip of a BPSK carrier. Every other
+modulation and rate has G = 1. The resolver chapter (section 8.2) bounds the
+time to framer lock, flips included, by F decoded bits::
 
   F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632
 
 The bound holds provided that no false sync candidate holds a flip back. Here R
 is the code rate, w is WINDOW_LOG2 of RESOLVER, L is the puncturing period,
-MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. An
-8PSK symbol carries 3 R decoded bits, so a START of an 8PSK carrier is refused
-when TIMEOUT of CARRIER_TIMEOUT is not 0 and 256 x TIMEOUT x 3 R is below F.
-A TIMEOUT of 0 turns the timer off and passes. The comparison is exact. The
-table below gives L and G per rate and the smallest TIMEOUT that passes with
-the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3.
+MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. A
+symbol carries b x R decoded bits, with b = 1 for BPSK, 2 for QPSK and OQPSK
+and 3 for 8PSK. The lock timer is checked for 8PSK at every rate and for every
+other modulation at every rate with G above 1, that is QPSK and OQPSK at rate
+5/6. A START of a checked carrier is refused when TIMEOUT of CARRIER_TIMEOUT
+is not 0 and 256 x TIMEOUT x b x R is below F. A TIMEOUT of 0 turns the timer
+off and passes. The comparison is exact.
 
-.. list-table:: 8PSK lock timer per code rate
+A candidate needs two sync bytes under one map before it can hold a flip off
+(framer chapter, section 8), and a MAP_TIMEOUT of 0 turns the flips off. A
+START at a modulation and rate with G above 1 is therefore refused when
+MAP_TIMEOUT of FRAMER is below 2, whatever TIMEOUT is. Elsewhere the flips are
+dropped by the resolver and MAP_TIMEOUT is not checked.
+
+The table below gives L and G per rate and the smallest TIMEOUT that satisfies
+the bound with the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3 (the
+reset values of FRAMER). The entries marked "not checked" are not enforced by
+the START. They give the timer that the bound asks of a link below the lock
+threshold, which the carrier recovery chapter (section 7) leaves to software.
+
+.. list-table:: Lock timer per code rate
    :header-rows: 1
 
    * - Rate
      - L
-     - G
-     - Smallest TIMEOUT at the reset MAP_TIMEOUT and HITS
+     - G, QPSK and OQPSK
+     - G, 8PSK
+     - Smallest TIMEOUT, BPSK
+     - Smallest TIMEOUT, QPSK and OQPSK
+     - Smallest TIMEOUT, 8PSK
    * - 1/2
      - 2
      - 1
+     - 1
+     - 54, not checked
+     - 27, not checked
      - 18
    * - 2/3
      - 3
+     - 1
      - 2
+     - 43, not checked
+     - 22, not checked
      - 27
    * - 3/4
      - 4
      - 1
+     - 1
+     - 43, not checked
+     - 22, not checked
      - 15
    * - 5/6
      - 6
      - 2
+     - 2
+     - 39, not checked
+     - 35
      - 24
    * - 7/8
      - 8
+     - 1
      - 4
+     - 38, not checked
+     - 19, not checked
      - 42
 
-The reset value of TIMEOUT (32) is therefore refused for 8PSK at rate 7/8.
-BPSK, QPSK and OQPSK carriers are not checked, and the advice of the carrier
-recovery chapter (section 7) on the timer applies to them.
+The reset value of TIMEOUT is 64, which covers every entry of the table. The
+reset RESOLVER has the window 2^8, no longer than the setting of any rate, so
+64 also passes with it. The reset MAP_TIMEOUT of 4 passes the map timeout
+check. A carrier programmed with only MODE (modulation and code rate) and
+NCO_WORD therefore passes the map timeout and lock timer checks at every
+modulation and rate. At rates 1/2 and 2/3 its START is accepted. At rates
+3/4, 5/6 and 7/8 the reset RESOLVER fails the resolver threshold check, and
+the START is accepted once RESOLVER holds the value of the rate, which
+software writes with CODE_RATE as stated above. The rate rules of section 7
+apply as well. The reset DECIMATION and TIMING_STEP give Rs = Fs / 8 (41.7
+Msym/s), so rule 4 accepts such a carrier alone and refuses a second one. An
+accepted carrier is enabled
+only if its norm check passes. The coefficient banks hold undefined values
+after reset (filter engine chapter, section 11), so every bank must be written
+before the first START. The loop gains reset to 0, so a carrier that is to
+follow a real signal also needs TIMING_GAIN and CARRIER_GAIN.
 
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

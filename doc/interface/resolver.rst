@@ -667,7 +667,9 @@ timer must cover F:
 
 At the settings of section 4 with framer_map_timeout of 4 and H of 3 this
 asks for a carrier_lock_timeout of at least 18, 27, 15, 24 and 42 at rates
-1/2 to 7/8. The reset value of 32 is too short at rate 7/8.
+1/2 to 7/8. The reset value of 64 covers every rate. A QPSK or OQPSK carrier
+at rate 5/6 has the pair of section 8.1 (G = 2) and 2 R decoded bits per
+symbol, and the register chapter (section 5) applies the same rule to it.
 
 9. Events and status
 ~~~~~~~~~~~~~~~~~~~~
