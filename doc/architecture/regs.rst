@@ -20,7 +20,8 @@ svk_regs_pkg.
    * - svk_regs_ratio_table
      - Constant table T(R)
    * - svk_regs_mode_check
-     - 8PSK start checks, acquisition frames and lock timer
+     - Start checks by modulation and rate: 8PSK acquisition frames, map
+       timeout and lock timer
    * - svk_regs_sequencer
      - Active sets, enable, epoch, STARTING, RESTART_BUSY, the restart and
        acquisition-request flops and the norm-check arbiter
@@ -67,16 +68,20 @@ sum. The 24 x 23 product is split at bit 12 of 1/D so that each stage holds a
 in the clock after the last carrier leaves the pipeline, which gives
 NUM_CARRIERS + 6 wait states in all.
 
-The 8PSK checks run beside the rate rules in svk_regs_mode_check, and their
-verdict joins the rate-rule verdict. The operands of the started carrier are
-registered in the first access clock. The next clock forms the timer side
-CARRIER_TIMEOUT x 768 x 24 R (one 16 x 14 multiply by a rate constant), the
-resolver term 24 R x (2^(w+1) + L) and the framer periods
-(G - 1) x MAP_TIMEOUT + H + 1. The clock after that multiplies the periods by
-24 x 1,632 = 39,168 with four shifted terms and adds the resolver term. Both
-sides are the register rule scaled by 24, so the comparison is exact in 34
-bits. The verdict is registered in the fourth clock, well before the rate
-rules finish, even for one carrier.
+The checks by modulation and rate run beside the rate rules in
+svk_regs_mode_check, and their verdict joins the rate-rule verdict. The
+operands of the started carrier are registered in the first access clock, with
+MAP_TIMEOUT below 2 already reduced to one flag. The next clock decodes the
+modulation and rate into the flips G - 1, the tie flag (G above 1) and the
+timed flag (8PSK, or a tie), and forms the timer side CARRIER_TIMEOUT x 24 b R
+(one 16 x 7 multiply by a constant of the modulation and rate), the resolver
+term 24 R x (2^(w+1) + L), the framer periods (G - 1) x MAP_TIMEOUT + H + 1
+and the map timeout verdict. The clock after that moves the timer side up by
+8 bits for the factor 256, multiplies the periods by 24 x 1,632 = 39,168 with
+four shifted terms and adds the resolver term. Both sides are the register
+rule scaled by 24, so the comparison is exact in 34 bits. The verdict is
+registered in the fourth clock, well before the rate rules finish, even for
+one carrier.
 
 The table sizes are given below.
 
@@ -162,13 +167,14 @@ The tests are listed below, with the scenarios each one runs.
    * - regs_unit
      - 16
      - map, rules, table, equal, busy, events, reset, random, pairing, frames,
-       timer
+       timer, map_timeout, defaults
    * - regs_small
      - 3
-     - map, busy, events, reset, random, pairing, frames, timer
+     - map, busy, events, reset, random, pairing, frames, timer, map_timeout,
+       defaults
    * - regs_single
      - 1
-     - map, busy, events, reset, random, frames, timer
+     - map, busy, events, reset, random, frames, timer, map_timeout, defaults
 
 The scenarios cover the following.
 
@@ -206,11 +212,24 @@ The scenarios cover the following.
   below 4), a running QPSK carrier restarted as 8PSK with one frame
   (refused, keeps running) and with four, another carrier beside it, and
   8PSK at every code rate.
-* timer: for every rate the smallest CARRIER_TIMEOUT of the 8PSK lock timer
-  table (accepted), one less (refused), the reset value and 0; the same pair
-  for HITS of 0, 1 and 15, windows of 0 and 15, MAP_TIMEOUT of 0 and 0xFFFF
-  (out of reach at rates 2/3 and 7/8); BPSK, QPSK and OQPSK not checked; a
-  running 8PSK carrier whose restart fails the check.
+* timer: for every modulation and rate at the rate's RESOLVER setting, the
+  smallest CARRIER_TIMEOUT of the lock timer table (accepted) and one less
+  (refused) where the timer is checked, TIMEOUT 1 (accepted) where it is not,
+  the reset value and 0; the same pair for 8PSK with HITS of 0, 1 and 15,
+  windows of 0 and 15, MAP_TIMEOUT of 0 where G is 1, 9 and 0xFFFF (out of
+  reach at rates 2/3 and 7/8), and for QPSK and OQPSK at rate 5/6 with windows
+  of 0 and 15; BPSK at rate 5/6 and BPSK, QPSK and OQPSK at rate 7/8 not
+  checked; a running 8PSK carrier at rate 7/8 and a running OQPSK carrier at
+  rate 5/6 whose restart fails the check.
+* map_timeout: every modulation and rate with MAP_TIMEOUT of 0, 1, 2 and 3,
+  each with the timer off, at the reset value and at the smallest TIMEOUT for
+  MAP_TIMEOUT 2, so that 0 and 1 are refused at the five ties by the map check
+  alone and accepted elsewhere; a running QPSK carrier at rate 5/6 whose
+  restart with MAP_TIMEOUT 1 is refused.
+* defaults: from reset, for every modulation and rate, a carrier with only
+  MODE and NCO_WORD written (accepted at rates 1/2 and 2/3, refused by the
+  resolver threshold at 3/4 to 7/8 and then accepted with the rate's RESOLVER
+  value), and a second carrier at the reset rates refused by rule 4.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
 

@@ -131,6 +131,19 @@ module svk_regs_checker
       (regs_state[carrier].enable && (regs_config[carrier].modulation == MOD_8PSK)) |->
         (regs_config[carrier].acq_frames >= 5'd4));
 
+    // Every tie rate needs a map timeout of at least two periods
+    enabled_tie_map_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_state[carrier].enable &&
+       (((regs_config[carrier].modulation == MOD_8PSK) &&
+         ((regs_config[carrier].code_rate == RATE_2_3) ||
+          (regs_config[carrier].code_rate == RATE_5_6) ||
+          (regs_config[carrier].code_rate == RATE_7_8))) ||
+        (((regs_config[carrier].modulation == MOD_QPSK) ||
+          (regs_config[carrier].modulation == MOD_OQPSK)) &&
+         (regs_config[carrier].code_rate == RATE_5_6)))) |->
+        (regs_config[carrier].framer_map_timeout >= 16'd2));
+
     shadow_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       (shadow[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&

@@ -130,6 +130,7 @@ package svk_regs_pkg;
   localparam logic [15:0] AGC_REFERENCE_MIN = 16'h0001;
   localparam logic [15:0] AGC_REFERENCE_MAX = 16'h7FFF;
   localparam logic [4:0] ACQ_FRAMES_MIN_8PSK = 5'd4;
+  localparam logic [15:0] MAP_TIMEOUT_MIN_TIE = 16'd2;
 
   // --------------------------------------------------------------------------
   // Shadow reset values
@@ -152,7 +153,7 @@ package svk_regs_pkg;
       lock_threshold: 16'h1000,
       lock_window_log2: 4'd8,
       mer_window_log2: 4'd10,
-      carrier_lock_timeout: 16'h0020,
+      carrier_lock_timeout: 16'h0040,
       acq_frames: 5'd4,
       acq_settle: 16'h0400,
       code_rate: RATE_1_2,
