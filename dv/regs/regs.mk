@@ -24,9 +24,9 @@ test-$(1): venv
 	@echo "TEST PASSED $(1)"
 endef
 
-$(eval $(call regs_sim_test,regs_unit,map$(REGS_COMMA)rules$(REGS_COMMA)table$(REGS_COMMA)equal$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer,16,1))
-$(eval $(call regs_sim_test,regs_small,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer,3,7))
-$(eval $(call regs_sim_test,regs_single,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)frames$(REGS_COMMA)timer,1,11))
+$(eval $(call regs_sim_test,regs_unit,map$(REGS_COMMA)rules$(REGS_COMMA)table$(REGS_COMMA)equal$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults,16,1))
+$(eval $(call regs_sim_test,regs_small,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults,3,7))
+$(eval $(call regs_sim_test,regs_single,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults,1,11))
 
 .PHONY: test-regs_header
 test-regs_header: venv

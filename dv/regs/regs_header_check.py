@@ -97,28 +97,58 @@ def main():
     else:
         expect("SVK_ACQUISITION_FRAMES_MIN_8PSK", int(m.group(2)))
 
-    # 8PSK lock timer: tie groups per rate and the smallest TIMEOUT column
+    m = re.fullmatch(r"MODULATION and CODE_RATE have ties \(G above 1\) and MAP_TIMEOUT of FRAMER "
+                     r"is below (\d+)", checks.get("Map timeout", ""))
+    if not m:
+        errors.append("map timeout check missing from the start check table")
+    else:
+        expect("SVK_FRAMER_MAP_TIMEOUT_MIN_TIE", int(m.group(1)))
+
+    # Decoded bits per symbol
+    m = re.search(r"with b = (\d) for BPSK, (\d) for QPSK and OQPSK\s+and (\d) for 8PSK", text)
+    if not m:
+        errors.append("bits per symbol b missing from the lock timer rule")
+        bits = {"BPSK": 1, "QPSK": 2, "8PSK": 3}
+    else:
+        bits = {"BPSK": int(m.group(1)), "QPSK": int(m.group(2)), "8PSK": int(m.group(3))}
+        for name, value in (("BPSK", bits["BPSK"]), ("QPSK", bits["QPSK"]),
+                            ("OQPSK", bits["QPSK"]), ("8PSK", bits["8PSK"])):
+            expect(f"SVK_SYMBOL_BITS_{name}", value)
+
+    # Lock timer: tie groups per rate and the smallest TIMEOUT of every modulation
     from fractions import Fraction
-    timer = regs_map.parse_list_table(text, "8PSK lock timer per code rate")
+    timer = regs_map.parse_list_table(text, "Lock timer per code rate")
     names = ("1_2", "2_3", "3_4", "5_6", "7_8")
     if len(timer) != len(names):
-        errors.append("8PSK lock timer table does not list five rates")
+        errors.append("lock timer table does not list five rates")
     settings = {name: header[f"SVK_RESOLVER_RATE_{name}_VALUE"] for name in names}
-    for index, (rate, period, group, smallest) in enumerate(timer[:len(names)]):
+    map_timeout = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> header["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
+    hits = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_HITS_MASK"]) >> header["SVK_FRAMER_HITS_SHIFT"]
+    reset_timeout = header["SVK_CARRIER_TIMEOUT_RESET"]
+    for index, row in enumerate(timer[:len(names)]):
+        rate, period, group_quadrature, group_8psk = row[:4]
         name = names[index]
-        expect(f"SVK_8PSK_TIE_GROUP_RATE_{name}", int(group))
+        expect(f"SVK_QPSK_TIE_GROUP_RATE_{name}", int(group_quadrature))
+        expect(f"SVK_8PSK_TIE_GROUP_RATE_{name}", int(group_8psk))
         numerator, denominator = (int(v) for v in rate.split("/"))
         r = Fraction(numerator, denominator)
-        window = (settings[name] & header["SVK_RESOLVER_WINDOW_LOG2_MASK"]) >> header["SVK_RESOLVER_WINDOW_LOG2_SHIFT"]
-        map_timeout = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> header["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
-        hits = (header["SVK_FRAMER_RESET"] & header["SVK_FRAMER_HITS_MASK"]) >> header["SVK_FRAMER_HITS_SHIFT"]
-        bound = (r * (2 * 2 ** window + int(period)) +
-                 ((int(group) - 1) * map_timeout + max(hits, 1) + 1) * header["SVK_FRAMER_PERIOD_BITS"])
-        least = -(-bound // (header["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * r))
         if int(period) != denominator:
             errors.append(f"rate {rate}: puncturing period {period} is not the rate's")
-        if least != int(smallest):
-            errors.append(f"rate {rate}: smallest TIMEOUT is {least}, table gives {smallest}")
+        window = (settings[name] & header["SVK_RESOLVER_WINDOW_LOG2_MASK"]) >> header["SVK_RESOLVER_WINDOW_LOG2_SHIFT"]
+        groups = {"BPSK": 1, "QPSK": int(group_quadrature), "8PSK": int(group_8psk)}
+        for modulation, cell in zip(("BPSK", "QPSK", "8PSK"), row[4:7]):
+            group = groups[modulation]
+            bound = (r * (2 * 2 ** window + int(period)) +
+                     ((group - 1) * map_timeout + max(hits, 1) + 1) * header["SVK_FRAMER_PERIOD_BITS"])
+            least = -(-bound // (header["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * bits[modulation] * r))
+            checked = modulation == "8PSK" or group > 1
+            value, _, note = cell.partition(",")
+            if least != int(value):
+                errors.append(f"rate {rate} {modulation}: smallest TIMEOUT is {least}, table gives {value}")
+            if (note.strip() == "not checked") == checked or note.strip() not in ("", "not checked"):
+                errors.append(f"rate {rate} {modulation}: cell {cell!r} marks the check wrongly")
+            if least > reset_timeout:
+                errors.append(f"rate {rate} {modulation}: reset TIMEOUT {reset_timeout} below {least}")
 
     # Hypothesis number layout
     m = re.search(r"hypothesis number of the resolver, map x (\d+) \+\s+phase", text)

@@ -52,28 +52,52 @@ FRAMES_MIN_8PSK = 4
 CODE_RATE = (Fraction(1, 2), Fraction(2, 3), Fraction(3, 4), Fraction(5, 6), Fraction(7, 8))
 FRAMER_PERIOD_BITS = 1632
 TIMER_UNIT_SYMBOLS = 256
+# decoded bits per symbol are b R, b per modulation BPSK, QPSK, OQPSK, 8PSK
+SYMBOL_BITS = (1, 2, 2, 3)
+MAP_TIMEOUT_MIN_TIE = 2
 
 
 def lock_timer_rows():
-    """L and tie group size G per code rate, from the 8PSK lock timer table."""
-    rows = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
-    return [(int(period), int(group)) for _rate, period, group, _smallest in rows]
+    """L and the tie group size G of BPSK, QPSK, OQPSK and 8PSK per code rate,
+    from the lock timer table. BPSK has no ties."""
+    rows = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Lock timer per code rate")
+    return [(int(row[1]), (1, int(row[2]), int(row[2]), int(row[3]))) for row in rows]
+
+
+def tie_group(shadow, rows):
+    return rows[shadow["code_rate"]][1][shadow["modulation"]]
 
 
 def flip_bound(shadow, rows):
     """F in decoded bits: resolver lock and the flips through a tie group."""
-    period, group = rows[shadow["code_rate"]]
+    period = rows[shadow["code_rate"]][0]
+    group = tie_group(shadow, rows)
     rate = CODE_RATE[shadow["code_rate"]]
     hits = max(shadow["framer_hits"], 1)
     return (rate * (2 * 2 ** shadow["resolver_window_log2"] + period) +
             ((group - 1) * shadow["framer_map_timeout"] + hits + 1) * FRAMER_PERIOD_BITS)
 
 
+def lock_timer_checked(shadow, rows):
+    return shadow["modulation"] == MODULATION_8PSK or tie_group(shadow, rows) > 1
+
+
 def lock_timer_pass(shadow, rows):
     timeout = shadow["carrier_lock_timeout"]
-    if shadow["modulation"] != MODULATION_8PSK or timeout == 0:
+    if not lock_timer_checked(shadow, rows) or timeout == 0:
         return True
-    return TIMER_UNIT_SYMBOLS * timeout * 3 * CODE_RATE[shadow["code_rate"]] >= flip_bound(shadow, rows)
+    bits = SYMBOL_BITS[shadow["modulation"]] * CODE_RATE[shadow["code_rate"]]
+    return TIMER_UNIT_SYMBOLS * timeout * bits >= flip_bound(shadow, rows)
+
+
+def map_timeout_pass(shadow, rows):
+    return tie_group(shadow, rows) == 1 or shadow["framer_map_timeout"] >= MAP_TIMEOUT_MIN_TIE
+
+
+def smallest_timeout(shadow, rows):
+    """Smallest TIMEOUT that covers F, whether or not the START checks it."""
+    bits = SYMBOL_BITS[shadow["modulation"]] * CODE_RATE[shadow["code_rate"]]
+    return -(-flip_bound(shadow, rows) // (TIMER_UNIT_SYMBOLS * bits))
 
 
 def ratio_table(ratio):
@@ -308,6 +332,7 @@ class RegsModel:
             ok = ok and not (k.shadow["modulation"] == MODULATION_8PSK and
                              k.shadow["acq_frames"] < FRAMES_MIN_8PSK)
             ok = ok and lock_timer_pass(k.shadow, self.timer_rows)
+            ok = ok and map_timeout_pass(k.shadow, self.timer_rows)
             if ok:
                 members = []
                 for other in range(self.n):

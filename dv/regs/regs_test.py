@@ -725,9 +725,28 @@ def scenario_frames(ops, rng):
     ops.read(status)
 
 
+MODULATIONS = ("BPSK", "QPSK", "OQPSK", "8PSK")
+RATE_NAMES = ("1_2", "2_3", "3_4", "5_6", "7_8")
+
+
+def timer_table():
+    """Smallest TIMEOUT cells of the lock timer table per rate and modulation,
+    as (value, checked)."""
+    rows = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Lock timer per code rate")
+    table = []
+    for row in rows:
+        cells = {}
+        for names, cell in ((("BPSK",), row[4]), (("QPSK", "OQPSK"), row[5]), (("8PSK",), row[6])):
+            value, _, note = cell.partition(",")
+            for name in names:
+                cells[name] = (int(value), note.strip() != "not checked")
+        table.append(cells)
+    return table
+
+
 def scenario_timer(ops, rng):
-    """8PSK START refused when the carrier lock timer is shorter than the flip bound."""
-    from regs_model import flip_bound, lock_timer_pass
+    """START refused when the carrier lock timer is shorter than the flip bound."""
+    from regs_model import lock_timer_checked, lock_timer_pass, map_timeout_pass, smallest_timeout
     ops.reset()
     carrier = ops.n - 1
     rows = ops.model.timer_rows
@@ -735,7 +754,7 @@ def scenario_timer(ops, rng):
                for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
     framer_reset = HEADER["SVK_FRAMER_RESET"]
     keep_framer = framer_reset & ~(HEADER["SVK_FRAMER_HITS_MASK"] | HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"])
-    names = ("1_2", "2_3", "3_4", "5_6", "7_8")
+    names = RATE_NAMES
     program(ops, carrier, 8, 0, 0x600000)
 
     def configure(modulation, rate, window, hits, map_timeout):
@@ -749,15 +768,12 @@ def scenario_timer(ops, rng):
         return shadow
 
     def smallest(shadow):
-        from regs_model import CODE_RATE
-        bound = flip_bound(shadow, rows)
-        unit = HEADER["SVK_CARRIER_TIMEOUT_UNIT_SYMBOLS"] * 3 * CODE_RATE[shadow["code_rate"]]
-        return -(-bound // unit)
+        return smallest_timeout(shadow, rows)
 
     def try_start(timeout, shadow, label):
         ops.write(address["CARRIER_TIMEOUT"], timeout)
         shadow = dict(shadow, carrier_lock_timeout=timeout)
-        passes = lock_timer_pass(shadow, rows)
+        passes = lock_timer_pass(shadow, rows) and map_timeout_pass(shadow, rows)
         decision = start_and_answer(ops, carrier)
         expect(decision["error"] == int(not passes), f"{label} TIMEOUT {timeout}")
         if not decision["error"]:
@@ -770,20 +786,32 @@ def scenario_timer(ops, rng):
     default_hits = framer_reset & HEADER["SVK_FRAMER_HITS_MASK"]
     default_map = (framer_reset & HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]) >> HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]
 
-    # every rate at its RESOLVER setting and the reset FRAMER: the table's smallest TIMEOUT
-    table = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "8PSK lock timer per code rate")
-    for rate in range(len(names)):
-        window = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"] & HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]
-        shadow = configure(eight, rate, window, default_hits, default_map)
-        least = smallest(shadow)
-        expect(least == int(table[rate][3]), f"rate {names[rate]} smallest TIMEOUT against the table")
-        for timeout in (least - 1, least, reset_timeout, 0):
-            try_start(timeout, shadow, f"rate {names[rate]}")
+    # every modulation and rate at its RESOLVER setting and the reset FRAMER: the table's
+    # smallest TIMEOUT and one less where checked, TIMEOUT 1 where not, the reset value and 0
+    table = timer_table()
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        for rate in range(len(names)):
+            window = HEADER[f"SVK_RESOLVER_RATE_{names[rate]}_VALUE"] & HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]
+            shadow = configure(modulation, rate, window, default_hits, default_map)
+            least = smallest(shadow)
+            label = f"{name} rate {names[rate]}"
+            checked = lock_timer_checked(shadow, rows)
+            expect((least, checked) == table[rate][name], f"{label} against the table")
+            expect(least <= reset_timeout, f"{label} reset TIMEOUT covers the bound")
+            if checked:
+                expect(not try_start(least - 1, shadow, label), f"{label} one below refused")
+                expect(try_start(least, shadow, label), f"{label} smallest accepted")
+            else:
+                expect(try_start(1, shadow, label), f"{label} not checked")
+            expect(try_start(reset_timeout, shadow, label), f"{label} reset TIMEOUT accepted")
+            expect(try_start(0, shadow, label), f"{label} timer off accepted")
         ops.read(address["STATUS"])
 
-    # HITS of 0 counts as 1, large windows, no map timeout, the largest map timeout
+    # HITS of 0 counts as 1, large windows, the largest map timeout, no map timeout where
+    # the flips are dropped
     cases = [(4, 10, 0, 4), (4, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
-             (3, 15, 2, 9), (4, 10, 3, 0), (1, 8, 3, 0xFFFF), (4, 10, 3, 0xFFFF)]
+             (3, 15, 2, 9), (2, 10, 3, 0), (0, 8, 3, 1), (1, 8, 3, 0xFFFF), (4, 10, 3, 0xFFFF)]
     for rate, window, hits, map_timeout in cases:
         shadow = configure(eight, rate, window, hits, map_timeout)
         least = smallest(shadow)
@@ -796,21 +824,120 @@ def scenario_timer(ops, rng):
         expect(try_start(0, shadow, label), f"{label} timer off")
     expect(smallest(configure(eight, 4, 10, 0, 4)) == smallest(configure(eight, 4, 10, 1, 4)),
            "HITS 0 as 1")
+    for modulation in (HEADER["SVK_MODULATION_QPSK"], HEADER["SVK_MODULATION_OQPSK"]):
+        for rate, window, hits, map_timeout in ((3, 15, 0, 2), (3, 0, 15, 0xFFFF)):
+            shadow = configure(modulation, rate, window, hits, map_timeout)
+            least = smallest(shadow)
+            label = f"modulation {modulation} w {window} H {hits} MAP_TIMEOUT {map_timeout}"
+            if least <= 0xFFFF:
+                expect(try_start(least, shadow, label), f"{label} smallest passes")
+                expect(not try_start(least - 1, shadow, label), f"{label} one below fails")
+            else:
+                expect(not try_start(0xFFFF, shadow, label), f"{label} out of reach")
 
-    # other modulations are not checked
+    # rates without ties are not checked for BPSK, QPSK and OQPSK
     for modulation in (HEADER["SVK_MODULATION_BPSK"], HEADER["SVK_MODULATION_QPSK"],
                        HEADER["SVK_MODULATION_OQPSK"]):
         shadow = configure(modulation, 4, 10, 3, 0xFFFF)
-        expect(try_start(1, shadow, f"modulation {modulation}"), "only 8PSK is checked")
+        expect(try_start(1, shadow, f"modulation {modulation}"), "rate 7/8 not checked")
+    shadow = configure(HEADER["SVK_MODULATION_BPSK"], 3, 15, 15, 0xFFFF)
+    expect(try_start(1, shadow, "BPSK rate 5/6"), "BPSK has no tie")
 
-    # a running 8PSK carrier keeps its set when a restart fails the check
-    shadow = configure(eight, 4, 10, 3, 4)
-    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow))
-    expect(not start_and_answer(ops, carrier)["error"], "8PSK running")
-    ops.write(address["CARRIER_TIMEOUT"], smallest(shadow) - 1)
+    # a running carrier keeps its set when a restart fails the check
+    for modulation, rate in ((eight, 4), (HEADER["SVK_MODULATION_OQPSK"], 3)):
+        shadow = configure(modulation, rate, 10, 3, 4)
+        ops.write(address["CARRIER_TIMEOUT"], smallest(shadow))
+        expect(not start_and_answer(ops, carrier)["error"], f"modulation {modulation} running")
+        ops.write(address["CARRIER_TIMEOUT"], smallest(shadow) - 1)
+        expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
+        ops.read(address["STATUS"])
+        ops.read(address["CARRIER_TIMEOUT"])
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(4)
+
+
+def scenario_map_timeout(ops, rng):
+    """MAP_TIMEOUT below 2 refused at every modulation and rate with ties."""
+    from regs_model import lock_timer_pass, map_timeout_pass, smallest_timeout, tie_group
+    ops.reset()
+    carrier = ops.n - 1
+    rows = ops.model.timer_rows
+    address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
+               for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
+    keep_framer = HEADER["SVK_FRAMER_RESET"] & ~HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]
+    minimum = HEADER["SVK_FRAMER_MAP_TIMEOUT_MIN_TIE"]
+    program(ops, carrier, 8, 0, 0x600000)
+    ties = 0
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        for rate in range(len(RATE_NAMES)):
+            ops.write(address["MODE"], modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+            ops.write(address["RESOLVER"], HEADER[f"SVK_RESOLVER_RATE_{RATE_NAMES[rate]}_VALUE"])
+            shadow = dict(ops.model.carriers[carrier].shadow)
+            tie = tie_group(shadow, rows) > 1
+            ties += tie
+            # the timer off, the reset timer, and a timer just long enough at MAP_TIMEOUT 2
+            least = smallest_timeout(dict(shadow, framer_map_timeout=minimum), rows)
+            for timeout in (0, HEADER["SVK_CARRIER_TIMEOUT_RESET"], least):
+                ops.write(address["CARRIER_TIMEOUT"], timeout)
+                for map_timeout in (0, 1, minimum, minimum + 1):
+                    ops.write(address["FRAMER"], keep_framer |
+                              (map_timeout << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+                    trial = dict(shadow, framer_map_timeout=map_timeout, carrier_lock_timeout=timeout)
+                    expect(map_timeout_pass(trial, rows) == (not tie or map_timeout >= 2),
+                           f"{name} rate {RATE_NAMES[rate]} MAP_TIMEOUT {map_timeout}")
+                    # the timer passes below MAP_TIMEOUT 2, so only the map check refuses there
+                    expect(lock_timer_pass(trial, rows) or map_timeout > minimum,
+                           f"{name} rate {RATE_NAMES[rate]} timer at MAP_TIMEOUT {map_timeout}")
+                    refused = not (map_timeout_pass(trial, rows) and lock_timer_pass(trial, rows))
+                    decision = start_and_answer(ops, carrier)
+                    expect(decision["error"] == int(refused),
+                           f"{name} rate {RATE_NAMES[rate]} MAP_TIMEOUT {map_timeout} TIMEOUT {timeout}")
+                    if not decision["error"]:
+                        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+                        ops.wait(4)
+            ops.read(address["STATUS"])
+    expect(ties == 5, "ties at 8PSK 2/3, 5/6, 7/8 and QPSK, OQPSK 5/6")
+
+    # a running carrier at a tie keeps its set when MAP_TIMEOUT is lowered
+    ops.write(address["MODE"], HEADER["SVK_MODULATION_QPSK"] | (3 << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+    ops.write(address["RESOLVER"], HEADER["SVK_RESOLVER_RATE_5_6_VALUE"])
+    ops.write(address["CARRIER_TIMEOUT"], HEADER["SVK_CARRIER_TIMEOUT_RESET"])
+    ops.write(address["FRAMER"], HEADER["SVK_FRAMER_RESET"])
+    expect(not start_and_answer(ops, carrier)["error"], "QPSK rate 5/6 running")
+    ops.write(address["FRAMER"], keep_framer | (1 << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
     expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
     ops.read(address["STATUS"])
-    ops.read(address["CARRIER_TIMEOUT"])
+    ops.read(address["FRAMER"])
+
+
+def scenario_defaults(ops, rng):
+    """START from reset values with only MODE and NCO_WORD written, every
+    modulation and rate, the rate's RESOLVER value added where needed."""
+    for name in MODULATIONS:
+        for rate in range(len(RATE_NAMES)):
+            ops.reset()
+            carrier = rng.randrange(ops.n)
+            label = f"{name} rate {RATE_NAMES[rate]} carrier {carrier}"
+            ops.write(carrier_address(carrier, HEADER["SVK_MODE"]),
+                      HEADER[f"SVK_MODULATION_{name}"] | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+            ops.write(carrier_address(carrier, HEADER["SVK_NCO_WORD"]), rng.getrandbits(32))
+            # only the resolver threshold check refuses the reset RESOLVER, at rates 3/4 to 7/8
+            threshold = ((HEADER["SVK_RESOLVER_RESET"] & HEADER["SVK_RESOLVER_THRESHOLD_MASK"])
+                         >> HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"])
+            refused = threshold * (2, 3, 4, 6, 8)[rate] >= 128
+            decision = start_and_answer(ops, carrier)
+            expect(decision["error"] == int(refused), f"{label} reset RESOLVER")
+            if refused:
+                ops.write(carrier_address(carrier, HEADER["SVK_RESOLVER"]),
+                          HEADER[f"SVK_RESOLVER_RATE_{RATE_NAMES[rate]}_VALUE"])
+                expect(not start_and_answer(ops, carrier)["error"], f"{label} rate RESOLVER")
+            ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
+            # a second carrier at the reset rates breaks rule 4
+            if ops.n > 1:
+                other = (carrier + 1) % ops.n
+                expect(command(ops, other, HEADER["SVK_COMMAND_START"])["error"] == 1,
+                       f"{label} second reset carrier")
 
 
 def scenario_reset(ops, rng):
@@ -893,7 +1020,8 @@ SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_tab
              "equal": scenario_rate_equal, "busy": scenario_busy,
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
              "pairing": scenario_pairing, "frames": scenario_frames,
-             "timer": scenario_timer}
+             "timer": scenario_timer, "map_timeout": scenario_map_timeout,
+             "defaults": scenario_defaults}
 
 
 def generate(directory, names, carriers, seed):
