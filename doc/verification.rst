@@ -88,9 +88,10 @@ eighth power with bins of Rs/8,192, and within two bins of the fold the sign
 of the correlation of the fourth powers of each on-time symbol and the mid
 interpolant after it chooses the alias, with the rule of the fourth power,
 and the preload follows the 8PSK result latency of 2,090 clocks.
-Every 8PSK scenario programs the smallest CARRIER_TIMEOUT that covers the
-flip bound F of the registers chapter, or the reset value where that is
-larger.
+Every scenario programs the reset CARRIER_TIMEOUT of 64 unless it sets its
+own. Where the START checks the lock timer (8PSK, and QPSK and OQPSK at rate
+5/6) it programs the smallest CARRIER_TIMEOUT that covers the flip bound F of
+the registers chapter instead, where that is larger.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
 T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The

@@ -26,6 +26,8 @@ OUTPUT_GAIN_MAX = 0x1FFFF
 OUTPUT_EXPONENT_MAX = 7
 FRAMER_HITS = 3
 FRAMER_MISSES = 3
+CARRIER_TIMEOUT_RESET = 0x0040
+MAP_TIMEOUT_MIN_TIE = 2
 
 
 class CarrierSettings:
@@ -68,14 +70,16 @@ class CarrierSettings:
             ("FRAMER", "HITS"): FRAMER_HITS,
             ("FRAMER", "MISSES"): FRAMER_MISSES,
             ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
-            ("CARRIER_TIMEOUT", "TIMEOUT"): 0x0020,
+            ("CARRIER_TIMEOUT", "TIMEOUT"): CARRIER_TIMEOUT_RESET,
         }
         if config["modulation"] == "8PSK":
             # A / 4, which the 8PSK lock metric passes from about Es/N0 12 dB
             self.fields[("LOCK", "THRESHOLD")] = 0x1000
-        if config["modulation"] == "8PSK":
-            self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
-                self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], psk8_lock_timeout(config))
+        self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
+            self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], least_lock_timeout(config))
+        if tie_group_size(config) > 1 and config["map_timeout"] < MAP_TIMEOUT_MIN_TIE:
+            raise ValueError(f"carrier {number}: map_timeout {config['map_timeout']} is refused "
+                             "by the START at a rate with ties")
         if config["lock_threshold"]:
             self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
         if config["carrier_timeout"] >= 0:
@@ -244,17 +248,32 @@ class CarrierSettings:
 RESOLVER_WINDOW_LOG2 = {"1/2": 8, "2/3": 9, "3/4": 10, "5/6": 10, "7/8": 10}
 
 
-def psk8_lock_timeout(config):
-    """Smallest CARRIER_TIMEOUT whose timer covers the 8PSK flip bound
+def tie_group_size(config):
+    """Members of the tie group of the programmed rate (resolver chapter,
+    section 8): 8PSK from its symmetries, QPSK and OQPSK a pair at rate 5/6."""
+    rate = config["program_rate"] or config["rate"]
+    if config["modulation"] == "8PSK":
+        return len(svk_symmetry.tie_group(rate, 0))
+    if config["modulation"] in ("QPSK", "OQPSK") and rate == "5/6":
+        return 2
+    return 1
+
+
+def least_lock_timeout(config):
+    """Smallest CARRIER_TIMEOUT whose timer covers the flip bound
     F = R (2 x 2^w + L) + ((G - 1) MAP_TIMEOUT + H + 1) x 1,632 decoded bits,
-    with 3 R decoded bits per symbol."""
+    with b R decoded bits per symbol, where the START checks it: 8PSK at every
+    rate, QPSK and OQPSK at a rate with ties. 0 elsewhere."""
+    group = tie_group_size(config)
+    if config["modulation"] != "8PSK" and group == 1:
+        return 0
     rate = config["program_rate"] or config["rate"]
     value = fr.CODE_RATE_VALUE[rate]
     period = len(fr.PUNCTURE_ORDERS[rate])
-    group = len(svk_symmetry.tie_group(rate, 0))
+    bits = 3 if config["modulation"] == "8PSK" else 2
     bound = (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
              + ((group - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
-    return int(np.ceil(bound / (256 * 3 * value)))
+    return int(np.ceil(bound / (256 * bits * value)))
 
 
 def loop_constants(bandwidth, damping=0.7071):
