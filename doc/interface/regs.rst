@@ -813,17 +813,17 @@ reset RESOLVER has the window 2^8, no longer than the setting of any rate, so
 64 also passes with it. The reset MAP_TIMEOUT of 4 passes the map timeout
 check. A carrier programmed with only MODE (modulation and code rate) and
 NCO_WORD therefore passes the map timeout and lock timer checks at every
-modulation and rate. At rates 1/2 and 2/3 its START is accepted. At rates
-3/4, 5/6 and 7/8 the reset RESOLVER fails the resolver threshold check, and
-the START is accepted once RESOLVER holds the value of the rate, which
-software writes with CODE_RATE as stated above. The rate rules of section 7
-apply as well. The reset DECIMATION and TIMING_STEP give Rs = Fs / 8 (41.7
-Msym/s), so rule 4 accepts such a carrier alone and refuses a second one. An
-accepted carrier is enabled
-only if its norm check passes. The coefficient banks hold undefined values
-after reset (filter engine chapter, section 11), so every bank must be written
-before the first START. The loop gains reset to 0, so a carrier that is to
-follow a real signal also needs TIMING_GAIN and CARRIER_GAIN.
+modulation and rate. At rates 1/2 and 2/3 its START is accepted. At rates 3/4,
+5/6 and 7/8 the reset RESOLVER fails the resolver threshold check, and the
+START is accepted once RESOLVER holds the value of the rate, which software
+writes with CODE_RATE as stated above. The rate rules of section 7 apply as
+well. The reset DECIMATION and TIMING_STEP give Rs = Fs / 8 (41.7 Msym/s), so
+rule 4 accepts such a carrier alone and refuses a second one. An accepted
+carrier is enabled only if its norm check passes. The coefficient banks hold
+undefined values after reset (filter engine chapter, section 11), so every
+bank must be written before the first START. The loop gains reset to 0, so a
+carrier that is to follow a real signal also needs TIMING_GAIN and
+CARRIER_GAIN.
 
 6. Start, restart and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
