@@ -440,7 +440,8 @@ figure is within its limit.
        prints the window positions that it covered
    * - ``top_slip_random_oqpsk``
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
-       starting later, because OQPSK pulls in more slowly
+       starting later, because OQPSK pulls in more slowly, lock timer of 32
+       units
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
        slip through the quarter turn of the carrier loop, with the counts
        read ahead of every step in the same way
@@ -607,7 +608,8 @@ figure is within its limit.
    * - ``top_oqpsk_phases``
      - Six OQPSK carriers at 10 Msym/s, rates 1/2, 2/3, 3/4, 5/6, 7/8 and
        2/3 at carrier phases 0, 45, 90, 135, 180 and 270 degrees, each with
-       its own frequency and symbol-rate offset, 1,800,000 samples
+       its own frequency and symbol-rate offset, lock timer of 32 units (35
+       at rate 5/6), 1,800,000 samples
      - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
        counters against the scoreboard
    * - ``top_8psk_mer``
