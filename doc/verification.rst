@@ -88,9 +88,10 @@ eighth power with bins of Rs/8,192, and within two bins of the fold the sign
 of the correlation of the fourth powers of each on-time symbol and the mid
 interpolant after it chooses the alias, with the rule of the fourth power,
 and the preload follows the 8PSK result latency of 2,090 clocks.
-Every 8PSK scenario programs the smallest CARRIER_TIMEOUT that covers the
-flip bound F of the registers chapter, or the reset value where that is
-larger.
+Every scenario programs the reset CARRIER_TIMEOUT of 64 unless it sets its
+own. Where the START checks the lock timer (8PSK, and QPSK and OQPSK at rate
+5/6) it programs the smallest CARRIER_TIMEOUT that covers the flip bound F of
+the registers chapter instead, where that is larger.
 
 The loop gains of every scenario are set for a stated loop noise bandwidth, B_L
 T = 0.005 for timing and 0.01 for the carrier loop, at a damping of 0.707. The
@@ -445,7 +446,8 @@ figure is within its limit.
        prints the window positions that it covered
    * - ``top_slip_random_oqpsk``
      - As ``top_slip_random`` on three OQPSK carriers, with 4, 6 and 8 steps
-       starting later, because OQPSK pulls in more slowly
+       starting later, because OQPSK pulls in more slowly, lock timer of 32
+       units
      - As ``top_slip_random``, every 90 degree step counted once as a cycle
        slip through the quarter turn of the carrier loop, with the counts
        read ahead of every step in the same way. LOCK_LOSS_COUNT is read
@@ -614,7 +616,8 @@ figure is within its limit.
    * - ``top_oqpsk_phases``
      - Six OQPSK carriers at 10 Msym/s, rates 1/2, 2/3, 3/4, 5/6, 7/8 and
        2/3 at carrier phases 0, 45, 90, 135, 180 and 270 degrees, each with
-       its own frequency and symbol-rate offset, 1,800,000 samples
+       its own frequency and symbol-rate offset, lock timer of 32 units (35
+       at rate 5/6), 1,800,000 samples
      - Acquisition bins, 2 bit-exact packets per carrier, no cycle slip,
        counters against the scoreboard
    * - ``top_8psk_mer``

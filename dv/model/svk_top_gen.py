@@ -710,7 +710,7 @@ def recovery_reads(carrier, config):
         if not flip_recovered(config, degrees):
             continue
         lost = sample + ADC_FIRST_CYCLE + (svk_settings.FRAMER_MISSES + 1) * period
-        back = lost + svk_settings.psk8_flip_bound(config) * clocks + (group - 1) * period
+        back = lost + svk_settings.flip_bound(config) * clocks + (group - 1) * period
         reads.append((int(np.ceil(lost)), carrier, index, "out of lock", 0))
         reads.append((int(np.ceil(back)), carrier, index, "back in lock", 1))
     return reads
