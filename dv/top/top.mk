@@ -21,8 +21,8 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_acq_stale top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
                  top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen top_8psk_minus90 \
-                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk
-TOP_LONG      := top_rate_extremes_long top_sixteen_reprogram
+                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk top_sixteen_reprogram
+TOP_LONG      := top_rate_extremes_long
 # Long cases that measure no target, and cases that add little coverage to the
 # rest of make test, run outside make test so that CI fits two cores. Every
 # case that measures a target of the requirements, or one of their special
