@@ -320,8 +320,6 @@ Verification and function:
   same starts, and the block always locks within its lock timer. The test's
   first step comes about 960 symbols after the block's lock, so a change that
   delays this lock by four more lock windows would fail it without a fault.
-- `top_slip_random_oqpsk` still skips the model-against-block lock-loss
-  comparison, although the model now makes the quarter turn.
 - A link that cannot reach LOCK.THRESHOLD stays up only while it decodes: its
   resolver and framer must both lock within one CARRIER_TIMEOUT period of
   the preload, or the carrier is acquired again, and CARRIER_LOCK stays low.
@@ -376,34 +374,48 @@ Verification and function:
 - 8PSK at rates 2/3, 5/6 and 7/8: a phase step within a tie group (180
   degrees at 2/3 and 7/8), or a -90 degree step where the group holds the
   180 degree partner, costs one framer sync loss and up to G - 1 flips, each
-  counted as a cycle slip (resolver chapter, section 8.2). No test places a
-  -90 degree step at a rate with ties. In `top_8psk_steps` the 180 degree
-  step at rate 2/3 lost 24 packets against a limit of 24 that the test
-  derives, because the resolver chapter bounds this case in bits only.
+  counted as a cycle slip (resolver chapter, section 8.2). In
+  `top_8psk_steps` the 180 degree step at rate 2/3 lost 24 packets against a
+  limit of 24 that the test derives, because the resolver chapter bounds
+  this case in bits only. `top_8psk_minus90` places two -90 degree steps at
+  each of rates 2/3 and 7/8. At rate 7/8 it accepts 1 to 3 flips per step,
+  because the model does not predict the member of the tie group at which
+  the block's carrier loop locks.
+- An 8PSK carrier at a rate with ties counts the framer's map flips as cycle
+  slips before carrier lock (resolver chapter, section 8.2), although the
+  introduction of that chapter says that pull-in never counts as a slip. In
+  `top_8psk_minus90` the rate 7/8 carrier counted 5 before its first lock,
+  and no test bounds this count.
 - `top_8psk_sixteen` asks every carrier for two packets by a fixed cycle, so
   its margin rests on the pull-in of its slow OQPSK carriers, which moves with
   the start sample in the model and the block alike. On an earlier stimulus
   of 3,900,000 samples its carrier 8 (OQPSK, timing offset 0.49 of a symbol)
   locked 5,630 decisions after its preload, within the lock timer of 8,192
-  (Carrier recovery, section 7). Its framer then locked two periods after
+  that the reset value of 32 gave then (16,384 at the present reset value of
+  64; Carrier recovery, section 7). Its framer then locked two periods after
   the first code bits, within the bounds of the Framer chapter, section 9, so
   its first deliverable packet was sent after the stimulus ended. The
   committed stimulus of 4,600,000 samples passes, but by computation, not
   simulation, a pull-in near the full timer would miss its deadline of
   4,580,000 cycles too. The test shows the absence of a Viterbi input-buffer
   stall only through bit-exact packets and zero OVERRUN counts.
-- A START of an 8PSK carrier is refused when CARRIER_TIMEOUT leaves no room
-  for the flips through a tie group, so the reset value of 32 is refused at
-  rate 7/8 (42 needed). The check covers 8PSK only: by computation, not
-  simulation, QPSK and OQPSK at rate 5/6 with the reset values have a timer
-  shorter than their own flip bound, and a FRAMER.MAP_TIMEOUT below 2 at a
-  rate with ties is not refused.
+- START checks CARRIER_TIMEOUT against the flip bound for 8PSK at every rate
+  and for QPSK and OQPSK at rate 5/6, and refuses a FRAMER.MAP_TIMEOUT below
+  2 at these five tie cases. BPSK at every rate and QPSK and OQPSK at rates
+  without ties are not checked, although by computation, not simulation, a
+  link below LOCK.THRESHOLD needs up to 54 units there (BPSK at rate 1/2).
+  The reset value of 64 covers every modulation and rate, and doubles the
+  wait before a missed preload is acquired again (in `top_carrier_timeout`
+  the model's lock moved from symbol 18,942 to 27,134).
 - The Viterbi capacity of 0.941 steps per clock follows from the measured
   block period of 136 clocks. The capacity run measures 0.878, the most its
   stimulus of one code bit per clock allows, and the buffer run peaks at 845
   steps against the bound of 854.
-- The 8PSK soft stage of carrier recovery holds six scale multipliers
-  (20,005 of 84,223 cells at two carriers); sharing them was not tried.
+- Carrier recovery scales the soft values on two shared multipliers, so an
+  8PSK symbol holds issue for the next two clocks (Carrier recovery, section
+  10). `top_8psk_sixteen` carries 40 of its 80 Msym/s as 8PSK, and no test
+  runs 80 Msym/s of 8PSK alone, so that case rests on the rate argument of
+  the carrier chapter.
 - The START check refuses a RESOLVER threshold at or above the
   wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
   so software must write the per-rate value with CODE_RATE.
@@ -423,21 +435,24 @@ Verification and function:
   input-buffer state.
 - OQPSK timing recovery at the limit of one sample per 3 clocks is exercised
   at unit level only for BPSK and QPSK.
-- The Viterbi chapter gives no block period for a block whose traceback job
-  waits for the traceback engine. In the capacity run of `viterbi_decode`
-  the block after a carrier's second block issues 155 or 160 clocks after
-  it, while the job of that second block waits, and the test counts such
-  periods as held without checking them. A fault that only delays the
-  acceptance of a job would therefore not be seen by the period checks.
+- A Viterbi block whose traceback job waits for its release bank has a
+  period of at most max(136, R + H) clocks (microarchitecture, Viterbi
+  decoder, section 4), 160 with the output never held, and `viterbi_decode` checks
+  every such period. After a restart of a carrier with a waiting job the
+  testbench takes R as 160, which loosens the check.
 - The Viterbi decoder has no flush: the last partial block of a carrier
   waits for more input, so latency is long for slow carriers.
 - One mutant is waived with its reason in the table: row 31 sets a field
   that is never read. Row 13 left the table because release 1.1 rewrote its
   line in the acquisition pass. Row 64 of the Viterbi decoder, a loop pass
-  whose write falls outside its vector, passes its eqy proof, yet it
-  schedules blocks differently in simulation and `viterbi_decode` kills it.
-  Why the proof and the simulation differ was not traced, so the six rows
-  that rest on an eqy proof may hide the same gap.
+  that writes outside its vector, is equivalent under the language rules and
+  in the synthesized netlist, where the write is dropped. Verilator instead
+  cuts the index to the vector's address bits, and only that reading is
+  killed by `viterbi_decode`. The eqy proofs now also prove the simulator's
+  reading of every loop-header mutant (rows 24 and 49 pass it, row 64 fails
+  it), run with sby, and each proof setup must fail on the deliberate test
+  bugs of `dv/mutants/eqy_planted.tsv` (`dv/mutants/eqy/run.sh --planted`).
+  Only loop headers get the simulator's reading.
 
 Proofs, timing and layout:
 
