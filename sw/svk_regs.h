@@ -267,7 +267,8 @@
 #define SVK_ACQUISITION_FRAMES_MIN_8PSK 4u
 
 #define SVK_RESOLVER                    0x0ACu
-#define SVK_RESOLVER_RESET              0x00200808u
+/* 0 is reserved and selects the SVK_RESOLVER_RATE_x_y_VALUE of the programmed rate */
+#define SVK_RESOLVER_RESET              0x00000000u
 #define SVK_RESOLVER_WINDOW_LOG2_SHIFT  0u
 #define SVK_RESOLVER_WINDOW_LOG2_MASK   0x0000000Fu
 #define SVK_RESOLVER_MARGIN_SHIFT       8u

@@ -601,21 +601,21 @@ own.
      - WINDOW_LOG2
      - 3:0
      - RW
-     - 0x8
+     - 0x0
      - resolver_window_log2
    * - 0x0AC
      - RESOLVER
      - MARGIN
      - 15:8
      - RW
-     - 0x08
+     - 0x00
      - resolver_margin
    * - 0x0AC
      - RESOLVER
      - THRESHOLD
      - 23:16
      - RW
-     - 0x20
+     - 0x00
      - resolver_threshold
    * - 0x0B0
      - RESOLVER_TIMEOUT
@@ -705,19 +705,28 @@ is refused when any of them fails.
 The rate rules of section 7 are checked in the same START and add the
 carriers that already run.
 
-RESOLVER belongs with CODE_RATE. Its reset value is the rate 1/2 setting, and
-software must write the RESOLVER value that the table of settings per rate in
-the resolver chapter (section 4, Window weights) gives for the programmed
-rate whenever it writes CODE_RATE, before the START. The weight of a wrong
-hypothesis falls from about 64 per 256 code bits at rate 1/2 to 16 at rate
-7/8, so the rate 1/2 threshold of 32 left in place at rate 7/8 lets noise
-alone lock the resolver on a wrong map. A START is therefore refused when the
-shadow THRESHOLD of RESOLVER times the puncturing period L of the shadow
-CODE_RATE (2, 3, 4, 6 and 8 for 1/2 to 7/8) is 128 or more, that is when the
-threshold is not below the weight 128 / L of a wrong hypothesis. The check
-refuses the reset value at rates 3/4, 5/6 and 7/8. At rate 2/3 the reset value
-passes it and still leaves less room than the rate 2/3 setting, so the
-software rule above remains the one to follow.
+RESOLVER belongs with CODE_RATE. A RESOLVER value of 0 (WINDOW_LOG2, MARGIN
+and THRESHOLD all 0) is reserved. It selects the setting that the table of
+settings per rate in the resolver chapter (section 4, Window weights) gives
+for the CODE_RATE of the same set, and it is the reset value. The unit makes
+the substitution wherever it uses RESOLVER: in the start checks of this
+section and when a restart loads the active set from the shadow (section 6).
+The units therefore always receive the setting of the rate, and a carrier left
+at 0 follows a change of CODE_RATE at its next START. A read of RESOLVER
+returns the value written, which is 0 after reset. Any other value is used as
+written, so software that tunes the resolver writes RESOLVER whenever it
+writes CODE_RATE, before the START. Note that 0 taken as a setting would mean
+a window of 2^3 code bits in which only a hypothesis with no syndrome ones is
+valid, which no rate uses.
+
+The weight of a wrong hypothesis falls from about 64 per 256 code bits at rate
+1/2 to 16 at rate 7/8, so the rate 1/2 threshold of 32 left in place at rate
+7/8 lets noise alone lock the resolver on a wrong map. A START is therefore
+refused when THRESHOLD of RESOLVER times the puncturing period L of CODE_RATE
+(2, 3, 4, 6 and 8 for 1/2 to 7/8) is 128 or more, that is when the threshold
+is not below the weight 128 / L of a wrong hypothesis. Every setting of the
+table passes the check at its own rate, so a RESOLVER of 0 always passes it.
+The rate 1/2 setting written explicitly is refused at rates 3/4, 5/6 and 7/8.
 
 An 8PSK carrier (MODULATION = 3) is configured through the same fields as the
 other modulations, and every rule of this chapter applies to it. Its
@@ -809,19 +818,16 @@ threshold, which the carrier recovery chapter (section 7) leaves to software.
      - 42
 
 The reset value of TIMEOUT is 64, which covers every entry of the table. The
-reset RESOLVER has the window 2^8, no longer than the setting of any rate, so
-64 also passes with it. The reset MAP_TIMEOUT of 4 passes the map timeout
-check. A carrier programmed with only MODE (modulation and code rate) and
-NCO_WORD therefore passes the map timeout and lock timer checks at every
-modulation and rate. At rates 1/2 and 2/3 its START is accepted. At rates 3/4,
-5/6 and 7/8 the reset RESOLVER fails the resolver threshold check, and the
-START is accepted once RESOLVER holds the value of the rate, which software
-writes with CODE_RATE as stated above. The rate rules of section 7 apply as
-well. The reset DECIMATION and TIMING_STEP give Rs = Fs / 8 (41.7 Msym/s), so
-rule 4 accepts such a carrier alone and refuses a second one. An accepted
-carrier is enabled only if its norm check passes. The coefficient banks hold
-undefined values after reset (filter engine chapter, section 11), so every
-bank must be written before the first START. The loop gains reset to 0, so a
+reset RESOLVER of 0 selects the setting of the rate, the one that the table
+assumes, and the reset MAP_TIMEOUT of 4 passes the map timeout check. A
+carrier programmed with only MODE (modulation and code rate) and NCO_WORD
+therefore passes the resolver threshold, map timeout and lock timer checks,
+and its START is accepted at every modulation and rate, subject to the rate
+rules of section 7. The reset DECIMATION and TIMING_STEP give Rs = Fs / 8
+(41.7 Msym/s), so rule 4 accepts such a carrier alone and refuses a second
+one. An accepted carrier is enabled only if its norm check passes. The
+coefficient banks hold undefined values after reset (filter engine chapter,
+section 11), so every bank must be written before the first START. The loop gains reset to 0, so a
 carrier that is to follow a real signal also needs TIMING_GAIN and
 CARRIER_GAIN.
 
@@ -866,7 +872,8 @@ set. ``regs_state`` and ``regs_config`` never change in any other clock.
 There are two kinds of restart.
 
 * R1 happens for an accepted START or STOP. ``regs_config[c]`` is loaded
-  from the shadow as it stood before the completing edge, and the enable is
+  from the shadow as it stood before the completing edge, with a RESOLVER of
+  0 replaced by the setting of the rate (section 5), and the enable is
   0. ``regs_restart[c]`` is high in the clock that follows the completion of
   the CONTROL write.
 * R2 enables the carrier at the end of the start sequence. The enable becomes
@@ -1228,5 +1235,6 @@ for other builds.
 sections 3 and 4, every carrier to stopped with epoch 0, RESTART_BUSY and
 STARTING to 0, any outstanding norm check to none, every MER snapshot to
 released, and ``irq`` to 0.
-``regs_config`` resets to the shadow reset values. No output pulses while
-``rst_n`` is low or in the first clock after its release.
+``regs_config`` resets to the shadow reset values, with the rate 1/2 setting
+in place of the RESOLVER of 0. No output pulses while ``rst_n`` is low or in
+the first clock after its release.

@@ -281,8 +281,10 @@ threshold and the window depend on the rate. The settings below keep the
 right hypothesis well below the threshold and every wrong one well above it at
 the operating point, QPSK at Es/N0 12 dB (a code-bit noise deviation of 0.25
 of the signal amplitude), and hold with no false slip at a deviation of 0.3.
-The reset value of the RESOLVER register is the rate 1/2 setting. The header
-gives each setting as one RESOLVER register value (for example
+The RESOLVER register resets to 0, which selects the setting of the
+programmed rate from the table below (register chapter, section 5), so a
+carrier started with its reset RESOLVER receives the setting of its rate. The
+header gives each setting as one RESOLVER register value (for example
 ``SVK_RESOLVER_RATE_2_3_VALUE``).
 
 .. list-table:: Settings per rate
