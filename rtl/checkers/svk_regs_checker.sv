@@ -144,6 +144,13 @@ module svk_regs_checker
          (regs_config[carrier].code_rate == RATE_5_6)))) |->
         (regs_config[carrier].framer_map_timeout >= 16'd2));
 
+    // The reserved RESOLVER value 0 never reaches the units
+    enabled_resolver_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state[carrier].enable |->
+        ({regs_config[carrier].resolver_window_log2, regs_config[carrier].resolver_margin,
+          regs_config[carrier].resolver_threshold} != '0));
+
     shadow_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
       (shadow[carrier].cic_ratio >= 7'(MIN_CIC_RATIO)) &&

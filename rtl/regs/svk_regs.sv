@@ -83,6 +83,7 @@ module svk_regs
   // ==========================================================================
   logic                [ NUM_CARRIERS-1:0]                                      units_regs_idle;
   svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow;
+  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow_settled;
   svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      active;
   logic                [ NUM_CARRIERS-1:0]                                      carrier_enable;
   svk_epoch_t          [ NUM_CARRIERS-1:0]                                      carrier_epoch;
@@ -142,7 +143,7 @@ module svk_regs
       .carrier_enable          (carrier_enable),
       .carrier_starting        (carrier_starting),
       .carrier_busy            (carrier_busy),
-      .shadow                  (shadow),
+      .shadow                  (shadow_settled),
       .request_read            (request_read),
       .request_target          (request_target),
       .request_carrier         (request_carrier),
@@ -182,6 +183,13 @@ module svk_regs
       .read_data   (shadow_read_data),
       .shadow      (shadow)
   );
+
+  // Checks and restarts see the rate's resolver settings, reads see the register
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      shadow_settled[carrier] = apply_rate_resolver(shadow[carrier]);
+    end
+  end
 
   // ==========================================================================
   // Rate-rule check
@@ -232,7 +240,7 @@ module svk_regs
       .clk        (clk),
       .rst_n      (rst_n),
       .check_start(check_start),
-      .check_set  (shadow[request_slot]),
+      .check_set  (shadow_settled[request_slot]),
       .mode_pass  (mode_pass)
   );
 
@@ -252,7 +260,7 @@ module svk_regs
       .command_fire            (command_fire),
       .command_start           (command_start),
       .command_carrier         (command_carrier),
-      .shadow                  (shadow),
+      .shadow                  (shadow_settled),
       .engine_regs_norm_valid  (engine_regs_norm_valid),
       .engine_regs_norm_carrier(engine_regs_norm_carrier),
       .engine_regs_norm_error  (engine_regs_norm_error),

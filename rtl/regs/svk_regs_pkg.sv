@@ -133,6 +133,40 @@ package svk_regs_pkg;
   localparam logic [15:0] MAP_TIMEOUT_MIN_TIE = 16'd2;
 
   // --------------------------------------------------------------------------
+  // Resolver settings per code rate
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [3:0] window_log2;
+    logic [7:0] margin;
+    logic [7:0] threshold;
+  } svk_regs_resolver_t;
+
+  // window log2, margin, threshold
+  localparam svk_regs_resolver_t RESOLVER_RATE_1_2 = '{4'd8, 8'd8, 8'd32};
+  localparam svk_regs_resolver_t RESOLVER_RATE_2_3 = '{4'd9, 8'd6, 8'd20};
+  localparam svk_regs_resolver_t RESOLVER_RATE_3_4 = '{4'd10, 8'd4, 8'd16};
+  localparam svk_regs_resolver_t RESOLVER_RATE_5_6 = '{4'd10, 8'd4, 8'd10};
+  localparam svk_regs_resolver_t RESOLVER_RATE_7_8 = '{4'd10, 8'd3, 8'd8};
+
+  // A RESOLVER of 0 stands for the settings of the set's own code rate
+  function automatic svk_carrier_config_t apply_rate_resolver(input svk_carrier_config_t set);
+    svk_regs_resolver_t rate_resolver;
+    unique case (set.code_rate)
+      RATE_1_2: rate_resolver = RESOLVER_RATE_1_2;
+      RATE_2_3: rate_resolver = RESOLVER_RATE_2_3;
+      RATE_3_4: rate_resolver = RESOLVER_RATE_3_4;
+      RATE_5_6: rate_resolver = RESOLVER_RATE_5_6;
+      default:  rate_resolver = RESOLVER_RATE_7_8;
+    endcase
+    if ({set.resolver_window_log2, set.resolver_margin, set.resolver_threshold} == '0) begin
+      set.resolver_window_log2 = rate_resolver.window_log2;
+      set.resolver_margin      = rate_resolver.margin;
+      set.resolver_threshold   = rate_resolver.threshold;
+    end
+    return set;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Shadow reset values
   // --------------------------------------------------------------------------
   localparam svk_carrier_config_t CONFIG_RESET = '{
@@ -157,14 +191,17 @@ package svk_regs_pkg;
       acq_frames: 5'd4,
       acq_settle: 16'h0400,
       code_rate: RATE_1_2,
-      resolver_window_log2: 4'd8,
-      resolver_margin: 8'h08,
-      resolver_threshold: 8'h20,
+      resolver_window_log2: 4'd0,
+      resolver_margin: 8'h00,
+      resolver_threshold: 8'h00,
       resolver_timeout: 16'h1000,
       framer_hits: 4'd3,
       framer_misses: 4'd3,
       framer_map_timeout: 16'h0004,
       drop_uncorrectable: 1'b0
   };
+
+  // The units never see the reserved RESOLVER value, not even before the first restart
+  localparam svk_carrier_config_t ACTIVE_RESET = apply_rate_resolver(CONFIG_RESET);
 
 endpackage

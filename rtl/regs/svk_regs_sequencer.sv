@@ -73,7 +73,7 @@ module svk_regs_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        active_q[carrier] <= CONFIG_RESET;
+        active_q[carrier] <= ACTIVE_RESET;
       end
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
