@@ -5,6 +5,16 @@ svk_regs is built from the modules listed in the table below. The top module
 only connects them and drives the unit outputs. Constants of the map sit in
 svk_regs_pkg.
 
+The top module also forms a settled copy of every shadow set, in which a
+RESOLVER of 0 is replaced by the setting of the set's code rate. The setting
+comes from five constants of svk_regs_pkg, one per rate, selected by CODE_RATE
+and taken only when WINDOW_LOG2, MARGIN and THRESHOLD are all zero. The START
+checks and the active-set load read the settled copy, while the read
+multiplexer reads the shadow itself, so RESOLVER reads back as written. The
+substitution is a 20-bit zero test and a five-way constant multiplexer ahead
+of the flops that already follow each use, so it adds no clock. The active
+sets reset to the settled reset set, which holds the rate 1/2 setting.
+
 .. list-table:: Modules
    :header-rows: 1
 
@@ -163,7 +173,8 @@ The tests are listed below, with the scenarios each one runs.
    * - regs_header
      - (none)
      - Header against the register tables, event and bank tables, wait
-       states, rule 4 limit and svk_carrier_config_t
+       states, rule 4 limit, resolver settings per rate and
+       svk_carrier_config_t
    * - regs_unit
      - 16
      - map, rules, table, equal, busy, events, reset, random, pairing, frames,
@@ -207,7 +218,9 @@ The scenarios cover the following.
   MER snapshot released by reset.
 * pairing: at every code rate, the largest RESOLVER threshold below the
   wrong-hypothesis weight 128 / L (accepted) and the next one (refused), the
-  header's setting of the rate and the reset value.
+  header's setting of the rate, the rate 1/2 setting, a value with only the
+  window set and one with only a refused threshold set (both used as
+  written), and the reset value 0.
 * frames: every modulation with FRAMES of 1, 3, 4, 5 and 16 (8PSK refused
   below 4), a running QPSK carrier restarted as 8PSK with one frame
   (refused, keeps running) and with four, another carrier beside it, and
@@ -218,8 +231,9 @@ The scenarios cover the following.
   the reset value and 0; the same pair for 8PSK with HITS of 0, 1 and 15,
   windows of 0 and 15, MAP_TIMEOUT of 0 where G is 1, 9 and 0xFFFF (out of
   reach at rates 2/3 and 7/8), and for QPSK and OQPSK at rate 5/6 with windows
-  of 0 and 15; BPSK at rate 5/6 and BPSK, QPSK and OQPSK at rate 7/8 not
-  checked; a running 8PSK carrier at rate 7/8 and a running OQPSK carrier at
+  of 0 and 15; RESOLVER 0 at every checked modulation and rate with the
+  table's smallest TIMEOUT (accepted) and one less (refused); BPSK at rate 5/6
+  and BPSK, QPSK and OQPSK at rate 7/8 not checked; a running 8PSK carrier at rate 7/8 and a running OQPSK carrier at
   rate 5/6 whose restart fails the check.
 * map_timeout: every modulation and rate with MAP_TIMEOUT of 0, 1, 2 and 3,
   each with the timer off, at the reset value and at the smallest TIMEOUT for
@@ -227,9 +241,9 @@ The scenarios cover the following.
   alone and accepted elsewhere; a running QPSK carrier at rate 5/6 whose
   restart with MAP_TIMEOUT 1 is refused.
 * defaults: from reset, for every modulation and rate, a carrier with only
-  MODE and NCO_WORD written (accepted at rates 1/2 and 2/3, refused by the
-  resolver threshold at 3/4 to 7/8 and then accepted with the rate's RESOLVER
-  value), and a second carrier at the reset rates refused by rule 4.
+  MODE and NCO_WORD written (accepted, with the header's setting of the rate
+  in the active set and RESOLVER reading 0), and a second carrier at the reset
+  rates refused by rule 4.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
 

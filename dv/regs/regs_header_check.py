@@ -150,6 +150,21 @@ def main():
             if least > reset_timeout:
                 errors.append(f"rate {rate} {modulation}: reset TIMEOUT {reset_timeout} below {least}")
 
+    # RESOLVER value of each rate from the resolver chapter's settings per rate
+    rows = regs_map.parse_list_table(open(regs_map.RESOLVER_DOC_PATH).read(), "Settings per rate")
+    if [row[0] for row in rows] != [name.replace("_", "/") for name in names]:
+        errors.append("settings per rate do not list the five rates in order")
+    for name, row in zip(names, rows):
+        window, threshold, margin = (int(cell) for cell in row[1:4])
+        value = ((window << header["SVK_RESOLVER_WINDOW_LOG2_SHIFT"]) |
+                 (margin << header["SVK_RESOLVER_MARGIN_SHIFT"]) |
+                 (threshold << header["SVK_RESOLVER_THRESHOLD_SHIFT"]))
+        if int(row[5], 16) != value:
+            errors.append(f"rate {row[0]}: RESOLVER value {row[5]} does not hold its fields")
+        if value == 0:
+            errors.append(f"rate {row[0]}: setting is the reserved RESOLVER value 0")
+        expect(f"SVK_RESOLVER_RATE_{name}_VALUE", value)
+
     # Hypothesis number layout
     m = re.search(r"hypothesis number of the resolver, map x (\d+) \+\s+phase", text)
     if not m:

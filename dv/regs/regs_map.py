@@ -7,6 +7,7 @@ import re
 from dataclasses import dataclass, field
 
 DOC_PATH = "doc/interface/regs.rst"
+RESOLVER_DOC_PATH = "doc/interface/resolver.rst"
 HEADER_PATH = "sw/svk_regs.h"
 
 

@@ -64,6 +64,28 @@ def lock_timer_rows():
     return [(int(row[1]), (1, int(row[2]), int(row[2]), int(row[3]))) for row in rows]
 
 
+def resolver_rate_settings():
+    """RESOLVER fields of each code rate, 1/2 to 7/8, from the table of settings
+    per rate of the resolver chapter."""
+    rows = regs_map.parse_list_table(open(regs_map.RESOLVER_DOC_PATH).read(), "Settings per rate")
+    names = [f"{rate.numerator}/{rate.denominator}" for rate in CODE_RATE]
+    assert [row[0] for row in rows] == names, "settings per rate out of order"
+    return [{"resolver_window_log2": int(row[1]), "resolver_threshold": int(row[2]),
+             "resolver_margin": int(row[3])} for row in rows]
+
+
+RESOLVER_FIELDS = ("resolver_window_log2", "resolver_margin", "resolver_threshold")
+
+
+def settled(shadow, settings):
+    """The set that checks and restarts use: a RESOLVER of 0 takes the settings
+    of the programmed code rate."""
+    result = dict(shadow)
+    if all(shadow[name] == 0 for name in RESOLVER_FIELDS):
+        result.update(settings[shadow["code_rate"]])
+    return result
+
+
 def tie_group(shadow, rows):
     return rows[shadow["code_rate"]][1][shadow["modulation"]]
 
@@ -137,9 +159,9 @@ def exact_loads(members):
 
 
 class Carrier:
-    def __init__(self, shadow_reset, counter_number):
+    def __init__(self, shadow_reset, active_reset, counter_number):
         self.shadow = dict(shadow_reset)
-        self.active = dict(shadow_reset)
+        self.active = dict(active_reset)
         self.enable = 0
         self.epoch = 0
         self.starting = 0
@@ -189,6 +211,8 @@ class RegsModel:
             for f in register.fields:
                 self.shadow_reset[f.description.split()[0].rstrip(",")] = int(f.reset, 16)
         self.timer_rows = lock_timer_rows()
+        self.resolver_settings = resolver_rate_settings()
+        self.active_reset = settled(self.shadow_reset, self.resolver_settings)
         self.log = []
         self.set_levels_default()
         self.reset()
@@ -197,7 +221,7 @@ class RegsModel:
     # State
     # ------------------------------------------------------------------
     def reset(self):
-        self.carriers = [Carrier(self.shadow_reset, len(self.counter_event))
+        self.carriers = [Carrier(self.shadow_reset, self.active_reset, len(self.counter_event))
                          for _ in range(self.n)]
         self.outstanding = None
         self.norm_request = None
@@ -326,13 +350,14 @@ class RegsModel:
         if kind == "carrier" and target.name == "CONTROL" and (data & 3) == 1:
             result["long"] = True
             k = self.carriers[c]
+            shadow = settled(k.shadow, self.resolver_settings)
             ok = strobe == 0xF and not k.starting and not k.busy
-            ok = ok and not (k.shadow["cic_ratio"] == 2 and k.shadow["halfband_count"] == 0)
-            ok = ok and k.shadow["resolver_threshold"] * PERIOD[k.shadow["code_rate"]] < 128
-            ok = ok and not (k.shadow["modulation"] == MODULATION_8PSK and
-                             k.shadow["acq_frames"] < FRAMES_MIN_8PSK)
-            ok = ok and lock_timer_pass(k.shadow, self.timer_rows)
-            ok = ok and map_timeout_pass(k.shadow, self.timer_rows)
+            ok = ok and not (shadow["cic_ratio"] == 2 and shadow["halfband_count"] == 0)
+            ok = ok and shadow["resolver_threshold"] * PERIOD[shadow["code_rate"]] < 128
+            ok = ok and not (shadow["modulation"] == MODULATION_8PSK and
+                             shadow["acq_frames"] < FRAMES_MIN_8PSK)
+            ok = ok and lock_timer_pass(shadow, self.timer_rows)
+            ok = ok and map_timeout_pass(shadow, self.timer_rows)
             if ok:
                 members = []
                 for other in range(self.n):
@@ -503,7 +528,7 @@ class RegsModel:
             k.enable_restart = enable_restart[c]
             k.restart = fire
             if command_restart[c]:
-                k.active = dict(k.shadow)
+                k.active = settled(k.shadow, self.resolver_settings)
                 k.enable = 0
             if enable_restart[c]:
                 k.enable = 1

@@ -650,14 +650,26 @@ def scenario_pairing(ops, rng):
                    f"rate {name} threshold {threshold} against weight {weight:.1f}")
             command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
             ops.wait(4)
-        # the header's setting of the rate is accepted, the reset value only at rate 1/2
-        for value in (setting, HEADER["SVK_RESOLVER_RESET"]):
+        # the header's setting of the rate and the rate 1/2 setting written as such, and
+        # nonzero values with zero fields, which are used as written
+        window_only = setting & HEADER["SVK_RESOLVER_WINDOW_LOG2_MASK"]
+        threshold_only = (largest + 1) << HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"]
+        for value in (setting, HEADER["SVK_RESOLVER_RATE_1_2_VALUE"], window_only, threshold_only):
             ops.write(resolver, value)
             decision = start_and_answer(ops, carrier)
             threshold = (value & HEADER["SVK_RESOLVER_THRESHOLD_MASK"]) >> HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"]
             expect(decision["error"] == int(threshold >= weight), f"rate {name} RESOLVER {value:08x}")
             command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
             ops.wait(4)
+        # the reset value 0 takes the threshold of the rate's setting
+        ops.write(resolver, HEADER["SVK_RESOLVER_RESET"])
+        expect(HEADER["SVK_RESOLVER_RESET"] == 0, "RESOLVER resets to 0")
+        threshold = (setting & HEADER["SVK_RESOLVER_THRESHOLD_MASK"]) >> HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"]
+        decision = start_and_answer(ops, carrier)
+        expect(decision["error"] == int(threshold >= weight), f"rate {name} RESOLVER 0")
+        ops.read(resolver)
+        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+        ops.wait(4)
     ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
 
 
@@ -808,6 +820,25 @@ def scenario_timer(ops, rng):
             expect(try_start(0, shadow, label), f"{label} timer off accepted")
         ops.read(address["STATUS"])
 
+    # a RESOLVER of 0 is checked with the window of the rate's setting, which the table assumes
+    ops.write(address["FRAMER"], framer_reset)
+    ops.write(address["RESOLVER"], HEADER["SVK_RESOLVER_RESET"])
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        for rate in range(len(names)):
+            least, checked = table[rate][name]
+            if not checked:
+                continue
+            ops.write(address["MODE"], modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+            for timeout in (least - 1, least):
+                ops.write(address["CARRIER_TIMEOUT"], timeout)
+                decision = start_and_answer(ops, carrier)
+                expect(decision["error"] == int(timeout < least),
+                       f"{name} rate {names[rate]} RESOLVER 0 TIMEOUT {timeout}")
+                if not decision["error"]:
+                    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+                    ops.wait(4)
+
     # HITS of 0 counts as 1, large windows, the largest map timeout, no map timeout where
     # the flips are dropped
     cases = [(4, 10, 0, 4), (4, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
@@ -913,7 +944,9 @@ def scenario_map_timeout(ops, rng):
 
 def scenario_defaults(ops, rng):
     """START from reset values with only MODE and NCO_WORD written, every
-    modulation and rate, the rate's RESOLVER value added where needed."""
+    modulation and rate, and the rate's resolver setting in the active set."""
+    fields = (("resolver_window_log2", "WINDOW_LOG2"), ("resolver_margin", "MARGIN"),
+              ("resolver_threshold", "THRESHOLD"))
     for name in MODULATIONS:
         for rate in range(len(RATE_NAMES)):
             ops.reset()
@@ -922,16 +955,15 @@ def scenario_defaults(ops, rng):
             ops.write(carrier_address(carrier, HEADER["SVK_MODE"]),
                       HEADER[f"SVK_MODULATION_{name}"] | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
             ops.write(carrier_address(carrier, HEADER["SVK_NCO_WORD"]), rng.getrandbits(32))
-            # only the resolver threshold check refuses the reset RESOLVER, at rates 3/4 to 7/8
-            threshold = ((HEADER["SVK_RESOLVER_RESET"] & HEADER["SVK_RESOLVER_THRESHOLD_MASK"])
-                         >> HEADER["SVK_RESOLVER_THRESHOLD_SHIFT"])
-            refused = threshold * (2, 3, 4, 6, 8)[rate] >= 128
-            decision = start_and_answer(ops, carrier)
-            expect(decision["error"] == int(refused), f"{label} reset RESOLVER")
-            if refused:
-                ops.write(carrier_address(carrier, HEADER["SVK_RESOLVER"]),
-                          HEADER[f"SVK_RESOLVER_RATE_{RATE_NAMES[rate]}_VALUE"])
-                expect(not start_and_answer(ops, carrier)["error"], f"{label} rate RESOLVER")
+            expect(not start_and_answer(ops, carrier)["error"], f"{label} reset values")
+            # the restart log line carries the active set, here the header's setting of the rate
+            setting = HEADER[f"SVK_RESOLVER_RATE_{RATE_NAMES[rate]}_VALUE"]
+            active = ops.model.carriers[carrier].active
+            for field, register_field in fields:
+                want = ((setting & HEADER[f"SVK_RESOLVER_{register_field}_MASK"])
+                        >> HEADER[f"SVK_RESOLVER_{register_field}_SHIFT"])
+                expect(active[field] == want, f"{label} active {field}")
+            ops.read(carrier_address(carrier, HEADER["SVK_RESOLVER"]))
             ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
             # a second carrier at the reset rates breaks rule 4
             if ops.n > 1:
