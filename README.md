@@ -416,9 +416,13 @@ Verification and function:
   10). `top_8psk_sixteen` carries 40 of its 80 Msym/s as 8PSK, and no test
   runs 80 Msym/s of 8PSK alone, so that case rests on the rate argument of
   the carrier chapter.
-- The START check refuses a RESOLVER threshold at or above the
-  wrong-hypothesis weight but accepts the rate-1/2 reset value at rate 2/3,
-  so software must write the per-rate value with CODE_RATE.
+- RESOLVER resets to 0, which selects the setting of the programmed code
+  rate, so a carrier with only MODE and NCO_WORD written is accepted at every
+  modulation and rate (the rate rules apply, and every coefficient bank must
+  have been written). In release 1.1 a RESOLVER of 0 was accepted with
+  another meaning (a window of 8 code bits and threshold 0), which no rate
+  uses. The substitution in the APB threshold check cannot be seen at the
+  ports, because every rate's setting passes that check.
 - Every unit's idle report lags by one clock. A restart is correct because
   the register file ignores idle for two clocks after it (BUSY_HOLD_CLOCKS);
   lowering that would break it. A COUNTER_CLEAR in the clock after a TLAST
