@@ -201,12 +201,12 @@ release unless the row names an earlier state.
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
 | `svk_regs` | 135,726 | 17,208.5 | 0 | +484.0 ps | `make synth SYNTH_TOP=svk_regs` |
-| `svk_tuner` (ABC area script) | 688,203 | 78,383.3 | 0 | +857.7 ps | `make synth SYNTH_TOP=svk_tuner ABC_AREA=1` |
+| `svk_tuner` | 464,038 | 58,701.3 | 0 | +502.3 ps | `make synth SYNTH_TOP=svk_tuner` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` | 102,291 | 14,705.6 | 8 | +497.8 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_carrier` (two shared soft multipliers; 102,291 cells, 14,705.6 um2 and +497.8 ps with six before) | 97,031 | 14,149.3 | 8 | +561.6 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
