@@ -489,9 +489,10 @@ Proofs, timing and layout:
   previous clock; svk_timing discards it by its epoch. The engine testbench's
   stop command changes the run state without a restart pulse, which the
   register interface never does.
-- `svk_tuner_channel` has +4.2 ps, on the pre-add ahead of the
-  cosine multiply, and `svk_tuner` was not synthesized again at 16
-  carriers.
+- `svk_tuner_channel` alone has +4.2 ps, on the pre-add ahead of the
+  cosine multiply, from the unit-alone input budget. The whole tuner at 16
+  carriers has +502.3 ps with the flow's default ABC script (the earlier
+  row, 688,203 cells and +857.7 ps, used the area script).
 - The full build is timed at two carriers from timing models of the unit
   netlists, written before placement with ideal clocks (`make synth-models
   SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
