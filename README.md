@@ -189,8 +189,12 @@ shown to catch.
 Timing is closed unit by unit. A unit synthesized or laid out alone sees
 every input arrive and every output required at 1,500 ps, half the 3,000 ps
 period, so two units that meet this budget also meet the clock across their
-boundary (architecture document, section Timing budget). `svk_demod_top`
-holds only the unit instances and the reset synchronizer. The target for
+boundary (architecture document, section Timing budget). The port delays
+refer to a virtual clock that arrives 200 ps after the clock edge, the
+insertion delay that the chip's tree is taken to have at a unit boundary,
+and the chip must deliver the clock to neighbouring units with a skew
+within the smaller of the two boundary slacks. `svk_demod_top` holds only
+the unit instances and the reset synchronizer. The target for
 every row is a worst setup slack on data pins of at least 0 ps at the slow
 corner. Areas include the macros.
 
@@ -226,14 +230,22 @@ and why. A rippled counter carry in the register file saved 532 cells and no
 area and was not kept.
 
 The table below gives the layouts of the units that were routed, each alone
-at two carriers, with the slack of the worst path at each corner.
+at two carriers, with the slack of the worst path at each corner. The SDC
+column says whether the ports were timed against the boundary clock of the
+present `syn/constraint.sdc` or, in earlier runs, against the ideal clock
+edge. The runs of the present SDC repair hold with 40 ps to spare
+(`HOLD_SLACK_MARGIN`), because with 10 ps the output stage ended at -7.4 ps
+of hold at BC after detailed routing. Each run reports the insertion delay
+of its own tree: 104 to 266 ps for the Viterbi decoder and 54 to 118 ps for
+the output stage, over both corners.
 
-| Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `svk_output`, reset timed (recovery +1,425.6 and +1,478.2 ps, removal +14.1 and +26.4 ps at WC and BC) | 1,081 | 422.1 | 1 | +897.0 ps | +14.1 ps | +1,216.8 ps | +18.2 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
-| `svk_framer` | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
-| `svk_regs` | 27,673 | 3,335.9 | 0 | +343.2 ps | +68.0 ps | +967.1 ps | +30.3 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
-| `svk_rs_decoder` | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
+| Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `svk_viterbi` | boundary clock | 26,139 | 5,950.1 | 10 | +484.9 ps | +85.8 ps | +916.1 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
+| `svk_output`, reset timed (recovery +1,226.0 and +1,281.9 ps, removal +141.9 and +192.1 ps at WC and BC) | boundary clock | 1,158 | 427.7 | 1 | +714.7 ps | +93.6 ps | +1,026.0 ps | +22.1 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
+| `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_regs`, on the RTL before the tie-rate start checks and the RESOLVER default | ideal edge | 27,673 | 3,335.9 | 0 | +343.2 ps | +68.0 ps | +967.1 ps | +30.3 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
+| `svk_rs_decoder` | ideal edge | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
 from `make harden-multiplier`, at its full tap count. The macro is routed on
