@@ -204,7 +204,7 @@ release unless the row names an earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs` | 135,726 | 17,208.5 | 0 | +484.0 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_regs` | 138,297 | 17,318.4 | 0 | +491.9 ps | `make synth SYNTH_TOP=svk_regs` |
 | `svk_tuner` | 464,038 | 58,701.3 | 0 | +502.3 ps | `make synth SYNTH_TOP=svk_tuner` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
@@ -236,12 +236,15 @@ present `syn/constraint.sdc` or, in earlier runs, against the ideal clock
 edge. The runs of the present SDC repair hold with 40 ps to spare
 (`HOLD_SLACK_MARGIN`), because with 10 ps the output stage ended at -7.4 ps
 of hold at BC after detailed routing. Each run reports the insertion delay
-of its own tree: 104 to 266 ps for the Viterbi decoder and 54 to 118 ps for
-the output stage, over both corners.
+of its own tree: 104 to 266 ps for the Viterbi decoder, 124 to 241 ps for
+the resolver and 54 to 118 ps for the output stage, over both corners. The
+Viterbi decoder took 46 minutes and the resolver 29, each alone on the
+machine with eight threads.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `svk_viterbi` | boundary clock | 26,139 | 5,950.1 | 10 | +484.9 ps | +85.8 ps | +916.1 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
+| `svk_resolver` | boundary clock | 29,939 | 4,392.9 | 0 | +322.4 ps | +83.7 ps | +859.3 ps | +38.0 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.0 and +1,281.9 ps, removal +141.9 and +192.1 ps at WC and BC) | boundary clock | 1,158 | 427.7 | 1 | +714.7 ps | +93.6 ps | +1,026.0 ps | +22.1 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_regs`, on the RTL before the tie-rate start checks and the RESOLVER default | ideal edge | 27,673 | 3,335.9 | 0 | +343.2 ps | +68.0 ps | +967.1 ps | +30.3 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
@@ -556,20 +559,21 @@ Proofs, timing and layout:
   before release 1.1's unit changes, that run with one instance per cell was
   stopped after 62 minutes in the Verilator front end.
 
-  The runs below were made on two cores beside other work, so their times
-  vary with the machine's load. The build times count the compiler cache's
+  The runs below were made on two cores beside other work (the register
+  file and carrier recovery on six cores, after their RTL changed), so their
+  times vary with the machine's load. The build times count the compiler cache's
   hits on the RTL that earlier runs had compiled. A copy of a framer
   netlist with one AO21 cell on an output data bit changed to OA21 failed
   the test (0 of 8 packets).
 
   | Netlist in the RTL top | Cells | Flat gates | Result | Build | Simulation |
   |---|---|---|---|---|---|
-  | `svk_regs` | 23,889 | 65,228 | pass | 260 s | 88 s |
+  | `svk_regs` | 23,786 | 64,145 | pass | 61 s | 36 s |
   | `svk_tuner` | 58,649 | 174,182 | pass | 144 s | 170 s |
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 1,115,217, of which 708,102 in the multipliers | pass | 1,956 s | 1,831 s |
   | `svk_timing` | 68,088 | 205,891 | pass | 719 s | 155 s |
   | `svk_acq` | 108,320 | 331,351 | pass | 559 s | 212 s |
-  | `svk_carrier` | 83,914 | 252,375 | pass | 470 s | 160 s |
+  | `svk_carrier` | 77,527 | 230,034 | pass | 182 s | 69 s |
   | `svk_resolver` | 30,940 | 63,178 | pass | 179 s | 35 s |
   | `svk_viterbi` | 25,700 | 65,850 | pass | 157 s | 60 s |
   | `svk_framer` | 13,163 | 30,266 | pass | 253 s | 59 s |
