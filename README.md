@@ -216,7 +216,7 @@ release unless the row names an earlier state.
 | `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
-| `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
+| `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
 
 Area changes measured in release 1.0: the register file went from 128,136
 cells and 16,316.5 um2 to 119,157 and 15,513.4 when each shadow field was given
@@ -511,44 +511,49 @@ Proofs, timing and layout:
 - The full build is timed at two carriers from timing models of the unit
   netlists, written before placement with ideal clocks (`make synth-models
   SYNTH_CARRIERS=2`, +1,672.3 ps at the chip's APB input). The unit models
-  were made on the present RTL. 56 top endpoints are
+  were made on the RTL before this release's changes to carrier recovery and
+  the register file, under the earlier SDC, and were not made again. 56 top
+  endpoints are
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed four units at two carriers on the present RTL: the
-  register file, the framer, the RS decoder and the output stage. The other
-  seven miss the layout target of the requirements, as the table below gives
-  with the best figure of each. Detailed routing took 70 minutes for the
-  framer (13,213 cells) on three threads and 2 hours 36 minutes for the
-  register file (27,673 cells) on two, in up to 8.0 GB, beside other runs.
-  Two units show that the unit budget at the ports, which takes the
-  clock as ideal, does not hold once a deep clock tree is built: the tree's
-  insertion delay moves every capture later against inputs timed from the
-  ideal edge, so hold fails at the inputs, and the hold buffers then take
-  the setup budget. The acquisition engine's worst setup path after global
-  routing, from `regs_state` to its collection state, passes 53 hold
-  buffers. Port delays that include the insertion delay of the neighbouring
-  unit's tree were not tried.
+- `make pnr` has routed six units at two carriers. The Viterbi decoder, the
+  resolver and the output stage are routed under the boundary-clock SDC on
+  the present RTL. The framer and the RS decoder are routed under the
+  earlier SDC, which timed the ports against the ideal clock edge, on the
+  present RTL. The register file is routed under the earlier SDC on the RTL
+  before this release's start checks and RESOLVER default, and its layout
+  under the present SDC and RTL was started but had not finished when this
+  list was written. The other five units have no layout under the
+  boundary-clock SDC, which was introduced because the earlier one does not
+  hold once a deep clock tree is built: the tree's insertion delay moves
+  every capture later against inputs timed from the ideal edge, so hold
+  fails at the inputs, and the hold buffers then take the setup budget (the
+  acquisition engine's worst setup path after global routing passed 53 hold
+  buffers). The table below gives their best figures, all under the
+  earlier SDC. The order of the next layouts is the tuner, timing recovery,
+  carrier recovery, the acquisition engine and the filter engine, one at a
+  time on an otherwise idle machine.
 
-  | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
+  | Unit | Cells | Attempts, earlier SDC | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
-  | `svk_resolver` | 30,937 | 2 | detailed routing, stopped at 50 % and 30 % of the first iteration | setup +310.4 ps, hold +35.4 ps after global routing |
   | `svk_timing` | 68,082 | 2 | detailed routing, stopped twice | setup +304.4 ps, hold +23.6 ps after global routing |
-  | `svk_viterbi` | 25,703 | 2 | detailed routing, stopped at 40 % and 20 % of the first iteration | setup +411.8 ps, hold +10.1 ps after global routing |
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2 | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
   | `svk_acq` | 108,328 | 1 | global routing, stopped before detailed routing | setup -9.5 ps, hold -51.3 ps |
   | `svk_carrier` | 83,903 | 1 | placement, stopped | none |
   | `svk_tuner` | 58,643 | 1 | global routing, stopped before detailed routing | setup +220.5 ps, hold +46.7 ps, no overflow |
 - Recovery and removal of the synchronized reset are timed in the output
-  stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`);
-  every other run treats `rst_n` as a false path.
+  stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
+  under the boundary-clock SDC). Every other run treats `rst_n` as a false
+  path.
 - The full netlist has not been simulated with traffic on the present RTL.
   `make gls-test` hands Verilator each unit as one flat module of
   Liberty gates and flops, and it passed `top_qpsk_basic` with each of the
   eleven unit netlists of the present RTL in the RTL top, as the table below
-  gives. The full netlist of the present RTL, assembled by `make
-  gls-assemble` from the top of `make synth-models SYNTH_CARRIERS=2` and the
-  eleven unit netlists (641,927 cell instances), leaves reset from unknown
+  gives. The full netlist of the RTL before this release's changes to carrier
+  recovery and the register file, assembled by `make gls-assemble` from the
+  top of `make synth-models SYNTH_CARRIERS=2` and the eleven unit netlists
+  (641,927 cell instances), leaves reset from unknown
   state in Icarus with every control output and 40 unit-boundary nets known
   for 2,000 clocks (`make gls
   GLS_NETLIST=build/synth/svk_demod_top_2c_assembled.v`). Its run of
