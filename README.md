@@ -50,19 +50,19 @@ its time, and one top-level test fails, as the known issues say.
 | Feature | Shown at the top level by |
 |---|---|
 | 16 carriers of BPSK, QPSK, OQPSK or 8PSK at once, 0.25 to 40 Msym/s each, up to 80 Msym/s in aggregate | `top_sixteen`, `top_8psk_sixteen`, `top_determinism`, `top_rate_extremes`, `top_rate_extremes_long` |
-| 8PSK at every code rate: Gray map of three code bits, max-log soft triples, eighth-power acquisition, sixteen symmetries with tie groups resolved by framer flips | `top_8psk_rates`, `top_8psk_mer`, `top_8psk_fold`, `top_8psk_steps`, `top_8psk_tie_start`, `top_8psk_reprogram` |
+| 8PSK at every code rate: Gray map of three code bits, max-log soft triples, eighth-power acquisition, sixteen symmetries with tie groups resolved by framer flips | `top_8psk_rates`, `top_8psk_mer`, `top_8psk_fold`, `top_8psk_steps`, `top_8psk_minus90`, `top_8psk_tie_start`, `top_8psk_reprogram` |
 | Build parameters NUM_CARRIERS 1 to 16, INPUT_WIDTH 12 to 16, SOFT_WIDTH 3 to 5 | `top_corner_1_12_3`, `top_corner_2_16_5`, `top_corner_5_12_5`, `top_corner_1_12_3_8psk`, `top_corner_2_16_5_8psk`, and the default build in every other test |
 | Tuner: 16 NCOs with 32-bit phase, quarter-wave table with Taylor correction, complex mixers, five-stage CIC (R = 2 to 64) with exact gain normalization | every top-level test (R = 2 to 512 overall with the halfbands); SFDR and gain figures at unit level |
 | Shared filter engine: droop compensation, up to three halfbands, matched filter of roll-off 0.20 to 0.35 and up to 65 taps on 96 multipliers, delay lines and coefficients in RAM | `top_mer`, `top_rolloff_020`, `top_sixteen` |
 | Acquisition: squaring, fourth or eighth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier, requests from symbols of an earlier preload ignored | `top_fold`, `top_8psk_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
 | Timing recovery: cubic Farrow, Gardner, PI loop, skip and stuff, per-carrier context, OQPSK half-symbol offset | `top_integer_sps`, `top_oqpsk_45`, `top_oqpsk_phases`, `top_rate_extremes` |
 | Carrier recovery: AGC, Costas loop with a second-order filter (8PSK nearest-point decision), quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer (two max-log triples for 8PSK) | `top_mer`, `top_8psk_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk`, `top_oqpsk_turns` |
-| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_tie_start` |
+| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_minus90`, `top_8psk_tie_start` |
 | Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps at two steps per clock, shared in overlapping blocks of 128 steps, a restart cancelling the carrier's blocks in flight | every packet of every top-level test, `top_8psk_sixteen` at full load; BER figures at unit level |
 | Frame sync with flywheel and parallel candidate hunt, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades` |
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
-| Registers: shadowed per-carrier parameters applied at restart, start checks, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
+| Registers: shadowed per-carrier parameters applied at restart, start checks (lock timer and map timeout at every tie rate), a RESOLVER reset that selects the code rate's setting, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
 | Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
 | One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_8psk_reprogram` (QPSK to 8PSK), `top_sixteen_reprogram` (one of sixteen) |
 
@@ -81,8 +81,8 @@ runs `make ci`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the parameter corners, and on the ASAP7 macro view of the RAM wrappers |
-| `make test` | Every unit test and every top-level test but the long cases, side by side, with the known-failure list applied; every build carries coverage counters |
-| `make test-extended` | Twenty-four top-level cases and two unit tests outside CI: the nine longest top-level cases (`top_sixteen`, `top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_rolloff_020`, `top_determinism`, `top_oqpsk_low_esn0`, `top_8psk_steps`, `top_8psk_sixteen`), fifteen whose RTL lines and cover points the rest of `make test` also reaches (`top_reprogram`, `top_oqpsk_turns`, `top_lock_fsm`, `top_fades`, `top_oqpsk_phases`, `top_8psk_mer`, `top_mer`, `top_fold`, `top_acq_single`, `top_restarts`, `top_iq_swap`, `top_integer_sps`, `top_8psk_tie_start`, `top_irq`, `top_8psk_fold`), and the unit tests `resolver_steps` and `resolver_8psk_corner`, for the same reason |
+| `make test` | Every unit test and every top-level test that measures a target of the requirements or one of their special cases, with the other top-level cases that fit the CI time, side by side, with the known-failure list applied; every build carries coverage counters |
+| `make test-extended` | Sixteen top-level cases and two unit tests outside CI: the seven longest cases that measure no target (`top_rate_extremes`, `top_slip_random`, `top_slip_random_oqpsk`, `top_determinism`, `top_oqpsk_low_esn0`, `top_8psk_steps`, `top_8psk_sixteen`), nine whose RTL lines and cover points the rest of `make test` also reaches (`top_oqpsk_turns`, `top_lock_fsm`, `top_fades`, `top_oqpsk_phases`, `top_acq_single`, `top_restarts`, `top_iq_swap`, `top_8psk_tie_start`, `top_irq`), and the unit tests `resolver_steps` and `resolver_8psk_corner`, for the same reason |
 | `make elab` | Yosys elaboration of the whole design, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the RTL and every cover point, merged from the data that `make test` left |
 | `make formal` | The SymbiYosys proofs listed below, at two carriers |
@@ -96,9 +96,8 @@ runs `make ci`.
 | `make gls-test GLS_TOP=<unit>` | `top_qpsk_basic` at two carriers with the two-carrier netlist of a unit, or of the full build, in place of its RTL, in Verilator. Yosys first proves every combinational ASAP7 Liberty function equal to its Verilog model and flattens each unit onto these functions and the Liberty flops (outside CI) |
 
 A single test runs with `make test-<name>`. The long runs
-`test-viterbi_ber_long_target`, `test-top_rate_extremes_long` and
-`test-top_sixteen_reprogram` run by name only. A release runs `make ci`,
-`make test-extended` and these three. The deliberate test bugs of
+`test-viterbi_ber_long_target` and `test-top_rate_extremes_long` run by name
+only. A release runs `make ci`, `make test-extended` and these two. The deliberate test bugs of
 `dv/mutants/deliberate.tsv` run outside `make mutants`, with `python3
 scripts/mutants.py run --table dv/mutants/deliberate.tsv`.
 
@@ -128,6 +127,7 @@ none.
 | Rate-2/3 8PSK decoding with 4-bit max-log soft values at BER 1e-4, 200,000 bits per point | within 0.2 dB of the floating-point soft decoder with the same demapper | 0.018 dB | `make test-viterbi_ber_8psk_target` |
 | Viterbi capacity with the two-step traceback, sixteen carriers at rate 7/8 | at least 0.79 steps per clock | 0.878 steps per clock, bounded by the stimulus's one code bit per clock (0.875 steps); a block period of 136 clocks gives 0.941 | `make test-viterbi_decode` |
 | Input buffer of one carrier at 0.315 steps per clock behind fifteen others | within the Viterbi chapter's bound of 854 of 1,024 steps, ready never low | peak 845 steps | `make test-viterbi_decode` |
+| Period of a Viterbi block whose traceback job waits for its release bank | at most max(136, R + H) clocks (microarchitecture, Viterbi decoder, section 4) | every held period within its bound (127, 16, 13 and 226 periods checked in the four runs), 160 clocks at most with the output never held | `make test-viterbi_decode` |
 | Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL); a second run restarts the carrier in the clock its block issues | `make test-viterbi_epoch_wrap` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
@@ -138,7 +138,7 @@ none.
 | OQPSK at every code rate and at carrier phases 0, 45, 90, 135, 180 and 270 degrees | bins as the model, packets bit-exact | six bins as the model, packets bit-exact | `make test-top_oqpsk_phases` |
 | Cycle and polarity slips for 180, +90 and -90 degree steps | one count per step with its kind, no packet index lost, at most the flagged packets of the resolver chapter | 2 and 1, none lost, 34 flagged (limit 42) | `make test-top_slip` |
 | Twenty 90, -90 and 180 degree QPSK steps at drawn window positions, rates 1/2, 3/4 and 7/8 | every step counted once with its kind, no sync loss, per-step packets within the resolver chapter | 20 steps (13 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, none lost, at most 12 packets flagged per step (2,950,228 cycles, 582 s simulation) | `make test-top_slip_random` |
-| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss | pass: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
+| The same on OQPSK (4, 6 and 8 steps on three carriers) | as above, with no lock loss and LOCK_LOSS_COUNT equal to the model's | pass, 0 lock losses as the model: 18 steps (11 of 90 degrees, 7 of 180) each counted once with its kind, the counts read ahead of every step, no lock or sync loss, no packet lost, at most 12 packets flagged per step against limits of 14 and 15 (2,950,228 cycles) | `make test-top_slip_random_oqpsk` |
 | One carrier alone and beside fifteen busy carriers that deliver, with 90, -90 and 180 degree steps | the same packets, counters and events | pass: both runs as the model and equal to each other (24 packets, 13 registers, 27 events), every busy carrier 1 to 18 bit-exact packets; the deliberate test bug D1 is killed (`python3 scripts/mutants.py run --table dv/mutants/deliberate.tsv`) | `make test-top_determinism` |
 | A resolver timeout and a lock loss while a preload is outstanding | one acquisition job at a time (ACQ_DONE_COUNT, ACQ_DONE) | 18 results 30,000 cycles apart as the request rules give, bin as the model | `make test-top_acq_single` |
 | A lock threshold out of reach, and a signal switched off and on | bit-exact packets with no acquisition once decoding, re-acquisition after the signal returns | pass: carrier 0, below a lock threshold it cannot reach, decodes 12 bit-exact packets with no acquisition once it decodes and no lock or sync loss; carrier 1 is acquired again after its signal returns and delivers 26 good packets | `make test-top_lock_fsm` |
@@ -156,12 +156,13 @@ none.
 | 8PSK at every code rate with frequency, symbol-rate offset, noise and phase noise | packets bit-exact against the model | all five rates bit-exact | `make test-top_8psk_rates` |
 | 8PSK first lock from every member of every tie group at rates 2/3, 5/6 and 7/8 | packets bit-exact, flips as the resolver chapter gives | flip counts 0, 1, 3 and 2 at 7/8, 0 and 1 at 5/6 and 2/3, as the chapter predicts; packets bit-exact | `make test-top_8psk_tie_start` |
 | 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 and flagged 2 | `make test-top_8psk_steps` |
+| 8PSK steps of -90 degrees at rates 2/3 and 7/8, whose tie groups hold the 180 degree partner, two per carrier at 32 Msym/s | the switch and the flips counted, one sync loss per step, FRAMER_LOCK back within the flip bound, packets within the resolver chapter's bound | pass: 2 slips and 1 sync loss per step, 18 to 22 packets lost against limits of 24 and 30, no polarity slip or lock loss (770,160 cycles, measured before the soft multipliers were shared) | `make test-top_8psk_minus90` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
 | Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
 | OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 32.8 symbols (25.9, 28.2, 32.8 and 21.4), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
 | A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | pass: no turn, no slip or lock loss, 100 bit-exact packets (3,510,097 cycles) | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_rate_extremes_long` |
-| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_sixteen_reprogram` |
+| One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL). On the present RTL it fails in the same way: carrier 10 counts 3 lock losses where it counted 1 after its steady mark, and sets TUSER on packet 35 | `make test-top_sixteen_reprogram` |
 | Line and branch coverage of the RTL | at least 90 % each | 99.06 % line (1,268 of 1,280 points), 99.44 % branch (1,408 of 1,416); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy, 1 waived | `make mutants` |
