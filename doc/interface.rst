@@ -268,3 +268,5 @@ capacity).
 .. include:: interface/output.rst
 
 .. include:: interface/regs.rst
+
+.. include:: interface/burst.rst
