@@ -3,16 +3,21 @@
 # burst_sequences.py : burst preamble sequences and payload lengths
 # ============================================================================
 """Prints the unique word and tail of a burst, their differential bits, the
-reciprocal table that the registers use for the payload length, and the
-payload length NS for every packet count, code rate and modulation."""
+reciprocal table that the registers use for the payload length, the
+constants of the burst estimators, and the payload length NS for every
+packet count, code rate and modulation."""
 
 import argparse
+import math
 
 SEED = (0, 1, 1, 1, 1, 1)
 UNIQUE_WORD_LENGTH = 64
 TAIL_LENGTH = 32
 PACKET_BITS = 1632
 TERMINATION_STEPS = 6
+
+CORDIC_STEPS = 18
+ANGLE_BITS = 20
 
 # Puncturing period per code rate: steps P and code bits L
 PERIOD_STEPS = {"1/2": 1, "2/3": 2, "3/4": 3, "5/6": 5, "7/8": 7}
@@ -58,6 +63,29 @@ def payload_symbols_exact(packets, rate, modulation):
     return -(-(periods * PERIOD_BITS[rate]) // BITS_PER_SYMBOL[modulation])
 
 
+def cordic_angles():
+    return [round(2 ** ANGLE_BITS * math.atan(2.0 ** -j) / (2 * math.pi)) for j in range(CORDIC_STEPS)]
+
+
+def cordic_gain():
+    gain = 1.0
+    for j in range(CORDIC_STEPS):
+        gain *= math.sqrt(1 + 2.0 ** (-2 * j))
+    return gain
+
+
+def estimator_constants():
+    """Scale constants of the amplitude and noise estimates."""
+    root = math.sqrt(63 * cordic_gain() / 1024)
+    return {
+        "GAMMA_1": round(2 ** 16 * root),
+        "GAMMA_2": round(2 ** 16 * math.sqrt(2) * root),
+        "PSI_1": round(2 ** 16 * math.sqrt(1 / math.pi) * root),
+        "PSI_2": round(2 ** 16 * math.sqrt(2 / math.pi) * root),
+        "LAMBDA": round(2 ** 32 / (63 * cordic_gain())),
+    }
+
+
 def as_text(values):
     return "".join("+" if v > 0 else "-" for v in values)
 
@@ -82,6 +110,13 @@ def main():
     print("Reciprocal table ceil(2^20 / n):")
     for n in (1, 2, 3, 5, 7):
         print(f"  {n}  0x{reciprocal(n):06X}")
+
+    print("Arctangent angles alpha(j), units of 2^-20 cycle:")
+    print("  " + " ".join(str(a) for a in cordic_angles()))
+    print(f"Arctangent gain K: {cordic_gain():.9f}")
+    print("Estimator constants:")
+    for name, value in estimator_constants().items():
+        print(f"  {name:8s} {value}")
 
     print("Payload symbols NS:")
     print("  N   " + "  ".join(f"{m:>5s} {r:<3s}" for m in BITS_PER_SYMBOL for r in PERIOD_STEPS))
