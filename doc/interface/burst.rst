@@ -339,9 +339,9 @@ For k = 1 to 63 the product of x(k) with the conjugate of x(k - 1) is
 
 where sat12 limits to -2,048 to 2,047. A new value of the phase shifts the
 window by one place. Its product with the previous newest value becomes
-z(63), and S = S + |z(63)|^2 - |z_out|^2, where z_out is the product that
-leaves and |z|^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A window
-that was cleared holds zeros, so S stays equal to the sum of |z(k)|^2 of the
+z(63), and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
+leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A window
+that was cleared holds zeros, so S stays equal to the sum of abs(z(k))^2 of the
 window.
 
 2.3 Correlation and statistic
@@ -458,7 +458,7 @@ smaller loss at an offset of zero.
 ^^^^^^^^^^^^^^^^^
 
 At a detection on the pair (i - 1, i) the centre interpolant c is i when
-|C(i)|^2 >= |C(i - 1)|^2 and i - 1 otherwise, with |C|^2 = Re C^2 + Im C^2
+abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with abs(C)^2 = Re C^2 + Im C^2
 exact. The window of c holds the unique word sampled at interpolant c and at
 every second interpolant before it, so x_c(k) is the sample of unique-word
 symbol k for k = 0 to 63. The windows of the other phase at c - 1 and
