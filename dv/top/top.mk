@@ -42,13 +42,23 @@ top_corner_1_12_3_8psk_CONFIG := 1_12_3
 top_corner_2_16_5_8psk_CONFIG := 2_16_5
 top_rate_extremes_long_CONFIG := 3_14_4
 
-TESTS         += model_framing $(TOP_CI)
+TESTS         += model_framing model_burst $(TOP_CI)
 
-.PHONY: test-model_framing test-extended $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
+.PHONY: test-model_framing test-model_burst test-model_burst_detection_long test-extended \
+        $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
 	mkdir -p $(BUILD)/model_framing
 	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_inverse.py
+
+test-model_burst: venv
+	mkdir -p $(BUILD)/model_burst
+	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py
+
+# Detection targets over their full counts, outside make test
+test-model_burst_detection_long: venv
+	mkdir -p $(BUILD)/model_burst_detection_long
+	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py --long
 
 # ----------------------------------------------------------------------------
 # One top-level test: model, build, run, verdict, all in $(BUILD)/<name>
