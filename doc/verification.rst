@@ -52,6 +52,21 @@ listed in the table below.
      - The sixteen 8PSK symmetries, their permutation and negation of a soft
        triple, and the tie groups per rate and puncturing phase, found from
        the encoder alone
+   * - ``dv/model/svk_burst_tx.py``
+     - Burst transmitter of the burst mode chapter: the preamble from its
+       differential m-sequence, a payload of 1 to 16 packets through the
+       framing transmitter's RS code, scrambler and encoder without the
+       interleaver, with termination, completion steps and fill bits, and
+       bursts of several terminals on one carrier, each with its own
+       frequency, level, timing, symbol-rate offset and phase, with idle
+       noise between bursts
+   * - ``dv/model/svk_burst_rx.py``
+     - Matched filter, burst detector and estimators of the burst mode
+       chapter in double precision, tail confirmation, a payload carrier
+       loop, and the burst decoder (Viterbi decoder from and to state 0,
+       descrambler from bit 0, reedsolo)
+   * - ``dv/model/svk_burst_check.py``
+     - Burst model self-check and the long detection measurement
    * - ``dv/model/svk_top_gen.py``, ``svk_top_verdict.py``
      - Scenario reader, stimulus and program writer, and the test verdict
 
@@ -155,6 +170,80 @@ stimulus is seen before the block is blamed. The symbol error rate is taken
 over up to 8,192 decisions after lock that no phase step, silence, fade or
 switch-off touches. A carrier started at a planned cycle is received from the
 sample at which the block enables it.
+
+The burst model sends its samples at the matched-filter input at four
+samples per symbol. The receiver applies a root-raised-cosine matched filter
+of 12 symbols either side and takes every second output sample as an
+interpolant, so the interpolants of the waiting state lie on one fixed grid,
+on-time on even samples of that grid and mid on odd ones. A terminal's timing
+offset is the fraction of a symbol by which its unique-word symbols follow
+the on-time samples. After a detection the detector is armed again at the
+first mid interpolant after the estimated centre of the last payload symbol,
+or after tail symbol 31 when the tail confirmation fails. The block's grid,
+which restarts from its last on-time interpolant, is not followed, because
+only the offset of each burst against the grid matters to the detector. The
+model has no timing loop after the step. Tail and payload symbols are
+interpolated (cubic Lagrange) at the estimated centres at the nominal rate,
+so a symbol-rate offset shows as drift over a long payload. The tail
+confirmation counts the hard decisions of tail symbols 16 to 31 that differ
+from the known points after derotation by the estimates alone. The payload
+carrier loop is a second-order decision-directed loop started at tail symbol
+15 with B_L T = 0.01, which falls to 0.005 at payload symbol 512.
+
+The burst self-check (``make test-model_burst``) runs in about 40 s on one
+core. Its checks are listed in the table below. Every expected value is taken
+from the burst mode chapter or from an independent computation in the
+self-check.
+
+.. list-table:: Burst model self-check
+   :header-rows: 1
+
+   * - Check
+     - Expected
+   * - Preamble generator
+     - A 6-bit register of 1 + x + x^6 visits the 63 non-zero states, and its
+       first 63 bits are the chapter's b(0) to b(62)
+   * - Sent preamble, BPSK, QPSK and 8PSK
+     - Every symbol is +p0 or -p0 with the chapter's signs, p0 and -p0 map
+       the all-zero label and the chapter's antipode label, d(1) to d(63)
+       equal the register's sequence, and the tail repeats it
+   * - Window correlation
+     - 63 on the unique word, -1 at each of the 32 positions after it,
+       aperiodic sidelobes towards earlier symbols at most 6
+   * - Payload length
+     - NS of the formula, of the reciprocal table and of the chapter's
+       examples equals the symbols sent, for every modulation, every rate
+       and N from 1 to 16, and the largest NS is 52,236
+   * - Noiseless timing fit
+     - Timing error at most 0.016 symbol at 16 offsets across the symbol,
+       roll-off 0.2, 0.35 and 0.5
+   * - Noiseless bursts
+     - Three terminals at zero guard (offsets +Rs/16, -Rs/16 and 0.01 Rs,
+       levels 0 dB, -10.5 dB and +6 dB) detected with no tail mismatch and
+       decoded without error, one packet at every rate and modulation, three
+       packets at 5/6 (QPSK) and 7/8 (8PSK), and one 16-packet burst of each
+       modulation
+   * - Estimators, QPSK Es/N0 4 dB
+     - 4,000 bursts with offsets within plus and minus Rs/16 and 1,000 at each
+       of +Rs/16 and -Rs/16, timing uniform over the symbol, symbol-rate
+       offsets within 50 ppm and a quarter of the guards zero: frequency RMS
+       at most 0.1 % of Rs and timing RMS at most 0.05 symbol, misses at
+       most 1 in 1,000, no false detection, mean amplitude within 10 % and
+       mean noise 0.9 to 1.3 times N0
+   * - Alternating levels
+     - 400 bursts at zero guard alternating between Es/N0 20 dB and 4 dB,
+       at most one miss and no false detection
+   * - Noise alone
+     - At most 2 false detections over 1,000,000 symbols at the reset
+       threshold, and the same detections at a threshold of 10.0 when the
+       noise is 60 dB weaker or stronger
+
+The long measurement (``make test-model_burst_detection_long``, outside
+``make test``) counts the misses of 10,000 QPSK bursts at Es/N0 4 dB with the
+timing uniform over the symbol and of 10,000 at a quarter symbol, against at
+most 10 each, and the false detections over 2,000,000 noise symbols, against
+at most 2, all at the reset threshold. It also reports the estimator figures
+at a quarter symbol and for 8PSK at 12 dB, which are not targets.
 
 2. Scenario files
 ~~~~~~~~~~~~~~~~~
@@ -333,6 +422,11 @@ figure is within its limit.
    * - ``model_framing``
      - Model only, all rates, BPSK, QPSK and OQPSK mapping
      - Transmitter against the independent inverse
+   * - ``model_burst``
+     - Model only, burst format of every modulation, rate and packet count,
+       bursts at Es/N0 4 dB and noise alone
+     - Burst transmitter, detector and estimators against the burst mode
+       chapter (section 1)
    * - ``top_qpsk_basic``
      - One QPSK carrier, rate 1/2, 20 Msym/s, R = 3, h = 1, roll-off 0.35,
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
@@ -1585,7 +1679,8 @@ The exclusions are listed in the table below.
 
    * - Exclusion
      - Reason
-   * - Tests ``model_framing``, ``regs_header``, ``resolver_checks``
+   * - Tests ``model_framing``, ``model_burst``, ``regs_header``,
+       ``resolver_checks``
      - No simulation, so no data file is expected
    * - Functions ``element_offset`` (``svk_acq_fft``), ``level_terms``
        (``svk_engine_adder_tree``), ``start_powers`` and ``step_powers``
