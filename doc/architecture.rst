@@ -210,3 +210,5 @@ stays in flops.
 .. include:: architecture/rs.rst
 
 .. include:: architecture/output.rst
+
+.. include:: architecture/burst.rst
