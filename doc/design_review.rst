@@ -7,19 +7,18 @@ Design review results
 Review of the architecture
 --------------------------
 
-The architecture was reviewed before design work by reviewers who took no
-part in it and had only the requirements and the plan. They worked concrete
-cases through the plan and recomputed its budgets. Each fault that they could
-show is listed in the table below with its fix and the run that covers it. A
-second review of the same plan, done by reading alone, added the cases SR-1 to
-SR-4. The 8PSK addition to the architecture was reviewed in the same way
-before its design work, and DR-12 to DR-16 are its findings. Burst mode was
-reviewed in the same way before its design work, partly with a NumPy
-simulation of the detector, and DR-17 to DR-21 are its findings. Its RTL and
-tests are not yet built, so those rows name the tests that will cover them.
-Where no test covers a case yet, the last column says so. A named top-level test runs in
-``make test`` unless the verification plan lists it under ``make
-test-extended``.
+The architecture was reviewed before design work by reviewers who took no part
+in it and had only the requirements and the plan. They worked concrete cases
+through the plan and recomputed its budgets. Each fault that they could show is
+listed in the table below with its fix and the run that covers it. A second
+review of the same plan, done by reading alone, added the cases SR-1 to SR-4.
+The 8PSK addition to the architecture was reviewed in the same way before its
+design work, and DR-12 to DR-16 are its findings. Burst mode was reviewed in
+the same way before its design work, partly with a NumPy simulation of the
+detector, and DR-17 to DR-21 are its findings. Its RTL and tests are not yet
+built, so those rows name the tests that will cover them. Where no test covers
+a case yet, the last column says so. A named top-level test runs in ``make
+test`` unless the verification plan lists it under ``make test-extended``.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -222,87 +221,86 @@ test-extended``.
        interpolant (about 4 clocks), the correlator takes about 5 more, the
        estimation 33 and the wait for the next sample up to 4. The step then
        lands about 46 clocks after the last unique-word symbol, after tail
-       symbol 3 (33 clocks) has passed, so the rule of the first plan
-       abandoned every burst at 40 Msym/s. The plan also preloaded a carrier
-       phase that no unit computed.
+       symbol 3 (33 clocks) has passed, so the rule of the first plan abandoned
+       every burst at 40 Msym/s. The plan also preloaded a carrier phase that
+       no unit computed.
      - A tail of 32 symbols and a budget of 100 clocks from the last
-       unique-word interpolant to the step, split by stage with the
-       look-ahead, the estimator queue and the wait for the next sample
-       (burst mode chapter, section 4). Tail symbol 15 is the first tagged symbol
-       of every burst, and a step that lands later abandons the burst, which
-       leaves 28 clocks of margin at 40 Msym/s. svk_burst computes the phase
-       of the last unique-word symbol from four block sums derotated by the
-       frequency estimate (burst mode chapter, section 3.6).
-     - To be built, because this release has no burst RTL:
-       ``burst_latency`` (unit, latency of every stage and of the queue with
-       detections of several carriers in one clock) and ``top_burst_40m``
-       (a burst at 40 Msym/s with every stage at its full latency, packets
-       bit-exact).
+       unique-word interpolant to the step, split by stage with the look-ahead,
+       the estimator queue and the wait for the next sample (burst mode
+       chapter, section 4). Tail symbol 15 is the first tagged symbol of every
+       burst, and a step that lands later abandons the burst, which leaves 28
+       clocks of margin at 40 Msym/s. svk_burst computes the phase of the last
+       unique-word symbol from four block sums derotated by the frequency
+       estimate (burst mode chapter, section 3.6).
+     - To be built, because this release has no burst RTL: ``burst_latency``
+       (unit, latency of every stage and of the queue with detections of
+       several carriers in one clock) and ``top_burst_40m`` (a burst at 40
+       Msym/s with every stage at its full latency, packets bit-exact).
    * - DR-18
      - major
-     - On noise alone a threshold below 0.20 of the normalized lag-1
-       statistic gives more than 2 false maxima in 2,000,000 symbols. At that
-       threshold, Es/N0 3 dB and a quarter-symbol timing offset, one
-       interpolant phase misses 1.1% of bursts (1.3% at Rs/16), ten times the
-       target of the first plan.
-     - The statistic is the coherent power of the on-time and mid
-       correlations summed over the incoherent power of their products
-       (burst mode chapter, section 2.3), which keeps the false-detection rate independent of
-       level and of partial windows, and the miss target is set at Es/N0
-       4 dB across the whole symbol. The reset threshold of 20.0 gives, in
-       the design study ``dv/burst/burst_study.py``, 0.2 false detections
-       per 2,000,000 symbols and at most 7 misses in 10,000 bursts at any
-       timing offset (burst mode chapter, section 2.6).
+     - On noise alone a threshold below 0.20 of the normalized lag-1 statistic
+       gives more than 2 false maxima in 2,000,000 symbols. At that threshold,
+       Es/N0 3 dB and a quarter-symbol timing offset, one interpolant phase
+       misses 1.1% of bursts (1.3% at Rs/16), ten times the target of the first
+       plan.
+     - The statistic is the coherent power of the on-time and mid correlations
+       summed over the incoherent power of their products (burst mode chapter,
+       section 2.3), which keeps the false-detection rate independent of level
+       and of partial windows, and the miss target is set at Es/N0 4 dB across
+       the whole symbol. The reset threshold of 20.0 gives, in the design study
+       ``dv/burst/burst_study.py``, 0.2 false detections per 2,000,000 symbols
+       and at most 7 misses in 10,000 bursts at any timing offset (burst mode
+       chapter, section 2.6).
      - To be built: ``burst_detect_sweep`` (unit, 10,000 bursts at timing
-       offsets over the whole symbol including a quarter, frequency offsets
-       to plus and minus Rs/16) and ``burst_false`` (unit, 2,000,000
-       noise-only symbols). The design study is not a test.
+       offsets over the whole symbol including a quarter, frequency offsets to
+       plus and minus Rs/16) and ``burst_false`` (unit, 2,000,000 noise-only
+       symbols). The design study is not a test.
    * - DR-19
      - major
-     - With the soft step carried over from burst to burst, a terminal at
-       3 dB that follows one at 20 dB (step about 0.04 A where 0.25 A is
-       needed) has its soft values six times too large and clipped, about
-       1 dB lost at the packet-error knee over the first 1,024 decisions.
-     - Every burst starts its soft step from the unique word's noise
-       estimate scaled by the AGC preload (burst mode chapter, sections 3.7 and 6.2), never from
-       an earlier burst, and the noise windows restart at payload symbol 0.
+     - With the soft step carried over from burst to burst, a terminal at 3 dB
+       that follows one at 20 dB (step about 0.04 A where 0.25 A is needed) has
+       its soft values six times too large and clipped, about 1 dB lost at the
+       packet-error knee over the first 1,024 decisions.
+     - Every burst starts its soft step from the unique word's noise estimate
+       scaled by the AGC preload (burst mode chapter, sections 3.7 and 6.2),
+       never from an earlier burst, and the noise windows restart at payload
+       symbol 0.
      - To be built: ``top_burst_levels`` (consecutive bursts alternating
        between Es/N0 20 dB and 4 dB, packets and counters as the model's).
    * - DR-20
      - major
      - A frequency error of 0.3% of Rs handed to a loop with B_L T = 0.005
-       gives a peak phase error of about 52 degrees after 120 symbols, a
-       QPSK quadrant slip for 38% of bursts, and the first plan turned slip
+       gives a peak phase error of about 52 degrees after 120 symbols, a QPSK
+       quadrant slip for 38% of bursts, and the first plan turned slip
        detection off in burst mode.
-     - The estimate unwraps the lag-8 and lag-32 correlations in turn from
-       the lag-1 one (burst mode chapter, section 3.4), 0.064% of Rs RMS at Es/N0 4 dB in the
-       design study. The carrier loop runs with burst gains over the tail and
-       the first BURST.GEAR payload symbols, section 6.6 of that chapter states the rule
-       that bounds the hand-off phase error, and the resolver's slip
-       detection and the framer's polarity rule stay on for burst carriers
-       (section 7 of that chapter). The design study meets the target for 8PSK at 12 dB and
-       BPSK at 4 dB but not for QPSK at 4 dB (section 6.6 of that chapter), where the
-       hand-off remains open.
+     - The estimate unwraps the lag-8 and lag-32 correlations in turn from the
+       lag-1 one (burst mode chapter, section 3.4), 0.064% of Rs RMS at Es/N0 4
+       dB in the design study. The carrier loop runs with burst gains over the
+       tail and the first BURST.GEAR payload symbols, section 6.6 of that
+       chapter states the rule that bounds the hand-off phase error, and the
+       resolver's slip detection and the framer's polarity rule stay on for
+       burst carriers (section 7 of that chapter). The design study meets the
+       target for 8PSK at 12 dB and BPSK at 4 dB but not for QPSK at 4 dB
+       (section 6.6 of that chapter), where the hand-off remains open.
      - To be built: ``burst_estimators`` (unit, frequency and timing errors
        against the model over offsets to plus and minus Rs/16) and
-       ``top_burst_handoff`` (1,000 bursts of 16 packets at QPSK 4 dB and
-       8PSK 12 dB, no cycle slip).
+       ``top_burst_handoff`` (1,000 bursts of 16 packets at QPSK 4 dB and 8PSK
+       12 dB, no cycle slip).
    * - DR-21
      - major
-     - A three-packet burst at rate 5/6 has 4,905 steps, 38 blocks and a
-       flush of 41 steps. The two-step ring holds each even step for its
-       odd partner, so the lone last step is never written and the
-       traceback from state 0 reads a stale decision. The next burst then
-       starts on an odd slot, and every later word pairs steps of different
-       blocks.
-     - A lone last step is written as a padded word, a traceback may start
-       on either half of a word, and every burst starts on an even slot with
-       the ring base, the written-step count and the first-traceback rule
-       reset (burst mode chapter, section 7.2).
-     - To be built: ``viterbi_flush`` (unit, flush blocks of every length
-       from 1 to 128 against the model) and ``top_burst_back_to_back``
-       (three-packet bursts back to back at zero guard at rates 5/6 and 7/8,
-       packets bit-exact).
+     - A three-packet burst at rate 5/6 has 4,905 steps, 38 blocks and a flush
+       of 41 steps. The two-step ring holds each even step for its odd partner,
+       so the lone last step is never written and the traceback from state 0
+       reads a stale decision. The next burst then starts on an odd slot, and
+       every later word pairs steps of different blocks.
+     - A lone last step is written as a padded word, a traceback may start on
+       either half of a word, and every burst starts on an even slot with the
+       ring base, the written-step count and the first-traceback rule reset
+       (burst mode chapter, section 7.2).
+     - To be built: ``viterbi_flush`` (unit, flush blocks of every length from
+       1 to 128 against the model) and ``top_burst_back_to_back`` (three-packet
+       bursts back to back at zero guard at rates 5/6 and 7/8, packets
+       bit-exact).
    * - SR-1
      - critical
      - OQPSK realigned before carrier derotation works only near multiples of
