@@ -439,6 +439,11 @@ uniformly over the symbol in steps of 1/16 or held at the value shown.
      - 7 missed
    * - The same, timing offset half a symbol (mid phase on the centre)
      - 6 missed
+   * - The same, timing over the whole symbol, random QPSK data in place of
+       the noise before the burst (zero guard)
+     - 7 missed
+   * - QPSK, Es/N0 30 dB after 70 symbols of noise, 10,000 bursts
+     - 0 missed
 
 A burst counts as missed when no detection falls on it or when the timing
 estimate of section 3 selects the wrong symbol. A threshold of 18 doubles
@@ -458,14 +463,14 @@ smaller loss at an offset of zero.
 ^^^^^^^^^^^^^^^^^
 
 At a detection on the pair (i - 1, i) the centre interpolant c is i when
-abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with abs(C)^2 = Re C^2 + Im C^2
-exact. The window of c holds the unique word sampled at interpolant c and at
-every second interpolant before it, so x_c(k) is the sample of unique-word
-symbol k for k = 0 to 63. The windows of the other phase at c - 1 and
-c + 1 hold the unique word sampled half a symbol earlier and later, and
-C(c - 1) and C(c + 1) are their correlations. The unit keeps C of the last
-three interpolants of each carrier, so both neighbours are at hand when the
-look-ahead interpolant has been correlated.
+abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with abs(C)^2 = Re C^2 +
+Im C^2 exact. The window of c holds the unique word sampled at interpolant c
+and at every second interpolant before it, so x_c(k) is the sample of
+unique-word symbol k for k = 0 to 63. The windows of the other phase at c -
+1 and c + 1 hold the unique word sampled half a symbol earlier and later,
+and C(c - 1) and C(c + 1) are their correlations. The unit keeps C of the
+last three interpolants of each carrier, so both neighbours are at hand when
+the look-ahead interpolant has been correlated.
 
 3.2 Correlations on the centre window
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -491,7 +496,8 @@ left by g bits, where g is the largest value for which every rail of the
 vector, or of its group, lies in -2^20 to 2^20 - 1 after the shift. The
 three correlations C(c - 1), C(c) and C(c + 1) form one group with one
 shift, for which g is the largest even value with that property. Each other
-vector is a group of its own. A vector whose rails are both zero gives angle 0 and magnitude 0.
+vector is a group of its own. A vector whose rails are both zero gives
+angle 0 and magnitude 0.
 
 The shifted vector (X, Y) is turned into the right half plane: if X < 0,
 then X = -X, Y = -Y and A = 2^19, otherwise A = 0. Then for j = 0 to 17, with
@@ -675,8 +681,9 @@ absolute error per rail that the carrier's noise estimator (carrier recovery
 chapter, section 8) would measure for that noise after the gain G, so the
 soft step of section 6.3 starts at the value the noise window will confirm.
 The noise term includes the intersymbol interference of the centre window's
-sampling offset, up to about 0.11 of the signal power at a quarter symbol. At
-Es/N0 4 dB this raises the estimate by at most 1.3 times in power. At high
+sampling offset, up to about 0.11 of the signal power at a quarter symbol.
+At Es/N0 4 dB this raises the estimate by about 1.3 times in power at a
+quarter symbol and by 1.13 times on average over the symbol. At high
 Es/N0 the first soft step is therefore larger than the noise alone gives, and
 the soft values sit near full scale, which costs nothing there.
 
@@ -720,17 +727,26 @@ offset over the whole symbol.
      - Timing RMS
      - Phase RMS
    * - QPSK, Es/N0 4 dB
+     - 0.064% of Rs
+     - 0.043 symbol
+     - 8.0 degrees
+   * - BPSK, Es/N0 4 dB
      - 0.065% of Rs
      - 0.043 symbol
      - 7.9 degrees
-   * - QPSK, Es/N0 4 dB, a quarter symbol
-     - 0.071% of Rs
-     - 0.052 symbol
-     - 8.2 degrees
    * - 8PSK, Es/N0 12 dB
      - 0.024% of Rs
      - 0.018 symbol
      - 3.2 degrees
+   * - QPSK, Es/N0 20 dB
+     - 0.010% of Rs
+     - 0.010 symbol
+     - 1.5 degrees
+
+At a fixed timing offset of a quarter symbol the QPSK figures at 4 dB are
+0.071% of Rs and 0.052 symbol, and at offsets of zero and half a symbol
+0.062% of Rs and 0.036 symbol. The noise estimate of section 3.7 averages
+1.13 times the true noise power at QPSK 4 dB and 1.87 times at 8PSK 12 dB.
 
 4. Latency
 ~~~~~~~~~~
@@ -1013,6 +1029,55 @@ with sigma_w = 2 pi sigma_f in radians per symbol and theta_q the quarter
 sector in radians, for the burst gains and, unless the burst loop has
 settled by payload symbol BURST.GEAR, for the own gains too.
 
+The table applies the rule to the estimator errors of the design study at
+the lowest Es/N0 of each modulation in the targets, with own gains of
+B_L T = 0.005 and the reset GEAR of 512. B_L T is the loop noise bandwidth,
+from which the model derives its loop gains.
+
+.. list-table:: Peak hand-off phase error at three standard deviations, degrees
+   :header-rows: 1
+
+   * - Case
+     - 3 sigma_f, 3 sigma_phi
+     - Limit
+     - Burst B_L T 0.0075
+     - 0.01
+     - 0.013
+   * - BPSK, Es/N0 4 dB
+     - 0.197% of Rs, 23.6 degrees
+     - 45
+     - 27.2
+     - 23.7
+     - 20.6
+   * - QPSK, Es/N0 4 dB
+     - 0.193% of Rs, 23.7 degrees
+     - 22.5
+     - 26.9
+     - 23.6
+     - 20.5
+   * - 8PSK, Es/N0 12 dB
+     - 0.072% of Rs, 9.5 degrees
+     - 11.25
+     - 10.4
+     - 9.2
+     - 8.0
+
+The rule therefore asks for burst gains of at least B_L T = 0.0075 for BPSK
+and 8PSK and of about 0.013 for QPSK at these Es/N0. The study also ran the
+noisy hand-off, with the carrier loop at symbol level from the estimates of
+each burst, the timing fixed at its estimate, burst gains of 0.01, own gains
+of 0.005 and GEAR 512, over 1,000 bursts of 16 packets at offsets to plus
+and minus Rs/16. BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate 2/3) ended
+every burst unrotated and never came within half a sector of a slip, with
+largest phase errors of 36 and 16 degrees. QPSK at 4 dB (rate 1/2) ended 38
+of 999 bursts rotated. With exact preloads the same QPSK loop slipped in 1
+of 500 bursts, so most of those slips come from the hand-off, and the rule
+is necessary but not sufficient for the hard-decision QPSK loop at 4 dB,
+where decision errors lower its gain. A shorter study (1,000 bursts of 3,000
+payload symbols) with burst gains of 0.013 still saw about 1.4% of QPSK
+bursts cross half a sector. The QPSK hand-off target of section 10 is
+therefore not met by this design in the study and remains open.
+
 7. Decoding a burst
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1277,11 +1342,12 @@ COUNTER_CLEAR to bits 14:0. Each new counter has exactly one source, as the
 register chapter requires.
 
 The gain fields have the formats of TIMING_GAIN and CARRIER_GAIN and reset to
-0 like them, so software must program them. The design study (section 6.6)
-supports burst carrier gains for a loop noise bandwidth B_L T of 0.01 with
-own gains of 0.005 and the reset GEAR of 512. At the reset agc_reference
-(0x4000) that is KP = 274 and KI = 234 for QPSK, and KP = 549 and KI = 468
-for BPSK and 8PSK, whose error has half the gain per radian.
+0 like them, so software must program them. Section 6.6 gives burst
+carrier gains for a loop noise bandwidth B_L T of 0.013 for QPSK and 0.01 for
+BPSK and 8PSK, with own gains of 0.005 and the reset GEAR of 512. At the
+reset agc_reference (0x4000) that is KP = 355 and KI = 394 for QPSK, and
+KP = 549 and KI = 468 for BPSK and 8PSK, whose error has half the gain per
+radian.
 
 8.2 Illegal values and START checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
