@@ -228,10 +228,11 @@ test`` unless the verification plan lists it under ``make test-extended``.
        unique-word interpolant to the step, split by stage with the look-ahead,
        the estimator queue and the wait for the next sample (burst mode
        chapter, section 4). Tail symbol 15 is the first tagged symbol of every
-       burst, and a step that lands later abandons the burst, which leaves 28
+       burst, and a step that lands later abandons the burst, which leaves 29
        clocks of margin at 40 Msym/s. svk_burst computes the phase of the last
-       unique-word symbol from four block sums derotated by the frequency
-       estimate (burst mode chapter, section 3.6).
+       unique-word symbol from a coherent sum of its last 16 symbols, in four
+       blocks derotated by the frequency estimate (burst mode chapter, section
+       3.6).
      - To be built, because this release has no burst RTL: ``burst_latency``
        (unit, latency of every stage and of the queue with detections of
        several carriers in one clock) and ``top_burst_40m`` (a burst at 40

@@ -129,16 +129,17 @@ this initiation interval of 4 clocks.
      - X array read and rotation; 88 lag products on 22 complex multipliers
        over 4 clocks; C_8, C_32, block sums and E
    * - Arctangent
-     - 22
-     - Shift search, nine vectors on three pipelines of 18 steps
+     - 21
+     - Shift search, five vectors on three pipelines of 18 steps
    * - Timing
      - 16
      - Three square roots (two bits a stage), reciprocal of D, delta, r_pk
        and tau0
    * - Frequency and phase
-     - 4
-     - u8, u32, F, the derotated block angles and P63, beside the timing
-       stage
+     - 25
+     - u8, u32 and F; rotation of the block sums with the carrier's sine
+       table, their sum V, V through a free slot of the arctangent
+       pipelines, and P63. Beside the timing and gain stages
    * - Gain and noise
      - 10
      - Reciprocal of r_pk, G and N_pre; the square root of N64 beside the

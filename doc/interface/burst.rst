@@ -482,6 +482,7 @@ at lags 8 and 32 and four block sums:
   Re w_L(k) = sat12(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
   Im w_L(k) = sat12(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
 * B_m = sum over k = 60 - 4m to 63 - 4m of s(k) x_c(k), for m = 0 to 3
+  (block 0 holds the last four unique-word symbols)
 
 C_1 is C(c). The rails of C_8 and C_32 fit 18 bits and those of B_m 13 bits.
 The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
@@ -490,7 +491,7 @@ The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
 3.3 Arctangent
 ^^^^^^^^^^^^^^
 
-One pipelined vectoring arctangent serves every vector. Angles are in units
+The vectoring arctangent below serves every vector. Angles are in units
 of 2^-20 cycle, signed 20-bit. A vector (I, Q) of integers is first shifted
 left by g bits, where g is the largest value for which every rail of the
 vector, or of its group, lies in -2^20 to 2^20 - 1 after the shift. The
@@ -618,20 +619,26 @@ interpolant one interval earlier.
 3.6 Phase
 ^^^^^^^^^
 
-The block sums B_m are coherent over four symbols, which costs at most 0.9 dB
-at Rs/16. Their angles are derotated by the frequency estimate to symbol 63
-and averaged:
+The phase of unique-word symbol 63 comes from a coherent sum of the last 16
+unique-word symbols with the modulation removed. The four block sums B_m,
+coherent over four symbols each, are turned by the frequency estimate to
+symbol 63 and added, so the frequency costs at most 0.9 dB (at Rs/16) within
+a block and nothing between blocks:
 
-* gamma_m = theta(B_m) + floor(h_m x u32 / 64), with h_m = 3, 11, 19 and 27
-  (twice the distance in symbols from the block centre to symbol 63)
-* theta_w = gamma_0 + floor((wrap(gamma_1 - gamma_0) + wrap(gamma_2 - gamma_0)
-  + wrap(gamma_3 - gamma_0)) / 4)
-* theta_63 = (theta_w - theta0 - floor(delta x u32 / 2^21)) mod 2^20
+* a_m = floor(h_m x u32 / 64) mod 2^20, with h_m = 3, 11, 19 and 27 (twice
+  the distance in symbols from the centre of block m to symbol 63)
+* k = floor(a_m / 2^10), and c and s the cosine and sine of the carrier
+  recovery chapter (section 3, step 4) for index k
+* B'_m = (floor((Re B_m c - Im B_m s + 2^13) / 2^14),
+  floor((Im B_m c + Re B_m s + 2^13) / 2^14))
+* V = B'_0 + B'_1 + B'_2 + B'_3
+* theta_63 = (theta(V) - theta0 - floor(delta x u32 / 2^21)) mod 2^20
 
 theta0 is the angle of p0: 0 for BPSK, 2^17 for QPSK and 2^16 for 8PSK. The
 last term moves the phase from the sampling instant of interpolant c to the
-symbol centre. The preload phase of unique-word symbol 63 in the carrier's
-32-bit phase format is P63 = theta_63 x 2^12.
+symbol centre. The table index adds at most 1/2,048 cycle of error. The
+preload phase of unique-word symbol 63 in the carrier's 32-bit phase format
+is P63 = theta_63 x 2^12.
 
 3.7 Amplitude, gain and noise
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -786,12 +793,13 @@ less than one of its own symbols.
      - 8
      - Read of the centre window, C_8, C_32, the block sums and E
    * - Arctangent
-     - 22
-     - Nine vectors on three arctangent pipelines of 18 steps, with the shift
+     - 21
+     - Five vectors on three arctangent pipelines of 18 steps, with the shift
    * - Timing
      - 16
-     - Square roots, reciprocal of D, delta and r_pk. Frequency and phase (4
-       clocks) run beside it
+     - Square roots, reciprocal of D, delta and r_pk. Frequency and phase
+       run beside this stage and the next (unwraps, rotation and sum of the
+       block sums, and V through the arctangent, 25 clocks)
    * - Gain and noise
      - 10
      - Reciprocal of r_pk, G and N_pre. The square root of N64 runs beside
@@ -804,13 +812,13 @@ less than one of its own symbols.
      - The carrier's next matched-filter sample reaches the controller, at
        most 8 clocks of spacing and 2 of engine jitter
    * - Total
-     - 94
+     - 93
      -
 
 A slower carrier spends more clocks in the look-ahead and next-sample stages,
 but no more symbols. The step must land before the mid interpolant of tail
 symbol 15, which at 40 Msym/s comes at least 14.75 symbols (122 clocks)
-after interpolant i, so the budget leaves 28 clocks of margin there. A step
+after interpolant i, so the budget leaves 29 clocks of margin there. A step
 that lands later makes carrier recovery abandon the burst (section 6.4).
 
 5. Timing recovery in burst mode

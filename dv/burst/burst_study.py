@@ -221,15 +221,14 @@ def estimate(x, correlation, product_power, detected, modulation):
     frequency = unwrapped / LAGS[-1]
 
     _, angle = constellation(modulation)
-    # blocks of four symbols summed coherently, then derotated and averaged
-    # as angles
-    blocks = []
+    # blocks of four symbols summed coherently, each turned by the frequency
+    # estimate to symbol 63, then summed
+    total = np.zeros(x.shape[0], dtype=complex)
     for block in range(PHASE_BLOCKS):
         last_symbol = UNIQUE - 1 - 4 * block
         part = window[:, last_symbol - 3:last_symbol + 1] * PREAMBLE[None, last_symbol - 3:last_symbol + 1]
-        angle_block = np.angle(np.sum(part, axis=1)) / (2 * np.pi)
-        blocks.append(angle_block + frequency * (1.5 + 4 * block))
-    phase = blocks[0] + np.mean([wrap(b - blocks[0]) for b in blocks], axis=0) - angle / (2 * np.pi)
+        total += np.sum(part, axis=1) * np.exp(2j * np.pi * frequency * (1.5 + 4 * block))
+    phase = np.angle(total) / (2 * np.pi) - angle / (2 * np.pi)
     phase = wrap(phase - frequency * fraction)
 
     signal = peak_value ** 2 / (UNIQUE - 1)
@@ -419,8 +418,10 @@ def handoff_run(rng, count, esn0_db, modulation, rolloff, threshold, burst_bandw
 def handoff(rng, args):
     """Hand-off rule figures and the noisy hand-off runs of 16-packet bursts."""
     cases = (("BPSK", 4.0, "1/2", 52_236), ("QPSK", 4.0, "1/2", 26_118), ("8PSK", 12.0, "2/3", 13_059))
-    burst, own, gear = 0.01, 0.005, 512
+    burst, own, gear = args.burst_bandwidth, 0.005, 512
     for modulation, esn0, rate, payload in cases:
+        if args.modulation and modulation != args.modulation:
+            continue
         stats = [detection_run(rng, 2000, esn0, modulation, 0.35, args.threshold) for _ in range(2)]
         sigma_f = rms(stats, "frequency_rms")
         sigma_p = 2 * np.pi * rms(stats, "phase_rms")
@@ -440,12 +441,13 @@ def handoff(rng, args):
         p99 = []
         for _ in range(max(1, args.bursts // 250)):
             result = handoff_run(rng, 250, esn0, modulation, 0.35, args.threshold, burst,
-                                 own, gear, payload, FIRST_TAIL)
+                                 own, gear, payload, FIRST_TAIL, ideal=args.exact_preloads)
             for key in ("bursts", "slips", "crossed"):
                 total[key] += result[key]
             total["peak_max"] = max(total["peak_max"], result["peak_max"])
             p99.append(result["peak_p99"])
-        print(f"  noisy, burst B_L T {burst}, own {own}, gear {gear}, rate {rate}, "
+        label = "exact preloads" if args.exact_preloads else "estimated preloads"
+        print(f"  noisy, {label}, burst B_L T {burst}, own {own}, gear {gear}, rate {rate}, "
               f"{payload} payload symbols: {total['bursts']} bursts, {total['slips']} ending rotated, "
               f"{total['crossed']} crossing half a sector, peak phase error 99th percentile "
               f"{np.mean(p99):.1f}, largest {total['peak_max']:.1f} degrees", flush=True)
@@ -483,6 +485,9 @@ def main():
     parser.add_argument("--noise-symbols", type=int, default=20_000_000)
     parser.add_argument("--threshold", type=float, default=20.0)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--burst-bandwidth", type=float, default=0.01)
+    parser.add_argument("--modulation", default=None)
+    parser.add_argument("--exact-preloads", action="store_true")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
