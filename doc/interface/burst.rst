@@ -13,9 +13,9 @@ and the start of the code, so a burst carrier needs no FFT acquisition, no
 resolver search and no frame sync hunt. Burst mode is selected per carrier by
 the BURST field beside MODULATION and adds no build parameter.
 
-This chapter specifies burst mode for the next release. The RTL of release 1.1
-does not contain burst mode: svk_burst does not exist, the other units ignore
-the burst fields, and the registers of section 8 are not mapped.
+The RTL of this release does not contain burst mode. svk_burst does not
+exist, no other unit has a burst state, and the registers of section 8 are
+unmapped.
 
 BPSK, QPSK and 8PSK are allowed in burst mode at every code rate. OQPSK is
 not, because its half-symbol rail offset and its open timing loop do not suit
@@ -338,11 +338,11 @@ For k = 1 to 63 the product of x(k) with the conjugate of x(k - 1) is
 * Im z(k) = sat12(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
 
 where sat12 limits to -2,048 to 2,047. A new value of the phase shifts the
-window by one place. Its product with the previous newest value becomes
-z(63), and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
-leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A window
-that was cleared holds zeros, so S stays equal to the sum of abs(z(k))^2 of the
-window.
+window by one place. Its product with the previous newest value becomes z(63),
+and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
+leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A
+window that was cleared holds zeros, so S stays equal to the sum of
+abs(z(k))^2 of the window.
 
 2.3 Correlation and statistic
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -372,7 +372,8 @@ power. On noise, on data and on a window that holds only part of a unique word
 it has about the same distribution whatever the level and whatever the number
 of non-zero products, so the rate of false detections does not depend on the
 signal level, on the idle level or on the shape of a burst edge. At the
-unique word it rises to about 64 Es/N0 / (1 + Es/N0)^2 times the pair gain.
+unique word the ratio of one phase on the symbol centre is about
+63 (Es/N0)^2 / (1 + Es/N0)^2, which is 32 at Es/N0 4 dB.
 
 The pair sum adds the on-time and mid correlations coherently. A timing
 offset of a quarter symbol places both phases a quarter symbol from the
@@ -446,9 +447,10 @@ uniformly over the symbol in steps of 1/16 or held at the value shown.
      - 0 missed
 
 A burst counts as missed when no detection falls on it or when the timing
-estimate of section 3 selects the wrong symbol. A threshold of 18 doubles
-the margin on misses but gives 1.0 false detection per 2,000,000 noise
-symbols, and one of 22 misses 19 bursts in 10,000 at a timing offset of zero.
+estimate of section 3 selects the wrong symbol. A threshold of 18 misses
+at most 3 bursts in 10,000 at any of these offsets but gives 1.0 false
+detection per 2,000,000 noise symbols, and one of 22 misses 19 bursts in
+10,000 at a timing offset of zero.
 A detector on one phase alone, at its own threshold of 14 (0.2 false
 detections per 2,000,000 symbols), misses 5 bursts in 10,000 at a quarter
 symbol, none at an offset of zero and 1 over the whole symbol. Both forms
@@ -463,14 +465,15 @@ smaller loss at an offset of zero.
 ^^^^^^^^^^^^^^^^^
 
 At a detection on the pair (i - 1, i) the centre interpolant c is i when
-abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with abs(C)^2 = Re C^2 +
-Im C^2 exact. The window of c holds the unique word sampled at interpolant c
-and at every second interpolant before it, so x_c(k) is the sample of
-unique-word symbol k for k = 0 to 63. The windows of the other phase at c -
-1 and c + 1 hold the unique word sampled half a symbol earlier and later,
-and C(c - 1) and C(c + 1) are their correlations. The unit keeps C of the
-last three interpolants of each carrier, so both neighbours are at hand when
-the look-ahead interpolant has been correlated.
+abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with
+abs(C)^2 = Re C^2 + Im C^2 exact. The window of c holds the unique word
+sampled at interpolant c and at every second interpolant before it, so
+x_c(k) is the sample of unique-word symbol k for k = 0 to 63. The windows of
+the other phase at interpolants c - 1 and c + 1 hold the unique word sampled
+half a symbol earlier and later, and C(c - 1) and C(c + 1) are their
+correlations. The unit keeps C of the last three interpolants of each
+carrier, so both neighbours are at hand when the look-ahead interpolant has
+been correlated.
 
 3.2 Correlations on the centre window
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -627,10 +630,10 @@ a block and nothing between blocks:
 
 * a_m = floor(h_m x u32 / 64) mod 2^20, with h_m = 3, 11, 19 and 27 (twice
   the distance in symbols from the centre of block m to symbol 63)
-* k = floor(a_m / 2^10), and c and s the cosine and sine of the carrier
-  recovery chapter (section 3, step 4) for index k
-* B'_m = (floor((Re B_m c - Im B_m s + 2^13) / 2^14),
-  floor((Im B_m c + Re B_m s + 2^13) / 2^14))
+* index k = floor(a_m / 2^10), and cos_k and sin_k the table values of the
+  carrier recovery chapter (section 3, step 4) for that index
+* B'_m = (floor((Re B_m cos_k - Im B_m sin_k + 2^13) / 2^14),
+  floor((Im B_m cos_k + Re B_m sin_k + 2^13) / 2^14))
 * V = B'_0 + B'_1 + B'_2 + B'_3
 * theta_63 = (theta(V) - theta0 - floor(delta x u32 / 2^21)) mod 2^20
 
@@ -686,7 +689,7 @@ G brings the received radius to the radius at which the carrier's AGC
 settles (A_ref for BPSK and 8PSK, 1.414 A_ref for QPSK). N_pre is the mean
 absolute error per rail that the carrier's noise estimator (carrier recovery
 chapter, section 8) would measure for that noise after the gain G, so the
-soft step of section 6.3 starts at the value the noise window will confirm.
+soft step of section 6.2 starts at the value the noise window will confirm.
 The noise term includes the intersymbol interference of the centre window's
 sampling offset, up to about 0.11 of the signal power at a quarter symbol.
 At Es/N0 4 dB this raises the estimate by about 1.3 times in power at a
@@ -701,10 +704,10 @@ Every quotient uses the reciprocal of the carrier recovery chapter (section
 9): for an integer D of 1 to 65,535, z is the number of leading zeros of D in
 16 bits, m = D x 2^z, the seed is x0 = round(2^16 / (1 + (j + 0.5) / 64)) with
 j = bits 14 to 9 of m, and one Newton-Raphson step gives p = m x0,
-c = floor((2^32 - p) / 2^15) and x1 = floor(x0 c / 2^16). Then 1 / D is
-close to x1 x 2^z / 2^31. For a value D of more than 16 bits, such as Sp
-below, m is formed from the 16 bits below and including the leading one, z
-counts leading zeros in 32 bits, and 1 / D is close to x1 x 2^z / 2^47.
+e = floor((2^32 - p) / 2^15) and x1 = floor(x0 e / 2^16). Then 1 / D is
+close to x1 x 2^z / 2^31. For a value D of up to 32 bits, such as Sp below,
+z counts leading zeros in 32 bits, m = floor(D x 2^z / 2^16) holds the 16
+bits from the leading one down, and 1 / D is close to x1 x 2^z / 2^47.
 
 3.9 Status
 ^^^^^^^^^^
@@ -766,8 +769,8 @@ svk_burst has a fixed latency no longer than its share, and the wait stages
 are worst cases at 40 Msym/s with D = 4. Detections wait for the estimator in
 order of their carriers' symbol rates, highest first, and within one rate in
 order of arrival. Because the aggregate rate is at most 80 Msym/s, at most
-80 / Rs carriers have a rate of Rs or more, so the queue costs any carrier
-less than one of its own symbols.
+80 / Rs carriers (Rs in Msym/s) have a rate of Rs or more, so the queue
+costs any carrier about one of its own symbols at most.
 
 .. list-table:: Latency budget, clocks
    :header-rows: 1
@@ -786,9 +789,9 @@ less than one of its own symbols.
        maximum of interpolant i + 1
    * - Queue
      - 8
-     - Wait for the estimator behind detections of carriers of the same or
-       a higher symbol rate (at 40 Msym/s one other carrier at most, 4
-       clocks each)
+     - Wait for the estimator behind the detection in progress and those of
+       carriers of the same or a higher symbol rate (at 40 Msym/s one other
+       carrier at most), 4 clocks each
    * - Centre window
      - 8
      - Read of the centre window, C_8, C_32, the block sums and E
@@ -884,13 +887,14 @@ The controller's eta becomes eta + 128 Delta (eta in units of 2^-23), which
 delays the next interpolant by Delta intervals. The next interpolant is then
 the mid interpolant of tail symbol t1 and the one after it the on-time
 interpolant of tail symbol t1. Tail symbol 15 is the first tagged symbol of
-every burst whose step lands in time, whatever the latency, so the block
-and the model tag the same symbols. t1 is above 15 only when the step lands
+every burst whose step lands in time, whatever the latency, so the block and
+the model tag the same symbols. t1 is above 15 only when the step lands
 after the mid interpolant of tail symbol 15 would have come, and carrier
-recovery then abandons the burst. The step never moves an interpolant
-earlier, so no interpolant is computed outside the interpolator window.
-Relative to the open-loop grid it skips the interpolants of up to 15 symbols
-and never adds one.
+recovery then abandons the burst. Positions continue from t1 as in section
+5.4, past tail symbol 31 into the payload if t1 is above 31. The step never
+moves an interpolant earlier, so no interpolant is computed outside the
+interpolator window. Relative to the open-loop grid it skips the
+interpolants of up to 15 symbols and never adds one.
 
 The tags follow from the estimate alone: tail symbol t is the symbol whose
 estimated centre lies t + 1 symbols after the estimated centre of unique-word
@@ -898,23 +902,22 @@ symbol 63, and payload symbol 0 is the symbol 33 symbols after that centre.
 The step therefore never shifts the payload.
 
 eta may exceed 1 after the step. It stays below 31 intervals, so it is
-U5.23. A sample with d = eta - W >= 0
-yields no interpolant and leaves eta = d, as in the timing recovery chapter
-(section 3), and the fractional intervals are formed only when d < 0, where
-eta < W. In the clock of the step the integrator I is cleared, W returns to
-W_n, the Gardner history is cleared so that the first error after the step
-uses P = 0, and the loop closes with the burst gains. The interpolant
-alternation restarts with the mid interpolant.
+U5.23. A sample with d = eta - W >= 0 yields no interpolant and leaves eta =
+d, as in the timing recovery chapter (section 3), and the fractional
+intervals are formed only when d < 0, where eta < W. In the clock of the
+step the integrator I is cleared, W returns to W_n, the Gardner history is
+cleared so that the first error after the step uses P = 0, and the loop
+closes with the burst gains. The interpolant alternation restarts with the
+mid interpolant.
 
 5.4 Position tags
 ^^^^^^^^^^^^^^^^^
 
 From the step on, every item to carrier recovery carries a burst position:
-tail t for t = t1 to 31 (t1 = 15 for a burst in time), then payload 0 to
-NS - 1. The item of tail t1 is
-flagged first and carries the preloads of section 6.2, and the item of
-payload NS - 1 is flagged last. Items of a waiting carrier carry position
-none.
+tail t for t = t1 to 31 (t1 = 15 for a burst in time), then payload 0 to NS
+- 1. The item of tail t1 is flagged first and carries the preloads of
+section 6.2, and the item of payload NS - 1 is flagged last. Items of a
+waiting carrier carry position none.
 
 5.5 Return to waiting
 ^^^^^^^^^^^^^^^^^^^^^
@@ -986,13 +989,12 @@ from q. Tail symbol 15, the preloaded one, only updates the loop.
 6.4 Confirmation and abandon
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A burst is abandoned when its first item is a tail symbol other than 15
-(the step landed late), at that item, or when the mismatch count after tail
-symbol 31 is above BURST.CONFIRM. Carrier recovery
-then drops the rest of the burst, pulses ``carrier_timing_abandon[c]`` and
-the abandoned-burst event, and sends nothing of the burst on. Otherwise the
-burst is confirmed after tail symbol 31 and the confirmed-burst event
-pulses.
+A burst is abandoned when its first item is a tail symbol other than 15 (the
+step landed late), at that item, or when the mismatch count after tail
+symbol 31 is above BURST.CONFIRM. Carrier recovery then drops the rest of
+the burst, pulses ``carrier_timing_abandon[c]`` and the abandoned-burst
+event, and sends nothing of the burst on. Otherwise the burst is confirmed
+after tail symbol 31 and the confirmed-burst event pulses.
 
 With the reset CONFIRM of 8, and decisions on noise that match the known
 point at random, a false detection passes the test with a probability of
@@ -1380,7 +1382,41 @@ chapter do not apply to a burst carrier, because it uses neither the FFT
 acquisition nor the lock timer. The rate rules apply unchanged, because a
 burst carrier never runs faster than its symbol rate.
 
-8.3 Features that do not apply
+8.3 Fields read by the units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The burst fields of the active set are read by the units below. Like every
+field of the active set they change only at a restart.
+
+.. list-table:: Burst fields of the active set
+   :header-rows: 1
+
+   * - Field
+     - Read by
+   * - burst_mode
+     - svk_burst, timing and carrier recovery, resolver, Viterbi decoder,
+       framer, acquisition engine
+   * - burst_threshold
+     - svk_burst
+   * - burst_symbols (NS)
+     - timing recovery
+   * - burst_gear
+     - timing and carrier recovery
+   * - burst_timing_kp, burst_timing_ki
+     - timing recovery
+   * - burst_carrier_kp, burst_carrier_ki, burst_confirm
+     - carrier recovery
+   * - burst_fill
+     - resolver
+   * - burst_packets (N)
+     - framer
+   * - burst_rate, the carrier's term of rate rule 4 of the register
+       chapter (Rs / Fs at 47 fractional bits), formed at START
+     - svk_burst, for the order of its estimator queue
+
+svk_burst also reads modulation and agc_reference.
+
+8.4 Features that do not apply
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A burst carrier uses none of the features below. Their registers keep their
@@ -1441,6 +1477,11 @@ burst and what the restart does to it.
        by the Reed-Solomon decoder as in continuous mode
    * - Reed-Solomon decoder, output stage
      - Purge as in continuous mode
+   * - Tuner, filter engine
+     - As for any restart
+   * - Acquisition engine
+     - Has no job of a burst carrier. A job that a carrier had before it
+       became a burst carrier is dropped at the epoch change
 
 BURST is a shadow field, so a carrier changes between continuous and burst
 mode only through a START, which stops, purges and restarts it. Nothing of
