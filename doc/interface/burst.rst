@@ -13,9 +13,9 @@ and the start of the code, so a burst carrier needs no FFT acquisition, no
 resolver search and no frame sync hunt. Burst mode is selected per carrier by
 the BURST field beside MODULATION and adds no build parameter.
 
-This chapter specifies burst mode for the next release. The RTL of release 1.1
-does not contain burst mode: svk_burst does not exist, the other units ignore
-the burst fields, and the registers of section 8 are not mapped.
+The RTL of this release does not contain burst mode. svk_burst does not
+exist, no other unit has a burst state, and the registers of section 8 are
+unmapped.
 
 BPSK, QPSK and 8PSK are allowed in burst mode at every code rate. OQPSK is
 not, because its half-symbol rail offset and its open timing loop do not suit
@@ -338,11 +338,11 @@ For k = 1 to 63 the product of x(k) with the conjugate of x(k - 1) is
 * Im z(k) = sat12(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
 
 where sat12 limits to -2,048 to 2,047. A new value of the phase shifts the
-window by one place. Its product with the previous newest value becomes
-z(63), and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
-leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A window
-that was cleared holds zeros, so S stays equal to the sum of abs(z(k))^2 of the
-window.
+window by one place. Its product with the previous newest value becomes z(63),
+and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
+leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A
+window that was cleared holds zeros, so S stays equal to the sum of
+abs(z(k))^2 of the window.
 
 2.3 Correlation and statistic
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -372,7 +372,8 @@ power. On noise, on data and on a window that holds only part of a unique word
 it has about the same distribution whatever the level and whatever the number
 of non-zero products, so the rate of false detections does not depend on the
 signal level, on the idle level or on the shape of a burst edge. At the
-unique word it rises to about 64 Es/N0 / (1 + Es/N0)^2 times the pair gain.
+unique word the ratio of one phase on the symbol centre is about
+63 (Es/N0)^2 / (1 + Es/N0)^2, which is 32 at Es/N0 4 dB.
 
 The pair sum adds the on-time and mid correlations coherently. A timing
 offset of a quarter symbol places both phases a quarter symbol from the
@@ -439,11 +440,17 @@ uniformly over the symbol in steps of 1/16 or held at the value shown.
      - 7 missed
    * - The same, timing offset half a symbol (mid phase on the centre)
      - 6 missed
+   * - The same, timing over the whole symbol, random QPSK data in place of
+       the noise before the burst (zero guard)
+     - 7 missed
+   * - QPSK, Es/N0 30 dB after 70 symbols of noise, 10,000 bursts
+     - 0 missed
 
 A burst counts as missed when no detection falls on it or when the timing
-estimate of section 3 selects the wrong symbol. A threshold of 18 doubles
-the margin on misses but gives 1.0 false detection per 2,000,000 noise
-symbols, and one of 22 misses 19 bursts in 10,000 at a timing offset of zero.
+estimate of section 3 selects the wrong symbol. A threshold of 18 misses
+at most 3 bursts in 10,000 at any of these offsets but gives 1.0 false
+detection per 2,000,000 noise symbols, and one of 22 misses 19 bursts in
+10,000 at a timing offset of zero.
 A detector on one phase alone, at its own threshold of 14 (0.2 false
 detections per 2,000,000 symbols), misses 5 bursts in 10,000 at a quarter
 symbol, none at an offset of zero and 1 over the whole symbol. Both forms
@@ -458,14 +465,15 @@ smaller loss at an offset of zero.
 ^^^^^^^^^^^^^^^^^
 
 At a detection on the pair (i - 1, i) the centre interpolant c is i when
-abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with abs(C)^2 = Re C^2 + Im C^2
-exact. The window of c holds the unique word sampled at interpolant c and at
-every second interpolant before it, so x_c(k) is the sample of unique-word
-symbol k for k = 0 to 63. The windows of the other phase at c - 1 and
-c + 1 hold the unique word sampled half a symbol earlier and later, and
-C(c - 1) and C(c + 1) are their correlations. The unit keeps C of the last
-three interpolants of each carrier, so both neighbours are at hand when the
-look-ahead interpolant has been correlated.
+abs(C(i))^2 >= abs(C(i - 1))^2 and i - 1 otherwise, with
+abs(C)^2 = Re C^2 + Im C^2 exact. The window of c holds the unique word
+sampled at interpolant c and at every second interpolant before it, so
+x_c(k) is the sample of unique-word symbol k for k = 0 to 63. The windows of
+the other phase at interpolants c - 1 and c + 1 hold the unique word sampled
+half a symbol earlier and later, and C(c - 1) and C(c + 1) are their
+correlations. The unit keeps C of the last three interpolants of each
+carrier, so both neighbours are at hand when the look-ahead interpolant has
+been correlated.
 
 3.2 Correlations on the centre window
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -477,6 +485,7 @@ at lags 8 and 32 and four block sums:
   Re w_L(k) = sat12(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
   Im w_L(k) = sat12(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
 * B_m = sum over k = 60 - 4m to 63 - 4m of s(k) x_c(k), for m = 0 to 3
+  (block 0 holds the last four unique-word symbols)
 
 C_1 is C(c). The rails of C_8 and C_32 fit 18 bits and those of B_m 13 bits.
 The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
@@ -485,13 +494,14 @@ The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
 3.3 Arctangent
 ^^^^^^^^^^^^^^
 
-One pipelined vectoring arctangent serves every vector. Angles are in units
+The vectoring arctangent below serves every vector. Angles are in units
 of 2^-20 cycle, signed 20-bit. A vector (I, Q) of integers is first shifted
 left by g bits, where g is the largest value for which every rail of the
 vector, or of its group, lies in -2^20 to 2^20 - 1 after the shift. The
 three correlations C(c - 1), C(c) and C(c + 1) form one group with one
 shift, for which g is the largest even value with that property. Each other
-vector is a group of its own. A vector whose rails are both zero gives angle 0 and magnitude 0.
+vector is a group of its own. A vector whose rails are both zero gives
+angle 0 and magnitude 0.
 
 The shifted vector (X, Y) is turned into the right half plane: if X < 0,
 then X = -X, Y = -Y and A = 2^19, otherwise A = 0. Then for j = 0 to 17, with
@@ -612,20 +622,26 @@ interpolant one interval earlier.
 3.6 Phase
 ^^^^^^^^^
 
-The block sums B_m are coherent over four symbols, which costs at most 0.9 dB
-at Rs/16. Their angles are derotated by the frequency estimate to symbol 63
-and averaged:
+The phase of unique-word symbol 63 comes from a coherent sum of the last 16
+unique-word symbols with the modulation removed. The four block sums B_m,
+coherent over four symbols each, are turned by the frequency estimate to
+symbol 63 and added, so the frequency costs at most 0.9 dB (at Rs/16) within
+a block and nothing between blocks:
 
-* gamma_m = theta(B_m) + floor(h_m x u32 / 64), with h_m = 3, 11, 19 and 27
-  (twice the distance in symbols from the block centre to symbol 63)
-* theta_w = gamma_0 + floor((wrap(gamma_1 - gamma_0) + wrap(gamma_2 - gamma_0)
-  + wrap(gamma_3 - gamma_0)) / 4)
-* theta_63 = (theta_w - theta0 - floor(delta x u32 / 2^21)) mod 2^20
+* a_m = floor(h_m x u32 / 64) mod 2^20, with h_m = 3, 11, 19 and 27 (twice
+  the distance in symbols from the centre of block m to symbol 63)
+* index k = floor(a_m / 2^10), and cos_k and sin_k the table values of the
+  carrier recovery chapter (section 3, step 4) for that index
+* B'_m = (floor((Re B_m cos_k - Im B_m sin_k + 2^13) / 2^14),
+  floor((Im B_m cos_k + Re B_m sin_k + 2^13) / 2^14))
+* V = B'_0 + B'_1 + B'_2 + B'_3
+* theta_63 = (theta(V) - theta0 - floor(delta x u32 / 2^21)) mod 2^20
 
 theta0 is the angle of p0: 0 for BPSK, 2^17 for QPSK and 2^16 for 8PSK. The
 last term moves the phase from the sampling instant of interpolant c to the
-symbol centre. The preload phase of unique-word symbol 63 in the carrier's
-32-bit phase format is P63 = theta_63 x 2^12.
+symbol centre. The table index adds at most 1/2,048 cycle of error. The
+preload phase of unique-word symbol 63 in the carrier's 32-bit phase format
+is P63 = theta_63 x 2^12.
 
 3.7 Amplitude, gain and noise
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -673,10 +689,11 @@ G brings the received radius to the radius at which the carrier's AGC
 settles (A_ref for BPSK and 8PSK, 1.414 A_ref for QPSK). N_pre is the mean
 absolute error per rail that the carrier's noise estimator (carrier recovery
 chapter, section 8) would measure for that noise after the gain G, so the
-soft step of section 6.3 starts at the value the noise window will confirm.
+soft step of section 6.2 starts at the value the noise window will confirm.
 The noise term includes the intersymbol interference of the centre window's
-sampling offset, up to about 0.11 of the signal power at a quarter symbol. At
-Es/N0 4 dB this raises the estimate by at most 1.3 times in power. At high
+sampling offset, up to about 0.11 of the signal power at a quarter symbol.
+At Es/N0 4 dB this raises the estimate by about 1.3 times in power at a
+quarter symbol and by 1.13 times on average over the symbol. At high
 Es/N0 the first soft step is therefore larger than the noise alone gives, and
 the soft values sit near full scale, which costs nothing there.
 
@@ -687,10 +704,10 @@ Every quotient uses the reciprocal of the carrier recovery chapter (section
 9): for an integer D of 1 to 65,535, z is the number of leading zeros of D in
 16 bits, m = D x 2^z, the seed is x0 = round(2^16 / (1 + (j + 0.5) / 64)) with
 j = bits 14 to 9 of m, and one Newton-Raphson step gives p = m x0,
-c = floor((2^32 - p) / 2^15) and x1 = floor(x0 c / 2^16). Then 1 / D is
-close to x1 x 2^z / 2^31. For a value D of more than 16 bits, such as Sp
-below, m is formed from the 16 bits below and including the leading one, z
-counts leading zeros in 32 bits, and 1 / D is close to x1 x 2^z / 2^47.
+e = floor((2^32 - p) / 2^15) and x1 = floor(x0 e / 2^16). Then 1 / D is
+close to x1 x 2^z / 2^31. For a value D of up to 32 bits, such as Sp below,
+z counts leading zeros in 32 bits, m = floor(D x 2^z / 2^16) holds the 16
+bits from the leading one down, and 1 / D is close to x1 x 2^z / 2^47.
 
 3.9 Status
 ^^^^^^^^^^
@@ -720,17 +737,26 @@ offset over the whole symbol.
      - Timing RMS
      - Phase RMS
    * - QPSK, Es/N0 4 dB
+     - 0.064% of Rs
+     - 0.043 symbol
+     - 8.0 degrees
+   * - BPSK, Es/N0 4 dB
      - 0.065% of Rs
      - 0.043 symbol
      - 7.9 degrees
-   * - QPSK, Es/N0 4 dB, a quarter symbol
-     - 0.071% of Rs
-     - 0.052 symbol
-     - 8.2 degrees
    * - 8PSK, Es/N0 12 dB
      - 0.024% of Rs
      - 0.018 symbol
      - 3.2 degrees
+   * - QPSK, Es/N0 20 dB
+     - 0.010% of Rs
+     - 0.010 symbol
+     - 1.5 degrees
+
+At a fixed timing offset of a quarter symbol the QPSK figures at 4 dB are
+0.071% of Rs and 0.052 symbol, and at offsets of zero and half a symbol
+0.062% of Rs and 0.036 symbol. The noise estimate of section 3.7 averages
+1.13 times the true noise power at QPSK 4 dB and 1.87 times at 8PSK 12 dB.
 
 4. Latency
 ~~~~~~~~~~
@@ -743,8 +769,8 @@ svk_burst has a fixed latency no longer than its share, and the wait stages
 are worst cases at 40 Msym/s with D = 4. Detections wait for the estimator in
 order of their carriers' symbol rates, highest first, and within one rate in
 order of arrival. Because the aggregate rate is at most 80 Msym/s, at most
-80 / Rs carriers have a rate of Rs or more, so the queue costs any carrier
-less than one of its own symbols.
+80 / Rs carriers (Rs in Msym/s) have a rate of Rs or more, so the queue
+costs any carrier about one of its own symbols at most.
 
 .. list-table:: Latency budget, clocks
    :header-rows: 1
@@ -763,19 +789,20 @@ less than one of its own symbols.
        maximum of interpolant i + 1
    * - Queue
      - 8
-     - Wait for the estimator behind detections of carriers of the same or
-       a higher symbol rate (at 40 Msym/s one other carrier at most, 4
-       clocks each)
+     - Wait for the estimator behind the detection in progress and those of
+       carriers of the same or a higher symbol rate (at 40 Msym/s one other
+       carrier at most), 4 clocks each
    * - Centre window
      - 8
      - Read of the centre window, C_8, C_32, the block sums and E
    * - Arctangent
-     - 22
-     - Nine vectors on three arctangent pipelines of 18 steps, with the shift
+     - 21
+     - Five vectors on three arctangent pipelines of 18 steps, with the shift
    * - Timing
      - 16
-     - Square roots, reciprocal of D, delta and r_pk. Frequency and phase (4
-       clocks) run beside it
+     - Square roots, reciprocal of D, delta and r_pk. Frequency and phase
+       run beside this stage and the next (unwraps, rotation and sum of the
+       block sums, and V through the arctangent, 25 clocks)
    * - Gain and noise
      - 10
      - Reciprocal of r_pk, G and N_pre. The square root of N64 runs beside
@@ -788,13 +815,13 @@ less than one of its own symbols.
      - The carrier's next matched-filter sample reaches the controller, at
        most 8 clocks of spacing and 2 of engine jitter
    * - Total
-     - 94
+     - 93
      -
 
 A slower carrier spends more clocks in the look-ahead and next-sample stages,
 but no more symbols. The step must land before the mid interpolant of tail
 symbol 15, which at 40 Msym/s comes at least 14.75 symbols (122 clocks)
-after interpolant i, so the budget leaves 28 clocks of margin there. A step
+after interpolant i, so the budget leaves 29 clocks of margin there. A step
 that lands later makes carrier recovery abandon the burst (section 6.4).
 
 5. Timing recovery in burst mode
@@ -860,13 +887,14 @@ The controller's eta becomes eta + 128 Delta (eta in units of 2^-23), which
 delays the next interpolant by Delta intervals. The next interpolant is then
 the mid interpolant of tail symbol t1 and the one after it the on-time
 interpolant of tail symbol t1. Tail symbol 15 is the first tagged symbol of
-every burst whose step lands in time, whatever the latency, so the block
-and the model tag the same symbols. t1 is above 15 only when the step lands
+every burst whose step lands in time, whatever the latency, so the block and
+the model tag the same symbols. t1 is above 15 only when the step lands
 after the mid interpolant of tail symbol 15 would have come, and carrier
-recovery then abandons the burst. The step never moves an interpolant
-earlier, so no interpolant is computed outside the interpolator window.
-Relative to the open-loop grid it skips the interpolants of up to 15 symbols
-and never adds one.
+recovery then abandons the burst. Positions continue from t1 as in section
+5.4, past tail symbol 31 into the payload if t1 is above 31. The step never
+moves an interpolant earlier, so no interpolant is computed outside the
+interpolator window. Relative to the open-loop grid it skips the
+interpolants of up to 15 symbols and never adds one.
 
 The tags follow from the estimate alone: tail symbol t is the symbol whose
 estimated centre lies t + 1 symbols after the estimated centre of unique-word
@@ -874,23 +902,22 @@ symbol 63, and payload symbol 0 is the symbol 33 symbols after that centre.
 The step therefore never shifts the payload.
 
 eta may exceed 1 after the step. It stays below 31 intervals, so it is
-U5.23. A sample with d = eta - W >= 0
-yields no interpolant and leaves eta = d, as in the timing recovery chapter
-(section 3), and the fractional intervals are formed only when d < 0, where
-eta < W. In the clock of the step the integrator I is cleared, W returns to
-W_n, the Gardner history is cleared so that the first error after the step
-uses P = 0, and the loop closes with the burst gains. The interpolant
-alternation restarts with the mid interpolant.
+U5.23. A sample with d = eta - W >= 0 yields no interpolant and leaves eta =
+d, as in the timing recovery chapter (section 3), and the fractional
+intervals are formed only when d < 0, where eta < W. In the clock of the
+step the integrator I is cleared, W returns to W_n, the Gardner history is
+cleared so that the first error after the step uses P = 0, and the loop
+closes with the burst gains. The interpolant alternation restarts with the
+mid interpolant.
 
 5.4 Position tags
 ^^^^^^^^^^^^^^^^^
 
 From the step on, every item to carrier recovery carries a burst position:
-tail t for t = t1 to 31 (t1 = 15 for a burst in time), then payload 0 to
-NS - 1. The item of tail t1 is
-flagged first and carries the preloads of section 6.2, and the item of
-payload NS - 1 is flagged last. Items of a waiting carrier carry position
-none.
+tail t for t = t1 to 31 (t1 = 15 for a burst in time), then payload 0 to NS
+- 1. The item of tail t1 is flagged first and carries the preloads of
+section 6.2, and the item of payload NS - 1 is flagged last. Items of a
+waiting carrier carry position none.
 
 5.5 Return to waiting
 ^^^^^^^^^^^^^^^^^^^^^
@@ -962,13 +989,12 @@ from q. Tail symbol 15, the preloaded one, only updates the loop.
 6.4 Confirmation and abandon
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A burst is abandoned when its first item is a tail symbol other than 15
-(the step landed late), at that item, or when the mismatch count after tail
-symbol 31 is above BURST.CONFIRM. Carrier recovery
-then drops the rest of the burst, pulses ``carrier_timing_abandon[c]`` and
-the abandoned-burst event, and sends nothing of the burst on. Otherwise the
-burst is confirmed after tail symbol 31 and the confirmed-burst event
-pulses.
+A burst is abandoned when its first item is a tail symbol other than 15 (the
+step landed late), at that item, or when the mismatch count after tail
+symbol 31 is above BURST.CONFIRM. Carrier recovery then drops the rest of
+the burst, pulses ``carrier_timing_abandon[c]`` and the abandoned-burst
+event, and sends nothing of the burst on. Otherwise the burst is confirmed
+after tail symbol 31 and the confirmed-burst event pulses.
 
 With the reset CONFIRM of 8, and decisions on noise that match the known
 point at random, a false detection passes the test with a probability of
@@ -1012,6 +1038,55 @@ QPSK and 11.25 degrees for 8PSK. The frequency part alone needs
 with sigma_w = 2 pi sigma_f in radians per symbol and theta_q the quarter
 sector in radians, for the burst gains and, unless the burst loop has
 settled by payload symbol BURST.GEAR, for the own gains too.
+
+The table applies the rule to the estimator errors of the design study at
+the lowest Es/N0 of each modulation in the targets, with own gains of
+B_L T = 0.005 and the reset GEAR of 512. B_L T is the loop noise bandwidth,
+from which the model derives its loop gains.
+
+.. list-table:: Peak hand-off phase error at three standard deviations, degrees
+   :header-rows: 1
+
+   * - Case
+     - 3 sigma_f, 3 sigma_phi
+     - Limit
+     - Burst B_L T 0.0075
+     - 0.01
+     - 0.013
+   * - BPSK, Es/N0 4 dB
+     - 0.197% of Rs, 23.6 degrees
+     - 45
+     - 27.2
+     - 23.7
+     - 20.6
+   * - QPSK, Es/N0 4 dB
+     - 0.193% of Rs, 23.7 degrees
+     - 22.5
+     - 26.9
+     - 23.6
+     - 20.5
+   * - 8PSK, Es/N0 12 dB
+     - 0.072% of Rs, 9.5 degrees
+     - 11.25
+     - 10.4
+     - 9.2
+     - 8.0
+
+The rule therefore asks for burst gains of at least B_L T = 0.0075 for BPSK
+and 8PSK and of about 0.013 for QPSK at these Es/N0. The study also ran the
+noisy hand-off, with the carrier loop at symbol level from the estimates of
+each burst, the timing fixed at its estimate, burst gains of 0.01, own gains
+of 0.005 and GEAR 512, over 1,000 bursts of 16 packets at offsets to plus
+and minus Rs/16. BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate 2/3) ended
+every burst unrotated and never came within half a sector of a slip, with
+largest phase errors of 36 and 16 degrees. QPSK at 4 dB (rate 1/2) ended 38
+of 999 bursts rotated. With exact preloads the same QPSK loop slipped in 1
+of 500 bursts, so most of those slips come from the hand-off, and the rule
+is necessary but not sufficient for the hard-decision QPSK loop at 4 dB,
+where decision errors lower its gain. A shorter study (1,000 bursts of 3,000
+payload symbols) with burst gains of 0.013 still saw about 1.4% of QPSK
+bursts cross half a sector. The QPSK hand-off target of section 10 is
+therefore not met by this design in the study and remains open.
 
 7. Decoding a burst
 ~~~~~~~~~~~~~~~~~~~
@@ -1277,11 +1352,12 @@ COUNTER_CLEAR to bits 14:0. Each new counter has exactly one source, as the
 register chapter requires.
 
 The gain fields have the formats of TIMING_GAIN and CARRIER_GAIN and reset to
-0 like them, so software must program them. The design study (section 6.6)
-supports burst carrier gains for a loop noise bandwidth B_L T of 0.01 with
-own gains of 0.005 and the reset GEAR of 512. At the reset agc_reference
-(0x4000) that is KP = 274 and KI = 234 for QPSK, and KP = 549 and KI = 468
-for BPSK and 8PSK, whose error has half the gain per radian.
+0 like them, so software must program them. Section 6.6 gives burst
+carrier gains for a loop noise bandwidth B_L T of 0.013 for QPSK and 0.01 for
+BPSK and 8PSK, with own gains of 0.005 and the reset GEAR of 512. At the
+reset agc_reference (0x4000) that is KP = 355 and KI = 394 for QPSK, and
+KP = 549 and KI = 468 for BPSK and 8PSK, whose error has half the gain per
+radian.
 
 8.2 Illegal values and START checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1306,7 +1382,41 @@ chapter do not apply to a burst carrier, because it uses neither the FFT
 acquisition nor the lock timer. The rate rules apply unchanged, because a
 burst carrier never runs faster than its symbol rate.
 
-8.3 Features that do not apply
+8.3 Fields read by the units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The burst fields of the active set are read by the units below. Like every
+field of the active set they change only at a restart.
+
+.. list-table:: Burst fields of the active set
+   :header-rows: 1
+
+   * - Field
+     - Read by
+   * - burst_mode
+     - svk_burst, timing and carrier recovery, resolver, Viterbi decoder,
+       framer, acquisition engine
+   * - burst_threshold
+     - svk_burst
+   * - burst_symbols (NS)
+     - timing recovery
+   * - burst_gear
+     - timing and carrier recovery
+   * - burst_timing_kp, burst_timing_ki
+     - timing recovery
+   * - burst_carrier_kp, burst_carrier_ki, burst_confirm
+     - carrier recovery
+   * - burst_fill
+     - resolver
+   * - burst_packets (N)
+     - framer
+   * - burst_rate, the carrier's term of rate rule 4 of the register
+       chapter (Rs / Fs at 47 fractional bits), formed at START
+     - svk_burst, for the order of its estimator queue
+
+svk_burst also reads modulation and agc_reference.
+
+8.4 Features that do not apply
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A burst carrier uses none of the features below. Their registers keep their
@@ -1367,6 +1477,11 @@ burst and what the restart does to it.
        by the Reed-Solomon decoder as in continuous mode
    * - Reed-Solomon decoder, output stage
      - Purge as in continuous mode
+   * - Tuner, filter engine
+     - As for any restart
+   * - Acquisition engine
+     - Has no job of a burst carrier. A job that a carrier had before it
+       became a burst carrier is dropped at the epoch change
 
 BURST is a shadow field, so a carrier changes between continuous and burst
 mode only through a START, which stops, purges and restarts it. Nothing of
