@@ -188,7 +188,8 @@ so a symbol-rate offset shows as drift over a long payload. The tail
 confirmation counts the hard decisions of tail symbols 16 to 31 that differ
 from the known points after derotation by the estimates alone. The payload
 carrier loop is a second-order decision-directed loop started at tail symbol
-15 with B_L T = 0.01, which falls to 0.005 at payload symbol 512.
+15 with B_L T = 0.013 for QPSK and 0.01 for BPSK and 8PSK, which falls to
+0.005 at payload symbol 512.
 
 The burst self-check (``make test-model_burst``) runs in about 40 s on one
 core. Its checks are listed in the table below. Every expected value is taken

@@ -21,6 +21,9 @@ BLOCK_LENGTH = 4
 FIRST_TAIL = 15
 CONFIRM_FIRST = 16
 
+# burst carrier loop noise bandwidth B_L T recommended per modulation
+BURST_BANDWIDTH = {"BPSK": 0.01, "QPSK": 0.013, "8PSK": 0.01}
+
 RESET_THRESHOLD = 0x1400
 RESET_CONFIRM = 8
 THRESHOLD_FRACTION = 256.0
@@ -180,14 +183,13 @@ def estimate(x, armed, detected, modulation, first_mid):
     u32 = 4 * u8 + wrap(angle(lagged[32]) - 4 * u8)
     frequency = u32 / 32
 
-    # phase from four blocks, derotated to symbol 63
-    gammas = []
+    # phase from four blocks turned to symbol 63 and summed
+    combined = 0j
     for m in range(BLOCKS):
         last = WINDOW - 1 - BLOCK_LENGTH * m
         block = np.sum(SIGNS[last - 3:last + 1] * window[last - 3:last + 1])
-        gammas.append(angle(block) + (1.5 + BLOCK_LENGTH * m) * frequency)
-    combined = gammas[0] + sum(wrap(g - gammas[0]) for g in gammas[1:]) / BLOCKS
-    phase = (combined - btx.PREAMBLE_ANGLE[modulation] - delta * frequency) % 1.0
+        combined += block * np.exp(2j * np.pi * (1.5 + BLOCK_LENGTH * m) * frequency)
+    phase = (angle(combined) - btx.PREAMBLE_ANGLE[modulation] - delta * frequency) % 1.0
 
     # amplitude from the peak, noise from the window energy
     amplitude = peak_root / math.sqrt(PRODUCTS)
@@ -238,14 +240,17 @@ class BurstTrack:
     The model has no timing loop after the step: symbols are taken at the
     estimated centres at the nominal rate, so a symbol-rate offset shows as
     drift over a long payload. The carrier loop is a decision-directed
-    second-order loop on the tail's known points and then on decisions."""
+    second-order loop on the tail's known points and then on decisions, with
+    the burst gains up to payload symbol gear and the own gains after it."""
 
-    def __init__(self, stream, sps, estimate, modulation, burst_bandwidth=0.01, own_bandwidth=0.005,
+    def __init__(self, stream, sps, estimate, modulation, burst_bandwidth=None, own_bandwidth=0.005,
                  gear=0x200):
         self.stream = stream
         self.sps = sps
         self.estimate = estimate
         self.modulation = modulation
+        if burst_bandwidth is None:
+            burst_bandwidth = BURST_BANDWIDTH[modulation]
         self.burst_gains = loop_gains(burst_bandwidth)
         self.own_gains = loop_gains(own_bandwidth)
         self.gear = gear
