@@ -16,6 +16,7 @@ import svk_framing as fr
 SPS = btx.SAMPLES_PER_SYMBOL
 
 # Chapter text, copied as printed
+CHAPTER_SEED = (0, 1, 1, 1, 1, 1)
 CHAPTER_BITS = "011111101010110011011101101001001110001011110010100011000010000"
 CHAPTER_SIGNS = ("++-+-+-++--++-+++-++-+--+--+++--"
                  "-+-++++--+-+---++----+-----+++++"
@@ -63,9 +64,9 @@ def lfsr_sequence(length):
     """Fibonacci register of 1 + x + x^6 in delay notation: the new bit is the
     previous bit XOR the bit six steps back. Bit 0 of the register is the newest."""
     register = 0
-    for bit in btx.DIFFERENTIAL_SEED:
+    for bit in CHAPTER_SEED:
         register = ((register << 1) | bit) & 0x3F
-    out = list(btx.DIFFERENTIAL_SEED)
+    out = list(CHAPTER_SEED)
     states = set()
     while len(out) < length:
         states.add(register)
