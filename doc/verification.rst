@@ -1020,6 +1020,14 @@ hold them as cover properties, and the testbench records the others in
 
 The items below are not covered by a top-level test yet.
 
+* Burst mode in the block, which has no RTL yet. The burst model checks
+  its transmitter, detector and estimators, but it has no timing loop after
+  the step and no fixed-point model of svk_burst, so the hand-off, packet
+  error rate and whole-chain targets of the burst mode chapter have no
+  model figures yet.
+* The model's timing RMS at a fixed offset of a quarter symbol, 0.053
+  symbol at QPSK 4 dB, which is above 0.05. The self-check holds the timing
+  target over offsets uniform across the symbol.
 * One carrier reprogrammed while fifteen run is covered only outside ``make
   test``, by ``top_sixteen_reprogram``. Its reprogrammed carrier passes, but
   the test fails on the lock losses of carrier 10 (section 7).
@@ -1079,6 +1087,24 @@ design they ran on where it is not this release.
      - pass
      - model only
      - no simulation
+   * - ``make test-model_burst``
+     - pass, run on its own. QPSK at 4 dB over 4,000 bursts within plus and
+       minus Rs/16:
+       frequency RMS 0.065 % of Rs, timing RMS 0.044 symbol, phase RMS
+       7.8 degrees, no miss. At +Rs/16 and -Rs/16 (1,000 bursts each):
+       0.065 % and 0.064 %, 0.046 and 0.043 symbol, one miss at -Rs/16.
+       Mean noise estimate 1.13 N0. No false detection over 1,000,000
+       noise symbols
+     - model only
+     - about 40 s
+   * - ``make test-model_burst_detection_long``
+     - pass. QPSK at 4 dB, 10,000 bursts: 6 missed with the timing over the
+       symbol, none at a quarter symbol, no false detection among them.
+       No false detection over 2,000,000 noise symbols. Reported beside
+       them: at a quarter symbol 0.071 % of Rs and 0.053 symbol RMS, and
+       8PSK at 12 dB 0.024 % of Rs and 0.018 symbol RMS
+     - model only
+     - about 120 s
    * - ``make test-top_mer``
      - pass, 11.92 dB against the model's 11.89 dB (+0.02 dB) over windows
        3 to 7 from the planned enable, each window within 0.03 dB of the
