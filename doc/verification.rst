@@ -221,7 +221,8 @@ self-check.
    * - Noiseless bursts
      - Three terminals at zero guard (offsets +Rs/16, -Rs/16 and 0.01 Rs,
        levels 0 dB, -10.5 dB and +6 dB) detected with no tail mismatch and
-       decoded without error, one packet at every rate and modulation, three
+       decoded without error, tail symbol 0 placed by tau0 within 0.016
+       symbol and the ON_TIME flag of the centre interpolant right, one packet at every rate and modulation, three
        packets at 5/6 (QPSK) and 7/8 (8PSK), and one 16-packet burst of each
        modulation
    * - Estimators, QPSK Es/N0 4 dB
@@ -1088,10 +1089,9 @@ design they ran on where it is not this release.
      - model only
      - no simulation
    * - ``make test-model_burst``
-     - pass, run on its own. QPSK at 4 dB over 4,000 bursts within plus and
-       minus Rs/16:
-       frequency RMS 0.065 % of Rs, timing RMS 0.044 symbol, phase RMS
-       7.8 degrees, no miss. At +Rs/16 and -Rs/16 (1,000 bursts each):
+     - pass, run on its own. QPSK at 4 dB over 4,000 bursts within plus
+       and minus Rs/16: frequency RMS 0.065 % of Rs, timing RMS 0.044
+       symbol, phase RMS 7.8 degrees, no miss. At +Rs/16 and -Rs/16 (1,000 bursts each):
        0.065 % and 0.064 %, 0.046 and 0.043 symbol, one miss at -Rs/16.
        Mean noise estimate 1.13 N0. No false detection over 1,000,000
        noise symbols

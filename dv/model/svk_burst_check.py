@@ -43,6 +43,7 @@ MISS_RATE_LIMIT = 1e-3
 FALSE_LIMIT = 2
 FALSE_SYMBOLS = 2_000_000
 NOISELESS_TIMING_LIMIT = 0.016
+AGC_REFERENCE = 0x4000 / 2 ** 15
 ESTIMATOR_ESN0 = 4.0
 LONG_BURSTS = 10_000
 
@@ -184,6 +185,15 @@ def check_noiseless_decode(checks):
                            f"{(decoded != record.frame.packets).any(axis=1).sum()} differ")
             if detection.mismatches:
                 bad.append(f"terminal {record.terminal}: {detection.mismatches} tail mismatches")
+            words = detection.estimate.words(AGC_REFERENCE, modulation)
+            # tail symbol 0 from tau0 on the count scale, count n at interpolant n + 1
+            centre = detection.estimate.centre
+            tail = (words["tau0"] / 2 ** 16 + 1 - centre) % 256 + centre
+            tail_error = (tail * receiver.step - record.centre(btx.UNIQUE_WORD)) / SPS
+            on_time = bool(words["BURST_TIMING"] >> 24) == (detection.estimate.centre % 2 == 0)
+            if abs(tail_error) > NOISELESS_TIMING_LIMIT or not on_time:
+                bad.append(f"terminal {record.terminal}: tau0 places tail symbol 0 {tail_error:+.4f} symbol "
+                           f"off, on-time flag {'right' if on_time else 'wrong'}")
         checks.expect(not false and not missed and not bad,
                       f"{modulation} {rate} N {packets}: {len(pairs)} of {count} bursts detected and "
                       f"decoded{'; ' + '; '.join(bad) if bad else ''}"

@@ -136,6 +136,24 @@ class Estimate:
         """Mean absolute error per rail after that gain."""
         return self.gain(reference, modulation) * math.sqrt(self.noise_power / math.pi)
 
+    def words(self, reference, modulation):
+        """Status words and preloads in the chapter's formats, rounded from
+        the double-precision estimates. The count of interpolant c is its
+        index less one, because the first interpolant after a restart is the
+        mid interpolant at index 1."""
+        delta = int(round(self.delta * 2 ** 16))
+        frequency = int(round(self.frequency * 2 ** 32)) % 2 ** 32
+        count = (self.centre - 1) % 256
+        return {
+            "BURST_METRIC": min(int(self.metric * THRESHOLD_FRACTION), 0xFFFF),
+            "BURST_FREQUENCY": frequency,
+            "BURST_TIMING": (delta % 2 ** 17) | (int(self.on_time) << 24),
+            "tau0": ((count + 2) * 2 ** 16 - 2 * delta) % 2 ** 24,
+            "P63": int(round(self.phase * 2 ** 32)) % 2 ** 32,
+            "G": min(max(int(self.gain(reference, modulation) * 2 ** 20), 0), 2 ** 24 - 1),
+            "N_pre": min(int(self.soft_noise(reference, modulation) * 2 ** 15), 0xFFFF),
+        }
+
 
 def window_of(x, armed, end, lag_count=WINDOW):
     """Values of the window of interpolant end, oldest first, zero before arming."""
