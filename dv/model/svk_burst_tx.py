@@ -213,6 +213,8 @@ class BurstCarrier:
             frame = build_frame(packets, self.rate, self.modulation)
             symbol = math.floor(clock + guard)
             start = (symbol + impairment.timing) * self.sps
+            # Terminals keep their own symbol clocks, so "the symbol after the
+            # last payload symbol" is read as at least one nominal symbol later.
             if records and start < records[-1].end + self.sps:
                 start += self.sps
             phase = rng.uniform() if phases is None else phases[index]
