@@ -739,11 +739,11 @@ offset over the whole symbol.
    * - QPSK, Es/N0 4 dB
      - 0.064% of Rs
      - 0.043 symbol
-     - 8.0 degrees
+     - 7.8 degrees
    * - BPSK, Es/N0 4 dB
      - 0.065% of Rs
      - 0.043 symbol
-     - 7.9 degrees
+     - 7.7 degrees
    * - 8PSK, Es/N0 12 dB
      - 0.024% of Rs
      - 0.018 symbol
@@ -1054,39 +1054,38 @@ from which the model derives its loop gains.
      - 0.01
      - 0.013
    * - BPSK, Es/N0 4 dB
-     - 0.197% of Rs, 23.6 degrees
+     - 0.197% of Rs, 23.0 degrees
      - 45
-     - 27.2
-     - 23.7
-     - 20.6
+     - 27.0
+     - 23.4
+     - 20.4
    * - QPSK, Es/N0 4 dB
-     - 0.193% of Rs, 23.7 degrees
+     - 0.193% of Rs, 23.3 degrees
      - 22.5
-     - 26.9
-     - 23.6
-     - 20.5
+     - 26.7
+     - 23.3
+     - 20.3
    * - 8PSK, Es/N0 12 dB
-     - 0.072% of Rs, 9.5 degrees
+     - 0.072% of Rs, 9.4 degrees
      - 11.25
-     - 10.4
-     - 9.2
-     - 8.0
+     - 10.3
+     - 9.1
+     - 7.9
 
 The rule therefore asks for burst gains of at least B_L T = 0.0075 for BPSK
 and 8PSK and of about 0.013 for QPSK at these Es/N0. The study also ran the
 noisy hand-off, with the carrier loop at symbol level from the estimates of
-each burst, the timing fixed at its estimate, burst gains of 0.01, own gains
-of 0.005 and GEAR 512, over 1,000 bursts of 16 packets at offsets to plus
-and minus Rs/16. BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate 2/3) ended
-every burst unrotated and never came within half a sector of a slip, with
-largest phase errors of 36 and 16 degrees. QPSK at 4 dB (rate 1/2) ended 38
-of 999 bursts rotated. With exact preloads the same QPSK loop slipped in 1
-of 500 bursts, so most of those slips come from the hand-off, and the rule
-is necessary but not sufficient for the hard-decision QPSK loop at 4 dB,
-where decision errors lower its gain. A shorter study (1,000 bursts of 3,000
-payload symbols) with burst gains of 0.013 still saw about 1.4% of QPSK
-bursts cross half a sector. The QPSK hand-off target of section 10 is
-therefore not met by this design in the study and remains open.
+each burst, the timing fixed at its estimate, own gains of 0.005 and GEAR
+512, over 1,000 bursts of 16 packets at offsets to plus and minus Rs/16.
+With burst gains of 0.01, BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate
+2/3) ended every burst unrotated and never came within half a sector of a
+slip, with largest phase errors of 37 and 16 degrees. QPSK at 4 dB (rate
+1/2) ended 39 of 999 bursts rotated with burst gains of 0.01 and 24 of 1,000
+with 0.013. With exact preloads the QPSK loop slipped in 1 of 1,000, so most
+of those slips come from the hand-off. The rule is therefore necessary but
+not sufficient for the hard-decision QPSK loop at 4 dB, where decision
+errors lower its gain, and the QPSK hand-off target of section 10 is not met
+by this design in the study and remains open.
 
 7. Decoding a burst
 ~~~~~~~~~~~~~~~~~~~
@@ -1118,8 +1117,9 @@ context then waits for the next burst_start.
 7.2 Viterbi decoder
 ^^^^^^^^^^^^^^^^^^^
 
-At the code bit flagged burst_start the decoder starts the burst as if its
-carrier had restarted, with three differences. Steps are numbered from k = 0
+At the code bit flagged burst_start the decoder starts the carrier's
+context afresh, as after a restart but with the input buffer kept, with
+three differences. Steps are numbered from k = 0
 at the burst's first step, the path metrics are set for a known state 0
 (state 0 at zero, every other state at Delta0 = 2^(S + 1)), and the ring
 base, the written-step count and the first-traceback rule of the Viterbi
