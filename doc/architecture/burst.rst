@@ -52,7 +52,7 @@ an interpolant once it has computed it. The table lists the stages.
    * - B1
      - Word from the RAM (zero when its valid flop is clear); scaling to x;
        product z of x with the carrier's last value of that phase (four
-       11 x 11 multiplies)
+       12 x 12 multiplies)
    * - B2
      - Saturation of z; window shift, S update; Z write-back; X slot write
    * - B3 to B5
@@ -60,9 +60,9 @@ an interpolant once it has computed it. The table lists the stages.
        levels a stage
    * - B6
      - Pair sum with the carrier's previous C; squares of the pair (two
-       19 x 19 multiplies)
+       20 x 20 multiplies)
    * - B7
-     - THRESHOLD x Sp (16 x 30 multiply) and the comparison; local maximum
+     - THRESHOLD x Sp (16 x 32 multiply) and the comparison; local maximum
        of the carrier's pending candidate; candidate update; detection out
 
 The per-carrier flops hold the armed flag, the newest x of each phase, C of
@@ -77,15 +77,15 @@ comes at least 3 clocks later, so the flops need no forwarding.
 ~~~~~~~~~~
 
 Each carrier has two words in each of two 1R1W arrays, one for its on-time
-and one for its mid interpolants. The Z array holds the 63 products of 24
-bits and S (29 bits), 1,541 bits a word, and the correlator reads and writes
-it for every interpolant. The X array holds the 64 values of 22 bits, 1,408
+and one for its mid interpolants. The Z array holds the 63 products of 26
+bits and S (31 bits), 1,669 bits a word, and the correlator reads and writes
+it for every interpolant. The X array holds the 64 values of 24 bits, 1,536
 bits a word, as a circular buffer: the correlator writes one slot per
 interpolant with the register-file write mask, and the estimator reads the
 whole word and rotates it by the carrier's slot pointer. The Z word is
 shifted physically, because the adder trees take the products in a fixed
-order. A carrier thus holds 2 x (1,541 + 1,408) = 5,898 bits, and sixteen
-carriers 94.4 kbit in macros.
+order. A carrier thus holds 2 x (1,669 + 1,536) = 6,410 bits, and sixteen
+carriers 102.6 kbit in macros.
 
 Consecutive interpolants of one carrier alternate between the on-time and
 the mid word, so one word is touched at most every second interpolant of its
@@ -252,8 +252,8 @@ The two window arrays are added to the memory table of the block. Both are
      - Organization
      - Ports
    * - Z windows
-     - 32 x 1,541 bits
+     - 32 x 1,669 bits
      - 1R1W
    * - X windows
-     - 32 x 1,408 bits, 64 slots of 22 bits with write mask
+     - 32 x 1,536 bits, 64 slots of 24 bits with write mask
      - 1R1W

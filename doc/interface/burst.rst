@@ -324,7 +324,7 @@ clock in aggregate. The item is given below.
 
 The on-time and mid interpolants of one carrier alternate, and consecutive
 items of a carrier have consecutive counts. The detector reduces each rail
-to 11 bits, x = floor(r / 32), so x lies in -1,024 to 1,023.
+to 12 bits, x = floor(r / 16), so x lies in -2,048 to 2,047.
 
 2.2 Windows
 ^^^^^^^^^^^
@@ -334,13 +334,13 @@ interpolants. A window holds the last 64 values x(0) to x(63) of its phase,
 x(63) the newest, the 63 lag-1 products z(1) to z(63), and their power S.
 For k = 1 to 63 the product of x(k) with the conjugate of x(k - 1) is
 
-* Re z(k) = sat12(floor((xI(k) xI(k-1) + xQ(k) xQ(k-1)) / 1,024))
-* Im z(k) = sat12(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
+* Re z(k) = sat13(floor((xI(k) xI(k-1) + xQ(k) xQ(k-1)) / 1,024))
+* Im z(k) = sat13(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
 
-where sat12 limits to -2,048 to 2,047. A new value of the phase shifts the
+where sat13 limits to -4,096 to 4,095. A new value of the phase shifts the
 window by one place. Its product with the previous newest value becomes z(63),
 and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
-leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A
+leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^31. A
 window that was cleared holds zeros, so S stays equal to the sum of
 abs(z(k))^2 of the window.
 
@@ -352,15 +352,15 @@ correlation of that window with the preamble,
 
   C = sum over k = 1 to 63 of d(k) z(k), with d(k) = s(k) s(k - 1)
 
-which needs additions only. Its rails fit 18 bits. Interpolants of a carrier
+which needs additions only. Its rails fit 19 bits. Interpolants of a carrier
 are numbered i in arrival order, and C(i) and S(i) belong to the window of the
 phase of interpolant i. The statistic combines the two phases. With
 C(i - 1) and S(i - 1) from the previous interpolant of the carrier (zero for
 the first interpolant after the windows were cleared):
 
-* pair correlation Cp(i) = C(i) + C(i - 1), 19-bit rails
-* pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^38
-* pair product power Sp(i) = S(i) + S(i - 1), below 2^30
+* pair correlation Cp(i) = C(i) + C(i - 1), 20-bit rails
+* pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^39
+* pair product power Sp(i) = S(i) + S(i - 1), below 2^32
 
 Interpolant i passes the threshold when
 
@@ -482,14 +482,14 @@ From the values x_c(k) of the centre window the unit forms the correlations
 at lags 8 and 32 and four block sums:
 
 * C_L = sum over k = L to 63 of s(k) s(k - L) w_L(k), for L = 8 and 32, with
-  Re w_L(k) = sat12(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
-  Im w_L(k) = sat12(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
+  Re w_L(k) = sat13(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
+  Im w_L(k) = sat13(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
 * B_m = sum over k = 60 - 4m to 63 - 4m of s(k) x_c(k), for m = 0 to 3
   (block 0 holds the last four unique-word symbols)
 
-C_1 is C(c). The rails of C_8 and C_32 fit 18 bits and those of B_m 13 bits.
+C_1 is C(c). The rails of C_8 and C_32 fit 19 bits and those of B_m 14 bits.
 The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
-2^28.
+2^30.
 
 3.3 Arctangent
 ^^^^^^^^^^^^^^
@@ -652,7 +652,7 @@ gives the noise. With g the shift of the group of section 3.3, A_ref the
 carrier's agc_reference, and the reciprocal of section 3.8 applied to r_pk
 (leading zeros z and result x1):
 
-* AGC gain G = clamp(floor(A_ref x Gamma x x1 x 2^(z + g/2 - 28)), 0,
+* AGC gain G = clamp(floor(A_ref x Gamma x x1 x 2^(z + g/2 - 27)), 0,
   2^24 - 1), in the U4.20 format of the carrier's gain
 * noise N64 = max(0, E - floor(M0 x LAMBDA / 2^(g + 16))), which is 64 times
   the noise power per sample in units of x^2

@@ -3,9 +3,10 @@
 # burst_study.py : design study of the burst detector and estimators
 # ============================================================================
 """Double-precision study of the burst detector, its threshold, the
-estimators and the carrier loop hand-off. It is a design study and checks
-nothing; its figures are quoted in the burst mode chapter of the
-specification."""
+estimators and the carrier loop hand-off, and a comparison of the
+fixed-point detector and estimators with the double-precision ones. It is a
+design study and checks nothing; its figures are quoted in the burst mode
+chapter of the specification."""
 
 import argparse
 import pathlib
@@ -453,6 +454,221 @@ def handoff(rng, args):
               f"{np.mean(p99):.1f}, largest {total['peak_max']:.1f} degrees", flush=True)
 
 
+# ----------------------------------------------------------------------------
+# Fixed point, as the burst mode chapter states it
+# ----------------------------------------------------------------------------
+
+ALPHA = burst_sequences.cordic_angles()
+CONSTANTS = burst_sequences.estimator_constants()
+GAIN_K = burst_sequences.cordic_gain()
+
+
+def sat(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+INPUT_SHIFT = 4
+PRODUCT_SHIFT = 10
+PRODUCT_BITS = 13
+
+
+def product(a, b):
+    """a times the conjugate of b, floored and limited to PRODUCT_BITS a rail."""
+    real = (a[0] * b[0] + a[1] * b[1]) >> PRODUCT_SHIFT
+    imag = (a[1] * b[0] - a[0] * b[1]) >> PRODUCT_SHIFT
+    return sat(real, PRODUCT_BITS), sat(imag, PRODUCT_BITS)
+
+
+def group_shift(vectors, even=False):
+    largest = max(max(abs(v[0]), abs(v[1])) for v in vectors)
+    if largest == 0:
+        return 0
+    shift = 0
+    while all(-(1 << 20) <= (c << (shift + 1)) < (1 << 20) for v in vectors for c in v):
+        shift += 1
+    if even and shift % 2:
+        shift -= 1
+    return shift
+
+
+def arctangent(vector, shift):
+    x, y = vector[0] << shift, vector[1] << shift
+    if x == 0 and y == 0:
+        return 0, 0
+    angle = 0
+    if x < 0:
+        x, y, angle = -x, -y, 1 << 19
+    for j in range(18):
+        if y >= 0:
+            x, y, angle = x + (y >> j), y - (x >> j), angle + ALPHA[j]
+        else:
+            x, y, angle = x - (y >> j), y + (x >> j), angle - ALPHA[j]
+    return signed(angle, 20), x
+
+
+def reciprocal(value, bits=16):
+    zeros = bits - value.bit_length()
+    mantissa = (value << zeros) >> (bits - 16)
+    index = (mantissa >> 9) & 63
+    seed = round(2 ** 16 / (1 + (index + 0.5) / 64))
+    correction = ((1 << 32) - mantissa * seed) >> 15
+    return zeros, (seed * correction) >> 16
+
+
+def scaled(value, exponent):
+    return value << exponent if exponent >= 0 else value >> -exponent
+
+
+def fixed_estimate(interpolants, counts, modulation, reference, threshold):
+    """Detection and estimates of one burst from 16-bit interpolants."""
+    x = [(int(np.floor(v.real)) >> INPUT_SHIFT, int(np.floor(v.imag)) >> INPUT_SHIFT) for v in interpolants]
+    reference_d = [int(v) for v in PREAMBLE[1:] * PREAMBLE[:-1]]
+    windows_x = {0: [(0, 0)] * UNIQUE, 1: [(0, 0)] * UNIQUE}
+    windows_z = {0: [(0, 0)] * (UNIQUE - 1), 1: [(0, 0)] * (UNIQUE - 1)}
+    power_s = {0: 0, 1: 0}
+    history, snapshots = [], []
+    for i, value in enumerate(x):
+        phase = i % 2
+        new = product(value, windows_x[phase][-1])
+        out = windows_z[phase][0]
+        windows_z[phase] = windows_z[phase][1:] + [new]
+        windows_x[phase] = windows_x[phase][1:] + [value]
+        power_s[phase] += new[0] ** 2 + new[1] ** 2 - out[0] ** 2 - out[1] ** 2
+        c = (sum(d * z[0] for d, z in zip(reference_d, windows_z[phase])),
+             sum(d * z[1] for d, z in zip(reference_d, windows_z[phase])))
+        previous = history[-1] if history else ((0, 0), 0, 0)
+        pair = (c[0] + previous[0][0], c[1] + previous[0][1])
+        pair_power = pair[0] ** 2 + pair[1] ** 2
+        pair_s = power_s[phase] + previous[1]
+        history.append((c, power_s[phase], pair_power, pair_s))
+        snapshots.append(list(windows_x[phase]))
+        if i >= 2:
+            candidate = i - 1
+            c_power, c_sum = history[candidate][2], history[candidate][3]
+            if (256 * c_power >= threshold * c_sum and c_power > history[candidate - 1][2]
+                    and c_power >= pair_power):
+                return finish(history, snapshots, counts, candidate, modulation, reference)
+    return None
+
+
+def finish(history, snapshots, counts, detected, modulation, reference):
+    magnitude = lambda v: v[0] ** 2 + v[1] ** 2
+    centre = detected if magnitude(history[detected][0]) >= magnitude(history[detected - 1][0]) else detected - 1
+    window = snapshots[centre]
+    lag = {}
+    for L in (8, 32):
+        terms = [product(window[k], window[k - L]) for k in range(L, UNIQUE)]
+        signs = [int(PREAMBLE[k] * PREAMBLE[k - L]) for k in range(L, UNIQUE)]
+        lag[L] = (sum(s * t[0] for s, t in zip(signs, terms)), sum(s * t[1] for s, t in zip(signs, terms)))
+    blocks = []
+    for m in range(4):
+        ks = range(60 - 4 * m, 64 - 4 * m)
+        blocks.append((sum(int(PREAMBLE[k]) * window[k][0] for k in ks),
+                       sum(int(PREAMBLE[k]) * window[k][1] for k in ks)))
+    energy = sum(v[0] ** 2 + v[1] ** 2 for v in window)
+
+    group = [history[centre - 1][0], history[centre][0], history[centre + 1][0]]
+    shift = group_shift(group, even=True)
+    (_, m_below), (phi1, m_centre), (_, m_above) = [arctangent(v, shift) for v in group]
+    phi8, _ = arctangent(lag[8], group_shift([lag[8]]))
+    phi32, _ = arctangent(lag[32], group_shift([lag[32]]))
+    wrap20 = lambda v: ((v + (1 << 19)) % (1 << 20)) - (1 << 19)
+    u8 = 8 * phi1 + wrap20(phi8 - 8 * phi1)
+    u32 = 4 * u8 + wrap20(phi32 - 4 * u8)
+    frequency_word = (u32 << 7) % (1 << 32)
+
+    roots = [math_isqrt(256 * m) for m in (m_below, m_centre, m_above)]
+    curvature = 2 * roots[1] - roots[0] - roots[2]
+    difference = roots[2] - roots[0]
+    if curvature <= 0:
+        delta, peak = 0, roots[1]
+    else:
+        zeros, inverse = reciprocal(curvature)
+        delta = max(-16384, min(16384, -scaled(difference * inverse, zeros - 17)))
+        peak = min(roots[1] + scaled(difference ** 2 * inverse, zeros - 34), 65535)
+
+    total = [0, 0]
+    for m, h in enumerate((3, 11, 19, 27)):
+        angle_m = scaled(h * u32, -6) % (1 << 20)
+        index = angle_m >> 10
+        cos_k = round(16384 * np.cos(2 * np.pi * (index + 0.5) / 1024))
+        sin_k = round(16384 * np.sin(2 * np.pi * (index + 0.5) / 1024))
+        re, im = blocks[m]
+        total[0] += (re * cos_k - im * sin_k + (1 << 13)) >> 14
+        total[1] += (im * cos_k + re * sin_k + (1 << 13)) >> 14
+    theta_v, _ = arctangent(tuple(total), group_shift([tuple(total)]))
+    theta0 = {"BPSK": 0, "QPSK": 1 << 17, "8PSK": 1 << 16}[modulation]
+    theta63 = (theta_v - theta0 - scaled(delta * u32, -21)) % (1 << 20)
+
+    qpsk = modulation == "QPSK"
+    gamma = CONSTANTS["GAMMA_2" if qpsk else "GAMMA_1"]
+    psi = CONSTANTS["PSI_2" if qpsk else "PSI_1"]
+    zeros, inverse = reciprocal(max(peak, 1))
+    gain = max(0, min((1 << 24) - 1, scaled(reference * gamma * inverse, zeros + shift // 2 - 27)))
+    noise64 = max(0, energy - scaled(m_centre * CONSTANTS["LAMBDA"], -(shift + 16)))
+    noise = min(scaled(reference * math_isqrt(noise64) * psi * inverse, zeros + shift // 2 - 46), 65535)
+    return dict(centre=centre, count=counts[centre], delta=delta, frequency=frequency_word,
+                phase=theta63 << 12, gain=gain, noise=noise)
+
+
+def math_isqrt(value):
+    import math
+    return math.isqrt(value)
+
+
+def fixed_check(rng, args):
+    """Fixed-point estimates of the chapter against the double-precision ones."""
+    for modulation, esn0, level in (("QPSK", 4.0, 0.3), ("QPSK", 4.0, 0.075), ("QPSK", 4.0, 0.025),
+                                    ("8PSK", 12.0, 0.075), ("QPSK", 20.0, 0.3)):
+        count = args.bursts
+        offsets = rng.uniform(-1 / 16, 1 / 16, size=count)
+        timing = rng.integers(0, OVERSAMPLE, size=count) / OVERSAMPLE
+        x, timing, last, phase0 = burst_interpolants(rng, count, esn0, modulation, 0.35, offsets, timing)
+        correlation, product_power = windows(x)
+        power, ratio = statistics(correlation, product_power)
+        detected = first_detection(power, ratio, args.threshold)
+        scale = level * 2 ** 15
+        reference = 0x4000
+        errors = {"centre": 0, "frequency": [], "delta": [], "phase": [], "gain": [], "noise": []}
+        done = 0
+        for b in range(count):
+            if detected[b] <= 0:
+                continue
+            est = estimate(x[b:b + 1], correlation[b:b + 1], product_power[b:b + 1], detected[b:b + 1], modulation)
+            start = detected[b] - 2 * UNIQUE - 8
+            samples = np.round(x[b, start:detected[b] + 2] * scale)
+            samples = np.clip(samples.real, -32768, 32767) + 1j * np.clip(samples.imag, -32768, 32767)
+            result = fixed_estimate(samples, list(range(start, detected[b] + 2)), modulation, reference,
+                                    int(round(args.threshold * 256)))
+            if result is None:
+                continue
+            done += 1
+            errors["centre"] += (start + result["centre"]) != est["centre"][0]
+            errors["frequency"].append(signed(result["frequency"], 32) / 2 ** 32 - est["frequency"][0])
+            errors["delta"].append(result["delta"] / 2 ** 16 - est["fraction"][0])
+            errors["phase"].append(wrap(result["phase"] / 2 ** 32 - est["phase"][0]))
+            radius = np.sqrt(est["signal"][0]) * scale
+            target = reference * (np.sqrt(2) if modulation == "QPSK" else 1)
+            errors["gain"].append(result["gain"] / 2 ** 20 / (target / radius) - 1)
+            c_m = np.sqrt(2 / np.pi) if modulation == "QPSK" else np.sqrt(1 / np.pi)
+            expected = c_m * reference * np.sqrt(max(est["noise"][0], 0) / est["signal"][0])
+            errors["noise"].append(result["noise"] / max(expected, 1) - 1)
+        line = (f"{modulation} {esn0:.0f} dB, signal rail level {level} of full scale, {done} of {count} "
+                f"bursts detected in fixed point, other centre {errors['centre']}")
+        for key, unit, scale in (("frequency", "of Rs", 1), ("delta", "symbol", 1), ("phase", "cycle", 1)):
+            values = np.array(errors[key]) * scale
+            line += f", {key} difference RMS {np.sqrt(np.mean(values ** 2)):.2e} {unit}"
+        for key in ("gain", "noise"):
+            values = np.array(errors[key])
+            line += f", {key} ratio {1 + np.median(values):.4f} (median)"
+        print(line, flush=True)
+
+
 def rms(chunks, key):
     return float(np.sqrt(np.mean([c[key] ** 2 for c in chunks])))
 
@@ -480,7 +696,7 @@ def detection_summary(rng, bursts, esn0_db, modulation, threshold, timing=None, 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--part", choices=["noise", "detect", "estimators", "handoff"], required=True)
+    parser.add_argument("--part", choices=["noise", "detect", "estimators", "handoff", "fixed"], required=True)
     parser.add_argument("--bursts", type=int, default=10_000)
     parser.add_argument("--noise-symbols", type=int, default=20_000_000)
     parser.add_argument("--threshold", type=float, default=20.0)
@@ -521,6 +737,9 @@ def main():
 
     if args.part == "handoff":
         handoff(rng, args)
+
+    if args.part == "fixed":
+        fixed_check(rng, args)
 
 
 if __name__ == "__main__":
