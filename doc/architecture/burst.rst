@@ -54,7 +54,7 @@ an interpolant once it has computed it. The table lists the stages.
        product z of x with the carrier's last value of that phase (four
        12 x 12 multiplies)
    * - B2
-     - Saturation of z; window shift, S update; Z write-back; X slot write
+     - Saturation of z; window shift, S update; Z write-back
    * - B3 to B5
      - Lag-1 correlation: two constant-sign adder trees of 63 inputs, two
        levels a stage
@@ -63,7 +63,8 @@ an interpolant once it has computed it. The table lists the stages.
        20 x 20 multiplies)
    * - B7
      - THRESHOLD x Sp (16 x 32 multiply) and the comparison; local maximum
-       of the carrier's pending candidate; candidate update; detection out
+       of the carrier's pending candidate; candidate update; detection out;
+       X slot write
 
 The per-carrier flops hold the armed flag, the newest x of each phase, C of
 the last three interpolants, S and P of the last interpolant, the pending
@@ -82,7 +83,11 @@ bits and S (31 bits), 1,669 bits a word, and the correlator reads and writes
 it for every interpolant. The X array holds the 64 values of 24 bits, 1,536
 bits a word, as a circular buffer: the correlator writes one slot per
 interpolant with the register-file write mask, and the estimator reads the
-whole word and rotates it by the carrier's slot pointer. The Z word is
+whole word and rotates it by the carrier's slot pointer. The X slot is
+written in B7, and not at all for the look-ahead interpolant of a
+detection. The look-ahead has the phase of interpolant i - 1, so a write in
+B2 would overwrite the oldest value of the centre window when c = i - 1.
+The Z word is
 shifted physically, because the adder trees take the products in a fixed
 order. A carrier thus holds 2 x (1,669 + 1,536) = 6,410 bits, and sixteen
 carriers 102.6 kbit in macros.

@@ -650,7 +650,8 @@ def fixed_check(rng, args):
             done += 1
             errors["centre"] += (start + result["centre"]) != est["centre"][0]
             errors["frequency"].append(signed(result["frequency"], 32) / 2 ** 32 - est["frequency"][0])
-            errors["delta"].append(result["delta"] / 2 ** 16 - est["fraction"][0])
+            fixed_centre = (start + result["centre"]) / 2 - result["delta"] / 2 ** 16
+            errors["delta"].append(fixed_centre - (est["centre"][0] / 2 - est["fraction"][0]))
             errors["phase"].append(wrap(result["phase"] / 2 ** 32 - est["phase"][0]))
             radius = np.sqrt(est["signal"][0]) * scale
             target = reference * (np.sqrt(2) if modulation == "QPSK" else 1)
@@ -660,7 +661,8 @@ def fixed_check(rng, args):
             errors["noise"].append(result["noise"] / max(expected, 1) - 1)
         line = (f"{modulation} {esn0:.0f} dB, signal rail level {level} of full scale, {done} of {count} "
                 f"bursts detected in fixed point, other centre {errors['centre']}")
-        for key, unit, scale in (("frequency", "of Rs", 1), ("delta", "symbol", 1), ("phase", "cycle", 1)):
+        for key, unit, scale in (("frequency", "of Rs", 1), ("delta", "symbol (centre time)", 1),
+                                 ("phase", "cycle", 1)):
             values = np.array(errors[key]) * scale
             line += f", {key} difference RMS {np.sqrt(np.mean(values ** 2)):.2e} {unit}"
         for key in ("gain", "noise"):
