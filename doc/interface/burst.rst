@@ -758,6 +758,48 @@ At a fixed timing offset of a quarter symbol the QPSK figures at 4 dB are
 0.062% of Rs and 0.036 symbol. The noise estimate of section 3.7 averages
 1.13 times the true noise power at QPSK 4 dB and 1.87 times at 8PSK 12 dB.
 
+The study also renders sections 2 and 3 in fixed point, as stated above,
+and runs them on the same interpolants scaled to 16 bits (400 bursts a
+line). The table gives how far the fixed-point results lie from the
+double-precision ones, with the signal level given as the QPSK rail
+amplitude at the detector input.
+
+.. list-table:: Fixed point against double precision
+   :header-rows: 1
+
+   * - Case
+     - Detected
+     - Frequency RMS
+     - Symbol centre RMS
+     - Phase RMS
+   * - QPSK 4 dB, rail 0.3 of full scale
+     - 400 of 400
+     - 2e-6 of Rs
+     - 8e-5 symbol
+     - 0.06 degrees
+   * - QPSK 4 dB, rail 0.075 of full scale
+     - 399 of 400
+     - 5e-5 of Rs
+     - 8e-4 symbol
+     - 0.6 degrees
+   * - QPSK 4 dB, rail 0.025 of full scale
+     - 396 of 400
+     - 2.4e-4 of Rs
+     - 6e-3 symbol
+     - 0.8 degrees
+   * - 8PSK 12 dB, rail 0.075 of full scale
+     - 400 of 400
+     - 3e-5 of Rs
+     - 7e-4 symbol
+     - 0.16 degrees
+
+G and N_pre agree within 0.1% (median) except at a rail of 0.025 of full
+scale, where the received radius is below 1/16 of the AGC target and G
+saturates at its largest value, as the carrier's own AGC would. The detector
+input should therefore carry a burst at a rail amplitude of at least about
+0.04 of full scale, which a matched-filter output of 2^12 RMS meets from
+Es/N0 0 dB upwards.
+
 4. Latency
 ~~~~~~~~~~
 
