@@ -201,8 +201,7 @@ on and is dropped at the hand-off by its stale epoch.
 7. Changes in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Burst mode changes the other units as the table lists. None of these changes
-is in the RTL of this release.
+Burst mode changes the other units as the table lists.
 
 .. list-table:: Planned changes
    :header-rows: 1
