@@ -52,18 +52,19 @@ an interpolant once it has computed it. The table lists the stages.
    * - B1
      - Word from the RAM (zero when its valid flop is clear); scaling to x;
        product z of x with the carrier's last value of that phase (four
-       11 x 11 multiplies)
+       12 x 12 multiplies)
    * - B2
-     - Saturation of z; window shift, S update; Z write-back; X slot write
+     - Saturation of z; window shift, S update; Z write-back
    * - B3 to B5
      - Lag-1 correlation: two constant-sign adder trees of 63 inputs, two
        levels a stage
    * - B6
      - Pair sum with the carrier's previous C; squares of the pair (two
-       19 x 19 multiplies)
+       20 x 20 multiplies)
    * - B7
-     - THRESHOLD x Sp (16 x 30 multiply) and the comparison; local maximum
-       of the carrier's pending candidate; candidate update; detection out
+     - THRESHOLD x Sp (16 x 32 multiply) and the comparison; local maximum
+       of the carrier's pending candidate; candidate update; detection out;
+       X slot write
 
 The per-carrier flops hold the armed flag, the newest x of each phase, C of
 the last three interpolants, S and P of the last interpolant, the pending
@@ -77,15 +78,19 @@ comes at least 3 clocks later, so the flops need no forwarding.
 ~~~~~~~~~~
 
 Each carrier has two words in each of two 1R1W arrays, one for its on-time
-and one for its mid interpolants. The Z array holds the 63 products of 24
-bits and S (29 bits), 1,541 bits a word, and the correlator reads and writes
-it for every interpolant. The X array holds the 64 values of 22 bits, 1,408
+and one for its mid interpolants. The Z array holds the 63 products of 26
+bits and S (31 bits), 1,669 bits a word, and the correlator reads and writes
+it for every interpolant. The X array holds the 64 values of 24 bits, 1,536
 bits a word, as a circular buffer: the correlator writes one slot per
 interpolant with the register-file write mask, and the estimator reads the
-whole word and rotates it by the carrier's slot pointer. The Z word is
+whole word and rotates it by the carrier's slot pointer. The X slot is
+written in B7, and not at all for the look-ahead interpolant of a
+detection. The look-ahead has the phase of interpolant i - 1, so a write in
+B2 would overwrite the oldest value of the centre window when c = i - 1.
+The Z word is
 shifted physically, because the adder trees take the products in a fixed
-order. A carrier thus holds 2 x (1,541 + 1,408) = 5,898 bits, and sixteen
-carriers 94.4 kbit in macros.
+order. A carrier thus holds 2 x (1,669 + 1,536) = 6,410 bits, and sixteen
+carriers 102.6 kbit in macros.
 
 Consecutive interpolants of one carrier alternate between the on-time and
 the mid word, so one word is touched at most every second interpolant of its
@@ -196,8 +201,7 @@ on and is dropped at the hand-off by its stale epoch.
 7. Changes in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Burst mode changes the other units as the table lists. None of these changes
-is in the RTL of this release.
+Burst mode changes the other units as the table lists.
 
 .. list-table:: Planned changes
    :header-rows: 1
@@ -252,8 +256,8 @@ The two window arrays are added to the memory table of the block. Both are
      - Organization
      - Ports
    * - Z windows
-     - 32 x 1,541 bits
+     - 32 x 1,669 bits
      - 1R1W
    * - X windows
-     - 32 x 1,408 bits, 64 slots of 22 bits with write mask
+     - 32 x 1,536 bits, 64 slots of 24 bits with write mask
      - 1R1W

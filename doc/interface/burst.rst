@@ -324,7 +324,7 @@ clock in aggregate. The item is given below.
 
 The on-time and mid interpolants of one carrier alternate, and consecutive
 items of a carrier have consecutive counts. The detector reduces each rail
-to 11 bits, x = floor(r / 32), so x lies in -1,024 to 1,023.
+to 12 bits, x = floor(r / 16), so x lies in -2,048 to 2,047.
 
 2.2 Windows
 ^^^^^^^^^^^
@@ -334,13 +334,13 @@ interpolants. A window holds the last 64 values x(0) to x(63) of its phase,
 x(63) the newest, the 63 lag-1 products z(1) to z(63), and their power S.
 For k = 1 to 63 the product of x(k) with the conjugate of x(k - 1) is
 
-* Re z(k) = sat12(floor((xI(k) xI(k-1) + xQ(k) xQ(k-1)) / 1,024))
-* Im z(k) = sat12(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
+* Re z(k) = sat13(floor((xI(k) xI(k-1) + xQ(k) xQ(k-1)) / 1,024))
+* Im z(k) = sat13(floor((xQ(k) xI(k-1) - xI(k) xQ(k-1)) / 1,024))
 
-where sat12 limits to -2,048 to 2,047. A new value of the phase shifts the
+where sat13 limits to -4,096 to 4,095. A new value of the phase shifts the
 window by one place. Its product with the previous newest value becomes z(63),
 and S = S + abs(z(63))^2 - abs(z_out)^2, where z_out is the product that
-leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^29. A
+leaves and abs(z)^2 = Re z^2 + Im z^2. S is exact and lies below 2^31. A
 window that was cleared holds zeros, so S stays equal to the sum of
 abs(z(k))^2 of the window.
 
@@ -352,15 +352,15 @@ correlation of that window with the preamble,
 
   C = sum over k = 1 to 63 of d(k) z(k), with d(k) = s(k) s(k - 1)
 
-which needs additions only. Its rails fit 18 bits. Interpolants of a carrier
+which needs additions only. Its rails fit 19 bits. Interpolants of a carrier
 are numbered i in arrival order, and C(i) and S(i) belong to the window of the
 phase of interpolant i. The statistic combines the two phases. With
 C(i - 1) and S(i - 1) from the previous interpolant of the carrier (zero for
 the first interpolant after the windows were cleared):
 
-* pair correlation Cp(i) = C(i) + C(i - 1), 19-bit rails
-* pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^38
-* pair product power Sp(i) = S(i) + S(i - 1), below 2^30
+* pair correlation Cp(i) = C(i) + C(i - 1), 20-bit rails
+* pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^39
+* pair product power Sp(i) = S(i) + S(i - 1), below 2^32
 
 Interpolant i passes the threshold when
 
@@ -482,14 +482,14 @@ From the values x_c(k) of the centre window the unit forms the correlations
 at lags 8 and 32 and four block sums:
 
 * C_L = sum over k = L to 63 of s(k) s(k - L) w_L(k), for L = 8 and 32, with
-  Re w_L(k) = sat12(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
-  Im w_L(k) = sat12(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
+  Re w_L(k) = sat13(floor((xI(k) xI(k-L) + xQ(k) xQ(k-L)) / 1,024)) and
+  Im w_L(k) = sat13(floor((xQ(k) xI(k-L) - xI(k) xQ(k-L)) / 1,024))
 * B_m = sum over k = 60 - 4m to 63 - 4m of s(k) x_c(k), for m = 0 to 3
   (block 0 holds the last four unique-word symbols)
 
-C_1 is C(c). The rails of C_8 and C_32 fit 18 bits and those of B_m 13 bits.
+C_1 is C(c). The rails of C_8 and C_32 fit 19 bits and those of B_m 14 bits.
 The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
-2^28.
+2^30.
 
 3.3 Arctangent
 ^^^^^^^^^^^^^^
@@ -652,7 +652,7 @@ gives the noise. With g the shift of the group of section 3.3, A_ref the
 carrier's agc_reference, and the reciprocal of section 3.8 applied to r_pk
 (leading zeros z and result x1):
 
-* AGC gain G = clamp(floor(A_ref x Gamma x x1 x 2^(z + g/2 - 28)), 0,
+* AGC gain G = clamp(floor(A_ref x Gamma x x1 x 2^(z + g/2 - 27)), 0,
   2^24 - 1), in the U4.20 format of the carrier's gain
 * noise N64 = max(0, E - floor(M0 x LAMBDA / 2^(g + 16))), which is 64 times
   the noise power per sample in units of x^2
@@ -739,11 +739,11 @@ offset over the whole symbol.
    * - QPSK, Es/N0 4 dB
      - 0.064% of Rs
      - 0.043 symbol
-     - 8.0 degrees
+     - 7.8 degrees
    * - BPSK, Es/N0 4 dB
      - 0.065% of Rs
      - 0.043 symbol
-     - 7.9 degrees
+     - 7.7 degrees
    * - 8PSK, Es/N0 12 dB
      - 0.024% of Rs
      - 0.018 symbol
@@ -757,6 +757,48 @@ At a fixed timing offset of a quarter symbol the QPSK figures at 4 dB are
 0.071% of Rs and 0.052 symbol, and at offsets of zero and half a symbol
 0.062% of Rs and 0.036 symbol. The noise estimate of section 3.7 averages
 1.13 times the true noise power at QPSK 4 dB and 1.87 times at 8PSK 12 dB.
+
+The study also renders sections 2 and 3 in fixed point, as stated above,
+and runs them on the same interpolants scaled to 16 bits (400 bursts a
+line). The table gives how far the fixed-point results lie from the
+double-precision ones, with the signal level given as the QPSK rail
+amplitude at the detector input.
+
+.. list-table:: Fixed point against double precision
+   :header-rows: 1
+
+   * - Case
+     - Detected
+     - Frequency RMS
+     - Symbol centre RMS
+     - Phase RMS
+   * - QPSK 4 dB, rail 0.3 of full scale
+     - 400 of 400
+     - 2e-6 of Rs
+     - 8e-5 symbol
+     - 0.06 degrees
+   * - QPSK 4 dB, rail 0.075 of full scale
+     - 399 of 400
+     - 5e-5 of Rs
+     - 8e-4 symbol
+     - 0.6 degrees
+   * - QPSK 4 dB, rail 0.025 of full scale
+     - 396 of 400
+     - 2.4e-4 of Rs
+     - 6e-3 symbol
+     - 0.8 degrees
+   * - 8PSK 12 dB, rail 0.075 of full scale
+     - 400 of 400
+     - 3e-5 of Rs
+     - 7e-4 symbol
+     - 0.16 degrees
+
+G and N_pre agree within 0.1% (median) except at a rail of 0.025 of full
+scale, where the received radius is below 1/16 of the AGC target and G
+saturates at its largest value, as the carrier's own AGC would. The detector
+input should therefore carry a burst at a rail amplitude of at least about
+0.04 of full scale, which a matched-filter output of 2^12 RMS meets from
+Es/N0 0 dB upwards.
 
 4. Latency
 ~~~~~~~~~~
@@ -1054,39 +1096,38 @@ from which the model derives its loop gains.
      - 0.01
      - 0.013
    * - BPSK, Es/N0 4 dB
-     - 0.197% of Rs, 23.6 degrees
+     - 0.197% of Rs, 23.0 degrees
      - 45
-     - 27.2
-     - 23.7
-     - 20.6
+     - 27.0
+     - 23.4
+     - 20.4
    * - QPSK, Es/N0 4 dB
-     - 0.193% of Rs, 23.7 degrees
+     - 0.193% of Rs, 23.3 degrees
      - 22.5
-     - 26.9
-     - 23.6
-     - 20.5
+     - 26.7
+     - 23.3
+     - 20.3
    * - 8PSK, Es/N0 12 dB
-     - 0.072% of Rs, 9.5 degrees
+     - 0.072% of Rs, 9.4 degrees
      - 11.25
-     - 10.4
-     - 9.2
-     - 8.0
+     - 10.3
+     - 9.1
+     - 7.9
 
 The rule therefore asks for burst gains of at least B_L T = 0.0075 for BPSK
 and 8PSK and of about 0.013 for QPSK at these Es/N0. The study also ran the
 noisy hand-off, with the carrier loop at symbol level from the estimates of
-each burst, the timing fixed at its estimate, burst gains of 0.01, own gains
-of 0.005 and GEAR 512, over 1,000 bursts of 16 packets at offsets to plus
-and minus Rs/16. BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate 2/3) ended
-every burst unrotated and never came within half a sector of a slip, with
-largest phase errors of 36 and 16 degrees. QPSK at 4 dB (rate 1/2) ended 38
-of 999 bursts rotated. With exact preloads the same QPSK loop slipped in 1
-of 500 bursts, so most of those slips come from the hand-off, and the rule
-is necessary but not sufficient for the hard-decision QPSK loop at 4 dB,
-where decision errors lower its gain. A shorter study (1,000 bursts of 3,000
-payload symbols) with burst gains of 0.013 still saw about 1.4% of QPSK
-bursts cross half a sector. The QPSK hand-off target of section 10 is
-therefore not met by this design in the study and remains open.
+each burst, the timing fixed at its estimate, own gains of 0.005 and GEAR
+512, over 1,000 bursts of 16 packets at offsets to plus and minus Rs/16.
+With burst gains of 0.01, BPSK at 4 dB (rate 1/2) and 8PSK at 12 dB (rate
+2/3) ended every burst unrotated and never came within half a sector of a
+slip, with largest phase errors of 37 and 16 degrees. QPSK at 4 dB (rate
+1/2) ended 39 of 999 bursts rotated with burst gains of 0.01 and 24 of 1,000
+with 0.013. With exact preloads the QPSK loop slipped in 1 of 1,000, so most
+of those slips come from the hand-off. The rule is therefore necessary but
+not sufficient for the hard-decision QPSK loop at 4 dB, where decision
+errors lower its gain, and the QPSK hand-off target of section 10 is not met
+by this design in the study and remains open.
 
 7. Decoding a burst
 ~~~~~~~~~~~~~~~~~~~
@@ -1118,8 +1159,9 @@ context then waits for the next burst_start.
 7.2 Viterbi decoder
 ^^^^^^^^^^^^^^^^^^^
 
-At the code bit flagged burst_start the decoder starts the burst as if its
-carrier had restarted, with three differences. Steps are numbered from k = 0
+At the code bit flagged burst_start the decoder starts the carrier's
+context afresh, as after a restart but with the input buffer kept, with
+three differences. Steps are numbered from k = 0
 at the burst's first step, the path metrics are set for a known state 0
 (state 0 at zero, every other state at Delta0 = 2^(S + 1)), and the ring
 base, the written-step count and the first-traceback rule of the Viterbi
