@@ -946,10 +946,12 @@ by the rest of ``make test``.
 The unit tests ``resolver_steps`` and ``resolver_8psk_corner`` run in
 ``make test-extended`` too, because every line, branch and cover point they
 reach is reached by the other resolver and top-level tests of ``make test``.
-``top_rate_extremes_long`` and ``top_sixteen_reprogram`` run alone by name.
-Every other top-level test runs in ``make test``, with one testbench build per
-build configuration. A release runs ``make test``, ``make test-extended`` and
-the two long tests.
+``top_rate_extremes_long`` runs alone by name. ``top_sixteen_reprogram``, the
+requirements' case of one carrier reprogrammed while fifteen run, runs in
+``make test`` as a listed known failure. Every other top-level test runs in
+``make test``, with one testbench build per build configuration. A release
+runs ``make test``, ``make test-extended``, ``top_rate_extremes_long`` and
+``viterbi_ber_long_target``.
 The figures measured so far are given in section 7.
 
 5. Cover points
@@ -1064,9 +1066,10 @@ The items below are not covered by a top-level test yet.
 * The model's timing RMS at a fixed offset of a quarter symbol, 0.053
   symbol at QPSK 4 dB, which is above 0.05. The self-check holds the timing
   target over offsets uniform across the symbol.
-* One carrier reprogrammed while fifteen run is covered only outside ``make
-  test``, by ``top_sixteen_reprogram``. Its reprogrammed carrier passes, but
-  the test fails on the lock losses of carrier 10 (section 7).
+* One carrier reprogrammed while fifteen run is covered by
+  ``top_sixteen_reprogram`` in ``make test``. Its reprogrammed carrier
+  passes, but the test fails on the lock losses of carrier 10 (section 7), so
+  it runs as a listed known failure.
 * A restart during acquisition followed by another carrier acquiring.
 * An acquisition request inside the time between a result and its applied
   preload, which ``top_acq_single`` cannot time from the top (section 4).
