@@ -293,6 +293,24 @@ tests stay in the suite and are listed in `dv/known_failures.txt`.
 
 Verification and function:
 
+- Burst mode with preamble-aided acquisition, the next item of the
+  requirements' later work, is not built. Its specification (interface
+  document, chapter Burst mode), its microarchitecture and the review rows
+  DR-17 to DR-21 are written, and the reference model has its transmitter,
+  detector and estimators in double precision, checked by `make
+  test-model_burst` (50 checks, among them frequency and timing error RMS of
+  0.065 % of Rs and 0.044 symbol at QPSK Es/N0 4 dB over timing offsets
+  spread across the symbol) and `make test-model_burst_detection_long` (6
+  misses in 10,000 bursts, none at a quarter symbol, and no false detection
+  in 2,000,000 noise symbols). The model has no timing loop after the step
+  and a fixed waiting grid, so the hand-off, packet-error-rate and
+  whole-chain burst targets have no model figure yet. At a fixed timing
+  offset of a quarter symbol the model's timing RMS is 0.053 symbol, above
+  0.05. In the design study of the chapter (`dv/burst/burst_study.py`, not a
+  test), 24 to 39 of 1,000 QPSK bursts of 16 packets at Es/N0 4 dB slip
+  after the hand-off, against a target of none, while BPSK at 4 dB and 8PSK
+  at 12 dB do not slip. The burst estimators need a rail amplitude of at
+  least about 0.04 of full scale at the detector input.
 - `top_sixteen_reprogram` fails on carrier 10 (QPSK rate 5/6 with the
   1,000 Hz phase noise of `top_sixteen`): it delivers packets 8 to 34
   bit-exact, then loses carrier lock twice and delivers 12 packets with
