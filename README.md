@@ -237,10 +237,11 @@ present `syn/constraint.sdc` or, in earlier runs, against the ideal clock
 edge. The runs of the present SDC repair hold with 40 ps to spare
 (`HOLD_SLACK_MARGIN`), because with 10 ps the output stage ended at -7.4 ps
 of hold at BC after detailed routing. Each run reports the insertion delay
-of its own tree: 104 to 266 ps for the Viterbi decoder, 124 to 241 ps for
-the resolver and 54 to 118 ps for the output stage, over both corners. The
-Viterbi decoder took 46 minutes and the resolver 29, each alone on the
-machine with eight threads.
+of its own tree over both corners: 104 to 266 ps for the Viterbi decoder,
+124 to 241 ps for the resolver, 100 to 196 ps for the register file and 54
+to 118 ps for the output stage. The Viterbi decoder took 46 minutes, the
+resolver 29 and the register file 18, each alone on the machine with eight
+threads.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -248,7 +249,7 @@ machine with eight threads.
 | `svk_resolver` | boundary clock | 29,939 | 4,392.9 | 0 | +322.4 ps | +83.7 ps | +859.3 ps | +38.0 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.0 and +1,281.9 ps, removal +141.9 and +192.1 ps at WC and BC) | boundary clock | 1,158 | 427.7 | 1 | +714.7 ps | +93.6 ps | +1,026.0 ps | +22.1 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
-| `svk_regs`, on the RTL before the tie-rate start checks and the RESOLVER default | ideal edge | 27,673 | 3,335.9 | 0 | +343.2 ps | +68.0 ps | +967.1 ps | +30.3 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
+| `svk_regs` | boundary clock | 25,694 | 3,176.5 | 0 | +368.4 ps | +85.9 ps | +854.4 ps | +12.9 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | ideal edge | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
@@ -536,14 +537,11 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed six units at two carriers. The Viterbi decoder, the
-  resolver and the output stage are routed under the boundary-clock SDC on
-  the present RTL. The framer and the RS decoder are routed under the
-  earlier SDC, which timed the ports against the ideal clock edge, on the
-  present RTL. The register file is routed under the earlier SDC on the RTL
-  before this release's start checks and RESOLVER default, and its layout
-  under the present SDC and RTL was started but had not finished when this
-  list was written. The other five units have no layout under the
+- `make pnr` has routed six units at two carriers on the present RTL. The
+  Viterbi decoder, the resolver, the register file and the output stage are
+  routed under the boundary-clock SDC. The framer and the RS decoder are
+  routed under the earlier SDC, which timed the ports against the ideal clock
+  edge, and are not yet laid out again. The other five units have no layout under the
   boundary-clock SDC, which was introduced because the earlier one does not
   hold once a deep clock tree is built: the tree's insertion delay moves
   every capture later against inputs timed from the ideal edge, so hold
