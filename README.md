@@ -43,9 +43,10 @@ table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
 requirements: the full build is timed only from unit models before
-placement, four units are routed on the present RTL, the full netlist has
-not been simulated with traffic, CI on two cores has not been shown within
-its time, and one top-level test fails, as the known issues say.
+placement, on an earlier RTL, six of the eleven units are routed, the full
+netlist has not been simulated with traffic, and one top-level test fails,
+as the known issues say. Burst mode, the next item of the later work, is
+specified and modelled but not built.
 
 | Feature | Shown at the top level by |
 |---|---|
@@ -540,8 +541,9 @@ Proofs, timing and layout:
 - `make pnr` has routed six units at two carriers on the present RTL. The
   Viterbi decoder, the resolver, the register file and the output stage are
   routed under the boundary-clock SDC. The framer and the RS decoder are
-  routed under the earlier SDC, which timed the ports against the ideal clock
-  edge, and are not yet laid out again. The other five units have no layout under the
+  routed under the earlier SDC, which timed the ports against the ideal
+  clock edge, and are not yet laid out again. The other five units have no
+  layout under the
   boundary-clock SDC, which was introduced because the earlier one does not
   hold once a deep clock tree is built: the tree's insertion delay moves
   every capture later against inputs timed from the ideal edge, so hold
