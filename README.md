@@ -366,13 +366,16 @@ Verification and function:
   current preload, still counts in RESOLVER_TIMEOUT_COUNT. `acq_stale` shows
   the ignored request at unit level and `top_acq_stale` at the top, where
   uncoded QPSK with a resolver timeout of one symbol runs beside 8PSK that
-  loads the resolver. Only 3 of its 21 preloads catch a queued symbol, whose
-  request reaches the engine 1 or 2 clocks after the preload, because the
+  loads the resolver. A queued symbol whose request reaches the engine 1 or
+  2 clocks after the preload is caught only at some preloads, because the
   wait depends on where the two carriers' symbols fall in the queue. The test
-  therefore requires its monitor to record at least two such requests, and a
-  change of the queueing can make it fail on that count alone. The
-  deliberate test bug D2, which drops the parity check of resolver requests,
-  is killed by it.
+  requires its monitor to record at least two such requests, so a change of
+  the queueing can make it fail on that count alone. That happened when the
+  soft items of carrier recovery moved two clocks later: its stimulus of
+  520,000 samples caught 1 request, and it was doubled to 1,040,000 samples,
+  which catch 14 over 54 preloads. The deliberate test bug D2, which drops
+  the parity check of resolver requests, was killed by the shorter stimulus
+  and was not run against the longer one.
 - `top_determinism` catches the deliberate test bug D1
   (`dv/mutants/deliberate.tsv`) through the timing of one symbol. Fourteen
   busy carriers of one rate start one symbol apart, so their symbols reach
