@@ -374,8 +374,8 @@ Verification and function:
   soft items of carrier recovery moved two clocks later: its stimulus of
   520,000 samples caught 1 request, and it was doubled to 1,040,000 samples,
   which catch 14 over 54 preloads. The deliberate test bug D2, which drops
-  the parity check of resolver requests, was killed by the shorter stimulus
-  and was not run against the longer one.
+  the parity check of resolver requests, is killed by the longer stimulus
+  too.
 - `top_determinism` catches the deliberate test bug D1
   (`dv/mutants/deliberate.tsv`) through the timing of one symbol. Fourteen
   busy carriers of one rate start one symbol apart, so their symbols reach
