@@ -617,13 +617,12 @@ Proofs, timing and layout:
 
 CI:
 
-- `.ci/run` on two cores misses its 75 minutes. Its best figure is 79.6
-  minutes, from a clean clone with an empty HOME pinned to cores 0 and 1
-  while every other process of the machine was held on the other six, which
-  ran layouts and a second CI run. Five long cases moved to `make
-  test-extended`, and 32 mutant rows now name a cheaper test that kills
-  them, which brought the CPU time of `make ci`, pinned to two cores, from at
-  least 149 to 126.5 minutes. The test phase still took 48.9 minutes on two
-  cores against 35 minutes of its CPU time per core, and where the
-  difference goes was not measured. Earlier runs on two cores
-  beside other work took 91.6 and 100.4 minutes.
+- The two-core CI figure of this release, 52.4 minutes, is put together
+  from one `.ci/run` that stopped after its test phase, on the failure of
+  `top_acq_stale` that its longer stimulus then fixed, and the later phases
+  run by hand in the same clone on the same two cores. No complete `.ci/run`
+  of the final state was made on two or on eight cores. The top-level
+  testbenches are built with Verilator `-O3`, which takes about a tenth off
+  their simulation for an eighth more build time. Earlier two-core runs on a
+  more loaded machine took 79.6 to 100.4 minutes, and the cause of that
+  difference was not measured.
