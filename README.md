@@ -132,7 +132,7 @@ none.
 | Four restarts of one carrier during one of its Viterbi blocks | the next block decodes as a fresh start, as the model | pass (1,250 mismatches on a copy of the previous RTL); a second run restarts the carrier in the clock its block issues | `make test-viterbi_epoch_wrap` |
 | Tuner SFDR, 16,384-point FFT, 32 tone, NCO and ratio cases | at least 90 dBc | 109.3 dBc worst case | `make test-tuner_sfdr` |
 | Tuner gain error after normalization, every R from 2 to 64 | bound stated in the tuner chapter (2.72e-6) | every R within the bound | `make test-tuner_gain` |
-| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,574,394 cycles, 1,139 s simulation beside other runs) | `make test-top_sixteen` |
+| Sixteen carriers, 79.5 Msym/s, every rate and modulation, phase noise of 300 and 1,000 Hz on two, staggered starts | every packet after lock bit-exact, counters as the scoreboard saw, bins as the model (phase-noise carriers: at least 0.6 of the model's peak) | pass: all 16 bins as the model (carriers 4 and 10 at 1.0 of the model's peak), every carrier's packets bit-exact in order with steady counters, no overrun (3,489,126 cycles, 385 s simulation in the two-core CI run) | `make test-top_sixteen` |
 | Engine lane at 97 % load, eight sets of sample phases and staggered starts | no overrun, outputs as the model | pass | `make test-engine_rate` |
 | 40 Msym/s at D = 3 beside 0.25 Msym/s at D = 512 | lock, bit-exact packets | bins 3, -6 and 41 as the model, 238 and 83 bit-exact packets on the 40 and 12 Msym/s carriers (3,507,505 cycles) | `make test-top_rate_extremes` |
 | Exact integer samples per symbol (2 and 4), no rate offset | packets bit-exact | 37 and 4 packets | `make test-top_integer_sps` |
@@ -157,7 +157,7 @@ none.
 | 8PSK at every code rate with frequency, symbol-rate offset, noise and phase noise | packets bit-exact against the model | all five rates bit-exact | `make test-top_8psk_rates` |
 | 8PSK first lock from every member of every tie group at rates 2/3, 5/6 and 7/8 | packets bit-exact, flips as the resolver chapter gives | flip counts 0, 1, 3 and 2 at 7/8, 0 and 1 at 5/6 and 2/3, as the chapter predicts; packets bit-exact | `make test-top_8psk_tie_start` |
 | 8PSK steps of 45, 90, 180 and -45 degrees at rates 1/2, 3/4, 2/3 and 7/8 | each counted once, no sync loss at 1/2 and 3/4, recovery within the flip bound at 2/3 and 7/8 | pass (3,200,304 cycles); the 180 degree step within the rate-2/3 tie group lost 24 packets against a limit of 24 and flagged 2 | `make test-top_8psk_steps` |
-| 8PSK steps of -90 degrees at rates 2/3 and 7/8, whose tie groups hold the 180 degree partner, two per carrier at 32 Msym/s | the switch and the flips counted, one sync loss per step, FRAMER_LOCK back within the flip bound, packets within the resolver chapter's bound | pass: 2 slips and 1 sync loss per step, 18 to 22 packets lost against limits of 24 and 30, no polarity slip or lock loss (770,160 cycles, measured before the soft multipliers were shared) | `make test-top_8psk_minus90` |
+| 8PSK steps of -90 degrees at rates 2/3 and 7/8, whose tie groups hold the 180 degree partner, two per carrier at 32 Msym/s | the switch and the flips counted, one sync loss per step, FRAMER_LOCK back within the flip bound, packets within the resolver chapter's bound | pass: 2 slips and 1 sync loss per step, 18 to 22 packets lost against limits of 24 and 30, no polarity slip or lock loss (770,160 cycles) | `make test-top_8psk_minus90` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
 | Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
 | OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 32.8 symbols (25.9, 28.2, 32.8 and 21.4), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
