@@ -43,7 +43,7 @@ table gives each feature with the top-level test that shows it, run by
 `make test-<name>`; the unit tests and proofs behind it are in the
 verification plan. The release does not meet every sign-off target of the
 requirements: the full build is timed only from unit models before
-placement, on an earlier RTL, six of the eleven units are routed, the full
+placement, on an earlier RTL, seven of the eleven units are routed, the full
 netlist has not been simulated with traffic, and one top-level test fails,
 as the known issues say. Burst mode, the next item of the later work, is
 specified and modelled but not built.
@@ -238,11 +238,11 @@ present `syn/constraint.sdc` or, in earlier runs, against the ideal clock
 edge. The runs of the present SDC repair hold with 40 ps to spare
 (`HOLD_SLACK_MARGIN`), because with 10 ps the output stage ended at -7.4 ps
 of hold at BC after detailed routing. Each run reports the insertion delay
-of its own tree over both corners: 104 to 266 ps for the Viterbi decoder,
-124 to 241 ps for the resolver, 100 to 196 ps for the register file and 54
-to 118 ps for the output stage. The Viterbi decoder took 46 minutes, the
-resolver 29 and the register file 18, each alone on the machine with eight
-threads.
+of its own tree over both corners: 129 to 248 ps for the tuner, 104 to 266
+ps for the Viterbi decoder, 124 to 241 ps for the resolver, 100 to 196 ps
+for the register file and 54 to 118 ps for the output stage. The tuner took
+36 minutes in up to 17.8 GB, the Viterbi decoder 46, the resolver 29 and the
+register file 18, each alone on the machine with eight threads.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -250,6 +250,7 @@ threads.
 | `svk_resolver` | boundary clock | 29,939 | 4,392.9 | 0 | +322.4 ps | +83.7 ps | +859.3 ps | +38.0 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.0 and +1,281.9 ps, removal +141.9 and +192.1 ps at WC and BC) | boundary clock | 1,158 | 427.7 | 1 | +714.7 ps | +93.6 ps | +1,026.0 ps | +22.1 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_tuner` | boundary clock | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
 | `svk_regs` | boundary clock | 25,694 | 3,176.5 | 0 | +368.4 ps | +85.9 ps | +854.4 ps | +12.9 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | ideal edge | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
@@ -541,11 +542,11 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed six units at two carriers on the present RTL. The
-  Viterbi decoder, the resolver, the register file and the output stage are
-  routed under the boundary-clock SDC. The framer and the RS decoder are
+- `make pnr` has routed seven units at two carriers on the present RTL. The
+  tuner, the Viterbi decoder, the resolver, the register file and the output
+  stage are routed under the boundary-clock SDC. The framer and the RS decoder are
   routed under the earlier SDC, which timed the ports against the ideal
-  clock edge, and are not yet laid out again. The other five units have no
+  clock edge, and are not yet laid out again. The other four units have no
   layout under the
   boundary-clock SDC, which was introduced because the earlier one does not
   hold once a deep clock tree is built: the tree's insertion delay moves
@@ -553,9 +554,9 @@ Proofs, timing and layout:
   fails at the inputs, and the hold buffers then take the setup budget (the
   acquisition engine's worst setup path after global routing passed 53 hold
   buffers). The table below gives their best figures, all under the
-  earlier SDC. The order of the next layouts is the tuner, timing recovery,
-  carrier recovery, the acquisition engine and the filter engine, one at a
-  time on an otherwise idle machine.
+  earlier SDC. The order of the next layouts is timing recovery, carrier
+  recovery, the acquisition engine and the filter engine, one at a time on
+  an otherwise idle machine.
 
   | Unit | Cells | Attempts, earlier SDC | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
@@ -563,7 +564,6 @@ Proofs, timing and layout:
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2 | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
   | `svk_acq` | 108,328 | 1 | global routing, stopped before detailed routing | setup -9.5 ps, hold -51.3 ps |
   | `svk_carrier` | 83,903 | 1 | placement, stopped | none |
-  | `svk_tuner` | 58,643 | 1 | global routing, stopped before detailed routing | setup +220.5 ps, hold +46.7 ps, no overflow |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
   under the boundary-clock SDC). Every other run treats `rst_n` as a false
