@@ -591,9 +591,9 @@ figure is within its limit.
      - Uncoded QPSK at 40 Msym/s (carrier 0), carrier lock timer on and
        resolver timeout of one symbol, beside coded 8PSK at 40 Msym/s
        (carrier 1, rate 3/4, lock timer and resolver timeout off) that loads
-       the resolver, 520,000 samples
+       the resolver, 1,040,000 samples
      - At least two requests of an earlier preload recorded by the request
-       monitor. ACQ_DONE traced in spans of 1,000 cycles over 300,000
+       monitor. ACQ_DONE traced in spans of 1,000 cycles over 800,000
        cycles, and from the second result on one result per job and lock
        window (14,903 cycles), with the tolerance of one span and 200
        cycles. ACQ_DONE_COUNT must move by the results traced
@@ -1217,14 +1217,15 @@ the design they ran on where it is not this release.
      - 962,944
      - 207 s simulation (4,659 cycles/s)
    * - ``make test-top_acq_stale``
-     - pass, 20 results traced 15,079 or 14,074 cycles apart (the spans
+     - pass, 53 results traced 15,079 or 14,074 cycles apart (the spans
        round each result time up to the next poll) against the period of
-       14,903 cycles, and ACQ_DONE_COUNT moved by 20. The monitor recorded
-       3 resolver requests of an earlier preload over 21 preloads, 1 and 2
-       clocks after the preload. From a run by name, outside the release's
-       CI run
-     - 353,534
-     - 51 s simulation (6,920 cycles/s)
+       14,903 cycles, and ACQ_DONE_COUNT moved by 53. The monitor recorded
+       14 resolver requests of an earlier preload over 54 preloads, 1 and 2
+       clocks after the preload. The stimulus was doubled from 520,000
+       samples, which caught only 1 such request once the soft items of
+       carrier recovery left two clocks later. From a run by name
+     - 856,166
+     - 107 s simulation (7,986 cycles/s)
    * - ``make test-top_corner_1_12_3``
      - pass
      - 304,950
