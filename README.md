@@ -167,7 +167,7 @@ none.
 | Line and branch coverage of the RTL | at least 90 % each | 99.07 % line (1,281 of 1,293 points), 99.44 % branch (1,422 of 1,430); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 1 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | 52.4 minutes on two cores (`taskset -c 0,1`, layouts and other work held on the other six): lint 1.0 and tests 35.7 in `.ci/run` (64 passed, `top_sixteen_reprogram` failed as listed, and `top_acq_stale` failed, after which its stimulus was doubled), then in the same clone elab 0.3, coverage under 0.1, proofs 2.9 and mutants 12.5. The longer `top_acq_stale` (107 s of simulation against 42) and `model_burst` (38 s) came after it. An earlier run of the same two-core setup, with the eight target cases back in `make test` but before this release's other changes, passed in 44.8 minutes. The eight-core figure was not measured | `.ci/run` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | 52.4 minutes on two cores (`taskset -c 0,1`, layouts and other work held on the other six): lint 1.0 and tests 35.7 in `.ci/run` (64 passed, `top_sixteen_reprogram` failed as listed, and `top_acq_stale` failed, after which its stimulus was doubled), then in the same clone elab 0.3, coverage under 0.1, proofs 2.9 and mutants 12.5. The longer `top_acq_stale` (107 s of simulation against 42) and `model_burst` (38 s) came after it. An earlier run of the same two-core setup, with the eight target cases back in `make test` but before this release's other changes, passed in 44.8 minutes. On eight cores the final state passed in 18.8 minutes (66 passed, `top_sixteen_reprogram` failed as listed, 20 of 20 proofs, 63 mutant rows) | `.ci/run` |
 
 ## Formal proofs
 
@@ -620,8 +620,8 @@ CI:
 - The two-core CI figure of this release, 52.4 minutes, is put together
   from one `.ci/run` that stopped after its test phase, on the failure of
   `top_acq_stale` that its longer stimulus then fixed, and the later phases
-  run by hand in the same clone on the same two cores. No complete `.ci/run`
-  of the final state was made on two or on eight cores. The top-level
+  run by hand in the same clone on the same two cores. The final state
+  passed a complete `.ci/run` on eight cores only. The top-level
   testbenches are built with Verilator `-O3`, which takes about a tenth off
   their simulation for an eighth more build time. Earlier two-core runs on a
   more loaded machine took 79.6 to 100.4 minutes, and the cause of that
