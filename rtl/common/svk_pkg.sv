@@ -49,6 +49,28 @@ package svk_pkg;
   localparam logic [7:0]  SYNC_BYTE_INVERTED = 8'hB8;
 
   // --------------------------------------------------------------------------
+  // Burst mode
+  // --------------------------------------------------------------------------
+  localparam int unsigned BURST_PACKETS_BITS = 5;
+  localparam int unsigned BURST_CONFIRM_BITS = 5;
+  localparam int unsigned BURST_SYMBOLS_BITS = 16;
+  localparam int unsigned BURST_FILL_BITS    = 2;
+  localparam int unsigned BURST_COUNT_BITS   = 8;
+  localparam int unsigned BURST_TAU_WIDTH    = 24;
+  localparam int unsigned BURST_GAIN_WIDTH   = 24;
+  localparam int unsigned BURST_NOISE_WIDTH  = 16;
+  localparam int unsigned BURST_RATE_WIDTH   = 47;
+  localparam int unsigned BURST_METRIC_WIDTH = 16;
+  localparam int unsigned BURST_OFFSET_WIDTH = 17;
+  localparam int unsigned BURST_UW_SYMBOLS   = 64;
+  localparam int unsigned BURST_TAIL_SYMBOLS = 32;
+  localparam int unsigned BURST_FIRST_TAIL   = 15;
+  localparam int unsigned BURST_PREAMBLE     = BURST_UW_SYMBOLS + BURST_TAIL_SYMBOLS;
+
+  // bit k set where the preamble sign s(k) is -1, k = 0 to 95
+  localparam logic [BURST_PREAMBLE-1:0] BURST_SIGN_NEGATIVE = 96'hE369_132A_07DE_7585_C6D2_2654;
+
+  // --------------------------------------------------------------------------
   // Coefficient banks
   // --------------------------------------------------------------------------
   localparam int unsigned PREFILTER_SLOTS   = 7;
@@ -139,6 +161,19 @@ package svk_pkg;
     logic [15:0]                   framer_map_timeout;
     // output
     logic                          drop_uncorrectable;
+    // burst mode; symbols, fill and rate are formed at START
+    logic                          burst_mode;
+    logic [BURST_PACKETS_BITS-1:0] burst_packets;
+    logic [BURST_CONFIRM_BITS-1:0] burst_confirm;
+    logic [15:0]                   burst_threshold;
+    logic [15:0]                   burst_gear;
+    logic [GAIN_WIDTH-1:0]         burst_timing_kp;
+    logic [GAIN_WIDTH-1:0]         burst_timing_ki;
+    logic [GAIN_WIDTH-1:0]         burst_carrier_kp;
+    logic [GAIN_WIDTH-1:0]         burst_carrier_ki;
+    logic [BURST_SYMBOLS_BITS-1:0] burst_symbols;
+    logic [BURST_FILL_BITS-1:0]    burst_fill;
+    logic [BURST_RATE_WIDTH-1:0]   burst_rate;
   } svk_carrier_config_t;
 
   // --------------------------------------------------------------------------
@@ -160,11 +195,69 @@ package svk_pkg;
     logic signed [SYMBOL_WIDTH-1:0] q;
   } svk_symbol_t;
 
+  // --------------------------------------------------------------------------
+  // Burst items
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    BURST_WAITING = 2'd0,
+    BURST_TAIL    = 2'd1,
+    BURST_PAYLOAD = 2'd2
+  } svk_burst_state_e;
+
+  typedef enum logic [1:0] {
+    POSITION_NONE    = 2'd0,
+    POSITION_TAIL    = 2'd1,
+    POSITION_PAYLOAD = 2'd2
+  } svk_burst_position_e;
+
+  // frequency F and phase P63 in the carrier's phase format, gain G as U4.20
+  typedef struct packed {
+    logic [PHASE_WIDTH-1:0]       frequency;
+    logic [PHASE_WIDTH-1:0]       phase;
+    logic [BURST_GAIN_WIDTH-1:0]  gain;
+    logic [BURST_NOISE_WIDTH-1:0] noise;
+  } svk_burst_preload_t;
+
+  // index is the tail symbol t or the payload symbol n; preload is valid on first
+  typedef struct packed {
+    svk_burst_position_e           kind;
+    logic [BURST_SYMBOLS_BITS-1:0] index;
+    logic                          first;
+    logic                          last;
+    svk_burst_preload_t            preload;
+  } svk_burst_position_t;
+
+  typedef struct packed {
+    svk_tag_t                    tag;
+    logic                        on_time;
+    logic [BURST_COUNT_BITS-1:0] count;
+    svk_symbol_t                 value;
+  } svk_burst_interp_item_t;
+
+  // tau0 is the position of tail symbol 0, 8.16 interpolants
+  typedef struct packed {
+    svk_tag_t                   tag;
+    logic [BURST_TAU_WIDTH-1:0] tau0;
+    svk_burst_preload_t         preload;
+  } svk_burst_handoff_item_t;
+
+  typedef struct packed {
+    svk_carrier_t                          carrier;
+    logic [BURST_METRIC_WIDTH-1:0]         metric;
+    logic [PHASE_WIDTH-1:0]                frequency;
+    logic signed [BURST_OFFSET_WIDTH-1:0]  offset;
+    logic                                  on_time;
+  } svk_burst_status_t;
+
+  // --------------------------------------------------------------------------
+  // Symbol streams
+  // --------------------------------------------------------------------------
   // mid is the interpolant half a symbol before on_time
   typedef struct packed {
-    svk_tag_t    tag;
-    svk_symbol_t mid;
-    svk_symbol_t on_time;
+    svk_tag_t            tag;
+    svk_symbol_t         mid;
+    svk_symbol_t         on_time;
+    svk_burst_position_t burst;
   } svk_interp_item_t;
 
   typedef struct packed {
@@ -200,6 +293,8 @@ package svk_pkg;
     logic                          carrier_lock;
     logic                          quarter_turn;
     logic                          preload_parity;
+    logic                          burst_start;
+    logic                          burst_end;
   } svk_soft_item_t;
 
   typedef struct packed {
@@ -207,12 +302,16 @@ package svk_pkg;
     logic signed [MAX_SOFT_WIDTH-1:0] value;
     logic [PUNCTURE_POS_BITS-1:0]     position;
     logic                             resolution_change;
+    logic                             burst_start;
+    logic                             burst_last;
   } svk_code_bit_item_t;
 
   typedef struct packed {
     svk_tag_t tag;
     logic     data;
     logic     resolution_change;
+    logic     burst_start;
+    logic     burst_last;
   } svk_bit_item_t;
 
   typedef struct packed {

@@ -35,6 +35,10 @@ package svk_regs_pkg;
   localparam logic [OFFSET_BITS-1:0] WORD_MER_ERROR = 6'h04;
   localparam logic [OFFSET_BITS-1:0] WORD_MER_SIGNAL = 6'h05;
   localparam logic [OFFSET_BITS-1:0] WORD_NOISE = 6'h06;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_METRIC = 6'h0B;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_FREQUENCY = 6'h0C;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_TIMING = 6'h0D;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_STATE = 6'h0E;
   localparam logic [OFFSET_BITS-1:0] WORD_EVENT_STATUS = 6'h08;
   localparam logic [OFFSET_BITS-1:0] WORD_EVENT_ENABLE = 6'h09;
   localparam logic [OFFSET_BITS-1:0] WORD_COUNTER_CLEAR = 6'h0A;
@@ -54,6 +58,11 @@ package svk_regs_pkg;
   localparam logic [OFFSET_BITS-1:0] WORD_RESOLVER_TIMEOUT = 6'h2C;
   localparam logic [OFFSET_BITS-1:0] WORD_FRAMER = 6'h2D;
   localparam logic [OFFSET_BITS-1:0] WORD_CARRIER_TIMEOUT = 6'h2E;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST = 6'h2F;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_DETECT = 6'h30;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_GEAR = 6'h31;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_TIMING_GAIN = 6'h32;
+  localparam logic [OFFSET_BITS-1:0] WORD_BURST_CARRIER_GAIN = 6'h33;
 
   // --------------------------------------------------------------------------
   // Commands
@@ -198,7 +207,19 @@ package svk_regs_pkg;
       framer_hits: 4'd3,
       framer_misses: 4'd3,
       framer_map_timeout: 16'h0004,
-      drop_uncorrectable: 1'b0
+      drop_uncorrectable: 1'b0,
+      burst_mode: 1'b0,
+      burst_packets: 5'd1,
+      burst_confirm: 5'd8,
+      burst_threshold: 16'h1400,
+      burst_gear: 16'h0200,
+      burst_timing_kp: 16'h0000,
+      burst_timing_ki: 16'h0000,
+      burst_carrier_kp: 16'h0000,
+      burst_carrier_ki: 16'h0000,
+      burst_symbols: 16'h0000,
+      burst_fill: 2'd0,
+      burst_rate: 47'h0
   };
 
   // The units never see the reserved RESOLVER value, not even before the first restart
