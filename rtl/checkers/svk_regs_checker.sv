@@ -29,7 +29,10 @@ module svk_regs_checker
     input logic                [NUM_CARRIERS-1:0] carrier_busy,
     input logic                [NUM_CARRIERS-1:0] carrier_starting,
     input logic                [NUM_CARRIERS-1:0] restart_fire,
-    input logic                                   norm_outstanding
+    input logic                                   norm_outstanding,
+    input logic                                   command_fire,
+    input logic                                   command_start,
+    input logic                                   length_valid
 );
 
   // ==========================================================================
@@ -114,6 +117,10 @@ module svk_regs_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       restart_fire[carrier] |-> !carrier_busy[carrier]);
 
+    acq_request_continuous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_acq_request[carrier] |-> !regs_config[carrier].burst_mode);
+
     acq_request_after_enable :
     assert property (@(posedge clk) disable iff (!rst_n) regs_acq_request[carrier] |-> ($past(
         regs_restart[carrier]
@@ -125,11 +132,23 @@ module svk_regs_checker
         carrier_starting[carrier]
     ));
 
-    // A START is refused for 8PSK below four acquisition frames
+    // A START is refused for 8PSK below four acquisition frames, except in burst mode
     enabled_8psk_frames :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (regs_state[carrier].enable && (regs_config[carrier].modulation == MOD_8PSK)) |->
+      (regs_state[carrier].enable && !regs_config[carrier].burst_mode &&
+       (regs_config[carrier].modulation == MOD_8PSK)) |->
         (regs_config[carrier].acq_frames >= 5'd4));
+
+    enabled_burst_modulation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_state[carrier].enable && regs_config[carrier].burst_mode) |->
+        (regs_config[carrier].modulation != MOD_OQPSK));
+
+    // Every enabled carrier carries the length formed at its START
+    enabled_burst_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_state[carrier].enable |->
+        ((regs_config[carrier].burst_symbols != '0) && (regs_config[carrier].burst_fill != 2'd3)));
 
     // Every tie rate needs a map timeout of at least two periods
     enabled_tie_map_timeout :
@@ -163,7 +182,10 @@ module svk_regs_checker
         (shadow[carrier].timing_step_recip >= 18'h1_0000) &&
         (shadow[carrier].timing_step_recip <= 18'h2_0000) &&
         (shadow[carrier].agc_reference >= 16'h0001) &&
-        (shadow[carrier].agc_reference <= 16'h7FFF));
+        (shadow[carrier].agc_reference <= 16'h7FFF) &&
+        (shadow[carrier].burst_packets >= 5'd1) &&
+        (shadow[carrier].burst_packets <= 5'd16) &&
+        (shadow[carrier].burst_confirm <= 5'd16));
   end
 
   // ==========================================================================
@@ -180,6 +202,10 @@ module svk_regs_checker
     regs_engine_coef_valid |->
       (32'(regs_engine_coef_carrier) < NUM_CARRIERS) && !regs_state[coef_slot].enable &&
       !carrier_starting[coef_slot]);
+
+  start_length_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (command_fire && command_start) |-> length_valid);
 
   norm_request_single :
   assert property (@(posedge clk) disable iff (!rst_n) regs_engine_norm_valid |-> $past(
@@ -213,5 +239,8 @@ bind svk_regs svk_regs_checker #(
     .carrier_busy            (carrier_busy),
     .carrier_starting        (carrier_starting),
     .restart_fire            (restart_fire),
-    .norm_outstanding        (norm_outstanding)
+    .norm_outstanding        (norm_outstanding),
+    .command_fire            (command_fire),
+    .command_start           (command_start),
+    .length_valid            (length_valid)
 );

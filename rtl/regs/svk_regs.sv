@@ -10,70 +10,77 @@ module svk_regs
     parameter int unsigned INPUT_WIDTH  = 14,
     parameter int unsigned SOFT_WIDTH   = 4
 ) (
-    input  logic                                                        clk,
+    input logic clk,
     // The bound checker samples reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                        rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                        apb_psel,
-    input  logic                                                        apb_penable,
-    input  logic                                                        apb_pwrite,
-    input  logic                [            15:0]                      apb_paddr,
-    input  logic                [            31:0]                      apb_pwdata,
-    input  logic                [             3:0]                      apb_pstrb,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [15:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    input logic [3:0] apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // The protection type is ignored by definition
-    input  logic                [             2:0]                      apb_pprot,
+    input logic [2:0] apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                [            31:0]                      apb_prdata,
-    output logic                                                        apb_pready,
-    output logic                                                        apb_pslverr,
-    output svk_carrier_config_t [NUM_CARRIERS-1:0]                      regs_config,
-    output svk_carrier_state_t  [NUM_CARRIERS-1:0]                      regs_state,
-    output logic                [NUM_CARRIERS-1:0]                      regs_restart,
-    output logic                [NUM_CARRIERS-1:0]                      regs_acq_request,
-    output logic                                                        regs_engine_coef_valid,
-    output svk_coef_address_t                                           regs_engine_coef_address,
-    output logic                [  COEF_WIDTH-1:0]                      regs_engine_coef_data,
-    output logic                                                        regs_engine_norm_valid,
-    output svk_carrier_t                                                regs_engine_norm_carrier,
-    input  logic                                                        engine_regs_norm_valid,
-    input  svk_carrier_t                                                engine_regs_norm_carrier,
-    input  logic                                                        engine_regs_norm_error,
-    input  logic                [NUM_CARRIERS-1:0]                      engine_regs_overrun,
-    input  logic                                                        acq_regs_result_valid,
-    input  svk_acq_result_t                                             acq_regs_result,
-    input  logic                                                        acq_regs_busy,
-    input  svk_carrier_t                                                acq_regs_carrier,
-    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_lock_lost,
-    input  logic                [NUM_CARRIERS-1:0][               31:0] carrier_regs_mer_error,
-    input  logic                [NUM_CARRIERS-1:0][               31:0] carrier_regs_mer_signal,
-    input  logic                [NUM_CARRIERS-1:0][               15:0] carrier_regs_noise,
-    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_held,
-    input  logic                [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
-    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_slip,
-    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_timeout,
-    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_lock,
-    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_sync_loss,
-    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_polarity_slip,
-    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_hunt_overflow,
-    input  logic                                                        rs_regs_corrected_valid,
-    input  svk_count_event_t                                            rs_regs_corrected,
-    input  logic                [NUM_CARRIERS-1:0]                      rs_regs_uncorrectable,
-    input  logic                [NUM_CARRIERS-1:0]                      output_regs_delivered,
-    input  logic                [NUM_CARRIERS-1:0]                      output_regs_dropped,
-    input  logic                [NUM_CARRIERS-1:0]                      engine_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      timing_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      acq_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      carrier_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      resolver_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      viterbi_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      framer_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      rs_regs_idle,
-    input  logic                [NUM_CARRIERS-1:0]                      output_regs_idle,
-    output logic                                                        irq
+    output logic [31:0] apb_prdata,
+    output logic apb_pready,
+    output logic apb_pslverr,
+    output svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    output svk_carrier_state_t [NUM_CARRIERS-1:0] regs_state,
+    output logic [NUM_CARRIERS-1:0] regs_restart,
+    output logic [NUM_CARRIERS-1:0] regs_acq_request,
+    output logic regs_engine_coef_valid,
+    output svk_coef_address_t regs_engine_coef_address,
+    output logic [COEF_WIDTH-1:0] regs_engine_coef_data,
+    output logic regs_engine_norm_valid,
+    output svk_carrier_t regs_engine_norm_carrier,
+    input logic engine_regs_norm_valid,
+    input svk_carrier_t engine_regs_norm_carrier,
+    input logic engine_regs_norm_error,
+    input logic [NUM_CARRIERS-1:0] engine_regs_overrun,
+    input logic acq_regs_result_valid,
+    input svk_acq_result_t acq_regs_result,
+    input logic acq_regs_busy,
+    input svk_carrier_t acq_regs_carrier,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_lock,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_lock_lost,
+    input logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
+    input logic [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
+    input logic [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_lock,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_held,
+    input logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_slip,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_timeout,
+    input logic [NUM_CARRIERS-1:0] framer_regs_lock,
+    input logic [NUM_CARRIERS-1:0] framer_regs_sync_loss,
+    input logic [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
+    input logic [NUM_CARRIERS-1:0] framer_regs_hunt_overflow,
+    input logic rs_regs_corrected_valid,
+    input svk_count_event_t rs_regs_corrected,
+    input logic [NUM_CARRIERS-1:0] rs_regs_uncorrectable,
+    input logic [NUM_CARRIERS-1:0] output_regs_delivered,
+    input logic [NUM_CARRIERS-1:0] output_regs_dropped,
+    input logic [NUM_CARRIERS-1:0] engine_regs_idle,
+    input logic [NUM_CARRIERS-1:0] timing_regs_idle,
+    input logic [NUM_CARRIERS-1:0] acq_regs_idle,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_idle,
+    input logic [NUM_CARRIERS-1:0] resolver_regs_idle,
+    input logic [NUM_CARRIERS-1:0] viterbi_regs_idle,
+    input logic [NUM_CARRIERS-1:0] framer_regs_idle,
+    input logic [NUM_CARRIERS-1:0] rs_regs_idle,
+    input logic [NUM_CARRIERS-1:0] output_regs_idle,
+    input logic burst_regs_status_valid,
+    input svk_burst_status_t burst_regs_status,
+    input logic [NUM_CARRIERS-1:0] burst_regs_idle,
+    input svk_burst_state_e [NUM_CARRIERS-1:0] timing_regs_burst_state,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_burst_abandoned,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_burst_confirmed,
+    input logic [NUM_CARRIERS-1:0] framer_regs_sync_error,
+    output logic irq
 );
 
   localparam int unsigned SLOT_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
@@ -81,47 +88,54 @@ module svk_regs
   // ==========================================================================
   // Interconnect
   // ==========================================================================
-  logic                [ NUM_CARRIERS-1:0]                                      units_regs_idle;
-  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow;
-  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      shadow_settled;
-  svk_carrier_config_t [ NUM_CARRIERS-1:0]                                      active;
-  logic                [ NUM_CARRIERS-1:0]                                      carrier_enable;
-  svk_epoch_t          [ NUM_CARRIERS-1:0]                                      carrier_epoch;
-  logic                [ NUM_CARRIERS-1:0]                                      carrier_starting;
-  logic                [ NUM_CARRIERS-1:0]                                      carrier_busy;
-  logic                [ NUM_CARRIERS-1:0]                                      norm_error;
-  logic                [ NUM_CARRIERS-1:0]                                      norm_timeout;
-  logic                [ NUM_CARRIERS-1:0]                                      norm_fail;
+  logic [NUM_CARRIERS-1:0] units_regs_idle;
+  svk_carrier_config_t [NUM_CARRIERS-1:0] shadow;
+  svk_carrier_config_t [NUM_CARRIERS-1:0] shadow_settled;
+  svk_carrier_config_t [NUM_CARRIERS-1:0] active;
+  logic [NUM_CARRIERS-1:0] carrier_enable;
+  svk_epoch_t [NUM_CARRIERS-1:0] carrier_epoch;
+  logic [NUM_CARRIERS-1:0] carrier_starting;
+  logic [NUM_CARRIERS-1:0] carrier_busy;
+  logic [NUM_CARRIERS-1:0] norm_error;
+  logic [NUM_CARRIERS-1:0] norm_timeout;
+  logic [NUM_CARRIERS-1:0] norm_fail;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                         norm_outstanding;
+  logic norm_outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                [ NUM_CARRIERS-1:0]                                      restart_fire;
+  logic [NUM_CARRIERS-1:0] restart_fire;
 
-  logic                                                                         request_read;
-  svk_regs_target_e                                                             request_target;
-  svk_carrier_t                                                                 request_carrier;
-  logic                [    SLOT_BITS-1:0]                                      request_slot;
-  logic                [  OFFSET_BITS-1:0]                                      request_word;
-  logic                [              2:0]                                      request_global;
-  logic                [             31:0]                                      request_read_data;
-  logic                [             31:0]                                      shadow_read_data;
-  logic                                                                         check_start;
-  logic                                                                         check_done;
-  logic                                                                         check_pass;
-  logic                                                                         mode_pass;
-  logic                                                                         command_fire;
-  logic                                                                         command_start;
-  svk_carrier_t                                                                 command_carrier;
-  logic                                                                         register_write;
-  logic                [    SLOT_BITS-1:0]                                      register_slot;
-  logic                [  OFFSET_BITS-1:0]                                      register_word;
-  logic                [             31:0]                                      register_data;
+  logic request_read;
+  svk_regs_target_e request_target;
+  svk_carrier_t request_carrier;
+  logic [SLOT_BITS-1:0] request_slot;
+  logic [OFFSET_BITS-1:0] request_word;
+  logic [2:0] request_global;
+  logic [31:0] request_read_data;
+  logic [31:0] shadow_read_data;
+  logic check_start;
+  logic check_done;
+  logic check_pass;
+  logic mode_pass;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic length_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BURST_SYMBOLS_BITS-1:0] length_symbols;
+  logic [BURST_FILL_BITS-1:0] length_fill;
+  logic [BURST_RATE_WIDTH-1:0] own_rate;
+  logic command_fire;
+  logic command_start;
+  svk_carrier_t command_carrier;
+  logic register_write;
+  logic [SLOT_BITS-1:0] register_slot;
+  logic [OFFSET_BITS-1:0] register_word;
+  logic [31:0] register_data;
 
-  logic                [ NUM_CARRIERS-1:0][ EVENT_COUNT-1:0]                    event_status;
-  logic                [ NUM_CARRIERS-1:0][ EVENT_COUNT-1:0]                    event_enable;
-  logic                [COUNTER_COUNT-1:0][NUM_CARRIERS-1:0][COUNTER_WIDTH-1:0] counter_value;
-  logic                [ NUM_CARRIERS-1:0]                                      carrier_interrupt;
+  logic [NUM_CARRIERS-1:0][EVENT_COUNT-1:0] event_status;
+  logic [NUM_CARRIERS-1:0][EVENT_COUNT-1:0] event_enable;
+  logic [COUNTER_COUNT-1:0][NUM_CARRIERS-1:0][COUNTER_WIDTH-1:0] counter_value;
+  logic [NUM_CARRIERS-1:0] carrier_interrupt;
 
   // ==========================================================================
   // APB access
@@ -230,11 +244,12 @@ module svk_regs
       .active_step     (active_step),
       .mode_pass       (mode_pass),
       .check_done      (check_done),
-      .check_pass      (check_pass)
+      .check_pass      (check_pass),
+      .own_rate        (own_rate)
   );
 
   // ==========================================================================
-  // 8PSK start checks
+  // Modulation and burst start checks
   // ==========================================================================
   svk_regs_mode_check u_mode_check (
       .clk        (clk),
@@ -245,12 +260,25 @@ module svk_regs
   );
 
   // ==========================================================================
+  // Burst payload length
+  // ==========================================================================
+  svk_regs_burst_length u_burst_length (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_start   (check_start),
+      .check_set     (shadow_settled[request_slot]),
+      .length_valid  (length_valid),
+      .length_symbols(length_symbols),
+      .length_fill   (length_fill)
+  );
+
+  // ==========================================================================
   // Restarts and start sequence
   // ==========================================================================
   // Idle of every unit
   assign units_regs_idle = engine_regs_idle & timing_regs_idle & acq_regs_idle &
                            carrier_regs_idle & resolver_regs_idle & viterbi_regs_idle &
-                           framer_regs_idle & rs_regs_idle & output_regs_idle;
+                           framer_regs_idle & rs_regs_idle & output_regs_idle & burst_regs_idle;
 
   svk_regs_sequencer #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -261,6 +289,9 @@ module svk_regs
       .command_start           (command_start),
       .command_carrier         (command_carrier),
       .shadow                  (shadow_settled),
+      .start_symbols           (length_symbols),
+      .start_fill              (length_fill),
+      .start_rate              (own_rate),
       .engine_regs_norm_valid  (engine_regs_norm_valid),
       .engine_regs_norm_carrier(engine_regs_norm_carrier),
       .engine_regs_norm_error  (engine_regs_norm_error),
@@ -295,32 +326,35 @@ module svk_regs
   svk_regs_events #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_events (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .engine_regs_overrun      (engine_regs_overrun),
-      .carrier_regs_lock_lost   (carrier_regs_lock_lost),
-      .resolver_regs_slip       (resolver_regs_slip),
-      .resolver_regs_timeout    (resolver_regs_timeout),
-      .framer_regs_sync_loss    (framer_regs_sync_loss),
-      .framer_regs_polarity_slip(framer_regs_polarity_slip),
-      .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
-      .rs_regs_corrected_valid  (rs_regs_corrected_valid),
-      .rs_regs_corrected        (rs_regs_corrected),
-      .rs_regs_uncorrectable    (rs_regs_uncorrectable),
-      .output_regs_delivered    (output_regs_delivered),
-      .output_regs_dropped      (output_regs_dropped),
-      .acq_regs_result_valid    (acq_regs_result_valid),
-      .acq_regs_result_carrier  (acq_regs_result.carrier),
-      .norm_fail                (norm_fail),
-      .register_write           (register_write),
-      .register_slot            (register_slot),
-      .register_word            (register_word),
-      .register_data            (register_data[EVENT_COUNT-1:0]),
-      .event_status             (event_status),
-      .event_enable             (event_enable),
-      .counter_value            (counter_value),
-      .carrier_interrupt        (carrier_interrupt),
-      .irq                      (irq)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .engine_regs_overrun         (engine_regs_overrun),
+      .carrier_regs_lock_lost      (carrier_regs_lock_lost),
+      .resolver_regs_slip          (resolver_regs_slip),
+      .resolver_regs_timeout       (resolver_regs_timeout),
+      .framer_regs_sync_loss       (framer_regs_sync_loss),
+      .framer_regs_polarity_slip   (framer_regs_polarity_slip),
+      .framer_regs_hunt_overflow   (framer_regs_hunt_overflow),
+      .rs_regs_corrected_valid     (rs_regs_corrected_valid),
+      .rs_regs_corrected           (rs_regs_corrected),
+      .rs_regs_uncorrectable       (rs_regs_uncorrectable),
+      .output_regs_delivered       (output_regs_delivered),
+      .output_regs_dropped         (output_regs_dropped),
+      .acq_regs_result_valid       (acq_regs_result_valid),
+      .acq_regs_result_carrier     (acq_regs_result.carrier),
+      .norm_fail                   (norm_fail),
+      .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+      .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed),
+      .framer_regs_sync_error      (framer_regs_sync_error),
+      .register_write              (register_write),
+      .register_slot               (register_slot),
+      .register_word               (register_word),
+      .register_data               (register_data[EVENT_COUNT-1:0]),
+      .event_status                (event_status),
+      .event_enable                (event_enable),
+      .counter_value               (counter_value),
+      .carrier_interrupt           (carrier_interrupt),
+      .irq                         (irq)
   );
 
   // ==========================================================================
@@ -363,7 +397,10 @@ module svk_regs
       .resolver_regs_lock      (resolver_regs_lock),
       .resolver_regs_held      (resolver_regs_held),
       .resolver_regs_hypothesis(resolver_regs_hypothesis),
-      .framer_regs_lock        (framer_regs_lock)
+      .framer_regs_lock        (framer_regs_lock),
+      .burst_regs_status_valid (burst_regs_status_valid),
+      .burst_regs_status       (burst_regs_status),
+      .timing_regs_burst_state (timing_regs_burst_state)
   );
 
 endmodule

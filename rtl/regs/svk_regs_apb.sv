@@ -122,7 +122,8 @@ module svk_regs_apb
             request_mapped = 1'b1;
           end
           WORD_STATUS, WORD_ACQ_BIN, WORD_ACQ_FREQUENCY, WORD_MER_ERROR, WORD_MER_SIGNAL,
-          WORD_NOISE: begin
+          WORD_NOISE, WORD_BURST_METRIC, WORD_BURST_FREQUENCY, WORD_BURST_TIMING,
+          WORD_BURST_STATE: begin
             request_mapped    = 1'b1;
             request_read_only = 1'b1;
           end
@@ -132,7 +133,7 @@ module svk_regs_apb
               request_mapped    = 1'b1;
               request_read_only = 1'b1;
             end else if ((request_word >= WORD_NCO_WORD) &&
-                         (request_word <= WORD_CARRIER_TIMEOUT)) begin
+                         (request_word <= WORD_BURST_CARRIER_GAIN)) begin
               request_mapped = 1'b1;
             end
           end
@@ -181,6 +182,11 @@ module svk_regs_apb
         WORD_ACQUISITION: begin
           request_value_legal = (apb_pwdata[4:0] >= 5'd1) &&
                                 (apb_pwdata[4:0] <= 5'(MAX_ACQ_FRAMES));
+        end
+        WORD_BURST: begin
+          request_value_legal = (apb_pwdata[12:8] >= BURST_PACKETS_MIN) &&
+                                (apb_pwdata[12:8] <= BURST_PACKETS_MAX) &&
+                                (apb_pwdata[20:16] <= BURST_CONFIRM_MAX);
         end
         default: begin
           request_value_legal = 1'b1;

@@ -26,6 +26,9 @@ module svk_regs_events
     input logic acq_regs_result_valid,
     input svk_carrier_t acq_regs_result_carrier,
     input logic [NUM_CARRIERS-1:0] norm_fail,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_burst_abandoned,
+    input logic [NUM_CARRIERS-1:0] carrier_regs_burst_confirmed,
+    input logic [NUM_CARRIERS-1:0] framer_regs_sync_error,
     input logic register_write,
     input logic [SLOT_BITS-1:0] register_slot,
     input logic [OFFSET_BITS-1:0] register_word,
@@ -69,6 +72,11 @@ module svk_regs_events
           INCREMENT_BITS'(framer_regs_hunt_overflow[carrier]);
       counter_increment[carrier][COUNTER_ACQ_DONE] =
           INCREMENT_BITS'(acq_regs_result_valid && (acq_regs_result_carrier == svk_carrier_t'(carrier)));
+      counter_increment[carrier][COUNTER_BURST_CONFIRMED] =
+          INCREMENT_BITS'(carrier_regs_burst_confirmed[carrier]);
+      counter_increment[carrier][COUNTER_BURST_ABANDONED] =
+          INCREMENT_BITS'(carrier_regs_burst_abandoned[carrier]);
+      counter_increment[carrier][COUNTER_SYNC_ERROR] = INCREMENT_BITS'(framer_regs_sync_error[carrier]);
 
       event_set[carrier] = '0;
       for (int counter = 0; counter < COUNTER_COUNT; counter++) begin

@@ -28,6 +28,7 @@ module svk_regs_mode_check
   // ==========================================================================
   logic                             operand_valid_q;
   svk_modulation_e                  operand_modulation_q;
+  logic                             operand_burst_q;
   logic                             operand_frames_q;
   logic                             operand_map_short_q;
   logic            [TIMER_BITS-1:0] operand_timer_q;
@@ -47,6 +48,7 @@ module svk_regs_mode_check
   always_ff @(posedge clk) begin
     if (check_start) begin
       operand_modulation_q  <= check_set.modulation;
+      operand_burst_q       <= check_set.burst_mode;
       operand_frames_q      <= (check_set.acq_frames >= ACQ_FRAMES_MIN_8PSK);
       operand_map_short_q   <= (check_set.framer_map_timeout < MAP_TIMEOUT_MIN_TIE);
       operand_timer_q       <= check_set.carrier_lock_timeout;
@@ -160,6 +162,7 @@ module svk_regs_mode_check
   // ==========================================================================
   logic                     stage1_valid_q;
   logic                     stage1_frames_q;
+  logic                     stage1_burst_pass_q;
   logic                     stage1_timed_q;
   logic                     stage1_disabled_q;
   logic                     stage1_map_pass_q;
@@ -175,16 +178,19 @@ module svk_regs_mode_check
     end
   end
 
-  // TIMEOUT x 24 b R with b bits a symbol, the factor 256 follows as a shift
+  // TIMEOUT x 24 b R with b bits a symbol, the factor 256 follows as a shift.
+  // A burst carrier runs neither the FFT acquisition nor the lock timer, so
+  // both of their checks pass for it.
   always_ff @(posedge clk) begin
     if (operand_valid_q) begin
-      stage1_frames_q   <= !operand_8psk || operand_frames_q;
-      stage1_timed_q    <= rate_timed;
-      stage1_disabled_q <= (operand_timer_q == '0);
-      stage1_map_pass_q <= !rate_tie || !operand_map_short_q;
-      stage1_timer_q    <= SIDE_BITS'(operand_timer_q) * SIDE_BITS'(symbol_bits);
-      stage1_resolver_q <= resolver_bits;
-      stage1_periods_q  <= flip_periods + FLIP_BITS'(hits_used) + FLIP_BITS'(1);
+      stage1_frames_q     <= !operand_8psk || operand_frames_q || operand_burst_q;
+      stage1_burst_pass_q <= !(operand_burst_q && (operand_modulation_q == MOD_OQPSK));
+      stage1_timed_q      <= rate_timed && !operand_burst_q;
+      stage1_disabled_q   <= (operand_timer_q == '0);
+      stage1_map_pass_q   <= !rate_tie || !operand_map_short_q;
+      stage1_timer_q      <= SIDE_BITS'(operand_timer_q) * SIDE_BITS'(symbol_bits);
+      stage1_resolver_q   <= resolver_bits;
+      stage1_periods_q    <= flip_periods + FLIP_BITS'(hits_used) + FLIP_BITS'(1);
     end
   end
 
@@ -193,6 +199,7 @@ module svk_regs_mode_check
   // ==========================================================================
   logic                 stage2_valid_q;
   logic                 stage2_frames_q;
+  logic                 stage2_burst_pass_q;
   logic                 stage2_timed_q;
   logic                 stage2_disabled_q;
   logic                 stage2_map_pass_q;
@@ -213,12 +220,13 @@ module svk_regs_mode_check
 
   always_ff @(posedge clk) begin
     if (stage1_valid_q) begin
-      stage2_frames_q   <= stage1_frames_q;
-      stage2_timed_q    <= stage1_timed_q;
-      stage2_disabled_q <= stage1_disabled_q;
-      stage2_map_pass_q <= stage1_map_pass_q;
-      stage2_timer_q    <= stage1_timer_q << 8;
-      stage2_bound_q    <= period_bits + SIDE_BITS'(stage1_resolver_q);
+      stage2_frames_q     <= stage1_frames_q;
+      stage2_burst_pass_q <= stage1_burst_pass_q;
+      stage2_timed_q      <= stage1_timed_q;
+      stage2_disabled_q   <= stage1_disabled_q;
+      stage2_map_pass_q   <= stage1_map_pass_q;
+      stage2_timer_q      <= stage1_timer_q << 8;
+      stage2_bound_q      <= period_bits + SIDE_BITS'(stage1_resolver_q);
     end
   end
 
@@ -231,7 +239,7 @@ module svk_regs_mode_check
     if (!rst_n) begin
       mode_pass_q <= 1'b0;
     end else if (stage2_valid_q) begin
-      mode_pass_q <= stage2_frames_q && stage2_map_pass_q &&
+      mode_pass_q <= stage2_frames_q && stage2_map_pass_q && stage2_burst_pass_q &&
                      (!stage2_timed_q || stage2_disabled_q || (stage2_timer_q >= stage2_bound_q));
     end
   end

@@ -10,7 +10,7 @@ package svk_regs_pkg;
   // Identification
   // --------------------------------------------------------------------------
   localparam logic [31:0] BLOCK_ID = 32'h5356_4B44;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0002;
 
   // --------------------------------------------------------------------------
   // Address map
@@ -87,8 +87,8 @@ package svk_regs_pkg;
   // --------------------------------------------------------------------------
   // Events and counters
   // --------------------------------------------------------------------------
-  localparam int unsigned EVENT_COUNT = 13;
-  localparam int unsigned COUNTER_COUNT = 12;
+  localparam int unsigned EVENT_COUNT = 16;
+  localparam int unsigned COUNTER_COUNT = 15;
 
   localparam int unsigned EVENT_OVERRUN = 0;
   localparam int unsigned EVENT_LOCK_LOSS = 1;
@@ -103,13 +103,25 @@ package svk_regs_pkg;
   localparam int unsigned EVENT_NORM_ERROR = 10;
   localparam int unsigned EVENT_ACQ_DONE = 11;
   localparam int unsigned EVENT_HUNT_OVERFLOW = 12;
+  localparam int unsigned EVENT_BURST_ABANDONED = 13;
+  localparam int unsigned EVENT_BURST_CONFIRMED = 14;
+  localparam int unsigned EVENT_SYNC_ERROR = 15;
 
-  // Counters 0 to 9 and 11 share the number of their event, counter 10 counts event 12
+  // Counters 0 to 9, 11 and 13 share the number of their event, the others do not
   localparam int unsigned COUNTER_HUNT_OVERFLOW = 10;
   localparam int unsigned COUNTER_ACQ_DONE = EVENT_ACQ_DONE;
+  localparam int unsigned COUNTER_BURST_CONFIRMED = 12;
+  localparam int unsigned COUNTER_BURST_ABANDONED = 13;
+  localparam int unsigned COUNTER_SYNC_ERROR = 14;
 
   function automatic int unsigned counter_event(input int unsigned counter);
-    return (counter == COUNTER_HUNT_OVERFLOW) ? EVENT_HUNT_OVERFLOW : counter;
+    unique case (counter)
+      COUNTER_HUNT_OVERFLOW:   return EVENT_HUNT_OVERFLOW;
+      COUNTER_BURST_CONFIRMED: return EVENT_BURST_CONFIRMED;
+      COUNTER_SYNC_ERROR:      return EVENT_SYNC_ERROR;
+      COUNTER_BURST_ABANDONED: return EVENT_BURST_ABANDONED;
+      default:                 return counter;
+    endcase
   endfunction
 
   localparam int unsigned INCREMENT_BITS = 4;
@@ -140,6 +152,24 @@ package svk_regs_pkg;
   localparam logic [15:0] AGC_REFERENCE_MAX = 16'h7FFF;
   localparam logic [4:0] ACQ_FRAMES_MIN_8PSK = 5'd4;
   localparam logic [15:0] MAP_TIMEOUT_MIN_TIE = 16'd2;
+
+  // --------------------------------------------------------------------------
+  // Burst registers and payload length
+  // --------------------------------------------------------------------------
+  localparam logic [BURST_PACKETS_BITS-1:0] BURST_PACKETS_MIN = 5'd1;
+  localparam logic [BURST_PACKETS_BITS-1:0] BURST_PACKETS_MAX = 5'd16;
+  localparam logic [BURST_CONFIRM_BITS-1:0] BURST_CONFIRM_MAX = 5'd16;
+  localparam int unsigned BURST_RECIPROCAL_BITS = 21;
+  localparam int unsigned BURST_QUOTIENT_SHIFT = 20;
+  localparam int unsigned BURST_STEPS_BITS = 15;
+  localparam int unsigned BURST_CODE_BITS = 16;
+
+  // V(n) = ceil(2^20 / n) for the divisors of the payload length
+  localparam logic [BURST_RECIPROCAL_BITS-1:0] BURST_RECIPROCAL_1 = 21'h10_0000;
+  localparam logic [BURST_RECIPROCAL_BITS-1:0] BURST_RECIPROCAL_2 = 21'h08_0000;
+  localparam logic [BURST_RECIPROCAL_BITS-1:0] BURST_RECIPROCAL_3 = 21'h05_5556;
+  localparam logic [BURST_RECIPROCAL_BITS-1:0] BURST_RECIPROCAL_5 = 21'h03_3334;
+  localparam logic [BURST_RECIPROCAL_BITS-1:0] BURST_RECIPROCAL_7 = 21'h02_4925;
 
   // --------------------------------------------------------------------------
   // Resolver settings per code rate

@@ -22,7 +22,8 @@ module svk_regs_rule_check
     input  logic [NUM_CARRIERS-1:0][TIMING_STEP_WIDTH-1:0] active_step,
     input  logic                                           mode_pass,
     output logic                                           check_done,
-    output logic                                           check_pass
+    output logic                                           check_pass,
+    output logic [PRODUCT_BITS-1:0]                        own_rate
 );
 
   localparam int unsigned PARTIAL_BITS = 12;
@@ -39,6 +40,7 @@ module svk_regs_rule_check
 
   logic                         stage1_valid_q;
   logic                         stage1_last_q;
+  logic                         stage1_own_q;
   logic                         stage1_lane_q;
   logic [  CIC_RATIO_WIDTH-1:0] stage1_ratio_q;
   logic [                  1:0] stage1_halfbands_q;
@@ -67,9 +69,11 @@ module svk_regs_rule_check
     if (!rst_n) begin
       stage1_valid_q <= 1'b0;
       stage1_last_q  <= 1'b0;
+      stage1_own_q   <= 1'b0;
     end else begin
       stage1_valid_q <= issue_active_q && issue_member;
       stage1_last_q  <= issue_active_q && issue_last;
+      stage1_own_q   <= issue_active_q && issue_own;
     end
   end
 
@@ -95,6 +99,7 @@ module svk_regs_rule_check
   logic [  RECIPROCAL_BITS-1:0] table_reciprocal;
   logic                         stage2_valid_q;
   logic                         stage2_last_q;
+  logic                         stage2_own_q;
   logic                         stage2_lane_q;
   logic [  RECIPROCAL_BITS-1:0] stage2_reciprocal_q;
   logic [                  1:0] stage2_halfbands_q;
@@ -109,9 +114,11 @@ module svk_regs_rule_check
     if (!rst_n) begin
       stage2_valid_q <= 1'b0;
       stage2_last_q  <= 1'b0;
+      stage2_own_q   <= 1'b0;
     end else begin
       stage2_valid_q <= stage1_valid_q;
       stage2_last_q  <= stage1_last_q;
+      stage2_own_q   <= stage1_own_q;
     end
   end
 
@@ -134,6 +141,7 @@ module svk_regs_rule_check
   logic [                              MATCHED_SUM_BITS-1:0] matched_sum_q;
   logic                                                      stage3_valid_q;
   logic                                                      stage3_last_q;
+  logic                                                      stage3_own_q;
   logic [                TIMING_STEP_WIDTH+PARTIAL_BITS-1:0] stage3_low_q;
   logic [TIMING_STEP_WIDTH+DECIMATION_BITS-PARTIAL_BITS-1:0] stage3_high_q;
 
@@ -160,9 +168,11 @@ module svk_regs_rule_check
     if (!rst_n) begin
       stage3_valid_q <= 1'b0;
       stage3_last_q  <= 1'b0;
+      stage3_own_q   <= 1'b0;
     end else begin
       stage3_valid_q <= stage2_valid_q;
       stage3_last_q  <= stage2_last_q;
+      stage3_own_q   <= stage2_own_q;
     end
   end
 
@@ -179,6 +189,7 @@ module svk_regs_rule_check
   // ==========================================================================
   logic                     stage4_valid_q;
   logic                     stage4_last_q;
+  logic                     stage4_own_q;
   logic [ PRODUCT_BITS-1:0] stage4_product_q;
   logic [RATE_SUM_BITS-1:0] rate_sum_q;
   logic                     stage5_last_q;
@@ -187,10 +198,12 @@ module svk_regs_rule_check
     if (!rst_n) begin
       stage4_valid_q <= 1'b0;
       stage4_last_q  <= 1'b0;
+      stage4_own_q   <= 1'b0;
       stage5_last_q  <= 1'b0;
     end else begin
       stage4_valid_q <= stage3_valid_q;
       stage4_last_q  <= stage3_last_q;
+      stage4_own_q   <= stage3_own_q;
       stage5_last_q  <= stage4_last_q;
     end
   end
@@ -208,6 +221,17 @@ module svk_regs_rule_check
       rate_sum_q <= rate_sum_q + RATE_SUM_BITS'(stage4_product_q);
     end
   end
+
+  // The started carrier's own term is kept for the burst rate of its active set
+  logic [PRODUCT_BITS-1:0] own_rate_q;
+
+  always_ff @(posedge clk) begin
+    if (stage4_own_q) begin
+      own_rate_q <= stage4_product_q;
+    end
+  end
+
+  assign own_rate = own_rate_q;
 
   // ==========================================================================
   // Verdict

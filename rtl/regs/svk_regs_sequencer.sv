@@ -8,30 +8,33 @@ module svk_regs_sequencer
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   command_fire,
-    input  logic                                   command_start,
-    input  svk_carrier_t                           command_carrier,
-    input  svk_carrier_config_t [NUM_CARRIERS-1:0] shadow,
-    input  logic                                   engine_regs_norm_valid,
-    input  svk_carrier_t                           engine_regs_norm_carrier,
-    input  logic                                   engine_regs_norm_error,
-    input  logic                [NUM_CARRIERS-1:0] units_regs_idle,
-    output svk_carrier_config_t [NUM_CARRIERS-1:0] active,
-    output logic                [NUM_CARRIERS-1:0] carrier_enable,
-    output svk_epoch_t          [NUM_CARRIERS-1:0] carrier_epoch,
-    output logic                [NUM_CARRIERS-1:0] carrier_starting,
-    output logic                [NUM_CARRIERS-1:0] carrier_busy,
-    output logic                [NUM_CARRIERS-1:0] norm_error,
-    output logic                [NUM_CARRIERS-1:0] norm_timeout,
-    output logic                [NUM_CARRIERS-1:0] norm_fail,
-    output logic                                   norm_outstanding,
-    output logic                [NUM_CARRIERS-1:0] restart_fire,
-    output logic                [NUM_CARRIERS-1:0] regs_restart,
-    output logic                [NUM_CARRIERS-1:0] regs_acq_request,
-    output logic                                   regs_engine_norm_valid,
-    output svk_carrier_t                           regs_engine_norm_carrier
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         command_fire,
+    input  logic                                         command_start,
+    input  svk_carrier_t                                 command_carrier,
+    input  svk_carrier_config_t [      NUM_CARRIERS-1:0] shadow,
+    input  logic                [BURST_SYMBOLS_BITS-1:0] start_symbols,
+    input  logic                [   BURST_FILL_BITS-1:0] start_fill,
+    input  logic                [  BURST_RATE_WIDTH-1:0] start_rate,
+    input  logic                                         engine_regs_norm_valid,
+    input  svk_carrier_t                                 engine_regs_norm_carrier,
+    input  logic                                         engine_regs_norm_error,
+    input  logic                [      NUM_CARRIERS-1:0] units_regs_idle,
+    output svk_carrier_config_t [      NUM_CARRIERS-1:0] active,
+    output logic                [      NUM_CARRIERS-1:0] carrier_enable,
+    output svk_epoch_t          [      NUM_CARRIERS-1:0] carrier_epoch,
+    output logic                [      NUM_CARRIERS-1:0] carrier_starting,
+    output logic                [      NUM_CARRIERS-1:0] carrier_busy,
+    output logic                [      NUM_CARRIERS-1:0] norm_error,
+    output logic                [      NUM_CARRIERS-1:0] norm_timeout,
+    output logic                [      NUM_CARRIERS-1:0] norm_fail,
+    output logic                                         norm_outstanding,
+    output logic                [      NUM_CARRIERS-1:0] restart_fire,
+    output logic                [      NUM_CARRIERS-1:0] regs_restart,
+    output logic                [      NUM_CARRIERS-1:0] regs_acq_request,
+    output logic                                         regs_engine_norm_valid,
+    output svk_carrier_t                                 regs_engine_norm_carrier
 );
 
   // ==========================================================================
@@ -69,6 +72,21 @@ module svk_regs_sequencer
     end
   end
 
+  // Burst length, fill and rate formed by the START check. The shadow holds
+  // them at 0, which is what a STOP loads.
+  svk_carrier_config_t [NUM_CARRIERS-1:0] load_set;
+
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      load_set[carrier] = shadow[carrier];
+      if (command_start) begin
+        load_set[carrier].burst_symbols = start_symbols;
+        load_set[carrier].burst_fill    = start_fill;
+        load_set[carrier].burst_rate    = start_rate;
+      end
+    end
+  end
+
   // Active set loads only on a command restart, the enabling restart keeps it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,7 +96,7 @@ module svk_regs_sequencer
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         if (stop_restart[carrier]) begin
-          active_q[carrier] <= shadow[carrier];
+          active_q[carrier] <= load_set[carrier];
         end
       end
     end
@@ -96,8 +114,10 @@ module svk_regs_sequencer
     end else begin
       restart_q        <= restart_fire;
       enable_restart_q <= enable_restart;
-      acq_request_q    <= enable_restart_q;
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        // A burst carrier has no FFT acquisition
+        acq_request_q[carrier] <= enable_restart_q[carrier] && !active_q[carrier].burst_mode;
+
         if (restart_fire[carrier]) begin
           enable_q[carrier] <= enable_restart[carrier];
           epoch_q[carrier]  <= epoch_q[carrier] + 1'b1;

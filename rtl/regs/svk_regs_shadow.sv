@@ -22,7 +22,10 @@ module svk_regs_shadow
 );
 
   svk_carrier_config_t [NUM_CARRIERS-1:0] shadow_q;
+  // The fields formed at START have no register word
+  /* verilator lint_off UNUSEDSIGNAL */
   svk_carrier_config_t                    read_set;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Write, one register word into the fields it holds
@@ -96,6 +99,25 @@ module svk_regs_shadow
             end
             WORD_CARRIER_TIMEOUT: begin
               shadow_q[carrier].carrier_lock_timeout <= write_data[15:0];
+            end
+            WORD_BURST: begin
+              shadow_q[carrier].burst_mode    <= write_data[0];
+              shadow_q[carrier].burst_packets <= write_data[12:8];
+              shadow_q[carrier].burst_confirm <= write_data[20:16];
+            end
+            WORD_BURST_DETECT: begin
+              shadow_q[carrier].burst_threshold <= write_data[15:0];
+            end
+            WORD_BURST_GEAR: begin
+              shadow_q[carrier].burst_gear <= write_data[15:0];
+            end
+            WORD_BURST_TIMING_GAIN: begin
+              shadow_q[carrier].burst_timing_kp <= write_data[15:0];
+              shadow_q[carrier].burst_timing_ki <= write_data[31:16];
+            end
+            WORD_BURST_CARRIER_GAIN: begin
+              shadow_q[carrier].burst_carrier_kp <= write_data[15:0];
+              shadow_q[carrier].burst_carrier_ki <= write_data[31:16];
             end
             default: begin
             end
@@ -171,6 +193,23 @@ module svk_regs_shadow
       end
       WORD_CARRIER_TIMEOUT: begin
         read_data[15:0] = read_set.carrier_lock_timeout;
+      end
+      WORD_BURST: begin
+        read_data[0]     = read_set.burst_mode;
+        read_data[12:8]  = read_set.burst_packets;
+        read_data[20:16] = read_set.burst_confirm;
+      end
+      WORD_BURST_DETECT: begin
+        read_data[15:0] = read_set.burst_threshold;
+      end
+      WORD_BURST_GEAR: begin
+        read_data[15:0] = read_set.burst_gear;
+      end
+      WORD_BURST_TIMING_GAIN: begin
+        read_data = {read_set.burst_timing_ki, read_set.burst_timing_kp};
+      end
+      WORD_BURST_CARRIER_GAIN: begin
+        read_data = {read_set.burst_carrier_ki, read_set.burst_carrier_kp};
       end
       default: begin
         read_data = '0;

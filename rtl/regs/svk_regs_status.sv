@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_regs_status.sv : read multiplexer, acquisition result and MER snapshot
+// svk_regs_status.sv : read multiplexer, acquisition and burst results, MER snapshot
 // ============================================================================
 
 module svk_regs_status
@@ -43,7 +43,10 @@ module svk_regs_status
     input logic [NUM_CARRIERS-1:0] resolver_regs_lock,
     input logic [NUM_CARRIERS-1:0] resolver_regs_held,
     input logic [NUM_CARRIERS-1:0][HYPOTHESIS_BITS-1:0] resolver_regs_hypothesis,
-    input logic [NUM_CARRIERS-1:0] framer_regs_lock
+    input logic [NUM_CARRIERS-1:0] framer_regs_lock,
+    input logic burst_regs_status_valid,
+    input svk_burst_status_t burst_regs_status,
+    input svk_burst_state_e [NUM_CARRIERS-1:0] timing_regs_burst_state
 );
 
   localparam int unsigned COUNTER_SELECT_BITS = $clog2(COUNTER_COUNT);
@@ -78,6 +81,40 @@ module svk_regs_status
           acq_done_q[carrier] <= 1'b0;
         end else if (acq_store[carrier]) begin
           acq_done_q[carrier] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Last burst detection, kept across restarts
+  // ==========================================================================
+  logic [NUM_CARRIERS-1:0]                         burst_store;
+  logic [NUM_CARRIERS-1:0][BURST_METRIC_WIDTH-1:0] burst_metric_q;
+  logic [NUM_CARRIERS-1:0][       PHASE_WIDTH-1:0] burst_frequency_q;
+  logic [NUM_CARRIERS-1:0][BURST_OFFSET_WIDTH-1:0] burst_offset_q;
+  logic [NUM_CARRIERS-1:0]                         burst_on_time_q;
+
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      burst_store[carrier] = burst_regs_status_valid &&
+                             (burst_regs_status.carrier == svk_carrier_t'(carrier));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_metric_q    <= '0;
+      burst_frequency_q <= '0;
+      burst_offset_q    <= '0;
+      burst_on_time_q   <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (burst_store[carrier]) begin
+          burst_metric_q[carrier]    <= burst_regs_status.metric;
+          burst_frequency_q[carrier] <= burst_regs_status.frequency;
+          burst_offset_q[carrier]    <= burst_regs_status.offset;
+          burst_on_time_q[carrier]   <= burst_regs_status.on_time;
         end
       end
     end
@@ -130,6 +167,7 @@ module svk_regs_status
   // Read multiplexer
   // ==========================================================================
   logic [                   31:0] status_word;
+  logic [                   31:0] burst_timing_word;
   logic [       NUM_CARRIERS-1:0] carrier_pending;
   logic [        OFFSET_BITS-1:0] counter_word;
   logic [COUNTER_SELECT_BITS-1:0] counter_select;
@@ -157,6 +195,12 @@ module svk_regs_status
     status_word[25:24] = carrier_epoch[request_slot];
   end
 
+  always_comb begin
+    burst_timing_word                         = '0;
+    burst_timing_word[BURST_OFFSET_WIDTH-1:0] = burst_offset_q[request_slot];
+    burst_timing_word[24]                     = burst_on_time_q[request_slot];
+  end
+
   assign counter_word   = request_word - WORD_COUNTER_FIRST;
   assign counter_select = counter_word[COUNTER_SELECT_BITS-1:0];
 
@@ -181,14 +225,20 @@ module svk_regs_status
       end
       TARGET_CARRIER: begin
         unique case (request_word)
-          WORD_STATUS:        request_read_data = status_word;
-          WORD_ACQ_BIN:       request_read_data = 32'(signed'(acq_bin_q[request_slot]));
-          WORD_ACQ_FREQUENCY: request_read_data = acq_frequency_q[request_slot];
-          WORD_MER_ERROR:     request_read_data = carrier_regs_mer_error[request_slot];
-          WORD_MER_SIGNAL:    request_read_data = mer_signal_word;
-          WORD_NOISE:         request_read_data[15:0] = carrier_regs_noise[request_slot];
-          WORD_EVENT_STATUS:  request_read_data[EVENT_COUNT-1:0] = event_status[request_slot];
-          WORD_EVENT_ENABLE:  request_read_data[EVENT_COUNT-1:0] = event_enable[request_slot];
+          WORD_STATUS:          request_read_data = status_word;
+          WORD_ACQ_BIN:         request_read_data = 32'(signed'(acq_bin_q[request_slot]));
+          WORD_ACQ_FREQUENCY:   request_read_data = acq_frequency_q[request_slot];
+          WORD_MER_ERROR:       request_read_data = carrier_regs_mer_error[request_slot];
+          WORD_MER_SIGNAL:      request_read_data = mer_signal_word;
+          WORD_NOISE:           request_read_data[15:0] = carrier_regs_noise[request_slot];
+          WORD_EVENT_STATUS:    request_read_data[EVENT_COUNT-1:0] = event_status[request_slot];
+          WORD_EVENT_ENABLE:    request_read_data[EVENT_COUNT-1:0] = event_enable[request_slot];
+          WORD_BURST_METRIC: begin
+            request_read_data[BURST_METRIC_WIDTH-1:0] = burst_metric_q[request_slot];
+          end
+          WORD_BURST_FREQUENCY: request_read_data = burst_frequency_q[request_slot];
+          WORD_BURST_TIMING:    request_read_data = burst_timing_word;
+          WORD_BURST_STATE:     request_read_data[1:0] = timing_regs_burst_state[request_slot];
           default: begin
             if (32'(counter_word) < COUNTER_COUNT) begin
               request_read_data = counter_value[counter_select][request_slot];
