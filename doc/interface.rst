@@ -20,8 +20,8 @@ APB4 and starts it. The block finds the carrier frequency, recovers timing and
 phase, resolves the phase ambiguity on the inner code and delivers corrected
 packets without any further help.
 
-This specification describes version 1.1 of the block, whose VERSION register
-reads 0x00010001.
+This specification describes version 1.2 of the block, whose VERSION register
+reads 0x00010002.
 
 One clock (``clk``) drives the whole block, including APB. The nominal clock is
 333.33 MHz, and the complex input sample rate Fs equals the clock frequency.

@@ -34,7 +34,7 @@
 #define SVK_ID_VALUE_MASK               0xFFFFFFFFu
 
 #define SVK_VERSION                     0x0004u
-#define SVK_VERSION_RESET               0x00010001u
+#define SVK_VERSION_RESET               0x00010002u
 #define SVK_VERSION_MINOR_SHIFT         0u
 #define SVK_VERSION_MINOR_MASK          0x0000FFFFu
 #define SVK_VERSION_MAJOR_SHIFT         16u
@@ -132,6 +132,31 @@
 #define SVK_NOISE_VALUE_SHIFT           0u
 #define SVK_NOISE_VALUE_MASK            0x0000FFFFu
 
+/* Record of the last burst detection, kept across restarts */
+#define SVK_BURST_METRIC                0x02Cu
+#define SVK_BURST_METRIC_RESET          0x00000000u
+#define SVK_BURST_METRIC_VALUE_SHIFT    0u
+#define SVK_BURST_METRIC_VALUE_MASK     0x0000FFFFu
+
+#define SVK_BURST_FREQUENCY             0x030u
+#define SVK_BURST_FREQUENCY_RESET       0x00000000u
+#define SVK_BURST_FREQUENCY_WORD_SHIFT  0u
+#define SVK_BURST_FREQUENCY_WORD_MASK   0xFFFFFFFFu
+
+#define SVK_BURST_TIMING                0x034u
+#define SVK_BURST_TIMING_RESET          0x00000000u
+#define SVK_BURST_TIMING_OFFSET_SHIFT   0u
+#define SVK_BURST_TIMING_OFFSET_MASK    0x0001FFFFu
+#define SVK_BURST_TIMING_ON_TIME_SHIFT  24u
+#define SVK_BURST_TIMING_ON_TIME_MASK   0x01000000u
+
+#define SVK_BURST_STATE                 0x038u
+#define SVK_BURST_STATE_STATE_SHIFT     0u
+#define SVK_BURST_STATE_STATE_MASK      0x00000003u
+#define SVK_BURST_STATE_WAITING         0u
+#define SVK_BURST_STATE_TAIL            1u
+#define SVK_BURST_STATE_PAYLOAD         2u
+
 /* Event bits, shared by EVENT_STATUS and EVENT_ENABLE */
 #define SVK_EVENT_STATUS                0x020u
 #define SVK_EVENT_STATUS_RESET          0x00000000u
@@ -150,12 +175,15 @@
 #define SVK_EVENT_NORM_ERROR_SHIFT      10u
 #define SVK_EVENT_ACQ_DONE_SHIFT        11u
 #define SVK_EVENT_HUNT_OVERFLOW_SHIFT   12u
-#define SVK_EVENT_ALL_MASK              0x00001FFFu
+#define SVK_EVENT_BURST_ABANDONED_SHIFT 13u
+#define SVK_EVENT_BURST_CONFIRMED_SHIFT 14u
+#define SVK_EVENT_SYNC_ERROR_SHIFT      15u
+#define SVK_EVENT_ALL_MASK              0x0000FFFFu
 
 /* Counter clear bits, one per counter in counter address order */
 #define SVK_COUNTER_CLEAR               0x028u
 #define SVK_COUNTER_CLEAR_RESET         0x00000000u
-#define SVK_COUNTER_CLEAR_ALL_MASK      0x00000FFFu
+#define SVK_COUNTER_CLEAR_ALL_MASK      0x00007FFFu
 
 #define SVK_OVERRUN_COUNT               0x040u
 #define SVK_LOCK_LOSS_COUNT             0x044u
@@ -169,8 +197,11 @@
 #define SVK_DROPPED_COUNT               0x064u
 #define SVK_HUNT_OVERFLOW_COUNT         0x068u
 #define SVK_ACQ_DONE_COUNT              0x06Cu
+#define SVK_BURST_CONFIRMED_COUNT       0x070u
+#define SVK_BURST_ABANDONED_COUNT       0x074u
+#define SVK_SYNC_ERROR_COUNT            0x078u
 #define SVK_COUNTER_FIRST               0x040u
-#define SVK_COUNTER_NUMBER              12u
+#define SVK_COUNTER_NUMBER              15u
 #define SVK_COUNTER_RESET               0x00000000u
 
 /* Shadow parameter set */
@@ -294,6 +325,42 @@
 #define SVK_CARRIER_TIMEOUT_RESET       0x00000040u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_SHIFT 0u
 #define SVK_CARRIER_TIMEOUT_TIMEOUT_MASK 0x0000FFFFu
+
+#define SVK_BURST                       0x0BCu
+#define SVK_BURST_RESET                 0x00080100u
+#define SVK_BURST_ENABLE_SHIFT          0u
+#define SVK_BURST_ENABLE_MASK           0x00000001u
+#define SVK_BURST_PACKETS_SHIFT         8u
+#define SVK_BURST_PACKETS_MASK          0x00001F00u
+#define SVK_BURST_CONFIRM_SHIFT         16u
+#define SVK_BURST_CONFIRM_MASK          0x001F0000u
+#define SVK_BURST_PACKETS_MIN           1u
+#define SVK_BURST_PACKETS_MAX           16u
+#define SVK_BURST_CONFIRM_MAX           16u
+
+#define SVK_BURST_DETECT                0x0C0u
+#define SVK_BURST_DETECT_RESET          0x00001400u
+#define SVK_BURST_DETECT_THRESHOLD_SHIFT 0u
+#define SVK_BURST_DETECT_THRESHOLD_MASK 0x0000FFFFu
+
+#define SVK_BURST_GEAR                  0x0C4u
+#define SVK_BURST_GEAR_RESET            0x00000200u
+#define SVK_BURST_GEAR_GEAR_SHIFT       0u
+#define SVK_BURST_GEAR_GEAR_MASK        0x0000FFFFu
+
+#define SVK_BURST_TIMING_GAIN           0x0C8u
+#define SVK_BURST_TIMING_GAIN_RESET     0x00000000u
+#define SVK_BURST_TIMING_GAIN_KP_SHIFT  0u
+#define SVK_BURST_TIMING_GAIN_KP_MASK   0x0000FFFFu
+#define SVK_BURST_TIMING_GAIN_KI_SHIFT  16u
+#define SVK_BURST_TIMING_GAIN_KI_MASK   0xFFFF0000u
+
+#define SVK_BURST_CARRIER_GAIN          0x0CCu
+#define SVK_BURST_CARRIER_GAIN_RESET    0x00000000u
+#define SVK_BURST_CARRIER_GAIN_KP_SHIFT 0u
+#define SVK_BURST_CARRIER_GAIN_KP_MASK  0x0000FFFFu
+#define SVK_BURST_CARRIER_GAIN_KI_SHIFT 16u
+#define SVK_BURST_CARRIER_GAIN_KI_MASK  0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
  * START lock timer and map timeout

@@ -14,8 +14,7 @@ resolver search and no frame sync hunt. Burst mode is selected per carrier by
 the BURST field beside MODULATION and adds no build parameter.
 
 The RTL of this release does not contain burst mode. svk_burst does not
-exist, no other unit has a burst state, and the registers of section 8 are
-unmapped.
+exist, and no other unit has a burst state.
 
 BPSK, QPSK and 8PSK are allowed in burst mode at every code rate. OQPSK is
 not, because its half-symbol rail offset and its open timing loop do not suit

@@ -129,7 +129,7 @@ of that build parameter.
      - MINOR
      - 15:0
      - RO
-     - 0x0001
+     - 0x0002
      - Minor version
    * - 0x0004
      - VERSION
@@ -344,26 +344,64 @@ own.
      - RO
      - live
      - Noise estimate
+   * - 0x02C
+     - BURST_METRIC
+     - VALUE
+     - 15:0
+     - RO
+     - 0x0000
+     - Statistic of the last burst detection, U8.8 (burst mode chapter,
+       section 3.9)
+   * - 0x030
+     - BURST_FREQUENCY
+     - WORD
+     - 31:0
+     - RO
+     - 0x00000000
+     - Frequency estimate F of the last burst detection
+   * - 0x034
+     - BURST_TIMING
+     - OFFSET
+     - 16:0
+     - RO
+     - 0x00000
+     - Timing offset delta of the last burst detection, two's complement,
+       2^-16 symbol
+   * - 0x034
+     - BURST_TIMING
+     - ON_TIME
+     - 24
+     - RO
+     - 0x0
+     - The centre interpolant of the last burst detection was an on-time
+       one
+   * - 0x038
+     - BURST_STATE
+     - STATE
+     - 1:0
+     - RO
+     - live
+     - Burst state of timing recovery, 0 waiting, 1 tail, 2 payload
    * - 0x020
      - EVENT_STATUS
      - EVENTS
-     - 12:0
+     - 15:0
      - W1C
      - 0x0000
      - Pending events, bit assignment in section 8
    * - 0x024
      - EVENT_ENABLE
      - EVENTS
-     - 12:0
+     - 15:0
      - RW
      - 0x0000
      - Interrupt enable per event
    * - 0x028
      - COUNTER_CLEAR
      - COUNTERS
-     - 11:0
+     - 14:0
      - WO
-     - 0x000
+     - 0x0000
      - Writing 1 to bit i clears counter i (section 8)
    * - 0x040
      - OVERRUN_COUNT
@@ -449,6 +487,28 @@ own.
      - RO
      - 0x00000000
      - Counter 11, acquisition results stored for the carrier
+   * - 0x070
+     - BURST_CONFIRMED_COUNT
+     - VALUE
+     - 31:0
+     - RO
+     - 0x00000000
+     - Counter 12, confirmed bursts
+   * - 0x074
+     - BURST_ABANDONED_COUNT
+     - VALUE
+     - 31:0
+     - RO
+     - 0x00000000
+     - Counter 13, abandoned bursts
+   * - 0x078
+     - SYNC_ERROR_COUNT
+     - VALUE
+     - 31:0
+     - RO
+     - 0x00000000
+     - Counter 14, sync bytes inside a burst that matched neither the
+       expected value nor its complement
    * - 0x080
      - NCO_WORD
      - WORD
@@ -652,17 +712,82 @@ own.
      - RW
      - 0x0040
      - carrier_lock_timeout
+   * - 0x0BC
+     - BURST
+     - ENABLE
+     - 0
+     - RW
+     - 0x0
+     - burst_mode, the carrier runs in burst mode
+   * - 0x0BC
+     - BURST
+     - PACKETS
+     - 12:8
+     - RW
+     - 0x01
+     - burst_packets N, legal 1 to 16
+   * - 0x0BC
+     - BURST
+     - CONFIRM
+     - 20:16
+     - RW
+     - 0x08
+     - burst_confirm, legal 0 to 16
+   * - 0x0C0
+     - BURST_DETECT
+     - THRESHOLD
+     - 15:0
+     - RW
+     - 0x1400
+     - burst_threshold, U8.8
+   * - 0x0C4
+     - BURST_GEAR
+     - GEAR
+     - 15:0
+     - RW
+     - 0x0200
+     - burst_gear, payload symbols with the burst gains
+   * - 0x0C8
+     - BURST_TIMING_GAIN
+     - KP
+     - 15:0
+     - RW
+     - 0x0000
+     - burst_timing_kp
+   * - 0x0C8
+     - BURST_TIMING_GAIN
+     - KI
+     - 31:16
+     - RW
+     - 0x0000
+     - burst_timing_ki
+   * - 0x0CC
+     - BURST_CARRIER_GAIN
+     - KP
+     - 15:0
+     - RW
+     - 0x0000
+     - burst_carrier_kp
+   * - 0x0CC
+     - BURST_CARRIER_GAIN
+     - KI
+     - 31:16
+     - RW
+     - 0x0000
+     - burst_carrier_ki
 
 5. Shadow parameter set
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The registers from NCO_WORD to CARRIER_TIMEOUT are the shadow copy of every field of
-svk_carrier_config_t. A field named in the description column is the struct
-field of the same name. Its meaning, format and scaling are defined in the
-chapter of the unit that reads it. This chapter defines only its position,
-reset value and the ranges that svk_regs enforces. The reset values leave
-every carrier stopped with a legal set (R = 4, h = 0, W = 1.0, QPSK, rate
-1/2).
+The registers from NCO_WORD to BURST_CARRIER_GAIN are the shadow copy of
+svk_carrier_config_t, except for the three fields that a START forms (see
+below). A field named in the description column is the struct field of the
+same name. Its meaning, format and scaling are defined in the chapter of the
+unit that reads it, and the burst registers from BURST to BURST_CARRIER_GAIN
+in the burst mode chapter (section 8). This chapter defines only their
+position, reset value and the ranges that svk_regs enforces. The reset values
+leave every carrier stopped with a legal set (R = 4, h = 0, W = 1.0, QPSK,
+rate 1/2, continuous mode).
 
 A write of a shadow register or of CONTROL is refused with PSLVERR, and
 changes no field of the register, when any field would take an illegal value.
@@ -674,6 +799,8 @@ The illegal values are:
 * REFERENCE of AGC outside 1 to 0x7FFF
 * CODE_RATE above 4
 * FRAMES outside 1 to 16
+* PACKETS of BURST outside 1 to 16
+* CONFIRM of BURST above 16
 * COMMAND = 3
 
 Because such a write is refused, a shadow set can never hold an illegal value,
@@ -694,16 +821,52 @@ is refused when any of them fails.
      - THRESHOLD of RESOLVER times the puncturing period L of CODE_RATE is 128
        or more
    * - 8PSK acquisition frames
-     - MODULATION = 3 and FRAMES of ACQUISITION below 4
+     - ENABLE of BURST = 0, MODULATION = 3 and FRAMES of ACQUISITION below 4
    * - Map timeout
      - MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER
        is below 2
    * - Lock timer
-     - MODULATION and CODE_RATE are checked, TIMEOUT of CARRIER_TIMEOUT is not
-       0, and 256 x TIMEOUT x b x R is below the flip bound F
+     - ENABLE of BURST = 0, MODULATION and CODE_RATE are checked, TIMEOUT of
+       CARRIER_TIMEOUT is not 0, and 256 x TIMEOUT x b x R is below the flip
+       bound F
+   * - OQPSK in burst mode
+     - ENABLE of BURST = 1 and MODULATION = 2
 
 The rate rules of section 7 are checked in the same START and add the
 carriers that already run.
+
+A burst carrier (ENABLE of BURST = 1) runs neither the FFT acquisition nor the
+carrier lock timer, so the 8PSK acquisition frames check and the lock timer
+check pass for it at every modulation and rate. The other checks and the rate
+rules apply to it unchanged. OQPSK is not allowed in burst mode (burst mode
+chapter, section 8.2).
+
+A START also forms the three fields of the active set in the table below from
+the shadow set, and R1 loads them with the other fields (section 6). They are
+formed whatever ENABLE of BURST holds. A STOP loads them as 0, which is also
+their reset value. Here N is PACKETS of BURST, P and L are the steps and code
+bits of a puncturing period of CODE_RATE, and m is 1 for BPSK, 2 for QPSK and
+OQPSK and 3 for 8PSK.
+
+.. list-table:: Fields formed at START
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - burst_symbols
+     - NS = ceil(L x ceil((1632 N + 6) / P) / m), the payload length of the
+       burst mode chapter (section 1.5)
+   * - burst_fill
+     - NS x m - B with B = L x ceil((1632 N + 6) / P), the fill bits of the
+       last payload symbol (burst mode chapter, section 7.1)
+   * - burst_rate
+     - W x T(R) x 2^(3 - h), the carrier's own term of rate rule 4 (section 7),
+       which is its Rs / Fs at 47 fractional bits
+
+Both quotients of NS are formed with the reciprocal table V(n) of the burst
+mode chapter (section 1.5), so no divider is needed, and the result is exact
+for every N from 1 to 16. The computation runs within the wait states of the
+START write.
 
 RESOLVER belongs with CODE_RATE. A RESOLVER value of 0 (WINDOW_LOG2, MARGIN
 and THRESHOLD all 0) is reserved. It selects the setting that the table of
@@ -873,8 +1036,8 @@ There are two kinds of restart.
 
 * R1 happens for an accepted START or STOP. ``regs_config[c]`` is loaded
   from the shadow as it stood before the completing edge, with a RESOLVER of
-  0 replaced by the setting of the rate (section 5), and the enable is
-  0. ``regs_restart[c]`` is high in the clock that follows the completion of
+  0 replaced by the setting of the rate and the fields formed by a START
+  (section 5), and the enable is 0. ``regs_restart[c]`` is high in the clock that follows the completion of
   the CONTROL write.
 * R2 enables the carrier at the end of the start sequence. The enable becomes
   1 and ``regs_config[c]`` keeps the set that R1 loaded.
@@ -903,7 +1066,8 @@ sequence runs as follows.
 5. On a pass, let f be the first clock after the answer clock in which
    RESTART_BUSY of c reads 0. R2 happens in clock f + 1, and STARTING reads 0
    from that clock.
-6. ``regs_acq_request[c]`` pulses for one clock, in the clock after R2.
+6. ``regs_acq_request[c]`` pulses for one clock, in the clock after R2. A
+   burst carrier (ENABLE of BURST = 1 in the active set) gets no request.
 
 While a carrier is STARTING, every START and STOP of it is refused and its
 coefficient window refuses writes. Its shadow registers can be written. Such
@@ -968,7 +1132,10 @@ leaves S during the check (a failed norm check) is still counted.
 Every event input is a one-clock pulse per carrier. An event of carrier c sets
 its bit in EVENT_STATUS of c and, where the table gives an increment, adds it
 to a counter of c. Events 0 to 9 feed counters 0 to 9, event 12 feeds
-counter 10 and event 11 feeds counter 11. The table below gives the sources.
+counter 10, event 11 feeds counter 11, event 14 feeds counter 12, event 13
+feeds counter 13 and event 15 feeds counter 14. Events 13 to 15 are those of
+burst mode, whose meaning the burst mode chapter gives (section 8). The table
+below gives the sources.
 
 .. list-table:: Events and counters
    :header-rows: 1
@@ -1032,6 +1199,18 @@ counter 10 and event 11 feeds counter 11. The table below gives the sources.
      - HUNT_OVERFLOW
      - ``framer_regs_hunt_overflow[c]``
      - 1
+   * - 13
+     - BURST_ABANDONED
+     - ``carrier_regs_burst_abandoned[c]``
+     - 1
+   * - 14
+     - BURST_CONFIRMED
+     - ``carrier_regs_burst_confirmed[c]``
+     - 1
+   * - 15
+     - SYNC_ERROR
+     - ``framer_regs_sync_error[c]``
+     - 1
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and are counted in every
 carrier state. A restart does not clear them. A write of COUNTER_CLEAR with
@@ -1047,6 +1226,13 @@ The acquisition result is stored in ACQ_BIN and ACQ_FREQUENCY of carrier
 whose carrier number is NUM_CARRIERS or more is ignored. ACQ_DONE is cleared at every restart of the carrier, and the
 stored words are kept.
 
+The record of a burst detection is stored in the same way. BURST_METRIC,
+BURST_FREQUENCY and BURST_TIMING of carrier ``burst_regs_status.carrier``
+take the metric, frequency, offset and on_time fields of
+``burst_regs_status`` at the end of the clock of ``burst_regs_status_valid``.
+A record whose carrier number is NUM_CARRIERS or more is ignored. The words
+are kept across restarts and are cleared only by reset.
+
 9. Live status
 ~~~~~~~~~~~~~~
 
@@ -1054,8 +1240,8 @@ The fields marked live show the inputs of the unit in the first clock of the
 access phase: ``carrier_regs_lock``, ``resolver_regs_lock``,
 ``resolver_regs_held``, ``resolver_regs_hypothesis``, ``framer_regs_lock``,
 ``carrier_regs_mer_error``, ``carrier_regs_mer_signal`` and
-``carrier_regs_noise`` of the carrier, and ACQ_BUSY = ``acq_regs_busy`` with
-``acq_regs_carrier`` = c.
+``carrier_regs_noise`` of the carrier, ACQ_BUSY = ``acq_regs_busy`` with
+``acq_regs_carrier`` = c, and BURST_STATE = ``timing_regs_burst_state[c]``.
 
 HYPOTHESIS shows the 7-bit hypothesis number of the resolver, map x 8 +
 phase. Maps 0 to 3 are the QPSK and OQPSK maps, and an 8PSK carrier uses maps
@@ -1088,7 +1274,7 @@ of the previous run.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 RESTART_BUSY of c is set in the clock of every restart of c (R1 or R2). The
-unit forms ``units_regs_idle[c]`` as the AND of the nine idle inputs of c
+unit forms ``units_regs_idle[c]`` as the AND of the ten idle inputs of c
 (section 13), each of which comes from a flop in its own unit. With
 the restart in clock P, ``units_regs_idle[c]`` is ignored in clocks P and
 P + 1. RESTART_BUSY is cleared after the first clock k of P + 2 or later in
@@ -1166,6 +1352,8 @@ register or resource in one clock.
      - The command is refused while c is STARTING
    * - Acquisition result for c in the clock before a restart clock of c
      - The words are stored, and ACQ_DONE reads 0 from the restart clock
+   * - Burst detection record for c and a restart of c
+     - The record is stored and kept
    * - Norm answer for c and its timeout clock Q + 65,535
      - The answer is taken
    * - Read of MER_ERROR of c and a change of ``carrier_regs_mer_signal[c]``
@@ -1195,7 +1383,8 @@ a flop.
      - One-clock restart of carrier c (R1 or R2, section 6)
    * - ``regs_acq_request[c]``
      - out
-     - One-clock acquisition request, in the clock after R2
+     - One-clock acquisition request, in the clock after R2 of a continuous
+       carrier
    * - ``regs_engine_coef_valid``, ``_address``, ``_data``
      - out
      - One coefficient write (section 11)
@@ -1211,13 +1400,19 @@ a flop.
    * - ``acq_regs_result_valid``, ``acq_regs_result``
      - in
      - Acquisition result, stored per ``acq_regs_result.carrier``
+   * - ``burst_regs_status_valid``, ``burst_regs_status``
+     - in
+     - Burst detection record, stored per ``burst_regs_status.carrier``
+       (section 8)
    * - Status inputs
      - in
-     - Levels shown by the live fields (section 9)
+     - Levels shown by the live fields, ``timing_regs_burst_state[c]``
+       included (section 9)
    * - ``engine_regs_idle[c]``, ``timing_regs_idle[c]``,
        ``acq_regs_idle[c]``, ``carrier_regs_idle[c]``,
        ``resolver_regs_idle[c]``, ``viterbi_regs_idle[c]``,
-       ``framer_regs_idle[c]``, ``rs_regs_idle[c]``, ``output_regs_idle[c]``
+       ``framer_regs_idle[c]``, ``rs_regs_idle[c]``, ``output_regs_idle[c]``,
+       ``burst_regs_idle[c]``
      - in
      - The unit holds no item of c with an epoch other than the current one
    * - ``irq``
@@ -1236,5 +1431,5 @@ sections 3 and 4, every carrier to stopped with epoch 0, RESTART_BUSY and
 STARTING to 0, any outstanding norm check to none, every MER snapshot to
 released, and ``irq`` to 0.
 ``regs_config`` resets to the shadow reset values, with the rate 1/2 setting
-in place of the RESOLVER of 0. No output pulses while ``rst_n`` is low or in
+in place of the RESOLVER of 0 and the fields formed at START at 0. No output pulses while ``rst_n`` is low or in
 the first clock after its release.
