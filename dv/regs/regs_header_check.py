@@ -90,12 +90,27 @@ def main():
 
     # Start checks of the shadow set
     checks = {name: rule for name, rule in regs_map.parse_list_table(text, "Start checks of the shadow set")}
-    m = re.fullmatch(r"MODULATION = (\d) and FRAMES of ACQUISITION below (\d+)",
+    m = re.fullmatch(r"ENABLE of BURST = 0, MODULATION = (\d) and FRAMES of ACQUISITION below (\d+)",
                      checks.get("8PSK acquisition frames", ""))
     if not m or int(m.group(1)) != header["SVK_MODULATION_8PSK"]:
         errors.append("8PSK frames check missing from the start check table")
     else:
         expect("SVK_ACQUISITION_FRAMES_MIN_8PSK", int(m.group(2)))
+
+    m = re.fullmatch(r"ENABLE of BURST = 1 and MODULATION = (\d)", checks.get("OQPSK in burst mode", ""))
+    if not m or int(m.group(1)) != header["SVK_MODULATION_OQPSK"]:
+        errors.append("OQPSK burst check missing from the start check table")
+    if not checks.get("Lock timer", "").startswith("ENABLE of BURST = 0, "):
+        errors.append("lock timer check does not exempt burst carriers")
+
+    # Legal ranges of BURST stated in the illegal values list
+    m = re.search(r"\* PACKETS of BURST outside (\d+) to (\d+)\n\* CONFIRM of BURST above (\d+)", text)
+    if not m:
+        errors.append("BURST ranges missing from the illegal values")
+    else:
+        expect("SVK_BURST_PACKETS_MIN", int(m.group(1)))
+        expect("SVK_BURST_PACKETS_MAX", int(m.group(2)))
+        expect("SVK_BURST_CONFIRM_MAX", int(m.group(3)))
 
     m = re.fullmatch(r"MODULATION and CODE_RATE have ties \(G above 1\) and MAP_TIMEOUT of FRAMER "
                      r"is below (\d+)", checks.get("Map timeout", ""))
@@ -173,13 +188,14 @@ def main():
         expect("SVK_HYPOTHESIS_MAP_SHIFT", int(m.group(1)).bit_length() - 1)
         expect("SVK_HYPOTHESIS_PHASE_MASK", int(m.group(1)) - 1)
 
-    # Every shadow field names a field of svk_carrier_config_t
+    # Every shadow field and every field formed at START names a field of svk_carrier_config_t
     package = open("rtl/common/svk_pkg.sv").read()
     struct = package[package.index("typedef struct packed {\n    // tuner"):]
     struct = struct[:struct.index("} svk_carrier_config_t")]
-    struct_fields = re.findall(r"\s(\w+);", struct)
+    struct_fields = re.findall(r"^\s*(?:logic|svk_\w+)\b[^;/]*\s(\w+);", struct, re.M)
     shadow = [f.description.split()[0].rstrip(",") for r in carrier_regs.values() if r.offset >= 0x80
               for f in r.fields]
+    shadow += [row[0] for row in regs_map.parse_list_table(text, "Fields formed at START")]
     if sorted(shadow) != sorted(struct_fields):
         errors.append(f"shadow fields {sorted(set(struct_fields) ^ set(shadow))} differ "
                       "from svk_carrier_config_t")

@@ -21,12 +21,21 @@ CONFIG_FIELDS = [
     ("resolver_window_log2", 4), ("resolver_margin", 8), ("resolver_threshold", 8),
     ("resolver_timeout", 16), ("framer_hits", 4), ("framer_misses", 4),
     ("framer_map_timeout", 16), ("drop_uncorrectable", 1),
+    ("burst_mode", 1), ("burst_packets", 5), ("burst_confirm", 5), ("burst_threshold", 16),
+    ("burst_gear", 16), ("burst_timing_kp", 16), ("burst_timing_ki", 16),
+    ("burst_carrier_kp", 16), ("burst_carrier_ki", 16),
+    ("burst_symbols", 16), ("burst_fill", 2), ("burst_rate", 47),
 ]
+
+# Fields of the active set that a START forms and a STOP loads as 0
+FORMED_FIELDS = ("burst_symbols", "burst_fill", "burst_rate")
+FORMED_RESET = {name: 0 for name in FORMED_FIELDS}
 
 # Pulse names of the operation list and the event each one drives
 PULSE_EVENT = {"ov": "OVERRUN", "ll": "LOCK_LOSS", "sl": "CYCLE_SLIP", "rt": "RESOLVER_TIMEOUT",
                "ps": "POLARITY_SLIP", "sy": "SYNC_LOSS", "un": "UNCORRECTABLE",
-               "de": "DELIVERED", "dr": "DROPPED", "ho": "HUNT_OVERFLOW"}
+               "de": "DELIVERED", "dr": "DROPPED", "ho": "HUNT_OVERFLOW",
+               "ab": "BURST_ABANDONED", "cf": "BURST_CONFIRMED", "se": "SYNC_ERROR"}
 COUNTER_MAX = 0xFFFFFFFF
 NORM_TIMEOUT = 65536
 START_EXTRA_WAITS = 6
@@ -42,12 +51,18 @@ LEGAL = {
     ("CONTROL", "COMMAND"): lambda v: v != 3,
     ("TIMING_STEP_RECIP", "RECIP"): lambda v: 0x10000 <= v <= 0x20000,
     ("AGC", "REFERENCE"): lambda v: 1 <= v <= 0x7FFF,
+    ("BURST", "PACKETS"): lambda v: 1 <= v <= 16,
+    ("BURST", "CONFIRM"): lambda v: v <= 16,
 }
 
 
 # puncturing period L of each code rate, 1/2 to 7/8
 PERIOD = (2, 3, 4, 6, 8)
+MODULATION_OQPSK = 2
 MODULATION_8PSK = 3
+BURST_DOC_PATH = "doc/interface/burst.rst"
+PACKET_BITS = 1632
+TERMINATION_STEPS = 6
 FRAMES_MIN_8PSK = 4
 CODE_RATE = (Fraction(1, 2), Fraction(2, 3), Fraction(3, 4), Fraction(5, 6), Fraction(7, 8))
 FRAMER_PERIOD_BITS = 1632
@@ -122,6 +137,37 @@ def smallest_timeout(shadow, rows):
     return -(-flip_bound(shadow, rows) // (TIMER_UNIT_SYMBOLS * bits))
 
 
+def burst_code_constants():
+    """(P, L) of each code rate, 1/2 to 7/8, from the code constants table of
+    the burst mode chapter."""
+    rows = regs_map.parse_list_table(open(BURST_DOC_PATH).read(), "Code constants")
+    names = [f"{rate.numerator}/{rate.denominator}" for rate in CODE_RATE]
+    assert [row[0] for row in rows] == names, "code constants out of order"
+    return [(int(row[1]), int(row[2])) for row in rows]
+
+
+BURST_CODE = burst_code_constants()
+
+
+def burst_length(packets, rate, modulation):
+    """NS and the fill count NS m - B, with exact integer ceilings."""
+    period, bits = BURST_CODE[rate]
+    m = SYMBOL_BITS[modulation]
+    code_bits = bits * -(-(PACKET_BITS * packets + TERMINATION_STEPS) // period)
+    symbols = -(-code_bits // m)
+    return symbols, symbols * m - code_bits
+
+
+def own_rate(shadow):
+    """The started carrier's term of rate rule 4, W x T(R) x 2^(3 - h)."""
+    return shadow["timing_step"] * (ratio_table(shadow["cic_ratio"]) << (3 - shadow["halfband_count"]))
+
+
+def formed_fields(shadow):
+    symbols, fill = burst_length(shadow["burst_packets"], shadow["code_rate"], shadow["modulation"])
+    return {"burst_symbols": symbols, "burst_fill": fill, "burst_rate": own_rate(shadow)}
+
+
 def ratio_table(ratio):
     """T(R) = ceil(2^20 / R)."""
     return -(-(1 << 20) // ratio)
@@ -174,6 +220,10 @@ class Carrier:
         self.acq_done = 0
         self.acq_bin = 0
         self.acq_frequency = 0
+        self.burst_metric = 0
+        self.burst_frequency = 0
+        self.burst_offset = 0
+        self.burst_on_time = 0
         self.status = 0
         self.enable_mask = 0
         self.counters = [0] * counter_number
@@ -212,7 +262,7 @@ class RegsModel:
                 self.shadow_reset[f.description.split()[0].rstrip(",")] = int(f.reset, 16)
         self.timer_rows = lock_timer_rows()
         self.resolver_settings = resolver_rate_settings()
-        self.active_reset = settled(self.shadow_reset, self.resolver_settings)
+        self.active_reset = dict(settled(self.shadow_reset, self.resolver_settings), **FORMED_RESET)
         self.log = []
         self.set_levels_default()
         self.reset()
@@ -233,7 +283,7 @@ class RegsModel:
     def set_levels_default(self):
         self.levels = {"idle": (1 << self.n) - 1, "lock": 0, "rlock": 0, "hlock": 0, "flock": 0,
                        "abusy": (0, 0), "hyp": [0] * self.n, "mer": [(0, 0)] * self.n,
-                       "noise": [0] * self.n}
+                       "noise": [0] * self.n, "bstate": [0] * self.n}
 
     def config_hex(self, carrier):
         value = 0
@@ -294,6 +344,9 @@ class RegsModel:
             "MER_ERROR": self.levels["mer"][c][0], "MER_SIGNAL": None,
             "NOISE": self.levels["noise"][c], "EVENT_STATUS": k.status,
             "EVENT_ENABLE": k.enable_mask,
+            "BURST_METRIC": k.burst_metric, "BURST_FREQUENCY": k.burst_frequency,
+            "BURST_TIMING": k.burst_offset | (k.burst_on_time << 24),
+            "BURST_STATE": self.levels["bstate"][c],
         }
         if name == "STATUS":
             return self.status_word(c)
@@ -354,10 +407,12 @@ class RegsModel:
             ok = strobe == 0xF and not k.starting and not k.busy
             ok = ok and not (shadow["cic_ratio"] == 2 and shadow["halfband_count"] == 0)
             ok = ok and shadow["resolver_threshold"] * PERIOD[shadow["code_rate"]] < 128
+            burst = shadow["burst_mode"]
             ok = ok and not (shadow["modulation"] == MODULATION_8PSK and
-                             shadow["acq_frames"] < FRAMES_MIN_8PSK)
-            ok = ok and lock_timer_pass(shadow, self.timer_rows)
+                             shadow["acq_frames"] < FRAMES_MIN_8PSK and not burst)
+            ok = ok and (burst or lock_timer_pass(shadow, self.timer_rows))
             ok = ok and map_timeout_pass(shadow, self.timer_rows)
+            ok = ok and not (burst and shadow["modulation"] == MODULATION_OQPSK)
             if ok:
                 members = []
                 for other in range(self.n):
@@ -411,7 +466,8 @@ class RegsModel:
         increments = [[0] * counters for _ in range(n)]
         norm_answer = None
         acq = None
-        for name, a, b, cc in pulses:
+        burst_status = None
+        for name, a, b, cc, dd in pulses:
             if name in PULSE_EVENT:
                 counter = self.counter_index[PULSE_EVENT[name]]
                 for c in range(n):
@@ -422,6 +478,8 @@ class RegsModel:
                     increments[a][self.counter_index["CORRECTED"]] += b
             elif name == "no":
                 norm_answer = (a, b)
+            elif name == "bs":
+                burst_status = (a, b & 0xFFFF, (b >> 16) & 1, cc & 0xFFFFFFFF, dd & 0x1FFFF)
             elif name == "aq":
                 acq = (a, b, cc)
                 if a < n:
@@ -498,6 +556,10 @@ class RegsModel:
             elif acq is not None and acq[0] == c:
                 k.acq_done = 1
 
+            # burst detection record, kept across restarts
+            if burst_status is not None and burst_status[0] == c:
+                _, k.burst_metric, k.burst_on_time, k.burst_frequency, k.burst_offset = burst_status
+
             # busy
             if fire:
                 busy_next, age_next = 1, 0
@@ -524,11 +586,12 @@ class RegsModel:
                     k.passed = 0
 
             # restart outputs
-            k.acq_request = k.enable_restart
+            k.acq_request = int(k.enable_restart and not k.active["burst_mode"])
             k.enable_restart = enable_restart[c]
             k.restart = fire
             if command_restart[c]:
-                k.active = settled(k.shadow, self.resolver_settings)
+                formed = formed_fields(k.shadow) if start_restart[c] else FORMED_RESET
+                k.active = dict(settled(k.shadow, self.resolver_settings), **formed)
                 k.enable = 0
             if enable_restart[c]:
                 k.enable = 1
@@ -629,5 +692,7 @@ class RegsModel:
             self.levels[name][a] = (b, c)
         elif name == "abusy":
             self.levels[name] = (a, b)
+        elif name == "bstate":
+            self.levels[name][a] = b
         else:
             self.levels[name] = a

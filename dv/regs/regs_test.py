@@ -41,7 +41,7 @@ class Ops:
         self.lines.append(f"W {address:x} {data & 0xFFFFFFFF:x} {strobe:x} {len(pulses)} {text}")
         self.checks += 1
         return self.model.op_apb(True, address, data & 0xFFFFFFFF, strobe,
-                                 [(p[0],) + tuple((list(p[1:]) + [0] * 3)[:3]) for p in pulses])
+                                 [(p[0],) + tuple((list(p[1:]) + [0] * 4)[:4]) for p in pulses])
 
     def read(self, address):
         self.lines.append(f"R {address:x} 0")
@@ -56,7 +56,7 @@ class Ops:
         text = " ".join(f"{p[0]} {' '.join(str(v) for v in (list(p[1:]) + [0] * 4)[:4])}"
                         for p in pulses)
         self.lines.append(f"P {len(pulses)} {text}")
-        self.model.op_pulse([(p[0],) + tuple((list(p[1:]) + [0] * 3)[:3]) for p in pulses])
+        self.model.op_pulse([(p[0],) + tuple((list(p[1:]) + [0] * 4)[:4]) for p in pulses])
 
     def level(self, name, a, b=0, c=0):
         self.lines.append(f"L {name} {a} {b} {c}")
@@ -1048,12 +1048,393 @@ def scenario_random(ops, rng):
             ops.read(carrier_address(c, offset))
 
 
+# ----------------------------------------------------------------------------
+# Burst mode
+# ----------------------------------------------------------------------------
+BURST_REGISTERS = ("BURST", "BURST_DETECT", "BURST_GEAR", "BURST_TIMING_GAIN", "BURST_CARRIER_GAIN")
+BURST_STATUS_REGISTERS = ("BURST_METRIC", "BURST_FREQUENCY", "BURST_TIMING", "BURST_STATE")
+BURST_COUNTERS = ("BURST_CONFIRMED_COUNT", "BURST_ABANDONED_COUNT", "SYNC_ERROR_COUNT")
+
+
+def burst_word(enable, packets, confirm):
+    return ((enable << HEADER["SVK_BURST_ENABLE_SHIFT"]) |
+            (packets << HEADER["SVK_BURST_PACKETS_SHIFT"]) |
+            (confirm << HEADER["SVK_BURST_CONFIRM_SHIFT"]))
+
+
+def mode_word(modulation, rate):
+    return modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"])
+
+
+def acq_requests(ops, carrier, since):
+    """ACQREQ lines of the model log from index since that name the carrier."""
+    count = 0
+    for line in ops.model.log[since:]:
+        parts = line.split()
+        if parts[0] == "ACQREQ" and (int(parts[2], 16) >> carrier) & 1:
+            count += 1
+    return count
+
+
+def spec_length_examples():
+    """(modulation, N, rate index, NS) from the examples table of the burst mode chapter."""
+    rows = regs_map.parse_list_table(open("doc/interface/burst.rst").read(),
+                                     "Payload length NS, examples")
+    examples = []
+    for row in rows:
+        for rate, cell in enumerate(row[2:7]):
+            examples.append((row[0], int(row[1]), rate, int(cell.replace(",", ""))))
+    return examples
+
+
+def scenario_burst_map(ops, rng):
+    """Reset values, read-back, refused writes and illegal PACKETS and CONFIRM."""
+    from regs_map import register_reset
+    ops.reset()
+    _, carrier_regs = regs_map.load_doc()
+    carriers = sorted({0, ops.n // 2, ops.n - 1})
+    reset = {name: register_reset(carrier_regs[name], ops.model.params)
+             for name in BURST_REGISTERS + BURST_STATUS_REGISTERS + BURST_COUNTERS}
+    expect(reset["BURST"] == burst_word(0, 1, 8), "BURST resets to ENABLE 0, PACKETS 1, CONFIRM 8")
+    expect(reset["BURST_DETECT"] == 0x1400 and reset["BURST_GEAR"] == 0x200, "detector and gear")
+    expect(reset["BURST_STATE"] is None, "BURST_STATE is live")
+    for carrier in carriers:
+        for name, value in reset.items():
+            decision = ops.read(carrier_address(carrier, HEADER[f"SVK_{name}"]))
+            if value is not None:
+                expect(decision["read"] == value and not decision["error"], f"{name} reset")
+
+    # every RW field with legal values, reserved bits set
+    for carrier in carriers:
+        for _ in range(6):
+            for name in BURST_REGISTERS:
+                value = rng.getrandbits(32)
+                if name == "BURST":
+                    value &= ~(HEADER["SVK_BURST_PACKETS_MASK"] | HEADER["SVK_BURST_CONFIRM_MASK"])
+                    value |= burst_word(0, rng.randint(1, 16), rng.randint(0, 16))
+                address = carrier_address(carrier, HEADER[f"SVK_{name}"])
+                expect(not ops.write(address, value)["error"], f"{name} write")
+                mask = sum(f.mask for f in carrier_regs[name].fields)
+                expect(ops.read(address)["read"] == value & mask, f"{name} read-back")
+        for name in BURST_STATUS_REGISTERS + BURST_COUNTERS:
+            decision = ops.write(carrier_address(carrier, HEADER[f"SVK_{name}"]), rng.getrandbits(32))
+            expect(decision["error"] == 1, f"{name} write refused")
+
+    # PACKETS 1 to 16 and CONFIRM 0 to 16 accepted, the rest refused with nothing changed
+    address = carrier_address(carriers[-1], HEADER["SVK_BURST"])
+    ops.write(address, burst_word(1, 5, 3))
+    for packets in range(32):
+        for confirm in (0, 1, 15, 16, 17, 24, 31):
+            decision = ops.write(address, burst_word(rng.randint(0, 1), packets, confirm))
+            legal = 1 <= packets <= 16 and confirm <= 16
+            expect(decision["error"] == int(not legal), f"PACKETS {packets} CONFIRM {confirm}")
+        ops.read(address)
+    ops.write(address, burst_word(1, 5, 3))
+    for value in (burst_word(1, 0, 3), burst_word(1, 17, 3), burst_word(1, 5, 17),
+                  burst_word(0, 31, 31)):
+        expect(ops.write(address, value)["error"] == 1, "illegal BURST refused")
+        expect(ops.read(address)["read"] == burst_word(1, 5, 3), "refused BURST write kept nothing")
+    expect(ops.write(address, burst_word(1, 16, 16), strobe=0x7)["error"] == 1, "partial strobe")
+    ops.read(address)
+
+
+def scenario_burst_start(ops, rng):
+    """START checks of burst mode and the acquisition request."""
+    ops.reset()
+    carrier = ops.n - 1
+    address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
+               for name in ("BURST", "MODE", "ACQUISITION", "CARRIER_TIMEOUT", "FRAMER", "STATUS",
+                            "RESOLVER")}
+    program(ops, carrier, 8, 0, 0x600000)
+    keep_acquisition = HEADER["SVK_ACQUISITION_RESET"] & ~HEADER["SVK_ACQUISITION_FRAMES_MASK"]
+    keep_framer = HEADER["SVK_FRAMER_RESET"] & ~HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]
+
+    def attempt(burst, modulation, rate, label, refused):
+        ops.write(address["BURST"], burst_word(burst, rng.randint(1, 16), rng.randint(0, 16)))
+        ops.write(address["MODE"], mode_word(modulation, rate))
+        since = len(ops.model.log)
+        decision = start_and_answer(ops, carrier)
+        expect(decision["error"] == int(refused), label)
+        if not decision["error"]:
+            expect(acq_requests(ops, carrier, since) == int(not burst), f"{label} acquisition request")
+            ops.read(address["STATUS"])
+            command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+            ops.wait(4)
+
+    # OQPSK refused in burst mode at every rate, the others accepted
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        for rate in range(len(RATE_NAMES)):
+            for burst in (1, 0):
+                refused = burst and modulation == HEADER["SVK_MODULATION_OQPSK"]
+                attempt(burst, modulation, rate, f"{name} rate {RATE_NAMES[rate]} burst {burst}",
+                        refused)
+
+    # the 8PSK frames check and the lock timer do not apply to a burst carrier
+    eight = HEADER["SVK_MODULATION_8PSK"]
+    ops.write(address["ACQUISITION"], keep_acquisition | 1)
+    for rate in range(len(RATE_NAMES)):
+        attempt(1, eight, rate, f"8PSK burst one frame rate {RATE_NAMES[rate]}", False)
+        attempt(0, eight, rate, f"8PSK one frame rate {RATE_NAMES[rate]}", True)
+    ops.write(address["ACQUISITION"], HEADER["SVK_ACQUISITION_RESET"])
+    ops.write(address["CARRIER_TIMEOUT"], 1)
+    for name, modulation, rate in (("8PSK", eight, 0), ("8PSK", eight, 4),
+                                   ("QPSK", HEADER["SVK_MODULATION_QPSK"], 3)):
+        attempt(1, modulation, rate, f"{name} burst timer 1 rate {RATE_NAMES[rate]}", False)
+        attempt(0, modulation, rate, f"{name} timer 1 rate {RATE_NAMES[rate]}", True)
+    ops.write(address["CARRIER_TIMEOUT"], HEADER["SVK_CARRIER_TIMEOUT_RESET"])
+
+    # the map timeout check still applies
+    ops.write(address["FRAMER"], keep_framer | (1 << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+    attempt(1, eight, 1, "8PSK burst MAP_TIMEOUT 1 at a tie", True)
+    attempt(1, eight, 2, "8PSK burst MAP_TIMEOUT 1 without a tie", False)
+    ops.write(address["FRAMER"], HEADER["SVK_FRAMER_RESET"])
+
+    # mode switch of a running carrier, and a refused switch that keeps the running set
+    ops.write(address["MODE"], mode_word(HEADER["SVK_MODULATION_OQPSK"], 0))
+    ops.write(address["BURST"], burst_word(0, 3, 8))
+    since = len(ops.model.log)
+    expect(not start_and_answer(ops, carrier)["error"], "continuous OQPSK running")
+    expect(acq_requests(ops, carrier, since) == 1, "continuous carrier requests acquisition")
+    ops.write(address["BURST"], burst_word(1, 3, 8))
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "switch to OQPSK burst")
+    ops.read(address["STATUS"])
+    ops.write(address["MODE"], mode_word(HEADER["SVK_MODULATION_QPSK"], 2))
+    since = len(ops.model.log)
+    expect(not start_and_answer(ops, carrier)["error"], "switch to QPSK burst")
+    expect(acq_requests(ops, carrier, since) == 0, "burst carrier requests no acquisition")
+    ops.write(address["BURST"], burst_word(0, 3, 8))
+    since = len(ops.model.log)
+    expect(not start_and_answer(ops, carrier)["error"], "switch back to continuous")
+    expect(acq_requests(ops, carrier, since) == 1, "continuous again requests acquisition")
+    ops.read(address["STATUS"])
+
+
+def scenario_burst_length(ops, rng):
+    """NS, fill and burst rate in the active set for every modulation, rate and N."""
+    from regs_model import burst_length, own_rate
+    names = {"BPSK": 0, "QPSK": 1, "8PSK": 3}
+    for modulation_name, packets, rate, symbols in spec_length_examples():
+        got = burst_length(packets, rate, names[modulation_name])[0]
+        expect(got == symbols, f"model NS {got} against the burst chapter's {symbols}")
+    expect(burst_length(16, 0, 0)[0] < 1 << 16, "NS fits 16 bits")
+
+    ops.reset()
+    n = ops.n
+    other = 0 if n > 1 else None
+    if other is not None:
+        program(ops, other, 64, 3, 0x400000)
+        expect(not start_and_answer(ops, other)["error"], "slow carrier beside the tested one")
+    candidates = [c for c in range(n) if c != other]
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        burst = int(name != "OQPSK")
+        for rate in range(len(RATE_NAMES)):
+            for packets in range(1, 17):
+                carrier = rng.choice(candidates)
+                halfbands = rng.randint(0, 3)
+                ratio = rng.randint(3 if halfbands == 0 else 2, 64)
+                program(ops, carrier, ratio, halfbands, rng.randint(0x400000, 0x800000))
+                ops.write(carrier_address(carrier, HEADER["SVK_BURST"]),
+                          burst_word(burst, packets, rng.randint(0, 16)))
+                ops.write(carrier_address(carrier, HEADER["SVK_MODE"]), mode_word(modulation, rate))
+                label = f"{name} rate {RATE_NAMES[rate]} N {packets} carrier {carrier}"
+                expect(not start_and_answer(ops, carrier, settle=8)["error"], label)
+                active = ops.model.carriers[carrier].active
+                symbols, fill = burst_length(packets, rate, modulation)
+                expect(0 <= fill < (1, 2, 2, 3)[modulation], f"{label} fill below m")
+                expect((active["burst_symbols"], active["burst_fill"]) == (symbols, fill), label)
+                expect(active["burst_rate"] == own_rate(ops.model.carriers[carrier].shadow), label)
+                command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+                ops.wait(4)
+
+
+def scenario_burst_status(ops, rng):
+    """Detection records kept across restarts, live burst state."""
+    ops.reset()
+    n = ops.n
+    carriers = sorted({0, n // 2, n - 1})
+
+    def read_record(carrier):
+        return [ops.read(carrier_address(carrier, HEADER[f"SVK_{name}"]))["read"]
+                for name in ("BURST_METRIC", "BURST_FREQUENCY", "BURST_TIMING")]
+
+    def status(carrier, metric, on_time, frequency, offset):
+        return ("bs", carrier, metric | (on_time << 16), frequency, offset & 0x1FFFF)
+
+    records = {}
+    for carrier in carriers:
+        record = (rng.getrandbits(16), rng.randint(0, 1), rng.getrandbits(32),
+                  rng.randint(-(1 << 16), (1 << 16) - 1))
+        ops.pulse(status(carrier, *record))
+        records[carrier] = record
+    # extreme offsets and the other carriers untouched
+    ops.pulse(status(carriers[-1], 0xFFFF, 1, 0xFFFFFFFF, -(1 << 16)))
+    records[carriers[-1]] = (0xFFFF, 1, 0xFFFFFFFF, -(1 << 16))
+    for carrier in carriers:
+        metric, on_time, frequency, offset = records[carrier]
+        expect(read_record(carrier) == [metric, frequency, (offset & 0x1FFFF) | (on_time << 24)],
+               f"record of carrier {carrier}")
+    if n < 16:
+        ops.pulse(status(n, 0x1234, 1, 0x5678, 3))
+        ops.pulse(status(15, 0x1234, 1, 0x5678, 3))
+        for carrier in carriers:
+            read_record(carrier)
+
+    # kept across STOP, START and enable restarts, and stored in a restart clock
+    carrier = carriers[-1]
+    program(ops, carrier, 8, 0, 0x600000)
+    ops.write(carrier_address(carrier, HEADER["SVK_BURST"]), burst_word(1, 2, 8))
+    start_and_answer(ops, carrier)
+    before = read_record(carrier)
+    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    expect(read_record(carrier) == before, "record kept across STOP")
+    ops.wait(4)
+    ops.write(carrier_address(carrier, HEADER["SVK_CONTROL"]), HEADER["SVK_COMMAND_START"],
+              pulses=[status(carrier, 0x0A0B, 0, 0x0C0D0E0F, 0x10000)])
+    expect(read_record(carrier) == [0x0A0B, 0x0C0D0E0F, 0x10000], "stored in the START clock")
+    ops.pulse(status(carrier, 0x0A0C, 0, 0x0C0D0E0F, 0x10000))
+    expect(read_record(carrier) == [0x0A0C, 0x0C0D0E0F, 0x10000], "stored after the START")
+    ops.wait(3)
+    ops.pulse(("no", carrier, 0))
+    ops.wait(12)
+    expect(read_record(carrier) == [0x0A0C, 0x0C0D0E0F, 0x10000], "kept across R2")
+    ops.read(carrier_address(carrier, HEADER["SVK_STATUS"]))
+
+    # burst state is live, every value of the field
+    for value in (1, 2, 0, 3, 2):
+        for index, c in enumerate(carriers):
+            ops.level("bstate", c, (value + index) % 4)
+        for c in carriers:
+            word = ops.read(carrier_address(c, HEADER["SVK_BURST_STATE"]))["read"]
+            expect(word == (value + carriers.index(c)) % 4, f"BURST_STATE of carrier {c}")
+    ops.level("bstate", carrier, 2)
+    ops.wait(5)
+    ops.read(carrier_address(carrier, HEADER["SVK_BURST_STATE"]))
+    for c in carriers:
+        ops.level("bstate", c, 0)
+
+    # reset clears the records
+    ops.reset(2)
+    for c in carriers:
+        expect(read_record(c) == [0, 0, 0], f"record of carrier {c} after reset")
+
+
+def scenario_burst_events(ops, rng):
+    """Events 13 to 15 with counters 13, 12 and 14, clears, saturation and the interrupt."""
+    ops.reset()
+    n = ops.n
+    last = n - 1
+    pulses = {"ab": "BURST_ABANDONED", "cf": "BURST_CONFIRMED", "se": "SYNC_ERROR"}
+    counter_of = {"ab": "BURST_ABANDONED_COUNT", "cf": "BURST_CONFIRMED_COUNT",
+                  "se": "SYNC_ERROR_COUNT"}
+    expect((HEADER["SVK_BURST_CONFIRMED_COUNT"] - HEADER["SVK_COUNTER_FIRST"]) // 4 == 12 and
+           (HEADER["SVK_BURST_ABANDONED_COUNT"] - HEADER["SVK_COUNTER_FIRST"]) // 4 == 13 and
+           (HEADER["SVK_SYNC_ERROR_COUNT"] - HEADER["SVK_COUNTER_FIRST"]) // 4 == 14,
+           "counters 12 to 14")
+    expected = {c: {name: 0 for name in pulses} for c in range(n)}
+    for name, event in pulses.items():
+        mask = 1 | (1 << last)
+        for _ in range(rng.randint(1, 4)):
+            ops.pulse((name, mask))
+            for c in {0, last}:
+                expected[c][name] += 1
+        for c in sorted({0, last}):
+            word = ops.read(carrier_address(c, HEADER["SVK_EVENT_STATUS"]))["read"]
+            expect(word & (1 << HEADER[f"SVK_EVENT_{event}_SHIFT"]), f"{event} pending")
+    ops.pulse(("ab", 1), ("cf", 1), ("se", 1 << last))
+    expected[0]["ab"] += 1
+    expected[0]["cf"] += 1
+    expected[last]["se"] += 1
+    for c in sorted({0, last}):
+        for name, register in counter_of.items():
+            value = ops.read(carrier_address(c, HEADER[f"SVK_{register}"]))["read"]
+            expect(value == expected[c][name], f"{register} of carrier {c}")
+    if n > 2:
+        for register in counter_of.values():
+            expect(ops.read(carrier_address(1, HEADER[f"SVK_{register}"]))["read"] == 0,
+                   f"{register} of an idle carrier")
+
+    # W1C of each new bit, with and without the event in the same clock
+    for name, event in pulses.items():
+        bit = 1 << HEADER[f"SVK_EVENT_{event}_SHIFT"]
+        ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), bit)
+        expect(not ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))["read"] & bit, "cleared")
+        ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), bit, pulses=[(name, 1)])
+        expect(ops.read(carrier_address(0, HEADER["SVK_EVENT_STATUS"]))["read"] & bit, "event wins")
+
+    # COUNTER_CLEAR of each new counter alone, then with its event in the same clock
+    for name, register in counter_of.items():
+        index = (HEADER[f"SVK_{register}"] - HEADER["SVK_COUNTER_FIRST"]) // 4
+        address = carrier_address(0, HEADER[f"SVK_{register}"])
+        ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), 1 << index)
+        expect(ops.read(address)["read"] == 0, f"{register} cleared")
+        ops.pulse((name, 1))
+        ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), 1 << index, pulses=[(name, 1)])
+        expect(ops.read(address)["read"] == 1, f"{register} cleared and counted")
+        if last != 0:
+            expect(ops.read(carrier_address(last, HEADER[f"SVK_{register}"]))["read"] ==
+                   expected[last][name], f"{register} of the other carrier kept")
+
+    # saturation of counters 12 to 14
+    for index in (12, 13, 14):
+        ops.force(index, 0xFFFFFFFE)
+    ops.pulse(("ab", 1), ("cf", 1), ("se", 1))
+    ops.pulse(("ab", 1), ("cf", 1), ("se", 1))
+    for register in counter_of.values():
+        expect(ops.read(carrier_address(0, HEADER[f"SVK_{register}"]))["read"] == 0xFFFFFFFF,
+               f"{register} saturates")
+
+    # interrupt from each new event alone
+    ops.write(carrier_address(0, HEADER["SVK_EVENT_STATUS"]), HEADER["SVK_EVENT_ALL_MASK"])
+    ops.write(carrier_address(last, HEADER["SVK_EVENT_STATUS"]), HEADER["SVK_EVENT_ALL_MASK"])
+    for name, event in pulses.items():
+        bit = 1 << HEADER[f"SVK_EVENT_{event}_SHIFT"]
+        ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), bit)
+        expect(ops.read(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]))["read"] == bit, "enable")
+        ops.pulse((name, 1 << last))
+        expect(ops.read(HEADER["SVK_IRQ_STATUS"])["read"] == 1 << last, f"{event} interrupt")
+        ops.write(carrier_address(last, HEADER["SVK_EVENT_STATUS"]), bit)
+        ops.wait(2)
+        expect(ops.read(HEADER["SVK_IRQ_STATUS"])["read"] == 0, f"{event} interrupt cleared")
+    ops.write(carrier_address(last, HEADER["SVK_EVENT_ENABLE"]), 0)
+    ops.write(carrier_address(0, HEADER["SVK_COUNTER_CLEAR"]), HEADER["SVK_COUNTER_CLEAR_ALL_MASK"])
+    for register in counter_of.values():
+        expect(ops.read(carrier_address(0, HEADER[f"SVK_{register}"]))["read"] == 0, "clear all")
+
+
+def scenario_burst_idle(ops, rng):
+    """RESTART_BUSY held by burst_regs_idle, which the testbench drives for carrier 9."""
+    ops.reset()
+    expect(ops.n >= 10, "burst_idle needs carrier 9")
+    carrier = 9
+    all_idle = (1 << ops.n) - 1
+    status = carrier_address(carrier, HEADER["SVK_STATUS"])
+    busy = HEADER["SVK_STATUS_RESTART_BUSY_MASK"]
+    program(ops, carrier, 8, 0, 0x600000)
+    ops.write(carrier_address(carrier, HEADER["SVK_BURST"]), burst_word(1, 4, 8))
+    expect(not start_and_answer(ops, carrier)["error"], "burst carrier 9 running")
+    ops.level("idle", all_idle & ~(1 << carrier))
+    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(10)
+    expect(ops.read(status)["read"] & busy, "busy held by the detector")
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "START while busy")
+    ops.level("idle", all_idle)
+    ops.wait(2)
+    expect(not ops.read(status)["read"] & busy, "busy released")
+    expect(not start_and_answer(ops, carrier)["error"], "START after release")
+    ops.read(status)
+
+
 SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_table,
              "equal": scenario_rate_equal, "busy": scenario_busy,
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
              "pairing": scenario_pairing, "frames": scenario_frames,
              "timer": scenario_timer, "map_timeout": scenario_map_timeout,
-             "defaults": scenario_defaults}
+             "defaults": scenario_defaults, "burst_map": scenario_burst_map,
+             "burst_start": scenario_burst_start, "burst_length": scenario_burst_length,
+             "burst_status": scenario_burst_status, "burst_events": scenario_burst_events,
+             "burst_idle": scenario_burst_idle}
 
 
 def generate(directory, names, carriers, seed):

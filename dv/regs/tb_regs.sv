@@ -62,11 +62,17 @@ module tb_regs
   logic                [NUM_CARRIERS-1:0]       output_regs_delivered;
   logic                [NUM_CARRIERS-1:0]       output_regs_dropped;
   logic                [NUM_CARRIERS-1:0]       units_regs_idle;
+  logic                                         burst_regs_status_valid;
+  svk_burst_status_t                            burst_regs_status;
+  svk_burst_state_e    [NUM_CARRIERS-1:0]       timing_regs_burst_state;
+  logic                [NUM_CARRIERS-1:0]       carrier_regs_burst_abandoned;
+  logic                [NUM_CARRIERS-1:0]       carrier_regs_burst_confirmed;
+  logic                [NUM_CARRIERS-1:0]       framer_regs_sync_error;
   logic                                         irq;
 
   // Each carrier's idle level is carried by one unit input in turn, so every
   // input of the AND in the register file is exercised
-  localparam int unsigned UNITS = 9;
+  localparam int unsigned UNITS = 10;
 
   logic [UNITS-1:0][NUM_CARRIERS-1:0] unit_idle;
 
@@ -140,6 +146,13 @@ module tb_regs
       .framer_regs_idle         (unit_idle[6]),
       .rs_regs_idle             (unit_idle[7]),
       .output_regs_idle         (unit_idle[8]),
+      .burst_regs_status_valid  (burst_regs_status_valid),
+      .burst_regs_status        (burst_regs_status),
+      .burst_regs_idle          (unit_idle[9]),
+      .timing_regs_burst_state  (timing_regs_burst_state),
+      .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+      .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed),
+      .framer_regs_sync_error   (framer_regs_sync_error),
       .irq                      (irq)
   );
 
@@ -229,6 +242,11 @@ module tb_regs
     rs_regs_uncorrectable     = '0;
     output_regs_delivered     = '0;
     output_regs_dropped       = '0;
+    burst_regs_status_valid   = 1'b0;
+    burst_regs_status         = '0;
+    carrier_regs_burst_abandoned = '0;
+    carrier_regs_burst_confirmed = '0;
+    framer_regs_sync_error    = '0;
   endtask
 
   task automatic clear_levels();
@@ -243,6 +261,7 @@ module tb_regs
     resolver_regs_hypothesis = '0;
     framer_regs_lock         = '0;
     units_regs_idle          = '1;
+    timing_regs_burst_state  = '{default: BURST_WAITING};
   endtask
 
   task automatic apb_idle();
@@ -268,6 +287,18 @@ module tb_regs
       "de": output_regs_delivered = NUM_CARRIERS'(a);
       "dr": output_regs_dropped = NUM_CARRIERS'(a);
       "ho": framer_regs_hunt_overflow = NUM_CARRIERS'(a);
+      "ab": carrier_regs_burst_abandoned = NUM_CARRIERS'(a);
+      "cf": carrier_regs_burst_confirmed = NUM_CARRIERS'(a);
+      "se": framer_regs_sync_error = NUM_CARRIERS'(a);
+      // carrier, metric with on_time at bit 16, frequency, offset
+      "bs": begin
+        burst_regs_status_valid   = 1'b1;
+        burst_regs_status.carrier = svk_carrier_t'(a);
+        burst_regs_status.metric  = BURST_METRIC_WIDTH'(b);
+        burst_regs_status.on_time = b[16];
+        burst_regs_status.frequency = PHASE_WIDTH'(c);
+        burst_regs_status.offset  = BURST_OFFSET_WIDTH'(d);
+      end
       "co": begin
         rs_regs_corrected_valid   = 1'b1;
         rs_regs_corrected.carrier = svk_carrier_t'(a);
@@ -308,6 +339,7 @@ module tb_regs
         carrier_regs_mer_signal[a] = 32'(c);
       end
       "noise": carrier_regs_noise[a] = 16'(b);
+      "bstate": timing_regs_burst_state[a] = svk_burst_state_e'(b);
       default: begin
         $display("TEST FAILED unknown level %s", name);
         $fatal(1);
@@ -393,7 +425,10 @@ module tb_regs
       8: force u_dut.u_events.g_counter[8].count_q = force_value;
       9: force u_dut.u_events.g_counter[9].count_q = force_value;
       10: force u_dut.u_events.g_counter[10].count_q = force_value;
-      default: force u_dut.u_events.g_counter[11].count_q = force_value;
+      11: force u_dut.u_events.g_counter[11].count_q = force_value;
+      12: force u_dut.u_events.g_counter[12].count_q = force_value;
+      13: force u_dut.u_events.g_counter[13].count_q = force_value;
+      default: force u_dut.u_events.g_counter[14].count_q = force_value;
     endcase
   endtask
 
@@ -410,7 +445,10 @@ module tb_regs
       8: release u_dut.u_events.g_counter[8].count_q;
       9: release u_dut.u_events.g_counter[9].count_q;
       10: release u_dut.u_events.g_counter[10].count_q;
-      default: release u_dut.u_events.g_counter[11].count_q;
+      11: release u_dut.u_events.g_counter[11].count_q;
+      12: release u_dut.u_events.g_counter[12].count_q;
+      13: release u_dut.u_events.g_counter[13].count_q;
+      default: release u_dut.u_events.g_counter[14].count_q;
     endcase
   endtask
 
