@@ -31,14 +31,17 @@ sets reset to the settled reset set, which holds the rate 1/2 setting.
      - Constant table T(R)
    * - svk_regs_mode_check
      - Start checks by modulation and rate: 8PSK acquisition frames, map
-       timeout and lock timer
+       timeout, lock timer and OQPSK in burst mode
+   * - svk_regs_burst_length
+     - Burst payload length NS and fill count of the started carrier
    * - svk_regs_sequencer
      - Active sets, enable, epoch, STARTING, RESTART_BUSY, the restart and
        acquisition-request flops and the norm-check arbiter
    * - svk_regs_events
      - Event sources, event status and enables, counters and the interrupt
    * - svk_regs_status
-     - Read multiplexer, acquisition result and MER snapshot
+     - Read multiplexer, acquisition result, burst detection records and MER
+       snapshot
 
 1. APB path
 ~~~~~~~~~~~
@@ -93,6 +96,42 @@ rule scaled by 24, so the comparison is exact in 34 bits. The verdict is
 registered in the fourth clock, well before the rate rules finish, even for
 one carrier.
 
+A burst carrier passes the frames and lock timer checks, and a burst OQPSK
+carrier fails a flag of its own, both decided in the second clock.
+
+The payload length runs in svk_regs_burst_length from the same first access
+clock. Both quotients of NS take the reciprocal V(n) from a five-entry
+constant table and split the multiply at bit 11 of V(n), so that each stage
+holds a 16 x 11 multiply or one wide add with short adds behind it. The
+stages are:
+
+.. list-table:: Payload length stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Operands
+     - PACKETS, CODE_RATE and MODULATION of the started carrier
+   * - 1
+     - 1632 N + 6 + P - 1 as four shifted terms, P, L, m, V(P) and V(m)
+   * - 2
+     - Two partial products of the first dividend and V(P)
+   * - 3
+     - Periods from bits 20 and up of their sum, B = L x periods as one or two
+       shifted terms, and B + m - 1
+   * - 4
+     - Two partial products of B + m - 1 and V(m)
+   * - 5
+     - NS from bits 20 and up of their sum, and NS x m - B
+
+The result is registered in the sixth clock and held until the next START,
+with a valid flag that the bound checker requires at the committing edge. The
+START with one carrier completes in the eighth clock, so one clock is spare.
+The rule check passes an own flag down its pipeline and keeps the product W x
+1/D of the started carrier as burst_rate. The sequencer loads NS, the fill
+count and burst_rate into the active set at R1 of a START, and a STOP loads
+the zeros that the shadow holds for them.
+
 The table sizes are given below.
 
 .. list-table:: Rule check widths
@@ -128,7 +167,7 @@ flag and RESTART_BUSY with a two-bit hold counter. A restart fires from a
 committed START or STOP (R1) or from norm-passed with RESTART_BUSY low (R2).
 The restart flop, the state and the active set are all written at the same
 edge, so the units see them together. The acquisition request is the R2
-marker delayed by one more flop.
+marker delayed by one more flop and masked by burst_mode of the active set.
 
 The norm arbiter keeps one outstanding request with a 16-bit timer and picks
 the lowest pending carrier when it is free. An answer is matched against the
@@ -143,9 +182,11 @@ is cleared by the first access clock of a MER_SIGNAL read of that carrier.
 ~~~~~~~~~~
 
 All state is in flops. The largest arrays are the shadow and active sets
-(NUM_CARRIERS x 316 bits each), the twelve counter arrays of NUM_CARRIERS x
-32 bits, each a separate array of 512 bits in the default build, and the
-NUM_CARRIERS x 32 bits of MER snapshot. Counters
+(NUM_CARRIERS x 488 bits each, of which the 65 bits formed at START are
+constant zero in the shadow), the fifteen counter arrays of NUM_CARRIERS x
+32 bits, each a separate array of 512 bits in the default build, the
+NUM_CARRIERS x 66 bits of burst detection record and the NUM_CARRIERS x 32
+bits of MER snapshot. Counters
 update from a 33-bit sum of the old value (or 0 on a clear) and the increment,
 and saturate on its carry. A register write loads the fields of
 its word in the addressed shadow set under their own enables, so no set is
@@ -182,10 +223,15 @@ The tests are listed below, with the scenarios each one runs.
    * - regs_small
      - 3
      - map, busy, events, reset, random, pairing, frames, timer, map_timeout,
-       defaults
+       defaults, burst_start, burst_length, burst_status, burst_events
    * - regs_single
      - 1
-     - map, busy, events, reset, random, frames, timer, map_timeout, defaults
+     - map, busy, events, reset, random, frames, timer, map_timeout, defaults,
+       burst_start, burst_length, burst_status, burst_events
+   * - regs_burst
+     - 16
+     - burst_map, burst_start, burst_length, burst_status, burst_events,
+       burst_idle
 
 The scenarios cover the following.
 
@@ -246,10 +292,40 @@ The scenarios cover the following.
   rates refused by rule 4.
 * random: 700 operations over six carriers with random norm answers, idle
   reports, events and commands, on a fixed seed.
+* burst_map: reset value of every burst register, read-back of the burst
+  shadow registers with reserved bits set, refused writes to the record words
+  and the burst counters, every PACKETS value with CONFIRM of 0, 1, 15, 16,
+  17, 24 and 31 (refused outside 1 to 16 and above 16, nothing changed), and
+  a partial strobe.
+* burst_start: every modulation and rate in burst and continuous mode (OQPSK
+  refused only in burst mode), with the acquisition request counted in the
+  model log (one for a continuous carrier, none for a burst carrier); 8PSK
+  with one acquisition frame and a lock timer of 1 and QPSK at rate 5/6 with
+  a lock timer of 1 (accepted only in burst mode); MAP_TIMEOUT 1 still
+  refused at a tie; a running continuous OQPSK carrier refused as a burst
+  carrier, then switched to QPSK burst and back.
+* burst_length: for BPSK, QPSK and 8PSK in burst mode and OQPSK in
+  continuous mode, every rate and every N from 1 to 16, a START on a random
+  carrier with random decimation and timing step beside a slow running
+  carrier, and a STOP. The model forms NS and the fill count with exact
+  integer ceilings from the code constants of the burst mode chapter and is
+  checked against that chapter's example table, and burst_rate is the rule 4
+  term of the model.
+* burst_status: detection records of several carriers with extreme offsets,
+  records of carriers past the build ignored, records kept across STOP, R1
+  and R2 and stored in the clock of a START, every value of BURST_STATE, and
+  records cleared by reset.
+* burst_events: events 13 to 15 and counters 12 to 14 on two carriers, W1C
+  and COUNTER_CLEAR of each with and without the event in the same clock,
+  saturation, and the interrupt of each event alone.
+* burst_idle: RESTART_BUSY of carrier 9, whose idle level the testbench drives
+  on ``burst_regs_idle``, held until that input returns.
 
-Line coverage of the unit's RTL over the regs_unit scenarios (Verilator
-line coverage of ``make test-regs_unit``, annotated with verilator_coverage)
-is complete except for the default branch of the ratio table, which no legal
-ratio reaches. This includes every line of svk_regs_mode_check. Rule 2 cannot
+Line coverage of the unit's RTL over the regs_unit and regs_burst scenarios
+(Verilator line coverage of ``make test-regs_unit`` and ``make
+test-regs_burst``, merged and annotated with verilator_coverage) is complete
+except for the default branch of the ratio table, which no legal ratio
+reaches. This includes every line of svk_regs_mode_check and
+svk_regs_burst_length. Rule 2 cannot
 decide a START with legal timing steps, so a fault in its comparison is not
 observable at the ports.
