@@ -1037,8 +1037,8 @@ There are two kinds of restart.
 * R1 happens for an accepted START or STOP. ``regs_config[c]`` is loaded
   from the shadow as it stood before the completing edge, with a RESOLVER of
   0 replaced by the setting of the rate and the fields formed by a START
-  (section 5), and the enable is 0. ``regs_restart[c]`` is high in the clock that follows the completion of
-  the CONTROL write.
+  (section 5), and the enable is 0. ``regs_restart[c]`` is high in the clock
+  that follows the completion of the CONTROL write.
 * R2 enables the carrier at the end of the start sequence. The enable becomes
   1 and ``regs_config[c]`` keeps the set that R1 loaded.
 
@@ -1431,5 +1431,5 @@ sections 3 and 4, every carrier to stopped with epoch 0, RESTART_BUSY and
 STARTING to 0, any outstanding norm check to none, every MER snapshot to
 released, and ``irq`` to 0.
 ``regs_config`` resets to the shadow reset values, with the rate 1/2 setting
-in place of the RESOLVER of 0 and the fields formed at START at 0. No output pulses while ``rst_n`` is low or in
-the first clock after its release.
+in place of the RESOLVER of 0 and the fields formed at START at 0. No output
+pulses while ``rst_n`` is low or in the first clock after its release.
