@@ -7,46 +7,46 @@ package svk_pkg;
   // --------------------------------------------------------------------------
   // Build ranges
   // --------------------------------------------------------------------------
-  localparam int unsigned MAX_CARRIERS      = 16;
-  localparam int unsigned MIN_INPUT_WIDTH   = 12;
-  localparam int unsigned MAX_INPUT_WIDTH   = 16;
-  localparam int unsigned MIN_SOFT_WIDTH    = 3;
-  localparam int unsigned MAX_SOFT_WIDTH    = 5;
+  localparam int unsigned MAX_CARRIERS = 16;
+  localparam int unsigned MIN_INPUT_WIDTH = 12;
+  localparam int unsigned MAX_INPUT_WIDTH = 16;
+  localparam int unsigned MIN_SOFT_WIDTH = 3;
+  localparam int unsigned MAX_SOFT_WIDTH = 5;
 
   // --------------------------------------------------------------------------
   // Field widths
   // --------------------------------------------------------------------------
-  localparam int unsigned CARRIER_BITS      = 4;
-  localparam int unsigned EPOCH_BITS        = 2;
-  localparam int unsigned PHASE_WIDTH       = 32;
-  localparam int unsigned SAMPLE_WIDTH      = 18;
-  localparam int unsigned COEF_WIDTH        = 18;
-  localparam int unsigned MF_WIDTH          = 16;
-  localparam int unsigned SYMBOL_WIDTH      = 16;
-  localparam int unsigned TIMING_ERR_WIDTH  = 16;
+  localparam int unsigned CARRIER_BITS = 4;
+  localparam int unsigned EPOCH_BITS = 2;
+  localparam int unsigned PHASE_WIDTH = 32;
+  localparam int unsigned SAMPLE_WIDTH = 18;
+  localparam int unsigned COEF_WIDTH = 18;
+  localparam int unsigned MF_WIDTH = 16;
+  localparam int unsigned SYMBOL_WIDTH = 16;
+  localparam int unsigned TIMING_ERR_WIDTH = 16;
   localparam int unsigned TIMING_STEP_WIDTH = 24;
   localparam int unsigned TIMING_RECIP_WIDTH = 18;
-  localparam int unsigned GAIN_WIDTH        = 16;
-  localparam int unsigned EXPONENT_WIDTH    = 3;
-  localparam int unsigned CIC_RATIO_WIDTH   = 7;
-  localparam int unsigned BIN_WIDTH         = 11;
-  localparam int unsigned COUNTER_WIDTH     = 32;
+  localparam int unsigned GAIN_WIDTH = 16;
+  localparam int unsigned EXPONENT_WIDTH = 3;
+  localparam int unsigned CIC_RATIO_WIDTH = 7;
+  localparam int unsigned BIN_WIDTH = 11;
+  localparam int unsigned COUNTER_WIDTH = 32;
   localparam int unsigned PUNCTURE_POS_BITS = 3;
-  localparam int unsigned HYPOTHESIS_BITS   = 7;
-  localparam int unsigned SOFT_VALUES       = 6;
+  localparam int unsigned HYPOTHESIS_BITS = 7;
+  localparam int unsigned SOFT_VALUES = 6;
 
   // --------------------------------------------------------------------------
   // Parameter limits
   // --------------------------------------------------------------------------
-  localparam int unsigned MIN_CIC_RATIO     = 2;
-  localparam int unsigned MAX_CIC_RATIO     = 64;
-  localparam int unsigned MAX_HALFBANDS     = 3;
-  localparam int unsigned MIN_DECIMATION    = 3;
-  localparam int unsigned MAX_ACQ_FRAMES    = 16;
-  localparam int unsigned PACKET_BYTES      = 188;
-  localparam int unsigned CODEWORD_BYTES    = 204;
-  localparam logic [7:0]  SYNC_BYTE         = 8'h47;
-  localparam logic [7:0]  SYNC_BYTE_INVERTED = 8'hB8;
+  localparam int unsigned MIN_CIC_RATIO = 2;
+  localparam int unsigned MAX_CIC_RATIO = 64;
+  localparam int unsigned MAX_HALFBANDS = 3;
+  localparam int unsigned MIN_DECIMATION = 3;
+  localparam int unsigned MAX_ACQ_FRAMES = 16;
+  localparam int unsigned PACKET_BYTES = 188;
+  localparam int unsigned CODEWORD_BYTES = 204;
+  localparam logic [7:0] SYNC_BYTE = 8'h47;
+  localparam logic [7:0] SYNC_BYTE_INVERTED = 8'hB8;
 
   // --------------------------------------------------------------------------
   // Burst mode
@@ -54,18 +54,18 @@ package svk_pkg;
   localparam int unsigned BURST_PACKETS_BITS = 5;
   localparam int unsigned BURST_CONFIRM_BITS = 5;
   localparam int unsigned BURST_SYMBOLS_BITS = 16;
-  localparam int unsigned BURST_FILL_BITS    = 2;
-  localparam int unsigned BURST_COUNT_BITS   = 8;
-  localparam int unsigned BURST_TAU_WIDTH    = 24;
-  localparam int unsigned BURST_GAIN_WIDTH   = 24;
-  localparam int unsigned BURST_NOISE_WIDTH  = 16;
-  localparam int unsigned BURST_RATE_WIDTH   = 47;
+  localparam int unsigned BURST_FILL_BITS = 2;
+  localparam int unsigned BURST_COUNT_BITS = 8;
+  localparam int unsigned BURST_TAU_WIDTH = 24;
+  localparam int unsigned BURST_GAIN_WIDTH = 24;
+  localparam int unsigned BURST_NOISE_WIDTH = 16;
+  localparam int unsigned BURST_RATE_WIDTH = 47;
   localparam int unsigned BURST_METRIC_WIDTH = 16;
   localparam int unsigned BURST_OFFSET_WIDTH = 17;
-  localparam int unsigned BURST_UW_SYMBOLS   = 64;
+  localparam int unsigned BURST_UW_SYMBOLS = 64;
   localparam int unsigned BURST_TAIL_SYMBOLS = 32;
-  localparam int unsigned BURST_FIRST_TAIL   = 15;
-  localparam int unsigned BURST_PREAMBLE     = BURST_UW_SYMBOLS + BURST_TAIL_SYMBOLS;
+  localparam int unsigned BURST_FIRST_TAIL = 15;
+  localparam int unsigned BURST_PREAMBLE = BURST_UW_SYMBOLS + BURST_TAIL_SYMBOLS;
 
   // bit k set where the preamble sign s(k) is -1, k = 0 to 95
   localparam logic [BURST_PREAMBLE-1:0] BURST_SIGN_NEGATIVE = 96'hE369_132A_07DE_7585_C6D2_2654;
@@ -73,10 +73,10 @@ package svk_pkg;
   // --------------------------------------------------------------------------
   // Coefficient banks
   // --------------------------------------------------------------------------
-  localparam int unsigned PREFILTER_SLOTS   = 7;
-  localparam int unsigned MATCHED_SLOTS     = 33;
-  localparam int unsigned COEF_INDEX_BITS   = 6;
-  localparam int unsigned COEF_BANK_BITS    = 3;
+  localparam int unsigned PREFILTER_SLOTS = 7;
+  localparam int unsigned MATCHED_SLOTS = 33;
+  localparam int unsigned COEF_INDEX_BITS = 6;
+  localparam int unsigned COEF_BANK_BITS = 3;
 
   typedef enum logic [COEF_BANK_BITS-1:0] {
     BANK_HALFBAND1   = 3'd0,
@@ -242,11 +242,11 @@ package svk_pkg;
   } svk_burst_handoff_item_t;
 
   typedef struct packed {
-    svk_carrier_t                          carrier;
-    logic [BURST_METRIC_WIDTH-1:0]         metric;
-    logic [PHASE_WIDTH-1:0]                frequency;
-    logic signed [BURST_OFFSET_WIDTH-1:0]  offset;
-    logic                                  on_time;
+    svk_carrier_t                         carrier;
+    logic [BURST_METRIC_WIDTH-1:0]        metric;
+    logic [PHASE_WIDTH-1:0]               frequency;
+    logic signed [BURST_OFFSET_WIDTH-1:0] offset;
+    logic                                 on_time;
   } svk_burst_status_t;
 
   // --------------------------------------------------------------------------
@@ -271,30 +271,30 @@ package svk_pkg;
   } svk_preload_item_t;
 
   typedef struct packed {
-    svk_carrier_t                  carrier;
-    logic signed [BIN_WIDTH-1:0]   bin;
-    logic [PHASE_WIDTH-1:0]        frequency;
+    svk_carrier_t                carrier;
+    logic signed [BIN_WIDTH-1:0] bin;
+    logic [PHASE_WIDTH-1:0]      frequency;
   } svk_acq_result_t;
 
   // Soft value slots of a symbol. BPSK, QPSK and OQPSK use the I and Q slots
   // and leave the others zero. 8PSK fills the triples T0 and T45 as (s0, s1, s2).
-  localparam int unsigned SOFT_SLOT_I       = 0;
-  localparam int unsigned SOFT_SLOT_Q       = 1;
-  localparam int unsigned SOFT_SLOT_T0      = 0;
-  localparam int unsigned SOFT_SLOT_T45     = 3;
+  localparam int unsigned SOFT_SLOT_I = 0;
+  localparam int unsigned SOFT_SLOT_Q = 1;
+  localparam int unsigned SOFT_SLOT_T0 = 0;
+  localparam int unsigned SOFT_SLOT_T45 = 3;
 
   typedef logic signed [MAX_SOFT_WIDTH-1:0] svk_soft_t;
 
   // soft values use the low SOFT_WIDTH bits, sign-extended to MAX_SOFT_WIDTH;
   // preload_parity counts the carrier's preloads since its restart, modulo 2
   typedef struct packed {
-    svk_tag_t                      tag;
-    svk_soft_t [SOFT_VALUES-1:0]   soft_values;
-    logic                          carrier_lock;
-    logic                          quarter_turn;
-    logic                          preload_parity;
-    logic                          burst_start;
-    logic                          burst_end;
+    svk_tag_t                    tag;
+    svk_soft_t [SOFT_VALUES-1:0] soft_values;
+    logic                        carrier_lock;
+    logic                        quarter_turn;
+    logic                        preload_parity;
+    logic                        burst_start;
+    logic                        burst_end;
   } svk_soft_item_t;
 
   typedef struct packed {
@@ -329,9 +329,9 @@ package svk_pkg;
   } svk_packet_byte_t;
 
   typedef struct packed {
-    svk_carrier_t                 carrier;
-    svk_coef_bank_e               bank;
-    logic [COEF_INDEX_BITS-1:0]   index;
+    svk_carrier_t               carrier;
+    svk_coef_bank_e             bank;
+    logic [COEF_INDEX_BITS-1:0] index;
   } svk_coef_address_t;
 
   typedef struct packed {
