@@ -5,5 +5,8 @@ rtl/carrier/svk_carrier_reciprocal.sv
 rtl/carrier/svk_carrier_decision.sv
 rtl/carrier/svk_carrier_soft.sv
 rtl/carrier/svk_carrier_estimator.sv
+rtl/carrier/svk_carrier_parity.sv
+rtl/carrier/svk_carrier_turn.sv
+rtl/carrier/svk_carrier_burst.sv
 rtl/carrier/svk_carrier_output.sv
 rtl/carrier/svk_carrier.sv

@@ -35,7 +35,10 @@ module svk_carrier
     output logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_error,
     output logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal,
     output logic                   [NUM_CARRIERS-1:0][15:0] carrier_regs_noise,
-    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_idle
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_idle,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_timing_abandon,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_burst_abandoned,
+    output logic                   [NUM_CARRIERS-1:0]       carrier_regs_burst_confirmed
 );
 
   // ==========================================================================
@@ -139,7 +142,12 @@ module svk_carrier
   logic                                 credit_ok_c0;
   logic                                 soft_free_c0;
   logic                                 issue_c0;
+  logic                                 drop_c0;
   svk_carrier_control_t [SOFT_STAGES:1] control;
+  // Each stage reads only the position flags that it acts on
+  /* verilator lint_off UNUSEDSIGNAL */
+  svk_carrier_burst_t   [SOFT_STAGES:1] burst;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 context_write_c7;
 
   assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
@@ -151,10 +159,12 @@ module svk_carrier
   assign soft_free_c0 = !(control[1].valid && control[1].eight_phase) &&
                         !(control[2].valid && control[2].eight_phase);
 
-  // One symbol of a carrier in flight; the next may issue while the last retires
-  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) && credit_ok_c0 &&
-                                     soft_free_c0);
-  assign issue_c0     = symbol_valid && !stale_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
+  // One symbol of a carrier in flight; the next may issue while the last retires.
+  // A dropped burst symbol waits the same way, because the symbol ahead of it
+  // can still abandon or end the burst.
+  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) &&
+                                     (drop_c0 || (credit_ok_c0 && soft_free_c0)));
+  assign issue_c0     = symbol_valid && !stale_c0 && !drop_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
                         credit_ok_c0 && soft_free_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,53 +228,40 @@ module svk_carrier
   // ==========================================================================
   // Preload parity
   // ==========================================================================
-  // A symbol carries the parity of the preloads of its carrier up to and
-  // including its own, so that a request it raises after a later preload has
-  // ended the job can be recognized and ignored by the acquisition engine.
-  logic [NUM_CARRIERS-1:0] preload_parity_q;
-  logic [   SOFT_STAGES:1] symbol_parity;
-  logic                    preload_applied_c6;
+  logic symbol_parity_c7;
 
-  assign preload_applied_c6 = control[6].valid && control[6].preload && !stale(
-      control[6].tag, regs_state
+  svk_carrier_parity #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_STAGES (SOFT_STAGES)
+  ) u_parity (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_state                (regs_state),
+      .regs_restart              (regs_restart),
+      .control                   (control),
+      .carrier_c0                (carrier_c0),
+      .preload_c0                (symbol_entry.preload),
+      .symbol_parity_c7          (symbol_parity_c7),
+      .carrier_acq_request_parity(carrier_acq_request_parity)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      preload_parity_q <= '0;
-    end else begin
-      if (preload_applied_c6) begin
-        preload_parity_q[carrier_index(control[6].tag.carrier)] <=
-            !preload_parity_q[carrier_index(control[6].tag.carrier)];
-      end
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (regs_restart[c]) begin
-          preload_parity_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    symbol_parity[1] <= preload_parity_q[carrier_c0] ^ symbol_entry.preload;
-    for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
-      symbol_parity[stage] <= symbol_parity[stage-1];
-    end
-  end
-
-  // The request of the symbol now at C7 was registered from C6
-  always_comb begin
-    carrier_acq_request_parity = '0;
-    carrier_acq_request_parity[carrier_index(control[7].tag.carrier)] = symbol_parity[7];
-  end
 
   // ==========================================================================
   // Context store, read at C0 and C2, written at retire
   // ==========================================================================
-  svk_carrier_front_t front_read_c1;
-  svk_carrier_front_t front_next_c7;
-  svk_carrier_back_t  back_read_c3;
-  svk_carrier_back_t  back_next_c7;
+  svk_carrier_front_t                         front_read_c1;
+  svk_carrier_front_t                         front_next_c7;
+  svk_carrier_back_t                          back_read_c3;
+  svk_carrier_back_t                          back_next_c7;
+  svk_carrier_front_t                         front_c1;
+  svk_carrier_back_t                          back_c3;
+  rail_t                                      decision_i_c4;
+  rail_t                                      decision_q_c4;
+  wide_rail_t                                 magnitude_i_c4;
+  wide_rail_t                                 magnitude_q_c4;
+  svk_carrier_back_t                          back_c6;
+  logic               [    MISMATCH_BITS-1:0] mismatches_next_c6;
+  logic               [BURST_NOISE_WIDTH-1:0] burst_noise_c7;
+  logic               [     NUM_CARRIERS-1:0] burst_lock;
 
   assign context_write_c7 = control[STAGES].valid && !stale(control[STAGES].tag, regs_state);
 
@@ -300,22 +297,51 @@ module svk_carrier
   );
 
   // ==========================================================================
+  // Burst positions and context preloads
+  // ==========================================================================
+  svk_carrier_burst #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_STAGES (SOFT_STAGES)
+  ) u_burst (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_config                 (config_q),
+      .regs_state                  (regs_state),
+      .regs_restart                (regs_restart),
+      .carrier_c0                  (carrier_c0),
+      .position_c0                 (symbol_item.burst),
+      .pop_c0                      (symbol_valid && symbol_ready && !stale_c0),
+      .issue_c0                    (issue_c0),
+      .drop_c0                     (drop_c0),
+      .control                     (control),
+      .preload_frequency_c1        (preload_frequency_c1),
+      .front_read_c1               (front_read_c1),
+      .front_c1                    (front_c1),
+      .back_read_c3                (back_read_c3),
+      .back_c3                     (back_c3),
+      .decision_i_c4               (decision_i_c4),
+      .decision_q_c4               (decision_q_c4),
+      .magnitude_i_c4              (magnitude_i_c4),
+      .magnitude_q_c4              (magnitude_q_c4),
+      .mismatches_c6               (back_c6.mismatches),
+      .mismatches_next_c6          (mismatches_next_c6),
+      .burst                       (burst),
+      .noise_c7                    (burst_noise_c7),
+      .burst_lock                  (burst_lock),
+      .carrier_timing_abandon      (carrier_timing_abandon),
+      .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+      .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed)
+  );
+
+  // ==========================================================================
   // C1: AGC and NCO phases
   // ==========================================================================
-  svk_carrier_front_t        front_c1;
-  svk_symbol_t               on_time_c3;
-  svk_symbol_t               mid_c3;
-  logic               [15:0] gain_c1;
-  svk_symbol_t               on_agc_c1;
-  svk_symbol_t               mid_agc_c1;
-  logic               [ 9:0] mid_index_c1;
-
-  always_comb begin
-    front_c1 = front_read_c1;
-    if (control[1].preload) begin
-      front_c1.frequency = preload_frequency_c1;
-    end
-  end
+  svk_symbol_t        on_time_c3;
+  svk_symbol_t        mid_c3;
+  logic        [15:0] gain_c1;
+  svk_symbol_t        on_agc_c1;
+  svk_symbol_t        mid_agc_c1;
+  logic        [ 9:0] mid_index_c1;
 
   assign gain_c1 = front_c1.gain[GAIN_BITS-1-:16];
   assign on_agc_c1.i = saturate_rail((36'($signed({1'b0, gain_c1})) * 36'(on_time_c1.i)) >>> 12);
@@ -358,29 +384,14 @@ module svk_carrier
   // ==========================================================================
   // C3 to C5: decisions and error terms
   // ==========================================================================
-  svk_carrier_back_t        back_c3;
-  svk_modulation_e          modulation_c3;
-  logic              [15:0] reference_c3;
+  svk_modulation_e        modulation_c3;
+  logic            [15:0] reference_c3;
 
   assign modulation_c3 = config_q[carrier_index(control[3].tag.carrier)].modulation;
   assign reference_c3  = config_q[carrier_index(control[3].tag.carrier)].agc_reference;
 
-  always_comb begin
-    back_c3 = back_read_c3;
-    if (control[3].preload) begin
-      back_c3.lock_sum    = '0;
-      back_c3.lock_count  = '0;
-      back_c3.timer_count = '0;
-      back_c3.turn_score  = '0;
-    end
-  end
-
-  rail_t                          decision_i_c4;
-  rail_t                          decision_q_c4;
-  wide_rail_t                     magnitude_i_c4;
-  wide_rail_t                     magnitude_q_c4;
   logic                           decide_c5;
-  rail_t                          costas_c5;
+  wide_rail_t                     costas_c5;
   wide_rail_t                     amplitude_c5;
   logic signed [SYMBOL_WIDTH+1:0] metric_c5;
   logic signed [SYMBOL_WIDTH+2:0] turn_difference_c5;
@@ -393,6 +404,8 @@ module svk_carrier
       .clk                (clk),
       .modulation_c3      (modulation_c3),
       .reference_c3       (reference_c3),
+      .tail_c3            (burst[3].tail),
+      .negative_c3        (burst[3].negative),
       .primed_c3          (back_c3.primed),
       .previous_on_time_c3(back_c3.previous_on_time),
       .on_time_c3         (on_time_c3),
@@ -450,24 +463,31 @@ module svk_carrier
   // C5: products
   // ==========================================================================
   typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
-  logic              [           GAIN_WIDTH-1:0] kp_c5;
-  logic              [           GAIN_WIDTH-1:0] ki_c5;
-  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c6;
-  logic signed       [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c6;
-  logic              [       2*SYMBOL_WIDTH+3:0] error_power_c6;
-  logic              [       2*SYMBOL_WIDTH+3:0] signal_power_c6;
-  logic              [         SYMBOL_WIDTH+2:0] error_magnitude_c6;
-  logic signed       [       2*SYMBOL_WIDTH+2:0] detector_c6;
-  logic                                          decide_c6;
-  wide_rail_t                                    amplitude_c6;
-  logic signed       [         SYMBOL_WIDTH+1:0] metric_c6;
-  logic signed       [         SYMBOL_WIDTH+2:0] turn_difference_c6;
-  svk_carrier_back_t                             back_c6;
-  svk_symbol_t                                   on_time_c6;
-  rail_t                                         mid_q_c6;
+  logic        [           GAIN_WIDTH-1:0] kp_c5;
+  logic        [           GAIN_WIDTH-1:0] ki_c5;
+  logic signed [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c6;
+  logic signed [GAIN_WIDTH+SYMBOL_WIDTH:0] integral_c6;
+  logic        [       2*SYMBOL_WIDTH+3:0] error_power_c6;
+  logic        [       2*SYMBOL_WIDTH+3:0] signal_power_c6;
+  logic        [         SYMBOL_WIDTH+2:0] error_magnitude_c6;
+  logic signed [       2*SYMBOL_WIDTH+2:0] detector_c6;
+  logic                                    decide_c6;
+  wide_rail_t                              amplitude_c6;
+  logic signed [         SYMBOL_WIDTH+1:0] metric_c6;
+  logic signed [         SYMBOL_WIDTH+2:0] turn_difference_c6;
+  svk_symbol_t                             on_time_c6;
+  rail_t                                   mid_q_c6;
 
-  assign kp_c5 = config_q[carrier_index(control[5].tag.carrier)].carrier_kp;
-  assign ki_c5 = config_q[carrier_index(control[5].tag.carrier)].carrier_ki;
+  assign kp_c5 = burst[5].burst_gains ? config_q[carrier_index(
+      control[5].tag.carrier
+  )].burst_carrier_kp : config_q[carrier_index(
+      control[5].tag.carrier
+  )].carrier_kp;
+  assign ki_c5 = burst[5].burst_gains ? config_q[carrier_index(
+      control[5].tag.carrier
+  )].burst_carrier_ki : config_q[carrier_index(
+      control[5].tag.carrier
+  )].carrier_ki;
 
   always_ff @(posedge clk) begin
     proportional_c6 <= $signed({1'b0, kp_c5}) * costas_c5;
@@ -491,17 +511,19 @@ module svk_carrier
   // ==========================================================================
   // C6: loop and AGC
   // ==========================================================================
-  logic               [         15:0] reference_c6;
-  logic               [          4:0] agc_shift_c6;
-  index_t                             carrier_c6;
-  logic                               stale_c6;
-  logic                               loop_closed_c6;
-  logic                               mer_end_c6;
-  logic               [         15:0] noise_c6;
-  svk_carrier_front_t                 front_next_c6;
-  svk_carrier_back_t                  back_next_c6;
-  svk_carrier_back_t                  estimator_back_c6;
-  logic signed        [GAIN_BITS+1:0] gain_sum_c6;
+  logic               [            15:0] reference_c6;
+  logic               [             4:0] agc_shift_c6;
+  index_t                                carrier_c6;
+  logic                                  stale_c6;
+  logic                                  loop_closed_c6;
+  logic                                  lock_loop_closed_c6;
+  logic               [NUM_CARRIERS-1:0] state_lock;
+  logic                                  mer_end_c6;
+  logic               [            15:0] noise_c6;
+  svk_carrier_front_t                    front_next_c6;
+  svk_carrier_back_t                     back_next_c6;
+  svk_carrier_back_t                     estimator_back_c6;
+  logic signed        [   GAIN_BITS+1:0] gain_sum_c6;
 
   assign carrier_c6 = carrier_index(control[6].tag.carrier);
   assign reference_c6 = config_q[carrier_c6].agc_reference;
@@ -517,56 +539,31 @@ module svk_carrier
   // ==========================================================================
   // C6: quarter turn of a locked OQPSK carrier
   // ==========================================================================
-  // A 90 degree step leaves OQPSK at an unstable point of the loop at fixed
-  // timing, from which the timing loop would move half a symbol and slip a code
-  // bit. The loop is turned by a quarter cycle instead, once the turned decision
-  // point has scored better for long enough, and the timing error is held
-  // meanwhile.
-  typedef logic signed [TURN_SCORE_BITS+1:0] score_sum_t;
-  score_sum_t                       turn_score_sum_c6;
-  logic       [TURN_SCORE_BITS-1:0] turn_limit_c6;
-  logic       [TURN_SCORE_BITS-1:0] turn_hold_level_c6;
-  logic       [TURN_SCORE_BITS-1:0] turn_score_c6;
-  logic       [TURN_SCORE_BITS-1:0] turn_score_next_c6;
-  logic                             turn_hold_c6;
-  logic                             quarter_turn_c6;
-  logic       [    PHASE_WIDTH-1:0] turn_offset_c6;
-  logic                             oqpsk_c6;
+  logic [TURN_SCORE_BITS-1:0] turn_score_next_c6;
+  logic                       turn_hold_c6;
+  logic                       quarter_turn_c6;
+  logic [    PHASE_WIDTH-1:0] turn_offset_c6;
+  logic                       oqpsk_c6;
 
   assign oqpsk_c6 = (config_q[carrier_c6].modulation == MOD_OQPSK);
-  assign turn_limit_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_LIMIT_SHIFT;
-  assign turn_hold_level_c6 = TURN_SCORE_BITS'(reference_c6) << TURN_HOLD_SHIFT;
-  assign turn_score_sum_c6  = score_sum_t'({1'b0, back_c6.turn_score}) + score_sum_t'(turn_difference_c6);
 
-  // Score clamped to the range 0 to the turn limit
-  always_comb begin
-    if (turn_score_sum_c6 < 0) begin
-      turn_score_c6 = '0;
-    end else if (turn_score_sum_c6 >= score_sum_t'({1'b0, turn_limit_c6})) begin
-      turn_score_c6 = turn_limit_c6;
-    end else begin
-      turn_score_c6 = turn_score_sum_c6[TURN_SCORE_BITS-1:0];
-    end
-  end
-
-  // The timing error is held on a locked carrier only, because no turn can
-  // follow before lock. A score pinned at the limit in pull-in would otherwise
-  // freeze a timing loop that closed on decoding, at the quarter-off point.
-  assign turn_hold_c6    = decide_c6 && oqpsk_c6 && carrier_regs_lock[carrier_c6] &&
-                           (turn_score_c6 > turn_hold_level_c6);
-  assign quarter_turn_c6 = decide_c6 && oqpsk_c6 && carrier_regs_lock[carrier_c6] && !control[6].preload &&
-                           (turn_score_c6 == turn_limit_c6);
-
-  // A quarter turn needs lock, so the loop is closed whenever it applies
-  assign turn_offset_c6 = quarter_turn_c6 ? QUARTER_TURN : '0;
-
-  always_comb begin
-    if (!decide_c6 || !oqpsk_c6 || quarter_turn_c6) begin
-      turn_score_next_c6 = '0;
-    end else begin
-      turn_score_next_c6 = turn_score_c6;
-    end
-  end
+  svk_carrier_turn #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SOFT_STAGES (SOFT_STAGES)
+  ) u_turn (
+      .reference_c6      (reference_c6),
+      .decide_c6         (decide_c6),
+      .oqpsk_c6          (oqpsk_c6),
+      .carrier_c6        (carrier_c6),
+      .carrier_regs_lock (carrier_regs_lock),
+      .control           (control),
+      .stored_score_c6   (back_c6.turn_score),
+      .turn_difference_c6(turn_difference_c6),
+      .turn_hold_c6      (turn_hold_c6),
+      .quarter_turn_c6   (quarter_turn_c6),
+      .turn_offset_c6    (turn_offset_c6),
+      .turn_score_next_c6(turn_score_next_c6)
+  );
 
   always_comb begin
     front_next_c6 = front_c6;
@@ -598,28 +595,35 @@ module svk_carrier
       .resolver_carrier_lock   (resolver_carrier_lock),
       .framer_carrier_lock     (framer_carrier_lock),
       .control_c6              (control[6]),
-      .decide_c6               (decide_c6),
+      .burst_c6                (burst[6].item),
+      .decide_c6               (decide_c6 && !burst[6].tail),
       .back_c6                 (back_c6),
       .metric_c6               (metric_c6),
       .error_power_c6          (error_power_c6),
       .signal_power_c6         (signal_power_c6),
       .error_magnitude_c6      (error_magnitude_c6),
       .estimator_back_next_c6  (estimator_back_c6),
-      .estimator_loop_closed_c6(loop_closed_c6),
+      .estimator_loop_closed_c6(lock_loop_closed_c6),
       .estimator_mer_end_c6    (mer_end_c6),
       .estimator_noise_c6      (noise_c6),
       .carrier_acq_request     (carrier_acq_request),
       .carrier_acq_preloaded   (carrier_acq_preloaded),
       .carrier_timing_lock     (carrier_timing_lock),
-      .carrier_regs_lock       (carrier_regs_lock),
+      .carrier_regs_lock       (state_lock),
       .carrier_regs_lock_lost  (carrier_regs_lock_lost),
       .carrier_regs_mer_error  (carrier_regs_mer_error),
       .carrier_regs_mer_signal (carrier_regs_mer_signal),
       .carrier_regs_noise      (carrier_regs_noise)
   );
 
+  // The lock state machine does not run for a burst carrier, whose loop runs
+  // on every tail and payload symbol and whose lock follows the burst
+  assign loop_closed_c6 = lock_loop_closed_c6 || (burst[6].item && decide_c6);
+  assign carrier_regs_lock = state_lock | burst_lock;
+
   always_comb begin
     back_next_c6                  = estimator_back_c6;
+    back_next_c6.mismatches       = mismatches_next_c6;
     back_next_c6.primed           = 1'b1;
     back_next_c6.turn_score       = turn_score_next_c6;
     back_next_c6.previous_on_time = on_time_c6;
@@ -668,10 +672,14 @@ module svk_carrier
 
   assign modulation_c4 = config_q[carrier_index(control[4].tag.carrier)].modulation;
   assign soft_item_c7.tag = control[7].tag;
-  assign soft_item_c7.carrier_lock = carrier_regs_lock[carrier_index(control[7].tag.carrier)];
+  assign soft_item_c7.carrier_lock = carrier_regs_lock[carrier_index(
+      control[7].tag.carrier
+  )] || burst[7].item;
   assign soft_item_c7.quarter_turn = quarter_turn_c7;
-  assign soft_item_c7.preload_parity = symbol_parity[7];
+  assign soft_item_c7.preload_parity = symbol_parity_c7;
   assign soft_item_c7.soft_values = '0;
+  assign soft_item_c7.burst_start = burst[7].start;
+  assign soft_item_c7.burst_end = burst[7].last;
 
   svk_carrier_soft #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -689,12 +697,12 @@ module svk_carrier
       .carrier_c6    (control[6].tag.carrier),
       .eight_phase_c6(control[6].valid && control[6].eight_phase),
       .item_c7       (soft_item_c7),
-      .decide_c7     (decide_c7),
+      .decide_c7     (decide_c7 && !burst[7].tail),
       .item_c9       (soft_item_c9),
       .decide_c9     (decide_c9),
-      .window_end_c7 (context_write_c7 && mer_end_c7),
+      .window_end_c7 (context_write_c7 && (mer_end_c7 || burst[7].first)),
       .tag_c7        (control[7].tag),
-      .noise_c7      (noise_c7),
+      .noise_c7      (burst[7].first ? burst_noise_c7 : noise_c7),
       .stale_pending (soft_stale)
   );
 

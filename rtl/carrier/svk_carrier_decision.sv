@@ -9,6 +9,8 @@ module svk_carrier_decision
     input  logic                               clk,
     input  svk_modulation_e                    modulation_c3,
     input  logic            [            15:0] reference_c3,
+    input  logic                               tail_c3,
+    input  logic                               negative_c3,
     input  logic                               primed_c3,
     input  svk_symbol_t                        previous_on_time_c3,
     input  svk_symbol_t                        on_time_c3,
@@ -18,7 +20,7 @@ module svk_carrier_decision
     output wide_rail_t                         magnitude_i_c4,
     output wide_rail_t                         magnitude_q_c4,
     output logic                               decide_c5,
-    output rail_t                              costas_c5,
+    output wide_rail_t                         costas_c5,
     output wide_rail_t                         amplitude_c5,
     output logic signed     [SYMBOL_WIDTH+1:0] metric_c5,
     output logic signed     [SYMBOL_WIDTH+2:0] turn_difference_c5,
@@ -52,6 +54,10 @@ module svk_carrier_decision
   logic       flip_c3;
   weighted_t  reference_cosine_c3;
   weighted_t  reference_sine_c3;
+  wide_rail_t known_i_c3;
+  wide_rail_t known_q_c3;
+  logic       sign_i_c3;
+  logic       sign_q_c3;
 
   // OQPSK pairs I of the previous on-time point with Q of this mid point
   always_comb begin
@@ -69,8 +75,16 @@ module svk_carrier_decision
   assign abs_i_c3 = magnitude(decision_i_c3);
   assign abs_q_c3 = magnitude(decision_q_c3);
   assign q_major_c3 = abs_i_c3 < abs_q_c3;
-  assign larger_c3 = q_major_c3 ? abs_q_c3 : abs_i_c3;
-  assign smaller_c3 = q_major_c3 ? abs_i_c3 : abs_q_c3;
+
+  // A tail symbol is compared with its known point s p0, where p0 is 8PSK
+  // point 0. Its rails times s take the place of the folded magnitudes, so
+  // the octant datapath gives the data-aided error and amplitude unchanged.
+  assign known_i_c3 = negative_c3 ? -wide_rail_t'(decision_i_c3) : wide_rail_t'(decision_i_c3);
+  assign known_q_c3 = negative_c3 ? -wide_rail_t'(decision_q_c3) : wide_rail_t'(decision_q_c3);
+  assign larger_c3 = tail_c3 ? known_i_c3 : q_major_c3 ? abs_q_c3 : abs_i_c3;
+  assign smaller_c3 = tail_c3 ? known_q_c3 : q_major_c3 ? abs_i_c3 : abs_q_c3;
+  assign sign_i_c3 = tail_c3 ? negative_c3 : decision_i_c3[SYMBOL_WIDTH-1];
+  assign sign_q_c3 = tail_c3 ? negative_c3 : decision_q_c3[SYMBOL_WIDTH-1];
   assign ideal_i_c3 = decision_i_c3[SYMBOL_WIDTH-1] ? -wide_rail_t'({1'b0, reference_c3}) :
                                                        wide_rail_t'({1'b0, reference_c3});
   assign ideal_q_c3 = (modulation_c3 == MOD_BPSK) ? '0 :
@@ -81,8 +95,8 @@ module svk_carrier_decision
   always_comb begin
     metric_t q_term;
     metric_t i_term;
-    q_term = decision_i_c3[SYMBOL_WIDTH-1] ? -metric_t'(decision_q_c3) : metric_t'(decision_q_c3);
-    i_term = decision_q_c3[SYMBOL_WIDTH-1] ? -metric_t'(decision_i_c3) : metric_t'(decision_i_c3);
+    q_term = sign_i_c3 ? -metric_t'(decision_q_c3) : metric_t'(decision_q_c3);
+    i_term = sign_q_c3 ? -metric_t'(decision_i_c3) : metric_t'(decision_i_c3);
     if (modulation_c3 == MOD_BPSK) begin
       costas_c3 = q_term;
       metric_c3 = metric_t'(abs_i_c3) - metric_t'(abs_q_c3);
@@ -108,7 +122,7 @@ module svk_carrier_decision
   // 8PSK: the error changes sign with each reflection that folds the point
   // into the first octant
   assign eight_phase_c3 = (modulation_c3 == MOD_8PSK);
-  assign flip_c3 = decision_i_c3[SYMBOL_WIDTH-1] ^ decision_q_c3[SYMBOL_WIDTH-1] ^ q_major_c3;
+  assign flip_c3 = !tail_c3 && (decision_i_c3[SYMBOL_WIDTH-1] ^ decision_q_c3[SYMBOL_WIDTH-1] ^ q_major_c3);
   assign reference_cosine_c3 = times_cosine(operand_t'({1'b0, reference_c3}));
   assign reference_sine_c3 = times_sine(operand_t'({1'b0, reference_c3}));
 
@@ -162,7 +176,7 @@ module svk_carrier_decision
 
   weighted_t  tangential_c4;
   weighted_t  radial_c4;
-  rail_t      phase_error_c4;
+  wide_rail_t phase_error_c4;
   wide_rail_t radius_c4;
 
   always_comb begin
@@ -175,7 +189,8 @@ module svk_carrier_decision
   end
 
   assign radial_c4      = times_cosine(larger_c4) + times_sine(smaller_c4);
-  assign phase_error_c4 = rail_t'(tangential_c4 >>> WEIGHT_SHIFT);
+  // The data-aided tail error reaches 42,808 and needs the extra bit
+  assign phase_error_c4 = wide_rail_t'(tangential_c4 >>> WEIGHT_SHIFT);
   assign radius_c4      = wide_rail_t'(radial_c4 >>> WEIGHT_SHIFT);
 
   // ==========================================================================
@@ -198,7 +213,7 @@ module svk_carrier_decision
       ideal_i_c5   <= reference_cosine_c4;
       ideal_q_c5   <= reference_sine_c4;
     end else begin
-      costas_c5    <= costas_c4;
+      costas_c5    <= wide_rail_t'(costas_c4);
       amplitude_c5 <= amplitude_c4;
       error_i_c5   <= error_i_c4;
       error_q_c5   <= error_q_c4;
@@ -212,7 +227,7 @@ module svk_carrier_decision
   // ==========================================================================
   always_comb begin
     metric_t error_magnitude;
-    error_magnitude = costas_c5[SYMBOL_WIDTH-1] ? -metric_t'(costas_c5) : metric_t'(costas_c5);
+    error_magnitude = costas_c5[SYMBOL_WIDTH] ? -metric_t'(costas_c5) : metric_t'(costas_c5);
     phase_metric_c5 = metric_t'(amplitude_c5) - (error_magnitude <<< 2) - error_magnitude;
   end
 

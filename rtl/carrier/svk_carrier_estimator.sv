@@ -21,6 +21,7 @@ module svk_carrier_estimator
     /* verilator lint_off UNUSEDSIGNAL */
     input  svk_carrier_control_t                      control_c6,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      burst_c6,
     input  logic                                      decide_c6,
     input  svk_carrier_back_t                         back_c6,
     input  logic signed          [  SYMBOL_WIDTH+1:0] metric_c6,
@@ -95,8 +96,9 @@ module svk_carrier_estimator
   svk_carrier_lock_e                    state_next;
   logic                                 decoding;
 
-  // A preload restarts the pull-in from any state
-  assign state_now = control_c6.preload ? LOCK_PULL_IN : lock_state_q[carrier];
+  // A preload restarts the pull-in from any state. A burst carrier stays in
+  // the acquire state, so that it never locks, times out or requests.
+  assign state_now = burst_c6 ? LOCK_ACQUIRE : control_c6.preload ? LOCK_PULL_IN : lock_state_q[carrier];
   assign decoding = decoding_q[carrier];
   assign estimator_loop_closed_c6 = decide_c6 && (state_now != LOCK_ACQUIRE);
 

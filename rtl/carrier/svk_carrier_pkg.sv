@@ -18,6 +18,8 @@ package svk_carrier_pkg;
   localparam int unsigned TURN_LIMIT_SHIFT = 4;
   localparam int unsigned TURN_HOLD_SHIFT = 2;
   localparam logic [PHASE_WIDTH-1:0] QUARTER_TURN = PHASE_WIDTH'(1) << (PHASE_WIDTH - 2);
+  localparam int unsigned MISMATCH_BITS = BURST_CONFIRM_BITS;
+  localparam int unsigned PRELOAD_PHASE_SHIFT = 4;
 
   typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
   typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
@@ -64,6 +66,7 @@ package svk_carrier_pkg;
     logic                       primed;
     svk_symbol_t                previous_on_time;
     rail_t                      previous_mid_q;
+    logic [MISMATCH_BITS-1:0]   mismatches;
   } svk_carrier_back_t;
 
   localparam svk_carrier_front_t FRONT_INITIAL = '{phase: '0, frequency: '0, gain: GAIN_ONE};
@@ -81,6 +84,19 @@ package svk_carrier_pkg;
     logic     preload;
     logic     eight_phase;
   } svk_carrier_control_t;
+
+  // Burst position of a symbol in flight; all zero for a continuous carrier
+  typedef struct packed {
+    logic item;
+    logic tail;
+    logic first;
+    logic last;
+    logic start;
+    logic negative;
+    logic counted;
+    logic final_tail;
+    logic burst_gains;
+  } svk_carrier_burst_t;
 
   // --------------------------------------------------------------------------
   // Arithmetic
