@@ -34,7 +34,7 @@ module svk_carrier_checker
     input svk_carrier_t        [             6:1]      stage_carrier,
     input logic                                        eight_phase_c5,
     input logic                                        decide_c5,
-    input rail_t                                       costas_c5,
+    input wide_rail_t                                  costas_c5,
     input wide_rail_t                                  amplitude_c5,
     input logic signed         [SYMBOL_WIDTH+1:0]      metric_c5,
     input svk_carrier_config_t [NUM_CARRIERS-1:0]      regs_config,
@@ -50,7 +50,19 @@ module svk_carrier_checker
     input logic                [NUM_CARRIERS-1:0][3:0] stale_items,
     input logic                                        turn_item_c6,
     input logic                                        turn_decision_c6,
-    input logic                [TURN_SCORE_BITS-1:0]   turn_score_next_c6
+    input logic                [TURN_SCORE_BITS-1:0]   turn_score_next_c6,
+    // Positions of the stages that the burst properties look at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input svk_carrier_burst_t  [             9:1]      burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                [NUM_CARRIERS-1:0]      burst_lock,
+    input logic                                        burst_late_c0,
+    input svk_carrier_t                                burst_carrier_c0,
+    input logic                                        burst_current_c6,
+    input svk_carrier_t                                burst_carrier_c6,
+    input logic                [NUM_CARRIERS-1:0]      carrier_timing_abandon,
+    input logic                [NUM_CARRIERS-1:0]      carrier_regs_burst_abandoned,
+    input logic                [NUM_CARRIERS-1:0]      carrier_regs_burst_confirmed
 );
 
   localparam int unsigned OUTPUT_DEPTH = 11;
@@ -143,7 +155,7 @@ module svk_carrier_checker
 
   // The 8PSK error needs no saturation and the amplitude is a projection
   a_phase_error_range :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_phase_c5 |->
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && eight_phase_c5 && !burst[5].tail |->
     (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
     (amplitude_c5 >= 0));
 
@@ -178,7 +190,7 @@ module svk_carrier_checker
 
     a_lock_is_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carrier_regs_lock[c] == (lock_state[c] == LOCK_LOCKED));
+      carrier_regs_lock[c] == ((lock_state[c] == LOCK_LOCKED) || burst_lock[c]));
 
     a_loss_requests_unless_decoding :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,6 +248,68 @@ module svk_carrier_checker
   end
 
   // ==========================================================================
+  // Burst carriers
+  // ==========================================================================
+  a_burst_tail_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) push_c9 |-> !burst[9].tail);
+
+  a_burst_payload_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_current_c6 && !burst[6].tail |-> burst_lock[CARRIER_INDEX_BITS'(burst_carrier_c6)]);
+
+  // A burst opens with the issue of its first symbol and is decided once, at
+  // tail 31, or at once when its first symbol comes late
+  logic [NUM_CARRIERS-1:0] burst_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_open <= '0;
+    end else begin
+      burst_open <= (burst_open & ~carrier_regs_burst_confirmed & ~carrier_regs_burst_abandoned &
+                     ~regs_restart);
+      if (burst_current_c6 && burst[6].first) begin
+        burst_open[CARRIER_INDEX_BITS'(burst_carrier_c6)] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_burst
+    a_burst_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_acq_request[c] |-> !regs_config[c].burst_mode);
+
+    a_burst_lock_only_burst :
+    assert property (@(posedge clk) disable iff (!rst_n) burst_lock[c] |-> regs_config[c].burst_mode);
+
+    a_burst_abandon_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_timing_abandon[c] == carrier_regs_burst_abandoned[c]);
+
+    a_burst_one_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(carrier_regs_burst_confirmed[c] && carrier_regs_burst_abandoned[c]));
+
+    a_burst_confirm_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_regs_burst_confirmed[c] |-> burst_open[c]);
+
+    a_burst_abandon_once :
+    assert property (@(posedge clk) disable iff (!rst_n) carrier_regs_burst_abandoned[c] |->
+      burst_open[c] || $past(burst_late_c0 && (burst_carrier_c0 == CARRIER_BITS'(c))));
+
+    a_burst_open_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      burst_current_c6 && burst[6].first && (burst_carrier_c6 == CARRIER_BITS'(c)) |->
+      !burst_open[c] || carrier_regs_burst_confirmed[c] || carrier_regs_burst_abandoned[c]);
+
+    c_burst_confirmed :
+    cover property (@(posedge clk) disable iff (!rst_n) carrier_regs_burst_confirmed[c]);
+
+    c_burst_abandoned :
+    cover property (@(posedge clk) disable iff (!rst_n) carrier_regs_burst_abandoned[c]);
+  end
+
+  // ==========================================================================
   // Quarter-turn score
   // ==========================================================================
   a_turn_score_cleared :
@@ -259,7 +333,7 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_resolver_item(carrier_resolver_item),
     .carrier_acq_request(carrier_acq_request),
     .carrier_acq_request_parity(carrier_acq_request_parity),
-    .preload_parity(preload_parity_q),
+    .preload_parity(u_parity.preload_parity_q),
     .carrier_acq_preloaded(carrier_acq_preloaded),
     .decoding(u_estimator.decoding_q),
     .carrier_timing_lock(carrier_timing_lock),
@@ -303,5 +377,14 @@ bind svk_carrier svk_carrier_checker #(
     .stale_items(u_output.stale_items),
     .turn_item_c6(control[6].valid && !stale_c6),
     .turn_decision_c6(decide_c6 && oqpsk_c6),
-    .turn_score_next_c6(back_next_c6.turn_score)
+    .turn_score_next_c6(back_next_c6.turn_score),
+    .burst(burst),
+    .burst_lock(burst_lock),
+    .burst_late_c0(u_burst.late_c0),
+    .burst_carrier_c0(svk_carrier_t'(carrier_c0)),
+    .burst_current_c6(u_burst.current_c6),
+    .burst_carrier_c6(svk_carrier_t'(u_burst.carrier_c6)),
+    .carrier_timing_abandon(carrier_timing_abandon),
+    .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+    .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed)
 );
