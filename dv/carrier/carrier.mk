@@ -40,3 +40,20 @@ test-carrier_chain: venv
 	$(BUILD)/tb/chain/svk_chain_tb $(SIM_RUN_ARGS) +dir=$(BUILD)/carrier_chain +stall=20 \
 	  | tee $(BUILD)/carrier_chain/sim.log
 	grep -q "^TEST PASSED" $(BUILD)/carrier_chain/sim.log
+
+# Burst carriers beside continuous ones, on the wider soft build of carrier_loops
+TESTS += carrier_burst
+.PHONY: test-carrier_burst
+test-carrier_burst: venv
+	@set -eo pipefail; dir=$(BUILD)/carrier_burst; mkdir -p $$dir; \
+	$(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --burst --soft-width 5; \
+	$(call sim_build,carrier_5,svk_carrier_tb,-GSOFT_WIDTH=5 $(CARRIER_SOURCES)); \
+	number=0; for pass in +stall=30 +spacing=7:+stall=0; do \
+	  number=$$((number + 1)); \
+	  $(BUILD)/tb/carrier_5/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number: /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"

@@ -17,6 +17,10 @@ ACQUIRE, PULL_IN, LOCKED = 0, 1, 2
 # 8PSK weights, round(4096 x): cos(pi/8), sin(pi/8), 2 sin(pi/8), cos(pi/8) - sin(pi/8)
 COS8, SIN8, CHORD8, DIFF8 = 3784, 1567, 3135, 2217
 PHASE_ERROR_LIMIT = 17736
+# burst positions, the tail symbol that carries the preloads and the last tail symbol
+NONE, TAIL, PAYLOAD = 0, 1, 2
+FIRST_TAIL, LAST_TAIL, COUNTED_TAIL = 15, 31, 16
+UNIQUE_WORD = 64
 
 
 def sat(value, bits):
@@ -27,6 +31,20 @@ def sat(value, bits):
 def signed32(value):
     value &= PHASE_MASK
     return value - (1 << 32) if value >> 31 else value
+
+
+def preamble_signs():
+    """s(k), k = 0 to 95, from the differential m-sequence with generator 1 + x + x^6."""
+    bits = [0, 1, 1, 1, 1, 1]
+    while len(bits) < 95:
+        bits.append(bits[-1] ^ bits[-6])
+    signs = [1]
+    for bit in bits:
+        signs.append(signs[-1] * (1 - 2 * bit))
+    return signs
+
+
+SIGNS = preamble_signs()
 
 
 def sine_table():
@@ -120,10 +138,13 @@ class CarrierContext:
         self.pending = None
         self.timer_count = 0
         self.turn_score = 0
+        self.running = False
+        self.burst_lock = False
+        self.mismatches = 0
 
     @property
     def locked(self):
-        return self.state == LOCKED
+        return self.state == LOCKED or self.burst_lock
 
     @property
     def timing_lock(self):
@@ -257,4 +278,125 @@ class CarrierContext:
         self.have_prev = True
         out["locked"] = self.locked
         out["request"] = state != ACQUIRE and self.state == ACQUIRE
+        return out
+
+    def burst_step(self, mid, on_time, position):
+        """One item of a burst carrier; position holds kind, index, first, last and the preloads."""
+        cfg = self.cfg
+        out = {"soft": None, "timing_error": None, "mer": None, "lock_rise": False, "lock_lost": False,
+               "timer": False, "preloaded": False, "quarter_turn": False, "request": False,
+               "confirmed": False, "abandoned": False, "start": False, "end": False, "error": None}
+        kind, index = position["kind"], position["index"]
+        if kind == NONE:
+            out["locked"] = self.locked
+            return out
+        if position["first"]:
+            if kind != TAIL or index != FIRST_TAIL:
+                self.running = False
+                self.burst_lock = False
+                out["abandoned"] = True
+                out["locked"] = self.locked
+                return out
+            self.freq = position["frequency"] & PHASE_MASK
+            self.phase = (position["phase"] + 16 * self.freq) & PHASE_MASK
+            self.gain = position["gain"]
+            self.scale = reciprocal(position["noise"])
+            self.mismatches = 0
+            self.running = True
+            self.burst_lock = False
+        elif not self.running:
+            out["locked"] = self.locked
+            return out
+
+        tail = kind == TAIL
+        burst_gains = tail or index < cfg["burst_gear"]
+        kp = cfg["burst_kp"] if burst_gains else cfg["kp"]
+        ki = cfg["burst_ki"] if burst_gains else cfg["ki"]
+        g16 = self.gain >> 8
+        d_i, d_q = derotate((sat((on_time[0] * g16) >> 12, 16), sat((on_time[1] * g16) >> 12, 16)), self.phase)
+        modulation = cfg["modulation"]
+        ref = cfg["agc_reference"]
+
+        if tail:
+            s = SIGNS[UNIQUE_WORD + index]
+            if modulation == BPSK:
+                error = sat(s * d_q, 16)
+                amplitude = abs(d_i)
+            elif modulation == PSK8:
+                known = (s * COS8, s * SIN8)
+                error = (d_q * known[0] - d_i * known[1]) >> 12
+                amplitude = (d_i * known[0] + d_q * known[1]) >> 12
+            else:
+                error = sat(s * (d_q - d_i), 16)
+                amplitude = (abs(d_i) + abs(d_q)) >> 1
+            if index >= COUNTED_TAIL:
+                if modulation == PSK8:
+                    decided = decided_point(d_i, d_q)
+                    wrong = decided != known
+                elif modulation == BPSK:
+                    wrong = sign(d_i) != s
+                else:
+                    wrong = sign(d_i) != s or sign(d_q) != s
+                self.mismatches += int(wrong)
+        else:
+            if modulation == BPSK:
+                error = sat(d_q * sign(d_i), 16)
+                amplitude = abs(d_i)
+                metric = abs(d_i) - abs(d_q)
+            elif modulation == PSK8:
+                p_i, p_q = decided_point(d_i, d_q)
+                error = (d_q * p_i - d_i * p_q) >> 12
+                amplitude = (d_i * p_i + d_q * p_q) >> 12
+                metric = amplitude - 5 * abs(error)
+            else:
+                error = sat(d_q * sign(d_i) - d_i * sign(d_q), 16)
+                amplitude = (abs(d_i) + abs(d_q)) >> 1
+                metric = 2 * min(abs(d_i), abs(d_q)) - max(abs(d_i), abs(d_q))
+        out["error"] = error
+        out["amplitude"] = amplitude
+
+        self.freq = (self.freq + ((ki * error) >> 5)) & PHASE_MASK
+        self.phase = (self.phase + self.freq + ((kp * error) << 1)) & PHASE_MASK
+        self.gain = max(0, min(GAIN_MAX, self.gain + (((ref - amplitude) << 5) >> cfg["agc_shift"])))
+
+        if tail:
+            if index == LAST_TAIL:
+                if self.mismatches > cfg["burst_confirm"]:
+                    self.running = False
+                    out["abandoned"] = True
+                else:
+                    out["lock_rise"] = not self.burst_lock
+                    self.burst_lock = True
+                    out["confirmed"] = True
+            out["locked"] = self.locked
+            return out
+
+        if index == 0:
+            self.err_acc = self.sig_acc = self.noise_acc = self.mer_count = 0
+        if modulation == PSK8:
+            ideal_i = sign(p_i) * ((ref * abs(p_i)) >> 12)
+            ideal_q = sign(p_q) * ((ref * abs(p_q)) >> 12)
+        else:
+            ideal_i = ref if d_i >= 0 else -ref
+            ideal_q = 0 if modulation == BPSK else (ref if d_q >= 0 else -ref)
+        err_i, err_q = d_i - ideal_i, d_q - ideal_q
+        out["decision"] = (d_i, d_q)
+        out["raw"] = soft_inputs(modulation, d_i, d_q)
+        out["metric"] = metric
+        out["soft"] = tuple(soft(w, self.scale, self.soft_width) for w in out["raw"])
+        out["start"] = index == 0
+        out["end"] = position["last"]
+        self.err_acc = min(PHASE_MASK, self.err_acc + ((err_i * err_i + err_q * err_q) >> 16))
+        self.sig_acc = min(PHASE_MASK, self.sig_acc + ((ideal_i * ideal_i + ideal_q * ideal_q) >> 16))
+        self.noise_acc = min(PHASE_MASK, self.noise_acc + abs(err_i) + abs(err_q))
+        self.mer_count += 1
+        if self.mer_count == 1 << cfg["mer_window_log2"]:
+            noise = min(0xFFFF, self.noise_acc >> (cfg["mer_window_log2"] + 1))
+            out["mer"] = (self.err_acc, self.sig_acc, noise)
+            self.scale = reciprocal(noise)
+            self.err_acc = self.sig_acc = self.noise_acc = self.mer_count = 0
+        if position["last"]:
+            self.running = False
+            self.burst_lock = False
+        out["locked"] = self.locked
         return out

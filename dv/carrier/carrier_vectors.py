@@ -1,6 +1,7 @@
 """Stimulus and expected results for the svk_carrier testbench."""
 
 import argparse
+import math
 import os
 import sys
 
@@ -254,11 +255,354 @@ def run_model(cfg, events, soft_width, relock_freq=None):
     return out
 
 
+# ----------------------------------------------------------------------------
+# Burst carriers
+# ----------------------------------------------------------------------------
+BURST_BASE = {"agc_reference": 16384, "agc_shift": 8, "lock_threshold": 4096, "lock_window_log2": 6,
+              "mer_window_log2": 6, "lock_timeout": 0}
+# burst gains for B_L T 0.013 (QPSK) and 0.01 (BPSK, 8PSK), own gains for 0.005
+BURST_GAINS = {cm.QPSK: (355, 394, 137, 58), cm.BPSK: (549, 468, 211, 69), cm.PSK8: (549, 468, 211, 69)}
+PREAMBLE_POINT = {cm.BPSK: 1.0 + 0j, cm.QPSK: (1 + 1j) / np.sqrt(2), cm.PSK8: np.exp(1j * np.pi / 8)}
+CONFIRMED, ABANDONED = 1, 2
+
+
+def burst_config(modulation, confirm=8, gear=512):
+    burst_kp, burst_ki, kp, ki = BURST_GAINS[modulation]
+    return dict(BURST_BASE, modulation=modulation, kp=kp, ki=ki, burst_kp=burst_kp, burst_ki=burst_ki,
+                burst_confirm=confirm, burst_gear=gear)
+
+
+def payload_points(rng, modulation, count):
+    """Unit-radius constellation points and their labels as sent."""
+    if modulation == cm.BPSK:
+        labels = rng.integers(0, 2, count)
+        return 1.0 - 2.0 * labels + 0j, labels
+    if modulation == cm.QPSK:
+        labels = rng.integers(0, 4, count)
+        return ((1 - 2 * (labels >> 1)) + 1j * (1 - 2 * (labels & 1))) / np.sqrt(2), labels
+    labels = rng.integers(0, 8, count)
+    return np.exp(1j * (2 * labels + 1) * np.pi / 8), labels
+
+
+def symbol_items(rng, points, radius, esn0, phase, freq, start):
+    """(mid, on_time) pairs of points at symbol-level AWGN, k counted from start."""
+    count = len(points)
+    k = start + np.arange(count)
+    sigma = radius / np.sqrt(2 * 10 ** (esn0 / 10))
+    rotation = np.exp(1j * (phase + 2 * np.pi * freq * k))
+    on_time = radius * points * rotation
+    previous = np.concatenate(([on_time[0]], on_time[:-1]))
+    mid = 0.5 * (on_time + previous)
+    on_time = on_time + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    mid = mid + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    pairs = zip(tm.quantize(mid / 32768.0), tm.quantize(on_time / 32768.0))
+    return [(m, o) for m, o in pairs]
+
+
+def signed_word(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, noise_tail=False, flips=(),
+                 after=None, skipped=2):
+    """Items of one burst as timing recovery tags them, with the preloads that svk_burst would give.
+
+    Returns the events and the labels of the payload. flips are tail symbols
+    sent as the antipode of the known point. after cuts the tagged items after
+    that many symbols past tail 31, as when timing recovery returns to waiting."""
+    modulation = cfg["modulation"]
+    radius = 32768 * rng.uniform(0.2, 0.6)
+    freq = rng.uniform(-1 / 16, 1 / 16)
+    phase = rng.uniform(0, 2 * np.pi)
+    events = []
+    sigma = radius / np.sqrt(2 * 10 ** (esn0 / 10))
+    idle = sigma * (rng.standard_normal(guard) + 1j * rng.standard_normal(guard))
+    events += [("S", ((0, 0), point), None) for point in tm.quantize(idle / 32768.0)]
+
+    signs = np.array([cm.SIGNS[k] for k in range(cm.UNIQUE_WORD + 32)], dtype=float)
+    for tail in flips:
+        signs[cm.UNIQUE_WORD + tail] *= -1
+    preamble = signs * PREAMBLE_POINT[modulation]
+    points, labels = payload_points(rng, modulation, symbols)
+    sent = np.concatenate((preamble, points))
+    if noise_tail:
+        sent[:cm.UNIQUE_WORD + 32] = 0
+        sent[cm.UNIQUE_WORD + 32:] = 0
+    items = symbol_items(rng, sent, radius, esn0, phase, freq, 0)
+
+    # estimates of the detector, with errors of the size its design figures give
+    quality = 10 ** (-esn0 / 20)
+    target = cfg["agc_reference"] * (np.sqrt(2) if modulation == cm.QPSK else 1.0)
+    gain = int(np.clip(round(target / radius * (1 + 0.02 * rng.standard_normal()) * 2 ** 20), 0, 2 ** 24 - 1))
+    noise = int(min(65535, round(sigma * gain / 2 ** 20 * np.sqrt(2 / np.pi) * 1.13)))
+    estimate_freq = freq + 0.0006 * quality * rng.standard_normal()
+    estimate_phase = phase + 2 * np.pi * freq * 63 + np.deg2rad(12 * quality * rng.standard_normal())
+    preload = (signed_word(int(round(estimate_freq * 2 ** 32))),
+               signed_word(int(round(estimate_phase / (2 * np.pi) * 2 ** 32))), gain, noise)
+
+    # Unique word and the tail ahead of the step leave untagged, and the step
+    # skips a few interpolants
+    untagged = cm.UNIQUE_WORD + first_tail - skipped
+    events += [("S", item, None) for item in items[:untagged]]
+    for offset, item in enumerate(items[cm.UNIQUE_WORD + first_tail:]):
+        position_index = first_tail + offset
+        if after is not None and position_index > cm.LAST_TAIL + after:
+            events.append(("S", item, None))
+            continue
+        if position_index <= cm.LAST_TAIL:
+            kind, index = cm.TAIL, position_index
+        else:
+            kind, index = cm.PAYLOAD, position_index - cm.LAST_TAIL - 1
+        position = {"kind": kind, "index": index, "first": offset == 0, "last": index == symbols - 1 and
+                    kind == cm.PAYLOAD, "frequency": preload[0], "phase": preload[1], "gain": preload[2],
+                    "noise": preload[3]}
+        events.append(("S", item, position))
+    return events, labels
+
+
+def burst_scenario(rng):
+    """Per carrier: config, runs of events, expected burst outcomes per run and the Es/N0 of each payload."""
+    plans = []
+
+    # continuous QPSK and BPSK carriers beside the burst carriers
+    cfg = dict(BASE, modulation=cm.QPSK, kp=500, ki=250)
+    items = interp_items(rng, cm.QPSK, 1500, 15, 30, 0.002)
+    plans.append((0, cfg, [[("P", preload_word(0.0021))] + [("S", it, None) for it in items]], [[]], []))
+    cfg = dict(BASE, modulation=cm.BPSK, kp=1000, ki=500)
+    items = interp_items(rng, cm.BPSK, 1200, 12, -60, -0.001)
+    plans.append((4, cfg, [[("P", preload_word(-0.001))] + [("S", it, None) for it in items]], [[]], []))
+
+    # QPSK at 4 dB, two bursts back to back at zero guard, gear switch inside each
+    cfg = burst_config(cm.QPSK, gear=200)
+    first, first_labels = burst_events(rng, cfg, 4, 600)
+    second, second_labels = burst_events(rng, cfg, 4, 500, guard=0)
+    plans.append((1, cfg, [first + second], [[CONFIRMED, CONFIRMED]], [(4, first_labels), (4, second_labels)]))
+
+    # QPSK at 20 dB then at 4 dB from another level, and GEAR above the payload
+    cfg = burst_config(cm.QPSK)
+    strong, strong_labels = burst_events(rng, cfg, 20, 400, guard=30)
+    weak, weak_labels = burst_events(rng, cfg, 4, 450, guard=5)
+    plans.append((3, cfg, [strong + weak], [[CONFIRMED, CONFIRMED]], [(20, strong_labels), (4, weak_labels)]))
+
+    # BPSK at 4 dB and 8PSK at 12 dB
+    cfg = burst_config(cm.BPSK, gear=300)
+    events, labels = burst_events(rng, cfg, 4, 700)
+    plans.append((5, cfg, [events], [[CONFIRMED]], [(4, labels)]))
+    cfg = burst_config(cm.PSK8, gear=256)
+    events, labels = burst_events(rng, cfg, 12, 600)
+    plans.append((6, cfg, [events], [[CONFIRMED]], [(12, labels)]))
+
+    # False detection on noise, abandoned at tail 31, then a real burst; the
+    # tagged symbols after the abandon and the whole payload of the false one
+    # are dropped
+    cfg = burst_config(cm.QPSK)
+    false_events, _ = burst_events(rng, cfg, 12, 300, noise_tail=True)
+    real, real_labels = burst_events(rng, cfg, 12, 400, guard=10)
+    plans.append((8, cfg, [false_events + real], [[ABANDONED, CONFIRMED]], [(12, real_labels)]))
+
+    # First tagged symbol at tail 17: abandoned at once, the rest of the burst
+    # dropped until the next first symbol
+    cfg = burst_config(cm.QPSK)
+    late, _ = burst_events(rng, cfg, 12, 300, first_tail=17, after=20)
+    real, real_labels = burst_events(rng, cfg, 12, 350, guard=15)
+    plans.append((10, cfg, [late + real], [[ABANDONED, CONFIRMED]], [(12, real_labels)]))
+
+    # Mismatch counts at CONFIRM: three of CONFIRM 3 pass and four do not; 16
+    # of CONFIRM 16 pass; none of CONFIRM 0 passes and one does not
+    cfg = burst_config(cm.QPSK, confirm=3)
+    passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(16, 23, 31))
+    failing, _ = burst_events(rng, cfg, 25, 300, flips=(17, 20, 26, 30), after=3)
+    plans.append((11, cfg, [passing + failing], [[CONFIRMED, ABANDONED]], [(25, passing_labels)]))
+    cfg = burst_config(cm.BPSK, confirm=16, gear=100)
+    events, labels = burst_events(rng, cfg, 25, 300, flips=tuple(range(16, 32)))
+    plans.append((12, cfg, [events], [[CONFIRMED]], [(25, labels)]))
+    cfg = burst_config(cm.PSK8, confirm=0, gear=64)
+    clean, clean_labels = burst_events(rng, cfg, 25, 300)
+    single, _ = burst_events(rng, cfg, 25, 300, flips=(24,), after=2)
+    plans.append((13, cfg, [clean + single], [[CONFIRMED, ABANDONED]], [(25, clean_labels)]))
+
+    # Restart in the middle of a payload, then a new burst
+    cfg = burst_config(cm.QPSK, gear=100)
+    cut, _ = burst_events(rng, cfg, 12, 500)
+    cut = cut[:20 + cm.UNIQUE_WORD + 32 + 200]
+    fresh, fresh_labels = burst_events(rng, cfg, 12, 400, guard=8)
+    plans.append((9, cfg, [cut, fresh], [[CONFIRMED], [CONFIRMED]], [(12, fresh_labels)]))
+    return plans
+
+
+def symbol_error_rate(modulation, esn0):
+    """Symbol error rate of coherent detection with AWGN."""
+    snr = 10 ** (esn0 / 10)
+    tail = lambda x: 0.5 * math.erfc(x / math.sqrt(2))  # noqa: E731
+    if modulation == cm.BPSK:
+        return tail(math.sqrt(2 * snr))
+    if modulation == cm.QPSK:
+        return 2 * tail(math.sqrt(snr)) - tail(math.sqrt(snr)) ** 2
+    return 2 * tail(math.sqrt(2 * snr) * math.sin(math.pi / 8))
+
+
+def payload_errors(modulation, decisions, labels):
+    """Symbol errors of the hard decisions against the labels sent."""
+    errors = 0
+    for (d_i, d_q), label in zip(decisions, labels):
+        if modulation == cm.BPSK:
+            got = int(d_i < 0)
+        elif modulation == cm.QPSK:
+            got = (int(d_i < 0) << 1) | int(d_q < 0)
+        else:
+            angle = np.arctan2(d_q, d_i) % (2 * np.pi)
+            got = int(angle // (np.pi / 4)) % 8
+        errors += got != label
+    return errors
+
+
+def burst_main(args):
+    rng = np.random.default_rng(11)
+    os.makedirs(args.out, exist_ok=True)
+    configs, streams, outcomes, payloads = {}, [], {}, {}
+    config_lines, burst_lines = [], []
+    for carrier, cfg, runs, expected, sent in burst_scenario(rng):
+        configs[carrier] = cfg
+        outcomes[carrier] = expected
+        payloads[carrier] = sent
+        config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
+                            f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
+                            f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
+        if "burst_confirm" in cfg:
+            burst_lines.append(f"{carrier} {cfg['burst_confirm']} {cfg['burst_gear']} {cfg['burst_kp']} "
+                               f"{cfg['burst_ki']}")
+        events = []
+        for run, run_events in enumerate(runs):
+            if run:
+                events.append(("R",))
+            events.extend(run_events)
+        streams.append((carrier, events))
+
+    # Random interleave of the carriers
+    order = []
+    cursor = [0] * len(streams)
+    while any(cursor[k] < len(streams[k][1]) for k in range(len(streams))):
+        live = [k for k in range(len(streams)) if cursor[k] < len(streams[k][1])]
+        k = live[int(rng.integers(len(live)))]
+        order.append((streams[k][0], streams[k][1][cursor[k]]))
+        cursor[k] += 1
+
+    runs = {carrier: 0 for carrier in configs}
+    models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
+    lines = {name: [] for name in ("soft", "terr", "mer", "raw", "error", "flags", "events")}
+    tally = {}
+    decisions = {}
+    for carrier, event in order:
+        if event[0] == "R":
+            runs[carrier] += 1
+            models[carrier] = cm.CarrierContext(configs[carrier], args.soft_width)
+            continue
+        if event[0] == "P":
+            models[carrier].preload(event[1])
+            continue
+        run = runs[carrier]
+        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "preloads": 0,
+                                                  "timing_rises": 0, "soft": 0, "mer": 0, "outcomes": [],
+                                                  "locked": 0})
+        before = models[carrier].timing_lock
+        if "burst_confirm" in configs[carrier]:
+            result = models[carrier].burst_step(*event[1], event[2] or {"kind": cm.NONE, "index": 0,
+                                                                       "first": False, "last": False})
+        else:
+            result = models[carrier].step(*event[1])
+        if result["soft"] is not None:
+            lines["soft"].append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
+                                 f"{int(result['quarter_turn'])}")
+            lines["raw"].append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])} {result['metric']}")
+            burst = "burst_confirm" in configs[carrier]
+            lines["flags"].append(f"{carrier} {run} {int(burst or result['locked'])} "
+                                  f"{int(burst and result['start'])} {int(burst and result['end'])}")
+            decisions.setdefault((carrier, run), []).append(result["decision"])
+            entry["soft"] += 1
+        if result.get("error") is not None:
+            lines["error"].append(f"{carrier} {run} {result['error']} {result['amplitude']}")
+        if result["timing_error"] is not None:
+            lines["terr"].append(f"{carrier} {run} {result['timing_error']}")
+        if result["mer"] is not None:
+            lines["mer"].append(f"{carrier} {run} {' '.join(str(v) for v in result['mer'])}")
+            entry["mer"] += 1
+        for flag, code in (("confirmed", CONFIRMED), ("abandoned", ABANDONED)):
+            if result.get(flag):
+                lines["events"].append(f"{carrier} {run} {code}")
+                entry["outcomes"].append(code)
+        entry["rises"] += result["lock_rise"]
+        entry["losses"] += result["lock_lost"]
+        entry["requests"] += result["request"]
+        entry["preloads"] += result["preloaded"]
+        entry["timing_rises"] += int(models[carrier].timing_lock and not before)
+        entry["locked"] = int(models[carrier].locked)
+
+    # Outcomes the scenario was built for, and the payloads as sent
+    failures = []
+    for carrier, expected in outcomes.items():
+        for run, wanted in enumerate(expected):
+            got = tally.get((carrier, run), {}).get("outcomes", [])
+            if got != wanted:
+                failures.append(f"carrier {carrier} run {run} outcomes {got}, built for {wanted}")
+        run = len(expected) - 1
+        made = decisions.get((carrier, run), [])
+        for esn0, labels in payloads[carrier]:
+            errors = payload_errors(configs[carrier]["modulation"], made[:len(labels)], labels)
+            bound = 2 * symbol_error_rate(configs[carrier]["modulation"], esn0) * len(labels) + 5
+            print(f"carrier {carrier} run {run}: payload of {len(labels)} symbols at Es/N0 {esn0} dB, "
+                  f"{errors} symbol errors (at most {bound:.0f} without a slip)")
+            if errors > bound:
+                failures.append(f"carrier {carrier} payload at {esn0} dB has {errors} symbol errors")
+            made = made[len(labels):]
+    if failures:
+        raise SystemExit("TEST FAILED " + "; ".join(failures))
+
+    status_lines = []
+    for (carrier, run), entry in sorted(tally.items()):
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
+                            f"{entry['requests']} {entry['preloads']} {entry['timing_rises']}")
+        print(f"carrier {carrier} run {run}: {entry['soft']} soft, {entry['mer']} MER windows, "
+              f"outcomes {entry['outcomes']}, {entry['rises']} lock rises, locked {bool(entry['locked'])}")
+    key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
+    for name in lines:
+        lines[name].sort(key=key)
+
+    with open(os.path.join(args.out, "config.txt"), "w") as handle:
+        handle.write("\n".join(config_lines) + "\n")
+    with open(os.path.join(args.out, "burst_config.txt"), "w") as handle:
+        handle.write("\n".join(burst_lines) + "\n")
+    with open(os.path.join(args.out, "stimulus.txt"), "w") as handle:
+        for carrier, event in order:
+            if event[0] == "R":
+                handle.write(f"1 {carrier} 0 0 0 0\n")
+            elif event[0] == "P":
+                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+            else:
+                position = event[2]
+                if position is not None:
+                    handle.write(f"5 {carrier} {position['kind']} {position['index']} {int(position['first'])} "
+                                 f"{int(position['last'])}\n")
+                    if position["first"]:
+                        handle.write(f"6 {carrier} {position['frequency']} {position['phase']} "
+                                     f"{position['gain']} {position['noise']}\n")
+                (mi, mq), (oi, oq) = event[1]
+                handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
+    lines["status"] = status_lines
+    for name, content in lines.items():
+        with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
+            handle.write("\n".join(content) + ("\n" if content else ""))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--soft-width", type=int, default=4)
+    parser.add_argument("--burst", action="store_true", help="burst carriers beside continuous ones")
     args = parser.parse_args()
+    if args.burst:
+        burst_main(args)
+        return
     rng = np.random.default_rng(7)
     os.makedirs(args.out, exist_ok=True)
 

@@ -38,6 +38,9 @@ module svk_carrier_tb #(
   logic                   [NUM_CARRIERS-1:0][31:0] carrier_regs_mer_signal;
   logic                   [NUM_CARRIERS-1:0][15:0] carrier_regs_noise;
   logic                   [NUM_CARRIERS-1:0]       carrier_regs_idle;
+  logic                   [NUM_CARRIERS-1:0]       carrier_timing_abandon;
+  logic                   [NUM_CARRIERS-1:0]       carrier_regs_burst_abandoned;
+  logic                   [NUM_CARRIERS-1:0]       carrier_regs_burst_confirmed;
 
   svk_carrier #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -68,7 +71,10 @@ module svk_carrier_tb #(
       .carrier_regs_mer_error    (carrier_regs_mer_error),
       .carrier_regs_mer_signal   (carrier_regs_mer_signal),
       .carrier_regs_noise        (carrier_regs_noise),
-      .carrier_regs_idle         (carrier_regs_idle)
+      .carrier_regs_idle         (carrier_regs_idle),
+      .carrier_timing_abandon    (carrier_timing_abandon),
+      .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+      .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed)
   );
 
   initial clk = 1'b0;
@@ -79,8 +85,9 @@ module svk_carrier_tb #(
   // ==========================================================================
   // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER
   // triples, 3 values ahead of the soft scale and the lock metric, 4 Costas
-  // error and AGC amplitude
-  localparam int STREAMS = 5;
+  // error and AGC amplitude, 5 lock and burst flags of the soft items, 6 burst
+  // confirmations (1) and abandons (2)
+  localparam int STREAMS = 7;
   localparam int MAX_WIDTH = SOFT_VALUES + 1;
   int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
   int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
@@ -99,6 +106,7 @@ module svk_carrier_tb #(
   logic   [NUM_CARRIERS-1:0] active;
   int                        errors;
   string                     directory;
+  bit                        burst_test;
   int                        stall_percent;
   int                        spacing;
   int                        input_stalls;
@@ -110,13 +118,15 @@ module svk_carrier_tb #(
     return run_now[carrier] - ((run_now[carrier] - int'(epoch)) & 3);
   endfunction
 
-  task automatic load_stream(input int stream, input string name, input int width);
+  task automatic load_stream(input int stream, input string name, input int width,
+                             input bit optional = 1'b0);
     int file;
     int carrier;
     int run;
     int values  [MAX_WIDTH];
     int count;
     file = $fopen({directory, "/", name}, "r");
+    if (file == 0 && optional) return;
     if (file == 0) $fatal(1, "TEST FAILED cannot open %s", name);
     forever begin
       count = $fscanf(file, "%d %d", carrier, run);
@@ -168,6 +178,21 @@ module svk_carrier_tb #(
     load_stream(2, "mer.txt", 3);
     load_stream(3, "raw.txt", SOFT_VALUES + 1);
     load_stream(4, "error.txt", 2);
+    load_stream(6, "events.txt", 1, 1'b1);
+    // Burst carriers: carrier, CONFIRM, GEAR, burst KP and KI
+    file = $fopen({directory, "/burst_config.txt"}, "r");
+    burst_test = file != 0;
+    if (burst_test) begin
+      while ($fscanf(file, "%d %d %d %d %d", v[0], v[1], v[2], v[3], v[4]) == 5) begin
+        regs_config[v[0]].burst_mode       = 1'b1;
+        regs_config[v[0]].burst_confirm    = BURST_CONFIRM_BITS'(v[1]);
+        regs_config[v[0]].burst_gear       = 16'(v[2]);
+        regs_config[v[0]].burst_carrier_kp = GAIN_WIDTH'(v[3]);
+        regs_config[v[0]].burst_carrier_ki = GAIN_WIDTH'(v[4]);
+      end
+      $fclose(file);
+      load_stream(5, "flags.txt", 3);
+    end
     file = $fopen({directory, "/status.txt"}, "r");
     while ($fscanf(
         file, "%d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]
@@ -222,8 +247,10 @@ module svk_carrier_tb #(
   end
 
   task automatic drive();
-    int file;
-    int v[6];
+    int                  file;
+    int                  v   [6];
+    svk_burst_position_t position;
+    position = '0;
     file = $fopen({directory, "/stimulus.txt"}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open stimulus");
     @(negedge clk);
@@ -263,6 +290,21 @@ module svk_carrier_tb #(
         framer_carrier_lock[v[1]]   = v[2][1];
         continue;
       end
+      // Burst position and preloads of the next item, as timing recovery tags it
+      if (v[0] == 5) begin
+        position.kind  = svk_burst_position_e'(v[2]);
+        position.index = BURST_SYMBOLS_BITS'(v[3]);
+        position.first = v[4][0];
+        position.last  = v[5][0];
+        continue;
+      end
+      if (v[0] == 6) begin
+        position.preload.frequency = PHASE_WIDTH'(v[2]);
+        position.preload.phase     = PHASE_WIDTH'(v[3]);
+        position.preload.gain      = BURST_GAIN_WIDTH'(v[4]);
+        position.preload.noise     = BURST_NOISE_WIDTH'(v[5]);
+        continue;
+      end
       if (v[0] == 2) begin
         acq_carrier_valid            = 1'b1;
         acq_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
@@ -286,6 +328,8 @@ module svk_carrier_tb #(
       timing_carrier_item.mid.q       = 16'(v[3]);
       timing_carrier_item.on_time.i   = 16'(v[4]);
       timing_carrier_item.on_time.q   = 16'(v[5]);
+      timing_carrier_item.burst       = position;
+      position                        = '0;
       @(negedge clk);
       while (!accepted) begin
         input_stalls++;
@@ -323,11 +367,18 @@ module svk_carrier_tb #(
         values[SOFT_VALUES] = int'(carrier_resolver_item.quarter_turn);
         check(0, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
               MAX_WIDTH, 1'b1);
+        if (burst_test) begin
+          values[0] = int'(carrier_resolver_item.carrier_lock);
+          values[1] = int'(carrier_resolver_item.burst_start);
+          values[2] = int'(carrier_resolver_item.burst_end);
+          check(5, int'(carrier_resolver_item.tag.carrier), carrier_resolver_item.tag.epoch, values,
+                3, 1'b1);
+        end
       end
       // Values ahead of the soft scale, probed where the scale multiplies them,
       // so that saturated soft values still check every bit of the triples,
       // and the lock metric, which is otherwise seen only through lock events
-      if (u_dut.control[6].valid && u_dut.decide_c6 && !u_dut.stale_c6) begin
+      if (u_dut.control[6].valid && u_dut.decide_c6 && !u_dut.stale_c6 && !u_dut.burst[6].tail) begin
         for (int slot = 0; slot < SOFT_VALUES; slot++) begin
           values[slot] = int'(u_dut.u_soft.value_c6[slot]);
         end
@@ -363,6 +414,10 @@ module svk_carrier_tb #(
         mer_previous[c] = {
           carrier_regs_mer_error[c], carrier_regs_mer_signal[c], carrier_regs_noise[c]
         };
+        if (carrier_regs_burst_confirmed[c] || carrier_regs_burst_abandoned[c]) begin
+          values[0] = carrier_regs_burst_confirmed[c] ? 1 : 2;
+          check(6, c, svk_epoch_t'(run_now[c]), values, 1, 1'b0);
+        end
         if (carrier_regs_lock[c] && !lock_previous[c]) seen_rises[c][run_now[c]]++;
         if (carrier_timing_lock[c] && !timing_previous[c]) seen_timing[c][run_now[c]]++;
         if (carrier_regs_lock_lost[c]) seen_losses[c][run_now[c]]++;
