@@ -305,12 +305,14 @@ def signed_word(value):
 
 
 def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, noise_tail=False, flips=(),
-                 after=None, skipped=2):
+                 after=None, skipped=2, turn=None, gain_scale=1.0):
     """Items of one burst as timing recovery tags them, with the preloads that svk_burst would give.
 
     Returns the events and the labels of the payload. flips are tail symbols
     sent as the antipode of the known point. after cuts the tagged items after
-    that many symbols past tail 31, as when timing recovery returns to waiting."""
+    that many symbols past tail 31, as when timing recovery returns to waiting.
+    turn is a tail symbol and an angle in degrees by which it is turned, and
+    gain_scale scales the gain preload."""
     modulation = cfg["modulation"]
     radius = 32768 * rng.uniform(0.2, 0.6)
     freq = rng.uniform(-1 / 16, 1 / 16)
@@ -324,6 +326,8 @@ def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, no
     for tail in flips:
         signs[cm.UNIQUE_WORD + tail] *= -1
     preamble = signs * PREAMBLE_POINT[modulation]
+    if turn is not None:
+        preamble[cm.UNIQUE_WORD + turn[0]] *= np.exp(1j * np.deg2rad(turn[1]))
     points, labels = payload_points(rng, modulation, symbols)
     sent = np.concatenate((preamble, points))
     if noise_tail:
@@ -334,7 +338,8 @@ def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, no
     # estimates of the detector, with errors of the size its design figures give
     quality = 10 ** (-esn0 / 20)
     target = cfg["agc_reference"] * (np.sqrt(2) if modulation == cm.QPSK else 1.0)
-    gain = int(np.clip(round(target / radius * (1 + 0.02 * rng.standard_normal()) * 2 ** 20), 0, 2 ** 24 - 1))
+    gain = int(np.clip(round(target / radius * gain_scale * (1 + 0.02 * rng.standard_normal()) * 2 ** 20), 0,
+                       2 ** 24 - 1))
     noise = int(min(65535, round(sigma * gain / 2 ** 20 * np.sqrt(2 / np.pi) * 1.13)))
     estimate_freq = freq + 0.0006 * quality * rng.standard_normal()
     estimate_phase = phase + 2 * np.pi * freq * 63 + np.deg2rad(12 * quality * rng.standard_normal())
@@ -409,7 +414,9 @@ def burst_scenario(rng):
     plans.append((10, cfg, [late + real], [[ABANDONED, CONFIRMED]], [(12, real_labels)]))
 
     # Mismatch counts at CONFIRM: three of CONFIRM 3 pass and four do not; 16
-    # of CONFIRM 16 pass; none of CONFIRM 0 passes and one does not
+    # of CONFIRM 16 pass; none of CONFIRM 0 passes and one does not. The one
+    # is turned by 112.5 degrees at a gain preload 2.5 times too large, so the
+    # 8PSK tail error exceeds 16 bits.
     cfg = burst_config(cm.QPSK, confirm=3)
     passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(16, 23, 31))
     failing, _ = burst_events(rng, cfg, 25, 300, flips=(17, 20, 26, 30), after=3)
@@ -419,7 +426,7 @@ def burst_scenario(rng):
     plans.append((12, cfg, [events], [[CONFIRMED]], [(25, labels)]))
     cfg = burst_config(cm.PSK8, confirm=0, gear=64)
     clean, clean_labels = burst_events(rng, cfg, 25, 300)
-    single, _ = burst_events(rng, cfg, 25, 300, flips=(24,), after=2)
+    single, _ = burst_events(rng, cfg, 25, 300, turn=(24, 112.5), gain_scale=2.5, after=2)
     plans.append((13, cfg, [clean + single], [[CONFIRMED, ABANDONED]], [(25, clean_labels)]))
 
     # Restart in the middle of a payload, then a new burst
@@ -555,6 +562,10 @@ def burst_main(args):
             if errors > bound:
                 failures.append(f"carrier {carrier} payload at {esn0} dB has {errors} symbol errors")
             made = made[len(labels):]
+    largest = max(abs(int(line.split()[2])) for line in lines["error"])
+    print(f"largest Costas error {largest}")
+    if largest <= 32767:
+        failures.append("no 8PSK tail error beyond 16 bits")
     if failures:
         raise SystemExit("TEST FAILED " + "; ".join(failures))
 
