@@ -33,6 +33,12 @@ lists them.
      - Front and back contexts, one instance each
    * - svk_carrier_estimator
      - Lock state machine, lock detector, lock timer, MER and noise windows, status outputs
+   * - svk_carrier_burst
+     - Burst positions, drops at issue, front and back context preloads, tail mismatch count, confirmation, abandon and burst lock
+   * - svk_carrier_turn
+     - Quarter-turn score of a locked OQPSK carrier
+   * - svk_carrier_parity
+     - Preload parity of every carrier and symbol in flight
    * - svk_carrier_rotator, svk_carrier_sine
      - Derotation by the table sine and cosine
    * - svk_carrier_soft, svk_carrier_reciprocal
@@ -123,9 +129,13 @@ must be carried through the pipeline.
      - C0
      - C7
    * - Back context
-     - 16 x 252 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history)
+     - 16 x 257 bits (lock and MER sums and counts, lock timer, quarter-turn score, OQPSK history, tail mismatch count)
      - C2
      - C7
+   * - Burst state
+     - 16 x 2 bits, flops (burst running, burst lock)
+     - C0 and C6
+     - end of C6, and C0 for a late first symbol
    * - Preload
      - 16 x 33 bits, flops
      - symbol acceptance
@@ -250,3 +260,69 @@ of an enabled carrier can only follow the second restart of a start, which
 comes at least three clocks after the first. The copy therefore always holds
 the new set when a current symbol uses it, and ``regs_config`` no longer
 reaches the AGC update, the loop gain products or the decision logic.
+
+7. Burst mode
+~~~~~~~~~~~~~
+
+A burst carrier shares the pipeline and the contexts of a continuous one.
+svk_carrier_burst reads the position of the head symbol at C0 and carries
+the decoded flags (burst item, tail, first, last, payload 0, sign of the
+known point, counted tail, tail 31 and burst gains) down the pipeline beside
+the control word. The flags are zero for a continuous carrier, so its path is
+unchanged.
+
+A symbol of a burst carrier leaves the input buffer without issue when its
+position is none, when it is flagged first but is not tail 15, or when it is
+not flagged first and the carrier has no burst running. Such a symbol waits,
+like an issued one, until the previous symbol of its carrier has reached C7,
+because that symbol can still abandon or end the burst. A first symbol that
+is not tail 15 pulses the abandon outputs in the next clock.
+
+The first symbol takes its preloads at C1. The phase P63 + 16 F is added at
+issue from the buffer head and registered with F and G, so C1 only selects
+the preloaded front word in place of the stored one. At C3 the first symbol
+clears the mismatch count and payload symbol 0 clears the MER and noise sums
+and count. N_pre travels to C7 and enters the scale pipeline of the soft
+quantizer as a window end would, so the scale is in place long before
+payload symbol 0 reaches C6.
+
+The table lists what the decision and loop stages do with a tail symbol.
+
+.. list-table:: Tail symbol in the pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - C3
+     - The signs of the Costas terms are taken from s in place of the rail
+       signs. For 8PSK the rails times s replace the folded magnitudes and the
+       flip is cleared, so the octant datapath gives the error and the
+       amplitude against s p0 unchanged
+   * - C4
+     - Hard decision against s p0 in svk_carrier_burst
+   * - C5
+     - Burst gains for the loop products (also for payload symbols below
+       BURST.GEAR)
+   * - C6
+     - Loop closed and AGC update. The decision flag to the estimator is
+       cleared, so the MER and noise windows are not touched. Mismatch count
+       update, and at tail 31 the comparison with BURST.CONFIRM
+   * - C7 to C9
+     - The decision flag to the soft quantizer is cleared, so no soft item
+       is pushed
+
+The 8PSK error against the known point is not bounded by the octant fold
+and reaches 42,808, so the Costas error leaves svk_carrier_decision with 17
+bits. The loop gain products keep their width because 65,535 x 42,808 still
+fits 33 bits.
+
+The burst state of a carrier is the running bit and the burst lock bit in
+flops, written at the end of C6, and the mismatch count of five bits in the
+back context. The estimator treats a symbol of a burst carrier as one in the
+acquire state, so the lock window, the lock timer and the acquisition
+request never run, and ``carrier_regs_lock`` is the OR of the lock state and
+the burst lock. The soft item of a payload symbol carries carrier_lock = 1
+directly, because the burst lock falls at C6 of the last payload symbol,
+before its item is formed at C7. Confirmation and abandon at tail 31 are
+registered at the end of C6 like the other events.
+
