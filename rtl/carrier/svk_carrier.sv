@@ -463,6 +463,7 @@ module svk_carrier
   // C5: products
   // ==========================================================================
   typedef logic signed [2*SYMBOL_WIDTH+4:0] power_t;
+  index_t                                  carrier_c5;
   logic        [           GAIN_WIDTH-1:0] kp_c5;
   logic        [           GAIN_WIDTH-1:0] ki_c5;
   logic signed [GAIN_WIDTH+SYMBOL_WIDTH:0] proportional_c6;
@@ -478,16 +479,9 @@ module svk_carrier
   svk_symbol_t                             on_time_c6;
   rail_t                                   mid_q_c6;
 
-  assign kp_c5 = burst[5].burst_gains ? config_q[carrier_index(
-      control[5].tag.carrier
-  )].burst_carrier_kp : config_q[carrier_index(
-      control[5].tag.carrier
-  )].carrier_kp;
-  assign ki_c5 = burst[5].burst_gains ? config_q[carrier_index(
-      control[5].tag.carrier
-  )].burst_carrier_ki : config_q[carrier_index(
-      control[5].tag.carrier
-  )].carrier_ki;
+  assign carrier_c5 = carrier_index(control[5].tag.carrier);
+  assign kp_c5 = burst[5].burst_gains ? config_q[carrier_c5].burst_carrier_kp : config_q[carrier_c5].carrier_kp;
+  assign ki_c5 = burst[5].burst_gains ? config_q[carrier_c5].burst_carrier_ki : config_q[carrier_c5].carrier_ki;
 
   always_ff @(posedge clk) begin
     proportional_c6 <= $signed({1'b0, kp_c5}) * costas_c5;
