@@ -378,15 +378,17 @@ def burst_scenario(rng):
     items = interp_items(rng, cm.BPSK, 1200, 12, -60, -0.001)
     plans.append((4, cfg, [[("P", preload_word(-0.001))] + [("S", it, None) for it in items]], [[]], []))
 
-    # QPSK at 4 dB, two bursts back to back at zero guard, gear switch inside each
+    # QPSK at 4 dB, two bursts back to back at zero guard, gear switch inside
+    # each. The first payload leaves 49 symbols in the MER window, so a tail
+    # that entered the window would end it.
     cfg = burst_config(cm.QPSK, gear=200)
-    first, first_labels = burst_events(rng, cfg, 4, 600)
+    first, first_labels = burst_events(rng, cfg, 4, 625)
     second, second_labels = burst_events(rng, cfg, 4, 500, guard=0)
     plans.append((1, cfg, [first + second], [[CONFIRMED, CONFIRMED]], [(4, first_labels), (4, second_labels)]))
 
     # QPSK at 20 dB then at 4 dB from another level, and GEAR above the payload
     cfg = burst_config(cm.QPSK)
-    strong, strong_labels = burst_events(rng, cfg, 20, 400, guard=30)
+    strong, strong_labels = burst_events(rng, cfg, 20, 435, guard=30)
     weak, weak_labels = burst_events(rng, cfg, 4, 450, guard=5)
     plans.append((3, cfg, [strong + weak], [[CONFIRMED, CONFIRMED]], [(20, strong_labels), (4, weak_labels)]))
 
