@@ -305,18 +305,21 @@ def signed_word(value):
 
 
 def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, noise_tail=False, flips=(),
-                 after=None, skipped=2, turn=None, gain_scale=1.0):
+                 after=None, skipped=2, turns=(), gain_scale=1.0, offset=None):
     """Items of one burst as timing recovery tags them, with the preloads that svk_burst would give.
 
     Returns the events and the labels of the payload. flips are tail symbols
     sent as the antipode of the known point. after cuts the tagged items after
     that many symbols past tail 31, as when timing recovery returns to waiting.
-    turn is a tail symbol and an angle in degrees by which it is turned, and
-    gain_scale scales the gain preload."""
+    turns are pairs of a tail symbol and an angle in degrees by which it is
+    turned, gain_scale scales the gain preload, and offset fixes the carrier
+    phase and frequency, which are drawn at random otherwise."""
     modulation = cfg["modulation"]
     radius = 32768 * rng.uniform(0.2, 0.6)
     freq = rng.uniform(-1 / 16, 1 / 16)
     phase = rng.uniform(0, 2 * np.pi)
+    if offset is not None:
+        phase, freq = offset
     events = []
     sigma = radius / np.sqrt(2 * 10 ** (esn0 / 10))
     idle = sigma * (rng.standard_normal(guard) + 1j * rng.standard_normal(guard))
@@ -326,8 +329,8 @@ def burst_events(rng, cfg, esn0, symbols, guard=20, first_tail=cm.FIRST_TAIL, no
     for tail in flips:
         signs[cm.UNIQUE_WORD + tail] *= -1
     preamble = signs * PREAMBLE_POINT[modulation]
-    if turn is not None:
-        preamble[cm.UNIQUE_WORD + turn[0]] *= np.exp(1j * np.deg2rad(turn[1]))
+    for tail, degrees in turns:
+        preamble[cm.UNIQUE_WORD + tail] *= np.exp(1j * np.deg2rad(degrees))
     points, labels = payload_points(rng, modulation, symbols)
     sent = np.concatenate((preamble, points))
     if noise_tail:
@@ -415,21 +418,25 @@ def burst_scenario(rng):
     real, real_labels = burst_events(rng, cfg, 12, 350, guard=15)
     plans.append((10, cfg, [late + real], [[ABANDONED, CONFIRMED]], [(12, real_labels)]))
 
-    # Mismatch counts at CONFIRM: three of CONFIRM 3 pass and four do not; 16
-    # of CONFIRM 16 pass; none of CONFIRM 0 passes and one does not. The one
-    # is turned by 112.5 degrees at a gain preload 2.5 times too large, so the
-    # 8PSK tail error exceeds 16 bits.
+    # Mismatch counts at CONFIRM: three of CONFIRM 3 pass and four do not,
+    # with QPSK points wrong on one rail only among them; 16 of CONFIRM 16
+    # pass; none of CONFIRM 0 passes and one does not. The 8PSK point turned
+    # by 45 degrees differs from the known point only in the larger rail. The
+    # point turned by 112.5 degrees at a gain preload six times too large and
+    # zero carrier offset clips to a corner of the rail range, where the tail
+    # error exceeds 16 bits.
     cfg = burst_config(cm.QPSK, confirm=3)
-    passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(16, 23, 31))
-    failing, _ = burst_events(rng, cfg, 25, 300, flips=(17, 20, 26, 30), after=3)
+    passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(16, 23), turns=((31, 90.0),))
+    failing, _ = burst_events(rng, cfg, 25, 300, flips=(17, 20), turns=((26, -90.0), (30, 90.0)), after=3)
     plans.append((11, cfg, [passing + failing], [[CONFIRMED, ABANDONED]], [(25, passing_labels)]))
     cfg = burst_config(cm.BPSK, confirm=16, gear=100)
     events, labels = burst_events(rng, cfg, 25, 300, flips=tuple(range(16, 32)))
     plans.append((12, cfg, [events], [[CONFIRMED]], [(25, labels)]))
     cfg = burst_config(cm.PSK8, confirm=0, gear=64)
     clean, clean_labels = burst_events(rng, cfg, 25, 300)
-    single, _ = burst_events(rng, cfg, 25, 300, turn=(24, 112.5), gain_scale=2.5, after=2)
-    plans.append((13, cfg, [clean + single], [[CONFIRMED, ABANDONED]], [(25, clean_labels)]))
+    sector, _ = burst_events(rng, cfg, 25, 300, turns=((19, 45.0),), after=2)
+    wide, _ = burst_events(rng, cfg, 25, 300, turns=((24, 112.5),), gain_scale=6.0, offset=(0.0, 0.0), after=2)
+    plans.append((13, cfg, [clean + sector + wide], [[CONFIRMED, ABANDONED, ABANDONED]], [(25, clean_labels)]))
 
     # Restart in the middle of a payload, then a new burst
     cfg = burst_config(cm.QPSK, gear=100)
