@@ -419,14 +419,15 @@ def burst_scenario(rng):
     plans.append((10, cfg, [late + real], [[ABANDONED, CONFIRMED]], [(12, real_labels)]))
 
     # Mismatch counts at CONFIRM: three of CONFIRM 3 pass and four do not,
-    # with QPSK points wrong on one rail only among them; 16 of CONFIRM 16
+    # with QPSK points wrong on one rail only among them and a wrong tail 15,
+    # which is not counted, before the three; 16 of CONFIRM 16
     # pass; none of CONFIRM 0 passes and one does not. The 8PSK point turned
     # by 45 degrees differs from the known point only in the larger rail. The
     # point turned by 112.5 degrees at a gain preload six times too large and
     # zero carrier offset clips to a corner of the rail range, where the tail
     # error exceeds 16 bits.
     cfg = burst_config(cm.QPSK, confirm=3)
-    passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(16, 23), turns=((31, 90.0),))
+    passing, passing_labels = burst_events(rng, cfg, 25, 300, flips=(15, 16, 23), turns=((31, 90.0),))
     failing, _ = burst_events(rng, cfg, 25, 300, flips=(17, 20), turns=((26, -90.0), (30, 90.0)), after=3)
     plans.append((11, cfg, [passing + failing], [[CONFIRMED, ABANDONED]], [(25, passing_labels)]))
     cfg = burst_config(cm.BPSK, confirm=16, gear=100)
