@@ -8,6 +8,13 @@ STEP_MAX = (1 << 24) - 1
 SIXTH = 43691           # round(2^18 / 6)
 BPSK, QPSK, OQPSK = 0, 1, 2
 
+# Burst mode
+WAITING, TAIL, PAYLOAD = 0, 1, 2            # burst state, also the position kind
+ETA_LIMIT = 1 << 28                         # eta is U5.23 once a step has landed
+TAIL_SYMBOLS = 32
+FIRST_TAIL = 15
+NO_POSITION = (0, 0, 0, 0, (0, 0, 0, 0))    # kind, index, first, last, preload
+
 
 def sat(value, bits):
     top = (1 << (bits - 1)) - 1
@@ -38,19 +45,38 @@ class TimingLoop:
         self.step, self.kp, self.ki = step, kp, ki
         self.integrator = 0
 
-    def update(self, error, closed=True):
+    def update(self, error, closed=True, gains=None):
+        kp, ki = gains if gains is not None else (self.kp, self.ki)
         if closed:
-            self.integrator = sat(self.integrator + self.ki * error, 32)
-            offset = ((self.kp * error) >> 8) + (self.integrator >> 12)
+            self.integrator = sat(self.integrator + ki * error, 32)
+            offset = ((kp * error) >> 8) + (self.integrator >> 12)
         else:
             offset = self.integrator >> 12
         return max(1, min(STEP_MAX, self.step - offset))
 
 
+def burst_step(count, tau0):
+    """Timing step for a hand-off whose next open-loop interpolant has this count.
+
+    Returns (a, t1, delta), with a and delta in 2^-16 interpolant."""
+    a = ((((count + 1) % 256) << 16) - tau0) % (1 << 24)
+    if a >= 1 << 23:
+        a -= 1 << 24
+    t1 = max(FIRST_TAIL, -((-a) >> 17))
+    return a, t1, t1 * (1 << 17) - a
+
+
+class BurstSettings:
+    """Burst fields of the active set that timing recovery reads."""
+
+    def __init__(self, symbols, gear, kp, ki):
+        self.symbols, self.gear, self.kp, self.ki = symbols, gear, kp, ki
+
+
 class TimingCarrier:
     """One carrier's timing context, fed one matched-filter sample at a time."""
 
-    def __init__(self, step, recip, kp, ki, modulation):
+    def __init__(self, step, recip, kp, ki, modulation, burst=None):
         self.loop = TimingLoop(step, kp, ki)
         self.recip = recip
         self.modulation = modulation
@@ -63,14 +89,106 @@ class TimingCarrier:
         self.count = 0
         self.schedule = {}      # sample index -> step taking effect there
         self.reserved = []      # sample indices awaiting an external error
+        # Burst mode
+        self.burst = burst
+        self.state = WAITING
+        self.interpolants = 0   # count n of the next interpolant, mod 256
+        self.symbol = 0         # tail or payload index of the next item
+        self.handoff = None     # (tau0, preload) until the next sample
+        self.abandon_pending = False
+        self.finish = False
+        self.first_pending = False
+        self.preload = (0, 0, 0, 0)
+        self.tokens = []        # to svk_burst: ("I", on_time, count, i, q) and ("R",) for rearm
+        self.states = []        # burst state after every change
+        self.positions = []     # positions of the items of the last push
+        self.steps = []         # (a, t1, delta) of every step
 
     def mu(self, eta):
         return min((eta * self.recip) >> 23, 0xFFFF)
+
+    # ------------------------------------------------------------------------
+    # Burst events, each applied at the next sample of the carrier
+    # ------------------------------------------------------------------------
+    def take_handoff(self, tau0, preload):
+        """Hand-off item of the current epoch. Returns False when it is dropped."""
+        if self.burst is None or self.state != WAITING or self.handoff is not None:
+            return False
+        self.handoff = (tau0, preload)
+        return True
+
+    def take_abandon(self):
+        if self.burst is not None:
+            self.abandon_pending = True
+
+    def set_state(self, state):
+        if state != self.state:
+            self.states.append(state)
+        self.state = state
+
+    def open_loop(self):
+        self.loop.integrator = 0
+        self.schedule.clear()
+        self.step = self.loop.step
+
+    def burst_events(self):
+        leave = self.finish
+        if self.abandon_pending:
+            self.abandon_pending = False
+            leave = leave or self.state != WAITING
+        if leave:
+            self.finish = False
+            self.first_pending = False
+            self.set_state(WAITING)
+            self.open_loop()
+            self.tokens.append(("R",))
+        if self.handoff is not None:
+            tau0, self.preload = self.handoff
+            self.handoff = None
+            a, t1, delta = burst_step(self.interpolants, tau0)
+            self.steps.append((a, t1, delta))
+            self.eta += 128 * delta
+            assert self.eta < ETA_LIMIT, "hand-off outside the U5.23 range of eta"
+            self.open_loop()
+            self.prev_on = (0, 0)
+            self.pending_mid = (0, 0)
+            self.on_time_next = False
+            self.first_pending = True
+            if t1 < TAIL_SYMBOLS:
+                self.symbol = t1
+                self.set_state(TAIL)
+            else:
+                self.symbol = t1 - TAIL_SYMBOLS
+                self.set_state(PAYLOAD)
+
+    def next_position(self):
+        """Position of the item being emitted, and the gains of its error."""
+        if self.burst is None:
+            return NO_POSITION, None
+        if self.state == WAITING:
+            return NO_POSITION, None
+        kind, index = self.state, self.symbol
+        first = int(self.first_pending)
+        self.first_pending = False
+        last = int(kind == PAYLOAD and index == self.burst.symbols - 1)
+        burst_gains = kind == TAIL or index < self.burst.gear
+        gains = (self.burst.kp, self.burst.ki) if burst_gains else (self.loop.kp, self.loop.ki)
+        if last:
+            self.finish = True
+        if kind == TAIL and index == TAIL_SYMBOLS - 1:
+            self.symbol = 0
+            self.set_state(PAYLOAD)
+        else:
+            self.symbol = (index + 1) % (1 << 16)
+        preload = self.preload if first else (0, 0, 0, 0)
+        return (kind, index, first, last, preload), gains
 
     def push(self, sample):
         """Returns the list of (mid, on_time) items completed by this sample."""
         m = self.count
         self.count += 1
+        if self.burst is not None:
+            self.burst_events()
         if m in self.schedule:
             self.step = self.schedule.pop(m)
         window = self.window + [sample]
@@ -85,17 +203,24 @@ class TimingCarrier:
                 diff += ONE
         self.eta = diff
         items = []
+        self.positions = []
         for mu in strobes:
             value = (farrow([w[0] for w in window], mu), farrow([w[1] for w in window], mu))
+            waiting = self.burst is not None and self.state == WAITING
+            if waiting:
+                self.tokens.append(("I", int(self.on_time_next), self.interpolants) + value)
+            self.interpolants = (self.interpolants + 1) % 256
             if not self.on_time_next:
                 self.pending_mid = value
             else:
                 items.append((self.pending_mid, value))
+                position, gains = self.next_position()
+                self.positions.append(position)
                 if self.modulation == OQPSK:
                     self.reserved.append(m + LOOP_DELAY)
-                else:
+                elif not waiting:
                     error = gardner(self.prev_on, self.pending_mid, value)
-                    self.schedule[m + LOOP_DELAY] = self.loop.update(error)
+                    self.schedule[m + LOOP_DELAY] = self.loop.update(error, gains=gains)
                 self.prev_on = value
             self.on_time_next = not self.on_time_next
         return items
