@@ -1,4 +1,5 @@
 rtl/timing/svk_timing_pkg.sv
+rtl/timing/svk_timing_burst.sv
 rtl/timing/svk_timing_control.sv
 rtl/timing/svk_timing_farrow.sv
 rtl/timing/svk_timing_detector.sv

@@ -8,7 +8,8 @@ module svk_timing_control
     parameter  int unsigned NUM_CARRIERS = 16,
     parameter  int unsigned LOOP_DELAY   = 7,
     parameter  int unsigned PI_PATHS     = 2,
-    localparam int unsigned INDEX_BITS   = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
+    localparam int unsigned INDEX_BITS   = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
+    localparam int unsigned ETA_BITS     = svk_timing_pkg::ETA_BITS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -18,12 +19,17 @@ module svk_timing_control
     input  logic                                                sample_stale,
     input  logic [       INDEX_BITS-1:0]                        sample_carrier,
     input  logic                                                credit_ok,
+    input  logic                                                loop_reset_t0,
+    input  logic                                                mid_next_t0,
+    input  logic                                                closed_t0,
+    input  logic [         ETA_BITS-1:0]                        eta_offset_t0,
     output logic                                                sample_ready,
     output logic                                                issue_t0,
     output logic [                  1:0]                        strobes_t0,
     output logic                                                emits_t0,
     output logic                                                first_on_time_t0,
     output logic [TIMING_STEP_WIDTH-1:0]                        eta_t0,
+    output logic                                                eta_overflow_t0,
     input  logic [         PI_PATHS-1:0]                        fill_request,
     input  logic [         PI_PATHS-1:0][       INDEX_BITS-1:0] fill_carrier,
     input  logic [         PI_PATHS-1:0][TIMING_STEP_WIDTH-1:0] fill_step,
@@ -36,12 +42,13 @@ module svk_timing_control
   localparam logic [STEP_BITS:0] STEP_ONE = (STEP_BITS + 1)'(1 << (STEP_BITS - 1));
 
   typedef logic [STEP_BITS-1:0] step_t;
+  typedef logic [ETA_BITS-1:0] eta_t;
   typedef logic [QUEUE_BITS-1:0] slot_t;
 
   // ==========================================================================
   // Per-carrier controller state
   // ==========================================================================
-  step_t       [NUM_CARRIERS-1:0]                  eta_q;
+  eta_t        [NUM_CARRIERS-1:0]                  eta_q;
   step_t       [NUM_CARRIERS-1:0]                  step_q;
   logic        [NUM_CARRIERS-1:0]                  step_valid_q;
   logic        [NUM_CARRIERS-1:0]                  on_time_next_q;
@@ -61,37 +68,48 @@ module svk_timing_control
   // ==========================================================================
   logic                                            queue_hit_t0;
   logic                                            queue_wait_t0;
+  logic                                            queue_pop_t0;
+  logic                                            reserve_t0;
   step_t                                           step_t0;
-  logic signed [     STEP_BITS:0]                  difference_t0;
-  step_t                                           eta_next_t0;
+  eta_t                                            eta_base_t0;
+  logic signed [      ETA_BITS:0]                  difference_t0;
+  eta_t                                            eta_next_t0;
 
+  // A return to waiting or a burst timing step runs the sample at W_n and
+  // drops the queued step changes of the carrier
   assign queue_hit_t0 = (queue_count_q[sample_carrier] != '0) &&
                         (queue_target_q[sample_carrier][queue_head_q[sample_carrier]] ==
                          sample_index_q[sample_carrier]);
-  assign queue_wait_t0 = queue_hit_t0 &&
+  assign queue_wait_t0 = queue_hit_t0 && !loop_reset_t0 &&
                          !queue_ready_q[sample_carrier][queue_head_q[sample_carrier]];
-  assign step_t0 = queue_hit_t0 ? queue_step_q[sample_carrier][queue_head_q[sample_carrier]] :
+  assign queue_pop_t0 = queue_hit_t0 && !loop_reset_t0;
+  assign step_t0 = loop_reset_t0 ? step_nominal[sample_carrier] :
+                   queue_hit_t0 ? queue_step_q[sample_carrier][queue_head_q[sample_carrier]] :
                    step_valid_q[sample_carrier] ? step_q[sample_carrier] :
                    step_nominal[sample_carrier];
 
   // Two strobes in one sample when the step exceeds the remaining interval by a whole sample
-  assign difference_t0 = $signed({1'b0, eta_q[sample_carrier]}) - $signed({1'b0, step_t0});
+  assign {eta_overflow_t0, eta_base_t0} = (ETA_BITS + 1)'(eta_q[sample_carrier]) +
+                                          (ETA_BITS + 1)'(eta_offset_t0);
+  assign difference_t0 = $signed({1'b0, eta_base_t0}) - $signed((ETA_BITS + 1)'(step_t0));
   always_comb begin
-    if (!difference_t0[STEP_BITS]) begin
+    if (!difference_t0[ETA_BITS]) begin
       strobes_t0  = 2'd0;
-      eta_next_t0 = difference_t0[STEP_BITS-1:0];
-    end else if (difference_t0 >= -$signed(STEP_ONE)) begin
+      eta_next_t0 = difference_t0[ETA_BITS-1:0];
+    end else if (difference_t0 >= -$signed((ETA_BITS + 1)'(STEP_ONE))) begin
       strobes_t0  = 2'd1;
-      eta_next_t0 = step_t'(difference_t0 + $signed(STEP_ONE));
+      eta_next_t0 = eta_t'(difference_t0 + $signed((ETA_BITS + 1)'(STEP_ONE)));
     end else begin
       strobes_t0  = 2'd2;
-      eta_next_t0 = step_t'(difference_t0 + $signed(STEP_ONE) + $signed(STEP_ONE));
+      eta_next_t0 = eta_t'(difference_t0 + $signed((ETA_BITS + 1)'(2 * STEP_ONE)));
     end
   end
 
-  assign first_on_time_t0 = on_time_next_q[sample_carrier];
+  // Interpolants are only formed with eta below W, so the low bits hold it
+  assign first_on_time_t0 = on_time_next_q[sample_carrier] && !mid_next_t0;
   assign emits_t0 = (strobes_t0 == 2'd2) || ((strobes_t0 == 2'd1) && first_on_time_t0);
-  assign eta_t0 = eta_q[sample_carrier];
+  assign eta_t0 = eta_base_t0[STEP_BITS-1:0];
+  assign reserve_t0 = emits_t0 && closed_t0;
 
   assign issue_t0 = sample_valid && !sample_stale && !queue_wait_t0 && credit_ok;
   assign sample_ready = sample_stale || (!queue_wait_t0 && credit_ok);
@@ -126,20 +144,20 @@ module svk_timing_control
         eta_q[sample_carrier]          <= eta_next_t0;
         step_q[sample_carrier]         <= step_t0;
         step_valid_q[sample_carrier]   <= 1'b1;
-        on_time_next_q[sample_carrier] <= on_time_next_q[sample_carrier] ^ (strobes_t0 == 2'd1);
+        on_time_next_q[sample_carrier] <= first_on_time_t0 ^ (strobes_t0 == 2'd1);
         sample_index_q[sample_carrier] <= sample_index_q[sample_carrier] + 1'b1;
-        if (emits_t0) begin
+        if (reserve_t0) begin
           queue_target_q[sample_carrier][queue_tail_q[sample_carrier]] <=
               sample_index_q[sample_carrier] + slot_t'(LOOP_DELAY);
           queue_ready_q[sample_carrier][queue_tail_q[sample_carrier]] <= 1'b0;
           queue_tail_q[sample_carrier] <= queue_tail_q[sample_carrier] + 1'b1;
         end
-        if (queue_hit_t0) begin
+        if (queue_pop_t0) begin
           queue_head_q[sample_carrier] <= queue_head_q[sample_carrier] + 1'b1;
         end
-        if (emits_t0 != queue_hit_t0) begin
-          queue_count_q[sample_carrier] <= emits_t0 ? queue_count_q[sample_carrier] + 1'b1 :
-                                                       queue_count_q[sample_carrier] - 1'b1;
+        if (reserve_t0 != queue_pop_t0) begin
+          queue_count_q[sample_carrier] <= reserve_t0 ? queue_count_q[sample_carrier] + 1'b1 :
+                                                         queue_count_q[sample_carrier] - 1'b1;
         end
       end
 
@@ -149,6 +167,14 @@ module svk_timing_control
           queue_ready_q[fill_carrier[path]][queue_fill_q[fill_carrier[path]]] <= 1'b1;
           queue_fill_q[fill_carrier[path]] <= queue_fill_q[fill_carrier[path]] + 1'b1;
         end
+      end
+
+      // Queued step changes of a burst carrier end with its loop
+      if (issue_t0 && loop_reset_t0) begin
+        queue_head_q[sample_carrier]  <= '0;
+        queue_fill_q[sample_carrier]  <= '0;
+        queue_tail_q[sample_carrier]  <= '0;
+        queue_count_q[sample_carrier] <= '0;
       end
 
       // Restart wins over everything

@@ -20,7 +20,12 @@ module svk_timing_loop
     input logic [NUM_CARRIERS-1:0] regs_restart,
     input logic detect_valid,
     input svk_tag_t detect_tag,
+    input logic detect_gains,
     input timing_error_t detect_error,
+    input logic squash_valid,
+    input svk_carrier_t squash_carrier,
+    input logic clear_valid,
+    input logic [INDEX_BITS-1:0] clear_carrier,
     input logic [NUM_CARRIERS-1:0] carrier_timing_lock,
     input logic carrier_timing_error_valid,
     input svk_timing_error_item_t carrier_timing_error_item,
@@ -52,6 +57,9 @@ module svk_timing_loop
   svk_tag_t      [                 PI_PATHS-1:0] pi_tag_p1;
   timing_error_t [                 PI_PATHS-1:0] pi_error_p1;
   logic          [                 PI_PATHS-1:0] pi_closed_p1;
+  logic          [                 PI_PATHS-1:0] pi_gains_p1;
+  logic          [                 PI_PATHS-1:0] pi_kept_p1;
+  logic          [                 PI_PATHS-1:0] pi_kept_p2;
   logic          [                 PI_PATHS-1:0] pi_valid_p2;
   svk_tag_t      [                 PI_PATHS-1:0] pi_tag_p2;
   logic          [                 PI_PATHS-1:0] pi_closed_p2;
@@ -72,6 +80,16 @@ module svk_timing_loop
       carrier_timing_error_item.tag.epoch, regs_state[external_carrier]
   ) && (regs_config[external_carrier].modulation == MOD_OQPSK);
 
+  // A return to waiting drops the internal errors of its carrier in flight
+  always_comb begin
+    for (int path = 0; path < PI_PATHS; path++) begin
+      pi_kept_p1[path] = pi_valid_p1[path] &&
+                         !(squash_valid && (pi_tag_p1[path].carrier == squash_carrier));
+      pi_kept_p2[path] = pi_valid_p2[path] &&
+                         !(squash_valid && (pi_tag_p2[path].carrier == squash_carrier));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pi_valid_p1 <= '0;
@@ -79,8 +97,8 @@ module svk_timing_loop
       pi_valid_p3 <= '0;
     end else begin
       pi_valid_p1 <= {external_ok, detect_valid};
-      pi_valid_p2 <= pi_valid_p1;
-      pi_valid_p3 <= pi_valid_p2;
+      pi_valid_p2 <= pi_kept_p1;
+      pi_valid_p3 <= pi_kept_p2;
     end
   end
 
@@ -88,9 +106,11 @@ module svk_timing_loop
     pi_tag_p1[PATH_INTERNAL]    <= detect_tag;
     pi_error_p1[PATH_INTERNAL]  <= detect_error;
     pi_closed_p1[PATH_INTERNAL] <= 1'b1;
+    pi_gains_p1[PATH_INTERNAL]  <= detect_gains;
     pi_tag_p1[PATH_EXTERNAL]    <= carrier_timing_error_item.tag;
     pi_error_p1[PATH_EXTERNAL]  <= carrier_timing_error_item.error;
     pi_closed_p1[PATH_EXTERNAL] <= carrier_timing_lock[external_carrier];
+    pi_gains_p1[PATH_EXTERNAL]  <= 1'b0;
   end
 
   for (genvar path = 0; path < PI_PATHS; path++) begin : g_path
@@ -101,10 +121,18 @@ module svk_timing_loop
     logic signed [    STEP_BITS+2:0] step_next_p3;
     index_t                          carrier_p2;
 
-    assign kp_p1           = regs_config[carrier_index(pi_tag_p1[path].carrier)].timing_kp;
-    assign ki_p1           = regs_config[carrier_index(pi_tag_p1[path].carrier)].timing_ki;
+    assign kp_p1 = pi_gains_p1[path] ? regs_config[carrier_index(
+        pi_tag_p1[path].carrier
+    )].burst_timing_kp : regs_config[carrier_index(
+        pi_tag_p1[path].carrier
+    )].timing_kp;
+    assign ki_p1 = pi_gains_p1[path] ? regs_config[carrier_index(
+        pi_tag_p1[path].carrier
+    )].burst_timing_ki : regs_config[carrier_index(
+        pi_tag_p1[path].carrier
+    )].timing_ki;
     assign step_nominal_p3 = regs_config[fill_carrier[path]].timing_step;
-    assign carrier_p2      = carrier_index(pi_tag_p2[path].carrier);
+    assign carrier_p2 = carrier_index(pi_tag_p2[path].carrier);
 
     // P1: gain products
     always_ff @(posedge clk) begin
@@ -130,7 +158,7 @@ module svk_timing_loop
         integrator_next_p2[path] = integrator_sum_p2[INTEGRATOR_BITS-1:0];
       end
     end
-    assign integrator_write_p2[path] = pi_valid_p2[path] && !epoch_stale(
+    assign integrator_write_p2[path] = pi_kept_p2[path] && !epoch_stale(
         pi_tag_p2[path].epoch, regs_state[carrier_p2]
     );
 
@@ -178,6 +206,9 @@ module svk_timing_loop
         if (integrator_write_p2[path]) begin
           integrator_q[carrier_index(pi_tag_p2[path].carrier)] <= integrator_next_p2[path];
         end
+      end
+      if (clear_valid) begin
+        integrator_q[clear_carrier] <= '0;
       end
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         if (regs_restart[carrier]) begin

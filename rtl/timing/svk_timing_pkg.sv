@@ -12,6 +12,9 @@ package svk_timing_pkg;
   localparam int unsigned PATH_INTERNAL = 0;
   localparam int unsigned PATH_EXTERNAL = 1;
 
+  // eta is U5.23, because a burst timing step may add up to 30 intervals
+  localparam int unsigned ETA_BITS = TIMING_STEP_WIDTH + 4;
+
   typedef logic signed [TIMING_ERR_WIDTH-1:0] timing_error_t;
 
   // Per-sample control carried down the pipeline
@@ -21,7 +24,32 @@ package svk_timing_pkg;
     logic [1:0] strobes;
     logic       first_on_time;
     logic       emits;
+    logic       send;
+    logic       closed;
+    logic       gains;
+    logic       step;
   } timing_control_t;
+
+  // Count of the sample's first interpolant and position of its item
+  typedef struct packed {
+    logic [BURST_COUNT_BITS-1:0]   count;
+    svk_burst_position_e           kind;
+    logic [BURST_SYMBOLS_BITS-1:0] index;
+    logic                          first;
+    logic                          last;
+  } timing_burst_t;
+
+  // Event marks of a sample, taken from its carrier when it is accepted
+  typedef struct packed {
+    logic handoff;
+    logic abandon;
+  } timing_marks_t;
+
+  // Input buffer entry
+  typedef struct packed {
+    svk_mf_item_t  item;
+    timing_marks_t marks;
+  } timing_input_t;
 
   // An item is stale once its carrier has restarted or stopped
   function automatic logic epoch_stale(input svk_epoch_t epoch, input svk_carrier_state_t state);
