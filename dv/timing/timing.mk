@@ -31,3 +31,25 @@ test-timing_recovery: venv
 	    exit 1; \
 	  fi; \
 	done; echo "TEST PASSED"
+
+# Burst passes, as run arguments on one vector set: four burst carriers beside
+# two continuous ones, with gaps and back-pressure, back to back, and with the
+# output stalled across every restart
+TIMING_BURST_PASSES := +gap=1:+stall=30 +gap=0:+stall=10 +gap=1:+stall=30:+hold=16
+
+TESTS += timing_burst
+.PHONY: test-timing_burst
+test-timing_burst: venv
+	@set -eo pipefail; dir=$(BUILD)/timing_burst; mkdir -p $$dir/vectors; \
+	$(PYTHON) -B dv/timing/timing_burst_vectors.py $$dir/vectors; \
+	$(call sim_build,timing,svk_timing_tb,$(TIMING_SOURCES)); \
+	number=0; for pass in $(TIMING_BURST_PASSES); do \
+	  number=$$((number + 1)); \
+	  set -- $${pass//:/ }; \
+	  $(BUILD)/tb/timing/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/vectors "$$@" >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number ($$pass): /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"
