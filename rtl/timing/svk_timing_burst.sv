@@ -47,7 +47,9 @@ module svk_timing_burst
   localparam int unsigned TAU_BITS = BURST_TAU_WIDTH;
   localparam int unsigned COUNT_BITS = BURST_COUNT_BITS;
   localparam int unsigned HALF_BITS = TAU_BITS - COUNT_BITS;
-  localparam logic signed [TAU_BITS-1:0] FIRST_TAIL_POSITION = TAU_BITS'(BURST_FIRST_TAIL << 17);
+  localparam int unsigned SYMBOL_SHIFT = 17;
+  localparam logic signed [TAU_BITS-1:0] FIRST_TAIL_POSITION =
+      TAU_BITS'(BURST_FIRST_TAIL << SYMBOL_SHIFT);
   localparam logic [SYMBOL_BITS-1:0] LAST_TAIL = SYMBOL_BITS'(BURST_TAIL_SYMBOLS - 1);
 
   typedef logic [INDEX_BITS-1:0] index_t;
@@ -76,7 +78,7 @@ module svk_timing_burst
   logic               [NUM_CARRIERS-1:0] abandon_mark_q;
   logic               [NUM_CARRIERS-1:0] rearm_q;
 
-  // Hand-off register: 2^16 - tau0, so that a is the count over it
+  // Hand-off register, with 2^16 - tau0 in place of tau0
   tau_t               [NUM_CARRIERS-1:0] handoff_offset_q;
   svk_burst_preload_t [NUM_CARRIERS-1:0] handoff_preload_q;
 
@@ -92,13 +94,16 @@ module svk_timing_burst
   // Hand-off and abandon intake
   // ==========================================================================
   index_t handoff_carrier;
+  logic   handoff_current;
+  logic   handoff_free;
   logic   handoff_take;
 
   assign handoff_carrier = carrier_index(burst_timing_item.tag.carrier);
-  assign handoff_take = burst_timing_valid && !epoch_stale(
-      burst_timing_item.tag.epoch, regs_state[handoff_carrier]
-  ) && regs_config[handoff_carrier].burst_mode && (state_q[handoff_carrier] == BURST_WAITING) &&
-      !handoff_pending_q[handoff_carrier];
+  assign handoff_current = !epoch_stale(burst_timing_item.tag.epoch, regs_state[handoff_carrier]);
+  assign handoff_free = regs_config[handoff_carrier].burst_mode &&
+                        (state_q[handoff_carrier] == BURST_WAITING) &&
+                        !handoff_pending_q[handoff_carrier];
+  assign handoff_take = burst_timing_valid && handoff_current && handoff_free;
 
   always_comb begin
     handoff_taken = '0;
@@ -108,20 +113,21 @@ module svk_timing_burst
   // ==========================================================================
   // T0: events of the issuing sample
   // ==========================================================================
-  logic                             burst_mode_t0;
-  logic                             abandon_hit_t0;
-  svk_burst_state_e                 state_t0;
-  symbol_t                          symbol_t0;
-  logic                             first_t0;
-  count_t                           a_high_t0;
-  logic             [HALF_BITS-1:0] a_low_t0;
-  tau_t                             a_t0;
-  logic                             late_t0;
-  tau_t                             delta_t0;
-  logic             [         16:0] remainder_t0;
-  logic             [          6:0] first_symbol_t0;
-  logic                             waiting_t0;
-  logic                             last_t0;
+  logic                                burst_mode_t0;
+  logic                                abandon_hit_t0;
+  svk_burst_state_e                    state_t0;
+  symbol_t                             symbol_t0;
+  logic                                first_t0;
+  count_t                              offset_high_t0;
+  count_t                              a_high_t0;
+  logic             [   HALF_BITS-1:0] a_low_t0;
+  tau_t                                a_t0;
+  logic                                late_t0;
+  tau_t                                delta_t0;
+  logic             [SYMBOL_SHIFT-1:0] remainder_t0;
+  logic             [             6:0] first_symbol_t0;
+  logic                                waiting_t0;
+  logic                                last_t0;
 
   assign burst_mode_t0 = regs_config[sample_carrier].burst_mode;
   assign abandon_hit_t0 = abandon_pending_q[sample_carrier] &&
@@ -131,19 +137,20 @@ module svk_timing_burst
   assign step_t0 = burst_mode_t0 && handoff_pending_q[sample_carrier] &&
                    (sample_marks.handoff == handoff_mark_q[sample_carrier]);
 
-  // a = ((nu + 1) mod 256) 2^16 - tau0; the low half does not depend on nu
-  assign a_high_t0 = count_q[sample_carrier] + handoff_offset_q[sample_carrier][TAU_BITS-1:HALF_BITS];
+  // a = ((nu + 1) mod 256) 2^16 - tau0, whose low half does not depend on nu
+  assign offset_high_t0 = handoff_offset_q[sample_carrier][TAU_BITS-1:HALF_BITS];
+  assign a_high_t0 = count_q[sample_carrier] + offset_high_t0;
   assign a_low_t0 = handoff_offset_q[sample_carrier][HALF_BITS-1:0];
   assign a_t0 = {a_high_t0, a_low_t0};
   assign late_t0 = $signed(a_t0) > FIRST_TAIL_POSITION;
 
   // t1 = max(15, ceil(a / 2^17)) and Delta = t1 2^17 - a
-  assign remainder_t0 = -a_t0[16:0];
+  assign remainder_t0 = -a_t0[SYMBOL_SHIFT-1:0];
 
   always_comb begin
     if (late_t0) begin
       delta_t0        = tau_t'(remainder_t0);
-      first_symbol_t0 = 7'(a_t0[TAU_BITS-1:17]) + 7'(a_t0[16:0] != '0);
+      first_symbol_t0 = 7'(a_t0[TAU_BITS-1:SYMBOL_SHIFT]) + 7'(a_t0[SYMBOL_SHIFT-1:0] != '0);
     end else begin
       delta_t0        = tau_t'(FIRST_TAIL_POSITION - a_t0);
       first_symbol_t0 = 7'(BURST_FIRST_TAIL);
