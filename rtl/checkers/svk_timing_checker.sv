@@ -7,45 +7,50 @@ module svk_timing_checker
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input logic                                       clk,
-    input logic                    [             1:0] input_slot_valid,
-    input logic                                       rst_n,
-    input logic                                       engine_timing_valid,
-    input logic                                       engine_timing_ready,
-    input svk_mf_item_t                               engine_timing_item,
-    input logic                                       timing_carrier_valid,
-    input logic                                       timing_carrier_ready,
-    input svk_interp_item_t                           timing_carrier_item,
-    input logic                                       push_t7,
-    input logic                                       push_ready,
-    input logic                    [             3:0] output_level,
-    input logic                    [             1:0] fill_request,
-    input logic                    [             1:0] fill_valid,
-    input svk_carrier_config_t     [NUM_CARRIERS-1:0] regs_config,
-    input svk_carrier_state_t      [NUM_CARRIERS-1:0] regs_state,
-    input logic                    [NUM_CARRIERS-1:0] regs_restart,
-    input logic                    [NUM_CARRIERS-1:0] timing_regs_idle,
-    input logic                                       timing_burst_valid,
-    input svk_burst_interp_item_t                     timing_burst_item,
-    input logic                    [NUM_CARRIERS-1:0] timing_burst_rearm,
-    input logic                                       burst_timing_valid,
-    input svk_burst_handoff_item_t                    burst_timing_item,
-    input logic                    [NUM_CARRIERS-1:0] carrier_timing_abandon,
-    input svk_burst_state_e        [NUM_CARRIERS-1:0] timing_regs_burst_state,
-    input logic                    [NUM_CARRIERS-1:0] handoff_taken,
-    input logic                    [NUM_CARRIERS-1:0] handoff_pending,
-    input logic                    [NUM_CARRIERS-1:0] abandon_pending,
-    input logic                                       issue_t0,
-    input logic                                       burst_step_t0,
-    input logic                                       eta_overflow_t0,
-    input logic                                       send_t7,
-    input logic                                       current_t7,
-    input logic                    [             1:0] strobes_t7
+    input logic                                      clk,
+    input logic                   [             1:0] input_slot_valid,
+    input logic                                      rst_n,
+    input logic                                      engine_timing_valid,
+    input logic                                      engine_timing_ready,
+    input svk_mf_item_t                              engine_timing_item,
+    input logic                                      timing_carrier_valid,
+    input logic                                      timing_carrier_ready,
+    input svk_interp_item_t                          timing_carrier_item,
+    input logic                                      push_t7,
+    input logic                                      push_ready,
+    input logic                   [             3:0] output_level,
+    input logic                   [             1:0] fill_request,
+    input logic                   [             1:0] fill_valid,
+    input svk_carrier_config_t    [NUM_CARRIERS-1:0] regs_config,
+    input svk_carrier_state_t     [NUM_CARRIERS-1:0] regs_state,
+    input logic                   [NUM_CARRIERS-1:0] regs_restart,
+    input logic                   [NUM_CARRIERS-1:0] timing_regs_idle,
+    input logic                                      timing_burst_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The interpolant value is compared by the testbench
+    input svk_burst_interp_item_t                    timing_burst_item,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                   [NUM_CARRIERS-1:0] timing_burst_rearm,
+    input logic                                      burst_timing_valid,
+    input svk_tag_t                                  burst_timing_tag,
+    input logic                   [NUM_CARRIERS-1:0] carrier_timing_abandon,
+    input svk_burst_state_e       [NUM_CARRIERS-1:0] timing_regs_burst_state,
+    input logic                   [NUM_CARRIERS-1:0] handoff_taken,
+    input logic                   [NUM_CARRIERS-1:0] handoff_pending,
+    input logic                   [NUM_CARRIERS-1:0] abandon_pending,
+    input logic                                      issue_t0,
+    input logic                                      burst_step_t0,
+    input logic                                      eta_overflow_t0,
+    input logic                                      send_t7,
+    input logic                                      current_t7,
+    input logic                   [             1:0] strobes_t7
 );
 
   localparam int unsigned OUTPUT_DEPTH = 8;
   localparam int unsigned PORT_DELAY = 7;
   localparam int unsigned REARM_GUARD = 8;
+  localparam logic [BURST_SYMBOLS_BITS-1:0] FIRST_TAIL = BURST_SYMBOLS_BITS'(BURST_FIRST_TAIL);
+  localparam logic [BURST_SYMBOLS_BITS-1:0] TAIL_SYMBOLS = BURST_SYMBOLS_BITS'(BURST_TAIL_SYMBOLS);
 
   // ==========================================================================
   // Handshakes
@@ -111,18 +116,19 @@ module svk_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n) issue_t0 && burst_step_t0 |-> !eta_overflow_t0);
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_burst
-    logic                                       port_item;
-    logic                                       output_item;
-    logic                [      PORT_DELAY-1:0] waiting_delay;
-    logic                                       previous_waiting;
-    logic                                       previous_restart;
-    logic                                       count_valid;
-    logic                [BURST_COUNT_BITS-1:0] count_last;
-    logic                                       on_time_last;
-    logic                                       position_valid;
-    svk_burst_position_t                        position_last;
-    logic                [     REARM_GUARD-1:0] rearm_recent;
-    svk_burst_position_t                        position;
+    logic                                         port_item;
+    logic                                         output_item;
+    logic                [        PORT_DELAY-1:0] waiting_delay;
+    logic                                         previous_waiting;
+    logic                                         previous_restart;
+    logic                                         count_valid;
+    logic                [  BURST_COUNT_BITS-1:0] count_last;
+    logic                                         on_time_last;
+    logic                                         position_valid;
+    svk_burst_position_e                          kind_last;
+    logic                [BURST_SYMBOLS_BITS-1:0] index_last;
+    logic                [       REARM_GUARD-1:0] rearm_recent;
+    svk_burst_position_t                          position;
 
     assign port_item = timing_burst_valid && (32'(timing_burst_item.tag.carrier) == carrier) &&
                        (timing_burst_item.tag.epoch == regs_state[carrier].epoch);
@@ -142,7 +148,8 @@ module svk_timing_checker
         count_last       <= '0;
         on_time_last     <= 1'b0;
         position_valid   <= 1'b0;
-        position_last    <= '0;
+        kind_last        <= POSITION_NONE;
+        index_last       <= '0;
         rearm_recent     <= '0;
       end else begin
         waiting_delay <= {
@@ -161,7 +168,8 @@ module svk_timing_checker
         end
         if (output_item) begin
           position_valid <= (position.kind != POSITION_NONE) && !position.last;
-          position_last  <= position;
+          kind_last      <= position.kind;
+          index_last     <= position.index;
         end
         if (regs_restart[carrier]) begin
           position_valid <= 1'b0;
@@ -201,9 +209,9 @@ module svk_timing_checker
     a_first_position :
     assert property (@(posedge clk) disable iff (!rst_n)
       output_item && position.first |->
-        ((position.kind == POSITION_TAIL) && (position.index >= BURST_FIRST_TAIL) &&
-         (position.index < BURST_TAIL_SYMBOLS)) ||
-        ((position.kind == POSITION_PAYLOAD) && (position.index <= BURST_TAIL_SYMBOLS)));
+        ((position.kind == POSITION_TAIL) && (position.index >= FIRST_TAIL) &&
+         (position.index < TAIL_SYMBOLS)) ||
+        ((position.kind == POSITION_PAYLOAD) && (position.index <= TAIL_SYMBOLS)));
 
     a_last_position :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,11 +221,11 @@ module svk_timing_checker
     a_tags_consecutive :
     assert property (@(posedge clk) disable iff (!rst_n)
       output_item && position_valid && (position.kind != POSITION_NONE) && !position.first |->
-        ((position_last.kind == POSITION_TAIL) &&
-         (position_last.index == BURST_SYMBOLS_BITS'(BURST_TAIL_SYMBOLS - 1)) ?
+        ((kind_last == POSITION_TAIL) &&
+         (index_last == TAIL_SYMBOLS - 1'b1) ?
            (position.kind == POSITION_PAYLOAD) && (position.index == '0) :
-           (position.kind == position_last.kind) &&
-           (position.index == position_last.index + 1'b1)));
+           (position.kind == kind_last) &&
+           (position.index == index_last + 1'b1)));
 
     a_tags_start_first :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -227,8 +235,8 @@ module svk_timing_checker
     // waiting carrier long after its rearm, and one abandon per burst
     a_handoff_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
-      burst_timing_valid && (32'(burst_timing_item.tag.carrier) == carrier) &&
-      (burst_timing_item.tag.epoch == regs_state[carrier].epoch) && regs_state[carrier].enable &&
+      burst_timing_valid && (32'(burst_timing_tag.carrier) == carrier) &&
+      (burst_timing_tag.epoch == regs_state[carrier].epoch) && regs_state[carrier].enable &&
       regs_config[carrier].burst_mode |-> handoff_taken[carrier]);
 
     a_handoff_after_rearm :
@@ -271,7 +279,7 @@ bind svk_timing svk_timing_checker #(
     .timing_burst_item      (timing_burst_item),
     .timing_burst_rearm     (timing_burst_rearm),
     .burst_timing_valid     (burst_timing_valid),
-    .burst_timing_item      (burst_timing_item),
+    .burst_timing_tag       (burst_timing_item.tag),
     .carrier_timing_abandon (carrier_timing_abandon),
     .timing_regs_burst_state(timing_regs_burst_state),
     .handoff_taken          (handoff_taken),
