@@ -65,11 +65,11 @@ module svk_timing_tb;
   // ==========================================================================
   // Expected items per carrier and run
   // ==========================================================================
-  svk_interp_item_t expected        [           $];
-  int               expected_base   [NUM_CARRIERS] [MAX_RUNS];
-  int               expected_count  [NUM_CARRIERS] [MAX_RUNS];
-  int               received_count  [NUM_CARRIERS] [MAX_RUNS];
-  int               run_now         [NUM_CARRIERS];
+  svk_interp_item_t expected         [           $];
+  int               expected_base    [NUM_CARRIERS] [MAX_RUNS];
+  int               expected_count   [NUM_CARRIERS] [MAX_RUNS];
+  int               received_count   [NUM_CARRIERS] [MAX_RUNS];
+  int               run_now          [NUM_CARRIERS];
   int               errors;
   int               checked;
   int               input_stalls;
@@ -83,6 +83,8 @@ module svk_timing_tb;
   int               events_driven;
   int               lines_driven;
   int               tagged_checked;
+  int               steps_stalled;
+  int               restarts_in_state[           3];
   localparam int unsigned STEP_STALL = 12;
 
   // Burst tokens to svk_burst: an interpolant, or a rearm pulse (rearm set)
@@ -517,11 +519,14 @@ module svk_timing_tb;
         if (timing_burst_rearm[c])
           check_token(c, token_run[c], token_t'{rearm: 1'b1, default: '0});
         if (timing_regs_burst_state[c] != state_seen[c]) begin
+          // A step issued in the clock before this edge, with the output stalled
+          if (state_seen[c] == BURST_WAITING && !timing_carrier_ready) steps_stalled++;
           check_state(c, token_run[c], timing_regs_burst_state[c]);
           state_seen[c] = timing_regs_burst_state[c];
         end
         // The restart returns the state to waiting at this edge
         if (regs_restart[c]) begin
+          if (regs_config[c].burst_mode) restarts_in_state[timing_regs_burst_state[c]]++;
           token_run[c]++;
           state_seen[c] = BURST_WAITING;
         end
@@ -596,6 +601,8 @@ module svk_timing_tb;
     events_driven = 0;
     lines_driven = 0;
     tagged_checked = 0;
+    steps_stalled = 0;
+    restarts_in_state = '{default: 0};
     token_errors = 0;
     state_errors = 0;
     burst_checked = 0;
@@ -675,9 +682,15 @@ module svk_timing_tb;
       $display("TEST FAILED %0d burst token and %0d burst state mismatches", token_errors,
                state_errors);
     end else begin
-      $display(
-          "checked %0d items (%0d tagged), %0d burst tokens, %0d burst events, %0d idle bits, %0d input stall cycles",
-          checked, tagged_checked, burst_checked, events_driven, idle_checks, input_stalls);
+      $display("checked %0d items, %0d idle bits, %0d input stall cycles", checked, idle_checks,
+               input_stalls);
+      if (events_driven != 0) begin
+        $display("burst: %0d tagged items, %0d tokens to svk_burst, %0d hand-offs and abandons",
+                 tagged_checked, burst_checked, events_driven);
+        $display(
+            "burst: %0d steps with the output stalled, restarts in waiting, tail, payload: %0d %0d %0d",
+            steps_stalled, restarts_in_state[0], restarts_in_state[1], restarts_in_state[2]);
+      end
       $display("TEST PASSED");
     end
     $finish;
