@@ -6,7 +6,7 @@ module svk_timing_tb;
   import svk_pkg::*;
 
   localparam int unsigned NUM_CARRIERS = 16;
-  localparam int unsigned MAX_RUNS = 4;
+  localparam int unsigned MAX_RUNS = 8;
   localparam int unsigned WATCHDOG = 2_000_000;
 
   logic                                       clk;
@@ -216,6 +216,8 @@ module svk_timing_tb;
       entry.burst.preload.phase     = words[1];
       entry.burst.preload.gain      = BURST_GAIN_WIDTH'(words[2]);
       entry.burst.preload.noise     = BURST_NOISE_WIDTH'(words[3]);
+      if (run >= MAX_RUNS)
+        $fatal(1, "TEST FAILED run %0d beyond the testbench's %0d", run, MAX_RUNS);
       if (carrier * MAX_RUNS + run != previous_key) begin
         expected_base[carrier][run] = expected.size();
         previous_key = carrier * MAX_RUNS + run;
@@ -538,11 +540,12 @@ module svk_timing_tb;
   // State after reset
   // ==========================================================================
   // Checked at the falling edge. A reset clears every item, so a carrier
-  // holds nothing stale until its epoch next changes.
-  svk_epoch_t [NUM_CARRIERS-1:0] reset_epoch;
-  logic                          entered;
-  int                            reset_errors;
-  int                            idle_checks;
+  // holds nothing stale until its next restart. Runs are compared rather
+  // than epochs, which repeat after four restarts.
+  int   reset_run    [NUM_CARRIERS];
+  logic entered;
+  int   reset_errors;
+  int   idle_checks;
 
   initial begin
     entered      = 1'b0;
@@ -553,10 +556,10 @@ module svk_timing_tb;
   always @(negedge clk) begin
     if (!rst_n) begin
       entered = 1'b0;
-      for (int c = 0; c < NUM_CARRIERS; c++) reset_epoch[c] = regs_state[c].epoch;
+      for (int c = 0; c < NUM_CARRIERS; c++) reset_run[c] = run_now[c];
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (regs_state[c].epoch == reset_epoch[c]) begin
+        if (run_now[c] == reset_run[c]) begin
           idle_checks++;
           if (!timing_regs_idle[c]) begin
             if (reset_errors < 20) begin

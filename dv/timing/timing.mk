@@ -32,24 +32,28 @@ test-timing_recovery: venv
 	  fi; \
 	done; echo "TEST PASSED"
 
-# Burst passes, as run arguments on one vector set: four burst carriers beside
-# two continuous ones, with gaps and back-pressure, back to back, and with the
-# output stalled across every restart
+# Burst passes, as run arguments on each vector case (scripted and random
+# scripts of four burst carriers beside two continuous ones): gaps and
+# back-pressure, back to back, and the output stalled across every restart
+TIMING_BURST_CASES  := scripted random
 TIMING_BURST_PASSES := +gap=1:+stall=30 +gap=0:+stall=10 +gap=1:+stall=30:+hold=16
 
 TESTS += timing_burst
 .PHONY: test-timing_burst
 test-timing_burst: venv
-	@set -eo pipefail; dir=$(BUILD)/timing_burst; mkdir -p $$dir/vectors; \
-	$(PYTHON) -B dv/timing/timing_burst_vectors.py $$dir/vectors; \
+	@set -eo pipefail; dir=$(BUILD)/timing_burst; \
+	for case_name in $(TIMING_BURST_CASES); do \
+	  mkdir -p $$dir/$$case_name; \
+	  $(PYTHON) -B dv/timing/timing_burst_vectors.py $$case_name $$dir/$$case_name; \
+	done; \
 	$(call sim_build,timing,svk_timing_tb,$(TIMING_SOURCES)); \
-	number=0; for pass in $(TIMING_BURST_PASSES); do \
+	number=0; for case_name in $(TIMING_BURST_CASES); do for pass in $(TIMING_BURST_PASSES); do \
 	  number=$$((number + 1)); \
 	  set -- $${pass//:/ }; \
-	  $(BUILD)/tb/timing/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/vectors "$$@" >$$dir/pass$$number.log 2>&1 || true; \
-	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number ($$pass): /"; \
+	  $(BUILD)/tb/timing/svk_timing_tb $(SIM_RUN_ARGS) +dir=$$dir/$$case_name "$$@" >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number ($$case_name:$$pass): /"; \
 	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
 	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
 	    exit 1; \
 	  fi; \
-	done; echo "TEST PASSED"
+	done; done; echo "TEST PASSED"

@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import timing_model as tm  # noqa: E402
 
 UNIT = 1 << 16            # one interpolant interval in units of a and tau0
+MAX_RUNS = 8              # runs per carrier that the testbench keeps
 
 # Continuous carriers: carrier, modulation, samples per symbol, rate ratio, kp, ki, symbols
 CONTINUOUS = [
@@ -48,16 +49,55 @@ BURST = [
         ("burst", "time", 1, ("abandon", 35, 1)),
         ("burst", "payload", 2, "end"),
         ("burst", "time", 0, ("restart", tm.TAIL, 2)),
+        ("abandon_waiting",),
         ("burst", "time", 0, "end"),
         ("burst", "edge_low", 0, "end"),
     ]),
     (14, tm.QPSK, 4.0, 1.0002, 2000, 40, 40, 0, 4000, 100, 1000, [
         ("burst", "time", 0, "end"),
         ("burst", "late_payload", 2, ("abandon", 3, 0)),
+        ("abandon_waiting",),
         ("burst", "time", 0, "end"),
         ("burst", "tail", 1, "end"),
     ]),
 ]
+
+# The random case draws its own scripts for the same carriers
+RANDOM_BURSTS = 14
+RANDOM_SYMBOLS = 4200
+
+
+def random_script(rng):
+    """Script of bursts with random lateness, hand-off mode and ending."""
+    script = []
+    for _ in range(RANDOM_BURSTS):
+        lateness = str(rng.choice(["time", "time", "time", "edge_low", "edge_high", "earliest",
+                                   "tail", "payload", "late_payload"]))
+        mode = int(rng.integers(0, 3))
+        draw = rng.random()
+        if draw < 0.45:
+            end = "end"
+        elif draw < 0.8:
+            end = ("abandon", int(rng.integers(0, 60)), int(rng.integers(0, 2)))
+        elif lateness in ("time", "earliest", "edge_low"):
+            state = tm.TAIL if rng.random() < 0.5 else tm.PAYLOAD
+            end = ("restart", state, int(rng.integers(0, 12)))
+        else:
+            end = ("restart", tm.PAYLOAD, int(rng.integers(0, 12)))
+        script.append(("burst", lateness, mode, end))
+        extra = rng.random()
+        if extra < 0.1:
+            script.append(("stale",))
+        elif extra < 0.15:
+            script.append(("abandon_waiting",))
+        elif extra < 0.2:
+            script.append(("handoff_restart",))
+        elif extra < 0.25:
+            script.append(("abandon_restart",))
+        elif extra < 0.3:
+            script.append(("restart_waiting",))
+    return script
+
 
 # Waiting samples before each hand-off; the rearm pulse needs a few clocks
 # before the next hand-off, and the model tells the lateness from the count
@@ -135,6 +175,7 @@ class CarrierScript:
         self.units.append([("R", self.carrier)])
         self.collect()
         self.run += 1
+        assert self.run < MAX_RUNS, "more runs than the testbench keeps"
         self.new_model()
 
     def handoff(self, a, mode, preload, stale=False):
@@ -221,6 +262,12 @@ def run_burst_carrier(rng, spec):
                 run.restart()
         elif kind == "stale":
             run.units.append([run.handoff(pick_a(rng, "time"), 0, random_preload(rng), stale=True)])
+        elif kind == "abandon_waiting":
+            # An abandon that finds its carrier waiting changes nothing
+            advance_until(lambda: model().state == tm.WAITING)
+            advance(int(rng.integers(*WAIT_SAMPLES)))
+            send_abandon(0)
+            advance(5)
         elif kind == "restart_waiting":
             advance_until(lambda: model().state == tm.WAITING)
             advance(5)
@@ -263,13 +310,21 @@ def run_continuous_carrier(rng, spec):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("case", choices=["scripted", "random"])
     parser.add_argument("out")
     args = parser.parse_args()
-    rng = np.random.default_rng(20261222)
     os.makedirs(args.out, exist_ok=True)
 
-    runs = [run_continuous_carrier(rng, spec) for spec in CONTINUOUS]
-    runs += [run_burst_carrier(rng, spec) for spec in BURST]
+    if args.case == "scripted":
+        rng = np.random.default_rng(20261222)
+        bursts = BURST
+        continuous = CONTINUOUS
+    else:
+        rng = np.random.default_rng(20261223)
+        bursts = [spec[:10] + (RANDOM_SYMBOLS, random_script(rng)) for spec in BURST]
+        continuous = [spec[:6] + (RANDOM_SYMBOLS,) for spec in CONTINUOUS]
+    runs = [run_continuous_carrier(rng, spec) for spec in continuous]
+    runs += [run_burst_carrier(rng, spec) for spec in bursts]
 
     # Interleave units at random, keeping each carrier's own order
     order = []
@@ -282,10 +337,10 @@ def main():
         cursor[k] += 1
 
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
-        for spec in CONTINUOUS:
+        for spec in continuous:
             step, recip = tm.step_words(spec[2])
             handle.write(f"{spec[0]} {spec[1]} {step} {recip} {spec[4]} {spec[5]} 1 0 0 0 0 0\n")
-        for spec in BURST:
+        for spec in bursts:
             step, recip = tm.step_words(spec[2])
             handle.write(f"{spec[0]} {spec[1]} {step} {recip} {spec[4]} {spec[5]} 1 "
                          f"1 {spec[6]} {spec[7]} {spec[8]} {spec[9]}\n")
