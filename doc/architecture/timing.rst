@@ -206,11 +206,13 @@ on one build with the bound checkers.
        restart, so that the output queue holds items of the old epoch
 
 The unit test ``timing_burst`` runs four burst carriers beside two
-continuous ones on one vector set from the same model, with the passes below.
-Each burst carrier follows a script of hand-offs, abandons and restarts, and
-the testbench compares every item with its position tag and preload, every
-interpolant to svk_burst with its count, every rearm pulse and every change
-of ``timing_regs_burst_state`` with the model.
+continuous ones. Each burst carrier follows a script of hand-offs, abandons
+and restarts, and the testbench compares every item with its position tag and
+preload, every interpolant to svk_burst with its count, every rearm pulse and
+every change of ``timing_regs_burst_state`` with the model. There are two
+vector sets. The scripted set holds the cases listed further below, and the
+random set draws 14 bursts a carrier with random lateness, hand-off mode and
+ending. Each set runs the passes in the table below.
 
 .. list-table:: Burst unit test passes
    :header-rows: 1
@@ -225,7 +227,7 @@ of ``timing_regs_burst_state`` with the model.
      - Pass 1 with the output stalled for 16 clocks before and after every
        restart
 
-The scripts contain the cases listed below.
+The scripted set contains the cases listed below.
 
 .. list-table:: Burst unit test cases
    :header-rows: 1

@@ -231,8 +231,8 @@ module svk_timing_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       output_item && !position_valid && (position.kind != POSITION_NONE) |-> position.first);
 
-    // Rules of the hand-off and abandon inputs: a detection comes from a
-    // waiting carrier long after its rearm, and one abandon per burst
+    // Hand-off and abandon input rules. A detection comes from a waiting
+    // carrier long after its rearm, and carrier recovery abandons a burst once.
     a_handoff_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
       burst_timing_valid && (32'(burst_timing_tag.carrier) == carrier) &&

@@ -518,8 +518,8 @@ module svk_timing
   // ==========================================================================
   // T8: interpolants of waiting burst carriers to svk_burst
   // ==========================================================================
-  // An open loop runs at W_n, at most one interpolant a sample, so the port
-  // needs no queue.
+  // The open loop runs at W_n, which is at most one interval, and yields at
+  // most one interpolant a sample. The port therefore needs no queue.
   logic burst_valid_t8;
 
   always_ff @(posedge clk or negedge rst_n) begin
