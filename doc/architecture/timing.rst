@@ -128,7 +128,7 @@ of one clock. In the default build both are placed on register-file macros.
      - T0, P2
      - T0, P2
    * - Burst flops
-     - 16 x 38 bits (state, count, position, event flags and marks)
+     - 16 x 33 bits (state, count, position, event flags and marks)
      - T0
      - T0
    * - Hand-off registers
