@@ -103,6 +103,11 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -DSVK_ASAP7_MACROS -f $(DESIGN_F) \
 	  -f $(MACROS_F) rtl/lint/verilator_waivers.vlt
 	$(SLANG) -q --top $(TOP) -DSVK_ASAP7_MACROS -f $(DESIGN_F) -f $(MACROS_F) -Werror
+	@echo "lint: verilator and slang, ASAP7 macro view of the masked wrapper, X window array"
+	$(VERILATOR) --lint-only -Wall --top-module svk_ram_1r1w_mask -DSVK_ASAP7_MACROS \
+	  -f rtl/common/svk_common.f -f $(MACROS_F) rtl/lint/verilator_waivers.vlt -GDEPTH=32 -GWIDTH=1536
+	$(SLANG) -q --top svk_ram_1r1w_mask -DSVK_ASAP7_MACROS -f rtl/common/svk_common.f -f $(MACROS_F) \
+	  -Werror -GDEPTH=32 -GWIDTH=1536
 	@echo "lint: clean"
 
 # ----------------------------------------------------------------------------
