@@ -31,3 +31,13 @@ bind svk_ram_1r1w svk_common_checker_ram_1r1w #(
     .read_enable  (read_enable),
     .read_address (read_address)
 );
+
+bind svk_ram_1r1w_mask svk_common_checker_ram_1r1w #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address)
+);

@@ -1,0 +1,2 @@
+# bound checkers of this area
+rtl/checkers/svk_burst_checker.sv
