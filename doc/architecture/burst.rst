@@ -6,8 +6,8 @@ pipeline shared by all burst carriers that takes one interpolant per clock
 and never stalls, so detections of several carriers never queue there. A
 detection enters a short queue in front of one estimator pipeline, whose
 result goes to timing recovery as one hand-off item. The other units change
-as section 7 lists. This release of the RTL contains none of it, and the
-stage names and module split below are the plan for the implementation.
+as section 7 lists. The RTL contains the unit top, the correlator and the
+queue, and the estimator modules follow the plan below.
 
 The planned modules are listed below.
 
@@ -37,9 +37,11 @@ The planned modules are listed below.
 1. Correlator pipeline
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An interpolant item from timing recovery is accepted in every clock
-(``timing_burst_ready`` is tied high), because timing recovery cannot hold
-an interpolant once it has computed it. The table lists the stages.
+An interpolant item from timing recovery is accepted in every clock, because
+timing recovery cannot hold an interpolant once it has computed it. The
+correlator takes one item per clock, never stalls and sends a detection
+record to the queue 8 clocks after the look-ahead item entered. Its stages
+are given in the table below.
 
 .. list-table:: Correlator pipeline
    :header-rows: 1
@@ -47,59 +49,108 @@ an interpolant once it has computed it. The table lists the stages.
    * - Stage
      - Work
    * - B0
-     - Issue: carrier's armed flag and epoch check, Z array read of word
-       {carrier, phase}
+     - Input port: epoch and enable check, armed flag, Z array read of word
+       {carrier, phase}, x = floor(r / 16)
    * - B1
-     - Word from the RAM (zero when its valid flop is clear); scaling to x;
-       product z of x with the carrier's last value of that phase (four
-       12 x 12 multiplies)
+     - Word from the RAM, zero when its valid flop is clear; z(63) from
+       four 12 x 12 multiplies and sat13; window shift
    * - B2
-     - Saturation of z; window shift, S update; Z write-back
-   * - B3 to B5
-     - Lag-1 correlation: two constant-sign adder trees of 63 inputs, two
-       levels a stage
+     - S update and Z write-back; levels 1 and 2 of the lag-1 trees
+   * - B3
+     - Tree levels 3 and 4; Sp = S(i) + S(i - 1)
+   * - B4
+     - Tree levels 5 and 6 give C(i); THRESHOLD x Sp (16 x 32 multiply)
+   * - B5
+     - Pair sum Cp(i) = C(i) + C(i - 1)
    * - B6
-     - Pair sum with the carrier's previous C; squares of the pair (two
-       20 x 20 multiplies)
+     - P(i) from two 20 x 20 squares; abs(C(i))^2 and abs(C(i - 1))^2
    * - B7
-     - THRESHOLD x Sp (16 x 32 multiply) and the comparison; local maximum
-       of the carrier's pending candidate; candidate update; detection out;
-       X slot write
+     - Threshold compare 256 P(i) >= THRESHOLD x Sp(i); local maximum of
+       the carrier's candidate; candidate update; detection record; X slot
+       write
 
-The per-carrier flops hold the armed flag, the newest x of each phase, C of
-the last three interpolants, S and P of the last interpolant, the pending
-candidate and the counts of those interpolants, about 250 bits a carrier.
-Because a detection needs the look-ahead, the candidate of interpolant i is
-resolved in B7 of interpolant i + 1. The pair values of interpolant i are
-written in B7 and read in B6 of interpolant i + 1 of the same carrier, which
-comes at least 3 clocks later, so the flops need no forwarding.
+The window is shifted in B1, so the shifted word is registered once and
+feeds both the write-back and the adder trees in B2. Each tree first pairs
+each of the 31 products of positive sign with one of the 32 of negative
+sign and subtracts the last negative one from zero, so the five levels
+that follow only add. The rails grow from 13 bits to the 19 bits of C.
+
+The per-carrier state is held in flops. The table gives its content, the
+stage that reads it and the stage that writes it.
+
+.. list-table:: Per-carrier state
+   :header-rows: 1
+
+   * - State
+     - Bits
+     - Read
+     - Written
+   * - Armed flag (unit top)
+     - 1
+     - B0, B7
+     - After a detection, at a clear
+   * - Z word valid flops (unit top)
+     - 2
+     - B0
+     - B2
+   * - Last x of each phase
+     - 48
+     - B1
+     - B1
+   * - S of the last interpolant
+     - 31
+     - B3
+     - B3
+   * - C of the last three interpolants
+     - 114
+     - B5, B7
+     - B7
+   * - Candidate flag, centre choice, phase, count, P and Sp
+     - 82
+     - B7
+     - B7
+   * - X slot pointer and full flag of each phase
+     - 14
+     - B7
+     - B7
+
+A carrier holds 292 bits. The history of C is written in B7 and read in B5
+by the next interpolant of the carrier. Because the items of a carrier are
+at least 3 clocks apart, that interpolant reaches B5 after the write, so
+no state needs forwarding.
 
 2. Windows
 ~~~~~~~~~~
 
 Each carrier has two words in each of two 1R1W arrays, one for its on-time
-and one for its mid interpolants. The Z array holds the 63 products of 26
-bits and S (31 bits), 1,669 bits a word, and the correlator reads and writes
-it for every interpolant. The X array holds the 64 values of 24 bits, 1,536
-bits a word, as a circular buffer: the correlator writes one slot per
-interpolant with the register-file write mask, and the estimator reads the
-whole word and rotates it by the carrier's slot pointer. The X slot is
-written in B7, and not at all for the look-ahead interpolant of a
-detection. The look-ahead has the phase of interpolant i - 1, so a write in
-B2 would overwrite the oldest value of the centre window when c = i - 1.
-The Z word is
-shifted physically, because the adder trees take the products in a fixed
-order. A carrier thus holds 2 x (1,669 + 1,536) = 6,410 bits, and sixteen
-carriers 102.6 kbit in macros.
+and one for its mid interpolants, at address 2 x carrier + on_time. The Z
+word holds S (31 bits) above the 63 products of 26 bits, with z(k) in
+product k - 1, so z(1) is at the bottom. It is shifted physically, because
+the adder trees take the products in a fixed order. The correlator reads
+the word in B0 and writes it back in B2. Consecutive interpolants of one
+carrier alternate between the on-time and the mid word and are at least 3
+clocks apart, so a word is read again at least 6 clocks after its last
+read and the array needs no bypass.
 
-Consecutive interpolants of one carrier alternate between the on-time and
-the mid word, so one word is touched at most every second interpolant of its
-carrier. In the waiting state W is at most 1, so a carrier makes at most one
-interpolant per matched-filter sample, and its samples are at least 3 clocks
-apart. The same word is therefore read again at least 6 clocks after it was
-read, later than its write-back in B2, and the arrays need no bypass. Each
-word has its own valid flop, cleared at a restart and at every arming, so a
-cleared window reads as zero and no RAM is cleared by a loop.
+The X word holds 64 values of 24 bits as a circular buffer. The correlator
+writes one slot per interpolant in B7 through the bit mask of
+svk_ram_1r1w_mask. Slot k receives the value written while the carrier's
+slot pointer of that phase was k, and the pointer is zero after a clear. A
+full flag is set when slot 63 is written. The detection record carries the
+slot of x_c(63), one below the pointer of the centre's phase. The look-ahead
+interpolant of a detection writes no slot, because it has the phase of
+interpolant i - 1 and would overwrite the oldest value of the centre window
+when c = i - 1.
+
+The estimator reads the whole X word one clock after its enable, and the
+unit top forces to zero every slot at or above the pointer of a window that
+is not full. The estimator therefore sees the zero-filled window of a
+cleared carrier as the specification defines it, without any clearing of
+the RAM.
+
+A restart or a rearm of a carrier clears its Z valid flops, slot pointers,
+full flags and pair state in one clock. A cleared Z word reads as zero, so
+S stays the sum of its products.
 
 3. Peak and arming
 ~~~~~~~~~~~~~~~~~~
@@ -107,21 +158,37 @@ cleared window reads as zero and no RAM is cleared by a loop.
 B7 compares the pair power of the new interpolant with that of the
 candidate, which is the previous interpolant of the carrier. A candidate that
 passed the threshold and exceeded its own predecessor becomes a detection
-when the new power does not exceed it. The detection disarms the carrier
-and copies to the queue entry the three correlations around the centre, the
-centre's phase and count, and P and Sp of the detected interpolant.
-``timing_burst_rearm[c]`` clears both valid flops of the carrier and its
-pair flops, and arms it. An item of a disarmed carrier passes B0 and is
-dropped.
+when the new power does not exceed it. The centre choice abs(C(i))^2 >=
+abs(C(i - 1))^2 is made when the candidate is written, so the detection clock
+only selects the three correlations of the record from the history. The
+record leaves B7 through a flop and disarms the carrier in the next clock.
+
+The armed flag is checked in B0 and again in B7. An item that passed B0
+before the detection is dropped in B7 without a state update or an X write.
+``timing_burst_rearm[c]`` and a restart clear the carrier's windows and
+arm it, and its items in B1 to B7 are dropped. An item of the carrier in B0
+in the clock of the clear is kept as the first item of the cleared windows.
 
 4. Estimator
 ~~~~~~~~~~~~
 
 The queue holds one entry per carrier and starts one detection every 4
-clocks, taking the pending carrier of the highest symbol rate. The rate is
-the carrier's term of the aggregate rate rule, which the register file
-passes with the active set. The estimator is a fixed-latency pipeline with
-this initiation interval of 4 clocks.
+clocks, taking the pending carrier of the highest symbol rate and, among
+equal rates, the one that arrived first. The rate is burst_rate, the
+carrier's term of the aggregate rate rule, which the register file passes
+with the active set. Two matrices of flops give the order. The rate matrix
+holds burst_rate of every carrier compared with that of every other, and is
+registered because the rates change only at a restart. The age matrix marks,
+at each arrival, every entry already pending as older. An entry is issued
+when no other eligible entry beats it, into an output register that feeds
+the estimator. A restart clears the carrier's entry and blocks its issue in
+the same clock.
+
+An entry that arrives while the estimator is free is issued in the next
+clock. Behind a detection issued in the clock before and one entry of the
+same or a higher rate, it waits 8 clocks, the share of the latency budget.
+The estimator is a fixed-latency pipeline with this initiation interval of
+4 clocks.
 
 .. list-table:: Estimator pipeline
    :header-rows: 1
@@ -194,9 +261,18 @@ An item whose epoch is stale when it leaves the estimator is dropped, and
 6. Restart
 ~~~~~~~~~~
 
-A restart of carrier c clears its valid flops, pair flops, candidate and
-queue entry and arms it. A detection of c already inside the estimator runs
-on and is dropped at the hand-off by its stale epoch.
+A restart of carrier c clears its windows and pair state, drops its items
+in the correlator, clears its queue entry and arms it. A detection of c
+already in the output register or inside the estimator runs on and is
+dropped at the hand-off by its stale epoch.
+
+``burst_regs_idle[c]`` is registered and goes low while any of the places
+below holds an item of c whose epoch is not the current one: the correlator
+stages B1 to B7, the record between the correlator and the queue, the queue
+entry, the queue output and the estimator. For the estimator the unit keeps
+the epoch of the last detection issued to it for each carrier and combines
+it with ``estimator_busy[c]``, because a carrier has at most one detection
+there.
 
 7. Changes in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -247,7 +323,8 @@ Burst mode changes the other units as the table lists.
 ~~~~~~~~~~~
 
 The two window arrays are added to the memory table of the block. Both are
-1R1W on macros at 16 carriers.
+1R1W on ``fakeregfile_32x46`` macros at 16 carriers and in flops at one
+carrier, where each holds two words.
 
 .. list-table:: Burst memories, default build
    :header-rows: 1
@@ -255,9 +332,54 @@ The two window arrays are added to the memory table of the block. Both are
    * - Memory
      - Organization
      - Ports
+     - Macros
    * - Z windows
      - 32 x 1,669 bits
      - 1R1W
+     - 37
    * - X windows
-     - 32 x 1,536 bits, 64 slots of 24 bits with write mask
-     - 1R1W
+     - 32 x 1,536 bits, 64 slots of 24 bits with bit mask
+     - 1R1W, svk_ram_1r1w_mask
+     - 34
+
+9. Verification
+~~~~~~~~~~~~~~~
+
+The unit test ``burst_detector`` compares every detection record at the
+estimator input, and the centre window that the estimator reads for it,
+with the fixed-point detector model ``dv/burst/detector_model.py``. The
+model is written from sections 2.1 to 2.5 of the burst mode chapter. It
+also generates the stimulus, QPSK bursts at Es/N0 4 dB and 20 dB with
+random timing and frequency offsets (within plus and minus Rs/16) in
+continuous noise, on six carriers interleaved at random gaps with the items
+of a carrier at least 3 clocks apart. Carriers 0, 1 and 3 share one burst
+plan and one item spacing, so their detections meet in the queue, and 1 and
+3 share a burst_rate. Carriers 6 and 9 run at thresholds of 8 and 3 and
+detect often on noise. Each detection is followed by a rearm 400 clocks
+later, half of them in the clock of an item of the carrier, and each
+carrier is restarted once in the middle of a window, one clock after one of
+its items, followed by an item of the old epoch that must be dropped. The
+passes are given in the table below.
+
+.. list-table:: Detector unit test passes
+   :header-rows: 1
+
+   * - Pass
+     - Stimulus
+   * - 1
+     - Six bursts a carrier, below 0.48 items a clock, seed 1
+   * - 2
+     - Six bursts a carrier, about 0.85 items a clock, seed 2
+   * - 3
+     - Ten bursts a carrier, below 0.48 items a clock, seed 3
+
+The testbench checks every record bit by bit, that no other detection is
+issued, that every centre window read matches the model's window, and that
+``burst_regs_idle`` is high at the end. The bound checker
+``svk_burst_checker`` asserts that a detection comes only from an armed
+carrier, that a carrier never has two detections outstanding, that the X
+window of an outstanding detection is never written, that a Z word is not
+read again before its write-back, that the queue issues at most once in 4
+clocks and in order of rate and then arrival, that a rearm never meets an
+outstanding detection, that a stale entry keeps the carrier busy, and that
+the items of a carrier are at least 3 clocks apart.

@@ -192,6 +192,14 @@ default build and to the arrays that set FORCE_MACROS.
      - 32 x 900
      - 1
      - 1 x 20 ``fakeregfile_32x46``
+   * - Burst Z windows
+     - 32 x 1,669
+     - 1
+     - 1 x 37 ``fakeregfile_32x46``
+   * - Burst X windows
+     - 32 x 1,536
+     - 1
+     - 1 x 34 ``fakeregfile_32x46``, bit mask
    * - Acquisition frame buffer
      - 1,024 x 64
      - 1
