@@ -49,10 +49,10 @@ module svk_burst_detector_tb;
   // ==========================================================================
   // Expected detections and centre windows
   // ==========================================================================
-  svk_burst_detection_t expected        [$];
-  svk_burst_window_t    expected_window [$];
-  int                   next_expected   [NUM_CARRIERS][$];
-  int                   last_issued     [NUM_CARRIERS];
+  svk_burst_detection_t expected           [           $];
+  svk_burst_window_t    expected_window    [           $];
+  int                   next_expected      [NUM_CARRIERS] [$];
+  int                   last_issued        [NUM_CARRIERS];
   string                directory;
   int                   errors;
   int                   detections_checked;
@@ -60,23 +60,25 @@ module svk_burst_detector_tb;
   int                   items_sent;
   int                   handoffs;
   int                   queue_wait_max;
-  int                   arrival_clock   [NUM_CARRIERS];
+  int                   arrival_clock      [NUM_CARRIERS];
   int                   clock_now;
 
   task automatic load_files();
-    int          file;
-    int          carrier;
-    int          threshold;
-    int          rate_high;
-    int          rate_low;
-    int          values     [13];
-    longint      power;
-    longint      pair_power;
+    int     file;
+    int     carrier;
+    int     threshold;
+    int     rate_high;
+    int     rate_low;
+    int     values     [13];
+    longint power;
+    longint pair_power;
     file = $fopen({directory, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open config");
     regs_config = '0;
     regs_state  = '0;
-    while ($fscanf(file, "%d %d %d %d", carrier, threshold, rate_high, rate_low) == 4) begin
+    while ($fscanf(
+        file, "%d %d %d %d", carrier, threshold, rate_high, rate_low
+    ) == 4) begin
       regs_config[carrier].burst_mode      = 1'b1;
       regs_config[carrier].modulation      = MOD_QPSK;
       regs_config[carrier].burst_threshold = 16'(threshold);
@@ -148,7 +150,7 @@ module svk_burst_detector_tb;
   // previous epoch), carrier and four values
   task automatic drive();
     int file;
-    int values[7];
+    int values  [7];
     int pending;
     file = $fopen({directory, "/stimulus.txt"}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open stimulus");
@@ -173,16 +175,16 @@ module svk_burst_detector_tb;
         carrier = values[2];
         unique case (values[1])
           0, 3: begin
-            timing_burst_valid             = 1'b1;
-            timing_burst_item.tag.carrier  = svk_carrier_t'(carrier);
-            timing_burst_item.tag.epoch    = regs_state[carrier].epoch - ((values[1] == 3) ? 1 : 0);
-            timing_burst_item.on_time      = values[3] != 0;
-            timing_burst_item.count        = BURST_COUNT_BITS'(values[4]);
-            timing_burst_item.value.i      = 16'(values[5]);
-            timing_burst_item.value.q      = 16'(values[6]);
+            timing_burst_valid            = 1'b1;
+            timing_burst_item.tag.carrier = svk_carrier_t'(carrier);
+            timing_burst_item.tag.epoch   = regs_state[carrier].epoch - ((values[1] == 3) ? 1 : 0);
+            timing_burst_item.on_time     = values[3] != 0;
+            timing_burst_item.count       = BURST_COUNT_BITS'(values[4]);
+            timing_burst_item.value.i     = 16'(values[5]);
+            timing_burst_item.value.q     = 16'(values[6]);
             items_sent++;
           end
-          1: timing_burst_rearm[carrier] = 1'b1;
+          1:       timing_burst_rearm[carrier] = 1'b1;
           2: begin
             regs_restart[carrier]     = 1'b1;
             regs_state[carrier].epoch = regs_state[carrier].epoch + 1'b1;
@@ -320,8 +322,8 @@ module svk_burst_detector_tb;
       $display("idle %b at the end", burst_regs_idle);
     end
 
-    $display("- items %0d, detections %0d of %0d, windows %0d, hand-off items %0d",
-             items_sent, detections_checked, expected.size(), windows_checked, handoffs);
+    $display("- items %0d, detections %0d of %0d, windows %0d, hand-off items %0d", items_sent,
+             detections_checked, expected.size(), windows_checked, handoffs);
     $display("- longest wait from the correlator to the estimator %0d clocks", queue_wait_max);
     if (errors == 0) begin
       $display("TEST PASSED");

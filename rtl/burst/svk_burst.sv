@@ -84,7 +84,7 @@ module svk_burst
       z_word_valid <= '0;
     end else begin
       for (int window = 0; window < WINDOWS; window++) begin
-        if (window_clear[window/2]) begin
+        if (window_clear[window>>1]) begin
           z_word_valid[window] <= 1'b0;
         end else if (z_write_enable && (z_write_address == address_t'(window))) begin
           z_word_valid[window] <= 1'b1;
@@ -96,18 +96,18 @@ module svk_burst
   // ==========================================================================
   // Correlator
   // ==========================================================================
-  logic                                      z_read_enable;
-  address_t                                  z_read_address;
-  logic              [   Z_WORD_WIDTH-1:0]   z_read_data;
-  logic              [   Z_WORD_WIDTH-1:0]   z_write_data;
-  logic                                      x_write_enable;
-  address_t                                  x_write_address;
-  svk_burst_window_t                         x_write_data;
-  logic              [   X_WORD_WIDTH-1:0]   x_write_mask;
-  logic              [        WINDOWS-1:0]   x_window_full;
-  logic              [        WINDOWS-1:0][SLOT_BITS-1:0] x_slot_next;
-  logic              [    HELD_STAGES-1:0]   held_valid;
-  svk_tag_t          [    HELD_STAGES-1:0]   held_tag;
+  logic                                                z_read_enable;
+  address_t                                            z_read_address;
+  logic              [Z_WORD_WIDTH-1:0]                z_read_data;
+  logic              [Z_WORD_WIDTH-1:0]                z_write_data;
+  logic                                                x_write_enable;
+  address_t                                            x_write_address;
+  svk_burst_window_t                                   x_write_data;
+  logic              [X_WORD_WIDTH-1:0]                x_write_mask;
+  logic              [     WINDOWS-1:0]                x_window_full;
+  logic              [     WINDOWS-1:0][SLOT_BITS-1:0] x_slot_next;
+  logic              [ HELD_STAGES-1:0]                held_valid;
+  svk_tag_t          [ HELD_STAGES-1:0]                held_tag;
 
   svk_burst_correlator #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -155,11 +155,11 @@ module svk_burst
       .read_data    (z_read_data)
   );
 
-  logic                      window_read_enable;
-  svk_burst_window_address_t window_read_address;
-  svk_burst_window_t         window_read_data;
-  address_t                  x_read_address;
-  logic [X_WORD_WIDTH-1:0]   x_read_data;
+  logic                                         window_read_enable;
+  svk_burst_window_address_t                    window_read_address;
+  svk_burst_window_t                            window_read_data;
+  address_t                                     x_read_address;
+  logic                      [X_WORD_WIDTH-1:0] x_read_data;
 
   assign x_read_address = address_t'({
     carrier_index(window_read_address.carrier), window_read_address.on_time
@@ -272,8 +272,9 @@ module svk_burst
       epoch              = regs_state[carrier].epoch;
       idle_next[carrier] = 1'b1;
       for (int stage = 0; stage < HELD_STAGES; stage++) begin
-        if (held_valid[stage] && (carrier_index(held_tag[stage].carrier) == index_t'(carrier)) &&
-            (held_tag[stage].epoch != epoch)) begin
+        if (held_valid[stage] && (carrier_index(
+                held_tag[stage].carrier
+            ) == index_t'(carrier)) && (held_tag[stage].epoch != epoch)) begin
           idle_next[carrier] = 1'b0;
         end
       end
@@ -285,8 +286,9 @@ module svk_burst
       if (queue_pending[carrier] && (queue_epoch[carrier] != epoch)) begin
         idle_next[carrier] = 1'b0;
       end
-      if (detection_valid && (carrier_index(detection.tag.carrier) == index_t'(carrier)) &&
-          (detection.tag.epoch != epoch)) begin
+      if (detection_valid && (carrier_index(
+              detection.tag.carrier
+          ) == index_t'(carrier)) && (detection.tag.epoch != epoch)) begin
         idle_next[carrier] = 1'b0;
       end
       if ((estimator_busy[carrier] || issued_last[carrier]) && (issued_epoch[carrier] != epoch)) begin

@@ -32,11 +32,11 @@ module svk_burst_correlator
     output logic [ADDRESS_BITS-1:0] z_write_address,
     output logic [Z_WORD_WIDTH-1:0] z_write_data,
 
-    output logic                                 x_write_enable,
-    output logic              [ADDRESS_BITS-1:0] x_write_address,
-    output svk_burst_window_t                    x_write_data,
-    output logic              [X_WORD_WIDTH-1:0] x_write_mask,
-    output logic              [     WINDOWS-1:0] x_window_full,
+    output logic                                                x_write_enable,
+    output logic              [ADDRESS_BITS-1:0]                x_write_address,
+    output svk_burst_window_t                                   x_write_data,
+    output logic              [X_WORD_WIDTH-1:0]                x_write_mask,
+    output logic              [     WINDOWS-1:0]                x_window_full,
     output logic              [     WINDOWS-1:0][SLOT_BITS-1:0] x_slot_next,
 
     output logic                 correlator_queue_valid,
@@ -132,8 +132,8 @@ module svk_burst_correlator
   // Product positions of one sign in ascending order, six bits each; the
   // reference has 31 positive and 32 negative signs
   function automatic logic [TREE_INPUTS*SLOT_BITS-1:0] sign_order(input logic negative);
-    logic [TREE_INPUTS*SLOT_BITS-1:0] order;
-    int unsigned                      count;
+    logic        [TREE_INPUTS*SLOT_BITS-1:0] order;
+    int unsigned                             count;
     order = '0;
     count = 0;
     for (int k = 0; k < WINDOW_PRODUCTS; k++) begin
@@ -158,17 +158,17 @@ module svk_burst_correlator
   item_t    item_b0;
 
   always_comb begin
-    index_b0      = carrier_index(timing_burst_item.tag.carrier);
-    address_b0    = window_address(index_b0, timing_burst_item.on_time);
+    index_b0 = carrier_index(timing_burst_item.tag.carrier);
+    address_b0 = window_address(index_b0, timing_burst_item.on_time);
     stale_b0      = !regs_state[index_b0].enable ||
         (regs_state[index_b0].epoch != timing_burst_item.tag.epoch);
     // An item in the clock of its carrier's clear is the first of the new windows
     accept_b0     = timing_burst_valid && !stale_b0 &&
         (carrier_armed[index_b0] || window_clear[index_b0]);
 
-    item_b0.tag     = timing_burst_item.tag;
+    item_b0.tag = timing_burst_item.tag;
     item_b0.on_time = timing_burst_item.on_time;
-    item_b0.count   = timing_burst_item.count;
+    item_b0.count = timing_burst_item.count;
     item_b0.value.i = VALUE_WIDTH'(timing_burst_item.value.i >>> 4);
     item_b0.value.q = VALUE_WIDTH'(timing_burst_item.value.q >>> 4);
   end
@@ -221,14 +221,14 @@ module svk_burst_correlator
   // ==========================================================================
   // B1 lag-1 product and window shift
   // ==========================================================================
-  logic                                     z_valid_b1;
-  svk_burst_value_t [WINDOWS-1:0]           previous_value;
-  address_t                                 address_b1;
-  svk_burst_value_t                         previous_b1;
-  z_word_t                                  z_word_b1;
-  logic signed      [      RAW_WIDTH-1:0]   real_b1;
-  logic signed      [      RAW_WIDTH-1:0]   imag_b1;
-  product_t                                 newest_b1;
+  logic                             z_valid_b1;
+  svk_burst_value_t [  WINDOWS-1:0] previous_value;
+  address_t                         address_b1;
+  svk_burst_value_t                 previous_b1;
+  z_word_t                          z_word_b1;
+  logic signed      [RAW_WIDTH-1:0] real_b1;
+  logic signed      [RAW_WIDTH-1:0] imag_b1;
+  product_t                         newest_b1;
 
   always_ff @(posedge clk) begin
     if (accept_b0) begin
@@ -262,9 +262,9 @@ module svk_burst_correlator
     end
   end
 
-  products_t                    products_b2;
-  product_t                     leaving_b2;
-  logic      [POWER_WIDTH-1:0]  power_b2;
+  products_t                   products_b2;
+  product_t                    leaving_b2;
+  logic      [POWER_WIDTH-1:0] power_b2;
 
   always_ff @(posedge clk) begin
     if (live[1]) begin
@@ -283,7 +283,7 @@ module svk_burst_correlator
   always_comb begin
     power_next_b2 = power_b2 + POWER_WIDTH'(product_power(products_b2[WINDOW_PRODUCTS-1])) -
         POWER_WIDTH'(product_power(leaving_b2));
-    z_write_word.power    = power_next_b2;
+    z_write_word.power = power_next_b2;
     z_write_word.products = products_b2;
   end
 
@@ -296,11 +296,11 @@ module svk_burst_correlator
   // ==========================================================================
   // Each positive product is paired with a negative one in the first level,
   // so the rest of the tree only adds. Two levels a stage.
-  logic signed [CORR_WIDTH-5:0] level2_b2[2][16];
-  logic signed [CORR_WIDTH-5:0] level2_b3[2][16];
-  logic signed [CORR_WIDTH-3:0] level4_b3[2][4];
-  logic signed [CORR_WIDTH-3:0] level4_b4[2][4];
-  svk_burst_corr_t              correlation_b4;
+  logic signed     [CORR_WIDTH-5:0] level2_b2      [2][16];
+  logic signed     [CORR_WIDTH-5:0] level2_b3      [2][16];
+  logic signed     [CORR_WIDTH-3:0] level4_b3      [2][ 4];
+  logic signed     [CORR_WIDTH-3:0] level4_b4      [2][ 4];
+  svk_burst_corr_t                  correlation_b4;
 
   always_comb begin
     logic signed [CORR_WIDTH-6:0] level1[2][TREE_INPUTS];
@@ -351,7 +351,7 @@ module svk_burst_correlator
   end
 
   always_comb begin
-    logic signed [CORR_WIDTH-2:0] level5[2][2];
+    logic signed [CORR_WIDTH-2:0] level5[2] [2];
     logic signed [CORR_WIDTH-1:0] level6[2];
     for (int rail = 0; rail < 2; rail++) begin
       for (int node = 0; node < 2; node++) begin
@@ -367,11 +367,11 @@ module svk_burst_correlator
   // ==========================================================================
   // B3 and B4 pair product power and threshold
   // ==========================================================================
-  logic [ NUM_CARRIERS-1:0][    POWER_WIDTH-1:0] last_power;
-  logic [  POWER_WIDTH-1:0]                      power_b3;
-  logic [PAIR_POWER_WIDTH-1:0]                   pair_power_b3;
-  logic [PAIR_POWER_WIDTH-1:0]                   pair_power_b4;
-  logic [     SCALED_WIDTH-1:0]                  scaled_b5;
+  logic [    NUM_CARRIERS-1:0][POWER_WIDTH-1:0] last_power;
+  logic [     POWER_WIDTH-1:0]                  power_b3;
+  logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b3;
+  logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b4;
+  logic [    SCALED_WIDTH-1:0]                  scaled_b5;
 
   always_ff @(posedge clk) begin
     if (live[2]) begin
@@ -411,11 +411,11 @@ module svk_burst_correlator
   // ==========================================================================
   // C of the last three interpolants, newest first. The history is written in
   // B7 and read from B5, which needs the items of a carrier 3 clocks apart.
-  svk_burst_corr_t [NUM_CARRIERS-1:0][2:0] history;
-  svk_burst_corr_t                         correlation_b5;
-  svk_burst_corr_t                         last_b5;
-  logic signed     [PAIR_CORR_WIDTH-1:0]   pair_i_b5;
-  logic signed     [PAIR_CORR_WIDTH-1:0]   pair_q_b5;
+  svk_burst_corr_t [   NUM_CARRIERS-1:0][2:0] history;
+  svk_burst_corr_t                            correlation_b5;
+  svk_burst_corr_t                            last_b5;
+  logic signed     [PAIR_CORR_WIDTH-1:0]      pair_i_b5;
+  logic signed     [PAIR_CORR_WIDTH-1:0]      pair_q_b5;
 
   always_ff @(posedge clk) begin
     if (live[4]) begin
@@ -432,16 +432,16 @@ module svk_burst_correlator
   // ==========================================================================
   // B6 squares
   // ==========================================================================
-  svk_burst_corr_t                              correlation_b6;
-  svk_burst_corr_t                              last_b6;
-  logic signed     [    PAIR_CORR_WIDTH-1:0]    pair_i_b6;
-  logic signed     [    PAIR_CORR_WIDTH-1:0]    pair_q_b6;
-  logic            [       SCALED_WIDTH-1:0]    scaled_b6;
-  logic            [   PAIR_POWER_WIDTH-1:0]    pair_power_b5;
-  logic            [   PAIR_POWER_WIDTH-1:0]    pair_power_b6;
-  logic            [   PEAK_POWER_WIDTH-1:0]    peak_b6;
-  logic            [    MAGNITUDE_WIDTH-1:0]    magnitude_b6;
-  logic            [    MAGNITUDE_WIDTH-1:0]    last_magnitude_b6;
+  svk_burst_corr_t                        correlation_b6;
+  svk_burst_corr_t                        last_b6;
+  logic signed     [ PAIR_CORR_WIDTH-1:0] pair_i_b6;
+  logic signed     [ PAIR_CORR_WIDTH-1:0] pair_q_b6;
+  logic            [    SCALED_WIDTH-1:0] scaled_b6;
+  logic            [PAIR_POWER_WIDTH-1:0] pair_power_b5;
+  logic            [PAIR_POWER_WIDTH-1:0] pair_power_b6;
+  logic            [PEAK_POWER_WIDTH-1:0] peak_b6;
+  logic            [ MAGNITUDE_WIDTH-1:0] magnitude_b6;
+  logic            [ MAGNITUDE_WIDTH-1:0] last_magnitude_b6;
 
   always_ff @(posedge clk) begin
     if (live[4]) begin
@@ -470,11 +470,11 @@ module svk_burst_correlator
   // ==========================================================================
   // B7 threshold and local maximum
   // ==========================================================================
-  svk_burst_corr_t                            correlation_b7;
-  logic            [   PEAK_POWER_WIDTH-1:0]  peak_b7;
-  logic            [   PAIR_POWER_WIDTH-1:0]  pair_power_b7;
-  logic            [       SCALED_WIDTH-1:0]  scaled_b7;
-  logic                                       later_b7;
+  svk_burst_corr_t                        correlation_b7;
+  logic            [PEAK_POWER_WIDTH-1:0] peak_b7;
+  logic            [PAIR_POWER_WIDTH-1:0] pair_power_b7;
+  logic            [    SCALED_WIDTH-1:0] scaled_b7;
+  logic                                   later_b7;
 
   always_ff @(posedge clk) begin
     if (live[6]) begin
@@ -488,18 +488,18 @@ module svk_burst_correlator
 
   // Candidate of each carrier: the previous interpolant, if it passed the
   // threshold and rose above its own predecessor
-  logic [NUM_CARRIERS-1:0]                          candidate;
-  logic [NUM_CARRIERS-1:0]                          candidate_later;
-  logic [NUM_CARRIERS-1:0]                          candidate_on_time;
-  logic [NUM_CARRIERS-1:0][  BURST_COUNT_BITS-1:0]  candidate_count;
-  logic [NUM_CARRIERS-1:0][  PEAK_POWER_WIDTH-1:0]  candidate_peak;
-  logic [NUM_CARRIERS-1:0][  PAIR_POWER_WIDTH-1:0]  candidate_pair_power;
+  logic     [NUM_CARRIERS-1:0]                       candidate;
+  logic     [NUM_CARRIERS-1:0]                       candidate_later;
+  logic     [NUM_CARRIERS-1:0]                       candidate_on_time;
+  logic     [NUM_CARRIERS-1:0][BURST_COUNT_BITS-1:0] candidate_count;
+  logic     [NUM_CARRIERS-1:0][PEAK_POWER_WIDTH-1:0] candidate_peak;
+  logic     [NUM_CARRIERS-1:0][PAIR_POWER_WIDTH-1:0] candidate_pair_power;
 
-  logic     active_b7;
-  logic     pass_b7;
-  logic     rising_b7;
-  logic     detect_b7;
-  address_t address_b7;
+  logic                                              active_b7;
+  logic                                              pass_b7;
+  logic                                              rising_b7;
+  logic                                              detect_b7;
+  address_t                                          address_b7;
 
   always_comb begin
     active_b7  = live[7] && carrier_armed[index[7]];
@@ -572,8 +572,8 @@ module svk_burst_correlator
     x_write_address = address_b7;
     x_write_data    = {WINDOW_VALUES{item[7].value}};
     for (int slot = 0; slot < WINDOW_VALUES; slot++) begin
-      x_write_mask[slot*$bits(svk_burst_value_t)+:$bits(svk_burst_value_t)] =
-          {$bits(svk_burst_value_t){x_slot_next[address_b7] == SLOT_BITS'(slot)}};
+      x_write_mask[slot*$bits(svk_burst_value_t)+:$bits(svk_burst_value_t)] = {
+          $bits(svk_burst_value_t) {x_slot_next[address_b7] == SLOT_BITS'(slot)}};
     end
   end
 
@@ -588,14 +588,13 @@ module svk_burst_correlator
     logic                  later;
     logic                  centre_on_time;
     svk_burst_corr_t [2:0] past;
-    later          = candidate_later[index[7]];
-    past           = history[index[7]];
-    centre_on_time = later ? candidate_on_time[index[7]] : !candidate_on_time[index[7]];
+    later                    = candidate_later[index[7]];
+    past                     = history[index[7]];
+    centre_on_time           = later ? candidate_on_time[index[7]] : !candidate_on_time[index[7]];
 
     detection_b7.tag         = item[7].tag;
     detection_b7.on_time     = centre_on_time;
-    detection_b7.count       = later ? candidate_count[index[7]] :
-        candidate_count[index[7]] - 1'b1;
+    detection_b7.count       = later ? candidate_count[index[7]] : candidate_count[index[7]] - 1'b1;
     detection_b7.newest_slot = x_slot_next[window_address(index[7], centre_on_time)] - 1'b1;
     detection_b7.prior       = later ? past[1] : past[2];
     detection_b7.centre      = later ? past[0] : past[1];

@@ -151,7 +151,7 @@ module svk_burst_queue
   always_comb begin
     selected = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      selected = selected | (entry[carrier] & {$bits(svk_burst_detection_t){issue[carrier]}});
+      selected = selected | (entry[carrier] & {$bits(svk_burst_detection_t) {issue[carrier]}});
     end
   end
 

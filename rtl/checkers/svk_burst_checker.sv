@@ -14,28 +14,28 @@ module svk_burst_checker
 ) (
     // A checker looks at a few fields of each item
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input svk_carrier_config_t [  NUM_CARRIERS-1:0] regs_config,
-    input svk_carrier_state_t  [  NUM_CARRIERS-1:0] regs_state,
-    input logic                [  NUM_CARRIERS-1:0] regs_restart,
-    input logic                                     timing_burst_valid,
-    input svk_burst_interp_item_t                   timing_burst_item,
-    input logic                [  NUM_CARRIERS-1:0] timing_burst_rearm,
-    input logic                [  NUM_CARRIERS-1:0] carrier_armed,
-    input logic                                     correlator_queue_valid,
-    input svk_burst_detection_t                     correlator_queue_detection,
-    input logic                [  NUM_CARRIERS-1:0] queue_pending,
-    input svk_epoch_t          [  NUM_CARRIERS-1:0] queue_epoch,
-    input logic                                     detection_valid,
-    input svk_burst_detection_t                     detection,
-    input logic                [  NUM_CARRIERS-1:0] estimator_busy,
-    input svk_epoch_t          [  NUM_CARRIERS-1:0] issued_epoch,
-    input logic                                     z_read_enable,
-    input logic                [  ADDRESS_BITS-1:0] z_read_address,
-    input logic                                     x_write_enable,
-    input logic                [  ADDRESS_BITS-1:0] x_write_address,
-    input logic                [  NUM_CARRIERS-1:0] burst_regs_idle
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input svk_carrier_config_t    [NUM_CARRIERS-1:0] regs_config,
+    input svk_carrier_state_t     [NUM_CARRIERS-1:0] regs_state,
+    input logic                   [NUM_CARRIERS-1:0] regs_restart,
+    input logic                                      timing_burst_valid,
+    input svk_burst_interp_item_t                    timing_burst_item,
+    input logic                   [NUM_CARRIERS-1:0] timing_burst_rearm,
+    input logic                   [NUM_CARRIERS-1:0] carrier_armed,
+    input logic                                      correlator_queue_valid,
+    input svk_burst_detection_t                      correlator_queue_detection,
+    input logic                   [NUM_CARRIERS-1:0] queue_pending,
+    input svk_epoch_t             [NUM_CARRIERS-1:0] queue_epoch,
+    input logic                                      detection_valid,
+    input svk_burst_detection_t                      detection,
+    input logic                   [NUM_CARRIERS-1:0] estimator_busy,
+    input svk_epoch_t             [NUM_CARRIERS-1:0] issued_epoch,
+    input logic                                      z_read_enable,
+    input logic                   [ADDRESS_BITS-1:0] z_read_address,
+    input logic                                      x_write_enable,
+    input logic                   [ADDRESS_BITS-1:0] x_write_address,
+    input logic                   [NUM_CARRIERS-1:0] burst_regs_idle
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -58,9 +58,11 @@ module svk_burst_checker
   // window arrays have no forwarding
   for (genvar gap = 1; gap < ITEM_SPACING; gap++) begin : g_gap
     a_item_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      timing_burst_valid && $past(timing_burst_valid, gap) |->
-        $past(timing_burst_item.tag.carrier, gap) != timing_burst_item.tag.carrier);
+    assert property (@(posedge clk) disable iff (!rst_n) timing_burst_valid && $past(
+        timing_burst_valid, gap
+    ) |-> $past(
+        timing_burst_item.tag.carrier, gap
+    ) != timing_burst_item.tag.carrier);
   end
 
   // ==========================================================================
@@ -70,8 +72,11 @@ module svk_burst_checker
   // between
   for (genvar gap = 1; gap <= 2; gap++) begin : g_write_back
     a_z_read_after_write_back :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      z_read_enable && $past(z_read_enable, gap) |-> $past(z_read_address, gap) != z_read_address);
+    assert property (@(posedge clk) disable iff (!rst_n) z_read_enable && $past(
+        z_read_enable, gap
+    ) |-> $past(
+        z_read_address, gap
+    ) != z_read_address);
   end
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
@@ -82,11 +87,14 @@ module svk_burst_checker
     logic detection_held;
 
     assign x_write = x_write_enable && (32'(x_write_address >> 1) == carrier);
-    assign detection_new = correlator_queue_valid &&
-        (carrier_index(correlator_queue_detection.tag.carrier) == INDEX);
+    assign detection_new = correlator_queue_valid && (carrier_index(
+        correlator_queue_detection.tag.carrier
+    ) == INDEX);
     assign detection_held =
         (queue_pending[carrier] && (queue_epoch[carrier] == regs_state[carrier].epoch)) ||
-        (detection_valid && (carrier_index(detection.tag.carrier) == INDEX)) ||
+        (detection_valid && (carrier_index(
+        detection.tag.carrier
+    ) == INDEX)) ||
         (estimator_busy[carrier] && (issued_epoch[carrier] == regs_state[carrier].epoch));
 
     // The X window of a detection stays as it was until the estimator has read it
@@ -133,7 +141,7 @@ module svk_burst_checker
 
   // The issued carrier had the highest rate of the pending ones, and among
   // equal rates the earliest arrival
-  logic [63:0]                    cycle;
+  logic [            63:0]       cycle;
   logic [NUM_CARRIERS-1:0][63:0] arrival;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,8 +156,8 @@ module svk_burst_checker
   end
 
   logic [NUM_CARRIERS-1:0][BURST_RATE_WIDTH-1:0] rate;
-  logic [NUM_CARRIERS-1:0]                        eligible;
-  logic [NUM_CARRIERS-1:0][                 63:0] arrival_last;
+  logic [NUM_CARRIERS-1:0]                       eligible;
+  logic [NUM_CARRIERS-1:0][                63:0] arrival_last;
 
   always_ff @(posedge clk) begin
     arrival_last <= arrival;
