@@ -56,14 +56,14 @@ package svk_burst_pkg;
   // --------------------------------------------------------------------------
   // Detection record, correlator to estimator
   // --------------------------------------------------------------------------
-  // centre is C(c), before and after C(c - 1) and C(c + 1); newest_slot is
+  // centre is C(c), prior and after C(c - 1) and C(c + 1); newest_slot is
   // the X slot that holds x_c(63)
   typedef struct packed {
     svk_tag_t                      tag;
     logic                          on_time;
     logic [BURST_COUNT_BITS-1:0]   count;
     logic [SLOT_BITS-1:0]          newest_slot;
-    svk_burst_corr_t               before;
+    svk_burst_corr_t               prior;
     svk_burst_corr_t               centre;
     svk_burst_corr_t               after;
     logic [PEAK_POWER_WIDTH-1:0]   power;
