@@ -1,0 +1,2 @@
+# bound checkers of the burst estimator
+rtl/checkers/svk_burst_estimator_checker.sv
