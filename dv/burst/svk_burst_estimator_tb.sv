@@ -7,11 +7,11 @@ module svk_burst_estimator_tb;
   import svk_pkg::*;
   import svk_burst_pkg::*;
 
-  localparam int unsigned NUM_CARRIERS    = 16;
-  localparam int unsigned STIMULUS_WORDS  = 80;
-  localparam int unsigned EXPECTED_WORDS  = 8;
-  localparam int unsigned MAX_VECTORS     = 2048;
-  localparam int unsigned LATENCY         = 57;
+  localparam int unsigned NUM_CARRIERS = 16;
+  localparam int unsigned STIMULUS_WORDS = 80;
+  localparam int unsigned EXPECTED_WORDS = 8;
+  localparam int unsigned MAX_VECTORS = 2048;
+  localparam int unsigned LATENCY = 57;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   // ==========================================================================
@@ -22,12 +22,12 @@ module svk_burst_estimator_tb;
 
   always #1 clk = ~clk;
 
-  logic [63:0] stimulus   [STIMULUS_WORDS*MAX_VECTORS];
-  logic [63:0] expected   [EXPECTED_WORDS*MAX_VECTORS];
-  logic [63:0] config_word[2*NUM_CARRIERS];
-  logic [63:0] count_word [1];
-  string       dir;
-  int unsigned vectors;
+  logic        [63:0] stimulus   [STIMULUS_WORDS*MAX_VECTORS];
+  logic        [63:0] expected   [EXPECTED_WORDS*MAX_VECTORS];
+  logic        [63:0] config_word[            2*NUM_CARRIERS];
+  logic        [63:0] count_word [                         1];
+  string              dir;
+  int unsigned        vectors;
 
   initial begin
     if (!$value$plusargs("dir=%s", dir)) begin
@@ -48,18 +48,18 @@ module svk_burst_estimator_tb;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config;
-  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state;
-  logic                                   detection_valid;
-  svk_burst_detection_t                   detection;
-  logic                                   window_read_enable;
-  svk_burst_window_address_t              window_read_address;
-  svk_burst_window_t                      window_read_data;
-  logic                                   burst_timing_valid;
-  svk_burst_handoff_item_t                burst_timing_item;
-  logic                                   burst_regs_status_valid;
-  svk_burst_status_t                      burst_regs_status;
-  logic [NUM_CARRIERS-1:0]                estimator_busy;
+  svk_carrier_config_t       [NUM_CARRIERS-1:0] regs_config;
+  svk_carrier_state_t        [NUM_CARRIERS-1:0] regs_state;
+  logic                                         detection_valid;
+  svk_burst_detection_t                         detection;
+  logic                                         window_read_enable;
+  svk_burst_window_address_t                    window_read_address;
+  svk_burst_window_t                            window_read_data;
+  logic                                         burst_timing_valid;
+  svk_burst_handoff_item_t                      burst_timing_item;
+  logic                                         burst_regs_status_valid;
+  svk_burst_status_t                            burst_regs_status;
+  logic                      [NUM_CARRIERS-1:0] estimator_busy;
 
   svk_burst_estimator #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -89,13 +89,13 @@ module svk_burst_estimator_tb;
     svk_tag_t    tag;
   } flight_t;
 
-  svk_burst_window_t window_ram[2*NUM_CARRIERS];
-  flight_t           handed[$];
-  flight_t           reads[$];
-  int unsigned       leave_cycle[NUM_CARRIERS][$];
-  int unsigned       bump_carrier[$];
-  int unsigned       bump_cycle[$];
-  svk_epoch_t        epoch_now[NUM_CARRIERS];
+  svk_burst_window_t window_ram  [2*NUM_CARRIERS];
+  flight_t           handed      [             $];
+  flight_t           reads       [             $];
+  int unsigned       leave_cycle [  NUM_CARRIERS] [$];
+  int unsigned       bump_carrier[             $];
+  int unsigned       bump_cycle  [             $];
+  svk_epoch_t        epoch_now   [  NUM_CARRIERS];
   int unsigned       cycle;
   int unsigned       next_issue;
   int unsigned       issued;
@@ -144,7 +144,9 @@ module svk_burst_estimator_tb;
           if (reads[0].issued + 1 != cycle) begin
             fail($sformatf("X read of detection %0d in cycle %0d", reads[0].number, cycle));
           end
-          if (window_read_address != {reads[0].tag.carrier, word(reads[0].number, 2) == 64'd1}) begin
+          if (window_read_address != {reads[0].tag.carrier, word(
+                  reads[0].number, 2
+              ) == 64'd1}) begin
             fail($sformatf("X read address of detection %0d", reads[0].number));
           end
           void'(reads.pop_front());
@@ -152,33 +154,33 @@ module svk_burst_estimator_tb;
       end
 
       if (issued < vectors && cycle + 1 == next_issue) begin
-        flight_t                flight;
-        svk_burst_window_t      slots;
-        int unsigned            carrier;
+        flight_t           flight;
+        svk_burst_window_t slots;
+        int unsigned       carrier;
         carrier = int'(word(issued, 1));
         for (int k = 0; k < 64; k++) begin
-          slots[k].i = word(issued, 16 + k)[23:12];
-          slots[k].q = word(issued, 16 + k)[11:0];
+          slots[k].i = word(issued, 16 + k) [23:12];
+          slots[k].q = word(issued, 16 + k) [11:0];
         end
-        detection_valid             <= 1'b1;
-        detection.tag.carrier       <= svk_carrier_t'(carrier);
-        detection.tag.epoch         <= epoch_now[carrier];
-        detection.on_time           <= word(issued, 2)[0];
-        detection.count             <= word(issued, 3)[7:0];
-        detection.newest_slot       <= word(issued, 4)[5:0];
-        detection.prior.i           <= word(issued, 5)[18:0];
-        detection.prior.q           <= word(issued, 6)[18:0];
-        detection.centre.i          <= word(issued, 7)[18:0];
-        detection.centre.q          <= word(issued, 8)[18:0];
-        detection.after.i           <= word(issued, 9)[18:0];
-        detection.after.q           <= word(issued, 10)[18:0];
-        detection.power             <= word(issued, 11)[38:0];
-        detection.pair_power        <= word(issued, 12)[31:0];
-        window_ram[{carrier[3:0], word(issued, 2)[0]}] = slots;
-        flight.number      = issued;
-        flight.issued      = cycle + 1;
-        flight.tag.carrier = svk_carrier_t'(carrier);
-        flight.tag.epoch   = epoch_now[carrier];
+        detection_valid       <= 1'b1;
+        detection.tag.carrier <= svk_carrier_t'(carrier);
+        detection.tag.epoch   <= epoch_now[carrier];
+        detection.on_time     <= word(issued, 2) [0];
+        detection.count       <= word(issued, 3) [7:0];
+        detection.newest_slot <= word(issued, 4) [5:0];
+        detection.prior.i     <= word(issued, 5) [18:0];
+        detection.prior.q     <= word(issued, 6) [18:0];
+        detection.centre.i    <= word(issued, 7) [18:0];
+        detection.centre.q    <= word(issued, 8) [18:0];
+        detection.after.i     <= word(issued, 9) [18:0];
+        detection.after.q     <= word(issued, 10) [18:0];
+        detection.power       <= word(issued, 11) [38:0];
+        detection.pair_power  <= word(issued, 12) [31:0];
+        window_ram[{carrier[3:0], word(issued, 2) [0]}] = slots;
+        flight.number                                   = issued;
+        flight.issued                                   = cycle + 1;
+        flight.tag.carrier                              = svk_carrier_t'(carrier);
+        flight.tag.epoch                                = epoch_now[carrier];
         reads.push_back(flight);
         leave_cycle[carrier].push_back(cycle + 1 + LATENCY);
         if (word(issued, 14) == 64'd1) begin
@@ -230,42 +232,65 @@ module svk_burst_estimator_tb;
             fail($sformatf("detection %0d left after %0d clocks", n, cycle - flight.issued));
           end
           if (burst_timing_item.tag != flight.tag) begin
-            fail($sformatf("detection %0d tag %h, expected %h", n, burst_timing_item.tag, flight.tag));
+            fail($sformatf("detection %0d tag %h, expected %h", n, burst_timing_item.tag, flight.tag
+                 ));
           end
-          if (burst_timing_item.tau0 != result(n, 0)[23:0]) begin
-            fail($sformatf("detection %0d tau0 %h, expected %h", n, burst_timing_item.tau0, result(n, 0)));
+          if (burst_timing_item.tau0 != result(n, 0) [23:0]) begin
+            fail($sformatf(
+                 "detection %0d tau0 %h, expected %h", n, burst_timing_item.tau0, result(n, 0)));
           end
-          if (burst_timing_item.preload.frequency != result(n, 1)[31:0]) begin
-            fail($sformatf("detection %0d F %h, expected %h", n, burst_timing_item.preload.frequency,
-                           result(n, 1)));
+          if (burst_timing_item.preload.frequency != result(n, 1) [31:0]) begin
+            fail($sformatf(
+                 "detection %0d F %h, expected %h",
+                 n,
+                 burst_timing_item.preload.frequency,
+                 result(
+                     n, 1
+                 )
+                 ));
           end
-          if (burst_timing_item.preload.phase != result(n, 2)[31:0]) begin
-            fail($sformatf("detection %0d P63 %h, expected %h", n, burst_timing_item.preload.phase,
-                           result(n, 2)));
+          if (burst_timing_item.preload.phase != result(n, 2) [31:0]) begin
+            fail($sformatf(
+                 "detection %0d P63 %h, expected %h",
+                 n,
+                 burst_timing_item.preload.phase,
+                 result(
+                     n, 2
+                 )
+                 ));
           end
-          if (burst_timing_item.preload.gain != result(n, 3)[23:0]) begin
-            fail($sformatf("detection %0d G %h, expected %h", n, burst_timing_item.preload.gain,
-                           result(n, 3)));
+          if (burst_timing_item.preload.gain != result(n, 3) [23:0]) begin
+            fail($sformatf(
+                 "detection %0d G %h, expected %h", n, burst_timing_item.preload.gain, result(n, 3)
+                 ));
           end
-          if (burst_timing_item.preload.noise != result(n, 4)[15:0]) begin
-            fail($sformatf("detection %0d N_pre %h, expected %h", n, burst_timing_item.preload.noise,
-                           result(n, 4)));
+          if (burst_timing_item.preload.noise != result(n, 4) [15:0]) begin
+            fail($sformatf(
+                 "detection %0d N_pre %h, expected %h",
+                 n,
+                 burst_timing_item.preload.noise,
+                 result(
+                     n, 4
+                 )
+                 ));
           end
           if (burst_regs_status.carrier != flight.tag.carrier) begin
             fail($sformatf("detection %0d status carrier %0d", n, burst_regs_status.carrier));
           end
-          if (burst_regs_status.metric != result(n, 5)[15:0]) begin
-            fail($sformatf("detection %0d metric %h, expected %h", n, burst_regs_status.metric,
-                           result(n, 5)));
+          if (burst_regs_status.metric != result(n, 5) [15:0]) begin
+            fail($sformatf(
+                 "detection %0d metric %h, expected %h", n, burst_regs_status.metric, result(n, 5)
+                 ));
           end
-          if (burst_regs_status.frequency != result(n, 1)[31:0]) begin
+          if (burst_regs_status.frequency != result(n, 1) [31:0]) begin
             fail($sformatf("detection %0d status frequency %h", n, burst_regs_status.frequency));
           end
-          if (burst_regs_status.offset != result(n, 6)[16:0]) begin
-            fail($sformatf("detection %0d offset %h, expected %h", n, burst_regs_status.offset,
-                           result(n, 6)));
+          if (burst_regs_status.offset != result(n, 6) [16:0]) begin
+            fail($sformatf(
+                 "detection %0d offset %h, expected %h", n, burst_regs_status.offset, result(n, 6)
+                 ));
           end
-          if (burst_regs_status.on_time != result(n, 7)[0]) begin
+          if (burst_regs_status.on_time != result(n, 7) [0]) begin
             fail($sformatf("detection %0d on_time %0b", n, burst_regs_status.on_time));
           end
         end
@@ -296,7 +321,7 @@ module svk_burst_estimator_tb;
       regs_state[c].enable         = 1'b1;
     end
     repeat (5) @(posedge clk);
-    rst_n      <= 1'b1;
+    rst_n <= 1'b1;
     next_issue = int'(word(0, 0)) + 1;
     while ((issued < vectors || cycle < last_issue + LATENCY + 8) && cycle < WATCHDOG_CYCLES) begin
       @(posedge clk);

@@ -67,10 +67,10 @@ module svk_burst_arctangent
   // ==========================================================================
   // A0: turn into the right half plane
   // ==========================================================================
-  state_t           stage[STEPS+1];
-  logic [STEPS-1:0] stage_valid;
-  rail_t            x_a0;
-  rail_t            y_a0;
+  state_t             stage       [STEPS+1];
+  logic   [STEPS-1:0] stage_valid;
+  rail_t              x_a0;
+  rail_t              y_a0;
 
   assign x_a0 = rail_t'(vector_a0.i);
   assign y_a0 = rail_t'(vector_a0.q);

@@ -7,23 +7,26 @@ module svk_burst_centre
   import svk_burst_pkg::*;
   import svk_burst_estimator_pkg::*;
 (
-    input  logic                      clk,
-    input  logic [LATENCY:0]          stage_valid,
-    input  svk_burst_detection_t      detection,
-    output logic                      window_read_enable,
-    output svk_burst_window_address_t window_read_address,
-    input  svk_burst_window_t         window_read_data,
-    output svk_burst_corr_t           lag8_e8,
-    output svk_burst_corr_t           lag32_e8,
-    output svk_burst_block_t [BLOCKS-1:0] blocks_e8,
-    output logic [ENERGY_WIDTH-1:0]   energy_e8,
-    output svk_burst_corr_t [2:0]     group_e8
+    input  logic                                         clk,
+    input  logic                      [       LATENCY:0] stage_valid,
+    input  svk_carrier_t                                 carrier_e0,
+    input  logic                                         on_time_e0,
+    input  logic                      [   SLOT_BITS-1:0] newest_slot_e0,
+    input  svk_burst_corr_t           [             2:0] group_e0,
+    output logic                                         window_read_enable,
+    output svk_burst_window_address_t                    window_read_address,
+    input  svk_burst_window_t                            window_read_data,
+    output svk_burst_corr_t                              lag8_e8,
+    output svk_burst_corr_t                              lag32_e8,
+    output svk_burst_block_t          [      BLOCKS-1:0] blocks_e8,
+    output logic                      [ENERGY_WIDTH-1:0] energy_e8,
+    output svk_burst_corr_t           [             2:0] group_e8
 );
 
-  localparam int unsigned LAG_SUM_WIDTH    = CORR_WIDTH;
-  localparam int unsigned RAW_WIDTH        = 2 * VALUE_WIDTH + 1;
-  localparam int unsigned SQUARE_WIDTH     = 2 * VALUE_WIDTH;
-  localparam int unsigned PRODUCT_SHIFT    = 10;
+  localparam int unsigned LAG_SUM_WIDTH = CORR_WIDTH;
+  localparam int unsigned RAW_WIDTH = 2 * VALUE_WIDTH + 1;
+  localparam int unsigned SQUARE_WIDTH = 2 * VALUE_WIDTH;
+  localparam int unsigned PRODUCT_SHIFT = 10;
 
   typedef logic signed [PRODUCT_WIDTH-1:0] rail_t;
   typedef logic signed [RAW_WIDTH-1:0] raw_t;
@@ -84,38 +87,48 @@ module svk_burst_centre
   // ==========================================================================
   // E0 to E2: detection, X read, rotation to x_c(0) .. x_c(63)
   // ==========================================================================
-  svk_burst_detection_t detection_e1;
-  svk_burst_detection_t detection_e5;
-  svk_burst_window_t    window_e3;
+  typedef struct packed {
+    svk_carrier_t          carrier;
+    logic                  on_time;
+    logic [SLOT_BITS-1:0]  newest_slot;
+    svk_burst_corr_t [2:0] group;
+  } entry_t;
+
+  entry_t                  detection_e1;
+  svk_burst_corr_t   [2:0] group_e5;
+  svk_burst_window_t       window_e3;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      detection_e1 <= detection;
+      detection_e1.carrier     <= carrier_e0;
+      detection_e1.on_time     <= on_time_e0;
+      detection_e1.newest_slot <= newest_slot_e0;
+      detection_e1.group       <= group_e0;
     end
     if (stage_valid[E_ROTATE]) begin
       window_e3 <= rotate(window_read_data, detection_e1.newest_slot + 1'b1);
     end
     if (stage_valid[E_TREE]) begin
-      detection_e5 <= detection_e1;
+      group_e5 <= detection_e1.group;
     end
     if (stage_valid[E_CENTRE-1]) begin
-      group_e8 <= {detection_e5.after, detection_e5.centre, detection_e5.prior};
+      group_e8 <= group_e5;
     end
   end
 
   assign window_read_enable          = stage_valid[E_READ];
-  assign window_read_address.carrier = detection_e1.tag.carrier;
+  assign window_read_address.carrier = detection_e1.carrier;
   assign window_read_address.on_time = detection_e1.on_time;
 
   // ==========================================================================
   // E3 to E6: 22 lag products and 16 squares a clock
   // ==========================================================================
-  svk_burst_value_t [MULTIPLIERS-1:0] newer_e3;
-  svk_burst_value_t [MULTIPLIERS-1:0] older_e3;
-  svk_burst_value_t [SQUARES-1:0]     square_value_e3;
-  product_t [MULTIPLIERS-1:0]         product_e4;
-  logic [SQUARES-1:0][SQUARE_WIDTH:0] square_e4;
-  logic                               product_phase_e3;
+  svk_burst_value_t [MULTIPLIERS-1:0]                 newer_e3;
+  svk_burst_value_t [MULTIPLIERS-1:0]                 older_e3;
+  svk_burst_value_t [    SQUARES-1:0]                 square_value_e3;
+  product_t         [MULTIPLIERS-1:0]                 product_e4;
+  logic             [    SQUARES-1:0][SQUARE_WIDTH:0] square_e4;
+  logic                                               product_phase_e3;
 
   assign product_phase_e3 = |stage_valid[E_PRODUCT+PHASES-1:E_PRODUCT];
 
@@ -139,10 +152,14 @@ module svk_burst_centre
   always_ff @(posedge clk) begin
     if (product_phase_e3) begin
       for (int j = 0; j < MULTIPLIERS; j++) begin
-        product_e4[j].i <= sat13(raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].i)
-                               + raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].q));
-        product_e4[j].q <= sat13(raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].i)
-                               - raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].q));
+        product_e4[j].i <= sat13(
+            raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].i)
+                               + raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].q)
+        );
+        product_e4[j].q <= sat13(
+            raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].i)
+                               - raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].q)
+        );
       end
       for (int v = 0; v < SQUARES; v++) begin
         square_e4[v] <= (SQUARE_WIDTH + 1)'(raw_t'(square_value_e3[v].i) * raw_t'(square_value_e3[v].i)
@@ -154,16 +171,16 @@ module svk_burst_centre
   // ==========================================================================
   // E4 to E7: signed sums of each phase into C_8, C_32 and E
   // ==========================================================================
-  lag_sum_t                  lag8_sum_e4;
-  lag_sum_t                  lag8_sum_q_e4;
-  lag_sum_t                  lag32_sum_e4;
-  lag_sum_t                  lag32_sum_q_e4;
-  logic [ENERGY_WIDTH-1:0]   energy_sum_e4;
-  svk_burst_corr_t           lag8_total;
-  svk_burst_corr_t           lag32_total;
-  logic [ENERGY_WIDTH-1:0]   energy_total;
-  logic                      first_phase_e4;
-  logic                      tree_phase_e4;
+  lag_sum_t                           lag8_sum_e4;
+  lag_sum_t                           lag8_sum_q_e4;
+  lag_sum_t                           lag32_sum_e4;
+  lag_sum_t                           lag32_sum_q_e4;
+  logic            [ENERGY_WIDTH-1:0] energy_sum_e4;
+  svk_burst_corr_t                    lag8_total;
+  svk_burst_corr_t                    lag32_total;
+  logic            [ENERGY_WIDTH-1:0] energy_total;
+  logic                               first_phase_e4;
+  logic                               tree_phase_e4;
 
   assign first_phase_e4 = stage_valid[E_TREE];
   assign tree_phase_e4  = |stage_valid[E_TREE+PHASES-1:E_TREE];

@@ -9,25 +9,25 @@ module svk_burst_estimator
 #(
     parameter int unsigned NUM_CARRIERS = 16
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
-    input  svk_carrier_state_t  [NUM_CARRIERS-1:0] regs_state,
-    input  logic                                  detection_valid,
-    input  svk_burst_detection_t                  detection,
-    output logic                                  window_read_enable,
-    output svk_burst_window_address_t             window_read_address,
-    input  svk_burst_window_t                     window_read_data,
-    output logic                                  burst_timing_valid,
-    output svk_burst_handoff_item_t               burst_timing_item,
-    output logic                                  burst_regs_status_valid,
-    output svk_burst_status_t                     burst_regs_status,
-    output logic [NUM_CARRIERS-1:0]               estimator_busy
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  svk_carrier_config_t       [NUM_CARRIERS-1:0] regs_config,
+    input  svk_carrier_state_t        [NUM_CARRIERS-1:0] regs_state,
+    input  logic                                         detection_valid,
+    input  svk_burst_detection_t                         detection,
+    output logic                                         window_read_enable,
+    output svk_burst_window_address_t                    window_read_address,
+    input  svk_burst_window_t                            window_read_data,
+    output logic                                         burst_timing_valid,
+    output svk_burst_handoff_item_t                      burst_timing_item,
+    output logic                                         burst_regs_status_valid,
+    output svk_burst_status_t                            burst_regs_status,
+    output logic                      [NUM_CARRIERS-1:0] estimator_busy
 );
 
   function automatic logic [SHIFT_BITS-1:0] rail_room(input logic signed [CORR_WIDTH-1:0] rail);
     logic signed [ARCTAN_INPUT-1:0] wide;
-    logic [SHIFT_BITS-1:0]          room;
+    logic        [  SHIFT_BITS-1:0] room;
     wide = ARCTAN_INPUT'(rail);
     room = '0;
     for (int g = 1; g < ARCTAN_INPUT; g++) begin
@@ -40,7 +40,7 @@ module svk_burst_estimator
 
   // Largest shift that keeps every rail in 21 bits; an all-zero vector gets 0
   function automatic logic [SHIFT_BITS-1:0] group_room(input svk_burst_corr_t [2:0] vectors,
-                                                      input int unsigned count);
+                                                       input int unsigned count);
     logic [SHIFT_BITS-1:0] room;
     logic                  zero;
     room = SHIFT_BITS'(ARCTAN_INPUT - 1);
@@ -66,7 +66,7 @@ module svk_burst_estimator
   // ==========================================================================
   // Stage tokens and the context of each detection
   // ==========================================================================
-  logic [LATENCY:0]   stage_valid;
+  logic [LATENCY:0] stage_valid;
   svk_burst_context_t context_hop[CONTEXT_HOPS];
   svk_burst_context_t context_e0;
 
@@ -78,7 +78,7 @@ module svk_burst_estimator
     end
   end
 
-  assign stage_valid[0] = detection_valid;
+  assign stage_valid[0]           = detection_valid;
 
   assign context_e0.tag           = detection.tag;
   assign context_e0.on_time       = detection.on_time;
@@ -101,16 +101,19 @@ module svk_burst_estimator
   // ==========================================================================
   // Centre window
   // ==========================================================================
-  svk_burst_corr_t               lag8_e8;
-  svk_burst_corr_t               lag32_e8;
-  svk_burst_block_t [BLOCKS-1:0] blocks_e8;
-  logic [ENERGY_WIDTH-1:0]       energy_e8;
-  svk_burst_corr_t [2:0]         group_e8;
+  svk_burst_corr_t                     lag8_e8;
+  svk_burst_corr_t                     lag32_e8;
+  svk_burst_block_t [      BLOCKS-1:0] blocks_e8;
+  logic             [ENERGY_WIDTH-1:0] energy_e8;
+  svk_burst_corr_t  [             2:0] group_e8;
 
   svk_burst_centre u_centre (
       .clk                (clk),
       .stage_valid        (stage_valid),
-      .detection          (detection),
+      .carrier_e0         (detection.tag.carrier),
+      .on_time_e0         (detection.on_time),
+      .newest_slot_e0     (detection.newest_slot),
+      .group_e0           ({detection.after, detection.centre, detection.prior}),
       .window_read_enable (window_read_enable),
       .window_read_address(window_read_address),
       .window_read_data   (window_read_data),
@@ -124,11 +127,11 @@ module svk_burst_estimator
   // ==========================================================================
   // E8: shift search
   // ==========================================================================
-  logic [SHIFT_BITS-1:0]   group_shift;
-  logic [SHIFT_BITS-1:0]   group_shift_e9;
-  svk_burst_vector_t [2:0] group_vector_e9;
-  svk_burst_vector_t       lag8_vector_e9;
-  svk_burst_vector_t       lag32_vector_e9;
+  logic              [SHIFT_BITS-1:0] group_shift;
+  logic              [SHIFT_BITS-1:0] group_shift_e9;
+  svk_burst_vector_t [           2:0] group_vector_e9;
+  svk_burst_vector_t                  lag8_vector_e9;
+  svk_burst_vector_t                  lag32_vector_e9;
 
   assign group_shift = group_room(group_e8, 3) & ~SHIFT_BITS'(1);
 
@@ -185,12 +188,12 @@ module svk_burst_estimator
   // Timing, frequency, phase, gain and noise
   // ==========================================================================
   logic signed [BURST_OFFSET_WIDTH-1:0] delta_e45;
-  logic [ROOT_WIDTH-1:0]                peak_e45;
-  logic [BURST_TAU_WIDTH-1:0]           tau0_e45;
-  logic [PHASE_WIDTH-1:0]               frequency_e30;
-  logic [PHASE_WIDTH-1:0]               phase_e54;
-  logic [BURST_GAIN_WIDTH-1:0]          gain_e53;
-  logic [BURST_NOISE_WIDTH-1:0]         noise_e53;
+  logic        [        ROOT_WIDTH-1:0] peak_e45;
+  logic        [   BURST_TAU_WIDTH-1:0] tau0_e45;
+  logic        [       PHASE_WIDTH-1:0] frequency_e30;
+  logic        [       PHASE_WIDTH-1:0] phase_e54;
+  logic        [  BURST_GAIN_WIDTH-1:0] gain_e53;
+  logic        [ BURST_NOISE_WIDTH-1:0] noise_e53;
 
   svk_burst_timing u_timing (
       .clk          (clk),
@@ -216,9 +219,11 @@ module svk_burst_estimator
       .angle_lag32_e29     (arctan_angle[1]),
       .delta_e45           (delta_e45),
       .peak_e45            (peak_e45),
-      .context_e39         (context_hop[9]),
-      .context_e48         (context_hop[11]),
-      .context_e53         (context_hop[13]),
+      .modulation_e39      (context_hop[9].modulation),
+      .reference_e39       (context_hop[9].agc_reference),
+      .modulation_e48      (context_hop[11].modulation),
+      .reference_e48       (context_hop[11].agc_reference),
+      .modulation_e53      (context_hop[13].modulation),
       .frequency_e30       (frequency_e30),
       .phase_e54           (phase_e54),
       .gain_e53            (gain_e53),
@@ -235,9 +240,12 @@ module svk_burst_estimator
       .rst_n                  (rst_n),
       .stage_valid            (stage_valid),
       .regs_state             (regs_state),
-      .detection              (detection),
-      .context_e56            (context_hop[13]),
-      .context_e57            (context_hop[14]),
+      .carrier_e0             (detection.tag.carrier),
+      .power_e0               (detection.power),
+      .pair_power_e0          (detection.pair_power),
+      .tag_e56                (context_hop[13].tag),
+      .on_time_e56            (context_hop[13].on_time),
+      .carrier_e57            (context_hop[14].tag.carrier),
       .frequency_e30          (frequency_e30),
       .delta_e45              (delta_e45),
       .tau0_e45               (tau0_e45),

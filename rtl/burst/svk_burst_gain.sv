@@ -7,37 +7,39 @@ module svk_burst_gain
   import svk_burst_pkg::*;
   import svk_burst_estimator_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [LATENCY:0]                     stage_valid,
-    input  svk_burst_block_t [BLOCKS-1:0]        blocks_e8,
-    input  logic [ENERGY_WIDTH-1:0]              energy_e8,
-    input  logic [SHIFT_BITS-1:0]                group_shift_e9,
-    input  svk_burst_angle_t                     angle_centre_e29,
-    input  svk_burst_magnitude_t                 magnitude_centre_e29,
-    input  svk_burst_angle_t                     angle_lag8_e29,
-    input  svk_burst_angle_t                     angle_lag32_e29,
-    input  logic signed [BURST_OFFSET_WIDTH-1:0] delta_e45,
-    input  logic [ROOT_WIDTH-1:0]                peak_e45,
-    input  svk_burst_context_t                   context_e39,
-    input  svk_burst_context_t                   context_e48,
-    input  svk_burst_context_t                   context_e53,
-    output logic [PHASE_WIDTH-1:0]               frequency_e30,
-    output logic [PHASE_WIDTH-1:0]               phase_e54,
-    output logic [BURST_GAIN_WIDTH-1:0]          gain_e53,
-    output logic [BURST_NOISE_WIDTH-1:0]         noise_e53
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                 [             LATENCY:0] stage_valid,
+    input  svk_burst_block_t     [            BLOCKS-1:0] blocks_e8,
+    input  logic                 [      ENERGY_WIDTH-1:0] energy_e8,
+    input  logic                 [        SHIFT_BITS-1:0] group_shift_e9,
+    input  svk_burst_angle_t                              angle_centre_e29,
+    input  svk_burst_magnitude_t                          magnitude_centre_e29,
+    input  svk_burst_angle_t                              angle_lag8_e29,
+    input  svk_burst_angle_t                              angle_lag32_e29,
+    input  logic signed          [BURST_OFFSET_WIDTH-1:0] delta_e45,
+    input  logic                 [        ROOT_WIDTH-1:0] peak_e45,
+    input  svk_modulation_e                               modulation_e39,
+    input  logic                 [                  15:0] reference_e39,
+    input  svk_modulation_e                               modulation_e48,
+    input  logic                 [                  15:0] reference_e48,
+    input  svk_modulation_e                               modulation_e53,
+    output logic                 [       PHASE_WIDTH-1:0] frequency_e30,
+    output logic                 [       PHASE_WIDTH-1:0] phase_e54,
+    output logic                 [  BURST_GAIN_WIDTH-1:0] gain_e53,
+    output logic                 [ BURST_NOISE_WIDTH-1:0] noise_e53
 );
 
   localparam int unsigned E_ROTATE_BLOCKS = E_LAG_ANGLES + 1;
-  localparam int unsigned E_SUM           = E_ROTATE_BLOCKS + 2;
-  localparam int unsigned E_VECTOR        = E_SUM + 2;
-  localparam int unsigned E_NOISE_ROOT    = E_LAG_ANGLES + 3;
-  localparam int unsigned E_SCALE         = E_GAIN + RECIP_LATENCY;
-  localparam int unsigned LAMBDA_HALF     = 13;
-  localparam int unsigned NOISE_PRODUCT   = 2 * ROOT_WIDTH + 14;
-  localparam int unsigned GAIN_PRODUCT    = 31 + RECIP_WIDTH;
-  localparam int unsigned NOISE_SCALED    = NOISE_PRODUCT + RECIP_WIDTH;
-  localparam int unsigned CORRECTION_LOW  = 14;
+  localparam int unsigned E_SUM = E_ROTATE_BLOCKS + 2;
+  localparam int unsigned E_VECTOR = E_SUM + 2;
+  localparam int unsigned E_NOISE_ROOT = E_LAG_ANGLES + 3;
+  localparam int unsigned E_SCALE = E_GAIN + RECIP_LATENCY;
+  localparam int unsigned LAMBDA_HALF = 13;
+  localparam int unsigned NOISE_PRODUCT = 2 * ROOT_WIDTH + 14;
+  localparam int unsigned GAIN_PRODUCT = 31 + RECIP_WIDTH;
+  localparam int unsigned NOISE_SCALED = NOISE_PRODUCT + RECIP_WIDTH;
+  localparam int unsigned CORRECTION_LOW = 14;
 
   typedef logic signed [UNWRAP_WIDTH-1:0] unwrap_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
@@ -66,12 +68,12 @@ module svk_burst_gain
   // ==========================================================================
   // Held inputs
   // ==========================================================================
-  svk_burst_block_t [BLOCKS-1:0] blocks_e29;
-  logic [ENERGY_WIDTH-1:0]       energy_e29;
-  logic [SHIFT_BITS-1:0]         group_shift_e30;
-  logic [SHIFT_BITS-1:0]         group_shift_e46;
-  unwrap_t                       unwrap_e30;
-  unwrap_t                       unwrap_e43;
+  svk_burst_block_t [      BLOCKS-1:0] blocks_e29;
+  logic             [ENERGY_WIDTH-1:0] energy_e29;
+  logic             [  SHIFT_BITS-1:0] group_shift_e30;
+  logic             [  SHIFT_BITS-2:0] half_shift_e46;
+  unwrap_t                             unwrap_e30;
+  unwrap_t                             unwrap_e43;
 
   svk_burst_hold #(
       .WIDTH($bits(blocks_e8) + ENERGY_WIDTH),
@@ -96,14 +98,14 @@ module svk_burst_gain
   );
 
   svk_burst_hold #(
-      .WIDTH(SHIFT_BITS),
+      .WIDTH(SHIFT_BITS - 1),
       .FIRST(E_GROUP + 24),
       .HOPS (4)
   ) u_hold_shift_late (
       .clk        (clk),
       .stage_valid(stage_valid),
-      .value_in   (group_shift_e30),
-      .value_out  (group_shift_e46)
+      .value_in   (group_shift_e30[SHIFT_BITS-1:1]),
+      .value_out  (half_shift_e46)
   );
 
   svk_burst_hold #(
@@ -120,15 +122,15 @@ module svk_burst_gain
   // ==========================================================================
   // E29: u8, u32, F and the table indices of the block rotations
   // ==========================================================================
-  logic signed [UNWRAP_WIDTH-4:0] unwrap8;
-  unwrap_t                        unwrap32;
-  logic [BLOCKS-1:0][9:0]         index_e30;
+  logic signed [UNWRAP_WIDTH-4:0]      unwrap8;
+  unwrap_t                             unwrap32;
+  logic        [      BLOCKS-1:0][9:0] index_e30;
 
   always_comb begin
-    unwrap8  = ((UNWRAP_WIDTH - 3)'(angle_centre_e29) <<< 3)
-             + (UNWRAP_WIDTH - 3)'(wrap(ANGLE_WIDTH'(angle_lag8_e29 - (angle_centre_e29 <<< 3))));
-    unwrap32 = (unwrap_t'(unwrap8) <<< 2)
-             + unwrap_t'(wrap(ANGLE_WIDTH'(angle_lag32_e29 - (unwrap8 <<< 2))));
+    unwrap8 = ((UNWRAP_WIDTH - 3)'(angle_centre_e29) <<< 3) +
+        (UNWRAP_WIDTH - 3)'(wrap(ANGLE_WIDTH'(angle_lag8_e29 - (angle_centre_e29 <<< 3))));
+    unwrap32 = (unwrap_t'(unwrap8) <<< 2) +
+        unwrap_t'(wrap(ANGLE_WIDTH'(angle_lag32_e29 - (unwrap8 <<< 2))));
   end
 
   always_ff @(posedge clk) begin
@@ -147,11 +149,11 @@ module svk_burst_gain
   // ==========================================================================
   // The carrier rotator turns by minus its phase, so it is given the mirrored
   // index 1,023 - k, whose sine has the opposite sign and the same cosine.
-  svk_symbol_t [BLOCKS-1:0] rotated_e32;
-  sum_t                     sum_i_e33;
-  sum_t                     sum_q_e33;
-  svk_burst_vector_t        vector_e34;
-  logic [SHIFT_BITS-1:0]    vector_shift_e33;
+  svk_symbol_t       [    BLOCKS-1:0] rotated_e32;
+  sum_t                               sum_i_e33;
+  sum_t                               sum_q_e33;
+  svk_burst_vector_t                  vector_e34;
+  logic              [SHIFT_BITS-1:0] vector_shift_e33;
 
   for (genvar m = 0; m < BLOCKS; m++) begin : g_rotator
     svk_carrier_rotator u_rotator (
@@ -220,7 +222,7 @@ module svk_burst_gain
   end
 
   always_comb begin
-    unique case (context_e53.modulation)
+    unique case (modulation_e53)
       MOD_BPSK: theta0 = '0;
       MOD_8PSK: theta0 = ANGLE_WIDTH'(1 << 16);
       default:  theta0 = ANGLE_WIDTH'(1 << 17);
@@ -236,10 +238,10 @@ module svk_burst_gain
   // ==========================================================================
   // E29 to E31: N64 = max(0, E - floor(M0 LAMBDA / 2^(g + 16)))
   // ==========================================================================
-  logic [MAGNITUDE_WIDTH+LAMBDA_HALF-1:0] lambda_low_e30;
-  logic [MAGNITUDE_WIDTH+LAMBDA_HALF-1:0] lambda_high_e30;
-  logic [ENERGY_WIDTH:0]                  signal_e31;
-  logic [ENERGY_WIDTH-1:0]                noise64_e32;
+  logic [  MAGNITUDE_WIDTH+LAMBDA_HALF-1:0] lambda_low_e30;
+  logic [  MAGNITUDE_WIDTH+LAMBDA_HALF-1:0] lambda_high_e30;
+  logic [                   ENERGY_WIDTH:0] signal_e31;
+  logic [                 ENERGY_WIDTH-1:0] noise64_e32;
   logic [MAGNITUDE_WIDTH+2*LAMBDA_HALF-1:0] lambda_product;
 
   assign lambda_product = ((MAGNITUDE_WIDTH + 2 * LAMBDA_HALF)'(lambda_high_e30) << LAMBDA_HALF)
@@ -264,14 +266,14 @@ module svk_burst_gain
   // ==========================================================================
   // E32 to E41: q = isqrt(N64) and A_ref Psi q
   // ==========================================================================
-  logic [ROOT_WIDTH-1:0]  noise_root_e40;
-  logic [30:0]            reference_psi_e40;
-  logic [46:0]            psi_high_e41;
-  logic [46:0]            psi_low_e41;
+  logic [   ROOT_WIDTH-1:0] noise_root_e40;
+  logic [             30:0] reference_psi_e40;
+  logic [             46:0] psi_high_e41;
+  logic [             46:0] psi_low_e41;
   logic [NOISE_PRODUCT-1:0] noise_product_e42;
   logic [NOISE_PRODUCT-1:0] noise_product_e46;
-  logic [16:0]            psi;
-  logic [16:0]            gamma;
+  logic [             16:0] psi;
+  logic [             16:0] gamma;
 
   svk_burst_sqrt u_noise_root (
       .clk           (clk),
@@ -281,14 +283,13 @@ module svk_burst_gain
       .root_s8       (noise_root_e40)
   );
 
-  assign psi   = (context_e39.modulation == MOD_BPSK || context_e39.modulation == MOD_8PSK)
-               ? PSI_BPSK : PSI_QPSK;
-  assign gamma = (context_e48.modulation == MOD_BPSK || context_e48.modulation == MOD_8PSK)
+  assign psi = (modulation_e39 == MOD_BPSK || modulation_e39 == MOD_8PSK) ? PSI_BPSK : PSI_QPSK;
+  assign gamma = (modulation_e48 == MOD_BPSK || modulation_e48 == MOD_8PSK)
                ? GAMMA_BPSK : GAMMA_QPSK;
 
   always_ff @(posedge clk) begin
     if (stage_valid[E_NOISE_ROOT+7]) begin
-      reference_psi_e40 <= 31'(context_e39.agc_reference) * 31'(psi);
+      reference_psi_e40 <= 31'(reference_e39) * 31'(psi);
     end
     if (stage_valid[E_NOISE_ROOT+8]) begin
       psi_high_e41 <= 47'(reference_psi_e40[30:16]) * 47'(noise_root_e40);
@@ -314,8 +315,8 @@ module svk_burst_gain
   // E45 to E48: reciprocal of r_pk, A_ref Gamma beside it
   // ==========================================================================
   logic [RECIP_WIDTH-1:0] recip_e49;
-  logic [3:0]             recip_shift_e49;
-  logic [30:0]            reference_gamma_e49;
+  logic [            3:0] recip_shift_e49;
+  logic [           30:0] reference_gamma_e49;
 
   svk_carrier_reciprocal u_reciprocal (
       .clk        (clk),
@@ -326,24 +327,24 @@ module svk_burst_gain
 
   always_ff @(posedge clk) begin
     if (stage_valid[E_SCALE-1]) begin
-      reference_gamma_e49 <= 31'(context_e48.agc_reference) * 31'(gamma);
+      reference_gamma_e49 <= 31'(reference_e48) * 31'(gamma);
     end
   end
 
   // ==========================================================================
   // E49 to E52: G and N_pre
   // ==========================================================================
-  logic [GAIN_PRODUCT-1:0]  gain_high_e50;
-  logic [GAIN_PRODUCT-1:0]  gain_low_e50;
-  logic [2:0][32:0]         noise_part_e50;
-  logic [5:0]               gain_shift_e50;
-  logic [5:0]               noise_shift_e50;
-  logic [GAIN_PRODUCT-1:0]  gain_product_e51;
-  logic [NOISE_SCALED-1:0]  noise_scaled_e51;
-  logic [5:0]               gain_shift_e51;
-  logic [5:0]               noise_shift_e51;
-  logic [GAIN_PRODUCT-1:0]  gain_raw_e52;
-  logic [NOISE_SCALED-1:0]  noise_raw_e52;
+  logic [GAIN_PRODUCT-1:0]       gain_high_e50;
+  logic [GAIN_PRODUCT-1:0]       gain_low_e50;
+  logic [             2:0][32:0] noise_part_e50;
+  logic [             5:0]       gain_shift_e50;
+  logic [             5:0]       noise_shift_e50;
+  logic [GAIN_PRODUCT-1:0]       gain_product_e51;
+  logic [NOISE_SCALED-1:0]       noise_scaled_e51;
+  logic [             5:0]       gain_shift_e51;
+  logic [             5:0]       noise_shift_e51;
+  logic [GAIN_PRODUCT-1:0]       gain_raw_e52;
+  logic [NOISE_SCALED-1:0]       noise_raw_e52;
 
   always_ff @(posedge clk) begin
     if (stage_valid[E_SCALE]) begin
@@ -352,16 +353,16 @@ module svk_burst_gain
       noise_part_e50[0] <= 33'(noise_product_e46[15:0]) * 33'(recip_e49);
       noise_part_e50[1] <= 33'(noise_product_e46[31:16]) * 33'(recip_e49);
       noise_part_e50[2] <= 33'(noise_product_e46[NOISE_PRODUCT-1:32]) * 33'(recip_e49);
-      gain_shift_e50    <= 6'd27 - 6'(recip_shift_e49) - 6'(group_shift_e46[SHIFT_BITS-1:1]);
-      noise_shift_e50   <= 6'd46 - 6'(recip_shift_e49) - 6'(group_shift_e46[SHIFT_BITS-1:1]);
+      gain_shift_e50    <= 6'd27 - 6'(recip_shift_e49) - 6'(half_shift_e46);
+      noise_shift_e50   <= 6'd46 - 6'(recip_shift_e49) - 6'(half_shift_e46);
     end
     if (stage_valid[E_SCALE+1]) begin
       gain_product_e51 <= (gain_high_e50 << 16) + gain_low_e50;
       noise_scaled_e51 <= (NOISE_SCALED'(noise_part_e50[2]) << 32)
                         + (NOISE_SCALED'(noise_part_e50[1]) << 16)
                         + NOISE_SCALED'(noise_part_e50[0]);
-      gain_shift_e51   <= gain_shift_e50;
-      noise_shift_e51  <= noise_shift_e50;
+      gain_shift_e51 <= gain_shift_e50;
+      noise_shift_e51 <= noise_shift_e50;
     end
     if (stage_valid[E_SCALE+2]) begin
       gain_raw_e52  <= gain_product_e51 >> gain_shift_e51;

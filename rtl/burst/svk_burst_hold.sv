@@ -12,10 +12,10 @@ module svk_burst_hold
     parameter int unsigned FIRST = 0,
     parameter int unsigned HOPS  = 1
 ) (
-    input  logic               clk,
-    input  logic [LATENCY:0]   stage_valid,
-    input  logic [WIDTH-1:0]   value_in,
-    output logic [WIDTH-1:0]   value_out
+    input  logic             clk,
+    input  logic [LATENCY:0] stage_valid,
+    input  logic [WIDTH-1:0] value_in,
+    output logic [WIDTH-1:0] value_out
 );
 
   logic [WIDTH-1:0] hop[HOPS];

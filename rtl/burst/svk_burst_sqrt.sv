@@ -8,11 +8,11 @@ module svk_burst_sqrt
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  value_valid_s0,
-    input  logic [31:0]           value_s0,
+    input  logic [          31:0] value_s0,
     output logic [ROOT_WIDTH-1:0] root_s8
 );
 
-  localparam int unsigned STAGES         = SQRT_LATENCY;
+  localparam int unsigned STAGES = SQRT_LATENCY;
   localparam int unsigned REMAINDER_BITS = ROOT_WIDTH + 2;
 
   typedef struct packed {
@@ -23,8 +23,8 @@ module svk_burst_sqrt
 
   // Two digit-by-digit steps, each taking the next two bits of the value
   function automatic state_t two_steps(input state_t state);
-    state_t                    next;
-    logic [REMAINDER_BITS-1:0] trial;
+    state_t                      next;
+    logic   [REMAINDER_BITS-1:0] trial;
     next = state;
     for (int step = 0; step < 2; step++) begin
       next.remainder = {next.remainder[REMAINDER_BITS-3:0], next.value[31:30]};
@@ -40,9 +40,9 @@ module svk_burst_sqrt
     return next;
   endfunction
 
-  state_t             stage[STAGES];
-  logic [STAGES-1:0]  stage_valid;
-  state_t             start_s0;
+  state_t              stage       [STAGES];
+  logic   [STAGES-1:0] stage_valid;
+  state_t              start_s0;
 
   assign start_s0 = '{value: value_s0, root: '0, remainder: '0};
 

@@ -7,24 +7,27 @@ module svk_burst_timing
   import svk_burst_pkg::*;
   import svk_burst_estimator_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [LATENCY:0]                     stage_valid,
-    input  svk_burst_magnitude_t [2:0]           magnitude_e29,
-    input  logic [BURST_COUNT_BITS-1:0]          count_e44,
-    output logic signed [BURST_OFFSET_WIDTH-1:0] delta_e45,
-    output logic [ROOT_WIDTH-1:0]                peak_e45,
-    output logic [BURST_TAU_WIDTH-1:0]           tau0_e45
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                 [             LATENCY:0] stage_valid,
+    input  svk_burst_magnitude_t [                   2:0] magnitude_e29,
+    input  logic                 [  BURST_COUNT_BITS-1:0] count_e44,
+    output logic signed          [BURST_OFFSET_WIDTH-1:0] delta_e45,
+    output logic                 [        ROOT_WIDTH-1:0] peak_e45,
+    output logic                 [   BURST_TAU_WIDTH-1:0] tau0_e45
 );
 
-  localparam int unsigned E_ROOTS    = E_TIMING + SQRT_LATENCY;
-  localparam int unsigned E_RECIP    = E_ROOTS + 1;
+  localparam int unsigned E_ROOTS = E_TIMING + SQRT_LATENCY;
+  localparam int unsigned E_RECIP = E_ROOTS + 1;
   localparam int unsigned E_PRODUCTS = E_RECIP + RECIP_LATENCY;
   localparam int unsigned SQUARE_BITS = 2 * (ROOT_WIDTH - 1);
-  localparam int unsigned HALF_BITS   = SQUARE_BITS / 2;
-  localparam int unsigned TERM_WIDTH  = SQUARE_BITS + RECIP_WIDTH;
-  localparam int signed   DELTA_HIGH  = DELTA_LIMIT;
-  localparam int signed   DELTA_LOW   = -DELTA_HIGH;
+  localparam int unsigned HALF_BITS = SQUARE_BITS / 2;
+  localparam int unsigned TERM_WIDTH = SQUARE_BITS + RECIP_WIDTH;
+
+  typedef logic signed [ROOT_WIDTH+RECIP_WIDTH:0] delta_product_t;
+
+  localparam delta_product_t DELTA_HIGH = delta_product_t'(DELTA_LIMIT);
+  localparam delta_product_t DELTA_LOW = -DELTA_HIGH;
 
   typedef logic signed [ROOT_WIDTH+1:0] curvature_t;
   typedef logic signed [ROOT_WIDTH-1:0] difference_t;
@@ -47,15 +50,15 @@ module svk_burst_timing
   // ==========================================================================
   // E37: D = 2 r0 - r- - r+ and N = r+ - r-
   // ==========================================================================
-  curvature_t                  curvature_e38;
-  difference_t                 difference_e38;
-  logic [ROOT_WIDTH-1:0]       root_centre_e38;
+  curvature_t                   curvature_e38;
+  difference_t                  difference_e38;
+  logic        [ROOT_WIDTH-1:0] root_centre_e38;
 
   always_ff @(posedge clk) begin
     if (stage_valid[E_ROOTS]) begin
       curvature_e38   <= 2 * curvature_t'(root_e37[1]) - curvature_t'(root_e37[0])
                        - curvature_t'(root_e37[2]);
-      difference_e38  <= difference_t'(root_e37[2]) - difference_t'(root_e37[0]);
+      difference_e38 <= difference_t'(root_e37[2]) - difference_t'(root_e37[0]);
       root_centre_e38 <= root_e37[1];
     end
   end
@@ -63,12 +66,12 @@ module svk_burst_timing
   // ==========================================================================
   // E38 to E41: reciprocal of D, N^2 beside it
   // ==========================================================================
-  logic [RECIP_WIDTH-1:0] recip_e42;
-  logic [3:0]             recip_shift_e42;
-  logic [SQUARE_BITS-1:0] square_e39;
-  logic                   positive_e42;
-  difference_t            difference_e42;
-  logic [ROOT_WIDTH-1:0]  root_centre_e42;
+  logic        [RECIP_WIDTH-1:0] recip_e42;
+  logic        [            3:0] recip_shift_e42;
+  logic        [SQUARE_BITS-1:0] square_e39;
+  logic                          positive_e42;
+  difference_t                   difference_e42;
+  logic        [ ROOT_WIDTH-1:0] root_centre_e42;
 
   svk_carrier_reciprocal u_reciprocal (
       .clk        (clk),
@@ -91,12 +94,12 @@ module svk_burst_timing
   // ==========================================================================
   // E42: N x1 and N^2 x1 in two halves
   // ==========================================================================
-  logic signed [ROOT_WIDTH+RECIP_WIDTH:0]   delta_product_e43;
-  logic [HALF_BITS+RECIP_WIDTH-1:0]         square_high_e43;
-  logic [HALF_BITS+RECIP_WIDTH-1:0]         square_low_e43;
-  logic [3:0]                               recip_shift_e43;
-  logic                                     positive_e43;
-  logic [ROOT_WIDTH-1:0]                    root_centre_e43;
+  delta_product_t                             delta_product_e43;
+  logic           [HALF_BITS+RECIP_WIDTH-1:0] square_high_e43;
+  logic           [HALF_BITS+RECIP_WIDTH-1:0] square_low_e43;
+  logic           [                      3:0] recip_shift_e43;
+  logic                                       positive_e43;
+  logic           [           ROOT_WIDTH-1:0] root_centre_e43;
 
   always_ff @(posedge clk) begin
     if (stage_valid[E_PRODUCTS]) begin
@@ -105,21 +108,21 @@ module svk_burst_timing
                          * (HALF_BITS + RECIP_WIDTH)'(recip_e42);
       square_low_e43    <= (HALF_BITS + RECIP_WIDTH)'(square_e39[HALF_BITS-1:0])
                          * (HALF_BITS + RECIP_WIDTH)'(recip_e42);
-      recip_shift_e43   <= recip_shift_e42;
-      positive_e43      <= positive_e42;
-      root_centre_e43   <= root_centre_e42;
+      recip_shift_e43 <= recip_shift_e42;
+      positive_e43 <= positive_e42;
+      root_centre_e43 <= root_centre_e42;
     end
   end
 
   // ==========================================================================
   // E43: scale by 2^z and clamp delta
   // ==========================================================================
-  logic signed [ROOT_WIDTH+RECIP_WIDTH:0]   delta_scaled;
-  logic signed [BURST_OFFSET_WIDTH-1:0]     delta_e44;
-  logic [TERM_WIDTH-1:0]                    peak_term;
-  logic [TERM_WIDTH-1:0]                    peak_term_e44;
-  logic                                     positive_e44;
-  logic [ROOT_WIDTH-1:0]                    root_centre_e44;
+  delta_product_t                          delta_scaled;
+  logic signed    [BURST_OFFSET_WIDTH-1:0] delta_e44;
+  logic           [        TERM_WIDTH-1:0] peak_term;
+  logic           [        TERM_WIDTH-1:0] peak_term_e44;
+  logic                                    positive_e44;
+  logic           [        ROOT_WIDTH-1:0] root_centre_e44;
 
   assign delta_scaled = -(delta_product_e43 >>> (5'd17 - 5'(recip_shift_e43)));
   assign peak_term    = ((TERM_WIDTH'(square_high_e43) << HALF_BITS) + TERM_WIDTH'(square_low_e43))
@@ -143,8 +146,8 @@ module svk_burst_timing
   // ==========================================================================
   // E44: r_pk, delta and tau0
   // ==========================================================================
-  logic [TERM_WIDTH:0]                      peak_sum;
-  logic signed [BURST_OFFSET_WIDTH-1:0]     delta_final;
+  logic        [          TERM_WIDTH:0] peak_sum;
+  logic signed [BURST_OFFSET_WIDTH-1:0] delta_final;
 
   assign peak_sum    = (TERM_WIDTH + 1)'(peak_term_e44) + (TERM_WIDTH + 1)'(root_centre_e44);
   assign delta_final = positive_e44 ? delta_e44 : '0;
@@ -159,8 +162,9 @@ module svk_burst_timing
       end else begin
         peak_e45 <= ROOT_WIDTH'(peak_sum);
       end
-      tau0_e45 <= {BURST_COUNT_BITS'(count_e44 + 2'd2), 16'd0}
-                - BURST_TAU_WIDTH'(2 * $signed(delta_final));
+      tau0_e45 <= {BURST_COUNT_BITS'(count_e44 + 2'd2), 16'd0} - BURST_TAU_WIDTH'(2 * $signed(
+          delta_final
+      ));
     end
   end
 
