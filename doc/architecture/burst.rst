@@ -358,8 +358,9 @@ plan and one item spacing, so their detections meet in the queue, and 1 and
 detect often on noise. Each detection is followed by a rearm 400 clocks
 later, half of them in the clock of an item of the carrier, and each
 carrier is restarted once in the middle of a window, one clock after one of
-its items, followed by an item of the old epoch that must be dropped. The
-passes are given in the table below.
+its items. In the nominal passes an item of the old epoch follows the
+restart and must be dropped, and the dense passes leave no free clock for
+it. The passes are given in the table below.
 
 .. list-table:: Detector unit test passes
    :header-rows: 1
@@ -372,6 +373,8 @@ passes are given in the table below.
      - Six bursts a carrier, about 0.85 items a clock, seed 2
    * - 3
      - Ten bursts a carrier, below 0.48 items a clock, seed 3
+   * - 4
+     - Ten bursts a carrier, about 0.97 items a clock, seed 5
 
 The testbench checks every record bit by bit, that no other detection is
 issued, that every centre window read matches the model's window, and that
@@ -383,3 +386,44 @@ read again before its write-back, that the queue issues at most once in 4
 clocks and in order of rate and then arrival, that a rearm never meets an
 outstanding detection, that a stale entry keeps the carrier busy, and that
 the items of a carrier are at least 3 clocks apart.
+
+The results of the last run, with the estimator of this unit in place, are
+given in the table below. The wait runs from the record leaving the
+correlator to the record at the estimator input. Its longest value of 12
+clocks comes from carriers 0, 1 and 3 detecting within a few clocks of one
+another, three carriers at about 15 Msym/s each, where the budget allows
+the queue about one symbol (22 clocks).
+
+.. list-table:: Detector unit test results
+   :header-rows: 1
+
+   * - Pass
+     - Items
+     - Rearms, restarts
+     - Detections matched
+     - Windows matched
+     - Longest wait, clocks
+   * - 1
+     - 23,316
+     - 137, 6
+     - 138 of 138
+     - 138
+     - 4
+   * - 2
+     - 23,128
+     - 86, 6
+     - 87 of 87
+     - 87
+     - 8
+   * - 3
+     - 37,421
+     - 259, 6
+     - 260 of 260
+     - 260
+     - 12
+   * - 4
+     - 38,152
+     - 128, 6
+     - 129 of 129
+     - 129
+     - 9

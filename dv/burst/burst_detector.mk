@@ -2,14 +2,15 @@
 # burst_detector.mk : svk_burst detector test against the fixed-point model
 # ============================================================================
 
-BURST_DETECTOR_SOURCES := -f rtl/common/svk_common.f -f rtl/burst/svk_burst.f \
+# The estimator takes the reciprocal and rotator of carrier recovery
+BURST_DETECTOR_SOURCES := -f rtl/common/svk_common.f -f rtl/carrier/svk_carrier.f -f rtl/burst/svk_burst.f \
                           -f rtl/checkers/svk_common_checkers.f -f rtl/checkers/svk_burst_checkers.f \
-                          dv/burst/svk_burst_detector_tb.sv
+                          -f rtl/checkers/svk_burst_estimator_checkers.f dv/burst/svk_burst_detector_tb.sv
 
 # Passes, as load, seed and rounds of bursts a carrier:
 #   nominal: six carriers below 0.48 items a clock
 #   dense:   the same carriers near one item a clock
-BURST_DETECTOR_PASSES := nominal:1:6 dense:2:6 nominal:3:10
+BURST_DETECTOR_PASSES := nominal:1:6 dense:2:6 nominal:3:10 dense:5:10
 
 TESTS += burst_detector
 .PHONY: test-burst_detector

@@ -147,7 +147,7 @@ module svk_burst_detector_tb;
   // Stimulus
   // ==========================================================================
   // One line an event: clock, kind (0 item, 1 rearm, 2 restart, 3 item of the
-  // previous epoch), carrier and four values
+  // previous epoch), carrier and four values. The clocks are in order.
   task automatic drive();
     int file;
     int values  [7];
@@ -165,16 +165,17 @@ module svk_burst_detector_tb;
         values[5],
         values[6]
     );
-    while (pending == 7) begin
+    for (int clock = 0; pending == 7; clock++) begin
       @(negedge clk);
       timing_burst_valid = 1'b0;
       timing_burst_rearm = '0;
       regs_restart       = '0;
-      while (pending == 7 && values[0] <= clock_now) begin
+      while (pending == 7 && values[0] == clock) begin
         int carrier;
         carrier = values[2];
         unique case (values[1])
           0, 3: begin
+            if (timing_burst_valid) $fatal(1, "TEST FAILED two items in clock %0d", clock);
             timing_burst_valid            = 1'b1;
             timing_burst_item.tag.carrier = svk_carrier_t'(carrier);
             timing_burst_item.tag.epoch   = regs_state[carrier].epoch - ((values[1] == 3) ? 1 : 0);
