@@ -269,10 +269,10 @@ dropped at the hand-off by its stale epoch.
 ``burst_regs_idle[c]`` is registered and goes low while any of the places
 below holds an item of c whose epoch is not the current one: the correlator
 stages B1 to B7, the record between the correlator and the queue, the queue
-entry, the queue output and the estimator. For the estimator the unit keeps
-the epoch of the last detection issued to it for each carrier and combines
-it with ``estimator_busy[c]``, because a carrier has at most one detection
-there.
+entry, the queue output and the estimator. The estimator can hold a
+detection of the old epoch beside a new one, so a restart marks everything
+that it holds of c as stale, and the mark stays until ``estimator_busy[c]``
+has fallen and no issue of c is on its way in.
 
 7. Changes in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -245,21 +245,36 @@ module svk_burst
   // ==========================================================================
   // Idle
   // ==========================================================================
-  // The epoch of the detection a carrier has in the estimator. A carrier has
-  // at most one there, because it stays disarmed until its burst has ended.
-  svk_epoch_t [NUM_CARRIERS-1:0] issued_epoch;
-  logic       [NUM_CARRIERS-1:0] issued_last;
-  logic       [NUM_CARRIERS-1:0] idle_next;
+  // After a restart the estimator can hold a detection of the old epoch beside
+  // one of the new, so whatever it holds at the restart is taken as stale
+  // until the carrier has left it.
+  logic [NUM_CARRIERS-1:0] issued_last;
+  logic [NUM_CARRIERS-1:0] estimator_holds;
+  logic [NUM_CARRIERS-1:0] estimator_stale;
+  logic [NUM_CARRIERS-1:0] idle_next;
+
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      estimator_holds[carrier] = estimator_busy[carrier] || issued_last[carrier] ||
+          (detection_valid && (carrier_index(detection.tag.carrier) == index_t'(carrier)));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_epoch <= '0;
-      issued_last  <= '0;
+      issued_last     <= '0;
+      estimator_stale <= '0;
     end else begin
       issued_last <= '0;
       if (detection_valid) begin
-        issued_epoch[carrier_index(detection.tag.carrier)] <= detection.tag.epoch;
-        issued_last[carrier_index(detection.tag.carrier)]  <= 1'b1;
+        issued_last[carrier_index(detection.tag.carrier)] <= 1'b1;
+      end
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (regs_restart[carrier]) begin
+          estimator_stale[carrier] <= estimator_holds[carrier];
+        end else if (!estimator_holds[carrier]) begin
+          estimator_stale[carrier] <= 1'b0;
+        end
       end
     end
   end
@@ -291,7 +306,7 @@ module svk_burst
           ) == index_t'(carrier)) && (detection.tag.epoch != epoch)) begin
         idle_next[carrier] = 1'b0;
       end
-      if ((estimator_busy[carrier] || issued_last[carrier]) && (issued_epoch[carrier] != epoch)) begin
+      if (estimator_stale[carrier]) begin
         idle_next[carrier] = 1'b0;
       end
     end

@@ -30,7 +30,7 @@ module svk_burst_checker
     input logic                                      detection_valid,
     input svk_burst_detection_t                      detection,
     input logic                   [NUM_CARRIERS-1:0] estimator_busy,
-    input svk_epoch_t             [NUM_CARRIERS-1:0] issued_epoch,
+    input logic                   [NUM_CARRIERS-1:0] estimator_stale,
     input logic                                      z_read_enable,
     input logic                   [ADDRESS_BITS-1:0] z_read_address,
     input logic                                      x_write_enable,
@@ -94,8 +94,7 @@ module svk_burst_checker
         (queue_pending[carrier] && (queue_epoch[carrier] == regs_state[carrier].epoch)) ||
         (detection_valid && (carrier_index(
         detection.tag.carrier
-    ) == INDEX)) ||
-        (estimator_busy[carrier] && (issued_epoch[carrier] == regs_state[carrier].epoch));
+    ) == INDEX)) || (estimator_busy[carrier] && !estimator_stale[carrier]);
 
     // The X window of a detection stays as it was until the estimator has read it
     a_x_window_kept :
@@ -128,8 +127,7 @@ module svk_burst_checker
 
     a_stale_estimate_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !regs_restart[carrier] && estimator_busy[carrier] &&
-      (issued_epoch[carrier] != regs_state[carrier].epoch) |=> !burst_regs_idle[carrier]);
+      !regs_restart[carrier] && estimator_stale[carrier] |=> !burst_regs_idle[carrier]);
   end
 
   // ==========================================================================
@@ -199,7 +197,7 @@ bind svk_burst svk_burst_checker #(
     .detection_valid           (detection_valid),
     .detection                 (detection),
     .estimator_busy            (estimator_busy),
-    .issued_epoch              (issued_epoch),
+    .estimator_stale           (estimator_stale),
     .z_read_enable             (z_read_enable),
     .z_read_address            (z_read_address),
     .x_write_enable            (x_write_enable),
