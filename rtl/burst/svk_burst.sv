@@ -306,7 +306,7 @@ module svk_burst
           ) == index_t'(carrier)) && (detection.tag.epoch != epoch)) begin
         idle_next[carrier] = 1'b0;
       end
-      if (estimator_stale[carrier]) begin
+      if (estimator_stale[carrier] || (regs_restart[carrier] && estimator_holds[carrier])) begin
         idle_next[carrier] = 1'b0;
       end
     end
