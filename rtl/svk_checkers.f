@@ -5,6 +5,8 @@
 -f rtl/checkers/svk_timing_checkers.f
 -f rtl/checkers/svk_acq_checkers.f
 -f rtl/checkers/svk_carrier_checkers.f
+-f rtl/checkers/svk_burst_checkers.f
+-f rtl/checkers/svk_burst_estimator_checkers.f
 -f rtl/checkers/svk_resolver_checkers.f
 -f rtl/checkers/svk_viterbi_checkers.f
 -f rtl/checkers/svk_framer_checkers.f

@@ -5,6 +5,7 @@
 -f rtl/timing/svk_timing.f
 -f rtl/acq/svk_acq.f
 -f rtl/carrier/svk_carrier.f
+-f rtl/burst/svk_burst.f
 -f rtl/resolver/svk_resolver.f
 -f rtl/viterbi/svk_viterbi.f
 -f rtl/framer/svk_framer.f

@@ -2,3 +2,5 @@
 // Each waiver names its reason.
 // Package constants serve several units and the register header; not every build reads each one.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/svk_pkg.sv"
+// The acquisition engine taps the symbol stream for its interpolants and never reads the burst positions.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/svk_acq_collect.sv" -match "*timing_acq_item*"

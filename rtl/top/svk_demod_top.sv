@@ -85,6 +85,12 @@ module svk_demod_top
   logic                                   acq_carrier_valid;
   svk_preload_item_t                      acq_carrier_item;
 
+  logic                                   timing_burst_valid;
+  svk_burst_interp_item_t                 timing_burst_item;
+
+  logic                                   burst_timing_valid;
+  svk_burst_handoff_item_t                burst_timing_item;
+
   logic                                   carrier_resolver_valid;
   logic                                   carrier_resolver_ready;
   svk_soft_item_t                         carrier_resolver_item;
@@ -114,6 +120,8 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] resolver_acq_request_parity;
   logic                [NUM_CARRIERS-1:0] resolver_carrier_lock;
   logic                [NUM_CARRIERS-1:0] framer_resolver_flip;
+  logic                [NUM_CARRIERS-1:0] timing_burst_rearm;
+  logic                [NUM_CARRIERS-1:0] carrier_timing_abandon;
 
   logic                                   engine_regs_norm_valid;
   svk_carrier_t                           engine_regs_norm_carrier;
@@ -141,6 +149,14 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
   logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
+  logic                [NUM_CARRIERS-1:0] framer_regs_sync_error;
+  assign framer_regs_sync_error = '0;
+
+  logic                                   burst_regs_status_valid;
+  svk_burst_status_t                      burst_regs_status;
+  svk_burst_state_e    [NUM_CARRIERS-1:0] timing_regs_burst_state;
+  logic                [NUM_CARRIERS-1:0] carrier_regs_burst_abandoned;
+  logic                [NUM_CARRIERS-1:0] carrier_regs_burst_confirmed;
 
   logic                                   rs_regs_corrected_valid;
   svk_count_event_t                       rs_regs_corrected;
@@ -153,6 +169,7 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] engine_regs_idle;
   logic                [NUM_CARRIERS-1:0] timing_regs_idle;
   logic                [NUM_CARRIERS-1:0] acq_regs_idle;
+  logic                [NUM_CARRIERS-1:0] burst_regs_idle;
   logic                [NUM_CARRIERS-1:0] carrier_regs_idle;
   logic                [NUM_CARRIERS-1:0] resolver_regs_idle;
   logic                [NUM_CARRIERS-1:0] viterbi_regs_idle;
@@ -211,6 +228,12 @@ module svk_demod_top
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
     .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
+    .framer_regs_sync_error   (framer_regs_sync_error),
+    .burst_regs_status_valid  (burst_regs_status_valid),
+    .burst_regs_status        (burst_regs_status),
+    .timing_regs_burst_state  (timing_regs_burst_state),
+    .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+    .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed),
     .rs_regs_corrected_valid  (rs_regs_corrected_valid),
     .rs_regs_corrected        (rs_regs_corrected),
     .rs_regs_uncorrectable    (rs_regs_uncorrectable),
@@ -219,6 +242,7 @@ module svk_demod_top
     .engine_regs_idle         (engine_regs_idle),
     .timing_regs_idle         (timing_regs_idle),
     .acq_regs_idle            (acq_regs_idle),
+    .burst_regs_idle          (burst_regs_idle),
     .carrier_regs_idle        (carrier_regs_idle),
     .resolver_regs_idle       (resolver_regs_idle),
     .viterbi_regs_idle        (viterbi_regs_idle),
@@ -295,7 +319,35 @@ module svk_demod_top
     .timing_carrier_valid      (timing_carrier_valid),
     .timing_carrier_ready      (timing_carrier_ready),
     .timing_carrier_item       (timing_carrier_item),
+    .timing_burst_valid        (timing_burst_valid),
+    .timing_burst_item         (timing_burst_item),
+    .timing_burst_rearm        (timing_burst_rearm),
+    .burst_timing_valid        (burst_timing_valid),
+    .burst_timing_item         (burst_timing_item),
+    .carrier_timing_abandon    (carrier_timing_abandon),
+    .timing_regs_burst_state   (timing_regs_burst_state),
     .timing_regs_idle          (timing_regs_idle)
+  );
+
+  // ==========================================================================
+  // Burst detector
+  // ==========================================================================
+  svk_burst #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_burst (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .regs_config            (regs_config),
+    .regs_state             (regs_state),
+    .regs_restart           (regs_restart),
+    .timing_burst_valid     (timing_burst_valid),
+    .timing_burst_item      (timing_burst_item),
+    .timing_burst_rearm     (timing_burst_rearm),
+    .burst_timing_valid     (burst_timing_valid),
+    .burst_timing_item      (burst_timing_item),
+    .burst_regs_status_valid(burst_regs_status_valid),
+    .burst_regs_status      (burst_regs_status),
+    .burst_regs_idle        (burst_regs_idle)
   );
 
   // ==========================================================================
@@ -360,6 +412,9 @@ module svk_demod_top
     .carrier_regs_mer_error    (carrier_regs_mer_error),
     .carrier_regs_mer_signal   (carrier_regs_mer_signal),
     .carrier_regs_noise        (carrier_regs_noise),
+    .carrier_timing_abandon    (carrier_timing_abandon),
+    .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
+    .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed),
     .carrier_regs_idle         (carrier_regs_idle)
   );
 
