@@ -128,3 +128,37 @@ A restart resets the carrier's sync context, candidate queue, fill counter,
 branch counter and pointers in the restart clock. Stale bytes in the byte queue are popped
 without a memory access, because their epoch no longer matches. Bytes in the
 output buffer are left to drain, to keep the valid/ready contract.
+
+6. Burst path
+~~~~~~~~~~~~~
+
+A burst carrier uses the sync context of section 1 with a different rule set
+and no candidate queue. The bit flagged ``burst_start`` replaces the stored
+context with a fixed opening context before the bit is processed. That
+context is in LOCK with the polarity flag cleared, the group phase known and
+confirmed at slot 7, and the period count at 1,624, so the flywheel finds
+its first sync position on bit 7 of the burst and classifies it as group
+slot 0 against 0xB8. Codeword 8 is slot 0 again, so the descrambler reloads
+there as it does in continuous mode. A 5-bit codeword count in the context
+counts codeword ends (period count 1,623) up to ``burst_packets``.
+
+The flywheel rules are those of LOCK with two changes. A miss pulses
+``framer_regs_sync_error[c]`` and leaves the miss count alone, so lock is
+never lost inside a burst. The map timeout, the hunt and the flip request
+are disabled for the carrier. After the last codeword the delivery flag
+falls, and every later bit is dropped without changing the context. The bit
+flagged ``burst_last`` returns the carrier to HUNT, which for a burst
+carrier only waits for the next ``burst_start``. Lock therefore covers the
+bits from ``burst_start`` to ``burst_last``.
+
+Bytes of a burst carry a ``burst`` flag to the descrambler stage, which sends
+them through the bypass branch of the deinterleaver. They never touch the
+memory and leave with the sync byte as byte 0, one codeword after the other.
+The hold of section 1 reads the stored context only. The opening bit of a
+burst never emits a byte, so the hold can only be longer than needed for it.
+
+The bound checker of the unit asserts that the bypass is taken, that a burst
+carrier raises no flip, sync loss or hunt overflow, that a sync error comes
+only from a burst carrier in lock, and that lock of a burst carrier rises
+only on a ``burst_start`` bit and falls only on a ``burst_last`` bit or a
+restart.

@@ -41,3 +41,16 @@ test-framer_bounds: venv
 	cd $(FRAMER_BOUNDS_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_BOUNDS_BUILD)/expected.txt --results $(FRAMER_BOUNDS_BUILD)/results.txt
+
+TESTS += framer_burst
+
+FRAMER_BURST_BUILD := $(BUILD)/framer_burst
+
+test-framer_burst: venv
+	mkdir -p $(FRAMER_BURST_BUILD)
+	$(PYTHON) dv/framer/framer_burst.py generate --seed 17 --codewords 30 \
+	  --stimulus $(FRAMER_BURST_BUILD)/stimulus.txt --expected $(FRAMER_BURST_BUILD)/expected.txt
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_BURST_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_burst.py check \
+	  --expected $(FRAMER_BURST_BUILD)/expected.txt --results $(FRAMER_BURST_BUILD)/results.txt

@@ -27,6 +27,7 @@ module svk_framer_tb;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss;
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
   logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
+  logic                [NUM_CARRIERS-1:0] framer_regs_sync_error;
   logic                [NUM_CARRIERS-1:0] framer_regs_idle;
 
   svk_framer #(
@@ -48,6 +49,7 @@ module svk_framer_tb;
       .framer_regs_sync_loss    (framer_regs_sync_loss),
       .framer_regs_polarity_slip(framer_regs_polarity_slip),
       .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
+      .framer_regs_sync_error   (framer_regs_sync_error),
       .framer_regs_idle         (framer_regs_idle)
   );
 
@@ -71,6 +73,7 @@ module svk_framer_tb;
   int          slips        [NUM_CARRIERS];
   int          flips        [NUM_CARRIERS];
   int          overflows    [NUM_CARRIERS];
+  int          sync_errors  [NUM_CARRIERS];
   int          accepted     [NUM_CARRIERS];
   bit          was_locked   [NUM_CARRIERS];
   int          results;
@@ -93,6 +96,10 @@ module svk_framer_tb;
         regs_config[item.carrier].framer_hits        = 4'(item.epoch);
         regs_config[item.carrier].framer_misses      = 4'(item.value);
         regs_config[item.carrier].framer_map_timeout = 16'(item.mark);
+      end else if (item.kind == "U") begin
+        // Burst mode and packets of a burst carrier
+        regs_config[item.carrier].burst_mode    = item.epoch[0];
+        regs_config[item.carrier].burst_packets = BURST_PACKETS_BITS'(item.value);
       end else if (item.kind == "M") begin
         regs_config[item.carrier].modulation = svk_modulation_e'(item.epoch);
         regs_config[item.carrier].code_rate  = svk_code_rate_e'(item.value);
@@ -122,6 +129,7 @@ module svk_framer_tb;
       slips[carrier]       = 0;
       flips[carrier]       = 0;
       overflows[carrier]   = 0;
+      sync_errors[carrier] = 0;
       accepted[carrier]    = 0;
       was_locked[carrier]  = 1'b0;
     end
@@ -178,6 +186,8 @@ module svk_framer_tb;
           viterbi_framer_item.tag.epoch         <= svk_epoch_t'(stimulus[0].epoch);
           viterbi_framer_item.data              <= stimulus[0].value[0];
           viterbi_framer_item.resolution_change <= stimulus[0].mark[0];
+          viterbi_framer_item.burst_start       <= stimulus[0].mark[1];
+          viterbi_framer_item.burst_last        <= stimulus[0].mark[2];
           used[stimulus[0].carrier] = 1'b1;
         end
         present_now = 1'b0;
@@ -220,9 +230,16 @@ module svk_framer_tb;
         if (framer_regs_lock[carrier] && !was_locked[carrier]) begin
           $fwrite(results, "L %0d %0d\n", carrier, accepted[carrier]);
         end
+        if (!framer_regs_lock[carrier] && was_locked[carrier]) begin
+          $fwrite(results, "F %0d %0d\n", carrier, accepted[carrier]);
+        end
         was_locked[carrier] <= framer_regs_lock[carrier];
         if (framer_regs_sync_loss[carrier]) sync_losses[carrier]++;
         if (framer_regs_hunt_overflow[carrier]) overflows[carrier]++;
+        if (framer_regs_sync_error[carrier]) begin
+          sync_errors[carrier]++;
+          $fwrite(results, "X %0d\n", carrier);
+        end
         if (framer_regs_polarity_slip[carrier]) begin
           slips[carrier]++;
           $fwrite(results, "S %0d\n", carrier);
@@ -241,9 +258,11 @@ module svk_framer_tb;
     wait (driving_done);
     repeat (40_000) @(posedge clk);
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      $fwrite(results, "E %0d %0d %0d %0d %0d %0d\n", carrier, sync_losses[carrier],
-              slips[carrier], flips[carrier], framer_regs_lock[carrier], overflows[carrier]);
-      if (used[carrier] && !framer_regs_lock[carrier]) begin
+      $fwrite(results, "E %0d %0d %0d %0d %0d %0d %0d\n", carrier, sync_losses[carrier],
+              slips[carrier], flips[carrier], framer_regs_lock[carrier], overflows[carrier],
+              sync_errors[carrier]);
+      // A burst carrier waits between bursts out of lock
+      if (used[carrier] && !regs_config[carrier].burst_mode && !framer_regs_lock[carrier]) begin
         $display("TEST FAILED carrier %0d not locked at the end", carrier);
         failures++;
       end

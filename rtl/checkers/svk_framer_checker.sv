@@ -11,25 +11,33 @@ module svk_framer_checker
 ) (
     // A checker looks at a few fields of each item
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic           [NUM_CARRIERS-1:0] regs_restart,
-    input logic           [NUM_CARRIERS-1:0] framer_regs_idle,
-    input logic           [NUM_CARRIERS-1:0] current_idle,
-    input logic                              viterbi_framer_valid,
-    input svk_bit_item_t                     viterbi_framer_item,
-    input logic                              framer_rs_valid,
-    input logic                              framer_rs_ready,
-    input svk_byte_item_t                    framer_rs_item,
-    input logic           [NUM_CARRIERS-1:0] framer_resolver_flip,
-    input logic           [NUM_CARRIERS-1:0] framer_regs_sync_loss,
-    input logic           [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
-    input logic                              byte_push_valid,
-    input logic                              byte_push_ready,
-    input logic                              output_push_valid,
-    input logic                              output_push_ready,
-    input logic                              memory_write_phase,
-    input logic                              memory_issue
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input logic                [NUM_CARRIERS-1:0] regs_restart,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_idle,
+    input logic                [NUM_CARRIERS-1:0] current_idle,
+    input logic                                   viterbi_framer_valid,
+    input svk_bit_item_t                          viterbi_framer_item,
+    input logic                                   framer_rs_valid,
+    input logic                                   framer_rs_ready,
+    input svk_byte_item_t                         framer_rs_item,
+    input logic                [NUM_CARRIERS-1:0] framer_resolver_flip,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_sync_error,
+    input logic                [NUM_CARRIERS-1:0] framer_regs_lock,
+    input logic                                   context_write,
+    input svk_bit_item_t                          context_item,
+    input logic                                   memory_uses,
+    input logic                                   memory_burst,
+    input logic                                   byte_push_valid,
+    input logic                                   byte_push_ready,
+    input logic                                   output_push_valid,
+    input logic                                   output_push_ready,
+    input logic                                   memory_write_phase,
+    input logic                                   memory_issue
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -60,8 +68,56 @@ module svk_framer_checker
   // One bit per clock, so one carrier per event clock
   a_events_onehot :
   assert property ($onehot0(
-      framer_resolver_flip | framer_regs_sync_loss | framer_regs_polarity_slip
+      framer_resolver_flip | framer_regs_sync_loss | framer_regs_polarity_slip |
+      framer_regs_sync_error
   ));
+
+  // Burst bytes skip the deinterleaver memory
+  a_burst_no_memory :
+  assert property (memory_issue && memory_burst |-> !memory_uses);
+
+  // A burst carrier has no hunt, flywheel or flip, and its lock follows the
+  // burst flags of its own bits. Events report the bit of the clock before,
+  // whose configuration is the one in force then.
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_burst
+    logic burst;
+    logic written;
+    logic opened_q;
+    logic closed_q;
+
+    assign burst   = regs_config[carrier].burst_mode;
+    assign written = context_write && (32'(context_item.tag.carrier) == carrier);
+
+    // Flops keep the bit of the clock before off the sampling order of the
+    // combinational write enable
+    always_ff @(posedge clk) begin
+      opened_q <= written && context_item.burst_start;
+      closed_q <= written && context_item.burst_last;
+    end
+
+    a_burst_no_hunt_events :
+    assert property (framer_resolver_flip[carrier] || framer_regs_sync_loss[carrier] ||
+                     framer_regs_hunt_overflow[carrier] |-> !$past(
+        burst
+    ));
+
+    a_sync_error_burst_lock :
+    assert property (framer_regs_sync_error[carrier] |-> $past(burst && framer_regs_lock[carrier]));
+
+    a_burst_lock_rise :
+    assert property (burst && !$past(
+        regs_restart[carrier]
+    ) && $rose(
+        framer_regs_lock[carrier]
+    ) |-> opened_q);
+
+    a_burst_lock_fall :
+    assert property (burst && !$past(
+        regs_restart[carrier]
+    ) && $fell(
+        framer_regs_lock[carrier]
+    ) |-> closed_q);
+  end
 
   // The epoch moves in the clock of the restart, which the idle flop sees a
   // clock late, so the report is checked from the next clock on
@@ -77,6 +133,7 @@ bind svk_framer svk_framer_checker #(
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
+    .regs_config              (regs_config),
     .regs_restart             (regs_restart),
     .framer_regs_idle         (framer_regs_idle),
     .current_idle             (current_idle),
@@ -88,6 +145,13 @@ bind svk_framer svk_framer_checker #(
     .framer_resolver_flip     (framer_resolver_flip),
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
+    .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
+    .framer_regs_sync_error   (framer_regs_sync_error),
+    .framer_regs_lock         (framer_regs_lock),
+    .context_write            (u_sync.context_write),
+    .context_item             (u_sync.item_s0),
+    .memory_uses              (u_deinterleave.uses_memory),
+    .memory_burst             (u_deinterleave.item.burst),
     .byte_push_valid          (sync_valid),
     .byte_push_ready          (sync_ready),
     .output_push_valid        (result_valid),

@@ -24,6 +24,7 @@ module svk_framer
     output logic                [NUM_CARRIERS-1:0] framer_regs_sync_loss,
     output logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
     output logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow,
+    output logic                [NUM_CARRIERS-1:0] framer_regs_sync_error,
     output logic                [NUM_CARRIERS-1:0] framer_regs_idle
 );
 
@@ -61,6 +62,7 @@ module svk_framer
       .framer_regs_sync_loss    (framer_regs_sync_loss),
       .framer_regs_polarity_slip(framer_regs_polarity_slip),
       .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
+      .framer_regs_sync_error   (framer_regs_sync_error),
       .sync_holding             (sync_holding),
       .sync_holding_tag         (sync_holding_tag)
   );

@@ -98,7 +98,8 @@ module svk_framer_deinterleave
       lane_now.branch = '0;
       lane_now.period = '0;
     end
-    branch = item.sync ? '0 : lane_now.branch;
+    // A burst has no interleaver, so its bytes all take the bypass branch
+    branch = item.burst ? LAST_BRANCH : item.sync ? '0 : lane_now.branch;
 
     // Descrambler: sync bytes pass in clear, the group start reloads the seed
     scrambled = scrambler_byte(lane_now.scrambler);
@@ -184,7 +185,7 @@ module svk_framer_deinterleave
   always_ff @(posedge clk) begin
     if (issue) begin
       memory_d1       <= uses_memory;
-      deliver_d1      <= (lane_next.period == PERIOD_BITS'(FILL_PERIODS));
+      deliver_d1      <= item.burst || (lane_next.period == PERIOD_BITS'(FILL_PERIODS));
       plain_d1        <= plain;
       address_d1      <= address;
       result_d1.tag   <= item.tag;

@@ -49,17 +49,18 @@ package svk_framer_pkg;
   } svk_framer_hunt_entry_t;
 
   typedef struct packed {
-    svk_framer_sync_state_e    state;
-    logic [7:0]                window;
-    logic [BIT_COUNT_BITS-1:0] bit_count;
-    logic [3:0]                miss_count;
-    svk_framer_candidate_t     candidate;
-    logic                      delivering;
-    logic [BIT_COUNT_BITS-1:0] mark_age;
-    logic [BIT_COUNT_BITS-1:0] hunt_bits;
-    logic [TIMEOUT_BITS-1:0]   hunt_units;
-    logic [BIT_COUNT_BITS-1:0] score_age;
-    logic                      flip_pending;
+    svk_framer_sync_state_e        state;
+    logic [7:0]                    window;
+    logic [BIT_COUNT_BITS-1:0]     bit_count;
+    logic [3:0]                    miss_count;
+    svk_framer_candidate_t         candidate;
+    logic                          delivering;
+    logic [BIT_COUNT_BITS-1:0]     mark_age;
+    logic [BIT_COUNT_BITS-1:0]     hunt_bits;
+    logic [TIMEOUT_BITS-1:0]       hunt_units;
+    logic [BIT_COUNT_BITS-1:0]     score_age;
+    logic                          flip_pending;
+    logic [BURST_PACKETS_BITS-1:0] burst_codeword;
   } svk_framer_sync_context_t;
 
   // Byte of the interleaved stream, polarity corrected, still scrambled
@@ -69,6 +70,7 @@ package svk_framer_pkg;
     logic       sync;
     logic       group_start;
     logic       start;
+    logic       burst;
   } svk_framer_byte_t;
 
   typedef logic [BRANCH_BITS-1:0] branch_t;

@@ -27,6 +27,7 @@ module svk_framer_sync
     output logic [NUM_CARRIERS-1:0] framer_regs_sync_loss,
     output logic [NUM_CARRIERS-1:0] framer_regs_polarity_slip,
     output logic [NUM_CARRIERS-1:0] framer_regs_hunt_overflow,
+    output logic [NUM_CARRIERS-1:0] framer_regs_sync_error,
 
     output logic     sync_holding,
     output svk_tag_t sync_holding_tag
@@ -61,8 +62,38 @@ module svk_framer_sync
       hunt_bits: '0,
       hunt_units: '0,
       score_age: MARK_NONE,
-      flip_pending: 1'b0
+      flip_pending: 1'b0,
+      burst_codeword: '0
   };
+
+  // A burst opens as if codeword -1 had just ended in lock, with the group
+  // slot before slot 0 and the polarity cleared. The count places the sync
+  // position on bit 7, the last bit of the sync byte.
+  localparam svk_framer_sync_context_t BURST_OPEN = '{
+      state: SYNC_LOCK,
+      window: '0,
+      bit_count: BIT_COUNT_BITS'(CODEWORD_BITS - 8),
+      miss_count: '0,
+      candidate: '{
+          hit_count: '0,
+          invert: 1'b0,
+          polarity_known: 1'b1,
+          previous_inverted: 1'b0,
+          group_known: 1'b1,
+          group_confirmed: 1'b1,
+          group_slot: 3'd7,
+          resolution_pending: 1'b0
+      },
+      delivering: 1'b0,
+      mark_age: MARK_NONE,
+      hunt_bits: '0,
+      hunt_units: '0,
+      score_age: MARK_NONE,
+      flip_pending: 1'b0,
+      burst_codeword: '0
+  };
+
+  localparam logic [BIT_COUNT_BITS-1:0] CODEWORD_END = BIT_COUNT_BITS'(CODEWORD_BITS - 9);
 
   // ==========================================================================
   // Input register
@@ -104,6 +135,7 @@ module svk_framer_sync
   // Per-bit context update
   // ==========================================================================
   svk_framer_sync_context_t [  NUM_CARRIERS-1:0] contexts;
+  svk_framer_sync_context_t                      context_stored;
   svk_framer_sync_context_t                      context_now;
   svk_framer_sync_context_t                      context_next;
 
@@ -125,6 +157,11 @@ module svk_framer_sync
   logic                                          flip_reached;
   logic                                          scored;
   logic                                          flip_held;
+  logic                                          burst_carrier;
+  logic                                          burst_open;
+  logic                                          burst_dropped;
+  logic                                          burst_codeword_end;
+  logic                                          sync_error;
 
   logic                                          hunt_head_valid;
   svk_framer_hunt_entry_t                        hunt_head;
@@ -146,8 +183,18 @@ module svk_framer_sync
   logic                                          resolution_open;
   logic                     [               7:0] sync_value;
 
+  // Bursts
+  assign burst_carrier = regs_config[carrier_s0].burst_mode;
+  assign burst_open = burst_carrier && item_s0.burst_start;
+  assign context_stored = contexts[carrier_s0];
+  assign burst_dropped = burst_carrier && !burst_open &&
+                         ((context_stored.state == SYNC_HUNT) ||
+                          (context_stored.burst_codeword == regs_config[carrier_s0].burst_packets));
+  assign burst_codeword_end = burst_carrier && (context_now.state == SYNC_LOCK) &&
+                              (context_now.bit_count == CODEWORD_END);
+
   always_comb begin
-    context_now = contexts[carrier_s0];
+    context_now = burst_open ? BURST_OPEN : context_stored;
     hits_needed   = (regs_config[carrier_s0].framer_hits == '0) ? 4'd1 :
                                                                    regs_config[carrier_s0].framer_hits;
     misses_needed = (regs_config[carrier_s0].framer_misses == '0) ? 4'd1 :
@@ -173,7 +220,13 @@ module svk_framer_sync
     due = !locked && hunt_head_valid && (hunt_head.position == context_now.bit_count);
     at_sync = locked ? (context_now.bit_count == LAST_BIT) : due;
     byte_done = locked && (context_now.bit_count[2:0] == 3'd7);
-    emit_possible_s0 = at_sync || (byte_done && context_now.delivering);
+
+    // The hold reads the stored context alone. The first bit of a burst
+    // never emits, so it may only wait longer than it needs.
+    emit_possible_s0 = ((context_stored.state == SYNC_LOCK) ?
+                        (context_stored.bit_count == LAST_BIT) : due) ||
+                       ((context_stored.state == SYNC_LOCK) &&
+                        (context_stored.bit_count[2:0] == 3'd7) && context_stored.delivering);
   end
 
   // ==========================================================================
@@ -258,6 +311,7 @@ module svk_framer_sync
     hunt_push_entry        = '0;
     lock_entered           = 1'b0;
     lock_lost              = 1'b0;
+    sync_error             = 1'b0;
     emit_s0                = 1'b0;
 
     unique case (context_now.state)
@@ -301,6 +355,8 @@ module svk_framer_sync
           end
           if (hit || slip) begin
             context_next.miss_count = '0;
+          end else if (burst_carrier) begin
+            sync_error = 1'b1;
           end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
             context_next.state      = SYNC_HUNT;
             context_next.delivering = 1'b0;
@@ -362,6 +418,28 @@ module svk_framer_sync
       flip_due                  = 1'b0;
     end
 
+    // Burst path. Bits past the last codeword and bits between bursts are
+    // dropped, and only the burst's last bit still acts on them, by ending lock.
+    if (burst_carrier) begin
+      hunt_push    = 1'b0;
+      lock_entered = 1'b0;
+      flip_due     = 1'b0;
+      if (burst_codeword_end) begin
+        context_next.burst_codeword = context_now.burst_codeword + 1'b1;
+        if (context_now.burst_codeword + 1'b1 == regs_config[carrier_s0].burst_packets) begin
+          context_next.delivering = 1'b0;
+        end
+      end
+      if (burst_dropped) begin
+        context_next = context_stored;
+        sync_error   = 1'b0;
+        emit_s0      = 1'b0;
+      end
+      if (item_s0.burst_last) begin
+        context_next.state = SYNC_HUNT;
+      end
+    end
+
     hunt_overflow = hunt_push && hunt_full;
     emit_s0 = emit_s0 && current_s0;
   end
@@ -373,6 +451,7 @@ module svk_framer_sync
     sync_queue_item.sync        = at_sync;
     sync_queue_item.group_start = at_sync && (context_next.candidate.group_slot == '0);
     sync_queue_item.start       = at_sync && !context_now.delivering;
+    sync_queue_item.burst       = burst_carrier;
   end
 
   assign sync_queue_valid = valid_s0 && emit_s0;
@@ -437,16 +516,19 @@ module svk_framer_sync
       framer_regs_sync_loss     <= '0;
       framer_regs_polarity_slip <= '0;
       framer_regs_hunt_overflow <= '0;
+      framer_regs_sync_error    <= '0;
     end else begin
       framer_resolver_flip      <= '0;
       framer_regs_sync_loss     <= '0;
       framer_regs_polarity_slip <= '0;
       framer_regs_hunt_overflow <= '0;
+      framer_regs_sync_error    <= '0;
       if (context_write) begin
         framer_resolver_flip[carrier_s0]      <= flip_due;
         framer_regs_sync_loss[carrier_s0]     <= lock_lost;
-        framer_regs_polarity_slip[carrier_s0] <= slip_counted;
+        framer_regs_polarity_slip[carrier_s0] <= slip_counted && !burst_dropped;
         framer_regs_hunt_overflow[carrier_s0] <= hunt_overflow;
+        framer_regs_sync_error[carrier_s0]    <= sync_error;
       end
     end
   end
