@@ -118,3 +118,41 @@ also drives resolver_carrier_lock, which carrier recovery reads as the
 resolver's part of decoding. A code bit sent
 while the resolver lock flop is clear, or without carrier lock, leaves with
 resolution_change set.
+
+4. Burst carriers
+~~~~~~~~~~~~~~~~~
+
+``svk_resolver_burst`` sits beside the symbol register and keeps one flag per
+carrier that is set by the first code bit of a burst and cleared by its last
+code bit or a restart. A symbol of a burst carrier that neither carries
+``burst_start`` nor arrives inside a burst leaves the register without a code
+bit, as a stale symbol does. For the symbol flagged ``burst_end`` the last
+slot is moved down by ``burst_fill``, so the fill bits never enter the
+histories, the windows or a decision, and the code bit in that slot is
+flagged as the burst's last one.
+
+The first code bit of a burst is flagged ``burst_first`` in s0, which reads
+the code bit count, the position, the history-full flag and the window-done
+flag as zero for that bit and writes them back from there. The first L
+code bits then sweep the count words as after any window boundary. They
+restart the words, and because no decision falls in the first window the
+weights of an earlier burst are never read. The valid flops of the words are
+not cleared. A burst carrier offers only the phase-0 words to the sweep.
+
+At s3 the flag makes the first bit see map 0, phase 0, lock and no pending
+resolution change, whatever the flops hold. For a burst carrier the resolver
+lock flop reads as set, the hold-over and unlock rows of the decision, the
+flip and the timeout are disabled, and both lock flops follow the burst,
+cleared by its last code bit. Every switch is therefore counted as a slip and
+marks the next code bit. The code bit item carries ``burst_start`` and
+``burst_last`` from the two flags.
+
+The output mapping and register are placed in ``svk_resolver_emit``, which
+``svk_resolver_select`` instantiates for s3.
+
+A burst that starts before the previous burst of the same carrier has ended
+can meet the last bit of that burst in s1 while its own first bit reads the
+same word in s0, because the position jumps to 0. This never happens with
+carrier recovery, which always delivers ``burst_end``. The word is swept and
+restarted by the new burst, so only the assertion on concurrent access of one
+word would report it.

@@ -72,3 +72,15 @@ test-resolver_8psk_corner: venv
 	  +log=$(BUILD)/resolver_8psk_corner/events.log
 	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_8psk_corner/plan.json \
 	  --log $(BUILD)/resolver_8psk_corner/events.log
+
+TESTS += resolver_burst
+.PHONY: test-resolver_burst
+test-resolver_burst: venv
+	mkdir -p $(BUILD)/resolver_burst
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/resolver_burst.py generate --seed 21 \
+	  --stimulus $(BUILD)/resolver_burst/stimulus.txt --plan $(BUILD)/resolver_burst/plan.json
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=21 +ready_percent=80 +valid_percent=90 \
+	  +max_cycles=20000000 +stimulus=$(BUILD)/resolver_burst/stimulus.txt +log=$(BUILD)/resolver_burst/events.log
+	$(PYTHON) dv/resolver/resolver_burst.py check --plan $(BUILD)/resolver_burst/plan.json \
+	  --log $(BUILD)/resolver_burst/events.log

@@ -334,3 +334,85 @@ class Resolver:
 
     def status(self):
         return int(self.confirmed), self.hypothesis[0], self.hypothesis[1]
+
+
+# ----------------------------------------------------------------------------
+# Burst carrier, from section 7.1 of the burst mode chapter: a burst starts
+# at map 0 and phase 0 in both locks, weighs the phase-0 hypotheses only,
+# switches as in resolver lock with every switch a slip, drops the fill bits
+# of its last symbol and then waits for the next burst.
+# ----------------------------------------------------------------------------
+class BurstResolver(Resolver):
+    def __init__(self, mod, rate, window_log2, threshold, margin, fill):
+        super().__init__(mod, rate, window_log2, threshold, margin, 0, 0)
+        self.phases = [0]
+        self.fill = fill
+        self.inside = False
+        self.bursts = 0
+
+    def open(self):
+        self.inside = True
+        self.bursts += 1
+        self.n = 0
+        self.filling = {}
+        self.closed = {}
+        self.locked = True
+        self.confirmed = True
+        self.hypothesis = (0, 0)
+        self.change_pending = False
+        self.first = True
+
+    def burst_symbol(self, values, start=False, end=False):
+        """values: (i, q) or the six soft values of an 8PSK symbol."""
+        if start:
+            self.open()
+        if not self.inside:
+            return
+        bits = {"BPSK": 1, "8PSK": 3}.get(self.mod, 2)
+        count = bits - self.fill if end else bits
+        for second in range(count):
+            self.burst_bit(values, second, end and second == count - 1)
+        if end:
+            self.inside = False
+
+    def burst_bit(self, values, second, last):
+        n = self.n
+        window_bits = 1 << self.window_log2
+        window_position = n % window_bits
+        if window_position == 0:
+            self.closed = self.filling
+            self.filling = {}
+        for m in self.maps:
+            hard = int(self.mapped(m, values)[second] < 0)
+            self.history[m] = ((self.history[m] << 1) | hard) & self.span_mask
+        if n >= CHECK_SPAN - 1 and n % self.length == CHECK_END:
+            for m in self.maps:
+                syndrome = bin(self.history[m] & self.check).count("1") & 1
+                self.filling[(m, 0)] = self.filling.get((m, 0), 0) + syndrome
+
+        before = self.hypothesis
+        value = self.mapped(before[0], values)[second]
+        self.emitted.append((value, n % self.length, int(self.change_pending), int(self.first), int(last)))
+        self.first = False
+
+        if n >= window_bits and window_position == self.length - 1:
+            weights = self.closed
+            best_count, best_map = min((weights.get((m, 0), 0), m) for m in self.maps)
+            current = weights.get(before, 0)
+            if self.valid(current):
+                take = self.leads(current, best_count)
+            else:
+                take = self.valid(best_count)
+            if take:
+                best = best_map
+                if self.rate == "5/6" and self.mod == "QPSK" and (best >> 1) != (before[0] >> 1):
+                    best = 3 - best
+                if self.mod == "8PSK":
+                    best = psk8_switch(self.rate, (best, 0), before[0])
+                self.hypothesis = (best, 0)
+                self.events.append(("SLIP", n))
+        self.change_pending = self.hypothesis[0] != before[0]
+        if last:
+            self.locked = False
+            self.confirmed = False
+        self.n += 1

@@ -59,16 +59,20 @@ module tb_svk_resolver;
 
   // ==========================================================================
   // Stimulus: kind carrier and seven fields per line
-  //   1 symbol   c slot0 slot1 quarter_turn slot2 slot3 slot4 slot5
+  //   1 symbol   c slot0 slot1 flags slot2 slot3 slot4 slot5, flags quarter_turn,
+  //              burst_start and burst_end from bit 0
   //   2 restart  c modulation rate window_log2 threshold margin timeout lock_timeout
   //   3 flip     c
   //   4 carrier  c lock, carried by the symbols that follow
+  //   5 burst    c burst_mode burst_fill, taken by the next restart of c
   // ==========================================================================
   int     line_kind     [           $];
   int     line_carrier  [           $];
   int     line_field    [           $] [7];
   int     line_index;
   int     generation    [NUM_CARRIERS];
+  int     burst_mode    [NUM_CARRIERS];
+  int     burst_fill    [NUM_CARRIERS];
   longint cycle;
   longint max_cycles;
   int     ready_percent;
@@ -106,7 +110,11 @@ module tb_svk_resolver;
     cycle       = 0;
     regs_config = '0;
     regs_state  = '0;
-    for (int k = 0; k < NUM_CARRIERS; k++) generation[k] = -1;
+    for (int k = 0; k < NUM_CARRIERS; k++) begin
+      generation[k] = -1;
+      burst_mode[k] = 0;
+      burst_fill[k] = 0;
+    end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -143,6 +151,8 @@ module tb_svk_resolver;
             regs_config[c].resolver_margin      <= 8'(line_field[line_index][4]);
             regs_config[c].resolver_timeout     <= 16'(line_field[line_index][5]);
             regs_config[c].carrier_lock_timeout <= 16'(line_field[line_index][6]);
+            regs_config[c].burst_mode           <= burst_mode[c][0];
+            regs_config[c].burst_fill           <= BURST_FILL_BITS'(burst_fill[c]);
             regs_state[c].enable                <= 1'b1;
             regs_state[c].epoch                 <= regs_state[c].epoch + 1'b1;
             regs_restart[c]                     <= 1'b1;
@@ -152,6 +162,9 @@ module tb_svk_resolver;
             $fdisplay(log_fd, "FLIP %0d %0d", c, generation[c]);
           end else if (line_kind[line_index] == 4) begin
             carrier_lock[c] <= line_field[line_index][0][0];
+          end else if (line_kind[line_index] == 5) begin
+            burst_mode[c] = line_field[line_index][0];
+            burst_fill[c] = line_field[line_index][1];
           end else begin
             carrier_resolver_valid             <= 1'b1;
             carrier_resolver_item              <= '0;
@@ -164,6 +177,8 @@ module tb_svk_resolver;
             end
             carrier_resolver_item.carrier_lock <= carrier_lock[c];
             carrier_resolver_item.quarter_turn <= line_field[line_index][2][0];
+            carrier_resolver_item.burst_start  <= line_field[line_index][2][1];
+            carrier_resolver_item.burst_end    <= line_field[line_index][2][2];
           end
         end
       end
@@ -185,9 +200,12 @@ module tb_svk_resolver;
         int age;
         c   = int'(resolver_viterbi_item.tag.carrier);
         age = int'(2'(regs_state[c].epoch - resolver_viterbi_item.tag.epoch));
-        $fdisplay(log_fd, "EMIT %0d %0d %0d %0d %0d", c, generation[c] - age,
+        // Both locks as they stand after the bit, which the pipeline holds
+        // back while the bit waits here
+        $fdisplay(log_fd, "EMIT %0d %0d %0d %0d %0d %0d %0d %0d %0d", c, generation[c] - age,
                   int'(resolver_viterbi_item.value), resolver_viterbi_item.position,
-                  resolver_viterbi_item.resolution_change);
+                  resolver_viterbi_item.resolution_change, resolver_viterbi_item.burst_start,
+                  resolver_viterbi_item.burst_last, resolver_carrier_lock[c], resolver_regs_lock[c]);
       end
       if (resolver_acq_request != resolver_regs_timeout) begin
         errors++;

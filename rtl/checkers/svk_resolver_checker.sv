@@ -2,6 +2,8 @@
 // svk_resolver_checker.sv : resolver handshake and state invariants
 // ============================================================================
 
+// disable iff reads the asynchronous reset by design of SVA
+/* verilator lint_off SYNCASYNCNET */
 module svk_resolver_checker
   import svk_pkg::*;
   import svk_resolver_pkg::*;
@@ -80,6 +82,19 @@ module svk_resolver_checker
       {count_read_carrier, count_read_phase} != {count_write_carrier, count_write_phase})
   else $error("count word read while it is written");
 
+  // Burst flags only on burst carriers, and a burst opens at position 0
+  // without a mark
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && output_current &&
+      (resolver_viterbi_item.burst_start || resolver_viterbi_item.burst_last) |->
+      regs_config[output_carrier].burst_mode)
+  else $error("burst flag on a code bit of a continuous carrier");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && output_current && resolver_viterbi_item.burst_start |->
+      (resolver_viterbi_item.position == '0) && !resolver_viterbi_item.resolution_change)
+  else $error("burst opened off position 0 or with a mark");
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     // Timeouts only while unlocked, events one clock long
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,20 +115,33 @@ module svk_resolver_checker
     else $error("slip event of carrier %0d longer than a clock", c);
 
     // Slips only on a carrier that was in resolver lock and stays there. An
-    // 8PSK flip counts in hypothesis lock.
+    // 8PSK flip counts in hypothesis lock. A burst may slip on its last code
+    // bit, which also ends both locks.
     assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] && !$past(
         regs_restart[c]
     ) && (regs_config[c].modulation != MOD_8PSK) |-> $past(
         resolver_regs_lock[c]
-    ) && resolver_regs_lock[c])
+    ) && (resolver_regs_lock[c] || regs_config[c].burst_mode))
     else $error("slip of carrier %0d outside lock", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) resolver_regs_slip[c] && !$past(
         regs_restart[c]
     ) |-> $past(
         resolver_carrier_lock[c]
-    ) && resolver_carrier_lock[c])
+    ) && (resolver_carrier_lock[c] || regs_config[c].burst_mode))
     else $error("slip of carrier %0d outside hypothesis lock", c);
+
+    // Burst carriers raise no timeout, hold both locks together and stay on
+    // phase 0
+    assert property (@(posedge clk) disable iff (!rst_n)
+      resolver_regs_timeout[c] |-> !$past(regs_config[c].burst_mode))
+    else $error("timeout of burst carrier %0d", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_config[c].burst_mode && !regs_restart[c] |->
+        (resolver_regs_lock[c] == resolver_carrier_lock[c]) &&
+        (resolver_regs_hypothesis[c][2:0] == '0))
+    else $error("burst carrier %0d with one lock or off phase 0", c);
 
     // BPSK holds the identity map once its restart clock has passed
     assert property (@(posedge clk) disable iff (!rst_n)

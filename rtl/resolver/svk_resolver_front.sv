@@ -37,20 +37,26 @@ module svk_resolver_front
   logic           [         SLOT_BITS-1:0] item_slot;
   logic           [CARRIER_INDEX_BITS-1:0] item_carrier;
   logic                                    item_current;
+  logic                                    item_live;
   logic                                    item_bpsk;
   logic                                    item_8psk;
+  logic           [         SLOT_BITS-1:0] item_symbol_last_slot;
   logic           [         SLOT_BITS-1:0] item_last_slot;
   logic                                    item_last_bit;
   logic                                    bit_fire;
+  logic                                    burst_accept;
+  logic                                    burst_first_bit;
+  logic                                    burst_last_bit;
 
   assign item_carrier = CARRIER_INDEX_BITS'(item.tag.carrier);
   assign item_current  = regs_state[item_carrier].enable && !regs_restart[item_carrier] &&
                          (regs_state[item_carrier].epoch == item.tag.epoch);
   assign item_bpsk = (regs_config[item_carrier].modulation == MOD_BPSK);
   assign item_8psk = (regs_config[item_carrier].modulation == MOD_8PSK);
-  assign item_last_slot = item_bpsk ? 2'd0 : item_8psk ? 2'd2 : 2'd1;
+  assign item_symbol_last_slot = item_bpsk ? 2'd0 : item_8psk ? 2'd2 : 2'd1;
   assign item_last_bit = (item_slot == item_last_slot);
-  assign bit_fire = item_valid && item_current && pipeline_advance;
+  assign item_live = item_current && burst_accept;
+  assign bit_fire = item_valid && item_live && pipeline_advance;
 
   assign carrier_resolver_ready = !item_valid;
 
@@ -62,7 +68,7 @@ module svk_resolver_front
     end else if (!item_valid) begin
       item_valid <= carrier_resolver_valid;
       item_slot  <= '0;
-    end else if (!item_current || (bit_fire && item_last_bit)) begin
+    end else if (!item_live || (bit_fire && item_last_bit)) begin
       item_valid <= 1'b0;
     end else if (bit_fire) begin
       item_slot <= item_slot + 1'b1;
@@ -75,6 +81,25 @@ module svk_resolver_front
     end
   end
 
+  svk_resolver_burst #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_burst (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_config          (regs_config),
+      .regs_restart         (regs_restart),
+      .item_carrier         (item_carrier),
+      .item_burst_start     (item.burst_start),
+      .item_burst_end       (item.burst_end),
+      .item_slot            (item_slot),
+      .item_symbol_last_slot(item_symbol_last_slot),
+      .bit_fire             (bit_fire),
+      .burst_accept         (burst_accept),
+      .burst_last_slot      (item_last_slot),
+      .burst_first_bit      (burst_first_bit),
+      .burst_last_bit       (burst_last_bit)
+  );
+
   // ==========================================================================
   // Per-carrier bit position and hard histories
   // ==========================================================================
@@ -86,6 +111,9 @@ module svk_resolver_front
   logic           [    NUM_CARRIERS-1:0][    CHECK_SPAN-1:0] history_diagonal_swapped;
   logic           [    NUM_CARRIERS-1:0]                     history_full;
   logic           [    NUM_CARRIERS-1:0]                     window_complete;
+  logic           [  BIT_COUNT_BITS-1:0]                     count_now;
+  logic                                                      full_now;
+  logic                                                      complete_now;
 
   svk_code_rate_e                                            rate;
   logic           [     LENGTH_BITS-1:0]                     length;
@@ -121,8 +149,12 @@ module svk_resolver_front
   assign window_log2 = (regs_config[item_carrier].resolver_window_log2 < 4'(MIN_WINDOW_LOG2)) ?
                        4'(MIN_WINDOW_LOG2) : regs_config[item_carrier].resolver_window_log2;
   assign window_mask = BIT_COUNT_BITS'((16'd1 << window_log2) - 16'd1);
-  assign window_position = bit_count[item_carrier] & window_mask;
-  assign position = position_base[item_carrier];
+  // A burst restarts the count, windows and history at its first code bit
+  assign count_now = burst_first_bit ? '0 : bit_count[item_carrier];
+  assign full_now = !burst_first_bit && history_full[item_carrier];
+  assign complete_now = !burst_first_bit && window_complete[item_carrier];
+  assign window_position = count_now & window_mask;
+  assign position = burst_first_bit ? '0 : position_base[item_carrier];
   assign position_next = (LENGTH_BITS'(position) == length - 1'b1) ? '0 : position + 1'b1;
 
   // The check ends on position 1, so phase p completes a period where (n + p) mod L = 1
@@ -207,14 +239,10 @@ module svk_resolver_front
         history_full[c]    <= 1'b0;
         window_complete[c] <= 1'b0;
       end else if (fire_here) begin
-        bit_count[c]     <= bit_count[c] + 1'b1;
-        position_base[c] <= position_next;
-        if (bit_count[c] >= BIT_COUNT_BITS'(CHECK_SPAN - 2)) begin
-          history_full[c] <= 1'b1;
-        end
-        if (window_position == window_mask) begin
-          window_complete[c] <= 1'b1;
-        end
+        bit_count[c]       <= count_now + 1'b1;
+        position_base[c]   <= position_next;
+        history_full[c]    <= full_now || (count_now >= BIT_COUNT_BITS'(CHECK_SPAN - 2));
+        window_complete[c] <= complete_now || (window_position == window_mask);
       end
     end
 
@@ -240,17 +268,17 @@ module svk_resolver_front
     bit_s0.epoch = item.tag.epoch;
     bit_s0.phase = phase;
     bit_s0.syndrome = syndrome;
-    bit_s0.counted = history_full[item_carrier];
+    bit_s0.counted = full_now;
     bit_s0.sweep = (window_position < BIT_COUNT_BITS'(length));
     bit_s0.sweep_first = (window_position == '0);
     bit_s0.sweep_last = (window_position == BIT_COUNT_BITS'(length - 1'b1));
-    bit_s0.decide        = window_complete[item_carrier] &&
-                           (window_position == BIT_COUNT_BITS'(length - 1'b1));
+    bit_s0.decide = complete_now && (window_position == BIT_COUNT_BITS'(length - 1'b1));
     bit_s0.slot = item_slot;
     bit_s0.modulation = regs_config[item_carrier].modulation;
-    // QPSK pairs bits on even offsets only
-    bit_s0.phase_allowed = (regs_config[item_carrier].modulation != MOD_QPSK) ||
-                           (rate == RATE_2_3) || !phase[0];
+    // QPSK pairs bits on even offsets only, and a burst starts at phase 0
+    bit_s0.phase_allowed = regs_config[item_carrier].burst_mode ? (phase == '0) :
+                           ((regs_config[item_carrier].modulation != MOD_QPSK) ||
+                            (rate == RATE_2_3) || !phase[0]);
     bit_s0.symbol_first = (item_slot == '0);
     bit_s0.second = (item_slot == 2'd1);
     bit_s0.carrier_lock = item.carrier_lock;
@@ -258,6 +286,8 @@ module svk_resolver_front
     bit_s0.quarter_turn = item.quarter_turn && (item_slot == '0);
     bit_s0.position_base = position;
     bit_s0.soft_values = item.soft_values;
+    bit_s0.burst_first = burst_first_bit;
+    bit_s0.burst_last = burst_last_bit;
   end
 
   assign front_count_read    = bit_fire;

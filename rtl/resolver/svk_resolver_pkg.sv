@@ -163,6 +163,8 @@ package svk_resolver_pkg;
     logic                        preload_parity;
     logic [PHASE_BITS-1:0]       position_base;
     svk_soft_t [SOFT_VALUES-1:0] soft_values;
+    logic                        burst_first;
+    logic                        burst_last;
   } svk_resolver_bit_t;
 
 endpackage

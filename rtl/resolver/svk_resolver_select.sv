@@ -244,6 +244,8 @@ module svk_resolver_select
   logic            [      TIMEOUT_BITS-1:0]                   timeout_limit_s3;
   logic                                                       bpsk_s3;
   logic                                                       psk8_s3;
+  logic                                                       burst_s3;
+  logic                                                       change_pending_s3;
   logic                                                       carrier_locked_s3;
   logic            [      NUM_CARRIERS-1:0]                   steady_open;
   logic                                                       timeout_open_s3;
@@ -268,10 +270,14 @@ module svk_resolver_select
   assign timeout_limit_s3 = regs_config[carrier_s3].resolver_timeout;
   assign bpsk_s3 = (regs_config[carrier_s3].modulation == MOD_BPSK);
   assign psk8_s3 = (regs_config[carrier_s3].modulation == MOD_8PSK);
+  assign burst_s3 = regs_config[carrier_s3].burst_mode;
   assign carrier_locked_s3 = bit_s3.carrier_lock;
   assign timeout_open_s3 = carrier_locked_s3 || (regs_config[carrier_s3].carrier_lock_timeout == '0);
   assign steady_s3 = steady_closed[carrier_s3] && carrier_locked_s3;
-  assign confirmed_s3 = confirmed[carrier_s3] && carrier_locked_s3;
+
+  // A burst holds both locks on map 0 at phase 0 from its first code bit on
+  assign confirmed_s3 = burst_s3 || (confirmed[carrier_s3] && carrier_locked_s3);
+  assign change_pending_s3 = !bit_s3.burst_first && change_pending[carrier_s3];
 
   svk_hypothesis_t                      hypothesis_s3;
   logic                                 locked_s3;
@@ -301,8 +307,8 @@ module svk_resolver_select
   logic              [TIMEOUT_BITS-1:0] timeout_next;
   logic                                 timeout_s3;
 
-  assign hypothesis_s3 = hypothesis[carrier_s3];
-  assign locked_s3 = locked[carrier_s3];
+  assign hypothesis_s3 = bit_s3.burst_first ? '0 : hypothesis[carrier_s3];
+  assign locked_s3 = bit_s3.burst_first || locked[carrier_s3];
   assign current_here = bit_s3.sweep && (bit_s3.phase == hypothesis_s3.phase);
   assign current_value = current_here ? count_old_s3[hypothesis_s3.map] : current_count[carrier_s3];
 
@@ -333,7 +339,7 @@ module svk_resolver_select
       end else if (best_valid) begin
         take_best  = 1'b1;
         valid_next = 1'b1;
-      end else begin
+      end else if (!burst_s3) begin
         hold_s3   = !holdover[carrier_s3];
         lose_lock = holdover[carrier_s3];
       end
@@ -352,7 +358,7 @@ module svk_resolver_select
   assign current_ties_s3 = tie_mask(rate_s3, hypothesis_s3.phase);
   assign tied_pair_s3 = psk8_s3 ? (current_ties_s3 != '0) : ((rate_s3 == RATE_5_6) && !bpsk_s3);
   assign flip_s3 = current_s3 && flip_pending[carrier_s3] && !take_best && !lose_lock && locked_s3 &&
-                   tied_pair_s3;
+                   tied_pair_s3 && !burst_s3;
 
   // A slip never swaps I and Q, so at 5/6 a locked carrier takes the map of
   // the tied pair that keeps its own swap state.
@@ -405,13 +411,13 @@ module svk_resolver_select
     end
   end
 
-  assign locked_next = (locked_s3 || take_best) && !lose_lock;
+  assign locked_next = burst_s3 ? !bit_s3.burst_last : (locked_s3 || take_best) && !lose_lock;
 
   // Confirmed on a steady window that leaves a valid hypothesis, dropped by any
   // code bit without carrier lock
   always_comb begin
     confirmed_next = confirmed_s3 && locked_next;
-    if (decide_s3 && steady_s3 && valid_next) begin
+    if (decide_s3 && steady_s3 && valid_next && !burst_s3) begin
       confirmed_next = 1'b1;
     end
   end
@@ -426,7 +432,7 @@ module svk_resolver_select
     timeout_s3   = 1'b0;
     // With the carrier lock timer disabled nothing else retries a preload
     // that never locks, so the count then runs without carrier lock as well.
-    if (locked_next || !timeout_open_s3) begin
+    if (locked_next || !timeout_open_s3 || burst_s3) begin
       timeout_next = '0;
     end else if (bit_s3.symbol_first) begin
       timeout_next = timeout_count[carrier_s3] + 1'b1;
@@ -541,73 +547,20 @@ module svk_resolver_select
   // Outside resolver lock the carrier loop can still turn by 180 degrees, so
   // every bit sent there is marked and the framer settles the polarity again
   // before it counts an inversion.
-  logic signed        [     MAX_SOFT_WIDTH-1:0] value_s3;
-  logic                                         invert_s3;
-  logic               [        LENGTH_BITS-1:0] position_sum;
-  logic               [        LENGTH_BITS-1:0] length_s3;
-  logic               [         PHASE_BITS-1:0] position_s3;
-  svk_code_bit_item_t                           output_item;
-
-  // 8PSK slot and inversion of the symmetry
-  logic               [$clog2(SOFT_VALUES)-1:0] slot_8psk;
-  logic               [   SLOTS_PER_TRIPLE-1:0] inversion_8psk;
-
-  always_comb begin
-    inversion_8psk = symmetry_inversion(hypothesis_s3.map[3], hypothesis_s3.map[2:1]);
-    slot_8psk      = (bit_s3.slot == 2'd2) ? 3'd2 : 3'(bit_s3.slot ^ {1'b0, hypothesis_s3.map[1]});
-    if (hypothesis_s3.map[0]) begin
-      slot_8psk = slot_8psk + 3'(SOFT_SLOT_T45);
-    end
-  end
-
-  always_comb begin
-    logic take_q;
-    take_q    = 1'b0;
-    invert_s3 = 1'b0;
-    if (bpsk_s3) begin
-      take_q = 1'b0;
-    end else if (!bit_s3.second) begin
-      take_q = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP);
-    end else begin
-      take_q    = (hypothesis_s3.map == MAP_IDENTITY) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
-      invert_s3 = (hypothesis_s3.map == MAP_ROTATE) || (hypothesis_s3.map == MAP_SWAP_ROTATE);
-    end
-    value_s3 = take_q ? bit_s3.soft_values[SOFT_SLOT_Q] : bit_s3.soft_values[SOFT_SLOT_I];
-    if (psk8_s3) begin
-      value_s3  = bit_s3.soft_values[slot_8psk];
-      invert_s3 = inversion_8psk[bit_s3.slot];
-    end
-    if (invert_s3) begin
-      value_s3 = ~value_s3;
-    end
-  end
-
-  assign length_s3 = period_length(rate_s3);
-  assign position_sum = LENGTH_BITS'(bit_s3.position_base) + LENGTH_BITS'(hypothesis_s3.phase);
-  assign position_s3  = PHASE_BITS'((position_sum >= length_s3) ? position_sum - length_s3 : position_sum);
-
-  always_comb begin
-    output_item                   = '0;
-    output_item.tag.carrier       = bit_s3.carrier;
-    output_item.tag.epoch         = bit_s3.epoch;
-    output_item.value             = value_s3;
-    output_item.position          = position_s3;
-    output_item.resolution_change = change_pending[carrier_s3] || !confirmed_s3;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      output_valid <= 1'b0;
-    end else if (advance) begin
-      output_valid <= current_s3 && locked_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      resolver_viterbi_item <= output_item;
-    end
-  end
+  svk_resolver_emit u_emit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .advance               (advance),
+      .bit_s3                (bit_s3),
+      .send_s3               (current_s3 && locked_s3),
+      .hypothesis_s3         (hypothesis_s3),
+      .rate_s3               (rate_s3),
+      .bpsk_s3               (bpsk_s3),
+      .psk8_s3               (psk8_s3),
+      .resolution_change_s3  (change_pending_s3 || !confirmed_s3),
+      .resolver_viterbi_valid(output_valid),
+      .resolver_viterbi_item (resolver_viterbi_item)
+  );
 
   assign resolver_viterbi_valid = output_valid;
 
