@@ -85,6 +85,7 @@ module svk_formal_deinterleave
   // Branch of every byte, from the framing rule
   // ==========================================================================
   // The sync byte travels on branch 0 and every later byte on the next branch.
+  // A burst has no interleaver, so its bytes take the bypass branch.
   logic           accept;
   carrier_index_t carrier;
   branch_t        branch;
@@ -93,7 +94,8 @@ module svk_formal_deinterleave
   assign carrier = queue_item.tag.carrier[CARRIER_INDEX_BITS-1:0];
   assign accept  = queue_valid && queue_ready && regs_state[carrier].enable &&
                    regs_state[carrier].epoch == queue_item.tag.epoch && !regs_restart[carrier];
-  assign branch  = (queue_item.sync || queue_item.start) ? '0 : next_branch[carrier];
+  assign branch  = queue_item.burst ? LAST_BRANCH :
+                   (queue_item.sync || queue_item.start) ? '0 : next_branch[carrier];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -88,6 +88,7 @@ module svk_formal_framer_pair
   logic             [NUM_CARRIERS-1:0] shared_sync_loss;
   logic             [NUM_CARRIERS-1:0] shared_polarity_slip;
   logic             [NUM_CARRIERS-1:0] shared_hunt_overflow;
+  logic             [NUM_CARRIERS-1:0] shared_sync_error;
 
   logic                                lone_valid;
   logic                                lone_ready;
@@ -98,6 +99,7 @@ module svk_formal_framer_pair
   logic             [NUM_CARRIERS-1:0] lone_sync_loss;
   logic             [NUM_CARRIERS-1:0] lone_polarity_slip;
   logic             [NUM_CARRIERS-1:0] lone_hunt_overflow;
+  logic             [NUM_CARRIERS-1:0] lone_sync_error;
 
   // The lone copy gets the watched carrier's bits when the shared copy takes them
   assign lone_valid = bit_valid && shared_ready && bit_item.tag.carrier == CARRIER_BITS'(watched);
@@ -121,6 +123,7 @@ module svk_formal_framer_pair
       .framer_regs_sync_loss    (shared_sync_loss),
       .framer_regs_polarity_slip(shared_polarity_slip),
       .framer_regs_hunt_overflow(shared_hunt_overflow),
+      .framer_regs_sync_error   (shared_sync_error),
       .sync_holding             (),
       .sync_holding_tag         ()
   );
@@ -144,6 +147,7 @@ module svk_formal_framer_pair
       .framer_regs_sync_loss    (lone_sync_loss),
       .framer_regs_polarity_slip(lone_polarity_slip),
       .framer_regs_hunt_overflow(lone_hunt_overflow),
+      .framer_regs_sync_error   (lone_sync_error),
       .sync_holding             (),
       .sync_holding_tag         ()
   );
@@ -169,7 +173,8 @@ module svk_formal_framer_pair
               lone_lock[watched] == shared_lock[watched] &&
               lone_sync_loss[watched] == shared_sync_loss[watched] &&
               lone_polarity_slip[watched] == shared_polarity_slip[watched] &&
-              lone_hunt_overflow[watched] == shared_hunt_overflow[watched]);
+              lone_hunt_overflow[watched] == shared_hunt_overflow[watched] &&
+              lone_sync_error[watched] == shared_sync_error[watched]);
 
       // Sync context and candidate queue of the watched carrier
       assert (u_lone.contexts[watched] == u_shared.contexts[watched]);
