@@ -141,11 +141,13 @@ not cleared. A burst carrier offers only the phase-0 words to the sweep.
 
 At s3 the flag makes the first bit see map 0, phase 0, lock and no pending
 resolution change, whatever the flops hold. For a burst carrier the resolver
-lock flop reads as set, the hold-over and unlock rows of the decision, the
-flip and the timeout are disabled, and both lock flops follow the burst,
-cleared by its last code bit. Every switch is therefore counted as a slip and
-marks the next code bit. The code bit item carries ``burst_start`` and
-``burst_last`` from the two flags.
+lock flop reads as set, and both lock flops follow the burst and are cleared
+by its last code bit, so a hold-over or unlock decision has no effect. The
+flip and the timeout are disabled. Every switch is therefore counted as a
+slip and marks the next code bit. A switch decided on the last code bit of a
+burst is counted but marks nothing, because the next code bit sent opens a
+new burst. The code bit item carries ``burst_start`` and ``burst_last`` from
+the two flags.
 
 The output mapping and register are placed in ``svk_resolver_emit``, which
 ``svk_resolver_select`` instantiates for s3.

@@ -114,6 +114,9 @@ def plan():
     carriers[7].append(("QPSK", "3/4", [{"packets": 1, "lead": 5, "rotations": [(0, 1)]},
                                         {"packets": 1, "lead": 0}]))
     carriers[7].append(("BPSK", "2/3", [{"packets": 1, "lead": 0, "rotations": [(800, 1)]}]))
+    # a lost symbol moves the code to phase 1, which a burst never weighs,
+    # and leaves no valid hypothesis for the rest of the burst
+    carriers[7].append(("BPSK", "1/2", [{"packets": 3, "lead": 0, "drop": 3000}]))
     # sixteen packets
     carriers[8].append(("QPSK", "7/8", [{"packets": 16, "lead": 20}]))
     carriers[9].append(("BPSK", "5/6", [{"packets": 16, "lead": 0}]))
@@ -173,6 +176,8 @@ def generate(args):
                     reference.burst_symbol(values)
                     generation_lines.append(line(carrier, values, 0))
                 symbols = soft_symbols(rng, bits, mod, burst.get("rotations", []))
+                if "drop" in burst:
+                    del symbols[burst["drop"]]
                 if "cut" in burst:
                     symbols = symbols[:burst["cut"]]
                     cut = True
@@ -182,8 +187,8 @@ def generate(args):
                     reference.burst_symbol(values, start, end)
                     generation_lines.append(line(carrier, values, (START if start else 0) | (END if end else 0)))
             lines.append("5 %d 1 %d 0 0 0 0 0" % (carrier, fills[0]))
-            # The shortest timeout with the lock timer off would fire at once
-            # on a carrier without lock, so a burst shows it never runs
+            # A timeout of one symbol with the lock timer off fires on the
+            # first unlocked symbol, so any timeout of a burst carrier shows
             lines.append("2 %d %d %d %d %d %d %d %d" % (carrier, rm.MOD_CODES[mod], rm.RATES.index(rate),
                                                          window, threshold, margin, 1, 0))
             lines += generation_lines

@@ -339,7 +339,7 @@ module svk_resolver_select
       end else if (best_valid) begin
         take_best  = 1'b1;
         valid_next = 1'b1;
-      end else if (!burst_s3) begin
+      end else begin
         hold_s3   = !holdover[carrier_s3];
         lose_lock = holdover[carrier_s3];
       end
