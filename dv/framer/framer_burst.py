@@ -260,9 +260,11 @@ def generate(args):
     marked = invert_from(marked, CODEWORD_BITS + 50)
     burst_carrier(5, 3, [(0, marked)])
 
-    # Carrier 6: the whole burst inverted, so the first sync byte slips
+    # Carrier 6: the whole burst inverted, so the first sync byte slips, and
+    # a clean burst after it, which starts with the polarity flag cleared
     burst, _ = clean(1, "1/2")
-    burst_carrier(6, 1, [(0, invert_from(burst, 0))])
+    following, _ = clean(1, "3/4")
+    burst_carrier(6, 1, [(0, invert_from(burst, 0)), (0, junk(30) + following)])
 
     # Carrier 7: restart in the middle of a burst, then a whole burst
     first, _ = clean(3, "1/2")
