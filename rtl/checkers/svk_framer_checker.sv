@@ -72,6 +72,20 @@ module svk_framer_checker
       framer_regs_sync_error
   ));
 
+  // Burst events
+  logic [NUM_CARRIERS-1:0] burst_carriers;
+
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_burst_carriers
+    assign burst_carriers[carrier] = regs_config[carrier].burst_mode;
+  end
+
+  c_burst_sync_error :
+  cover property (framer_regs_sync_error != '0);
+  c_burst_polarity_slip :
+  cover property ((framer_regs_polarity_slip & burst_carriers) != '0);
+  c_burst_bypass :
+  cover property (memory_issue && memory_burst);
+
   // Burst bytes skip the deinterleaver memory
   a_burst_no_memory :
   assert property (memory_issue && memory_burst |-> !memory_uses);

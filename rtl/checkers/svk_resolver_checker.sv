@@ -90,6 +90,18 @@ module svk_resolver_checker
       regs_config[output_carrier].burst_mode)
   else $error("burst flag on a code bit of a continuous carrier");
 
+  logic [NUM_CARRIERS-1:0] burst_carriers;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_burst_carriers
+    assign burst_carriers[c] = regs_config[c].burst_mode;
+  end
+
+  c_burst_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && resolver_viterbi_ready && resolver_viterbi_item.burst_last);
+  c_burst_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) (resolver_regs_slip & burst_carriers) != '0);
+
   assert property (@(posedge clk) disable iff (!rst_n)
     resolver_viterbi_valid && output_current && resolver_viterbi_item.burst_start |->
       (resolver_viterbi_item.position == '0) && !resolver_viterbi_item.resolution_change)
