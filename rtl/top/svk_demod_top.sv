@@ -150,7 +150,6 @@ module svk_demod_top
   logic                [NUM_CARRIERS-1:0] framer_regs_polarity_slip;
   logic                [NUM_CARRIERS-1:0] framer_regs_hunt_overflow;
   logic                [NUM_CARRIERS-1:0] framer_regs_sync_error;
-  assign framer_regs_sync_error = '0;
 
   logic                                   burst_regs_status_valid;
   svk_burst_status_t                      burst_regs_status;
@@ -490,6 +489,7 @@ module svk_demod_top
     .framer_regs_sync_loss    (framer_regs_sync_loss),
     .framer_regs_polarity_slip(framer_regs_polarity_slip),
     .framer_regs_hunt_overflow(framer_regs_hunt_overflow),
+    .framer_regs_sync_error   (framer_regs_sync_error),
     .framer_regs_idle         (framer_regs_idle)
   );
 
