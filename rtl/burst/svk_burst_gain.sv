@@ -185,6 +185,8 @@ module svk_burst_gain
   // ==========================================================================
   // E34 to E52: angle of V
   // ==========================================================================
+  // V has a pipeline of its own. A free slot on the group pipelines would be
+  // taken by the group of a detection that arrives 25 clocks later.
   svk_burst_angle_t     angle_sum_e53;
   svk_burst_magnitude_t unused_magnitude;
 
@@ -318,6 +320,7 @@ module svk_burst_gain
   logic [            3:0] recip_shift_e49;
   logic [           30:0] reference_gamma_e49;
 
+  // r_pk is zero only for an all-zero group, whose reciprocal is taken of 1
   svk_carrier_reciprocal u_reciprocal (
       .clk        (clk),
       .step_r0    ((peak_e45 == '0) ? 16'd1 : peak_e45),
