@@ -139,9 +139,11 @@ def cos_sin(index):
 # ----------------------------------------------------------------------------
 
 
-def estimate(detection, slots, modulation, reference):
+def estimate(detection, slots, modulation, reference, reached=None):
     """Hand-off and status of one detection. slots holds the X word in
-    physical order; detection['newest'] is the slot of x_c(63)."""
+    physical order; detection['newest'] is the slot of x_c(63). The paths the
+    detection takes are added to reached."""
+    reached = set() if reached is None else reached
     window = [slots[(detection["newest"] + 1 + k) % VALUES] for k in range(VALUES)]
 
     lags = {}
@@ -162,6 +164,11 @@ def estimate(detection, slots, modulation, reference):
     group = [detection["prior"], detection["centre"], detection["after"]]
     shift = vector_shift(group) & ~1
     (_, m_prior), (theta1, m_centre), (_, m_after) = [arctangent(v, shift) for v in group]
+    reached.add(f"group shift {shift}")
+    if not any(c for v in group for c in v):
+        reached.add("all-zero group")
+    if any(v[0] < 0 for v in group + [lags[8], lags[32]]):
+        reached.add("vector in the left half plane")
     theta8, _ = arctangent(lags[8], vector_shift([lags[8]]))
     theta32, _ = arctangent(lags[32], vector_shift([lags[32]]))
     u8 = 8 * theta1 + wrap(theta8 - 8 * theta1)
@@ -173,10 +180,16 @@ def estimate(detection, slots, modulation, reference):
     difference = roots[2] - roots[0]
     if curvature <= 0:
         delta, peak = 0, roots[1]
+        reached.add("D <= 0")
     else:
         zeros, inverse = reciprocal16(curvature)
-        delta = max(-16384, min(16384, -scaled(difference * inverse, zeros - 17)))
+        raw = -scaled(difference * inverse, zeros - 17)
+        delta = max(-16384, min(16384, raw))
         peak = min(roots[1] + scaled(difference ** 2 * inverse, zeros - 34), 65535)
+        reached.add("delta clamped high" if raw > 16384 else "delta clamped low" if raw < -16384
+                    else "delta inside")
+        if peak == 65535:
+            reached.add("r_pk clamped")
     tau0 = ((detection["count"] + 2) * (1 << 16) - 2 * delta) % (1 << 24)
 
     total = [0, 0]
@@ -187,6 +200,8 @@ def estimate(detection, slots, modulation, reference):
         total[0] += (re * c - im * s + (1 << 13)) >> 14
         total[1] += (im * c + re * s + (1 << 13)) >> 14
     theta_v, _ = arctangent(tuple(total), vector_shift([tuple(total)]))
+    if total == [0, 0]:
+        reached.add("V zero")
     theta63 = (theta_v - THETA0[modulation] - scaled(delta * u32, -21)) % (1 << 20)
 
     # r_pk = 0 only for an all-zero group; its reciprocal is taken of 1
@@ -196,9 +211,15 @@ def estimate(detection, slots, modulation, reference):
     noise64 = max(0, energy - scaled(m_centre * LAMBDA, -(shift + 16)))
     noise = min(scaled(reference * math.isqrt(noise64) * PSI[modulation] * inverse,
                        zeros + shift // 2 - 46), 65535)
+    reached.add("G clamped" if gain == (1 << 24) - 1 else "G zero" if gain == 0 else "G inside")
+    reached.add("N64 zero" if noise64 == 0 else "N64 above zero")
+    reached.add("N_pre clamped" if noise == 65535 else "N_pre inside")
 
     zeros, inverse = reciprocal32(detection["pair_power"])
     metric = min(scaled(detection["power"] * inverse, zeros - 39), 65535)
+    reached.add("metric clamped" if metric == 65535 else "Sp zero" if detection["pair_power"] == 0
+                else "metric inside")
+    reached.add(f"modulation {modulation}")
     return dict(tau0=tau0, frequency=frequency, phase=theta63 << 12, gain=gain, noise=noise,
                 metric=metric, delta=delta, on_time=detection["on_time"])
 
@@ -340,7 +361,7 @@ def edge_vectors(py_rng):
         ("D zero", uw, (4096, 0), (4096, 0), (4096, 0), 1 << 30, 1 << 20),
         ("delta clamp high", uw, (100000, 3), (100010, 0), (900, 0), 1 << 30, 1 << 20),
         ("delta clamp low", uw, (900, 0), (100010, 0), (100000, 0), 1 << 30, 1 << 20),
-        ("peak clamp", uw, (top, 0), (top, top), (0, 1), 1 << 30, 1 << 20),
+        ("peak clamp", uw, (0, 1), (94100, 0), (top, top), 1 << 30, 1 << 20),
         ("gain clamp", tiny, (0, 1), (1, 0), (0, -1), 100, 3),
         ("noise zero", zero, (low, low), (low, low), (low, low), (1 << 39) - 1, 1),
         ("full negative window", full_negative, (low, 0), (low, low), (0, low), 1 << 38, 1 << 31),
@@ -379,16 +400,25 @@ def schedule(py_rng, vectors):
         time += gap
         vector["gap"], vector["time"] = gap, time
         vector["restart"] = 0
-    # restarts on spaced detections so that no epoch wraps during a flight
-    for number in range(7, len(vectors), 23):
-        vectors[number]["restart"] = py_rng.choice((1, 2, 17, 40, 55, 56, 57, 90))
+    # restarts on spaced detections so that no epoch wraps during a flight;
+    # offsets 56 and 57 sit on either side of the epoch check
+    offsets = (1, 2, 17, 40, 55, 56, 57, 90)
+    for turn, number in enumerate(range(7, len(vectors), 23)):
+        vectors[number]["restart"] = offsets[turn % len(offsets)]
     bumps = [(v["carrier"], v["time"] + v["restart"]) for v in vectors if v["restart"]]
     for vector in vectors:
         vector["kept"] = not any(c == vector["carrier"] and vector["time"] < b <= vector["time"] + LATENCY - 1
                                  for c, b in bumps)
 
 
-def write(folder, vectors):
+REQUIRED = (["D <= 0", "delta clamped high", "delta clamped low", "delta inside", "r_pk clamped",
+             "all-zero group", "vector in the left half plane", "V zero", "G clamped", "G zero",
+             "G inside", "N64 zero", "N64 above zero", "N_pre clamped", "N_pre inside",
+             "metric clamped", "Sp zero", "metric inside", "modulation BPSK", "modulation QPSK",
+             "modulation 8PSK"] + [f"group shift {g}" for g in range(0, 21, 2)])
+
+
+def write(folder, vectors, reached):
     folder.mkdir(parents=True, exist_ok=True)
     mask = lambda value, bits: value & ((1 << bits) - 1)
     with open(folder / "stimulus.hex", "w") as stimulus, open(folder / "expected.hex", "w") as expected:
@@ -402,7 +432,7 @@ def write(folder, vectors):
             words += [(mask(i, 12) << 12) | mask(q, 12) for i, q in v["slots"]]
             stimulus.write("\n".join(f"{w:016x}" for w in words) + "\n")
             modulation, reference = CONFIG[v["carrier"]]
-            e = estimate(v, v["slots"], modulation, reference)
+            e = estimate(v, v["slots"], modulation, reference, reached)
             out = [e["tau0"], e["frequency"], e["phase"], e["gain"], e["noise"], e["metric"],
                    mask(e["delta"], 17), e["on_time"]]
             expected.write("\n".join(f"{w:016x}" for w in out) + "\n")
@@ -437,11 +467,12 @@ def main():
     vectors = real + edge_vectors(py_rng)
     for number in range(args.random):
         amplitude = py_rng.choice((4, 64, 700, 2048))
-        correlation = py_rng.choice((16, 3000, 1 << 18))
+        correlation = py_rng.choice((2, 16, 100, 3000, 20000, 1 << 18))
         vectors.append(random_vector(py_rng, amplitude, correlation))
     py_rng.shuffle(vectors)
     schedule(py_rng, vectors)
-    write(args.folder, vectors)
+    reached = set()
+    write(args.folder, vectors, reached)
 
     for key, (same, different, missed) in agreement.items():
         print(f"{key}: {same + different} detected, {missed} not detected, "
@@ -449,6 +480,11 @@ def main():
     kept = sum(v["kept"] for v in vectors)
     print(f"{len(vectors)} detections ({len(real)} from real bursts), {kept} handed off, "
           f"{len(vectors) - kept} dropped as stale")
+    missing = [name for name in REQUIRED if name not in reached]
+    print(f"{len(REQUIRED) - len(missing)} of {len(REQUIRED)} estimator paths reached")
+    if missing:
+        print("paths not reached: " + ", ".join(missing))
+        sys.exit(1)
 
 
 if __name__ == "__main__":
