@@ -23,14 +23,21 @@ The planned modules are listed below.
      - Pending detections, one per carrier, served by symbol rate
    * - svk_burst_centre
      - Centre window read, lag-8 and lag-32 products, block sums, energy
+   * - svk_burst_estimator
+     - Estimator pipeline: stage tokens, the context of each detection, the
+       shift search and the arctangent pipelines of the correlations
    * - svk_burst_arctangent
-     - One vectoring arctangent pipeline of 18 steps, three instances
+     - One vectoring arctangent pipeline of 18 steps, four instances
    * - svk_burst_timing
      - Integer square roots, reciprocal, delta, r_pk and tau0
    * - svk_burst_gain
      - Frequency unwrap, phase, AGC gain and soft-step noise
    * - svk_burst_handoff
-     - Hand-off item, status words and the idle report
+     - Metric, hand-off item, status words and the estimator busy flags
+   * - svk_burst_sqrt
+     - Integer square root, two result bits a clock
+   * - svk_burst_hold
+     - A value carried from stage to stage in hops of four clocks
    * - svk_burst_pkg
      - Preamble constants, item types, widths
 
@@ -121,7 +128,9 @@ The queue holds one entry per carrier and starts one detection every 4
 clocks, taking the pending carrier of the highest symbol rate. The rate is
 the carrier's term of the aggregate rate rule, which the register file
 passes with the active set. The estimator is a fixed-latency pipeline with
-this initiation interval of 4 clocks.
+this initiation interval of 4 clocks. Counting the clock of
+``detection_valid`` as E0, the X word is read in E1 and the hand-off item is
+valid in E57. The stages are listed below.
 
 .. list-table:: Estimator pipeline
    :header-rows: 1
@@ -130,31 +139,50 @@ this initiation interval of 4 clocks.
      - Clocks
      - Work
    * - Centre
-     - 8
-     - X array read and rotation; 88 lag products on 22 complex multipliers
-       over 4 clocks; C_8, C_32, block sums and E
+     - E0 to E7 (8)
+     - X array read in E1 and rotation by the slot pointer in E2. 88 lag
+       products on 22 complex multipliers and 64 squares in E3 to E6, summed
+       into C_8, C_32 and E in E4 to E7. Block sums in E3
    * - Arctangent
-     - 21
-     - Shift search, five vectors on three pipelines of 18 steps
+     - E8 to E28 (21)
+     - Shift search in E8, the group on three pipelines in E9, and C_8 and
+       C_32 on two of them in E10. A pipeline takes 19 clocks with the turn
+       into the right half plane
    * - Timing
-     - 16
-     - Three square roots (two bits a stage), reciprocal of D, delta, r_pk
-       and tau0
+     - E29 to E44 (16)
+     - Three square roots in E29 to E36, D and N in E37, reciprocal of D in
+       E38 to E41, delta, r_pk and tau0 in E42 to E44
    * - Frequency and phase
-     - 25
-     - u8, u32 and F; rotation of the block sums with the carrier's sine
-       table, their sum V, V through a free slot of the arctangent
-       pipelines, and P63. Beside the timing and gain stages
+     - E29 to E53 (25)
+     - u8, u32, F and the table indices in E29, rotation of the block sums
+       in E30 and E31, their sum V in E32 and its shift in E33. The angle of
+       V in E34 to E52 and P63 in E53, beside the timing and gain stages
    * - Gain and noise
-     - 10
-     - Reciprocal of r_pk, G and N_pre; the square root of N64 beside the
-       timing stage
+     - E45 to E52 (8)
+     - Reciprocal of r_pk in E45 to E48, G and N_pre in E49 to E52. N64, its
+       square root and A_ref Psi q run beside the timing stage (E29 to E41)
+   * - Metric
+     - E0 to E7 (8)
+     - Reciprocal of Sp and BURST_METRIC, beside the centre stage
    * - Hand-off
-     - 2
-     - Item to timing recovery, status words to the register file
+     - E55 and E56 (2)
+     - Item and status words in E55, epoch check and output registers in
+       E56
+
+V has an arctangent pipeline of its own. On a grid of exactly 4 clocks it
+could use the free slot of the third group pipeline, but detections may
+also arrive with longer gaps, and the group of a detection 25 clocks later
+would then meet V on that pipeline. A value that is needed more than 4 clocks
+after it was formed is carried in registers loaded every 4 clocks (module
+svk_burst_hold), because the next detection reaches a register no earlier
+than 4 clocks after the previous one.
 
 The reciprocals use the seed table and Newton-Raphson step of carrier
-recovery. No stage holds a divide operator or a loop over a RAM.
+recovery (module svk_carrier_reciprocal), and the block sums are turned by
+the carrier rotator (module svk_carrier_rotator) with the mirrored table
+index 1,023 - k, because that rotator turns by minus its phase. No stage
+holds a divide operator or a loop over a RAM. Every multiplier has operands of
+at most 18 bits, except the two 22 x 13 products of M0 and LAMBDA.
 
 5. Hand-off
 ~~~~~~~~~~~
@@ -196,7 +224,10 @@ An item whose epoch is stale when it leaves the estimator is dropped, and
 
 A restart of carrier c clears its valid flops, pair flops, candidate and
 queue entry and arms it. A detection of c already inside the estimator runs
-on and is dropped at the hand-off by its stale epoch.
+on and is dropped at the hand-off by its stale epoch, which is compared with
+the carrier's epoch in E56. The carrier's estimator busy flag is set from E1
+to E57 of each of its detections, whether the item is handed over or
+dropped.
 
 7. Changes in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
