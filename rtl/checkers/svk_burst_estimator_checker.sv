@@ -13,6 +13,7 @@ module svk_burst_estimator_checker
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
+    input svk_carrier_state_t      [NUM_CARRIERS-1:0]      regs_state,
     input logic                                            detection_valid,
     input svk_burst_detection_t                            detection,
     input logic                                            window_read_enable,
@@ -66,6 +67,18 @@ module svk_burst_estimator_checker
 
   a_tokens :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[LATENCY:1] == detection_seen);
+
+  // An item leaves only with the epoch its carrier had in the clock before
+  svk_carrier_state_t [NUM_CARRIERS-1:0] state_before;
+
+  always_ff @(posedge clk) begin
+    state_before <= regs_state;
+  end
+
+  a_item_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_timing_valid |-> state_before[burst_timing_item.tag.carrier].epoch
+                           == burst_timing_item.tag.epoch);
 
   a_status_with_item :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +138,7 @@ bind svk_burst_estimator svk_burst_estimator_checker #(
 ) u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .regs_state             (regs_state),
     .detection_valid        (detection_valid),
     .detection              (detection),
     .window_read_enable     (window_read_enable),
