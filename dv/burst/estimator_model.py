@@ -309,7 +309,7 @@ def real_bursts(rng, py_rng, cases, bursts, study_check):
         x, _, _, _ = burst_study.burst_interpolants(rng, bursts, esn0, modulation, 0.35, offsets, timing)
         scale = level * 2 ** 15
         key = f"{modulation} {esn0:g} dB, level {level}"
-        agreement[key] = [0, 0, 0]
+        agreement[key] = [0, 0, 0, []]
         for b in range(bursts):
             samples = np.round(x[b] * scale)
             samples = [(int(max(-32768, min(32767, v.real))), int(max(-32768, min(32767, v.imag))))
@@ -322,12 +322,13 @@ def real_bursts(rng, py_rng, cases, bursts, study_check):
                 continue
             record, slots, centre = found
             carrier = py_rng.choice(carriers_of(modulation))
+            mine = estimate(record, slots, modulation, CONFIG[carrier][1])
+            agreement[key][3].append(signed(mine["frequency"], 32) / 2 ** 32 - offsets[b])
             vectors.append(dict(record, carrier=carrier, slots=slots, source=key))
             if study_check:
                 complex_samples = np.array([complex(r, q) for r, q in samples])
                 study = burst_study.fixed_estimate(complex_samples, list(range(len(samples))), modulation,
                                                    CONFIG[carrier][1], THRESHOLD)
-                mine = estimate(record, slots, modulation, CONFIG[carrier][1])
                 same = (study is not None and study["centre"] == centre
                         and all(study[k] == mine[k] for k in ("delta", "frequency", "phase", "gain", "noise")))
                 agreement[key][0 if same else 1] += 1
@@ -474,9 +475,11 @@ def main():
     reached = set()
     write(args.folder, vectors, reached)
 
-    for key, (same, different, missed) in agreement.items():
+    for key, (same, different, missed, errors) in agreement.items():
+        spread = 100 * math.sqrt(sum(e * e for e in errors) / max(len(errors), 1))
         print(f"{key}: {same + different} detected, {missed} not detected, "
-              f"{same} equal to the study's fixed-point render, {different} different")
+              f"{same} equal to the study's fixed-point render, {different} different, "
+              f"frequency error RMS {spread:.3f}% of Rs")
     kept = sum(v["kept"] for v in vectors)
     print(f"{len(vectors)} detections ({len(real)} from real bursts), {kept} handed off, "
           f"{len(vectors) - kept} dropped as stale")
