@@ -2,12 +2,8 @@
 # ============================================================================
 # estimator_model.py : fixed-point burst estimator and its test vectors
 # ============================================================================
-"""Fixed-point model of the burst estimators (burst mode chapter, section 3)
-and vector writer for the burst_estimator unit test. Windows come from real
-bursts run through a fixed-point detector (section 2) and from edge cases.
-The program writes stimulus.hex, expected.hex and config.hex into the given
-folder and cross-checks its estimates against the fixed-point render of the
-design study."""
+"""Fixed-point model of the burst estimators of the burst mode chapter
+(section 3), and the vectors of the burst_estimator unit test."""
 
 import argparse
 import math
