@@ -390,7 +390,9 @@ def schedule(py_rng, vectors):
     """Issue gaps, restarts and the resulting drops."""
     time = 0
     for number, vector in enumerate(vectors):
-        if number % 5 == 0:
+        if vector.get("train"):
+            gap = 4
+        elif number % 5 == 0:
             gap = py_rng.choice((4, 5, 6, 7, 9, 13, 25, 26, 60, 80))
         else:
             gap = 4
@@ -401,7 +403,8 @@ def schedule(py_rng, vectors):
     # offsets 56 and 57 sit on either side of the epoch check
     offsets = (1, 2, 17, 40, 55, 56, 57, 90)
     for turn, number in enumerate(range(7, len(vectors), 23)):
-        vectors[number]["restart"] = offsets[turn % len(offsets)]
+        if not vectors[number].get("train"):
+            vectors[number]["restart"] = offsets[turn % len(offsets)]
     bumps = [(v["carrier"], v["time"] + v["restart"]) for v in vectors if v["restart"]]
     for vector in vectors:
         vector["kept"] = not any(c == vector["carrier"] and vector["time"] < b <= vector["time"] + LATENCY - 1
@@ -467,6 +470,13 @@ def main():
         correlation = py_rng.choice((2, 16, 100, 3000, 20000, 1 << 18))
         vectors.append(random_vector(py_rng, amplitude, correlation))
     py_rng.shuffle(vectors)
+    # a train of random detections of one carrier at the initiation interval,
+    # which fills the pipeline with fifteen of them
+    train = [v for v in vectors if v["source"] == "random"][:20]
+    for vector in train:
+        vectors.remove(vector)
+        vector.update(carrier=5, train=True)
+    vectors += train
     schedule(py_rng, vectors)
     reached = set()
     write(args.folder, vectors, reached)

@@ -126,9 +126,13 @@ module svk_burst_estimator_checker
         detection.tag.carrier
     ) == svk_carrier_t'(c));
 
+    // Fifteen detections of one carrier fit in the pipeline only when the
+    // oldest leaves in the clock in which the next one enters
     a_busy_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      detection_valid && detection.tag.carrier == svk_carrier_t'(c) |-> busy_count[c] != 4'hf);
+      detection_valid && detection.tag.carrier == svk_carrier_t'(c)
+      && !(detection_seen[LATENCY] && carrier_e57 == svk_carrier_t'(c))
+      |-> busy_count[c] != 4'hf);
   end
 
 endmodule
