@@ -457,3 +457,53 @@ the queue about one symbol (22 clocks).
      - 129 of 129
      - 129
      - 9
+
+The unit test ``burst_estimator`` drives svk_burst_estimator alone with
+detection records and X words from the fixed-point estimator model
+``dv/burst/estimator_model.py``, written from section 3 of the burst mode
+chapter. The records of real bursts come from a fixed-point detector of
+sections 2.2 to 2.4 in the same program, run on interpolants of the design
+study with frequency offsets within plus and minus Rs/16 (both ends
+included) and timing offsets over the symbol. The cases are QPSK at Es/N0
+4 dB with rails of 0.3, 0.075 and 0.025 of full scale, QPSK at 20 dB with
+rails of 0.3 and 0.9, BPSK at 4 dB and 8PSK at 12 dB with rails of 0.075
+and 0.5. Edge records (zero vectors, D of zero and below, both delta
+clamps, the r_pk and G clamps, G of zero, N64 of zero, vectors on the axes,
+full-scale windows, Sp of zero and the metric clamp) and random records
+follow. The sixteen carriers mix BPSK, QPSK and 8PSK with agc_reference from
+0 to 0xFFFF. Detections come every 4 clocks with gaps of 5 to 80 clocks
+between groups, a train of twenty detections of one carrier fills the
+pipeline, and restarts land from 1 to 90 clocks after a detection, on both
+sides of the epoch check in E56.
+
+The testbench compares every hand-off item and status word bit by bit,
+checks that each leaves exactly 57 clocks after its detection and that every
+stale one is dropped, and checks the X read and ``estimator_busy`` in every
+clock. The model fails the test when its vectors miss one of 32 listed
+estimator paths, the even group shifts 0 to 20 among them. The bound checker
+``svk_burst_estimator_checker`` asserts the initiation interval, the
+latency, that an item leaves only with its carrier's current epoch, and the
+rise and fall of the busy flags. The results of the last run are given in
+the table below.
+
+.. list-table:: Estimator unit test results
+   :header-rows: 1
+
+   * - Seed
+     - Detections
+     - From real bursts
+     - Items matched
+     - Dropped as stale
+   * - 11
+     - 332
+     - 96
+     - 317
+     - 15
+   * - 29
+     - 1,196
+     - 160
+     - 1,121
+     - 75
+
+On every real burst of both seeds the model gives the same delta, F, P63, G
+and N_pre as the fixed-point render of the design study.
