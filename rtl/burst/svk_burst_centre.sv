@@ -27,15 +27,18 @@ module svk_burst_centre
   localparam int unsigned RAW_WIDTH = 2 * VALUE_WIDTH + 1;
   localparam int unsigned SQUARE_WIDTH = 2 * VALUE_WIDTH;
   localparam int unsigned PRODUCT_SHIFT = 10;
+  localparam int unsigned TERM_WIDTH = PRODUCT_WIDTH + 1;
 
   typedef logic signed [PRODUCT_WIDTH-1:0] rail_t;
   typedef logic signed [RAW_WIDTH-1:0] raw_t;
   typedef logic signed [LAG_SUM_WIDTH-1:0] lag_sum_t;
 
+  typedef logic signed [TERM_WIDTH-1:0] term_rail_t;
+
   typedef struct packed {
-    rail_t i;
-    rail_t q;
-  } product_t;
+    term_rail_t i;
+    term_rail_t q;
+  } term_t;
 
   // --------------------------------------------------------------------------
   // Pair n = 22 p + j of phase p and multiplier j; lag 8 for n < 56
@@ -121,12 +124,17 @@ module svk_burst_centre
   assign window_read_address.on_time = detection_e1.on_time;
 
   // ==========================================================================
-  // E3 to E6: 22 lag products and 16 squares a clock
+  // E3 to E6: 22 signed lag products and 16 squares a clock
   // ==========================================================================
   svk_burst_value_t [MULTIPLIERS-1:0]                 newer_e3;
   svk_burst_value_t [MULTIPLIERS-1:0]                 older_e3;
+  logic             [MULTIPLIERS-1:0]                 negative_e3;
+  logic             [MULTIPLIERS-1:0]                 lag8_e3;
   svk_burst_value_t [    SQUARES-1:0]                 square_value_e3;
-  product_t         [MULTIPLIERS-1:0]                 product_e4;
+  rail_t            [MULTIPLIERS-1:0]                 real_e3;
+  rail_t            [MULTIPLIERS-1:0]                 imag_e3;
+  term_t            [MULTIPLIERS-1:0]                 term_e4;
+  logic             [MULTIPLIERS-1:0]                 lag8_e4;
   logic             [    SQUARES-1:0][SQUARE_WIDTH:0] square_e4;
   logic                                               product_phase_e3;
 
@@ -135,32 +143,39 @@ module svk_burst_centre
   always_comb begin
     newer_e3        = '0;
     older_e3        = '0;
+    negative_e3     = '0;
+    lag8_e3         = '0;
     square_value_e3 = '0;
     for (int p = 0; p < PHASES; p++) begin
       if (stage_valid[E_PRODUCT+p]) begin
         for (int j = 0; j < MULTIPLIERS; j++) begin
-          newer_e3[j] = window_e3[pair_newer(p, j)];
-          older_e3[j] = window_e3[pair_newer(p, j)-pair_lag(p, j)];
+          newer_e3[j]    = window_e3[pair_newer(p, j)];
+          older_e3[j]    = window_e3[pair_newer(p, j)-pair_lag(p, j)];
+          negative_e3[j] = pair_negative(p, j);
+          lag8_e3[j]     = pair_lag(p, j) == 8;
         end
         for (int v = 0; v < SQUARES; v++) begin
           square_value_e3[v] = window_e3[SQUARES*p+v];
         end
       end
     end
+    for (int j = 0; j < MULTIPLIERS; j++) begin
+      real_e3[j] = sat13(raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].i)
+                       + raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].q));
+      imag_e3[j] = sat13(raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].i)
+                       - raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].q));
+    end
   end
 
+  // The sign of s(k) s(k - L) is applied here, so that the sums of the next
+  // clock are plain adder trees.
   always_ff @(posedge clk) begin
     if (product_phase_e3) begin
       for (int j = 0; j < MULTIPLIERS; j++) begin
-        product_e4[j].i <= sat13(
-            raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].i)
-                               + raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].q)
-        );
-        product_e4[j].q <= sat13(
-            raw_t'(newer_e3[j].q) * raw_t'(older_e3[j].i)
-                               - raw_t'(newer_e3[j].i) * raw_t'(older_e3[j].q)
-        );
+        term_e4[j].i <= negative_e3[j] ? -TERM_WIDTH'(real_e3[j]) : TERM_WIDTH'(real_e3[j]);
+        term_e4[j].q <= negative_e3[j] ? -TERM_WIDTH'(imag_e3[j]) : TERM_WIDTH'(imag_e3[j]);
       end
+      lag8_e4 <= lag8_e3;
       for (int v = 0; v < SQUARES; v++) begin
         square_e4[v] <= (SQUARE_WIDTH + 1)'(raw_t'(square_value_e3[v].i) * raw_t'(square_value_e3[v].i)
                                           + raw_t'(square_value_e3[v].q) * raw_t'(square_value_e3[v].q));
@@ -169,7 +184,7 @@ module svk_burst_centre
   end
 
   // ==========================================================================
-  // E4 to E7: signed sums of each phase into C_8, C_32 and E
+  // E4 to E7: sums of each phase into C_8, C_32 and E
   // ==========================================================================
   lag_sum_t                           lag8_sum_e4;
   lag_sum_t                           lag8_sum_q_e4;
@@ -191,28 +206,11 @@ module svk_burst_centre
     lag32_sum_e4   = '0;
     lag32_sum_q_e4 = '0;
     energy_sum_e4  = '0;
-    for (int p = 0; p < PHASES; p++) begin
-      if (stage_valid[E_TREE+p]) begin
-        for (int j = 0; j < MULTIPLIERS; j++) begin
-          if (pair_lag(p, j) == 8) begin
-            if (pair_negative(p, j)) begin
-              lag8_sum_e4   = lag8_sum_e4 - lag_sum_t'(product_e4[j].i);
-              lag8_sum_q_e4 = lag8_sum_q_e4 - lag_sum_t'(product_e4[j].q);
-            end else begin
-              lag8_sum_e4   = lag8_sum_e4 + lag_sum_t'(product_e4[j].i);
-              lag8_sum_q_e4 = lag8_sum_q_e4 + lag_sum_t'(product_e4[j].q);
-            end
-          end else begin
-            if (pair_negative(p, j)) begin
-              lag32_sum_e4   = lag32_sum_e4 - lag_sum_t'(product_e4[j].i);
-              lag32_sum_q_e4 = lag32_sum_q_e4 - lag_sum_t'(product_e4[j].q);
-            end else begin
-              lag32_sum_e4   = lag32_sum_e4 + lag_sum_t'(product_e4[j].i);
-              lag32_sum_q_e4 = lag32_sum_q_e4 + lag_sum_t'(product_e4[j].q);
-            end
-          end
-        end
-      end
+    for (int j = 0; j < MULTIPLIERS; j++) begin
+      lag8_sum_e4    = lag8_sum_e4 + (lag8_e4[j] ? lag_sum_t'(term_e4[j].i) : lag_sum_t'(0));
+      lag8_sum_q_e4  = lag8_sum_q_e4 + (lag8_e4[j] ? lag_sum_t'(term_e4[j].q) : lag_sum_t'(0));
+      lag32_sum_e4   = lag32_sum_e4 + (lag8_e4[j] ? lag_sum_t'(0) : lag_sum_t'(term_e4[j].i));
+      lag32_sum_q_e4 = lag32_sum_q_e4 + (lag8_e4[j] ? lag_sum_t'(0) : lag_sum_t'(term_e4[j].q));
     end
     for (int v = 0; v < SQUARES; v++) begin
       energy_sum_e4 = energy_sum_e4 + ENERGY_WIDTH'(square_e4[v]);
