@@ -486,7 +486,8 @@ at lags 8 and 32 and four block sums:
 * B_m = sum over k = 60 - 4m to 63 - 4m of s(k) x_c(k), for m = 0 to 3
   (block 0 holds the last four unique-word symbols)
 
-C_1 is C(c). The rails of C_8 and C_32 fit 19 bits and those of B_m 14 bits.
+C_1 is C(c). The rails of C_8 and C_32 fit 19 bits and those of B_m 15 bits,
+because four values of -2,048 against negative signs reach +8,192.
 The window energy is E = sum over k = 0 to 63 of xI(k)^2 + xQ(k)^2, below
 2^30.
 
@@ -500,7 +501,7 @@ vector, or of its group, lies in -2^20 to 2^20 - 1 after the shift. The
 three correlations C(c - 1), C(c) and C(c + 1) form one group with one
 shift, for which g is the largest even value with that property. Each other
 vector is a group of its own. A vector whose rails are both zero gives
-angle 0 and magnitude 0.
+angle 0 and magnitude 0, and a group whose rails are all zero has g = 0.
 
 The shifted vector (X, Y) is turned into the right half plane: if X < 0,
 then X = -X, Y = -Y and A = 2^19, otherwise A = 0. Then for j = 0 to 17, with
@@ -707,6 +708,8 @@ e = floor((2^32 - p) / 2^15) and x1 = floor(x0 e / 2^16). Then 1 / D is
 close to x1 x 2^z / 2^31. For a value D of up to 32 bits, such as Sp below,
 z counts leading zeros in 32 bits, m = floor(D x 2^z / 2^16) holds the 16
 bits from the leading one down, and 1 / D is close to x1 x 2^z / 2^47.
+A value of 0 takes the reciprocal of 1. For r_pk = 0 the gain G then
+saturates, and for Sp = 0 the metric is 0.
 
 3.9 Status
 ^^^^^^^^^^
@@ -1418,9 +1421,10 @@ The START checks below are added, and a START is refused when one fails.
 The START of a burst carrier also computes NS and the fill count
 NS x m - B of section 7.1 with the table of section 1.5 and loads them into
 the active set with the other fields (burst_symbols and burst_fill). The
-8PSK acquisition frames check and the 8PSK lock timer check of the register
-chapter do not apply to a burst carrier, because it uses neither the FFT
-acquisition nor the lock timer. The rate rules apply unchanged, because a
+8PSK acquisition frames check and the lock timer checks of the register
+chapter (every modulation and rate at which they apply) do not apply to a
+burst carrier, because it uses neither the FFT acquisition nor the lock
+timer. The rate rules apply unchanged, because a
 burst carrier never runs faster than its symbol rate.
 
 8.3 Fields read by the units
