@@ -33,6 +33,9 @@ module svk_viterbi
   // ==========================================================================
   logic       [      NUM_CARRIERS-1:0]                   input_schedule_eligible;
   logic       [        INPUT_BITS-1:0]                   input_acs_base;
+  logic       [        BLOCK_BITS-1:0]                   input_acs_last_step;
+  logic                                                  input_acs_start;
+  logic                                                  input_acs_flush;
   logic                                                  acs_input_read;
   logic       [CARRIER_INDEX_BITS-1:0]                   acs_input_carrier;
   logic       [        INPUT_BITS-1:0]                   acs_input_address;
@@ -43,12 +46,15 @@ module svk_viterbi
   logic       [CARRIER_INDEX_BITS-1:0]                   acs_schedule_carrier;
   svk_epoch_t                                            acs_schedule_epoch;
   logic                                                  acs_schedule_cancelled;
+  logic       [        BLOCK_BITS-1:0]                   acs_schedule_last_step;
+  logic                                                  acs_schedule_flush;
   logic                                                  acs_schedule_done;
   logic       [        STATE_BITS-1:0]                   acs_schedule_best_state;
   logic                                                  acs_ring_write;
   logic       [CARRIER_INDEX_BITS-1:0]                   acs_ring_carrier;
   logic       [         RING_BITS-1:0]                   acs_ring_slot;
   logic       [              STATES:0]                   acs_ring_decisions;
+  logic                                                  acs_ring_last;
 
   logic                                                  traceback_schedule_accept;
   logic                                                  traceback_schedule_busy;
@@ -66,6 +72,7 @@ module svk_viterbi
   logic       [      NUM_CARRIERS-1:0][WRITTEN_BITS-1:0] written_steps;
   logic       [      NUM_CARRIERS-1:0]                   released;
   logic       [      NUM_CARRIERS-1:0]                   metrics_valid;
+  logic       [      NUM_CARRIERS-1:0]                   burst_context;
 
   logic                                                  block_current;
   logic       [      WRITTEN_BITS-1:0]                   block_written;
@@ -77,12 +84,28 @@ module svk_viterbi
   assign block_written   = (written_steps[acs_schedule_carrier] >= WRITTEN_BITS'(RING_STEPS - BLOCK_STEPS)) ?
                            WRITTEN_BITS'(RING_STEPS) :
                            written_steps[acs_schedule_carrier] + WRITTEN_BITS'(BLOCK_STEPS);
-  assign block_traceback = block_current && (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS));
+  assign block_traceback = block_current &&
+                           (acs_schedule_flush || (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS)));
 
+  // The first block of a burst resets the context at its issue. The
+  // carrier's previous block is done by then and its job already holds what
+  // it took from the context.
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_context
     logic done_here;
+    logic start_here;
 
     assign done_here = block_current && (acs_schedule_carrier == CARRIER_INDEX_BITS'(c));
+    assign start_here = schedule_issue && input_acs_start && (schedule_carrier == CARRIER_INDEX_BITS'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst_context[c] <= 1'b0;
+      end else if (regs_restart[c]) begin
+        burst_context[c] <= 1'b0;
+      end else if (start_here) begin
+        burst_context[c] <= 1'b1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -95,6 +118,10 @@ module svk_viterbi
         written_steps[c] <= '0;
         released[c]      <= 1'b0;
         metrics_valid[c] <= 1'b0;
+      end else if (start_here) begin
+        ring_base[c]     <= '0;
+        written_steps[c] <= '0;
+        released[c]      <= 1'b0;
       end else if (done_here) begin
         ring_base[c]     <= ring_base[c] + RING_BITS'(BLOCK_STEPS);
         written_steps[c] <= block_written;
@@ -111,13 +138,51 @@ module svk_viterbi
   logic       [CARRIER_INDEX_BITS-1:0] job_carrier;
   svk_epoch_t                          job_epoch;
   logic       [    RING_WORD_BITS-1:0] job_end_word;
-  logic                                job_first;
+  logic       [   TRACE_WORD_BITS-1:0] job_length;
+  logic       [   TRACE_WORD_BITS-1:0] job_release;
+  logic       [        TRACE_BITS-1:0] job_bits;
+  logic                                job_half;
+  logic                                job_burst_start;
+  logic                                job_burst_last;
   logic       [        STATE_BITS-1:0] job_state;
   logic                                job_cancelled;
-  logic       [    RING_WORD_BITS-1:0] block_end_word;
 
-  assign block_end_word = ring_base[acs_schedule_carrier][RING_BITS-1:1] +
-                          RING_WORD_BITS'(BLOCK_STEPS / PAIR_STEPS - 1);
+  // Flush job: every step not yet released, traced from state 0 at the
+  // burst's last step. The ring holds exactly the block's steps and, once a
+  // traceback ran, the 96 steps that it kept back.
+  logic                                block_released;
+  logic       [         RING_BITS-1:0] block_last_slot;
+  logic       [        TRACE_BITS-1:0] block_steps;
+  logic       [        TRACE_BITS-1:0] flush_bits;
+  logic       [   TRACE_WORD_BITS-1:0] flush_words;
+  logic       [    RING_WORD_BITS-1:0] block_end_word;
+  logic       [   TRACE_WORD_BITS-1:0] block_length;
+  logic       [   TRACE_WORD_BITS-1:0] block_release;
+  logic       [        TRACE_BITS-1:0] block_bits;
+
+  assign block_released = released[acs_schedule_carrier];
+  assign block_last_slot = ring_base[acs_schedule_carrier] + RING_BITS'(acs_schedule_last_step);
+  assign block_steps = TRACE_BITS'(acs_schedule_last_step) + 1'b1;
+  assign flush_bits      = block_steps + (block_released ? TRACE_BITS'(TRACEBACK_STEPS) :
+                                                           TRACE_BITS'(written_steps[acs_schedule_carrier]));
+  assign flush_words = TRACE_WORD_BITS'((flush_bits + 1'b1) >> 1);
+
+  always_comb begin
+    if (acs_schedule_flush) begin
+      block_end_word = block_last_slot[RING_BITS-1:1];
+      block_length   = flush_words;
+      block_release  = flush_words;
+      block_bits     = flush_bits;
+    end else begin
+      block_end_word = ring_base[acs_schedule_carrier][RING_BITS-1:1] +
+                       RING_WORD_BITS'(BLOCK_STEPS / PAIR_STEPS - 1);
+      block_length   = block_released ? TRACE_WORD_BITS'((BLOCK_STEPS + TRACEBACK_STEPS) / PAIR_STEPS) :
+                                        TRACE_WORD_BITS'(RING_WORDS);
+      block_release  = block_released ? TRACE_WORD_BITS'(LATER_RELEASE / PAIR_STEPS) :
+                                        TRACE_WORD_BITS'(FIRST_RELEASE / PAIR_STEPS);
+      block_bits = block_released ? TRACE_BITS'(LATER_RELEASE) : TRACE_BITS'(FIRST_RELEASE);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,11 +207,16 @@ module svk_viterbi
 
   always_ff @(posedge clk) begin
     if (block_traceback) begin
-      job_carrier  <= acs_schedule_carrier;
-      job_epoch    <= acs_schedule_epoch;
-      job_end_word <= block_end_word;
-      job_first    <= !released[acs_schedule_carrier];
-      job_state    <= acs_schedule_best_state;
+      job_carrier     <= acs_schedule_carrier;
+      job_epoch       <= acs_schedule_epoch;
+      job_end_word    <= block_end_word;
+      job_length      <= block_length;
+      job_release     <= block_release;
+      job_bits        <= block_bits;
+      job_half        <= acs_schedule_flush && !block_last_slot[0];
+      job_burst_start <= burst_context[acs_schedule_carrier] && !block_released;
+      job_burst_last  <= acs_schedule_flush;
+      job_state       <= acs_schedule_flush ? '0 : acs_schedule_best_state;
     end
   end
 
@@ -208,10 +278,10 @@ module svk_viterbi
   // block can leave a traceback job. The test leaves out the restart and
   // state inputs, which costs a clock only after a block that was not current.
   assign job_possible = !acs_schedule_cancelled &&
-                        (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS));
+                        (acs_schedule_flush || (block_written >= WRITTEN_BITS'(BLOCK_STEPS + TRACEBACK_STEPS)));
   assign array_free   = !schedule_issue && (!acs_schedule_busy || (acs_schedule_done && !job_possible));
-  assign job_free     = !job_valid || traceback_schedule_accept;
-  assign pick         = request_found && array_free && job_free;
+  assign job_free = !job_valid || traceback_schedule_accept;
+  assign pick = request_found && array_free && job_free;
   assign pick_carrier = after_found ? after_first : request_first;
 
   // The carrier of the last pick is the round-robin pointer
@@ -267,6 +337,9 @@ module svk_viterbi
       .schedule_input_issue   (schedule_issue),
       .schedule_input_carrier (schedule_carrier),
       .input_acs_base         (input_acs_base),
+      .input_acs_last_step    (input_acs_last_step),
+      .input_acs_start        (input_acs_start),
+      .input_acs_flush        (input_acs_flush),
       .acs_input_read         (acs_input_read),
       .acs_input_carrier      (acs_input_carrier),
       .acs_input_address      (acs_input_address),
@@ -285,12 +358,17 @@ module svk_viterbi
       .schedule_acs_issue        (schedule_issue),
       .schedule_acs_carrier      (schedule_carrier),
       .schedule_acs_input_base   (input_acs_base),
-      .schedule_acs_ring_base    (ring_base[schedule_carrier]),
+      .schedule_acs_ring_base    (input_acs_start ? '0 : ring_base[schedule_carrier]),
       .schedule_acs_metrics_valid(metrics_valid[schedule_carrier]),
+      .schedule_acs_known        (input_acs_start),
+      .schedule_acs_last_step    (input_acs_last_step),
+      .schedule_acs_flush        (input_acs_flush),
       .acs_schedule_busy         (acs_schedule_busy),
       .acs_schedule_carrier      (acs_schedule_carrier),
       .acs_schedule_epoch        (acs_schedule_epoch),
       .acs_schedule_cancelled    (acs_schedule_cancelled),
+      .acs_schedule_last_step    (acs_schedule_last_step),
+      .acs_schedule_flush        (acs_schedule_flush),
       .acs_input_read            (acs_input_read),
       .acs_input_carrier         (acs_input_carrier),
       .acs_input_address         (acs_input_address),
@@ -299,6 +377,7 @@ module svk_viterbi
       .acs_ring_carrier          (acs_ring_carrier),
       .acs_ring_slot             (acs_ring_slot),
       .acs_ring_decisions        (acs_ring_decisions),
+      .acs_ring_last             (acs_ring_last),
       .acs_schedule_done         (acs_schedule_done),
       .acs_schedule_best_state   (acs_schedule_best_state)
   );
@@ -314,12 +393,18 @@ module svk_viterbi
       .acs_ring_carrier            (acs_ring_carrier),
       .acs_ring_slot               (acs_ring_slot),
       .acs_ring_decisions          (acs_ring_decisions),
+      .acs_ring_last               (acs_ring_last),
       .schedule_traceback_valid    (job_valid),
       .traceback_schedule_accept   (traceback_schedule_accept),
       .schedule_traceback_carrier  (job_carrier),
       .schedule_traceback_epoch    (job_epoch),
       .schedule_traceback_end_word (job_end_word),
-      .schedule_traceback_first    (job_first),
+      .schedule_traceback_length   (job_length),
+      .schedule_traceback_release  (job_release),
+      .schedule_traceback_bits     (job_bits),
+      .schedule_traceback_half     (job_half),
+      .schedule_traceback_start    (job_burst_start),
+      .schedule_traceback_last     (job_burst_last),
       .schedule_traceback_state    (job_state),
       .schedule_traceback_cancelled(job_cancelled),
       .traceback_schedule_busy     (traceback_schedule_busy),

@@ -11,7 +11,8 @@ module svk_viterbi_acs
     localparam int unsigned STEP_WIDTH = 2 * SOFT_WIDTH + 3,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
     localparam int unsigned METRIC_WIDTH = metric_width(SOFT_WIDTH),
-    localparam int unsigned BRANCH_WIDTH = SOFT_WIDTH + 1
+    localparam int unsigned BRANCH_WIDTH = SOFT_WIDTH + 1,
+    localparam int unsigned DELTA0 = known_offset(SOFT_WIDTH)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -24,10 +25,15 @@ module svk_viterbi_acs
     input  logic       [        INPUT_BITS-1:0] schedule_acs_input_base,
     input  logic       [         RING_BITS-1:0] schedule_acs_ring_base,
     input  logic                                schedule_acs_metrics_valid,
+    input  logic                                schedule_acs_known,
+    input  logic       [        BLOCK_BITS-1:0] schedule_acs_last_step,
+    input  logic                                schedule_acs_flush,
     output logic                                acs_schedule_busy,
     output logic       [CARRIER_INDEX_BITS-1:0] acs_schedule_carrier,
     output svk_epoch_t                          acs_schedule_epoch,
     output logic                                acs_schedule_cancelled,
+    output logic       [        BLOCK_BITS-1:0] acs_schedule_last_step,
+    output logic                                acs_schedule_flush,
 
     // step reads
     output logic                          acs_input_read,
@@ -40,6 +46,7 @@ module svk_viterbi_acs
     output logic [CARRIER_INDEX_BITS-1:0] acs_ring_carrier,
     output logic [         RING_BITS-1:0] acs_ring_slot,
     output logic [              STATES:0] acs_ring_decisions,
+    output logic                          acs_ring_last,
 
     // block end
     output logic                  acs_schedule_done,
@@ -58,13 +65,16 @@ module svk_viterbi_acs
   logic       [        INPUT_BITS-1:0] block_input_base;
   logic       [         RING_BITS-1:0] block_ring_base;
   logic                                block_metrics_valid;
+  logic                                block_known;
+  logic       [        BLOCK_BITS-1:0] block_last_step;
+  logic                                block_flush;
   logic                                block_cancelled;
   logic                                read_active;
   logic       [        BLOCK_BITS-1:0] read_index;
   logic                                read_last;
   logic                                block_done;
 
-  assign read_last = (read_index == BLOCK_BITS'(BLOCK_STEPS - 1));
+  assign read_last = (read_index == block_last_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,7 +92,9 @@ module svk_viterbi_acs
       end else if (read_last) begin
         read_active <= 1'b0;
       end
-      if (read_active) begin
+      if (read_last) begin
+        read_index <= '0;
+      end else if (read_active) begin
         read_index <= read_index + 1'b1;
       end
     end
@@ -107,18 +119,23 @@ module svk_viterbi_acs
       block_input_base    <= schedule_acs_input_base;
       block_ring_base     <= schedule_acs_ring_base;
       block_metrics_valid <= schedule_acs_metrics_valid;
+      block_known         <= schedule_acs_known;
+      block_last_step     <= schedule_acs_last_step;
+      block_flush         <= schedule_acs_flush;
     end
   end
 
-  assign acs_schedule_busy    = busy;
-  assign acs_schedule_carrier = block_carrier;
-  assign acs_schedule_epoch   = block_epoch;
+  assign acs_schedule_busy      = busy;
+  assign acs_schedule_carrier   = block_carrier;
+  assign acs_schedule_epoch     = block_epoch;
   assign acs_schedule_cancelled = block_cancelled;
+  assign acs_schedule_last_step = block_last_step;
+  assign acs_schedule_flush     = block_flush;
 
   // Path metrics are read at issue and held by the RAM until the next issue
-  assign acs_input_read    = read_active;
-  assign acs_input_carrier = block_carrier;
-  assign acs_input_address = block_input_base + INPUT_BITS'(read_index);
+  assign acs_input_read         = read_active;
+  assign acs_input_carrier      = block_carrier;
+  assign acs_input_address      = block_input_base + INPUT_BITS'(read_index);
 
   // ==========================================================================
   // Branch metrics
@@ -196,6 +213,12 @@ module svk_viterbi_acs
   metric_t [STATES-1:0] metric_next;
   logic    [STATES-1:0] decision;
   logic [STATES*METRIC_WIDTH-1:0] metric_load;
+  metric_t [STATES-1:0] metric_known;
+
+  always_comb begin
+    metric_known    = {STATES{METRIC_WIDTH'(DELTA0)}};
+    metric_known[0] = '0;
+  end
 
   // Survivor from predecessor bit 1 only when it is strictly smaller, compared modulo 2^W
   for (genvar s = 0; s < STATES; s++) begin : g_state
@@ -214,10 +237,15 @@ module svk_viterbi_acs
   end
 
   // The context word is loaded in the clock before the first step, so the
-  // RAM output never feeds the add-compare-select path.
+  // RAM output never feeds the add-compare-select path. A burst starts from
+  // the known state 0.
   always_ff @(posedge clk) begin
     if (step_valid_s1 && step_first_s1) begin
-      metric <= block_metrics_valid ? metric_load : '0;
+      if (block_known) begin
+        metric <= metric_known;
+      end else begin
+        metric <= block_metrics_valid ? metric_load : '0;
+      end
     end else if (step_valid_s2) begin
       metric <= metric_next;
     end
@@ -250,6 +278,7 @@ module svk_viterbi_acs
   assign acs_ring_carrier   = block_carrier;
   assign acs_ring_slot      = ring_slot_s3;
   assign acs_ring_decisions = ring_decisions_s3;
+  assign acs_ring_last      = final_s3;
 
   // ==========================================================================
   // Path metric context

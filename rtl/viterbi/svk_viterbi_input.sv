@@ -27,6 +27,9 @@ module svk_viterbi_input
     input  logic                          schedule_input_issue,
     input  logic [CARRIER_INDEX_BITS-1:0] schedule_input_carrier,
     output logic [        INPUT_BITS-1:0] input_acs_base,
+    output logic [        BLOCK_BITS-1:0] input_acs_last_step,
+    output logic                          input_acs_start,
+    output logic                          input_acs_flush,
 
     // block reads
     input  logic                          acs_input_read,
@@ -46,6 +49,17 @@ module svk_viterbi_input
   logic           [      NUM_CARRIERS-1:0]                       held_valid;
   logic           [      NUM_CARRIERS-1:0][      SOFT_WIDTH-1:0] held_value;
   logic           [      NUM_CARRIERS-1:0]                       held_change;
+  logic           [      NUM_CARRIERS-1:0]                       held_start;
+
+  // Burst boundaries in the buffer, at most one start and one end a carrier
+  logic           [      NUM_CARRIERS-1:0][      BLOCK_BITS-1:0] burst_index;
+  logic           [      NUM_CARRIERS-1:0]                       start_pending;
+  logic           [      NUM_CARRIERS-1:0][      INPUT_BITS-1:0] start_address;
+  logic           [      NUM_CARRIERS-1:0]                       end_pending;
+  logic           [      NUM_CARRIERS-1:0][      INPUT_BITS-1:0] flush_address;
+  logic           [      NUM_CARRIERS-1:0][      BLOCK_BITS-1:0] flush_last_step;
+  logic           [      NUM_CARRIERS-1:0]                       start_ready;
+  logic           [      NUM_CARRIERS-1:0]                       flush_ready;
 
   // ==========================================================================
   // Item decode
@@ -59,6 +73,7 @@ module svk_viterbi_input
   logic                                                          item_step;
   logic                                                          item_is_x;
   logic                                                          item_in_period;
+  logic                                                          item_burst;
   logic           [        SOFT_WIDTH-1:0]                       item_value;
   svk_code_rate_e                                                item_rate;
   logic           [ PUNCTURE_POS_BITS-1:0]                       item_position;
@@ -70,6 +85,7 @@ module svk_viterbi_input
   assign item_rate = regs_config[item_carrier].code_rate;
   assign item_position = resolver_viterbi_item.position;
   assign item_value = resolver_viterbi_item.value[SOFT_WIDTH-1:0];
+  assign item_burst = regs_config[item_carrier].burst_mode;
 
   // Positions past the period of the rate are dropped
   always_comb begin
@@ -115,10 +131,19 @@ module svk_viterbi_input
   logic                                step_y_present;
   logic       [        SOFT_WIDTH-1:0] step_y_value;
   logic                                step_change;
+  logic                                step_start;
+  logic                                step_last;
+  logic       [        BLOCK_BITS-1:0] step_index;
 
-  // A held X1 passes its mark to the next item, also when that item discards it
+  // A held X1 passes its marks to the next item, also when that item discards it
   assign step_change = resolver_viterbi_item.resolution_change ||
                        (held_valid[item_carrier] && held_change[item_carrier]);
+  assign step_start = (item_burst && resolver_viterbi_item.burst_start) ||
+                      (held_valid[item_carrier] && held_start[item_carrier]);
+  assign step_last = item_burst && resolver_viterbi_item.burst_last;
+
+  // Step index within the burst, modulo the block length
+  assign step_index = step_start ? '0 : burst_index[item_carrier];
 
   // Position 1 pairs with the held X1, any other position stands alone
   always_comb begin
@@ -172,13 +197,21 @@ module svk_viterbi_input
   end
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    logic item_here;
-    logic step_here;
+    logic                   item_here;
+    logic                   step_here;
+    logic [LENGTH_BITS-1:0] block_length;
 
     // Restart wins in these flops, so the item is taken here without the
     // restart term, which keeps the restart inputs off the level adders
     assign item_here = item_take && (item_carrier == CARRIER_INDEX_BITS'(c));
     assign step_here = item_here && (item_position != '0);
+
+    // A burst's blocks are counted from its first step, so its last block
+    // starts exactly at a read position
+    assign start_ready[c] = start_pending[c] && (read_pointer[c] == start_address[c]);
+    assign flush_ready[c] = end_pending[c] && (read_pointer[c] == flush_address[c]);
+    assign block_length = flush_ready[c] ? LENGTH_BITS'(flush_last_step[c]) + 1'b1 :
+                                           LENGTH_BITS'(BLOCK_STEPS);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -196,14 +229,41 @@ module svk_viterbi_input
           write_pointer[c] <= write_pointer[c] + 1'b1;
         end
         if (issue_select[c]) begin
-          read_pointer[c] <= read_pointer[c] + INPUT_BITS'(BLOCK_STEPS);
+          read_pointer[c] <= read_pointer[c] + INPUT_BITS'(block_length);
         end
         if (step_here || issue_select[c]) begin
           level[c] <= level[c] + INPUT_LEVEL_BITS'(step_here) -
-                      (issue_select[c] ? INPUT_LEVEL_BITS'(BLOCK_STEPS) : '0);
+                      (issue_select[c] ? INPUT_LEVEL_BITS'(block_length) : '0);
         end
         if (item_here) begin
           held_valid[c] <= item_hold;
+        end
+      end
+    end
+
+    // Burst boundaries. A new mark wins over the issue that takes the old one.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst_index[c]   <= '0;
+        start_pending[c] <= 1'b0;
+        end_pending[c]   <= 1'b0;
+      end else if (regs_restart[c]) begin
+        burst_index[c]   <= '0;
+        start_pending[c] <= 1'b0;
+        end_pending[c]   <= 1'b0;
+      end else begin
+        if (step_here) begin
+          burst_index[c] <= step_index + 1'b1;
+        end
+        if (step_here && step_start) begin
+          start_pending[c] <= 1'b1;
+        end else if (issue_select[c] && start_ready[c]) begin
+          start_pending[c] <= 1'b0;
+        end
+        if (step_here && step_last) begin
+          end_pending[c] <= 1'b1;
+        end else if (issue_select[c] && flush_ready[c]) begin
+          end_pending[c] <= 1'b0;
         end
       end
     end
@@ -212,16 +272,28 @@ module svk_viterbi_input
       if (item_here && item_hold) begin
         held_value[c]  <= item_value;
         held_change[c] <= step_change;
+        held_start[c]  <= step_start;
+      end
+      if (step_here && step_start) begin
+        start_address[c] <= write_pointer[c];
+      end
+      if (step_here && step_last) begin
+        flush_address[c]   <= write_pointer[c] - INPUT_BITS'(step_index);
+        flush_last_step[c] <= step_index;
       end
     end
 
     assign input_schedule_eligible[c] = regs_state[c].enable && !regs_restart[c] &&
-                                        (level[c] >= INPUT_LEVEL_BITS'(BLOCK_STEPS));
+                                        ((level[c] >= INPUT_LEVEL_BITS'(BLOCK_STEPS)) || flush_ready[c]);
     assign input_regs_idle[c] = !(write_valid_s1 && (write_carrier_s1 == CARRIER_INDEX_BITS'(c)) &&
                                   (write_epoch_s1 != regs_state[c].epoch));
   end
 
   assign input_acs_base = read_pointer[schedule_input_carrier];
+  assign input_acs_start = start_ready[schedule_input_carrier];
+  assign input_acs_flush = flush_ready[schedule_input_carrier];
+  assign input_acs_last_step = flush_ready[schedule_input_carrier] ?
+                               flush_last_step[schedule_input_carrier] : BLOCK_BITS'(BLOCK_STEPS - 1);
 
   // ==========================================================================
   // Buffer memory, carrier-major

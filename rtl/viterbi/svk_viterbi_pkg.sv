@@ -20,6 +20,7 @@ package svk_viterbi_pkg;
   localparam int unsigned LATER_RELEASE = BLOCK_STEPS;
   localparam int unsigned TRACE_BITS = 9;
   localparam int unsigned BLOCK_BITS = 7;
+  localparam int unsigned LENGTH_BITS = BLOCK_BITS + 1;
 
   // Ring words and release words hold two steps, even step in the low half
   localparam int unsigned PAIR_STEPS = 2;
@@ -42,6 +43,11 @@ package svk_viterbi_pkg;
   // --------------------------------------------------------------------------
   function automatic int unsigned metric_width(input int unsigned soft_width);
     return (soft_width > 4) ? 10 : 9;
+  endfunction
+
+  // Every state but 0 starts a burst at Delta0 = 2^(S+1)
+  function automatic int unsigned known_offset(input int unsigned soft_width);
+    return 1 << (soft_width + 1);
   endfunction
 
   // --------------------------------------------------------------------------

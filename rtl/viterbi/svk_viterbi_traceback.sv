@@ -19,6 +19,7 @@ module svk_viterbi_traceback
     input logic [CARRIER_INDEX_BITS-1:0] acs_ring_carrier,
     input logic [         RING_BITS-1:0] acs_ring_slot,
     input logic [              STATES:0] acs_ring_decisions,
+    input logic                          acs_ring_last,
 
     // traceback job
     input  logic                                schedule_traceback_valid,
@@ -26,7 +27,12 @@ module svk_viterbi_traceback
     input  logic       [CARRIER_INDEX_BITS-1:0] schedule_traceback_carrier,
     input  svk_epoch_t                          schedule_traceback_epoch,
     input  logic       [    RING_WORD_BITS-1:0] schedule_traceback_end_word,
-    input  logic                                schedule_traceback_first,
+    input  logic       [   TRACE_WORD_BITS-1:0] schedule_traceback_length,
+    input  logic       [   TRACE_WORD_BITS-1:0] schedule_traceback_release,
+    input  logic       [        TRACE_BITS-1:0] schedule_traceback_bits,
+    input  logic                                schedule_traceback_half,
+    input  logic                                schedule_traceback_start,
+    input  logic                                schedule_traceback_last,
     input  logic       [        STATE_BITS-1:0] schedule_traceback_state,
     input  logic                                schedule_traceback_cancelled,
     output logic                                traceback_schedule_busy,
@@ -50,16 +56,22 @@ module svk_viterbi_traceback
 
   logic                          even_write;
   logic                          odd_write;
+  logic                          lone_write;
   logic [         STEP_BITS-1:0] even_step;
+  logic [   RING_WORD_WIDTH-1:0] ring_write_word;
   logic                          ring_read;
   logic [    RING_WORD_BITS-1:0] ring_read_word;
   logic [   RING_WORD_WIDTH-1:0] ring_word;
   logic [CARRIER_INDEX_BITS-1:0] job_carrier;
 
   // Blocks start on an even slot, so the even step is held a clock and
-  // written with the odd step that follows it
+  // written with the odd step that follows it. The lone last step of an odd
+  // flush block goes in at once, with zeros in the odd half.
   assign even_write = acs_ring_write && !acs_ring_slot[0];
-  assign odd_write  = acs_ring_write && acs_ring_slot[0];
+  assign odd_write = acs_ring_write && acs_ring_slot[0];
+  assign lone_write = even_write && acs_ring_last;
+
+  assign ring_write_word = lone_write ? {STEP_BITS'(0), acs_ring_decisions} : {acs_ring_decisions, even_step};
 
   always_ff @(posedge clk) begin
     if (even_write) begin
@@ -73,9 +85,9 @@ module svk_viterbi_traceback
       .BYPASS(1'b0)
   ) u_ring (
       .clk          (clk),
-      .write_enable (odd_write),
+      .write_enable (odd_write || lone_write),
       .write_address(RING_ADDRESS_BITS'({acs_ring_carrier, acs_ring_slot[RING_BITS-1:1]})),
-      .write_data   ({acs_ring_decisions, even_step}),
+      .write_data   (ring_write_word),
       .read_enable  (ring_read),
       .read_address (RING_ADDRESS_BITS'({job_carrier, ring_read_word})),
       .read_data    (ring_word)
@@ -89,6 +101,8 @@ module svk_viterbi_traceback
   logic       [RELEASE_BANKS-1:0][CARRIER_INDEX_BITS-1:0] bank_carrier;
   svk_epoch_t [RELEASE_BANKS-1:0]                         bank_epoch;
   logic       [RELEASE_BANKS-1:0]                         bank_cancelled;
+  logic       [RELEASE_BANKS-1:0]                         bank_start;
+  logic       [RELEASE_BANKS-1:0]                         bank_last;
   logic       [RELEASE_BANKS-1:0]                         bank_stale;
   logic                                                   fill_bank;
   logic                                                   drain_bank;
@@ -104,10 +118,13 @@ module svk_viterbi_traceback
   logic                               busy;
   svk_epoch_t                         job_epoch;
   logic       [   RING_WORD_BITS-1:0] job_end_word;
-  logic                               job_first;
   logic                               job_cancelled;
   logic       [  TRACE_WORD_BITS-1:0] job_length;
   logic       [  TRACE_WORD_BITS-1:0] job_release;
+  logic       [       TRACE_BITS-1:0] job_bits;
+  logic                               job_half;
+  logic                               job_start;
+  logic                               job_last;
   logic                               read_active;
   logic       [  TRACE_WORD_BITS-1:0] read_index;
   logic                               read_last;
@@ -122,10 +139,6 @@ module svk_viterbi_traceback
   logic       [RELEASE_WORD_BITS-1:0] release_word;
   logic                               job_accept;
 
-  assign job_length  = job_first ? TRACE_WORD_BITS'(RING_WORDS) :
-                                   TRACE_WORD_BITS'((BLOCK_STEPS + TRACEBACK_STEPS) / PAIR_STEPS);
-  assign job_release = job_first ? TRACE_WORD_BITS'(FIRST_RELEASE / PAIR_STEPS) :
-                                   TRACE_WORD_BITS'(LATER_RELEASE / PAIR_STEPS);
   assign read_last = (read_index == job_length - 1'b1);
   assign trace_last = (trace_index == job_length - 1'b1);
   assign job_accept = schedule_traceback_valid && !busy && !bank_full[fill_bank];
@@ -162,7 +175,12 @@ module svk_viterbi_traceback
       job_carrier  <= schedule_traceback_carrier;
       job_epoch    <= schedule_traceback_epoch;
       job_end_word <= schedule_traceback_end_word;
-      job_first    <= schedule_traceback_first;
+      job_length   <= schedule_traceback_length;
+      job_release  <= schedule_traceback_release;
+      job_bits     <= schedule_traceback_bits;
+      job_half     <= schedule_traceback_half;
+      job_start    <= schedule_traceback_start;
+      job_last     <= schedule_traceback_last;
       read_index   <= '0;
     end else if (read_active) begin
       read_index <= read_index + 1'b1;
@@ -203,13 +221,18 @@ module svk_viterbi_traceback
   logic [STATES-1:0] even_decisions;
   logic              odd_change;
   logic              even_change;
+  logic              odd_skip;
   logic              odd_decision;
   logic              even_if_zero;
   logic              even_if_one;
   logic              even_decision;
 
+  // A job that starts on the even half begins in state 0 and passes the
+  // padded odd half with decision 0, so the even step also sees state 0
+  assign odd_skip = job_half && (trace_index == '0);
+
   assign {odd_change, odd_decisions, even_change, even_decisions} = word;
-  assign odd_decision = odd_decisions[trace_state];
+  assign odd_decision = odd_decisions[trace_state] && !odd_skip;
   assign even_if_zero = even_decisions[{trace_state[STATE_BITS-2:0], 1'b0}];
   assign even_if_one = even_decisions[{trace_state[STATE_BITS-2:0], 1'b1}];
   assign even_decision = odd_decision ? even_if_one : even_if_zero;
@@ -233,6 +256,8 @@ module svk_viterbi_traceback
   logic                                   fetch_odd;
   logic          [CARRIER_INDEX_BITS-1:0] fetch_carrier;
   svk_epoch_t                             fetch_epoch;
+  logic                                   fetch_start;
+  logic                                   fetch_last;
   logic                                   fetch_stale;
   logic                                   push;
   svk_bit_item_t                          push_item;
@@ -311,14 +336,18 @@ module svk_viterbi_traceback
 
   always_ff @(posedge clk) begin
     if (trace_valid && trace_last) begin
-      bank_count[fill_bank]   <= TRACE_BITS'(job_release) * TRACE_BITS'(PAIR_STEPS);
+      bank_count[fill_bank]   <= job_bits;
       bank_carrier[fill_bank] <= job_carrier;
       bank_epoch[fill_bank]   <= job_epoch;
+      bank_start[fill_bank]   <= job_start;
+      bank_last[fill_bank]    <= job_last;
     end
     if (drain_read) begin
       fetch_carrier <= bank_carrier[drain_bank];
       fetch_epoch   <= bank_epoch[drain_bank];
       fetch_odd     <= drain_index[0];
+      fetch_start   <= bank_start[drain_bank] && (drain_index == '0);
+      fetch_last    <= bank_last[drain_bank] && drain_last;
     end
   end
 
@@ -331,6 +360,8 @@ module svk_viterbi_traceback
     push_item.tag.epoch         = fetch_epoch;
     push_item.data              = drain_data[0];
     push_item.resolution_change = drain_data[1];
+    push_item.burst_start       = fetch_start;
+    push_item.burst_last        = fetch_last;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
