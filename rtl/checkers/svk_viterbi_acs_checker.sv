@@ -12,7 +12,8 @@ module svk_viterbi_acs_checker
     parameter  int unsigned SOFT_WIDTH         = 4,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1,
     localparam int unsigned METRIC_WIDTH       = metric_width(SOFT_WIDTH),
-    localparam int unsigned BRANCH_WIDTH       = SOFT_WIDTH + 1
+    localparam int unsigned BRANCH_WIDTH       = SOFT_WIDTH + 1,
+    localparam int unsigned DELTA0             = known_offset(SOFT_WIDTH)
 ) (
     input logic                                                          clk,
     input logic                                                          rst_n,
@@ -24,6 +25,7 @@ module svk_viterbi_acs_checker
     input logic               [            STATES-1:0][METRIC_WIDTH-1:0] context_data,
     input logic               [CARRIER_INDEX_BITS-1:0]                   block_carrier,
     input logic                                                          block_metrics_valid,
+    input logic                                                          block_known,
     input logic                                                          step_load,
     input logic                                                          step_valid,
     input logic               [            STATES-1:0][METRIC_WIDTH-1:0] metric,
@@ -35,8 +37,12 @@ module svk_viterbi_acs_checker
   endclocking
   default disable iff (!rst_n);
 
-  // Stated bound: any state is reached from any other in 6 steps
+  // Stated bound: any state is reached from any other in 6 steps. A burst
+  // starts with Delta0 between state 0 and the rest, so for its first six
+  // steps the spread may exceed the bound by up to Delta0.
   localparam int SPREAD = 6 * 2 * ((1 << SOFT_WIDTH) - 1);
+  localparam int KNOWN_SPREAD = SPREAD + DELTA0;
+  localparam int KNOWN_STEPS = 6;
 
   typedef logic signed [METRIC_WIDTH+3:0] wide_t;
 
@@ -88,12 +94,21 @@ module svk_viterbi_acs_checker
     end
   end
 
+  logic [STATES-1:0][METRIC_WIDTH-1:0] known_metrics;
+
+  always_comb begin
+    known_metrics    = {STATES{METRIC_WIDTH'(DELTA0)}};
+    known_metrics[0] = '0;
+  end
+
   a_context_saved :
-  assert property (step_load && block_metrics_valid |-> written[block_carrier]);
+  assert property (step_load && block_metrics_valid && !block_known |-> written[block_carrier]);
   a_context_reload :
-  assert property (step_load |=> metric == (($past(
+  assert property (step_load |=> metric == ($past(
+      block_known
+  ) ? known_metrics : $past(
       block_metrics_valid
-  )) ? saved[$past(
+  ) ? saved[$past(
       block_carrier
   )] : '0));
 
@@ -111,8 +126,8 @@ module svk_viterbi_acs_checker
                            wide_t'(branch_metric[LABEL0]);
 
     a_modular_compare :
-    assert property (step_valid && predecessor_gap <= wide_t'(SPREAD) &&
-                     predecessor_gap >= -wide_t'(SPREAD) |->
+    assert property (step_valid && predecessor_gap <= wide_t'(KNOWN_SPREAD) &&
+                     predecessor_gap >= -wide_t'(KNOWN_SPREAD) |->
                      decision[s] == (candidate_gap < 0));
   end
 
@@ -123,9 +138,11 @@ module svk_viterbi_acs_checker
   // first load on. Relative metrics are exact while the spread is in bound,
   // and one step widens it by at most one branch metric, so the first
   // violation is seen before any wrap.
-  logic  loaded;
+  logic loaded;
+  logic [2:0] known_age;
   wide_t highest;
   wide_t lowest;
+  wide_t spread_bound;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +151,19 @@ module svk_viterbi_acs_checker
       loaded <= 1'b1;
     end
   end
+
+  // Steps since a known-state load, saturating at six
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_age <= 3'(KNOWN_STEPS);
+    end else if (step_load) begin
+      known_age <= block_known ? '0 : 3'(KNOWN_STEPS);
+    end else if (step_valid && (known_age < 3'(KNOWN_STEPS))) begin
+      known_age <= known_age + 1'b1;
+    end
+  end
+
+  assign spread_bound = (known_age < 3'(KNOWN_STEPS)) ? wide_t'(KNOWN_SPREAD) : wide_t'(SPREAD);
 
   always_comb begin
     highest = '0;
@@ -149,7 +179,7 @@ module svk_viterbi_acs_checker
   end
 
   a_metric_spread :
-  assert property (loaded |-> highest - lowest <= wide_t'(SPREAD));
+  assert property (loaded |-> highest - lowest <= spread_bound);
 
 endmodule
 
@@ -167,6 +197,7 @@ bind svk_viterbi_acs svk_viterbi_acs_checker #(
     .context_data       (u_metrics.write_data),
     .block_carrier      (block_carrier),
     .block_metrics_valid(block_metrics_valid),
+    .block_known        (block_known),
     .step_load          (step_valid_s1 && step_first_s1),
     .step_valid         (step_valid_s2),
     .metric             (metric),

@@ -9,29 +9,41 @@ module svk_viterbi_checker
     parameter int unsigned NUM_CARRIERS = 16,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
-    input logic                                                              clk,
-    input logic                                                              rst_n,
-    input logic                                                              resolver_viterbi_valid,
-    input logic                                                              resolver_viterbi_ready,
-    input svk_code_bit_item_t                                                resolver_viterbi_item,
-    input logic                                                              viterbi_framer_valid,
-    input logic                                                              viterbi_framer_ready,
-    input svk_bit_item_t                                                     viterbi_framer_item,
-    input logic                                                              schedule_issue,
-    input logic               [CARRIER_INDEX_BITS-1:0]                       schedule_carrier,
-    input logic                                                              acs_busy,
-    input logic                                                              job_valid,
-    input logic                                                              traceback_accept,
-    input logic                                                              traceback_busy,
-    input logic               [CARRIER_INDEX_BITS-1:0]                       traceback_carrier,
-    input logic                                                              ring_write,
-    input logic               [CARRIER_INDEX_BITS-1:0]                       ring_carrier,
-    input logic               [         RING_BITS-1:0]                       ring_slot,
-    input logic               [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
-    input logic               [      NUM_CARRIERS-1:0][         RING_BITS:0] written_steps,
-    input logic               [      NUM_CARRIERS-1:0]                       regs_restart,
-    input logic               [      NUM_CARRIERS-1:0]                       viterbi_regs_idle,
-    input logic               [      NUM_CARRIERS-1:0]                       current_idle
+    input logic clk,
+    input logic rst_n,
+    input logic resolver_viterbi_valid,
+    input logic resolver_viterbi_ready,
+    input svk_code_bit_item_t resolver_viterbi_item,
+    input logic viterbi_framer_valid,
+    input logic viterbi_framer_ready,
+    input svk_bit_item_t viterbi_framer_item,
+    input logic schedule_issue,
+    input logic [CARRIER_INDEX_BITS-1:0] schedule_carrier,
+    input logic acs_busy,
+    input logic job_valid,
+    input logic traceback_accept,
+    input logic traceback_busy,
+    input logic [CARRIER_INDEX_BITS-1:0] traceback_carrier,
+    input logic ring_write,
+    input logic [CARRIER_INDEX_BITS-1:0] ring_carrier,
+    input logic [RING_BITS-1:0] ring_slot,
+    input logic ring_last,
+    input logic [NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
+    input logic [NUM_CARRIERS-1:0][RING_BITS:0] written_steps,
+    input logic [NUM_CARRIERS-1:0] regs_restart,
+    input logic [NUM_CARRIERS-1:0] viterbi_regs_idle,
+    input logic [NUM_CARRIERS-1:0] current_idle,
+    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
+    input logic step_write,
+    input logic [CARRIER_INDEX_BITS-1:0] step_carrier,
+    input logic step_start,
+    input logic step_last,
+    input logic [NUM_CARRIERS-1:0] end_pending,
+    input logic [NUM_CARRIERS-1:0] start_pending,
+    input logic job_valid_q,
+    input logic job_half,
+    input logic [STATE_BITS-1:0] job_state,
+    input logic [TRACE_BITS-1:0] job_bits
 );
 
   // Output stream holds while stalled
@@ -71,7 +83,8 @@ module svk_viterbi_checker
     schedule_issue && traceback_busy |-> schedule_carrier != traceback_carrier)
   else $error("block issued for the carrier in traceback");
 
-  // Ring words hold an even and an odd step, so decisions arrive in pairs
+  // Ring words hold an even and an odd step, so decisions arrive in pairs,
+  // except for the lone last step of a flush block
   logic                          ring_write_q;
   logic [CARRIER_INDEX_BITS-1:0] ring_carrier_q;
   logic [         RING_BITS-1:0] ring_slot_q;
@@ -93,14 +106,75 @@ module svk_viterbi_checker
   assign ring_partner = ring_write && ring_write_q && (ring_carrier == ring_carrier_q) &&
                         (ring_slot == ring_slot_q + 1'b1);
 
+  logic ring_last_q;
+
+  always_ff @(posedge clk) begin
+    ring_last_q <= ring_last;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    ring_write_q && !ring_slot_q[0] |-> ring_partner)
+    ring_write_q && !ring_slot_q[0] && !ring_last_q |-> ring_partner)
   else $error("even ring step without its odd partner");
 
   assert property (@(posedge clk) disable iff (!rst_n) ring_write && ring_slot[0] |-> ring_partner)
   else $error("odd ring step without its even partner");
 
+  // ==========================================================================
+  // Burst boundaries
+  // ==========================================================================
+  // A flush job starts on the even half only from state 0, and never
+  // releases more than a bank holds
+  logic [NUM_CARRIERS-1:0] burst_mode;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      burst_mode[c] = regs_config[c].burst_mode;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid_q && job_half |-> job_state == '0)
+  else $error("flush traceback on the even half from a state other than 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid_q |-> job_bits != '0 && job_bits <= TRACE_BITS'(RING_STEPS))
+  else $error("traceback job of %0d bits", job_bits);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_write && (step_start || step_last) |-> burst_mode[step_carrier])
+  else $error("burst mark on a step of a continuous carrier");
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic step_here;
+    logic in_burst;
+
+    assign step_here = step_write && (step_carrier == CARRIER_INDEX_BITS'(c));
+
+    // Between the last step of one burst and the first of the next there
+    // is no step, as the resolver's stream guarantees
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_burst <= 1'b0;
+      end else if (regs_restart[c]) begin
+        in_burst <= 1'b0;
+      end else if (step_here) begin
+        in_burst <= !step_last;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_here && burst_mode[c] && !regs_restart[c] |-> in_burst != step_start)
+    else $error("burst step of carrier %0d outside a burst, or a start inside one", c);
+
+    // Bursts are longer than the buffer, so it holds at most one boundary of
+    // each kind
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_here && step_last && !regs_restart[c] |-> !end_pending[c])
+    else $error("second burst end of carrier %0d in the buffer", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_here && step_start && !regs_restart[c] |-> !start_pending[c])
+    else $error("second burst start of carrier %0d in the buffer", c);
+
     assert property (@(posedge clk) disable iff (!rst_n)
       input_level[c] <= INPUT_LEVEL_BITS'(INPUT_STEPS))
     else $error("input buffer of carrier %0d over capacity", c);
@@ -143,9 +217,21 @@ bind svk_viterbi svk_viterbi_checker #(
     .ring_write            (acs_ring_write),
     .ring_carrier          (acs_ring_carrier),
     .ring_slot             (acs_ring_slot),
+    .ring_last             (acs_ring_last),
     .input_level           (u_input.level),
     .written_steps         (written_steps),
     .regs_restart          (regs_restart),
     .viterbi_regs_idle     (viterbi_regs_idle),
-    .current_idle          (current_idle)
+    .current_idle          (current_idle),
+    .regs_config           (regs_config),
+    .step_write            (u_input.item_step),
+    .step_carrier          (u_input.item_carrier),
+    .step_start            (u_input.step_start),
+    .step_last             (u_input.step_last),
+    .end_pending           (u_input.end_pending),
+    .start_pending         (u_input.start_pending),
+    .job_valid_q           (job_valid),
+    .job_half              (job_half),
+    .job_state             (job_state),
+    .job_bits              (job_bits)
 );
