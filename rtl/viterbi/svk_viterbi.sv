@@ -141,7 +141,6 @@ module svk_viterbi
   logic       [   TRACE_WORD_BITS-1:0] job_length;
   logic       [   TRACE_WORD_BITS-1:0] job_release;
   logic       [        TRACE_BITS-1:0] job_bits;
-  logic                                job_half;
   logic                                job_burst_start;
   logic                                job_burst_last;
   logic       [        STATE_BITS-1:0] job_state;
@@ -151,7 +150,7 @@ module svk_viterbi
   // burst's last step. The ring holds exactly the block's steps and, once a
   // traceback ran, the 96 steps that it kept back.
   logic                                block_released;
-  logic       [         RING_BITS-1:0] block_last_slot;
+  logic       [    RING_WORD_BITS-1:0] block_last_word;
   logic       [        TRACE_BITS-1:0] block_steps;
   logic       [        TRACE_BITS-1:0] flush_bits;
   logic       [   TRACE_WORD_BITS-1:0] flush_words;
@@ -161,7 +160,8 @@ module svk_viterbi
   logic       [        TRACE_BITS-1:0] block_bits;
 
   assign block_released = released[acs_schedule_carrier];
-  assign block_last_slot = ring_base[acs_schedule_carrier] + RING_BITS'(acs_schedule_last_step);
+  assign block_last_word = ring_base[acs_schedule_carrier][RING_BITS-1:1] +
+                           RING_WORD_BITS'(acs_schedule_last_step[BLOCK_BITS-1:1]);
   assign block_steps = TRACE_BITS'(acs_schedule_last_step) + 1'b1;
   assign flush_bits      = block_steps + (block_released ? TRACE_BITS'(TRACEBACK_STEPS) :
                                                            TRACE_BITS'(written_steps[acs_schedule_carrier]));
@@ -169,7 +169,7 @@ module svk_viterbi
 
   always_comb begin
     if (acs_schedule_flush) begin
-      block_end_word = block_last_slot[RING_BITS-1:1];
+      block_end_word = block_last_word;
       block_length   = flush_words;
       block_release  = flush_words;
       block_bits     = flush_bits;
@@ -213,7 +213,6 @@ module svk_viterbi
       job_length      <= block_length;
       job_release     <= block_release;
       job_bits        <= block_bits;
-      job_half        <= acs_schedule_flush && !block_last_slot[0];
       job_burst_start <= burst_context[acs_schedule_carrier] && !block_released;
       job_burst_last  <= acs_schedule_flush;
       job_state       <= acs_schedule_flush ? '0 : acs_schedule_best_state;
@@ -402,7 +401,6 @@ module svk_viterbi
       .schedule_traceback_length   (job_length),
       .schedule_traceback_release  (job_release),
       .schedule_traceback_bits     (job_bits),
-      .schedule_traceback_half     (job_half),
       .schedule_traceback_start    (job_burst_start),
       .schedule_traceback_last     (job_burst_last),
       .schedule_traceback_state    (job_state),

@@ -59,6 +59,7 @@ module svk_viterbi_input
   logic           [      NUM_CARRIERS-1:0][      INPUT_BITS-1:0] flush_address;
   logic           [      NUM_CARRIERS-1:0][      BLOCK_BITS-1:0] flush_last_step;
   logic           [      NUM_CARRIERS-1:0]                       start_ready;
+  logic           [      NUM_CARRIERS-1:0]                       burst_carrier;
   logic           [      NUM_CARRIERS-1:0]                       flush_ready;
 
   // ==========================================================================
@@ -85,7 +86,7 @@ module svk_viterbi_input
   assign item_rate = regs_config[item_carrier].code_rate;
   assign item_position = resolver_viterbi_item.position;
   assign item_value = resolver_viterbi_item.value[SOFT_WIDTH-1:0];
-  assign item_burst = regs_config[item_carrier].burst_mode;
+  assign item_burst = burst_carrier[item_carrier];
 
   // Positions past the period of the rate are dropped
   always_comb begin
@@ -205,6 +206,7 @@ module svk_viterbi_input
     // restart term, which keeps the restart inputs off the level adders
     assign item_here = item_take && (item_carrier == CARRIER_INDEX_BITS'(c));
     assign step_here = item_here && (item_position != '0);
+    assign burst_carrier[c] = regs_config[c].burst_mode;
 
     // A burst's blocks are counted from its first step, so its last block
     // starts exactly at a read position

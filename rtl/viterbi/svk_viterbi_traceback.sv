@@ -30,7 +30,6 @@ module svk_viterbi_traceback
     input  logic       [   TRACE_WORD_BITS-1:0] schedule_traceback_length,
     input  logic       [   TRACE_WORD_BITS-1:0] schedule_traceback_release,
     input  logic       [        TRACE_BITS-1:0] schedule_traceback_bits,
-    input  logic                                schedule_traceback_half,
     input  logic                                schedule_traceback_start,
     input  logic                                schedule_traceback_last,
     input  logic       [        STATE_BITS-1:0] schedule_traceback_state,
@@ -122,7 +121,6 @@ module svk_viterbi_traceback
   logic       [  TRACE_WORD_BITS-1:0] job_length;
   logic       [  TRACE_WORD_BITS-1:0] job_release;
   logic       [       TRACE_BITS-1:0] job_bits;
-  logic                               job_half;
   logic                               job_start;
   logic                               job_last;
   logic                               read_active;
@@ -178,7 +176,6 @@ module svk_viterbi_traceback
       job_length   <= schedule_traceback_length;
       job_release  <= schedule_traceback_release;
       job_bits     <= schedule_traceback_bits;
-      job_half     <= schedule_traceback_half;
       job_start    <= schedule_traceback_start;
       job_last     <= schedule_traceback_last;
       read_index   <= '0;
@@ -221,18 +218,16 @@ module svk_viterbi_traceback
   logic [STATES-1:0] even_decisions;
   logic              odd_change;
   logic              even_change;
-  logic              odd_skip;
   logic              odd_decision;
   logic              even_if_zero;
   logic              even_if_one;
   logic              even_decision;
 
-  // A job that starts on the even half begins in state 0 and passes the
-  // padded odd half with decision 0, so the even step also sees state 0
-  assign odd_skip = job_half && (trace_index == '0);
-
+  // A flush job that starts on the even half of a padded word begins in
+  // state 0. The padded odd half holds zero decisions, so the even step
+  // also sees state 0.
   assign {odd_change, odd_decisions, even_change, even_decisions} = word;
-  assign odd_decision = odd_decisions[trace_state] && !odd_skip;
+  assign odd_decision = odd_decisions[trace_state];
   assign even_if_zero = even_decisions[{trace_state[STATE_BITS-2:0], 1'b0}];
   assign even_if_one = even_decisions[{trace_state[STATE_BITS-2:0], 1'b1}];
   assign even_decision = odd_decision ? even_if_one : even_if_zero;
