@@ -9,41 +9,41 @@ module svk_viterbi_checker
     parameter int unsigned NUM_CARRIERS = 16,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic resolver_viterbi_valid,
-    input logic resolver_viterbi_ready,
-    input svk_code_bit_item_t resolver_viterbi_item,
-    input logic viterbi_framer_valid,
-    input logic viterbi_framer_ready,
-    input svk_bit_item_t viterbi_framer_item,
-    input logic schedule_issue,
-    input logic [CARRIER_INDEX_BITS-1:0] schedule_carrier,
-    input logic acs_busy,
-    input logic job_valid,
-    input logic traceback_accept,
-    input logic traceback_busy,
-    input logic [CARRIER_INDEX_BITS-1:0] traceback_carrier,
-    input logic ring_write,
-    input logic [CARRIER_INDEX_BITS-1:0] ring_carrier,
-    input logic [RING_BITS-1:0] ring_slot,
-    input logic ring_last,
-    input logic [NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
-    input logic [NUM_CARRIERS-1:0][RING_BITS:0] written_steps,
-    input logic [NUM_CARRIERS-1:0] regs_restart,
-    input logic [NUM_CARRIERS-1:0] viterbi_regs_idle,
-    input logic [NUM_CARRIERS-1:0] current_idle,
-    input svk_carrier_config_t [NUM_CARRIERS-1:0] regs_config,
-    input logic step_write,
-    input logic [CARRIER_INDEX_BITS-1:0] step_carrier,
-    input logic step_start,
-    input logic step_last,
-    input logic [NUM_CARRIERS-1:0] end_pending,
-    input logic [NUM_CARRIERS-1:0] start_pending,
-    input logic job_valid_q,
-    input logic job_half,
-    input logic [STATE_BITS-1:0] job_state,
-    input logic [TRACE_BITS-1:0] job_bits
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input logic                                                              resolver_viterbi_valid,
+    input logic                                                              resolver_viterbi_ready,
+    input svk_code_bit_item_t                                                resolver_viterbi_item,
+    input logic                                                              viterbi_framer_valid,
+    input logic                                                              viterbi_framer_ready,
+    input svk_bit_item_t                                                     viterbi_framer_item,
+    input logic                                                              schedule_issue,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       schedule_carrier,
+    input logic                                                              acs_busy,
+    input logic                                                              job_valid,
+    input logic                                                              traceback_accept,
+    input logic                                                              traceback_busy,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       traceback_carrier,
+    input logic                                                              ring_write,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       ring_carrier,
+    input logic               [         RING_BITS-1:0]                       ring_slot,
+    input logic                                                              ring_last,
+    input logic               [      NUM_CARRIERS-1:0][INPUT_LEVEL_BITS-1:0] input_level,
+    input logic               [      NUM_CARRIERS-1:0][         RING_BITS:0] written_steps,
+    input logic               [      NUM_CARRIERS-1:0]                       regs_restart,
+    input logic               [      NUM_CARRIERS-1:0]                       viterbi_regs_idle,
+    input logic               [      NUM_CARRIERS-1:0]                       current_idle,
+    input logic               [      NUM_CARRIERS-1:0]                       burst_mode,
+    input logic                                                              step_write,
+    input logic               [CARRIER_INDEX_BITS-1:0]                       step_carrier,
+    input logic                                                              step_start,
+    input logic                                                              step_last,
+    input logic               [      NUM_CARRIERS-1:0]                       end_pending,
+    input logic               [      NUM_CARRIERS-1:0]                       start_pending,
+    input logic                                                              job_valid_q,
+    input logic                                                              job_last,
+    input logic               [        STATE_BITS-1:0]                       job_state,
+    input logic               [        TRACE_BITS-1:0]                       job_bits
 );
 
   // Output stream holds while stalled
@@ -122,18 +122,10 @@ module svk_viterbi_checker
   // ==========================================================================
   // Burst boundaries
   // ==========================================================================
-  // A flush job starts on the even half only from state 0, and never
-  // releases more than a bank holds
-  logic [NUM_CARRIERS-1:0] burst_mode;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      burst_mode[c] = regs_config[c].burst_mode;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid_q && job_half |-> job_state == '0)
-  else $error("flush traceback on the even half from a state other than 0");
+  // A flush job starts from state 0, and no job releases more than a bank
+  // holds
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid_q && job_last |-> job_state == '0)
+  else $error("flush traceback from a state other than 0");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     job_valid_q |-> job_bits != '0 && job_bits <= TRACE_BITS'(RING_STEPS))
@@ -223,7 +215,7 @@ bind svk_viterbi svk_viterbi_checker #(
     .regs_restart          (regs_restart),
     .viterbi_regs_idle     (viterbi_regs_idle),
     .current_idle          (current_idle),
-    .regs_config           (regs_config),
+    .burst_mode            (u_input.burst_carrier),
     .step_write            (u_input.item_step),
     .step_carrier          (u_input.item_carrier),
     .step_start            (u_input.step_start),
@@ -231,7 +223,7 @@ bind svk_viterbi svk_viterbi_checker #(
     .end_pending           (u_input.end_pending),
     .start_pending         (u_input.start_pending),
     .job_valid_q           (job_valid),
-    .job_half              (job_half),
+    .job_last              (job_burst_last),
     .job_state             (job_state),
     .job_bits              (job_bits)
 );
