@@ -47,7 +47,7 @@ module tb_svk_viterbi;
   // ==========================================================================
   // Expected bits per carrier and generation
   // ==========================================================================
-  logic   [1:0] expected      [NUM_CARRIERS] [MAX_GENERATIONS] [$];
+  logic   [3:0] expected      [NUM_CARRIERS] [MAX_GENERATIONS] [$];
   int           generation    [NUM_CARRIERS];
   int           delivered     [NUM_CARRIERS] [MAX_GENERATIONS];
   int           errors;
@@ -62,22 +62,33 @@ module tb_svk_viterbi;
   bit           count_only;
   int           bit_errors    [NUM_CARRIERS];
   longint       blocks;
+  longint       block_steps_total;
   longint       wait_block;
+  bit           flush_cut     [NUM_CARRIERS] [MAX_GENERATIONS];
+  bit           any_burst;
 
+  // Lines hold carrier, generation, bit and resolution change, and for a
+  // burst carrier the burst_start and burst_last flags
   initial begin
     string path;
+    string line;
     int    fd;
     int    c;
     int    g;
     int    b;
     int    t;
+    int    first;
+    int    last;
+
     if (!$value$plusargs("expected=%s", path)) $fatal(1, "no +expected");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(
-        fd, "%d %d %d %d", c, g, b, t
-    ) == 4) begin
-      expected[c][g].push_back({t[0], b[0]});
+    while ($fgets(line, fd) != 0) begin
+      // continuous lines end early, and the padding reads as clear flags
+      if ($sscanf({line, " 0 0"}, "%d %d %d %d %d %d", c, g, b, t, first, last) != 6) begin
+        $fatal(1, "bad line %s", line);
+      end
+      expected[c][g].push_back({last[0], first[0], t[0], b[0]});
     end
     $fclose(fd);
   end
@@ -85,24 +96,31 @@ module tb_svk_viterbi;
   // ==========================================================================
   // Stimulus, loaded whole and replayed by a clocked driver
   // ==========================================================================
-  // kind 0 configures and starts a carrier, 1 is a code bit, 2 restarts,
-  // 3 waits until the carrier's last full block is in the array, 4 waits
-  // for the carrier's next block pick and restarts it in the issue clock
+  // kind 0 configures and starts a carrier (value 1 for burst mode), 1 is a
+  // code bit, 2 restarts, 3 waits until the carrier's last full block is in
+  // the array, 4 waits for the carrier's next block pick and restarts it in
+  // the issue clock, 5 waits until the carrier's last block waits in the
+  // buffer and restarts it
   int stimulus_kind[$];
   int stimulus_carrier[$];
   int stimulus_position[$];
   int stimulus_value[$];
   int stimulus_change[$];
+  int stimulus_start[$];
+  int stimulus_last[$];
   int stimulus_index;
 
   initial begin
     string path;
+    string line;
     int    fd;
     int    kind;
     int    c;
     int    position;
     int    value;
     int    change;
+    int    first;
+    int    last;
 
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 100;
@@ -114,28 +132,37 @@ module tb_svk_viterbi;
     errors       = 0;
     checked      = 0;
     error_report = 0;
+    any_burst = 1'b0;
     for (int k = 0; k < NUM_CARRIERS; k++) begin
       generation[k] = 0;
       bit_errors[k] = 0;
-      for (int m = 0; m < MAX_GENERATIONS; m++) delivered[k][m] = 0;
+      for (int m = 0; m < MAX_GENERATIONS; m++) begin
+        delivered[k][m] = 0;
+        flush_cut[k][m] = 1'b0;
+      end
     end
     regs_config = '0;
     regs_state  = '0;
     if (!$value$plusargs("stimulus=%s", path)) $fatal(1, "no +stimulus");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(
-        fd, "%d %d %d %d %d", kind, c, position, value, change
-    ) == 5) begin
+    while ($fgets(line, fd) != 0) begin
+      if ($sscanf({line, " 0 0"}, "%d %d %d %d %d %d %d", kind, c, position, value, change, first, last) != 7) begin
+        $fatal(1, "bad line %s", line);
+      end
       if (kind == 0) begin
-        regs_config[c].code_rate = svk_code_rate_e'(position);
-        regs_state[c].enable     = 1'b1;
+        regs_config[c].code_rate  = svk_code_rate_e'(position);
+        regs_config[c].burst_mode = value[0];
+        if (value[0]) any_burst = 1'b1;
+        regs_state[c].enable      = 1'b1;
       end else begin
         stimulus_kind.push_back(kind);
         stimulus_carrier.push_back(c);
         stimulus_position.push_back(position);
         stimulus_value.push_back(value);
         stimulus_change.push_back(change);
+        stimulus_start.push_back(first);
+        stimulus_last.push_back(last);
       end
     end
     $fclose(fd);
@@ -155,7 +182,18 @@ module tb_svk_viterbi;
       regs_restart <= '0;
       if (!resolver_viterbi_valid || resolver_viterbi_ready) begin
         resolver_viterbi_valid <= 1'b0;
-        if (stimulus_index < stimulus_kind.size() && (($urandom % 100) < valid_percent)) begin
+        if (stimulus_index < stimulus_kind.size() && stimulus_kind[stimulus_index] == 5) begin
+          // polled every clock, because the last block may leave the buffer soon
+          int c;
+          c = stimulus_carrier[stimulus_index];
+          if (dut.u_input.end_pending[c]) begin
+            stimulus_index      <= stimulus_index + 1;
+            regs_restart[c]     <= 1'b1;
+            regs_state[c].epoch <= regs_state[c].epoch + 1'b1;
+            generation[c]       <= generation[c] + 1;
+            flush_cut[c][generation[c]] <= 1'b1;
+          end
+        end else if (stimulus_index < stimulus_kind.size() && (($urandom % 100) < valid_percent)) begin
           int c;
           bit picked;
           c      = stimulus_carrier[stimulus_index];
@@ -187,6 +225,8 @@ module tb_svk_viterbi;
             resolver_viterbi_item.value <= MAX_SOFT_WIDTH'(stimulus_value[stimulus_index]);
             resolver_viterbi_item.position <= PUNCTURE_POS_BITS'(stimulus_position[stimulus_index]);
             resolver_viterbi_item.resolution_change <= stimulus_change[stimulus_index][0];
+            resolver_viterbi_item.burst_start <= stimulus_start[stimulus_index][0];
+            resolver_viterbi_item.burst_last <= stimulus_last[stimulus_index][0];
           end
         end
       end
@@ -225,11 +265,12 @@ module tb_svk_viterbi;
       int c;
       int age;
       int g;
-      logic [1:0] got;
+      logic [3:0] got;
       c   = int'(viterbi_framer_item.tag.carrier);
       age = int'(2'(regs_state[c].epoch - viterbi_framer_item.tag.epoch));
       g   = generation[c] - age;
-      got = {viterbi_framer_item.resolution_change, viterbi_framer_item.data};
+      got = {viterbi_framer_item.burst_last, viterbi_framer_item.burst_start,
+             viterbi_framer_item.resolution_change, viterbi_framer_item.data};
       if (count_only && c < NUM_CARRIERS && g == 0 && expected[c][g].size() == 0) begin
         // bits past the measured range
       end else if (c >= NUM_CARRIERS || g < 0 || expected[c][g].size() == 0) begin
@@ -237,7 +278,7 @@ module tb_svk_viterbi;
         if (error_report < 10) $display("unexpected bit: carrier %0d generation %0d", c, g);
         error_report++;
       end else begin
-        logic [1:0] want;
+        logic [3:0] want;
         want = expected[c][g].pop_front();
         if (count_only) begin
           bit_errors[c] += int'(want[0] != got[0]);
@@ -268,6 +309,7 @@ module tb_svk_viterbi;
     first_issue = -1;
     last_done   = 0;
     blocks      = 0;
+    block_steps_total = 0;
     if (!$value$plusargs("min_rate_milli=%d", min_rate_milli)) min_rate_milli = 0;
   end
 
@@ -275,6 +317,7 @@ module tb_svk_viterbi;
     if (rst_n && dut.schedule_issue) begin
       if (first_issue < 0) first_issue = cycle;
       blocks++;
+      block_steps_total += longint'(dut.input_acs_last_step) + 1;
     end
     if (rst_n && dut.acs_schedule_done) last_done = cycle;
   end
@@ -356,6 +399,7 @@ module tb_svk_viterbi;
     int     clocks;
     int     bits;
     int     restarts;
+    bit     flush;
   } traceback_job_t;
 
   int             restart_count      [NUM_CARRIERS];
@@ -365,6 +409,9 @@ module tb_svk_viterbi;
   longint         block_issue;
   int             block_carrier;
   int             block_index;
+  int             block_steps;
+  bit             block_flush;
+  bit             block_others;
   bit             block_job;
   longint         block_job_made;
   bit             block_job_taken;
@@ -379,6 +426,12 @@ module tb_svk_viterbi;
   int             alone_checks;
   int             traceback_checks;
   int             first_traceback_checks;
+  int             flush_traceback_checks;
+  int             flush_period_checks;
+  int             flush_restarts;
+  int             min_flush_restarts;
+  int             min_flush_checks;
+  bit             flush_lengths      [1:BLOCK_STEPS];
   int             timing_report;
   int             min_timing_checks;
   int             min_alone_periods;
@@ -387,6 +440,7 @@ module tb_svk_viterbi;
   longint         accept_cycle       [2];
   longint         accept_held        [2];
   int             accept_bits        [3];
+  int             accept_clocks      [2];
   int             accepts_known;
   int             held_checks;
   int             held_at_bound;
@@ -402,9 +456,16 @@ module tb_svk_viterbi;
     alone_checks           = 0;
     traceback_checks       = 0;
     first_traceback_checks = 0;
+    flush_traceback_checks = 0;
+    flush_period_checks    = 0;
+    flush_restarts         = 0;
+    for (int n = 1; n <= BLOCK_STEPS; n++) flush_lengths[n] = 1'b0;
+    if (!$value$plusargs("min_flush_restarts=%d", min_flush_restarts)) min_flush_restarts = 0;
+    if (!$value$plusargs("min_flush_checks=%d", min_flush_checks)) min_flush_checks = 0;
     timing_report          = 0;
     output_held            = 0;
     accepts_known          = 0;
+    accept_clocks          = '{FIRST_TRACEBACK_CLOCKS, FIRST_TRACEBACK_CLOCKS};
     held_checks            = 0;
     held_at_bound          = 0;
     held_longest           = 0;
@@ -432,7 +493,8 @@ module tb_svk_viterbi;
         job_active = 1'b0;
         if (job_running.clocks > 0 &&
             restart_count[job_running.carrier] == job_running.restarts) begin
-          if (job_running.clocks == FIRST_TRACEBACK_CLOCKS) first_traceback_checks++;
+          if (job_running.flush) flush_traceback_checks++;
+          else if (job_running.clocks == FIRST_TRACEBACK_CLOCKS) first_traceback_checks++;
           else traceback_checks++;
           if (length != job_running.clocks) begin
             timing_error($sformatf("traceback of carrier %0d took %0d clocks at cycle %0d, want %0d",
@@ -452,11 +514,14 @@ module tb_svk_viterbi;
         accept_bits[2]  = accept_bits[1];
         accept_bits[1]  = accept_bits[0];
         accept_bits[0]  = FIRST_RELEASE_BITS;
+        accept_clocks[1] = accept_clocks[0];
+        accept_clocks[0] = FIRST_TRACEBACK_CLOCKS;
         if (jobs_waiting.size() != 0 && !jobs_lost) begin
           job_running = jobs_waiting.pop_front();
           job_active  = 1'b1;
           job_accept  = cycle;
           accept_bits[0] = job_running.bits;
+          accept_clocks[0] = job_running.clocks;
           accepts_known++;
         end else begin
           accepts_known = 0;
@@ -470,6 +535,13 @@ module tb_svk_viterbi;
         job.clocks   = block_index == 1 ? FIRST_TRACEBACK_CLOCKS :
                        block_index > 1  ? TRACEBACK_CLOCKS : 0;
         job.bits     = block_index == 1 ? FIRST_RELEASE_BITS : LATER_RELEASE_BITS;
+        job.flush    = block_flush;
+        if (block_flush) begin
+          // Every step not yet released: the whole burst up to two blocks,
+          // then the 96 steps that the last traceback kept back
+          job.bits   = block_steps + (block_index == 0 ? 0 : block_index == 1 ? BLOCK_STEPS : 96);
+          job.clocks = (job.bits + 1) / 2 + 3;
+        end
         job.restarts = restarts_at_issue[block_carrier];
         jobs_waiting.push_back(job);
         block_job      = 1'b1;
@@ -488,7 +560,7 @@ module tb_svk_viterbi;
           period  = int'(cycle - block_issue);
           settled = restart_count[block_carrier] == restarts_at_issue[block_carrier] &&
                     !regs_restart[block_carrier];
-          job_due = block_index >= 1;
+          job_due = block_index >= 1 || block_flush;
           if (settled && block_job != job_due) begin
             timing_error($sformatf(
                 "block %0d of carrier %0d issued at cycle %0d made %0s traceback job, want %0s",
@@ -507,12 +579,17 @@ module tb_svk_viterbi;
             end
           end
 
+          // A flush block can end while another carrier's traceback still
+          // runs, so its successor is judged by the requests at its end
+          if (block_flush) waiting = block_others;
+
           // A job not accepted in the clock after it is made waits for the
           // drain of the release bank of the job two before it
           if (settled && waiting && (!job_due || block_job_taken)) begin
             int want;
-            want = job_due ? JOB_PERIOD_CLOCKS : PERIOD_CLOCKS;
-            if (job_due) job_period_checks++;
+            want = block_steps + (job_due ? JOB_PERIOD_CLOCKS : PERIOD_CLOCKS) - BLOCK_STEPS;
+            if (block_flush) flush_period_checks++;
+            else if (job_due) job_period_checks++;
             else period_checks++;
             if (period != want) begin
               timing_error($sformatf(
@@ -523,12 +600,18 @@ module tb_svk_viterbi;
             int bits;
             int held;
             int bound;
+            int want;
             held_periods++;
 
             // Bits of the bank that the job waits for, and clocks the output held
-            bits  = accepts_known >= 3 ? accept_bits[2] : FIRST_RELEASE_BITS;
+            bits  = accepts_known >= 3 ? accept_bits[2] : any_burst ? 2 * BLOCK_STEPS : FIRST_RELEASE_BITS;
             held  = int'(accept_held[0] - accept_held[1]);
-            bound = bits + held > JOB_PERIOD_CLOCKS ? bits + held : JOB_PERIOD_CLOCKS;
+            want  = block_steps + JOB_PERIOD_CLOCKS - BLOCK_STEPS;
+            bound = bits + held > want ? bits + held : want;
+
+            // A flush block can end before the job ahead of its own has
+            // finished, so its job may also wait for the traceback engine
+            if (accept_clocks[1] > bound) bound = accept_clocks[1];
             if (block_job && accept_cycle[0] == cycle - 1 && accept_cycle[1] < block_issue) begin
               held_checks++;
               if (period == bound) held_at_bound++;
@@ -546,7 +629,7 @@ module tb_svk_viterbi;
           end
 
           // One carrier alone, waiting only for its own later traceback
-          if (settled && next == block_carrier && block_index >= 2 && block_job_taken &&
+          if (settled && next == block_carrier && block_index >= 2 && block_job_taken && !block_flush &&
               level_at_issue[block_carrier] >= 2 * BLOCK_STEPS) begin
             alone_checks++;
             if (period != ALONE_PERIOD_CLOCKS) begin
@@ -558,6 +641,11 @@ module tb_svk_viterbi;
 
         block_issue     = cycle;
         block_carrier   = next;
+        if (dut.input_acs_start) carrier_blocks[next] = 0;
+        block_steps     = int'(dut.input_acs_last_step) + 1;
+        block_flush     = dut.input_acs_flush;
+        block_others    = 1'b0;
+        if (block_flush) flush_lengths[block_steps] = 1'b1;
         block_index     = carrier_blocks[next];
         block_job       = 1'b0;
         block_job_taken = 1'b0;
@@ -570,10 +658,18 @@ module tb_svk_viterbi;
 
       if (viterbi_framer_valid && !viterbi_framer_ready) output_held++;
 
+      // Requests of other carriers at the end of a flush block
+      if (dut.acs_schedule_done && block_carrier >= 0) begin
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          if (c != block_carrier && dut.request[c]) block_others = 1'b1;
+        end
+      end
+
       // Restarts, after the issue so that one in the issue clock cancels the
       // block. A cancelled job that still waits may never be accepted, so the
       // order of later jobs is unknown from then on.
       for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c] && dut.u_input.end_pending[c]) flush_restarts++;
         if (regs_restart[c]) begin
           restart_count[c]++;
           carrier_blocks[c] = 0;
@@ -661,6 +757,13 @@ module tb_svk_viterbi;
         $display("carrier %0d generation %0d: %0d bits before its restart, %0d purged", c, g,
                  delivered[c][g], expected[c][g].size());
       end
+      for (int g = 0; g < generation[c]; g++) begin
+        if (flush_cut[c][g] && expected[c][g].size() == 0) begin
+          errors++;
+          $display("carrier %0d generation %0d: the last block of its burst released bits after the restart", c,
+                   g);
+        end
+      end
       if (expected[c][generation[c]].size() != 0) begin
         errors++;
         $display("carrier %0d: %0d expected bits never delivered", c,
@@ -697,6 +800,21 @@ module tb_svk_viterbi;
     $display("one-carrier periods checked: %0d at %0d clocks", alone_checks, ALONE_PERIOD_CLOCKS);
     $display("tracebacks checked: %0d at %0d clocks, %0d at %0d", traceback_checks,
              TRACEBACK_CLOCKS, first_traceback_checks, FIRST_TRACEBACK_CLOCKS);
+    if (any_burst) begin
+      int lengths;
+      lengths = 0;
+      for (int n = 1; n <= BLOCK_STEPS; n++) lengths += int'(flush_lengths[n]);
+      $display("flush blocks of %0d lengths, %0d periods and %0d tracebacks checked, %0d restarts with one pending",
+               lengths, flush_period_checks, flush_traceback_checks, flush_restarts);
+      if (flush_traceback_checks < min_flush_checks) begin
+        errors++;
+        $display("fewer than %0d flush tracebacks checked", min_flush_checks);
+      end
+      if (flush_restarts < min_flush_restarts) begin
+        errors++;
+        $display("fewer than %0d restarts with a flush pending", min_flush_restarts);
+      end
+    end
     if (jobs_lost) $display("tracebacks unchecked after a restart of a carrier with a waiting job");
     if (timing_report > 0) $display("%0d block timing errors", timing_report);
     if (period_checks < min_timing_checks || job_period_checks < min_timing_checks ||
@@ -714,7 +832,7 @@ module tb_svk_viterbi;
     end
     if (min_rate_milli > 0) begin
       longint rate_milli;
-      rate_milli = (blocks * 128 * 1000) / (last_done - first_issue + 1);
+      rate_milli = (block_steps_total * 1000) / (last_done - first_issue + 1);
       $display("decoding rate %0d.%03d steps per clock over %0d blocks", rate_milli / 1000,
                rate_milli % 1000, blocks);
       if (rate_milli < min_rate_milli) begin

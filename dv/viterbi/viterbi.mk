@@ -109,3 +109,61 @@ test-viterbi_ber_long_target: venv
 	  > $(BUILD)/viterbi_ber_long_target/sim.log
 	$(PYTHON) dv/viterbi/ber_check.py --reference $(BUILD)/viterbi_ber_long_target/reference.json \
 	  --log $(BUILD)/viterbi_ber_long_target/sim.log
+
+# Bursts of terminated code bits from the burst transmitter's encoder: every
+# rate and soft width, 1, 3 and 16 packets, bursts back to back, last blocks
+# of every length, continuous carriers beside, noise, a restart with a last
+# block pending, and the heaviest burst load against the buffer bound
+TESTS += viterbi_flush
+.PHONY: test-viterbi_flush
+test-viterbi_flush: venv
+	$(call build-viterbi-tb,$(BUILD)/viterbi_flush,16,4)
+	$(call build-viterbi-tb,$(BUILD)/viterbi_flush,16,3)
+	$(call build-viterbi-tb,$(BUILD)/viterbi_flush,16,5)
+	$(call build-viterbi-tb,$(BUILD)/viterbi_flush,1,5)
+	@# every rate with 1, 16 and 3 packets, noise, continuous carriers, a restart, at each soft width
+	for width in 3 4 5; do \
+	  $(PYTHON) dv/viterbi/gen_flush.py --scenario mixed --carriers 16 --soft-width $$width --seed 3$$width \
+	    --stimulus $(BUILD)/viterbi_flush/mixed_$$width.txt --expected $(BUILD)/viterbi_flush/mixed_$${width}_expected.txt && \
+	  $(BUILD)/tb/viterbi_16_$$width/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=3$$width +ready_percent=80 +valid_percent=90 \
+	    +min_flush_restarts=1 +min_flush_checks=25 \
+	    +stimulus=$(BUILD)/viterbi_flush/mixed_$$width.txt +expected=$(BUILD)/viterbi_flush/mixed_$${width}_expected.txt \
+	  || exit 1; \
+	done
+	@# last blocks of every length from 1 to 128 at every rate (even lengths only at 2/3)
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario sweep --carriers 15 --soft-width 4 --seed 37 \
+	  --stimulus $(BUILD)/viterbi_flush/sweep.txt --expected $(BUILD)/viterbi_flush/sweep_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=37 +ready_percent=90 +valid_percent=100 \
+	  +max_cycles=4000000 +min_flush_checks=576 \
+	  +stimulus=$(BUILD)/viterbi_flush/sweep.txt +expected=$(BUILD)/viterbi_flush/sweep_expected.txt
+	@# the same lengths at low Eb/N0, bit-exact against the model's burst decoder
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario sweep --carriers 15 --soft-width 4 --seed 41 --ebn0 2.5 --exact \
+	  --stimulus $(BUILD)/viterbi_flush/exact.txt --expected $(BUILD)/viterbi_flush/exact_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=41 +ready_percent=70 +valid_percent=90 \
+	  +max_cycles=4000000 +min_flush_checks=576 \
+	  +stimulus=$(BUILD)/viterbi_flush/exact.txt +expected=$(BUILD)/viterbi_flush/exact_expected.txt
+	@# three-packet bursts back to back at 5/6 and 7/8, odd last blocks of 41 and 43 steps
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario packets --carriers 2 --rates 5/6,7/8 --packets 3 --bursts 4 \
+	  --soft-width 4 --seed 43 --ebn0 6.5 \
+	  --stimulus $(BUILD)/viterbi_flush/back.txt --expected $(BUILD)/viterbi_flush/back_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=43 +min_flush_checks=8 \
+	  +stimulus=$(BUILD)/viterbi_flush/back.txt +expected=$(BUILD)/viterbi_flush/back_expected.txt
+	@# the same on a one-carrier build, each burst's first bit in the clock after the last bit of the one before
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario packets --carriers 1 --rates 7/8 --packets 3 --bursts 3 \
+	  --soft-width 5 --seed 47 \
+	  --stimulus $(BUILD)/viterbi_flush/alone.txt --expected $(BUILD)/viterbi_flush/alone_expected.txt
+	$(BUILD)/tb/viterbi_1_5/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=47 +min_flush_checks=3 \
+	  +stimulus=$(BUILD)/viterbi_flush/alone.txt +expected=$(BUILD)/viterbi_flush/alone_expected.txt
+	@# heaviest case: one-packet bursts at 7/8 on sixteen carriers, one code bit per clock offered
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario packets --carriers 16 --rates 7/8 --packets 1 --bursts 6 \
+	  --soft-width 4 --seed 53 \
+	  --stimulus $(BUILD)/viterbi_flush/heavy.txt --expected $(BUILD)/viterbi_flush/heavy_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=53 +min_rate_milli=683 +min_flush_checks=96 \
+	  +stimulus=$(BUILD)/viterbi_flush/heavy.txt +expected=$(BUILD)/viterbi_flush/heavy_expected.txt
+	@# one carrier at 0.315 steps per clock and fifteen at 0.021, one-packet bursts at 7/8, against the buffer bound
+	$(PYTHON) dv/viterbi/gen_flush.py --scenario packets --carriers 16 --rates 7/8 --packets 1 --bursts 1 --lead \
+	  --soft-width 4 --seed 59 \
+	  --stimulus $(BUILD)/viterbi_flush/bound.txt --expected $(BUILD)/viterbi_flush/bound_expected.txt
+	$(BUILD)/tb/viterbi_16_4/tb_svk_viterbi $(SIM_RUN_ARGS) +seed=59 +valid_percent=72 +level_bound=921 \
+	  +min_flush_checks=30 \
+	  +stimulus=$(BUILD)/viterbi_flush/bound.txt +expected=$(BUILD)/viterbi_flush/bound_expected.txt

@@ -179,6 +179,66 @@ def decode_bitexact(steps, soft_width, start=_best_state):
     return released_bits
 
 
+def known_offset(soft_width):
+    return 1 << (soft_width + 1)
+
+
+def decode_burst_bitexact(steps, soft_width, start=_best_state):
+    """Bit-exact model of one burst: known state 0 at step 0, blocks of 128
+    with the continuous release rule, and a last block of any length traced
+    from state 0 at the last step through every step not yet released.
+    Returns the (bit, change) pairs of every step in step order."""
+    width = metric_width(soft_width)
+    mask = (1 << width) - 1
+    offset = 1 << (soft_width - 1)
+    full = (1 << soft_width) - 1
+    metric = np.full(STATES, known_offset(soft_width), dtype=np.int64)
+    metric[0] = 0
+    total = len(steps)
+    decisions = np.zeros((total, STATES), dtype=np.int64)
+    changes = np.zeros(total, dtype=np.int64)
+    released_bits = []
+    written = 0
+    released = False
+    first = 0
+    for k in range(total):
+        x_present, x_value, y_present, y_value, change = steps[k]
+        xm = x_value + offset
+        ym = y_value + offset
+        cost_x = (full - xm, xm) if x_present else (0, 0)
+        cost_y = (full - ym, ym) if y_present else (0, 0)
+        branch = np.array([cost_x[lab >> 1] + cost_y[lab & 1] for lab in range(4)], dtype=np.int64)
+        c0 = (metric[PRED0] + branch[LABELS[:, 0]]) & mask
+        c1 = (metric[PRED1] + branch[LABELS[:, 1]]) & mask
+        d = (((c1 - c0) & mask) >> (width - 1)) & 1
+        metric = np.where(d == 1, c1, c0)
+        decisions[k] = d
+        changes[k] = change
+        if k == total - 1:
+            state = 0
+            out = []
+            for j in range(k, first - 1, -1):
+                out.append((state >> 5, int(changes[j])))
+                state = ((state << 1) & (STATES - 1)) | int(decisions[j, state])
+            released_bits.extend(reversed(out))
+        elif (k + 1) % BLOCK_STEPS == 0:
+            written = min(written + BLOCK_STEPS, RING_STEPS)
+            if written >= BLOCK_STEPS + TRACEBACK_STEPS:
+                length = RING_STEPS if not released else BLOCK_STEPS + TRACEBACK_STEPS
+                release = length - TRACEBACK_STEPS
+                released = True
+                state = start(metric, width)
+                out = []
+                for j in range(length):
+                    step = k - j
+                    if j >= length - release:
+                        out.append((state >> 5, int(changes[step])))
+                    state = ((state << 1) & (STATES - 1)) | int(decisions[step, state])
+                released_bits.extend(reversed(out))
+                first = k + 1 - TRACEBACK_STEPS
+    return released_bits
+
+
 def released_count(n_steps):
     blocks = n_steps // BLOCK_STEPS
     if blocks < 2:
