@@ -191,7 +191,120 @@ clock of the previous job and every clock counted in H finds the output queue
 full. With viterbi_framer_ready held high, only the bank of a first traceback
 holds a job, for a period of at most 160 clocks.
 
-5. Verification
+5. Burst mode
+~~~~~~~~~~~~~
+
+A burst carrier uses the same array, ring and banks. Its blocks are counted
+from the burst's first step, so a burst starts on an even ring slot and its
+last block starts exactly at a read position of the input buffer. The burst
+marks of the code bits are read only when the carrier's burst_mode is set, so
+a continuous carrier decodes as before.
+
+5.1 Boundaries in the input buffer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Step assembly carries burst_start to the step formed from the marked code bit,
+through a held X1 like the resolution change, and burst_last to the step that
+the last code bit forms. The buffer words are unchanged. The boundaries are
+kept in the flops below. Every burst has at least 1,638 steps, more than the
+1,024 of a buffer, so a carrier holds at most one start and one end at a time.
+
+.. list-table:: Burst flops per carrier
+   :header-rows: 1
+
+   * - Flop
+     - Bits
+     - Content
+   * - burst index
+     - 7
+     - Step index within the burst, modulo 128, of the next step
+   * - start pending, start address
+     - 1 + 10
+     - Buffer address of the burst's first step, until its block issues
+   * - end pending, flush address, last index
+     - 1 + 10 + 7
+     - Buffer address of the first step of the burst's last block and the
+       index of the last step within it, until the last block issues
+   * - burst context
+     - 1
+     - The carrier's context belongs to a burst, cleared by a restart
+
+A carrier requests a block when it holds 128 steps or when its flush
+address equals its read pointer. The issue compares the read pointer with
+both addresses. At the start address the block loads the known state (state 0
+at zero, every other state at Delta0 = 2^(S + 1)) in place of the context
+word, and the ring base, written-step count and released flag of the carrier
+are cleared in the issue clock. The carrier's previous block is done by then,
+and its traceback job already holds the values it took from them. At the flush
+address the block is the flush block, whose length is the last index plus one
+(1 to 128). Read pointer and level move by the block length. The next
+burst's steps stay behind the last step in the buffer until the flush block
+has issued.
+
+5.2 Flush block and traceback
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The array runs a flush block like any other, with its own length, and
+writes its path metrics back. A flush block always leaves a traceback job.
+The job fields are formed when the block is done, as the table gives, with
+n the length of the flush block.
+
+.. list-table:: Traceback jobs
+   :header-rows: 1
+
+   * - Job
+     - Start state
+     - Bits released
+     - Ring words read and released
+   * - First of a burst or carrier
+     - best state
+     - 160
+     - 128, of which the oldest 80
+   * - Later
+     - best state
+     - 128
+     - 112, of which the oldest 64
+   * - Flush, no traceback before it
+     - 0
+     - written steps + n (at most 256)
+     - every word, (bits + 1) / 2
+   * - Flush after a traceback
+     - 0
+     - 96 + n (at most 224)
+     - every word, (bits + 1) / 2
+
+The ring keeps the 96 steps that the last traceback held back, so the flush
+traceback reads only written steps. The lone last step of an odd flush block
+is written to the ring in the clock it leaves the array, with zero decisions
+in the odd half of its word. Its job starts on the even half in state 0, and
+the zero decision of the padded half keeps the state at 0 for the last step,
+so the trace path has no extra select. The padded half's bit is written to
+the bank but never drained. A release bank holds 256 bits, so every flush
+fits one bank.
+
+Each bank has two more flags. The first job of a burst sets the bank's start
+flag, and the drain marks the bank's first bit with burst_start. A flush job
+sets the last flag, and the drain marks the bank's last bit with burst_last.
+
+5.3 Timing
+^^^^^^^^^^
+
+A flush block of n steps takes n + 7 clocks from issue to best state, and
+its traceback takes (bits + 1) / 2 + 3 clocks from accept to the last bank
+write. The heaviest case of the burst mode chapter (one-packet 8PSK bursts at
+rate 7/8) has flush blocks of 102 steps (109 clocks) and flush tracebacks of
+198 bits (102 clocks). A flush block can be shorter than the traceback of the
+job before it, so its job can also wait for the traceback engine. The period
+of a block whose job waits is then at most the larger of n + 8, R + H and the
+length of the previous traceback (at most 131 clocks), with R and H as in
+section 4. The next burst's first block waits for the flush traceback, like
+any block of a carrier in traceback.
+
+A restart clears the start and end flags with the rest of the carrier's
+input state, so a pending flush is dropped. A flush block or job that is
+already running is cancelled like any other block or job.
+
+6. Verification
 ~~~~~~~~~~~~~~~
 
 The unit tests compare the decoded bits with the bit-exact model of the
@@ -219,6 +332,18 @@ decoder, or count errors against the encoder input. The table lists them.
        model's decode from zero metrics
    * - ``viterbi_decode_corner``
      - One carrier with 5-bit soft decisions, bit-exact against the model
+   * - ``viterbi_flush``
+     - Bursts from the burst transmitter's encoder and puncturer, terminated
+       and completed, on a 16-carrier build at every rate and soft width with
+       1, 16 and 3 packets, noise, continuous carriers beside and a restart
+       with a flush pending. Last blocks of every length from 1 to 128 at
+       every rate (even lengths at rate 2/3), clean and at low Eb/N0 against
+       the model's burst decoder. Three-packet bursts back to back at rates
+       5/6 and 7/8, also on a one-carrier build. One-packet bursts at rate
+       7/8 on sixteen carriers against the rate of the burst mode chapter,
+       and with one carrier at 0.315 steps per clock against the buffer
+       bound. Bits, resolution changes and both burst flags are compared,
+       and every flush block period and traceback length is checked
    * - ``viterbi_ber_target``
      - Rate 1/2 with 4-bit soft decisions at seven points from 2.5 to 4.0 dB
        Eb/N0, 200,000 bits each. The Eb/N0 at BER 1e-4, interpolated in
