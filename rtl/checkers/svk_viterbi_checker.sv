@@ -135,6 +135,12 @@ module svk_viterbi_checker
     step_write && (step_start || step_last) |-> burst_mode[step_carrier])
   else $error("burst mark on a step of a continuous carrier");
 
+  // The last code bit of a burst ends a puncturing period, so it forms a step
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolver_viterbi_valid && resolver_viterbi_item.burst_last &&
+      burst_mode[item_carrier] |-> resolver_viterbi_item.position != '0)
+  else $error("burst_last on a held X1 code bit");
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     logic step_here;
     logic in_burst;
