@@ -8,8 +8,13 @@ FORMAL_TIMEOUT ?= 900
 # name, sby file and task
 FORMAL_PROOFS  := deinterleave:deinterleave: \
                   output:output: \
-                  viterbi_compare:viterbi_compare: \
-                  viterbi_spread:viterbi_spread: \
+                  viterbi_compare:viterbi_compare:s4 \
+                  viterbi_compare_s3:viterbi_compare:s3 \
+                  viterbi_compare_s5:viterbi_compare:s5 \
+                  viterbi_spread:viterbi_spread:zero \
+                  viterbi_spread_known_s3:viterbi_spread:known_s3 \
+                  viterbi_spread_known_s4:viterbi_spread:known_s4 \
+                  viterbi_spread_known_s5:viterbi_spread:known_s5 \
                   viterbi_separation:viterbi_separation: \
                   rs_syndromes:rs_syndromes: \
                   framer_separation:framer_separation: \

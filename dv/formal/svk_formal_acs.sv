@@ -19,15 +19,21 @@ module svk_formal_acs
     input logic               [        INPUT_BITS-1:0]             input_base,
     input logic               [         RING_BITS-1:0]             ring_base,
     input logic               [        STEP_WIDTH-1:0]             step,
-    input logic                                                   load_saved
+    input logic                                                   load_saved,
+    input logic                                                   load_known,
+    input logic               [        BLOCK_BITS-1:0]             last_step,
+    input logic                                                   flush
 );
 
   localparam int unsigned METRIC_WIDTH = metric_width(SOFT_WIDTH);
   localparam int unsigned BRANCH_WIDTH = SOFT_WIDTH + 1;
   localparam int unsigned WIDE = METRIC_WIDTH + 4;
 
-  // Stated bound: any state is reached from any other in 6 steps
+  // Stated bound: any state is reached from any other in 6 steps. A burst
+  // adds Delta0 for its first six steps.
   localparam int SPREAD = 6 * 2 * ((1 << SOFT_WIDTH) - 1);
+  localparam int KNOWN_SPREAD = SPREAD + known_offset(SOFT_WIDTH);
+  localparam int KNOWN_STEPS = 6;
 
   typedef logic signed [WIDE-1:0] wide_t;
 
@@ -43,19 +49,25 @@ module svk_formal_acs
     first_cycle <= 1'b0;
   end
 
-  // The scheduler issues only to an idle array
+  // The scheduler issues only to an idle array. A block that starts from
+  // zero metrics or from the known state is a whole block of 128 steps.
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
     end
     assume (!(issue && busy));
     assume (int'(issue_carrier) < NUM_CARRIERS);
+`ifdef SVK_FORMAL_SPREAD
+    assume (last_step == BLOCK_BITS'(BLOCK_STEPS - 1) && !flush);
+`endif
   end
 
-  // No block ends within the depth of the spread proof, so every block
-  // there starts from zero metrics and the context RAM is left out. The
-  // comparison proof loads any saved word, so its first step sees every set
-  // of metrics the RAM can hold.
+  // The spread proofs start every block from zero metrics, or with
+  // SVK_FORMAL_KNOWN from the known state of a burst, and leave the context
+  // RAM out. The comparison proof loads any saved word or the known state,
+  // so its first step sees every set of metrics the RAM can hold.
+  logic known;
+
   always_comb begin
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
 `ifdef SVK_FORMAL_SPREAD
@@ -64,7 +76,23 @@ module svk_formal_acs
       context_valid[carrier] = load_saved;
 `endif
     end
+`ifdef SVK_FORMAL_KNOWN
+    known = 1'b1;
+`elsif SVK_FORMAL_SPREAD
+    known = 1'b0;
+`else
+    known = load_known;
+`endif
   end
+
+  // The block registers have no reset. Holding them at the values that
+  // every issue loads keeps the solver off their power-up values.
+`ifdef SVK_FORMAL_SPREAD
+  always_comb begin
+    assume (u_dut.block_last_step == BLOCK_BITS'(BLOCK_STEPS - 1) && !u_dut.block_flush &&
+            u_dut.block_known == known);
+  end
+`endif
 
   svk_viterbi_acs #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -79,10 +107,15 @@ module svk_formal_acs
       .schedule_acs_input_base   (input_base),
       .schedule_acs_ring_base    (ring_base),
       .schedule_acs_metrics_valid(context_valid[issue_carrier]),
+      .schedule_acs_known        (known),
+      .schedule_acs_last_step    (last_step),
+      .schedule_acs_flush        (flush),
       .acs_schedule_busy         (busy),
       .acs_schedule_carrier      (),
       .acs_schedule_epoch        (),
       .acs_schedule_cancelled    (),
+      .acs_schedule_last_step    (),
+      .acs_schedule_flush        (),
       .acs_input_read            (),
       .acs_input_carrier         (),
       .acs_input_address         (),
@@ -91,6 +124,7 @@ module svk_formal_acs
       .acs_ring_carrier          (),
       .acs_ring_slot             (),
       .acs_ring_decisions        (),
+      .acs_ring_last             (),
       .acs_schedule_done         (done),
       .acs_schedule_best_state   ()
   );
@@ -117,11 +151,13 @@ module svk_formal_acs
       candidate_gap[s] = predecessor_gap[s] +
           wide_t'(u_dut.branch_s2[branch_label(STATE_BITS'(s), 1'b1)]) -
           wide_t'(u_dut.branch_s2[branch_label(STATE_BITS'(s), 1'b0)]);
-      gap_in_spread[s] = predecessor_gap[s] <= wide_t'(SPREAD) &&
-                         predecessor_gap[s] >= -wide_t'(SPREAD);
+      gap_in_spread[s] = predecessor_gap[s] <= wide_t'(KNOWN_SPREAD) &&
+                         predecessor_gap[s] >= -wide_t'(KNOWN_SPREAD);
     end
   end
 
+  // The spread proofs leave the decisions to the comparison proof, which
+  // covers every gap that they bound
 `ifndef SVK_FORMAL_SPREAD
   always_comb begin
     if (rst_n && u_dut.step_valid_s2) begin
@@ -184,25 +220,31 @@ module svk_formal_acs
   logic [STATE_BITS-1:0] first_state;
   logic [STATE_BITS-1:0] second_state;
   logic                  metrics_live;
+  logic [           2:0] known_age;
 
   always @(posedge clk) begin
     first_state  <= first_state;
     second_state <= second_state;
   end
 
-  // The metric register has no reset and holds metrics from the first load on
+  // The metric register has no reset and holds metrics from the first load
+  // on. Steps since a known load count up to six.
   always @(posedge clk) begin
     if (!rst_n) begin
       metrics_live <= 1'b0;
+      known_age    <= 3'(KNOWN_STEPS);
     end else if (u_dut.step_valid_s1 && u_dut.step_first_s1) begin
       metrics_live <= 1'b1;
+      known_age    <= u_dut.block_known ? '0 : 3'(KNOWN_STEPS);
+    end else if (u_dut.step_valid_s2 && known_age < 3'(KNOWN_STEPS)) begin
+      known_age <= known_age + 1'b1;
     end
   end
 
   always_comb begin
     if (rst_n && metrics_live) begin
       assert (signed_difference(u_dut.metric[first_state], u_dut.metric[second_state]) <=
-              wide_t'(SPREAD));
+              wide_t'(known_age < 3'(KNOWN_STEPS) ? KNOWN_SPREAD : SPREAD));
     end
   end
 `endif

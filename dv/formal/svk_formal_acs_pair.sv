@@ -20,7 +20,10 @@ module svk_formal_acs_pair
     input logic               [CARRIER_INDEX_BITS-1:0] issue_carrier,
     input logic               [        INPUT_BITS-1:0] input_base,
     input logic               [         RING_BITS-1:0] ring_base,
-    input logic               [        STEP_WIDTH-1:0] step
+    input logic               [        STEP_WIDTH-1:0] step,
+    input logic                                        known,
+    input logic               [        BLOCK_BITS-1:0] last_step,
+    input logic                                        flush
 );
 
   typedef logic [CARRIER_INDEX_BITS-1:0] carrier_index_t;
@@ -145,10 +148,15 @@ module svk_formal_acs_pair
       .schedule_acs_input_base   (input_base),
       .schedule_acs_ring_base    (ring_base),
       .schedule_acs_metrics_valid(metrics_valid[issue_carrier]),
+      .schedule_acs_known        (known),
+      .schedule_acs_last_step    (last_step),
+      .schedule_acs_flush        (flush),
       .acs_schedule_busy         (shared_busy),
       .acs_schedule_carrier      (shared_carrier),
       .acs_schedule_epoch        (shared_epoch),
       .acs_schedule_cancelled    (shared_cancelled),
+      .acs_schedule_last_step    (),
+      .acs_schedule_flush        (),
       .acs_input_read            (shared_input_read),
       .acs_input_carrier         (shared_input_carrier),
       .acs_input_address         (shared_input_address),
@@ -157,6 +165,7 @@ module svk_formal_acs_pair
       .acs_ring_carrier          (shared_ring_carrier),
       .acs_ring_slot             (shared_ring_slot),
       .acs_ring_decisions        (shared_ring_decisions),
+      .acs_ring_last             (),
       .acs_schedule_done         (shared_done),
       .acs_schedule_best_state   (shared_best_state)
   );
@@ -174,10 +183,15 @@ module svk_formal_acs_pair
       .schedule_acs_input_base   (input_base),
       .schedule_acs_ring_base    (ring_base),
       .schedule_acs_metrics_valid(metrics_valid[watched]),
+      .schedule_acs_known        (known),
+      .schedule_acs_last_step    (last_step),
+      .schedule_acs_flush        (flush),
       .acs_schedule_busy         (lone_busy),
       .acs_schedule_carrier      (lone_carrier),
       .acs_schedule_epoch        (lone_epoch),
       .acs_schedule_cancelled    (lone_cancelled),
+      .acs_schedule_last_step    (),
+      .acs_schedule_flush        (),
       .acs_input_read            (lone_input_read),
       .acs_input_carrier         (lone_input_carrier),
       .acs_input_address         (lone_input_address),
@@ -186,6 +200,7 @@ module svk_formal_acs_pair
       .acs_ring_carrier          (lone_ring_carrier),
       .acs_ring_slot             (lone_ring_slot),
       .acs_ring_decisions        (lone_ring_decisions),
+      .acs_ring_last             (),
       .acs_schedule_done         (lone_done),
       .acs_schedule_best_state   (lone_best_state)
   );
@@ -245,6 +260,11 @@ module svk_formal_acs_pair
         assert (u_lone.read_index == '0);
       end
 
+      // and stays within the block, whatever its length
+      if (u_shared.read_active) begin
+        assert (u_shared.read_index <= u_shared.block_last_step);
+      end
+
       // Block pipeline of the shared copy
       assert (3'(u_shared.tree_valid_a) + 3'(u_shared.tree_valid_b) +
               3'(u_shared.tree_valid_c) + 3'(u_shared.final_s3) <= 3'd1);
@@ -275,7 +295,10 @@ module svk_formal_acs_pair
         assert (u_lone.block_carrier == u_shared.block_carrier &&
                 u_lone.block_input_base == u_shared.block_input_base &&
                 u_lone.block_ring_base == u_shared.block_ring_base &&
-                u_lone.block_metrics_valid == u_shared.block_metrics_valid);
+                u_lone.block_metrics_valid == u_shared.block_metrics_valid &&
+                u_lone.block_known == u_shared.block_known &&
+                u_lone.block_last_step == u_shared.block_last_step &&
+                u_lone.block_flush == u_shared.block_flush);
         assert (u_lone.read_active == u_shared.read_active &&
                 u_lone.read_index == u_shared.read_index);
         assert (u_lone.step_valid_s1 == u_shared.step_valid_s1 &&

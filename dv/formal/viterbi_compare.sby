@@ -2,6 +2,11 @@
 # viterbi_compare.sby : modular path-metric comparison
 # ============================================================================
 
+[tasks]
+s3
+s4
+s5
+
 [options]
 mode prove
 depth 2
@@ -10,7 +15,9 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f svk_formal_acs.sv --top svk_formal_acs
+s3: read_slang -G SOFT_WIDTH=3 -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f svk_formal_acs.sv --top svk_formal_acs
+s4: read_slang -G SOFT_WIDTH=4 -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f svk_formal_acs.sv --top svk_formal_acs
+s5: read_slang -G SOFT_WIDTH=5 -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f svk_formal_acs.sv --top svk_formal_acs
 prep -top svk_formal_acs
 
 [files]
