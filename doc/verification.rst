@@ -1575,33 +1575,57 @@ time of ``make formal-<name>`` on one core, elaboration included.
        issued for, and only while that carrier is enabled in the epoch of the
        issue
      - unbounded, induction depth 2
-     - 49 s
+     - 17 s
      - ``a_context_owner`` in ``svk_viterbi_acs_checker``
    * - ``viterbi_compare``
      - as above
      - For every pair of predecessor metrics that differ by at most the
-       stated spread of 180, in every step and state, the decision equals
-       the comparison of the unbounded candidates. A block may load any word
-       the context RAM holds, so the first step already sees every pair
+       stated spread of 180 plus Delta0 = 32, in every step and state, the
+       decision equals the comparison of the unbounded candidates. A block
+       may load any word the context RAM holds or the known state of a
+       burst, so the first step already sees every pair
      - unbounded, induction depth 2
      - as above
      - ``a_modular_compare`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_compare_s3``, ``viterbi_compare_s5``
+     - as above, SOFT_WIDTH = 3 (W = 9) and 5 (W = 10)
+     - Both properties of ``viterbi_compare``, for gaps of up to 84 + 16
+       and 372 + 64
+     - unbounded, induction depth 2
+     - 5 s and 178 s
+     - as above
    * - ``viterbi_spread``
      - as above
      - No two path metrics differ by more than 180
      - bounded, 12 clocks from reset, which include the first seven trellis
        steps of a block. Each further clock costs the solver more than a
        minute, so a whole block of 128 steps is out of reach
-     - 42 s
+     - 93 s
      - ``a_metric_spread`` in ``svk_viterbi_acs_checker``
+   * - ``viterbi_spread_known_s3``, ``_s4``, ``_s5``
+     - ``svk_viterbi_acs`` as above, SOFT_WIDTH = 3, 4 and 5
+     - From the known state of a burst (state 0 at zero, every other state
+       at Delta0 = 2^(S + 1)), no two path metrics differ by more than the
+       stated spread plus Delta0 (100, 212 and 436) over the first six steps,
+       nor by more than the stated spread (84, 180 and 372) from the sixth
+       step on. With one branch metric added (14, 30 and 62) the gap stays
+       below 2^(W - 1) (114 and 242 of 256, 498 of 512), within the bound
+       for which ``viterbi_compare`` proves the decisions exact
+     - bounded, 12 clocks from reset, which include the load and the first
+       seven steps of a burst. The abc bmc3 engine is used, because yices
+       did not finish the S = 3 and S = 4 proofs within the 900 s time-out
+     - 100 s, 66 s and 353 s
+     - ``a_metric_spread`` in ``svk_viterbi_acs_checker``, with the bound
+       of the first six steps after a known-state load
    * - ``viterbi_separation``
      - two copies of ``svk_viterbi_acs`` as above
      - The watched carrier's blocks read the same steps, write the same
        decisions, best state and saved metrics, and run on equal path
        metrics in both copies, while the shared copy interleaves the other
-       carrier's blocks, restarts and context loads and stores
+       carrier's blocks, restarts and context loads and stores, with block
+       lengths and known-state loads free
      - unbounded, induction depth 3
-     - 97 s
+     - 54 s
      - ``a_context_saved``, ``a_context_reload`` in
        ``svk_viterbi_acs_checker``
    * - ``rs_syndromes``
@@ -1687,9 +1711,12 @@ The environment rules of the wrappers are the following.
   free.
 * ``viterbi_compare`` and ``viterbi_spread``: a block is issued only to an
   idle array, and the soft values and carrier state are free. In
-  ``viterbi_compare`` the saved-metrics flag of a block is free, so a block
-  can start from any word of the context RAM. In ``viterbi_spread`` every
-  block starts from zero metrics, because no block ends within 12 clocks.
+  ``viterbi_compare`` the saved-metrics and known-state flags and the block
+  length are free, so a block of 1 to 128 steps can start from any word of
+  the context RAM or from the known state. In ``viterbi_spread`` every block
+  starts from zero metrics, and in the ``viterbi_spread_known`` proofs from
+  the known state, with the saved-metrics flag held clear and blocks of 128
+  steps.
 * ``viterbi_separation``: as above, and a carrier's state changes only with
   its restart, which advances the epoch by one. The saved-metrics flag is
   kept as the scheduler keeps it, set by a block that ends in its carrier's
@@ -1722,6 +1749,8 @@ A cell pointer that wraps one cell early fails ``deinterleave``. A packet slot
 taken when both are in use, a send from the tail slot or a restart that
 forgets the packet on the bus fails ``output``. An unsigned comparison of the
 candidates, or a write-back that ignores the epoch, fails ``viterbi_compare``.
+A known state with Delta0 raised to seven times its value (224 for S = 4)
+fails ``viterbi_spread_known_s4`` in the clock after the load.
 A block that keeps the previous block's metrics instead of starting from zero
 fails ``viterbi_separation`` at the first step of a block, four clocks from
 reset. A running-syndrome write addressed by the carrier at the input instead
