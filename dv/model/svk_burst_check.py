@@ -159,8 +159,9 @@ def check_payload_length(checks):
 
 def check_noiseless_decode(checks):
     """Bursts of three terminals at zero guard, through the waveform, the
-    detector, the estimates and the decoder chain."""
-    print("noiseless bursts through detector and decoder", flush=True)
+    detector, the estimates, the step, the tail and payload loops and the
+    decoder chain."""
+    print("noiseless bursts through detector, loops and decoder", flush=True)
     cases = [(modulation, rate, 1) for modulation in btx.BURST_MODULATIONS for rate in RATES]
     cases += [("QPSK", "5/6", 3), ("8PSK", "7/8", 3), ("BPSK", "2/3", 16), ("QPSK", "3/4", 16),
               ("8PSK", "1/2", 16)]
@@ -177,23 +178,25 @@ def check_noiseless_decode(checks):
         pairs, false, missed = brx.match(detections, records, SPS)
         bad = []
         for detection, record in pairs:
-            track = brx.BurstTrack(receiver.output, SPS, detection.estimate, modulation)
-            points = track.payload(detection.estimate.centre * receiver.step, carrier.payload)
-            decoded, ok = brx.decode_burst(brx.soft_values(points, modulation), packets, rate, modulation)
-            if not ok.all() or not np.array_equal(decoded, record.frame.packets):
-                bad.append(f"terminal {record.terminal}: {(~ok).sum()} uncorrectable, "
-                           f"{(decoded != record.frame.packets).any(axis=1).sum()} differ")
+            if detection.packets is None:
+                bad.append(f"terminal {record.terminal}: not decoded, {detection.mismatches} tail mismatches, "
+                           f"first tail symbol {detection.first_tail}")
+                continue
+            if not detection.ok.all() or not np.array_equal(detection.packets, record.frame.packets):
+                bad.append(f"terminal {record.terminal}: {(~detection.ok).sum()} uncorrectable, "
+                           f"{(detection.packets != record.frame.packets).any(axis=1).sum()} differ")
             if detection.mismatches:
                 bad.append(f"terminal {record.terminal}: {detection.mismatches} tail mismatches")
+
+            # tail symbol 0 from tau0 as rounded to its word, on the waiting grid
             words = detection.estimate.words(AGC_REFERENCE, modulation)
-            # tail symbol 0 from tau0 on the count scale, count n at interpolant n + 1
-            centre = detection.estimate.centre
-            tail = (words["tau0"] / 2 ** 16 + 1 - centre) % 256 + centre
-            tail_error = (tail * receiver.step - record.centre(btx.UNIQUE_WORD)) / SPS
-            on_time = bool(words["BURST_TIMING"] >> 24) == (detection.estimate.centre % 2 == 0)
-            if abs(tail_error) > NOISELESS_TIMING_LIMIT or not on_time:
+            offset = (words["tau0"] / 2 ** 16 - detection.estimate.count + 128) % 256 - 128
+            tail = detection.centre_time + offset * SPS / 2
+            tail_error = (tail - record.centre(btx.UNIQUE_WORD)) / SPS
+            first_error = (detection.first_time - record.centre(btx.UNIQUE_WORD + brx.FIRST_TAIL)) / SPS
+            if abs(tail_error) > NOISELESS_TIMING_LIMIT or abs(first_error) > NOISELESS_TIMING_LIMIT:
                 bad.append(f"terminal {record.terminal}: tau0 places tail symbol 0 {tail_error:+.4f} symbol "
-                           f"off, on-time flag {'right' if on_time else 'wrong'}")
+                           f"off, the step places tail symbol 15 {first_error:+.4f} symbol off")
         checks.expect(not false and not missed and not bad,
                       f"{modulation} {rate} N {packets}: {len(pairs)} of {count} bursts detected and "
                       f"decoded{'; ' + '; '.join(bad) if bad else ''}"
@@ -226,7 +229,7 @@ def burst_set(count, esn0_db, seed, frequency=None, timing=None, modulation="QPS
     # 7/8 bursts are sent, a quarter of them at zero guard.
     rng = np.random.default_rng(seed)
     carrier = btx.BurstCarrier(modulation, rate, 1)
-    receiver = brx.BurstReceiver(modulation, rate, 1)
+    receiver = brx.BurstReceiver(modulation, rate, 1, track=False)
     pairs, false, missed = [], [], 0
     for first in range(0, count, 500):
         size = min(500, count - first)
@@ -249,7 +252,7 @@ def check_levels(checks, count):
     print("alternating levels", flush=True)
     rng = np.random.default_rng(14)
     carrier = btx.BurstCarrier("QPSK", "7/8", 1)
-    receiver = brx.BurstReceiver("QPSK", "7/8", 1)
+    receiver = brx.BurstReceiver("QPSK", "7/8", 1, track=False)
     loud = 10 ** ((20.0 - ESTIMATOR_ESN0) / 20)
     terminals = [btx.Terminal(f, loud if index % 2 == 0 else 1.0, t, 0.0)
                  for index, (f, t) in enumerate(zip(rng.uniform(-1 / 16, 1 / 16, count), rng.uniform(0, 1, count)))]
@@ -294,12 +297,12 @@ def check_estimators(checks, count):
                       f"{noise:.3f} N0 (at most 1.3 by the chapter)")
 
 
-def noise_run(symbols, seed, threshold=brx.RESET_THRESHOLD, scale=1.0):
+def noise_run(symbols, seed, threshold=brx.RESET_THRESHOLD, scale=1.0, confirm=brx.RESET_CONFIRM):
     # False detections are those of the armed detector, which is disarmed
     # until the tail confirmation fails, not every local maximum above the
     # threshold as in the design study.
     rng = np.random.default_rng(seed)
-    receiver = brx.BurstReceiver("QPSK", "7/8", 1, threshold=threshold)
+    receiver = brx.BurstReceiver("QPSK", "7/8", 1, threshold=threshold, confirm=confirm, track=False)
     found = 0
     indices = []
     block = 500_000
@@ -318,10 +321,12 @@ def check_noise(checks, symbols):
     # a shorter run than the target's is held to the target's count, which is looser
     checks.expect(found <= FALSE_LIMIT, f"{found} false detections over {symbols:,} noise symbols at the "
                   f"reset threshold (target at most {FALSE_LIMIT} over {FALSE_SYMBOLS:,})")
+    # CONFIRM 16 passes every tail, so that re-arming does not depend on the
+    # preloaded gain, which saturates at -60 dB as the block's does
     low = 0x0A00
-    base, base_indices = noise_run(100_000, 22, low)
-    quiet, quiet_indices = noise_run(100_000, 22, low, 1e-3)
-    loud, loud_indices = noise_run(100_000, 22, low, 1e3)
+    base, base_indices = noise_run(100_000, 22, low, confirm=16)
+    quiet, quiet_indices = noise_run(100_000, 22, low, 1e-3, confirm=16)
+    loud, loud_indices = noise_run(100_000, 22, low, 1e3, confirm=16)
     checks.expect(base > 0 and base_indices == quiet_indices == loud_indices,
                   f"threshold 10.0: {base} detections on 100,000 noise symbols, the same at levels "
                   f"-60 dB and +60 dB")

@@ -2,6 +2,7 @@
 # svk_burst_rx.py : burst detector, estimators and burst decoder
 # ============================================================================
 
+import collections
 import dataclasses
 import math
 
@@ -12,6 +13,7 @@ import svk_burst_tx as btx
 import svk_framing as fr
 import svk_inverse as inv
 import svk_receiver as rx
+import svk_settings as settings
 
 WINDOW = btx.UNIQUE_WORD
 PRODUCTS = WINDOW - 1
@@ -23,6 +25,7 @@ CONFIRM_FIRST = 16
 
 # burst carrier loop noise bandwidth B_L T recommended per modulation
 BURST_BANDWIDTH = {"BPSK": 0.01, "QPSK": 0.013, "8PSK": 0.01}
+BURST_TIMING_BANDWIDTH = 0.01
 
 RESET_THRESHOLD = 0x1400
 RESET_CONFIRM = 8
@@ -30,6 +33,7 @@ THRESHOLD_FRACTION = 256.0
 
 # fixed interpolant grid reach per statistics pass
 CHUNK = 1 << 14
+WAITING_SPAN = 1 << 13
 HISTORY = 2 * WINDOW + 2
 
 SIGNS = btx.SIGNS.astype(float)
@@ -126,6 +130,7 @@ class Estimate:
     phase: float
     amplitude: float
     noise_power: float
+    count: int = 0
 
     def gain(self, reference, modulation):
         """AGC gain that brings the points to the radius the AGC settles at."""
@@ -138,12 +143,10 @@ class Estimate:
 
     def words(self, reference, modulation):
         """Status words and preloads in the chapter's formats, rounded from
-        the double-precision estimates. The count of interpolant c is its
-        index less one, because the first interpolant after a restart is the
-        mid interpolant at index 1."""
+        the double-precision estimates."""
         delta = int(round(self.delta * 2 ** 16))
         frequency = int(round(self.frequency * 2 ** 32)) % 2 ** 32
-        count = (self.centre - 1) % 256
+        count = self.count % 256
         return {
             "BURST_METRIC": min(int(self.metric * THRESHOLD_FRACTION), 0xFFFF),
             "BURST_FREQUENCY": frequency,
@@ -219,32 +222,68 @@ def estimate(x, armed, detected, modulation, first_mid):
 
 
 # ----------------------------------------------------------------------------
-# Symbols after a detection
+# Loop settings
 # ----------------------------------------------------------------------------
-def sample_at(stream, position):
-    """Matched-filter output at fractional sample positions, cubic Lagrange."""
-    base = np.floor(position).astype(np.int64)
-    mu = position - base
-    out = np.zeros(np.shape(position), dtype=complex)
-    weights = (-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
-               -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6)
-    for tap, weight in zip(range(-1, 3), weights):
-        index = np.clip(base + tap, 0, stream.size - 1)
-        out += weight * stream[index]
-    return out
+@dataclasses.dataclass
+class BurstLoops:
+    """Loop fields of a burst carrier in the units of svk_receiver.Loops:
+    W_n and its reciprocal, gains as (kp, ki) per symbol, AGC reference and
+    step, and the burst fields of the register chapter."""
+
+    step: float
+    recip: float
+    reference: float
+    agc_step: float
+    timing: tuple
+    burst_timing: tuple
+    carrier: tuple
+    burst_carrier: tuple
+    gear: int = 0x200
+    confirm: int = RESET_CONFIRM
+    threshold: int = RESET_THRESHOLD
 
 
-def hard_decision(points, modulation):
+def nominal_loops(modulation, sps, amplitude, rolloff=0.35, burst_bandwidth=None, own_bandwidth=0.005,
+                  timing_bandwidth=0.005, burst_timing_bandwidth=BURST_TIMING_BANDWIDTH, reference=0.5,
+                  agc_shift=8):
+    """Gains of a carrier whose points reach timing recovery at the given
+    radius, derived as the top-level settings derive them."""
+    if burst_bandwidth is None:
+        burst_bandwidth = BURST_BANDWIDTH[modulation]
+    step = 2.0 / sps
+    detector = settings.gardner_slope(rolloff) * amplitude ** 2
+    timing = tuple(k * step / detector for k in loop_gains(timing_bandwidth))
+    burst_timing = tuple(k * step / detector for k in loop_gains(burst_timing_bandwidth))
+    slope = 2 * math.pi * reference * (2 if modulation == "QPSK" else 1)
+    carrier = tuple(k / slope for k in loop_gains(own_bandwidth))
+    burst_carrier = tuple(k / slope for k in loop_gains(burst_bandwidth))
+    return BurstLoops(step, 1.0 / step, reference, 2.0 ** -agc_shift, timing, burst_timing, carrier,
+                      burst_carrier)
+
+
+# ----------------------------------------------------------------------------
+# Decisions and soft values
+# ----------------------------------------------------------------------------
+def hard_index(d_i, d_q, modulation):
+    """Decision as a label index: the sign pattern for BPSK and QPSK, the
+    point number for 8PSK."""
     if modulation == "BPSK":
-        return np.where(points.real >= 0, 1.0, -1.0) + 0j
+        return int(d_i < 0)
     if modulation == "QPSK":
-        return (np.where(points.real >= 0, 1.0, -1.0) + 1j * np.where(points.imag >= 0, 1.0, -1.0)) / math.sqrt(2)
-    index = np.floor(np.angle(points) / (np.pi / 4)) % 8
-    return np.exp(1j * (2 * index + 1) * np.pi / 8)
+        return int(d_i < 0) | int(d_q < 0) << 1
+    return rx.psk8_point(d_i, d_q)
+
+
+def known_index(sign, modulation):
+    """Decision that the preamble point s p0 gives."""
+    if modulation == "8PSK":
+        return 0 if sign > 0 else 4
+    return 0 if sign > 0 else (1 if modulation == "BPSK" else 3)
 
 
 def soft_values(points, modulation):
     """Code-bit soft values, positive for bit 0."""
+    points = np.asarray(points)
     if modulation == "BPSK":
         return points.real
     if modulation == "QPSK":
@@ -252,65 +291,263 @@ def soft_values(points, modulation):
     return np.array([rx.psk8_triple(p.real, p.imag) for p in points], dtype=float).reshape(-1)
 
 
-class BurstTrack:
-    """Tail and payload of one detected burst, sampled at the estimated centres.
+# ----------------------------------------------------------------------------
+# Timing and carrier recovery of one burst
+# ----------------------------------------------------------------------------
+@dataclasses.dataclass
+class Detection:
+    """One detection and what the loops made of it. Times are in samples of
+    the matched-filter stream, counts are interpolant counts from the
+    restart, not reduced modulo 256."""
 
-    The model has no timing loop after the step: symbols are taken at the
-    estimated centres at the nominal rate, so a symbol-rate offset shows as
-    drift over a long payload. The carrier loop is a decision-directed
-    second-order loop on the tail's known points and then on decisions, with
-    the burst gains up to payload symbol gear and the own gains after it."""
+    estimate: Estimate
+    centre_time: float
+    uw63: float
+    first_tail: int
+    first_time: float
+    mismatches: int
+    confirmed: bool
+    abandoned: bool
+    complete: bool
+    rearm: int
+    points: np.ndarray = None
+    packets: np.ndarray = None
+    ok: np.ndarray = None
+    bits: np.ndarray = None
 
-    def __init__(self, stream, sps, estimate, modulation, burst_bandwidth=None, own_bandwidth=0.005,
-                 gear=0x200):
-        self.stream = stream
-        self.sps = sps
-        self.estimate = estimate
+
+class BurstCarrierLoop:
+    """Carrier recovery of one burst from its first item, in the order of the
+    carrier recovery chapter, with the preloads, the data-aided tail and the
+    gear change of the burst chapter."""
+
+    def __init__(self, loops, modulation, estimate, first_tail):
+        self.loops = loops
         self.modulation = modulation
-        if burst_bandwidth is None:
-            burst_bandwidth = BURST_BANDWIDTH[modulation]
-        self.burst_gains = loop_gains(burst_bandwidth)
-        self.own_gains = loop_gains(own_bandwidth)
-        self.gear = gear
+        self.frequency = estimate.frequency
+        self.phase = estimate.phase + (first_tail + 1) * estimate.frequency
+        self.gain = min(estimate.gain(loops.reference, modulation), 16.0)
+        self.mismatches = 0
+        self.abandoned = first_tail != FIRST_TAIL
+        self.confirmed = False
 
-    def uw63(self, centre_sample):
-        return centre_sample - self.estimate.delta * self.sps
+    def item(self, on_time, position):
+        """One symbol item at a burst position (tail t below 32, payload
+        n + 32 above). Returns the derotated point of a payload symbol."""
+        loops = self.loops
+        y = on_time * self.gain * complex(math.cos(2 * math.pi * self.phase), -math.sin(2 * math.pi * self.phase))
+        d_i, d_q = y.real, y.imag
 
-    def points(self, centre_sample, first, count):
-        """Samples of the symbols first to first + count - 1 after unique-word
-        symbol 63 (tail symbol t is t + 1), normalized by the amplitude."""
-        times = self.uw63(centre_sample) + self.sps * np.arange(first, first + count)
-        return sample_at(self.stream, times) / self.estimate.amplitude
-
-    def mismatches(self, centre_sample):
-        """Hard decisions of tail symbols 16 to 31 against the known points,
-        derotated by the estimates alone."""
-        tail = np.arange(CONFIRM_FIRST, btx.TAIL)
-        known = SIGNS[WINDOW + tail] * btx.PREAMBLE_POINT[self.modulation]
-        rotation = np.exp(-2j * np.pi * (self.estimate.phase + self.estimate.frequency * (tail + 1)))
-        points = self.points(centre_sample, CONFIRM_FIRST + 1, tail.size) * rotation
-        decided = hard_decision(points, self.modulation)
-        return int(np.sum(np.abs(decided - known) > 1e-6))
-
-    def payload(self, centre_sample, count):
-        """Derotated payload points from tail symbol 15 on through the loop."""
-        phase = 2 * np.pi * (self.estimate.phase + self.estimate.frequency * (FIRST_TAIL + 1))
-        frequency = 2 * np.pi * self.estimate.frequency
-        points = self.points(centre_sample, FIRST_TAIL + 1, btx.TAIL - FIRST_TAIL + count)
-        out = np.zeros(count, dtype=complex)
-        for index, point in enumerate(points):
-            y = point * np.exp(-1j * phase)
-            position = index - (btx.TAIL - FIRST_TAIL)
-            if position < 0:
-                reference = SIGNS[WINDOW + FIRST_TAIL + index] * btx.PREAMBLE_POINT[self.modulation]
+        if position < btx.TAIL:
+            sign = float(SIGNS[WINDOW + position])
+            point = sign * btx.PREAMBLE_POINT[self.modulation]
+            if self.modulation == "BPSK":
+                error = sign * d_q
+            elif self.modulation == "QPSK":
+                error = sign * (d_q - d_i)
             else:
-                out[position] = y
-                reference = hard_decision(np.array([y]), self.modulation)[0]
-            kp, ki = self.burst_gains if position < self.gear else self.own_gains
-            error = (y * np.conj(reference)).imag
-            frequency += ki * error
-            phase += frequency + kp * error
-        return out
+                error = d_q * point.real - d_i * point.imag
+            if position >= CONFIRM_FIRST and hard_index(d_i, d_q, self.modulation) != known_index(sign, self.modulation):
+                self.mismatches += 1
+            gains = loops.burst_carrier
+        else:
+            if self.modulation == "8PSK":
+                point = fr.PSK8_POINTS[rx.psk8_point(d_i, d_q)]
+                error = d_q * point.real - d_i * point.imag
+            elif self.modulation == "BPSK":
+                error = d_q * rx.sgn(d_i)
+            else:
+                error = d_q * rx.sgn(d_i) - d_i * rx.sgn(d_q)
+            gains = loops.burst_carrier if position - btx.TAIL < loops.gear else loops.carrier
+
+        kp, ki = gains
+        self.frequency += ki * error
+        self.phase += self.frequency + kp * error
+
+        if self.modulation == "8PSK":
+            magnitude = d_i * point.real + d_q * point.imag
+        elif self.modulation == "BPSK":
+            magnitude = abs(d_i)
+        else:
+            magnitude = (abs(d_i) + abs(d_q)) / 2
+        self.gain = min(max(self.gain + loops.agc_step * (loops.reference - magnitude), 0.0), 16.0)
+
+        if position == btx.TAIL - 1:
+            self.abandoned = self.mismatches > loops.confirm
+            self.confirmed = not self.abandoned
+        return y
+
+
+class BurstDemodulator:
+    """Timing recovery in its three burst states, the detector, the
+    estimators and carrier recovery over the matched-filter samples of one
+    burst carrier from its restart.
+
+    With track off the payload is not demodulated. The timing is then held
+    at the step through the tail and the carrier is re-armed on the stepped
+    grid after the payload, which keeps detection statistics independent of
+    the signal level and fast to gather."""
+
+    def __init__(self, loops, modulation, rate, packets, track=True, keep_bits=False):
+        self.loops = loops
+        self.modulation = modulation
+        self.rate = rate
+        self.packets = packets
+        self.track = track
+        self.keep_bits = keep_bits
+        self.payload = btx.payload_length(packets, rate, modulation)
+
+    # ------------------------------------------------------------------------
+    # Waiting state
+    # ------------------------------------------------------------------------
+    def waiting_grid(self, padded, first, eta, limit):
+        """Open-loop interpolants from sample first with the controller at
+        eta, at most limit of them: the sample of each, its fraction and its
+        value."""
+        step = self.loops.step
+        last = padded.size - 4
+        count = min(int(math.floor((last - first) * step + eta)) + 1, limit)
+        if count <= 0:
+            return np.zeros(0, dtype=np.int64), np.zeros(0), np.zeros(0, dtype=complex)
+        levels = eta + np.arange(count)
+        samples = first + np.floor(levels / step).astype(np.int64)
+        keep = samples <= last
+        levels, samples = levels[keep], samples[keep]
+        mu = np.minimum((levels - step * (samples - first)) * self.loops.recip, 1.0 - 2 ** -16)
+        x = padded
+        xm1, x0, x1, x2 = x[samples], x[samples + 1], x[samples + 2], x[samples + 3]
+        c3 = (x2 - xm1) / 6 + (x0 - x1) / 2
+        c2 = (x1 + xm1) / 2 - x0
+        c1 = x1 - x0 - c2 - c3
+        return samples, mu, ((c3 * mu + c2) * mu + c1) * mu + x0
+
+    # ------------------------------------------------------------------------
+    # Tail and payload
+    # ------------------------------------------------------------------------
+    def burst(self, padded, sample, eta, count, first_tail, estimate):
+        """Per-sample loop from the step to the return to waiting. Returns
+        the carrier loop, the payload points, the time of the first tagged
+        on-time interpolant, and the sample, controller and count at which
+        waiting resumes."""
+        loops = self.loops
+        step = loops.step
+        hold = not self.track
+        timing = (0.0, 0.0) if hold else loops.burst_timing
+        carrier = BurstCarrierLoop(loops, self.modulation, estimate, first_tail)
+        width = loops.step
+        integrator = 0.0
+        pending = collections.deque()
+        mid_next = True
+        last_mid = 0j
+        previous_on = 0j
+        position = first_tail
+        points = []
+        first_time = None
+        end = btx.TAIL + (self.payload if self.track else 0)
+        last = padded.size - 4
+
+        while sample <= last:
+            while pending and pending[0][0] <= sample:
+                width = pending.popleft()[1]
+            difference = eta - width
+            emitted = 0 if difference >= 0 else (1 if difference >= -1 else 2)
+            fractions = [min(eta * loops.recip, 1.0 - 2 ** -16), min((eta + 1) * loops.recip, 1.0 - 2 ** -16)]
+            eta = difference + emitted
+            finished = False
+            for mu in fractions[:emitted]:
+                value = rx.farrow(padded, sample + 1, mu)
+                count += 1
+                if mid_next:
+                    last_mid = value
+                    mid_next = False
+                    continue
+                mid_next = True
+                if first_time is None:
+                    first_time = sample - 2 + mu
+
+                point = carrier.item(value, position)
+                if position >= btx.TAIL:
+                    points.append(point)
+
+                error = (last_mid.real * (previous_on.real - value.real)
+                         + last_mid.imag * (previous_on.imag - value.imag))
+                previous_on = value
+                if not hold and position - btx.TAIL >= loops.gear:
+                    timing = loops.timing
+                kp, ki = timing
+                integrator += ki * error
+                target = step - kp * error - integrator
+                pending.append((sample + rx.TIMING_LOOP_DELAY, min(max(target, 2 ** -23), 2.0)))
+
+                position += 1
+                if carrier.abandoned or position == end:
+                    finished = True
+                    break
+            sample += 1
+            if finished:
+                break
+        else:
+            return carrier, np.array(points), first_time, None, eta, count
+
+        if not self.track and carrier.confirmed:
+            # the stepped grid carries on over the payload, one item a symbol
+            eta += 2 * self.payload
+        return carrier, np.array(points), first_time, sample, eta, count
+
+    # ------------------------------------------------------------------------
+    # Whole record
+    # ------------------------------------------------------------------------
+    def run(self, samples):
+        """Detections over a record of matched-filter samples, in units of
+        full scale, from the carrier's restart at sample 0."""
+        loops = self.loops
+        sps = 2.0 / loops.step
+        padded = np.concatenate([np.zeros(3, dtype=complex), np.asarray(samples, dtype=complex)])
+        detections = []
+        sample, eta, count = 0, 0.0, 0
+        span = WAITING_SPAN
+        while True:
+            # the first interpolant of every waiting span is a mid one
+            grid, mu, x = self.waiting_grid(padded, sample, eta, span)
+            detected = first_detection(x, 0, loops.threshold) if x.size > 2 else None
+            if detected is None or detected + 1 >= x.size:
+                if x.size < span:
+                    break
+                span *= 4
+                continue
+            span = WAITING_SPAN
+            times = grid - 2 + mu
+            found = estimate(x, 0, detected, self.modulation, 0)
+            found.on_time = found.centre % 2 == 1
+            found.count = count + found.centre
+            found.detected = count + detected
+
+            # step at the sample after the look-ahead interpolant
+            ahead = detected + 1
+            eta_after = eta + ahead - loops.step * (grid[ahead] - sample) - loops.step + 1
+            next_count = count + ahead + 1
+            tau0 = found.count + 2 - 2 * found.delta
+            late = next_count + 1 - tau0
+            first_tail = max(FIRST_TAIL, int(math.ceil(late / 2)))
+            carrier, points, first_time, resume, resume_eta, resume_count = self.burst(
+                padded, grid[ahead] + 1, eta_after + 2 * first_tail - late, next_count, first_tail, found)
+
+            centre_time = times[found.centre]
+            complete = resume is not None
+            detection = Detection(found, centre_time, centre_time - found.delta * sps, first_tail,
+                                  first_time, carrier.mismatches, carrier.confirmed, carrier.abandoned,
+                                  complete, resume if complete else padded.size - 3)
+            if self.track and carrier.confirmed and complete:
+                detection.points = points
+                detection.packets, detection.ok, bits = decode_burst(
+                    soft_values(points, self.modulation), self.packets, self.rate, self.modulation, True)
+                if self.keep_bits:
+                    detection.bits = bits
+            detections.append(detection)
+            if not complete:
+                break
+            sample, eta, count = resume, resume_eta, resume_count
+        return detections
 
 
 # ----------------------------------------------------------------------------
@@ -344,8 +581,9 @@ def viterbi_terminated(x_soft, y_soft):
     return bits
 
 
-def decode_burst(soft, packets, rate, modulation):
-    """Soft code bits of a payload (fill included) to packets and RS flags."""
+def decode_burst(soft, packets, rate, modulation, bits=False):
+    """Soft code bits of a payload (fill included) to packets and RS flags,
+    and the decoded bits where asked."""
     periods = -(-(btx.PACKET_BITS * packets + btx.TERMINATION_STEPS) // btx.PERIOD_STEPS[rate])
     code_bits = periods * btx.PERIOD_BITS[rate]
     x, y, _, _ = fr.depuncture(np.asarray(soft[:code_bits], dtype=float), rate)
@@ -354,69 +592,37 @@ def decode_burst(soft, packets, rate, modulation):
     words = inv.descramble(stream).reshape(packets, fr.CODEWORD_BYTES)
     decoded, ok = fr.rs_decode(words)
     decoded[:, 0] = np.where(decoded[:, 0] == fr.SYNC_BYTE_INVERTED, fr.SYNC_BYTE, decoded[:, 0])
-    return decoded, ok
+    return (decoded, ok, info) if bits else (decoded, ok)
 
 
 # ----------------------------------------------------------------------------
 # Receiver of one burst carrier
 # ----------------------------------------------------------------------------
-@dataclasses.dataclass
-class Detection:
-    estimate: Estimate
-    uw63: float
-    mismatches: int
-    confirmed: bool
-    rearm: int
-
-
 class BurstReceiver:
-    """Matched filter, waiting-state interpolants, detector and estimators.
-
-    The waiting grid is fixed on the matched-filter samples: interpolant j is
-    sample j sps / 2, on-time for even j. After a burst the detector is armed
-    again at the first mid interpolant after the estimated last payload symbol
-    (or after tail symbol 31 of an abandoned burst), so the grid phase of the
-    block, which restarts from its last on-time interpolant, is not followed."""
+    """Matched filter and burst demodulator at an even number of samples per
+    symbol, with the loops set for a burst of unit level."""
 
     def __init__(self, modulation, rate, packets, rolloff=0.35, sps=btx.SAMPLES_PER_SYMBOL,
-                 threshold=RESET_THRESHOLD, confirm=RESET_CONFIRM):
+                 threshold=RESET_THRESHOLD, confirm=RESET_CONFIRM, track=True):
         self.modulation = modulation
         self.rate = rate
         self.packets = packets
         self.sps = sps
-        self.step = sps // 2
         self.taps = btx.matched_taps(rolloff, sps)
-        self.threshold = threshold
-        self.confirm = confirm
-        self.payload = btx.payload_length(packets, rate, modulation)
+        # unit-energy taps put a unit-level point at radius sqrt(sps)
+        self.loops = nominal_loops(modulation, sps, math.sqrt(sps), rolloff)
+        self.loops.threshold = threshold
+        self.loops.confirm = confirm
+        self.demodulator = BurstDemodulator(self.loops, modulation, rate, packets, track)
+        self.payload = self.demodulator.payload
 
     def matched(self, stream):
         return signal.oaconvolve(stream, self.taps, mode="same")
 
     def run(self, stream, filtered=None):
-        """Detections over a whole record, in order."""
         output = self.matched(stream) if filtered is None else filtered
-        x = output[::self.step]
-        detections = []
-        armed = 1
-        while armed < x.size - 2:
-            detected = first_detection(x, armed, self.threshold)
-            if detected is None or detected + 1 >= x.size:
-                break
-            est = estimate(x, armed, detected, self.modulation, armed)
-            track = BurstTrack(output, self.sps, est, self.modulation)
-            centre_sample = est.centre * self.step
-            uw63 = track.uw63(centre_sample)
-            count = track.mismatches(centre_sample)
-            confirmed = count <= self.confirm
-            last = btx.TAIL + self.payload if confirmed else btx.TAIL
-            end = uw63 + last * self.sps
-            rearm = int(math.floor(end / self.step)) + 1
-            rearm += 1 - rearm % 2
-            detections.append(Detection(est, uw63, count, confirmed, rearm))
-            armed = max(rearm, detected + 2)
         self.output = output
-        return detections
+        return self.demodulator.run(output)
 
 
 def match(detections, records, sps):
