@@ -50,6 +50,7 @@ class CarrierSettings:
         self.timing_step_recip = int(round(2 ** TIMING_RECIP_FRACTION / step))
         self.filters = self.design_filters()
         self.quantized = self.quantized_filters()
+        self.active = None
 
         # loop and threshold fields, reset values until the unit chapters say otherwise
         self.fields = {
@@ -117,13 +118,20 @@ class CarrierSettings:
         engine_input = stream * 2 ** (16 - input_width) * 2
         matched = rx.filter_chain(engine_input, self)
         settle = matched.size // 8
-        rms = np.sqrt(np.mean(np.abs(matched[settle:]) ** 2) / 2)
+        if self.active is None:
+            rms = np.sqrt(np.mean(np.abs(matched[settle:]) ** 2) / 2)
+        else:
+            # a burst carrier is levelled on its bursts, not on the idle time
+            active = np.zeros(matched.size, dtype=bool)
+            marks = self.active[::self.decimation][:matched.size]
+            active[:marks.size] = marks
+            rms = np.sqrt(np.mean(np.abs(matched[active]) ** 2) / 2)
         taps = self.filters["matched"]
         scale = min(MATCHED_RMS / rms, MATCHED_NORM_MAX / np.sum(np.abs(taps)),
                     COEF_MAX / np.max(np.abs(taps)))
         self.filters["matched"] = taps * scale
         self.quantized = self.quantized_filters()
-        gain = OUTPUT_RMS / (rms * scale) * 2 ** 18
+        gain = OUTPUT_RMS * self.config.get("output_boost", 1.0) / (rms * scale) * 2 ** 18
         # smallest exponent whose mantissa fits, for the finest gain step
         exponent = 0
         while exponent < OUTPUT_EXPONENT_MAX and round(gain / 2 ** exponent) > OUTPUT_GAIN_MAX:
@@ -154,6 +162,7 @@ class CarrierSettings:
             # the OQPSK error comes from carrier recovery, after the AGC
             amplitude_sq = (self.fields[("AGC", "REFERENCE")] / 2 ** 15) ** 2
         timing_detector = gardner_slope(rolloff) * rails * amplitude_sq
+        self.timing_detector = timing_detector
         k1, k2 = loop_constants(self.config["timing_bandwidth"])
         step = self.timing_step / 2 ** TIMING_STEP_FRACTION
         self.fields[("TIMING_GAIN", "KP")] = gain_code(k1 * step / timing_detector, 16)
@@ -164,6 +173,7 @@ class CarrierSettings:
         if self.config["modulation"] == "8PSK":
             # Im(y conj(p)) with a unit point p and the point at radius A
             carrier_detector = 2 * np.pi * reference
+        self.carrier_detector = carrier_detector
         k1, k2 = loop_constants(self.config["carrier_bandwidth"])
         self.fields[("CARRIER_GAIN", "KP")] = gain_code(k1 / carrier_detector, 16)
         self.fields[("CARRIER_GAIN", "KI")] = gain_code(k2 / carrier_detector, 22)

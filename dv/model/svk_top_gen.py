@@ -9,6 +9,8 @@ import sys
 
 import numpy as np
 
+import svk_burst_top as burst
+import svk_burst_tx as btx
 import svk_channel as ch
 import svk_framing as fr
 import svk_receiver as rx
@@ -114,7 +116,10 @@ def compose(scenario, settings):
     transmissions = {}
     for number, config in sorted(scenario.carriers.items()):
         carrier_rng = np.random.default_rng([scenario["seed"], number, config["seed"]])
-        tx, wave = build_carrier(number, config, samples, carrier_rng)
+        if config["burst"]:
+            tx, wave = None, burst.burst_wave(config, config["bursts"], samples)
+        else:
+            tx, wave = build_carrier(number, config, samples, carrier_rng)
         power = density * config["symbol_rate"] * 10 ** (config["esn0_db"] / 10)
         noise_phase = ch.phase_noise(samples, config["phase_noise_hz"], carrier_rng)
         for sample, degrees in svk_scenario.pairs(config["jumps"], float):
@@ -212,6 +217,20 @@ def translate(scenario, settings, regmap, program, model, run=""):
             source = int(args[1]) if len(args) > 1 else carrier
             source_of[carrier] = source
             settings[source].program(regmap, program, carrier)
+            program.op("expect", carrier, f"expected_c{source}.txt")
+            program.op("identical", carrier, scenario.carriers[source]["identical"])
+            program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
+        elif op == "switch":
+            # switch C S CYCLE: C takes the shadow set of scenario carrier S,
+            # a START written from a planned cycle applies it, and only then
+            # does the scoreboard expect the packets of S
+            carrier, source = int(args[0]), int(args[1])
+            source_of[carrier] = source
+            settings[source].program(regmap, program, carrier)
+            cycle_now = int(float(args[2]))
+            program.op("at_cycle", cycle_now)
+            svk_settings.start(regmap, program, carrier, interval=1)
+            program.op("mark", f"enable_{carrier}")
             program.op("expect", carrier, f"expected_c{source}.txt")
             program.op("identical", carrier, scenario.carriers[source]["identical"])
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
@@ -575,6 +594,46 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier = int(args[0])
             program.read(regmap.carrier(carrier, "DROPPED_COUNT"), 0)
             program.read(regmap.carrier(carrier, "OVERRUN_COUNT"), 0)
+        elif op == "burst_packets":
+            # burst_packets C CYCLE: every packet that the model decodes from
+            # the carrier's bursts, bit-exact and in order, by an absolute cycle
+            carrier, budget = int(args[0]), int(float(args[1]))
+            count = scenario.carriers[source_of.get(carrier, carrier)]["burst_result"]["packets"]
+            program.op("packets", carrier, count, budget)
+            model.append(f"packets_required {carrier} {count}")
+        elif op == "burst_counters":
+            # burst_counters C: the burst counters against the model's, and
+            # DELIVERED_COUNT against the packets seen
+            carrier = int(args[0])
+            result = scenario.carriers[source_of.get(carrier, carrier)]["burst_result"]
+            program.op("count_check", f"{regmap.carrier(carrier, 'DELIVERED_COUNT'):04x}",
+                       carrier, "delivered")
+            for counter in burst.COUNTERS:
+                name = f"{counter.lower()}_{carrier}_{step_number}"
+                program.capture(regmap.carrier(carrier, counter), name)
+                model.append(f"count_limit {carrier} {name} {result[counter]} {result[counter]} {counter}")
+            # the model decodes every burst without a resolver, so it slips nowhere
+            for counter in ("CYCLE_SLIP_COUNT", "POLARITY_SLIP_COUNT"):
+                name = f"{counter.lower()}_{carrier}_{step_number}"
+                program.capture(regmap.carrier(carrier, counter), name)
+                model.append(f"count_limit {carrier} {name} 0 0 {counter}")
+        elif op == "burst_losses":
+            # burst_losses C: no packet lost but those of bursts cut by a restart
+            carrier = int(args[0])
+            result = scenario.carriers[source_of.get(carrier, carrier)]["burst_result"]
+            model.append(f"loss_check {carrier} {result['cut']} 0")
+        elif op == "burst_restart":
+            # burst_restart C B F: a START that restarts C at fraction F of the
+            # payload of its burst B
+            carrier = int(args[0])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            sample = burst_restart_sample(config, int(args[1]), float(args[2]))
+            cycle_now = restart_cycle(regmap, scenario, sample)
+            program.op("at_cycle", cycle_now)
+            svk_settings.start(regmap, program, carrier, interval=1)
+        elif op == "burst_state":
+            # burst_state C STATE: BURST_STATE read against a state
+            program.read(regmap.carrier(int(args[0]), "BURST_STATE"), int(args[1]))
         elif op == "capture":
             carrier, name = int(args[0]), args[1]
             program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
@@ -599,9 +658,11 @@ def start_samples(scenario, regmap):
             step = step[1:]
         if step[0] == "configure":
             source_of[int(step[1])] = int(step[2]) if len(step) > 2 else int(step[1])
-        elif step[0] == "start_at":
+        elif step[0] in ("start_at", "switch"):
             carrier = int(step[1])
-            cycle = int(float(step[2])) + START_ACCESS_CYCLES + waits + START_ENABLE_CYCLES
+            if step[0] == "switch":
+                source_of[carrier] = int(step[2])
+            cycle = int(float(step[-1])) + START_ACCESS_CYCLES + waits + START_ENABLE_CYCLES
             starts.setdefault(source_of.get(carrier, carrier), cycle - ADC_FIRST_CYCLE)
     return starts
 
@@ -819,7 +880,10 @@ def compose_received(scenario, settings):
     i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"])
     received = (i + 1j * q).astype(complex)
     for setting in settings.values():
+        if setting.config["burst"]:
+            setting.active = burst.active_samples(setting.config, setting.config["bursts"], received.size)
         setting.set_levels(received, scenario["input_width"])
+        burst.set_gains(setting)
     return i, q, scale, clipped, received, transmissions
 
 
@@ -830,8 +894,7 @@ def place_slips(scenario, regmap, starts, model):
                if config["slip_steps"] or config["lock_jumps"]]
     if not planned:
         return
-    settings = {number: svk_settings.CarrierSettings(number, config)
-                for number, config in scenario.carriers.items()}
+    settings = carrier_settings(scenario)
     *_, received, transmissions = compose_received(scenario, settings)
     for number in planned:
         config = scenario.carriers[number]
@@ -880,6 +943,108 @@ def place_slips(scenario, regmap, starts, model):
 
 
 # ----------------------------------------------------------------------------
+# Burst carriers
+# ----------------------------------------------------------------------------
+def carrier_settings(scenario):
+    """Settings of every scenario carrier. Where any carrier runs in burst
+    mode every carrier programs the burst registers, so that a carrier
+    switched back to continuous mode gets ENABLE 0."""
+    settings = {number: svk_settings.CarrierSettings(number, config)
+                for number, config in scenario.carriers.items()}
+    if any(config["burst"] for config in scenario.carriers.values()):
+        for setting in settings.values():
+            burst.add_fields(setting)
+    return settings
+
+
+def restart_cycle(regmap, scenario, sample):
+    """Cycle from which a START write restarts its carrier at an ADC sample."""
+    waits = scenario["num_carriers"] + regmap["START_WAIT_STATES_BASE"]
+    return sample + ADC_FIRST_CYCLE - START_ACCESS_CYCLES - waits - START_ENABLE_CYCLES
+
+
+def burst_restart_sample(config, index, fraction):
+    """ADC sample at a fraction of the payload of a planned burst."""
+    sent = config["bursts"][index]
+    payload = sent.symbols.size - btx.PREAMBLE
+    return int(burst.sample_of(config, sent.start + btx.PREAMBLE + fraction * payload))
+
+
+def restart_samples(scenario, regmap):
+    """Samples at which burst_restart steps restart each scenario carrier."""
+    source_of = {}
+    restarts = {}
+    for step in scenario.sequence:
+        if step[0].endswith(":"):
+            step = step[1:]
+        if step[0] in ("configure", "switch"):
+            source_of[int(step[1])] = int(step[2]) if len(step) > 2 else int(step[1])
+        elif step[0] == "burst_restart":
+            source = source_of.get(int(step[1]), int(step[1]))
+            config = scenario.carriers[source]
+            restarts.setdefault(source, []).append(
+                burst_restart_sample(config, int(step[2]), float(step[3])))
+    return restarts
+
+
+def place_bursts(scenario, starts, restarts):
+    """Moves the bursts of a carrier with burst_grid_first, so that the
+    model's first detection finds the on-time interpolant that far after the
+    centre of unique-word symbol 63, from a first model run."""
+    planned = [number for number, config in scenario.carriers.items()
+               if config["burst"] and config["burst_grid_first"] >= 0]
+    if not planned:
+        return
+    settings = carrier_settings(scenario)
+    *_, received, _ = compose_received(scenario, settings)
+    for number in planned:
+        config = scenario.carriers[number]
+        stop = min(restarts.get(number, []) + [received.size])
+        run = burst.receive(received, settings[number], starts[number], stop)
+        if not run.detections:
+            raise RuntimeError(f"carrier {number}: no detection to place the bursts by")
+        found = burst.grid_offset(run.detections[0])
+        shift = (found - config["burst_grid_first"]) % 1.0
+        print(f"model carrier {number}: first on-time interpolant {found:.3f} symbol after the "
+              f"centre, bursts moved {shift:.3f} symbol later")
+        config["burst_shift"] += shift
+        burst_rng = np.random.default_rng([scenario["seed"], number, config["seed"], 5])
+        config["bursts"] = burst.plan_bursts(number, config, starts[number], burst_rng)
+
+
+def receive_bursts(number, config, setting, received, start, restarts, out, model):
+    """The model's burst receiver over each span between restarts, the
+    expected packets and the model's counters."""
+    bounds = [start] + sorted(restarts) + [received.size]
+    runs = [burst.receive(received, setting, low, high) for low, high in zip(bounds[:-1], bounds[1:])]
+    for line in burst.report(number, config, config["bursts"], runs, setting.decimation):
+        print(line)
+    decoded, cut = burst.expected_stream(number, config, config["bursts"], runs)
+
+    # packets of a burst cut by a restart may arrive in part, in their place
+    stream = []
+    for run in runs:
+        stream += [d.packets for d in run.detections if d.packets is not None]
+        stream += [b.packets for b in cut if burst.sample_of(config, b.start) < run.stop
+                   < burst.sample_of(config, b.end + burst.SHAPE_MARGIN)]
+    packets = np.concatenate(stream) if stream else np.zeros((0, fr.PACKET_BYTES), dtype=np.uint8)
+    write_packets(os.path.join(out, f"expected_c{number}.txt"), packets)
+    with open(os.path.join(out, f"uncorrectable_c{number}.txt"), "w"):
+        pass
+    confirmed = sum(run.confirmed for run in runs)
+    abandoned = sum(run.abandoned for run in runs)
+    errors = sum(run.sync_errors for run in runs)
+    config["burst_result"] = {"packets": decoded.shape[0], "cut": sum(b.packets.shape[0] for b in cut),
+                              "BURST_CONFIRMED_COUNT": confirmed, "BURST_ABANDONED_COUNT": abandoned,
+                              "SYNC_ERROR_COUNT": errors}
+    print(f"model carrier {number}: {len(config['bursts'])} bursts sent, {confirmed} confirmed, "
+          f"{abandoned} abandoned, {errors} sync errors, {decoded.shape[0]} packets decoded, "
+          f"{len(cut)} bursts cut by a restart")
+    model.append(f"transmitted {number} {packets.shape[0]}")
+    model.append(f"burst_model {number} {confirmed} {abandoned} {errors} {decoded.shape[0]}")
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
@@ -894,10 +1059,17 @@ def main():
     regmap = svk_regmap.RegisterMap(options.header)
     starts = start_samples(scenario, regmap)
     model = [f"samples {scenario['samples']}"]
+    for number, config in scenario.carriers.items():
+        if config["burst"]:
+            if number not in starts:
+                raise ValueError(f"carrier {number}: a burst carrier needs a start_at step")
+            burst_rng = np.random.default_rng([scenario["seed"], number, config["seed"], 5])
+            config["bursts"] = burst.plan_bursts(number, config, starts[number], burst_rng)
+    place_bursts(scenario, starts, restart_samples(scenario, regmap))
+    restarts = restart_samples(scenario, regmap)
     place_slips(scenario, regmap, starts, model)
 
-    settings = {number: svk_settings.CarrierSettings(number, config)
-                for number, config in scenario.carriers.items()}
+    settings = carrier_settings(scenario)
     i, q, scale, clipped, received, transmissions = compose_received(scenario, settings)
     write_stimulus(os.path.join(options.out, "stimulus.txt"), i, q)
     np.save(os.path.join(options.out, "stream.npy"), (i + 1j * q).astype(np.complex64))
@@ -913,7 +1085,13 @@ def main():
         print(f"model carrier {number}: matched-filter rms {setting.level['matched_rms']:.0f}, "
               f"output rms {setting.level['output_rms']:.0f}, "
               f"output gain 0x{setting.fields[('OUTPUT_GAIN', 'GAIN')]:05x}")
+    for number, config in scenario.carriers.items():
+        if config["burst"]:
+            receive_bursts(number, config, settings[number], received, starts[number],
+                           restarts.get(number, []), options.out, model)
     for number, tx in transmissions.items():
+        if tx is None:
+            continue
         write_packets(os.path.join(options.out, f"expected_c{number}.txt"), tx.packets)
         with open(os.path.join(options.out, f"uncorrectable_c{number}.txt"), "w") as output:
             output.write("".join(f"{index}\n" for index in tx.uncorrectable))
