@@ -21,8 +21,13 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_acq_stale top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
                  top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen top_8psk_minus90 \
-                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk top_sixteen_reprogram
-TOP_LONG      := top_rate_extremes_long
+                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk top_sixteen_reprogram \
+                 top_burst_basic top_burst_rates top_burst_back_to_back top_burst_levels \
+                 top_burst_40m top_burst_offsets top_burst_wrong_tail top_burst_restart \
+                 top_burst_first top_burst_switch top_burst_sixteen top_burst_handoff
+# top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
+# per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
+TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
 # Long cases that measure no target, and cases that add little coverage to the
 # rest of make test, run outside make test so that CI fits two cores. Every
 # case that measures a target of the requirements, or one of their special
