@@ -172,27 +172,36 @@ over up to 8,192 decisions after lock that no phase step, silence, fade or
 switch-off touches. A carrier started at a planned cycle is received from the
 sample at which the block enables it.
 
-The burst model sends its samples at the matched-filter input at four
-samples per symbol. The receiver applies a root-raised-cosine matched filter
-of 12 symbols either side and takes every second output sample as an
-interpolant, so the interpolants of the waiting state lie on one fixed grid,
-on-time on even samples of that grid and mid on odd ones. A terminal's timing
-offset is the fraction of a symbol by which its unique-word symbols follow
-the on-time samples. After a detection the detector is armed again at the
-first mid interpolant after the estimated centre of the last payload symbol,
-or after tail symbol 31 when the tail confirmation fails. The block's grid,
-which restarts from its last on-time interpolant, is not followed, because
-only the offset of each burst against the grid matters to the detector. The
-model has no timing loop after the step. Tail and payload symbols are
-interpolated (cubic Lagrange) at the estimated centres at the nominal rate,
-so a symbol-rate offset shows as drift over a long payload. The tail
-confirmation counts the hard decisions of tail symbols 16 to 31 that differ
-from the known points after derotation by the estimates alone. The payload
-carrier loop is a second-order decision-directed loop started at tail symbol
-15 with B_L T = 0.013 for QPSK and 0.01 for BPSK and 8PSK, which falls to
-0.005 at payload symbol 512.
+The burst receiver of the model runs on matched-filter samples with the
+timing, detector, estimator and carrier plan of the burst mode chapter in
+double precision. In the waiting state the timing loop is open, so the
+interpolants lie on one grid of the nominal step W_n, the first one after a
+restart being a mid interpolant with count 0. The detector and the estimators
+of sections 2 and 3 of that chapter run on that grid, and the step of section
+5.3 is applied at the sample after the look-ahead interpolant, which tags the
+same symbols as any later step that lands in time. From the step on the
+Gardner loop is closed with the burst gains, which change to the carrier's
+own gains at payload symbol BURST.GEAR, and carrier recovery takes the
+preloads on tail symbol t1. The tail is data-aided, tail symbols 16 to 31 are
+counted against the known points, and the burst is abandoned above
+BURST.CONFIRM or when t1 is not 15. The payload is decision-directed with the
+same gear change, and its soft values go to a Viterbi decoder started and
+ended in state 0, the descrambler and the Reed-Solomon decoder. The carrier
+returns to waiting at the sample after the on-time interpolant of the last
+payload symbol or of tail symbol 31 of an abandoned burst. The AGC gain, the
+preloaded gain included, is limited to the 16 of its U4.20 format.
 
-The burst self-check (``make test-model_burst``) runs in about 40 s on one
+The self-check runs at four samples per symbol through a root-raised-cosine
+matched filter of 12 symbols either side, with loop gains derived as the
+top-level settings derive them for a point of unit level: burst carrier gains
+of B_L T = 0.013 for QPSK and 0.01 for BPSK and 8PSK, own carrier gains of
+0.005, burst timing gains of 0.01 and own timing gains of 0.005. The
+detection statistics (estimators, alternating levels and noise alone) skip
+the payload loops to save time. There the timing is held at the step through
+the tail and the detector is armed again on the stepped grid after the
+payload, which keeps the detections independent of the signal level.
+
+The burst self-check (``make test-model_burst``) runs in about 50 s on one
 core. Its checks are listed in the table below. Every expected value is taken
 from the burst mode chapter or from an independent computation in the
 self-check.
@@ -222,10 +231,11 @@ self-check.
    * - Noiseless bursts
      - Three terminals at zero guard (offsets +Rs/16, -Rs/16 and 0.01 Rs,
        levels 0 dB, -10.5 dB and +6 dB) detected with no tail mismatch and
-       decoded without error, tail symbol 0 placed by tau0 within 0.016
-       symbol and the ON_TIME flag of the centre interpolant right, one packet at every rate and modulation, three
-       packets at 5/6 (QPSK) and 7/8 (8PSK), and one 16-packet burst of each
-       modulation
+       decoded without error through the loops, tail symbol 0 placed by the
+       rounded tau0 within 0.016 symbol of its centre and the first on-time
+       interpolant after the step within 0.016 symbol of the centre of tail
+       symbol 15, one packet at every rate and modulation, three packets at
+       5/6 (QPSK) and 7/8 (8PSK), and one 16-packet burst of each modulation
    * - Estimators, QPSK Es/N0 4 dB
      - 4,000 bursts with offsets within plus and minus Rs/16 and 1,000 at each
        of +Rs/16 and -Rs/16, timing uniform over the symbol, symbol-rate
@@ -239,7 +249,9 @@ self-check.
    * - Noise alone
      - At most 2 false detections over 1,000,000 symbols at the reset
        threshold, and the same detections at a threshold of 10.0 when the
-       noise is 60 dB weaker or stronger
+       noise is 60 dB weaker or stronger. That comparison runs with CONFIRM
+       16, so that re-arming does not depend on the preloaded gain, which
+       saturates at -60 dB
 
 The long measurement (``make test-model_burst_detection_long``, outside
 ``make test``) counts the misses of 10,000 QPSK bursts at Es/N0 4 dB with the
@@ -247,6 +259,15 @@ timing uniform over the symbol and of 10,000 at a quarter symbol, against at
 most 10 each, and the false detections over 2,000,000 noise symbols, against
 at most 2, all at the reset threshold. It also reports the estimator figures
 at a quarter symbol and for 8PSK at 12 dB, which are not targets.
+
+The hand-off measurement (``make test-model_burst_handoff_long``, outside
+``make test``) sends 1,000 bursts of 16 packets of each target case (QPSK
+rate 1/2 at Es/N0 4 dB, 8PSK rate 2/3 at 12 dB) and BPSK rate 1/2 at 4 dB,
+with frequency offsets within plus and minus Rs/16, timing over the symbol,
+symbol-rate offsets within 20 ppm and guards of 0 to 40 symbols. A burst
+slips when any window of 512 payload decisions matches the sent symbols
+better after a turn by a symmetry of the constellation, and the target is
+no slipped and no missed burst.
 
 2. Scenario files
 ~~~~~~~~~~~~~~~~~
@@ -304,6 +325,57 @@ A section can also program a lock threshold (``lock_threshold``) and a
 carrier lock timeout (``carrier_timeout``) other than the model's. Where the
 threshold is out of reach, the model's own receiver still locks at its usual
 threshold, so that it checks the stimulus.
+
+A carrier with ``burst = 1`` sends bursts instead of a continuous stream,
+with the keys below. Lists are cycled over the bursts. Each burst carries its
+own random packets and is shaped on its own at its own level, carrier phase
+and frequency offset, on top of the carrier's frequency offset, symbol-rate
+offset and phase noise. Es/N0 of a burst is set against the carrier's noise
+floor, and the carrier's matched filter and output gain are levelled on its
+bursts alone. A burst carrier must be started by ``start_at``.
+
+.. list-table:: Burst carrier keys
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``burst_packets``, ``burst_count``
+     - N of every burst (BURST.PACKETS) and the number of bursts
+   * - ``burst_lead``, ``burst_first_sample``
+     - Symbols from the carrier's enable, or from ``burst_first_sample``
+       where given, to symbol 0 of the first burst
+   * - ``burst_guard``
+     - Symbols between the last payload symbol of a burst and the next
+       unique word, 0 for the next symbol
+   * - ``burst_esn0_db``, ``burst_offset_hz``, ``burst_timing``
+     - Es/N0, frequency offset and symbol fraction of each burst's start
+   * - ``burst_wrong_tail``
+     - Bursts sent as a unique word, the inverted tail and no payload
+   * - ``burst_grid_first``
+     - The bursts are moved, after a first model run, so that the first
+       detection finds its on-time interpolant this fraction of a symbol
+       after the centre of unique-word symbol 63 (0.5 puts the centre on a
+       mid interpolant)
+   * - ``burst_confirm``, ``burst_threshold``, ``burst_gear``
+     - BURST.CONFIRM, BURST_DETECT and BURST_GEAR, reset values unless given
+   * - ``burst_bandwidth``, ``burst_timing_bandwidth``
+     - B_L T of the burst carrier gains (0.013 for QPSK and 0.01 for BPSK
+       and 8PSK unless given) and of the burst timing gains (0.01)
+   * - ``output_boost``
+     - Output level above the usual 2^12 RMS per rail, for bursts far below
+       the carrier's loudest
+
+Burst carriers have five sequence steps of their own. ``burst_packets``
+waits for every packet that the model decodes, ``burst_counters`` checks the
+confirmed, abandoned and sync error counters against the model's and the
+cycle and polarity slip counters against zero, ``burst_restart C B F``
+restarts carrier C at fraction F of the payload of its burst B,
+``burst_losses`` allows the packets of a burst cut by a restart to be missing,
+and ``switch C S CYCLE`` gives carrier C the shadow set of scenario carrier S
+and a START from a planned cycle before the scoreboard expects the packets of
+S. Before any simulation the model's burst receiver must decode every burst
+that its span covers bit-exact and abandon every wrong tail, or the test
+fails. The packets that it decodes, in order, are the expected packets.
 
 The ``[sequence]`` section lists the steps of the test, which the model turns
 into the operations that the testbench executes. A ``start_at`` step writes
@@ -436,6 +508,74 @@ figure is within its limit.
        bursts at Es/N0 4 dB and noise alone
      - Burst transmitter, detector and estimators against the burst mode
        chapter (section 1)
+   * - ``top_burst_basic``
+     - Two QPSK rate 1/2 burst carriers at 20 Msym/s and Es/N0 10 dB, four
+       one-packet bursts on one and two three-packet bursts on the other,
+       guards of 7 to 60 symbols, 400,000 samples
+     - Every packet bit-exact and in order, burst counters as the model's, no
+       slip, drop or overrun
+   * - ``top_burst_rates``
+     - Five burst carriers at 14 and 16 Msym/s: QPSK 1/2 with 3 packets,
+       8PSK 2/3 with 1, BPSK 3/4 with 1, QPSK 5/6 with 16 and 8PSK 7/8 with
+       3, Es/N0 7 to 16 dB, burst offsets to plus and minus Rs/16,
+       symbol-rate offsets to 50 ppm, 1 kHz phase noise on two carriers,
+       560,000 samples
+     - As ``top_burst_basic``
+   * - ``top_burst_back_to_back``
+     - Three-packet bursts at zero guard, QPSK 5/6 (4 bursts) and 8PSK 7/8
+       (6 bursts) at 20 Msym/s, whose flush blocks hold 41 and 43 steps,
+       520,000 samples
+     - As ``top_burst_basic``
+   * - ``top_burst_levels``
+     - Ten one-packet QPSK rate 1/2 bursts alternating between Es/N0 20 dB
+       and 4 dB, guards of 0 to 25 symbols, 640,000 samples
+     - As ``top_burst_basic``
+   * - ``top_burst_40m``
+     - Two QPSK rate 1/2 burst carriers at 40 Msym/s whose unique words end
+       in the same symbol, five bursts each, 300,000 samples
+     - As ``top_burst_basic``
+   * - ``top_burst_offsets``
+     - Four burst carriers whose first bursts are placed with the symbol
+       centre on a mid interpolant (two QPSK), a quarter symbol off (BPSK)
+       and on an on-time interpolant (8PSK), bursts at +Rs/16 and -Rs/16,
+       420,000 samples
+     - As ``top_burst_basic``
+   * - ``top_burst_wrong_tail``
+     - Unique words followed by the inverted tail and no payload, two on a
+       QPSK carrier and one on an 8PSK carrier, among real bursts, 330,000
+       samples
+     - Wrong tails abandoned (BURST_ABANDONED_COUNT 2 and 1), the real
+       bursts bit-exact
+   * - ``top_burst_restart``
+     - A START in the middle of the payload of the second of four
+       three-packet QPSK bursts, beside a BPSK burst carrier, 520,000 samples
+     - The bursts after the restart bit-exact, at most the three packets of
+       the cut burst missing, burst counters as the model's
+   * - ``top_burst_first``
+     - First unique words 3 symbols and 0 symbols after the enable, 160,000
+       samples
+     - As ``top_burst_basic``
+   * - ``top_burst_switch``
+     - Carrier 0 from continuous QPSK to burst QPSK and carrier 1 from burst
+       BPSK to continuous QPSK by a START each, carrier 2 continuous
+       throughout, 1,000,000 samples
+     - Packets of each mode bit-exact, burst counters as the model's, no drop
+       or overrun on any carrier
+   * - ``top_burst_sixteen``
+     - Sixteen carriers at 5 Msym/s, eight burst carriers (8PSK 7/8, QPSK 3/4
+       and BPSK 5/6, five bursts each at zero guard) whose first unique words
+       end within 3 symbols, eight continuous carriers, 820,000 samples
+     - Burst packets bit-exact, two packets of every continuous carrier, no
+       drop or overrun
+   * - ``top_burst_handoff``
+     - Two QPSK rate 1/2 bursts at Es/N0 4 dB and four 8PSK rate 2/3 bursts
+       at 12 dB, 16 packets each, 40 Msym/s, offsets to plus and minus
+       Rs/16, 500,000 samples
+     - As ``top_burst_basic``, so no cycle slip
+   * - ``top_burst_handoff_long``
+     - The hand-off target, 1,000 bursts of each case of ``top_burst_handoff``,
+       about 219,000,000 samples, outside ``make test``
+     - As ``top_burst_handoff``
    * - ``top_qpsk_basic``
      - One QPSK carrier, rate 1/2, 20 Msym/s, R = 3, h = 1, roll-off 0.35,
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples
@@ -1058,11 +1198,15 @@ hold them as cover properties, and the testbench records the others in
 
 The items below are not covered by a top-level test yet.
 
-* Burst mode in the block, which has no RTL yet. The burst model checks
-  its transmitter, detector and estimators, but it has no timing loop after
-  the step and no fixed-point model of svk_burst, so the hand-off, packet
-  error rate and whole-chain targets of the burst mode chapter have no
-  model figures yet.
+* The packet error rate target of burst mode, which needs at least 1,000
+  one-packet bursts a point on both sides of the knee. The model's receiver
+  has its loops, but no test measures the rate yet.
+* The hand-off target at the top level, whose case ``top_burst_handoff_long``
+  needs a stimulus of about 219,000,000 samples per run, and which has not
+  been run. ``top_burst_handoff`` runs six bursts of it.
+* A burst step that lands after tail symbol 15, which the block abandons.
+  The model applies the step at once, so it never lands late, and no
+  top-level case makes the estimator queue that long.
 * The model's timing RMS at a fixed offset of a quarter symbol, 0.053
   symbol at QPSK 4 dB, which is above 0.05. The self-check holds the timing
   target over offsets uniform across the symbol.

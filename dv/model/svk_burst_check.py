@@ -12,6 +12,7 @@ import numpy as np
 import svk_burst_rx as brx
 import svk_burst_tx as btx
 import svk_framing as fr
+import svk_receiver as rx
 
 SPS = btx.SAMPLES_PER_SYMBOL
 
@@ -46,6 +47,11 @@ NOISELESS_TIMING_LIMIT = 0.016
 AGC_REFERENCE = 0x4000 / 2 ** 15
 ESTIMATOR_ESN0 = 4.0
 LONG_BURSTS = 10_000
+
+# hand-off target cases: modulation, rate, Es/N0 and seed
+HANDOFF_CASES = (("QPSK", "1/2", 4.0, 41), ("8PSK", "2/3", 12.0, 42), ("BPSK", "1/2", 4.0, 43))
+HANDOFF_WINDOW = 512
+HANDOFF_BATCH = 20
 
 
 class Checks:
@@ -332,13 +338,83 @@ def check_noise(checks, symbols):
                   f"-60 dB and +60 dB")
 
 
+# ----------------------------------------------------------------------------
+# Hand-off
+# ----------------------------------------------------------------------------
+def rotated_windows(points, sent, modulation, window=HANDOFF_WINDOW):
+    """Windows of payload decisions that match the sent symbols better turned
+    by a symmetry of the constellation than as they are."""
+    steps = {"BPSK": 2, "QPSK": 4, "8PSK": 8}[modulation]
+    count = 0
+    for first in range(0, min(points.size, sent.size) - window + 1, window):
+        received = points[first:first + window]
+        truth = sent[first:first + window]
+        scores = [np.mean(np.abs(decide(received * np.exp(-2j * np.pi * turn / steps), modulation)
+                                 - truth) < 1e-6) for turn in range(steps)]
+        count += int(np.argmax(scores) != 0)
+    return count
+
+
+def decide(points, modulation):
+    if modulation == "BPSK":
+        return np.where(points.real >= 0, 1.0, -1.0) + 0j
+    if modulation == "QPSK":
+        return (np.where(points.real >= 0, 1.0, -1.0) + 1j * np.where(points.imag >= 0, 1.0, -1.0)) / math.sqrt(2)
+    return fr.PSK8_POINTS[np.array([rx.psk8_point(p.real, p.imag) for p in points])]
+
+
+def check_handoff(checks, bursts, cases):
+    """Bursts of 16 packets through the detector, the loops and the decoder,
+    with offsets within plus and minus Rs/16 and timing over the symbol.
+    A burst slips when a window of its payload decisions is rotated."""
+    for modulation, rate, esn0, seed in cases:
+        start = time.time()
+        rng = np.random.default_rng(seed)
+        carrier = btx.BurstCarrier(modulation, rate, btx.MAX_PACKETS)
+        receiver = brx.BurstReceiver(modulation, rate, btx.MAX_PACKETS)
+        detected = slipped = failed = missed = 0
+        largest = 0
+        for first in range(0, bursts, HANDOFF_BATCH):
+            size = min(HANDOFF_BATCH, bursts - first)
+            terminals = [btx.Terminal(f, 1.0, t, d) for f, t, d in
+                         zip(rng.uniform(-1 / 16, 1 / 16, size), rng.uniform(0, 1, size),
+                             rng.uniform(-2e-5, 2e-5, size))]
+            records = carrier.schedule(terminals, range(size), rng.integers(0, 41, size), rng)
+            pairs, false, lost = brx.match(receiver.run(carrier.samples(records, esn0, rng)), records, SPS)
+            missed += len(lost)
+            for detection, record in pairs:
+                detected += 1
+                if detection.points is None:
+                    failed += 1
+                    continue
+                sent = record.frame.symbols[btx.PREAMBLE:]
+                windows = rotated_windows(detection.points, sent, modulation)
+                slipped += int(windows > 0)
+                failed += int(not detection.ok.all()
+                              or not np.array_equal(detection.packets, record.frame.packets))
+        print(f"    {modulation} {rate} Es/N0 {esn0:g} dB: {bursts} bursts of 16 packets, {missed} missed, "
+              f"{slipped} with a rotated window of {HANDOFF_WINDOW} decisions, {failed} not decoded "
+              f"bit-exact ({time.time() - start:.0f} s)", flush=True)
+        checks.expect(slipped == 0 and missed == 0,
+                      f"{modulation} {rate} Es/N0 {esn0:g} dB: {slipped} of {detected} bursts slipped, "
+                      f"{missed} missed (target none)")
+
+
 def main():
     parser = argparse.ArgumentParser(description="burst model self-check")
     parser.add_argument("--long", action="store_true", help="10,000 bursts and 2,000,000 noise symbols")
+    parser.add_argument("--handoff", type=int, default=0, metavar="BURSTS",
+                        help="hand-off target over this many bursts of 16 packets per modulation")
+    parser.add_argument("--modulation", choices=("QPSK", "8PSK", "BPSK"), action="append",
+                        help="hand-off of these modulations only")
     args = parser.parse_args()
     checks = Checks()
     start = time.time()
-    if args.long:
+    if args.handoff:
+        name = "model_burst_handoff_long"
+        cases = [case for case in HANDOFF_CASES if not args.modulation or case[0] in args.modulation]
+        check_handoff(checks, args.handoff, cases)
+    elif args.long:
         name = "model_burst_detection_long"
         for label, timing, seed in (("timing over the symbol", None, 31), ("timing a quarter symbol", 0.25, 32)):
             pairs, false, missed = burst_set(LONG_BURSTS, ESTIMATOR_ESN0, seed, timing=timing)

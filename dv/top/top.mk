@@ -54,7 +54,8 @@ TESTS         += model_framing model_burst $(TOP_CI)
 # and the unit testbenches and mutant copies keep the shorter build.
 TOP_BUILD_FLAGS := -O3
 
-.PHONY: test-model_framing test-model_burst test-model_burst_detection_long test-extended \
+.PHONY: test-model_framing test-model_burst test-model_burst_detection_long \
+        test-model_burst_handoff_long test-extended \
         $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
@@ -69,6 +70,12 @@ test-model_burst: venv
 test-model_burst_detection_long: venv
 	mkdir -p $(BUILD)/model_burst_detection_long
 	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py --long
+
+# Hand-off target in the model, 1,000 bursts of 16 packets per modulation,
+# outside make test
+test-model_burst_handoff_long: venv
+	mkdir -p $(BUILD)/model_burst_handoff_long
+	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py --handoff 1000
 
 # ----------------------------------------------------------------------------
 # One top-level test: model, build, run, verdict, all in $(BUILD)/<name>
