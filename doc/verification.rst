@@ -565,8 +565,8 @@ figure is within its limit.
      - Sixteen carriers at 5 Msym/s, eight burst carriers (8PSK 7/8, QPSK 3/4
        and BPSK 5/6, five bursts each at zero guard) whose first unique words
        end within 3 symbols, eight continuous carriers, 820,000 samples
-     - Burst packets bit-exact, two packets of every continuous carrier, no
-       drop or overrun
+     - Burst packets bit-exact, carrier, resolver and framer lock of every
+       continuous carrier, no drop or overrun
    * - ``top_burst_handoff``
      - Two QPSK rate 1/2 bursts at Es/N0 4 dB and four 8PSK rate 2/3 bursts
        at 12 dB, 16 packets each, 40 Msym/s, offsets to plus and minus
