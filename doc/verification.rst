@@ -1294,14 +1294,22 @@ the design they ran on where it is not this release.
      - model only
      - no simulation
    * - ``make test-model_burst``
-     - pass, run on its own. QPSK at 4 dB over 4,000 bursts within plus
-       and minus Rs/16: frequency RMS 0.065 % of Rs, timing RMS 0.044
-       symbol, phase RMS 7.8 degrees, no miss. At +Rs/16 and -Rs/16 (1,000 bursts each):
-       0.065 % and 0.064 %, 0.046 and 0.043 symbol, one miss at -Rs/16.
-       Mean noise estimate 1.13 N0. No false detection over 1,000,000
-       noise symbols
+     - pass, with the loops, on a loaded machine. QPSK at 4 dB over 4,000
+       bursts within plus and minus Rs/16: frequency RMS 0.065 % of Rs,
+       timing RMS 0.043 symbol, phase RMS 7.8 degrees, one miss. At +Rs/16
+       and -Rs/16 (1,000 bursts each): 0.064 % and 0.063 %, 0.046 and 0.042
+       symbol, one miss at -Rs/16. Mean noise estimate 1.12 N0. Every
+       noiseless burst decoded through the loops. No false detection over
+       1,000,000 noise symbols
      - model only
-     - about 40 s
+     - 78 s
+   * - ``make test-model_burst_handoff_long``
+     - fail, run once per modulation on one core each. QPSK rate 1/2 at 4 dB:
+       31 of 1,000 bursts slipped and 37 not decoded bit-exact. 8PSK rate 2/3
+       at 12 dB: 1 of 1,000 slipped and not decoded. No burst missed. BPSK
+       was not run
+     - model only
+     - 1,539 s and 1,438 s
    * - ``make test-model_burst_detection_long``
      - pass. QPSK at 4 dB, 10,000 bursts: 6 missed with the timing over the
        symbol, none at a quarter symbol, no false detection among them.
