@@ -198,8 +198,10 @@ of B_L T = 0.013 for QPSK and 0.01 for BPSK and 8PSK, own carrier gains of
 0.005, burst timing gains of 0.01 and own timing gains of 0.005. The
 detection statistics (estimators, alternating levels and noise alone) skip
 the payload loops to save time. There the timing is held at the step through
-the tail and the detector is armed again on the stepped grid after the
-payload, which keeps the detections independent of the signal level.
+the tail, and after the payload the detector is armed again on the open-loop
+grid of the detection. The detections are then independent of the signal
+level, and a terminal's timing offset against the grid holds for every burst
+it sends.
 
 The burst self-check (``make test-model_burst``) runs in about 50 s on one
 core. Its checks are listed in the table below. Every expected value is taken
@@ -1294,15 +1296,14 @@ the design they ran on where it is not this release.
      - model only
      - no simulation
    * - ``make test-model_burst``
-     - pass, with the loops, on a loaded machine. QPSK at 4 dB over 4,000
-       bursts within plus and minus Rs/16: frequency RMS 0.065 % of Rs,
-       timing RMS 0.043 symbol, phase RMS 7.8 degrees, one miss. At +Rs/16
-       and -Rs/16 (1,000 bursts each): 0.064 % and 0.063 %, 0.046 and 0.042
-       symbol, one miss at -Rs/16. Mean noise estimate 1.12 N0. Every
-       noiseless burst decoded through the loops. No false detection over
-       1,000,000 noise symbols
+     - pass, with the loops. QPSK at 4 dB over 4,000 bursts within plus and
+       minus Rs/16: frequency RMS 0.065 % of Rs, timing RMS 0.044 symbol,
+       phase RMS 7.8 degrees, no miss. At +Rs/16 and -Rs/16 (1,000 bursts
+       each): 0.065 % and 0.064 %, 0.046 and 0.043 symbol, one miss at
+       -Rs/16. Mean noise estimate 1.13 N0. Every noiseless burst decoded
+       through the loops. No false detection over 1,000,000 noise symbols
      - model only
-     - 78 s
+     - 43 s
    * - ``make test-model_burst_handoff_long``
      - fail, run once per modulation on one core each. QPSK rate 1/2 at 4 dB:
        31 of 1,000 bursts slipped and 37 not decoded bit-exact. 8PSK rate 2/3

@@ -424,9 +424,11 @@ class BurstDemodulator:
     # ------------------------------------------------------------------------
     # Tail and payload
     # ------------------------------------------------------------------------
-    def burst(self, padded, sample, eta, count, first_tail, estimate):
-        """Per-sample loop from the step to the return to waiting. Returns
-        the carrier loop, the payload points, the time of the first tagged
+    def burst(self, padded, sample, eta, count, first_tail, estimate, shift):
+        """Per-sample loop from the step to the return to waiting, where
+        shift is the step in intervals plus the interpolants of the open-loop
+        grid from the start of the waiting span to the step. Returns the
+        carrier loop, the payload points, the time of the first tagged
         on-time interpolant, and the sample, controller and count at which
         waiting resumes."""
         loops = self.loops
@@ -489,9 +491,11 @@ class BurstDemodulator:
         else:
             return carrier, np.array(points), first_time, None, eta, count
 
-        if not self.track and carrier.confirmed:
-            # the stepped grid carries on over the payload, one item a symbol
-            eta += 2 * self.payload
+        if not self.track:
+            # The grid carries on over the payload, one item a symbol, and is
+            # put back on the open-loop grid of the detection, so that a
+            # terminal's timing offset against the grid holds for every burst.
+            eta += 2 * self.payload * carrier.confirmed + (-shift) % 2
         return carrier, np.array(points), first_time, sample, eta, count
 
     # ------------------------------------------------------------------------
@@ -530,7 +534,8 @@ class BurstDemodulator:
             late = next_count + 1 - tau0
             first_tail = max(FIRST_TAIL, int(math.ceil(late / 2)))
             carrier, points, first_time, resume, resume_eta, resume_count = self.burst(
-                padded, grid[ahead] + 1, eta_after + 2 * first_tail - late, next_count, first_tail, found)
+                padded, grid[ahead] + 1, eta_after + 2 * first_tail - late, next_count, first_tail, found,
+                2 * first_tail - late + ahead + 1)
 
             centre_time = times[found.centre]
             complete = resume is not None
