@@ -21,8 +21,13 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_acq_stale top_lock_fsm top_oqpsk_turns top_oqpsk_low_esn0 \
                  top_8psk_mer top_8psk_rates top_8psk_fold top_8psk_steps \
                  top_8psk_tie_start top_8psk_reprogram top_8psk_sixteen top_8psk_minus90 \
-                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk top_sixteen_reprogram
-TOP_LONG      := top_rate_extremes_long
+                 top_corner_1_12_3_8psk top_corner_2_16_5_8psk top_sixteen_reprogram \
+                 top_burst_basic top_burst_rates top_burst_back_to_back top_burst_levels \
+                 top_burst_40m top_burst_offsets top_burst_wrong_tail top_burst_restart \
+                 top_burst_first top_burst_switch top_burst_sixteen top_burst_handoff
+# top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
+# per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
+TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
 # Long cases that measure no target, and cases that add little coverage to the
 # rest of make test, run outside make test so that CI fits two cores. Every
 # case that measures a target of the requirements, or one of their special
@@ -49,7 +54,8 @@ TESTS         += model_framing model_burst $(TOP_CI)
 # and the unit testbenches and mutant copies keep the shorter build.
 TOP_BUILD_FLAGS := -O3
 
-.PHONY: test-model_framing test-model_burst test-model_burst_detection_long test-extended \
+.PHONY: test-model_framing test-model_burst test-model_burst_detection_long \
+        test-model_burst_handoff_long test-extended \
         $(addprefix test-,$(TOP_TESTS) $(TOP_LONG))
 
 test-model_framing: venv
@@ -64,6 +70,12 @@ test-model_burst: venv
 test-model_burst_detection_long: venv
 	mkdir -p $(BUILD)/model_burst_detection_long
 	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py --long
+
+# Hand-off target in the model, 1,000 bursts of 16 packets per modulation,
+# outside make test
+test-model_burst_handoff_long: venv
+	mkdir -p $(BUILD)/model_burst_handoff_long
+	cd $(TOP_MODEL_DIR) && $(abspath $(PYTHON)) svk_burst_check.py --handoff 1000
 
 # ----------------------------------------------------------------------------
 # One top-level test: model, build, run, verdict, all in $(BUILD)/<name>
