@@ -38,6 +38,7 @@ module svk_acq
 
   // Requests and arbitration
   logic               [    NUM_CARRIERS-1:0] enabled;
+  logic               [    NUM_CARRIERS-1:0] continuous;
   logic               [    NUM_CARRIERS-1:0] serving;
   logic               [    NUM_CARRIERS-1:0] acq_request;
   logic               [    NUM_CARRIERS-1:0] outstanding;
@@ -101,6 +102,7 @@ module svk_acq
     job_state = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       enabled[c] = regs_state[c].enable;
+      continuous[c] = !regs_config[c].burst_mode;
       serving[c] = job_active_q & (job_tag_q.carrier == CARRIER_BITS'(c));
       if (serving[c]) begin
         job_state = regs_state[c];
@@ -133,13 +135,16 @@ module svk_acq
   end
 
   // A restart of an enabled carrier counts as a request and withdraws an
-  // undelivered preload, whose tag is stale from then on.
+  // undelivered preload, whose tag is stale from then on. A burst carrier
+  // never has a job, and a request left pending from before its START is
+  // dropped with the new active set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q    <= '0;
       preloading_q <= '0;
     end else begin
-      pending_q <= enabled & ~grant & (pending_q | (acq_request & ~outstanding) | regs_restart);
+      pending_q <= enabled & continuous & ~grant &
+                   (pending_q | (acq_request & ~outstanding) | regs_restart);
       preloading_q <= enabled & ~regs_restart & ~carrier_acq_preloaded & (preloading_q | delivered);
     end
   end
