@@ -109,10 +109,12 @@ module svk_framer_checker
       closed_q <= written && context_item.burst_last;
     end
 
+    // The mode comes from the module vector, because $past of a net declared
+    // in this loop reads the first iteration's net in the simulator (5.052).
     a_burst_no_hunt_events :
     assert property (framer_resolver_flip[carrier] || framer_regs_sync_loss[carrier] ||
                      framer_regs_hunt_overflow[carrier] |-> !$past(
-        burst
+        burst_carriers[carrier]
     ));
 
     a_sync_error_burst_lock :
