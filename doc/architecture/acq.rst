@@ -16,11 +16,15 @@ whole data path advances only while a pass runs.
 The request OR, the pending and preloading vectors, the round-robin grant and
 the job registers (tag, P, K) sit in ``svk_acq``. A request is taken into the
 pending vector only when its carrier has no bit set in the pending vector, the
-job tag or the preloading vector. The result of a job sets the carrier's
-preloading bit, and ``carrier_acq_preloaded`` clears it. The grant is a pair of priority encoders, one over the
-pending carriers above the last one served and one over all of them. The
-abort compares the run state of the carrier in service with the job tag in
-the same clock and resets the control state of the collection and the pass.
+job tag or the preloading vector. A burst carrier is left out of the enable
+vector, so neither its restarts nor any request give it a pending bit, and a
+bit left from before its START is cleared with the new active set. The
+result of a job sets the carrier's preloading bit, and
+``carrier_acq_preloaded`` clears it. The grant is a pair of priority
+encoders, one over the pending carriers above the last one served and one
+over all of them. The abort compares the run state of the carrier in service
+with the job tag in the same clock and resets the control state of the
+collection and the pass.
 Data-path registers keep their contents, and the next job overwrites them
 before it reads them.
 

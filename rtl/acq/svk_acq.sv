@@ -38,7 +38,6 @@ module svk_acq
 
   // Requests and arbitration
   logic               [    NUM_CARRIERS-1:0] enabled;
-  logic               [    NUM_CARRIERS-1:0] continuous;
   logic               [    NUM_CARRIERS-1:0] serving;
   logic               [    NUM_CARRIERS-1:0] acq_request;
   logic               [    NUM_CARRIERS-1:0] outstanding;
@@ -100,9 +99,10 @@ module svk_acq
   // ==========================================================================
   always_comb begin
     job_state = '0;
+    // A burst carrier never has a job, so a request left pending from before
+    // its START is dropped with the new active set
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      enabled[c] = regs_state[c].enable;
-      continuous[c] = !regs_config[c].burst_mode;
+      enabled[c] = regs_state[c].enable && !regs_config[c].burst_mode;
       serving[c] = job_active_q & (job_tag_q.carrier == CARRIER_BITS'(c));
       if (serving[c]) begin
         job_state = regs_state[c];
@@ -135,16 +135,13 @@ module svk_acq
   end
 
   // A restart of an enabled carrier counts as a request and withdraws an
-  // undelivered preload, whose tag is stale from then on. A burst carrier
-  // never has a job, and a request left pending from before its START is
-  // dropped with the new active set.
+  // undelivered preload, whose tag is stale from then on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q    <= '0;
       preloading_q <= '0;
     end else begin
-      pending_q <= enabled & continuous & ~grant &
-                   (pending_q | (acq_request & ~outstanding) | regs_restart);
+      pending_q <= enabled & ~grant & (pending_q | (acq_request & ~outstanding) | regs_restart);
       preloading_q <= enabled & ~regs_restart & ~carrier_acq_preloaded & (preloading_q | delivered);
     end
   end
