@@ -1,0 +1,108 @@
+# Burst chain cases against the specification
+
+## 1. Scope
+
+The top-level burst tests were run on the whole chain and every failure was
+traced to its cause with internal probes in scratch builds. A failure whose
+cause lies in the block is fixed in the RTL. A failure whose cause is a test
+or model expectation that the specification does not support is recorded
+here with its stimulus, the expectation, what the block did and the section
+of the interface specification that decides it. The figures come from the
+runs of `taskset -c 2-7 make test-<name> JOBS=3` and from probes of the same
+stimulus.
+
+## 2. Summary
+
+The cases are listed in the table below.
+
+| Case | Test | State |
+|------|------|-------|
+| 3.1 | top_burst_switch | Open |
+| 3.2 | top_burst_switch | Open |
+| 3.3 | top_burst_sixteen | Open |
+| 3.4 | top_burst_rates | Closed, the case file now places carrier 4 on R = 4 and the test passes |
+
+## 3. Cases
+
+### 3.1 Coefficient writes to an enabled carrier at a mode switch
+
+The step `switch C S CYCLE` writes the whole shadow set of scenario carrier S
+to carrier C, coefficient windows included, and then writes the START. Carrier
+C is enabled while it is written, because the switch has no STOP before it.
+
+| Item | Value |
+|------|-------|
+| Stimulus | `switch 0 1 400000` and `switch 1 3 405000`, both carriers enabled since cycles 12,049 and 13,049 |
+| Expected | Every write of the windows at 0x8000 to 0x8480 and 0x8800 to 0x8C80 completes with OKAY |
+| Seen | 94 writes refused with PSLVERR, 47 to each window, from cycle 390,188 on |
+| Specification | Interface specification, register chapter, section 11: a write to the window of a carrier that is enabled or STARTING is refused |
+
+The shadow registers are written without error, and both switched carriers run
+on their old coefficients, which belong to the same symbol rate and roll-off.
+A STOP before the coefficient writes, or the coefficient writes left out of
+the switch where they do not change, would follow the specification.
+
+### 3.2 Continuous packet deadlines shorter than the deinterleaver fill
+
+Carriers 0 and 2 of top_burst_switch run in continuous mode from cycles 12,049
+and 14,049. The scoreboard asks for good packets by fixed cycles.
+
+| Item | Carrier 0 (QPSK 1/2, 20 Msym/s) | Carrier 2 (BPSK 1/2, 20 Msym/s) |
+|------|------|------|
+| Stimulus | `packets 0 3 390000` | `packets 2 20 990000` |
+| Clocks per decoded bit | 16.67 | 33.33 |
+| Framer lock seen (probe) | cycle 112,692 | cycle 168,127 |
+| Earliest first codeword after lock, 19,576 bits | cycle 439,000 | cycle 820,700 |
+| Earliest cycle for the packets asked | 493,400 (3 packets) | 1,854,300 (20 packets) |
+| Seen | no packet by cycle 390,000 | no packet by cycle 990,000 |
+
+Before lock both carriers acquire, and carrier and resolver lock follow (cycles
+40,900 and 44,100 for carrier 0). The Viterbi decoder delivers their bits and
+the framer holds them in the deinterleaver, as the specification requires.
+The earliest cycles above assume that delivery starts at the lock itself, so
+the deadlines cannot be met by a block that follows the specification.
+
+Specification: interface specification, framer chapter, section 6 (11 codeword
+periods of deinterleaver fill) and section 9 (first codeword after lock, 516,667
+clocks at the latest for QPSK 1/2 at 20 Msym/s).
+
+### 3.3 Acquisitions of eight continuous carriers exceed the budget
+
+top_burst_sixteen starts eight continuous carriers (1, 3, ..., 15) at 5 Msym/s
+between cycles 13,549 and 34,549. Carriers 5, 11 and 13 are 8PSK with four
+acquisition frames, the other five QPSK with one. The acquisition engine
+serves one carrier at a time.
+
+| Item | Value |
+|------|-------|
+| Stimulus | `lock C 810000` for every odd C in turn, budget 815,000 cycles |
+| Expected | Carrier, resolver and framer lock of all eight carriers |
+| Job length seen | 74,700 cycles for one frame, 279,400 cycles for four frames |
+| Jobs seen | carrier 1 from 13,543, 3 from 88,298, 5 from 162,979, 7 from 442,415, 9 from 517,101, 11 from 591,718 |
+| Seen | carriers 1, 3, 5 and 7 locked, carrier 9 framer lock not reached, watchdog at cycle 815,008 |
+
+The eight jobs take about 5 x 74,700 + 3 x 279,400 = 1,212,000 cycles, so the
+job of carrier 15 ends near cycle 1,226,000, after the budget. The model
+starts every acquisition at its own carrier's start and does not queue them.
+Every burst carrier of the test delivered its 5 packets bit-exact before the
+watchdog.
+
+Specification: interface specification, acquisition engine chapter, section 3
+(one job at a time, round robin) and register chapter, section 5 (four frames
+at least for 8PSK).
+
+### 3.4 Three carriers of R = 3 on prefilter lane 0
+
+The first version of top_burst_rates placed carriers 0, 2 and 4 on lane 0, each
+with a CIC ratio of 3. The START of carrier 4 was refused with PSLVERR and its
+12 packets were missing.
+
+| Item | Value |
+|------|-------|
+| Stimulus | `start_at 4 16000` with carriers 0 and 2 enabled, all three R = 3 |
+| Expected | START accepted |
+| Seen | START refused, lane 0 sum 3 x 349,526 = 1,048,578 |
+| Specification | Interface specification, register chapter, section 7, rule 1: at most 2^20 = 1,048,576 per lane |
+
+Carriers 0 to 3 delivered their 9, 6, 4 and 16 packets bit-exact in the same
+run.
