@@ -106,3 +106,16 @@ with a CIC ratio of 3. The START of carrier 4 was refused with PSLVERR and its
 
 Carriers 0 to 3 delivered their 9, 6, 4 and 16 packets bit-exact in the same
 run.
+
+## 4. Model weakness
+
+The generator runs the model's burst receiver of a carrier from its start to
+the end of the stimulus, and a `switch` step does not end it. In
+top_burst_switch, scenario carriers 2 and 3 share the tuner frequency of 40 MHz,
+so after the switch the receiver of burst carrier 2 runs on the continuous QPSK
+signal of carrier 3. The case as written gives no detection there. A scratch
+copy with the switch moved to cycle 800,000 and 1,900,000 samples gave one
+false detection on that signal with each of two seeds (statistic 20.1 and
+20.2, 7 and 9 tail mismatches), and the generator then refused the scenario.
+The receiver of a switched carrier should stop at the sample of its switch,
+as it already stops at a restart.
