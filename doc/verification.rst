@@ -373,9 +373,10 @@ confirmed, abandoned and sync error counters against the model's and the
 cycle and polarity slip counters against zero, ``burst_restart C B F``
 restarts carrier C at fraction F of the payload of its burst B,
 ``burst_losses`` allows the packets of a burst cut by a restart to be missing,
-and ``switch C S CYCLE`` gives carrier C the shadow set of scenario carrier S
-and a START from a planned cycle before the scoreboard expects the packets of
-S. Before any simulation the model's burst receiver must decode every burst
+and ``switch C S CYCLE`` stops carrier C, gives it the shadow set and
+coefficients of scenario carrier S and a START from a planned cycle, and only
+then lets the scoreboard expect the packets of S. The STOP is needed because
+coefficients cannot be written while the carrier runs. Before any simulation the model's burst receiver must decode every burst
 that its span covers bit-exact and abandon every wrong tail, or the test
 fails. The packets that it decodes, in order, are the expected packets.
 
@@ -559,8 +560,8 @@ figure is within its limit.
      - As ``top_burst_basic``
    * - ``top_burst_switch``
      - Carrier 0 from continuous QPSK to burst QPSK and carrier 1 from burst
-       BPSK to continuous QPSK by a START each, carrier 2 continuous
-       throughout, 1,000,000 samples
+       BPSK to continuous QPSK by a STOP and a START each, carrier 2
+       continuous throughout, 1,000,000 samples
      - Packets of each mode bit-exact, burst counters as the model's, no drop
        or overrun on any carrier
    * - ``top_burst_sixteen``
@@ -1522,6 +1523,94 @@ the design they ran on where it is not this release.
        the last MER window at cycle 1,208,177
      - 1,570,552
      - 163 s simulation (9,635 cycles/s, two-core run)
+
+The burst tests were run on the integration branch with the burst
+detector, timing, carrier recovery, register file, resolver, Viterbi decoder
+and framer merged, and with no burst change of the acquisition engine merged.
+Their results are given in the table below, with the simulation time of a
+machine shared with layout runs. A failed test stopped at the assertion
+named, and every packet that it had delivered up to then was bit-exact and in
+order. The failures are described as cases in ``dv/tests/burst_cases.md``.
+
+.. list-table:: Burst results
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Run time
+   * - ``top_burst_first``
+     - pass, every packet bit-exact, BURST_CONFIRMED_COUNT 3 and 2 as the
+       model's
+     - 128,065
+     - 20 s simulation
+   * - ``top_burst_wrong_tail``
+     - pass, BURST_ABANDONED_COUNT 2 and 1 and BURST_CONFIRMED_COUNT 2 and 2
+       as the model's, the real bursts bit-exact
+     - 58,690
+     - 9 s simulation
+   * - ``top_burst_levels``
+     - pass, the ten bursts bit-exact, BURST_CONFIRMED_COUNT 10
+     - 305,384
+     - 49 s simulation
+   * - ``top_burst_basic``
+     - fail, ``a_preload_leaves_acquire`` of carrier 0 at cycle 100,066, 5
+       packets bit-exact before it
+     - 100,066
+     - 15 s simulation
+   * - ``top_burst_rates``
+     - fail, the same assertion at cycle 121,104, 20 packets bit-exact before
+       it
+     - 121,104
+     - 20 s simulation
+   * - ``top_burst_back_to_back``
+     - fail, the same assertion at cycle 99,886, 11 packets bit-exact before
+       it
+     - 99,886
+     - 16 s simulation
+   * - ``top_burst_40m``
+     - fail, the same assertion at cycle 57,005, 4 packets bit-exact before
+       it
+     - 57,005
+     - 9 s simulation
+   * - ``top_burst_offsets``
+     - fail, the same assertion at cycle 121,600, 10 packets bit-exact before
+       it
+     - 121,600
+     - 20 s simulation
+   * - ``top_burst_restart``
+     - fail, the same assertion at cycle 99,706, before the planned restart
+     - 99,706
+     - 16 s simulation
+   * - ``top_burst_handoff``
+     - fail, the same assertion at cycle 56,913, 8 packets bit-exact before
+       it
+     - 56,913
+     - 10 s simulation
+   * - ``top_burst_switch``
+     - fail, the same assertion on carrier 1 at cycle 119,948
+     - 119,948
+     - 21 s simulation
+   * - ``top_burst_sixteen``
+     - fail, ``a_burst_no_hunt_events`` of the continuous carrier 13 at cycle
+       274,997, 22 burst packets bit-exact before it
+     - 274,997
+     - 43 s simulation
+   * - ``top_burst_handoff_long``
+     - not run, its stimulus of about 219,000,000 samples was not generated
+     -
+     -
+
+Copies of the failing cases with ACQUISITION FRAMES 16 and SETTLE 65,535 on
+the burst carriers, which move the acquisition job past the end of each
+stimulus, were run as a probe outside the suite. ``top_burst_basic`` (203,492
+cycles, 37 s), ``top_burst_back_to_back`` (217,301 cycles, 40 s),
+``top_burst_40m`` (91,862 cycles, 16 s), ``top_burst_restart`` (326,728
+cycles, 54 s), ``top_burst_offsets`` (228,093 cycles, 38 s),
+``top_burst_rates`` (349,211 cycles, 55 s) and ``top_burst_handoff``
+(454,764 cycles, 83 s) then pass whole, packets and counters. The probe of
+``top_burst_switch`` stops at ``a_burst_no_hunt_events`` of the continuous
+carrier 2 at cycle 420,476, after both carriers changed mode.
 
 The 8PSK tests were first run on the 8PSK design as merged, with the
 figures below. Where a row names an earlier combination of the 8PSK unit

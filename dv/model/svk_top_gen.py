@@ -221,11 +221,14 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.op("identical", carrier, scenario.carriers[source]["identical"])
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "switch":
-            # switch C S CYCLE: C takes the shadow set of scenario carrier S,
-            # a START written from a planned cycle applies it, and only then
-            # does the scoreboard expect the packets of S
+            # switch C S CYCLE: C is stopped, because its coefficients cannot
+            # be written while it runs, and takes the shadow set and
+            # coefficients of scenario carrier S. A START written from a
+            # planned cycle applies them, and only then does the scoreboard
+            # expect the packets of S.
             carrier, source = int(args[0]), int(args[1])
             source_of[carrier] = source
+            svk_settings.stop(regmap, program, carrier)
             settings[source].program(regmap, program, carrier)
             cycle_now = int(float(args[2]))
             program.op("at_cycle", cycle_now)
