@@ -12,7 +12,6 @@ import svk_burst_tx as btx
 import svk_channel as ch
 import svk_framing as fr
 import svk_receiver as rx
-import svk_scenario
 import svk_settings as settings
 
 # pulse tails kept on each side of a burst when it is shaped on its own
@@ -290,28 +289,3 @@ def report(number, config, bursts, runs, decimation):
                          f"{grid:.3f} symbol after the centre, {detection.mismatches} tail mismatches, "
                          f"{state}{decoded}")
     return lines
-
-
-# ----------------------------------------------------------------------------
-# Scenario keys
-# ----------------------------------------------------------------------------
-svk_scenario.CARRIER_DEFAULTS.update({
-    "burst": 0,
-    "burst_packets": 1,
-    "burst_count": 0,
-    "burst_lead": 100,
-    "burst_first_sample": 0,
-    "burst_grid_first": -1.0,
-    "burst_shift": 0.0,
-    "burst_guard": "40",
-    "burst_esn0_db": "",
-    "burst_timing": "",
-    "burst_offset_hz": "",
-    "burst_wrong_tail": "",
-    "burst_confirm": 8,
-    "burst_threshold": 0x1400,
-    "burst_gear": 0x200,
-    "burst_bandwidth": 0.0,
-    "burst_timing_bandwidth": brx.BURST_TIMING_BANDWIDTH,
-    "output_boost": 1.0,
-})
