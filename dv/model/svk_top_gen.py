@@ -634,9 +634,6 @@ def translate(scenario, settings, regmap, program, model, run=""):
             cycle_now = restart_cycle(regmap, scenario, sample)
             program.op("at_cycle", cycle_now)
             svk_settings.start(regmap, program, carrier, interval=1)
-        elif op == "burst_state":
-            # burst_state C STATE: BURST_STATE read against a state
-            program.read(regmap.carrier(int(args[0]), "BURST_STATE"), int(args[1]))
         elif op == "capture":
             carrier, name = int(args[0]), args[1]
             program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
