@@ -82,3 +82,11 @@ symbols between them.
   to the switch, carrier 0 had delivered its continuous packets 8 to 10 and
   carrier 1 its five burst packets bit-exact, with the burst counters of
   carrier 1 as the model's.
+- Shortest instance, a probe outside the suite: carrier 0 a burst carrier
+  (QPSK rate 1/2, 20 Msym/s, Es/N0 12 dB, three one-packet bursts with guards
+  of 30 symbols, its acquisition job moved past the stimulus as in section
+  3.1) and carrier 1 a continuous QPSK rate 7/8 carrier at 20 Msym/s and
+  Es/N0 20 dB (one acquisition frame, settle 64), started at cycles 12,000
+  and 13,000. Carrier 0 delivers its three packets bit-exact by cycle
+  101,797, and the assertion fails for `g_burst[1]` at cycle 126,840, before
+  carrier 1 has delivered a packet.
