@@ -11,8 +11,8 @@ its test passes.
 
 ## 2. Running a case
 
-A case is run with `taskset -c 2-7 make test-<name> JOBS=3`, which writes the
-stimulus, the program, `model.txt` and the simulation log to `build/<name>`.
+A case is run with `make test-<name>`, which writes the stimulus, the
+program, `model.txt` and the simulation log to `build/<name>`.
 The generator prints one line per burst detected by the model, with the
 statistic, the tail mismatches, the position of the on-time interpolant
 against the symbol centre and the packets decoded.
