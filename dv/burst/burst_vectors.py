@@ -1,0 +1,368 @@
+# ============================================================================
+# burst_vectors.py : svk_burst stimulus, expected items and true offsets
+# ============================================================================
+
+import argparse
+import dataclasses
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+import svk_burst_fixed as bf  # noqa: E402
+import svk_burst_rx as brx  # noqa: E402
+import svk_burst_tx as btx  # noqa: E402
+
+CLOCK = 1e9 / 3.0
+SPS = btx.SAMPLES_PER_SYMBOL
+STEP = SPS // 2
+NUM_CARRIERS = 16
+CARRIER_SPACING = 3
+AGGREGATE = 0.48
+JITTER = 2
+PAYLOAD = 40
+HANDOFF_WAIT = 80
+RESTART_GAP = 8
+DRAIN = 400
+
+
+# ----------------------------------------------------------------------------
+# Carriers
+# ----------------------------------------------------------------------------
+@dataclasses.dataclass
+class Carrier:
+    number: int
+    modulation: str
+    esn0: float
+    rail: float
+    symbol_rate: float
+    agc_reference: int = bf.RESET_AGC_REFERENCE
+    threshold: int = bf.RESET_THRESHOLD
+    label: str = ""
+    records: list = dataclasses.field(default_factory=list)
+    values: np.ndarray = None
+    rails: np.ndarray = None
+    offset: float = 0.0
+
+    @property
+    def spacing(self):
+        """Clocks between interpolants."""
+        return CLOCK / (2 * self.symbol_rate)
+
+    @property
+    def rate_word(self):
+        return int(self.symbol_rate / CLOCK * 2 ** 47)
+
+    def setup(self):
+        return bf.CarrierSetup(self.modulation, self.threshold, self.agc_reference)
+
+    def nominal(self, index):
+        return self.offset + index * self.spacing
+
+
+def make_bursts(carrier, count, rng, guards=(0, 70), zero_guard=0.25, timing=None, frequency=1 / 16,
+                rate_offset=5e-5, levels=(1.0, 1.0)):
+    """Bursts of one carrier and its grid interpolants."""
+    if timing is None:
+        timings = rng.uniform(0, 1, count)
+    else:
+        timings = np.asarray(timing)[rng.integers(0, len(timing), count)]
+    impairments = [(rng.uniform(-frequency, frequency), rng.uniform(*levels), t, rng.uniform(-rate_offset, rate_offset))
+                   for t in timings]
+    gaps = np.where(rng.uniform(size=count) < zero_guard, 0, rng.integers(max(guards[0], 1), guards[1] + 1, count))
+    carrier.records = bf.burst_records(carrier.modulation, impairments, gaps, PAYLOAD, rng, lead=guards[1] // 2 + 8)
+    carrier.values, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, carrier.modulation,
+                                                    carrier.rail)
+
+
+def make_noise(carrier, symbols, rng):
+    carrier.records = []
+    carrier.values, carrier.rails = bf.interpolants([], carrier.esn0, rng, carrier.modulation, carrier.rail,
+                                                    symbols=symbols)
+
+
+# ----------------------------------------------------------------------------
+# Per-carrier plan
+# ----------------------------------------------------------------------------
+# A plan is the list of (nominal clock, kind, epoch, grid index, count base)
+# of one carrier. Interpolants stop HANDOFF_WAIT clocks after the look-ahead
+# interpolant, as timing recovery stops them at the step, and the carrier is
+# rearmed at the end of the burst by the model's own estimate.
+def plan_carrier(carrier, restarts=None, noise_gap=50):
+    """restarts maps a detection number to the clocks after its look-ahead
+    interpolant at which the carrier is restarted."""
+    restarts = restarts or {}
+    setup = carrier.setup()
+    last = carrier.rails.shape[0]
+    plan = []
+    epoch = 0
+    base = 1
+    armed = 1
+    detections = 0
+    while armed + 1 < last:
+        items = bf.grid_items(carrier.rails, armed, last)
+        items[:, 1] = (np.arange(armed, last) - base) % 256
+        detected = bf.scan(items, setup.threshold)
+        if detected is None:
+            plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, last)]
+            break
+        found = bf.detection_estimate(items, detected, setup.threshold, setup.modulation, setup.agc_reference)
+        lookahead = armed + detected + 1
+        wait = min(HANDOFF_WAIT, restarts[detections] - RESTART_GAP) if detections in restarts else HANDOFF_WAIT
+        stop = lookahead
+        while stop + 1 < last and carrier.nominal(stop + 1) <= carrier.nominal(lookahead) + wait:
+            stop += 1
+        plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, stop + 1)]
+        centre = armed + found.centre
+        if detections in restarts:
+            when = carrier.nominal(lookahead) + restarts[detections]
+            epoch = (epoch + 1) % 4
+            plan.append((when, bf.RESTART, epoch, -1, -1))
+            armed = int(math.ceil((when - carrier.offset) / carrier.spacing)) + 2
+            armed = max(armed, stop + 2)
+            armed += 1 - armed % 2
+            base = armed
+        else:
+            if carrier.records:
+                armed = bf.rearm_index(found, centre, btx.TAIL + PAYLOAD, SPS)
+            else:
+                armed = lookahead + 2 * noise_gap
+            armed = max(armed, stop + 2)
+            armed += 1 - armed % 2
+            plan.append((carrier.nominal(armed - 1), bf.REARM, epoch, -1, -1))
+        detections += 1
+    return plan
+
+
+# ----------------------------------------------------------------------------
+# Interleaving
+# ----------------------------------------------------------------------------
+def schedule(carriers, plans, rng):
+    """Clock of every event: at most one item a clock, a carrier's items at
+    least CARRIER_SPACING clocks apart, with up to JITTER clocks of delay."""
+    rows = []
+    for carrier, plan in zip(carriers, plans):
+        for nominal, kind, epoch, index, base in plan:
+            delay = rng.uniform(0, JITTER) if kind == bf.ITEM else 0.0
+            rows.append((nominal + delay, carrier.number, kind, epoch, index, base))
+    rows.sort(key=lambda row: (row[0], row[1]))
+    taken = set()
+    last_item = {}
+    last_event = {}
+    events = []
+    for time, number, kind, epoch, index, base in rows:
+        clock = int(math.ceil(time)) + 20
+        clock = max(clock, last_event.get(number, -10) + 1)
+        if kind == bf.ITEM:
+            clock = max(clock, last_item.get(number, -10) + CARRIER_SPACING)
+            while clock in taken:
+                clock += 1
+            taken.add(clock)
+            last_item[number] = clock
+        last_event[number] = clock
+        events.append((clock, kind, number, epoch, index, base))
+    events.sort(key=lambda row: (row[0], row[1] == bf.ITEM))
+    clocks = np.array(sorted(taken))
+    if clocks.size and clocks.size > AGGREGATE * (clocks[-1] + 1):
+        sys.exit(f"{clocks.size} interpolants in {clocks[-1] + 1} clocks, above {AGGREGATE} a clock")
+    return events
+
+
+def event_rows(carriers, events):
+    """Model rows (kind, carrier, epoch, on_time, count, i, q) of the events."""
+    by_number = {c.number: c for c in carriers}
+    rows = []
+    for clock, kind, number, epoch, index, base in events:
+        if kind == bf.ITEM:
+            i, q = by_number[number].rails[index]
+            rows.append((kind, number, epoch, int(index % 2 == 0), (index - base) % 256, int(i), int(q)))
+        else:
+            rows.append((kind, number, epoch, 0, 0, 0, 0))
+    return rows
+
+
+# ----------------------------------------------------------------------------
+# True offsets and double-precision estimates
+# ----------------------------------------------------------------------------
+def truth(carrier, plan):
+    """Each burst with its true offsets, and the double-precision receiver's
+    detection from each arming of the plan."""
+    bursts = [dict(carrier=carrier.number, burst=n, tail0=r.centre(btx.UNIQUE_WORD) / STEP,
+                   frequency=r.frequency_per_symbol, phase=r.phase_at(btx.UNIQUE_WORD - 1),
+                   timing=(r.start / SPS) % 1.0)
+              for n, r in enumerate(carrier.records)]
+    doubles = []
+    if not carrier.records:
+        return bursts, doubles
+    arms = [p[3] for p in plan if p[1] == bf.ITEM][:1]
+    arms += [plan[k + 1][3] for k, p in enumerate(plan[:-1]) if p[1] != bf.ITEM and plan[k + 1][1] == bf.ITEM]
+    values = carrier.rails[:, 0] / bf.FULL_SCALE + 1j * carrier.rails[:, 1] / bf.FULL_SCALE
+    for armed in arms:
+        detected = brx.first_detection(values, armed, carrier.threshold)
+        if detected is None or detected + 1 >= values.size:
+            continue
+        est = brx.estimate(values, armed, detected, carrier.modulation, armed)
+        doubles.append(dict(carrier=carrier.number, tail0=(est.centre * STEP - est.delta * SPS + SPS) / STEP,
+                            frequency=est.frequency, phase=est.phase))
+    return bursts, doubles
+
+
+# ----------------------------------------------------------------------------
+# Scenarios
+# ----------------------------------------------------------------------------
+def scenario_estimators(rng, scale):
+    # number, modulation, Es/N0, rail, Msym/s, agc_reference, bursts
+    table = [
+        (0, "QPSK", 4.0, 0.30, 10.0, 0x4000, 140),
+        (1, "QPSK", 4.0, 0.15, 10.0, 0x3000, 140),
+        (2, "QPSK", 4.0, 0.10, 10.0, 0x5000, 140),
+        (3, "BPSK", 4.0, 0.20, 10.0, 0x4000, 160),
+        (4, "BPSK", 4.0, 0.12, 10.0, 0x2800, 160),
+        (5, "8PSK", 12.0, 0.20, 10.0, 0x4000, 110),
+        (6, "8PSK", 12.0, 0.10, 10.0, 0x6000, 110),
+        (7, "QPSK", 20.0, 0.25, 10.0, 0x4000, 150),
+    ]
+    carriers = []
+    for number, modulation, esn0, rail, rate, reference, count in table:
+        carrier = Carrier(number, modulation, esn0, rail, rate * 1e6, reference,
+                          label=f"{modulation} {esn0:g} dB")
+        carrier.offset = rng.uniform(0, carrier.spacing)
+        levels = (0.5, 1.5) if esn0 >= 20 else (1.0, 1.0)
+        make_bursts(carrier, max(4, int(count * scale)), rng, guards=(0, 40), levels=levels)
+        carriers.append(carrier)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+def scenario_sweep(rng, bursts):
+    carriers = []
+    per_carrier = -(-bursts // NUM_CARRIERS)
+    steps = np.arange(16) / 16
+    for number in range(NUM_CARRIERS):
+        count = min(per_carrier, bursts - number * per_carrier)
+        carrier = Carrier(number, "QPSK", 4.0, 0.1 + 0.2 * number / (NUM_CARRIERS - 1), 5e6, label="QPSK 4 dB")
+        carrier.offset = rng.uniform(0, carrier.spacing)
+        make_bursts(carrier, count, rng, guards=(0, 70), timing=steps)
+        carriers.append(carrier)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+def scenario_false(rng, symbols):
+    carriers = []
+    for number in range(NUM_CARRIERS):
+        carrier = Carrier(number, "QPSK", 4.0, 0.05 + 0.25 * number / (NUM_CARRIERS - 1), 5e6, label="noise")
+        carrier.offset = rng.uniform(0, carrier.spacing)
+        make_noise(carrier, symbols // NUM_CARRIERS, rng)
+        carriers.append(carrier)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+def scenario_latency(rng, pairs):
+    """Two 40 Msym/s carriers whose unique words end within a few symbols of
+    each other, restarts of carrier 1 in mid-estimate."""
+    carriers = [Carrier(number, "QPSK", 12.0, 0.2, 40e6, label="QPSK 12 dB, 40 Msym/s") for number in (0, 1)]
+    carriers[0].offset = 0.0
+    carriers[1].offset = rng.uniform(0, carriers[1].spacing)
+    timings = rng.uniform(0, 1, pairs)
+    frequencies = rng.uniform(-1 / 16, 1 / 16, (2, pairs))
+    apart = rng.choice([0.0, 0.0, 0.5, 1.0, 2.0, 3.0], pairs)
+    records = [[], []]
+    start = 40.0
+    for n in range(pairs):
+        for side in (0, 1):
+            begin = (start + (apart[n] if side else 0.0) + (timings[n] if side else 1 - timings[n])) * SPS
+            frame = bf.burst_frame("QPSK", PAYLOAD, rng)
+            records[side].append(btx.BurstRecord(n, frame, begin, SPS, frequencies[side, n], 1.0, rng.uniform(),
+                                                 0.0, SPS))
+        start += btx.PREAMBLE + PAYLOAD + 30 + rng.integers(0, 20)
+    for carrier, recs in zip(carriers, records):
+        carrier.records = recs
+        carrier.values, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
+    restarts = {3: 20, 6: 45, 9: 10}
+    return carriers, [plan_carrier(carriers[0]), plan_carrier(carriers[1], restarts)]
+
+
+SCENARIOS = ("estimators", "sweep", "false", "latency")
+
+
+# ----------------------------------------------------------------------------
+# Files
+# ----------------------------------------------------------------------------
+def write(directory, name, carriers, events, detections, bursts, doubles, extra):
+    with open(os.path.join(directory, "config.txt"), "w") as out:
+        for c in carriers:
+            out.write(f"{c.number} {bf.MODULATION_CODE[c.modulation]} {c.threshold} {c.agc_reference} "
+                      f"{c.rate_word:012x}\n")
+    with open(os.path.join(directory, "stimulus.txt"), "w") as out:
+        rows = event_rows(carriers, events)
+        for (clock, kind, number, *_), row in zip(events, rows):
+            out.write(f"{clock} {kind} {number} {row[3]} {row[4]} {row[5]} {row[6]}\n")
+    expected = []
+    for d in detections:
+        e = d.estimate
+        expected.append(dict(
+            carrier=d.carrier, epoch=d.epoch,
+            detected_clock=events[d.detected_row][0], lookahead_clock=events[d.lookahead_row][0],
+            restart_clock=events[d.restart_row][0] if d.restart_row >= 0 else None,
+            centre_index=int(events[e.centre][4]), centre_count=int(e.count),
+            handoff=[int(v) for v in d.handoff()], status=[int(v) for v in d.status()],
+            u32=int(e.u32), shift=int(e.shift), peak_root=int(e.peak_root), noise64=int(e.noise64)))
+    restarts = [dict(carrier=number, clock=clock) for clock, kind, number, *_ in events if kind == bf.RESTART]
+    summary = dict(
+        scenario=name, clocks=events[-1][0] + DRAIN, carriers=[
+            dict(number=c.number, modulation=c.modulation, esn0=c.esn0, rail=c.rail, symbol_rate=c.symbol_rate,
+                 agc_reference=c.agc_reference, label=c.label, bursts=len(c.records),
+                 symbols=c.rails.shape[0] / 2) for c in carriers],
+        items=sum(1 for e in events if e[1] == bf.ITEM), restarts=restarts, expected=expected, bursts=bursts,
+        doubles=doubles, **extra)
+    with open(os.path.join(directory, "expected.json"), "w") as out:
+        json.dump(summary, out)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="svk_burst vectors")
+    parser.add_argument("scenario", choices=SCENARIOS)
+    parser.add_argument("directory")
+    parser.add_argument("--bursts", type=int, default=2000)
+    parser.add_argument("--symbols", type=int, default=2_000_000)
+    parser.add_argument("--scale", type=float, default=1.0)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.directory, exist_ok=True)
+
+    extra = {}
+    if args.scenario == "estimators":
+        carriers, plans = scenario_estimators(rng, args.scale)
+    elif args.scenario == "sweep":
+        carriers, plans = scenario_sweep(rng, args.bursts)
+    elif args.scenario == "false":
+        carriers, plans = scenario_false(rng, args.symbols)
+        extra["noise_symbols"] = sum(c.rails.shape[0] // 2 for c in carriers)
+    else:
+        carriers, plans = scenario_latency(rng, args.bursts)
+    events = schedule(carriers, plans, rng)
+
+    # the stream model on the interleaved events is the reference
+    setups = {c.number: c.setup() for c in carriers}
+    detections = bf.run_stream(event_rows(carriers, events), setups)
+    planned = sum(1 for plan in plans for p in plan if p[1] != bf.ITEM)
+    if planned != len(detections):
+        sys.exit(f"the plans rearm or restart {planned} times for {len(detections)} detections of the stream model")
+    bursts, doubles = [], []
+    for carrier, plan in zip(carriers, plans):
+        b, d = truth(carrier, plan)
+        bursts += b
+        doubles += d
+    write(args.directory, args.scenario, carriers, events, detections, bursts, doubles, extra)
+    items = sum(1 for e in events if e[1] == bf.ITEM)
+    print(f"{args.scenario}: {len(carriers)} carriers, {len(bursts)} bursts, {items:,} interpolants over "
+          f"{events[-1][0]:,} clocks ({items / events[-1][0]:.3f} a clock), {len(detections)} model detections, "
+          f"{planned} rearms and restarts")
+
+
+if __name__ == "__main__":
+    main()
