@@ -2,9 +2,9 @@
 # burst.mk : svk_burst model check and unit tests
 # ============================================================================
 
-BURST_SOURCES := -f rtl/common/svk_common.f -f rtl/burst/svk_burst.f \
+BURST_SOURCES := -f rtl/common/svk_common.f -f rtl/carrier/svk_carrier.f -f rtl/burst/svk_burst.f \
                  -f rtl/checkers/svk_common_checkers.f \
-                 $(addprefix -f ,$(wildcard rtl/checkers/svk_burst_checkers.f)) \
+                 $(addprefix -f ,$(wildcard rtl/checkers/svk_burst_checkers.f rtl/checkers/svk_burst_estimator_checkers.f)) \
                  dv/burst/svk_burst_tb.sv
 
 # Scenario of each test, with the options of burst_vectors.py

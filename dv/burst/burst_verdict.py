@@ -67,6 +67,7 @@ def read_record(path):
             if kind == "H":
                 handoffs.append(values)
             elif kind == "S":
+                values[4] = signed(values[4], 17)
                 statuses.append(values)
             elif kind == "I":
                 idle.append(values)
@@ -158,7 +159,7 @@ def check_idle(verdict, idle, restarts, carriers, done):
         if level[c] is None:
             problems.append(f"carrier {c}: no idle level recorded")
     for carrier, low, high in lows:
-        if not allowed(carrier, low - 2, high):
+        if not allowed(carrier, low, high):
             problems.append(f"carrier {carrier}: idle low from clock {low} to {high}")
     for line in problems[:8]:
         print(f"    {line}")

@@ -138,7 +138,12 @@ module svk_burst_tb;
   // Record
   // ==========================================================================
   // Clock n is the rising edge at which the stimulus of clock n is sampled.
-  logic [NUM_CARRIERS-1:0] idle_seen;
+  logic [NUM_CARRIERS-1:0]       idle_seen;
+  logic [BURST_OFFSET_WIDTH-1:0] offset_bits;
+
+  // The offset is printed as its unsigned bits, because Verilator formats a
+  // signed member of a packed struct with stray upper bits.
+  assign offset_bits = burst_regs_status.offset;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -151,7 +156,7 @@ module svk_burst_tb;
       end
       if (burst_regs_status_valid) begin
         $fdisplay(record, "S %0d %0d %0d %0d %0d %0d", clock + 1, burst_regs_status.carrier,
-                  burst_regs_status.metric, burst_regs_status.frequency, burst_regs_status.offset,
+                  burst_regs_status.metric, burst_regs_status.frequency, offset_bits,
                   burst_regs_status.on_time);
       end
       if (clock == 0 || burst_regs_idle !== idle_seen) begin
