@@ -13,8 +13,9 @@ BURST_SCENARIO_burst_detect_sweep       := sweep --bursts 2000 --seed 2
 BURST_SCENARIO_burst_detect_sweep_long  := sweep --bursts 10000 --seed 3
 BURST_SCENARIO_burst_false              := false --symbols 2000000 --seed 4
 BURST_SCENARIO_burst_latency            := latency --bursts 24 --seed 5
+BURST_SCENARIO_burst_corners            := corners --seed 6
 
-BURST_TESTS := burst_estimators burst_detect_sweep burst_false burst_latency
+BURST_TESTS := burst_estimators burst_detect_sweep burst_false burst_latency burst_corners
 
 TESTS += model_burst_fixed $(BURST_TESTS)
 

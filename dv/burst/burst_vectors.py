@@ -26,6 +26,7 @@ AGGREGATE = 0.48
 JITTER = 2
 PAYLOAD = 40
 HANDOFF_WAIT = 80
+STALE = 3
 RESTART_GAP = 8
 DRAIN = 400
 
@@ -92,10 +93,13 @@ def make_noise(carrier, symbols, rng):
 # of one carrier. Interpolants stop HANDOFF_WAIT clocks after the look-ahead
 # interpolant, as timing recovery stops them at the step, and the carrier is
 # rearmed at the end of the burst by the model's own estimate.
-def plan_carrier(carrier, restarts=None, noise_gap=50):
+def plan_carrier(carrier, restarts=None, early=None, noise_gap=50):
     """restarts maps a detection number to the clocks after its look-ahead
-    interpolant at which the carrier is restarted."""
+    interpolant at which the carrier is restarted, and early to the clocks
+    before it, inside the unique word. Each restart is followed by one item
+    of the old epoch."""
     restarts = restarts or {}
+    early = dict(early or {})
     setup = carrier.setup()
     last = carrier.rails.shape[0]
     plan = []
@@ -103,6 +107,18 @@ def plan_carrier(carrier, restarts=None, noise_gap=50):
     base = 1
     armed = 1
     detections = 0
+
+    def restart(when, stop, marker):
+        nonlocal epoch, base
+        plan.append((when, bf.RESTART, (epoch + 1) % 4, marker, -1))
+        plan.append((when + 1, STALE, epoch, stop, base))
+        epoch = (epoch + 1) % 4
+        start = int(math.ceil((when - carrier.offset) / carrier.spacing)) + 2
+        start = max(start, stop + 2)
+        start += 1 - start % 2
+        base = start
+        return start
+
     while armed + 1 < last:
         items = bf.grid_items(carrier.rails, armed, last)
         items[:, 1] = (np.arange(armed, last) - base) % 256
@@ -112,6 +128,17 @@ def plan_carrier(carrier, restarts=None, noise_gap=50):
             break
         found = bf.detection_estimate(items, detected, setup.threshold, setup.modulation, setup.agc_reference)
         lookahead = armed + detected + 1
+
+        # restart inside the unique word, before the detection
+        if detections in early:
+            when = carrier.nominal(lookahead) - early.pop(detections)
+            stop = armed
+            while carrier.nominal(stop + 1) <= when - RESTART_GAP:
+                stop += 1
+            plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, stop + 1)]
+            armed = restart(when, stop, -2)
+            continue
+
         wait = min(HANDOFF_WAIT, restarts[detections] - RESTART_GAP) if detections in restarts else HANDOFF_WAIT
         stop = lookahead
         while stop + 1 < last and carrier.nominal(stop + 1) <= carrier.nominal(lookahead) + wait:
@@ -119,13 +146,7 @@ def plan_carrier(carrier, restarts=None, noise_gap=50):
         plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, stop + 1)]
         centre = armed + found.centre
         if detections in restarts:
-            when = carrier.nominal(lookahead) + restarts[detections]
-            epoch = (epoch + 1) % 4
-            plan.append((when, bf.RESTART, epoch, -1, -1))
-            armed = int(math.ceil((when - carrier.offset) / carrier.spacing)) + 2
-            armed = max(armed, stop + 2)
-            armed += 1 - armed % 2
-            base = armed
+            armed = restart(carrier.nominal(lookahead) + restarts[detections], stop, -1)
         else:
             if carrier.records:
                 armed = bf.rearm_index(found, centre, btx.TAIL + PAYLOAD, SPS)
@@ -157,7 +178,7 @@ def schedule(carriers, plans, rng):
     for time, number, kind, epoch, index, base in rows:
         clock = int(math.ceil(time)) + 20
         clock = max(clock, last_event.get(number, -10) + 1)
-        if kind == bf.ITEM:
+        if kind in (bf.ITEM, STALE):
             clock = max(clock, last_item.get(number, -10) + CARRIER_SPACING)
             while clock in taken:
                 clock += 1
@@ -165,7 +186,7 @@ def schedule(carriers, plans, rng):
             last_item[number] = clock
         last_event[number] = clock
         events.append((clock, kind, number, epoch, index, base))
-    events.sort(key=lambda row: (row[0], row[1] == bf.ITEM))
+    events.sort(key=lambda row: (row[0], row[1] in (bf.ITEM, STALE)))
     clocks = np.array(sorted(taken))
     if clocks.size and clocks.size > AGGREGATE * (clocks[-1] + 1):
         sys.exit(f"{clocks.size} interpolants in {clocks[-1] + 1} clocks, above {AGGREGATE} a clock")
@@ -177,9 +198,9 @@ def event_rows(carriers, events):
     by_number = {c.number: c for c in carriers}
     rows = []
     for clock, kind, number, epoch, index, base in events:
-        if kind == bf.ITEM:
+        if kind in (bf.ITEM, STALE):
             i, q = by_number[number].rails[index]
-            rows.append((kind, number, epoch, int(index % 2 == 0), (index - base) % 256, int(i), int(q)))
+            rows.append((bf.ITEM, number, epoch, int(index % 2 == 0), (index - base) % 256, int(i), int(q)))
         else:
             rows.append((kind, number, epoch, 0, 0, 0, 0))
     return rows
@@ -262,7 +283,8 @@ def scenario_false(rng, symbols):
 
 def scenario_latency(rng, pairs):
     """Two 40 Msym/s carriers whose unique words end within a few symbols of
-    each other, restarts of carrier 1 in mid-estimate."""
+    each other, restarts of carrier 1 in mid-estimate and of carrier 0 inside
+    a unique word."""
     carriers = [Carrier(number, "QPSK", 12.0, 0.2, 40e6, label="QPSK 12 dB, 40 Msym/s") for number in (0, 1)]
     carriers[0].offset = 0.0
     carriers[1].offset = rng.uniform(0, carriers[1].spacing)
@@ -282,10 +304,43 @@ def scenario_latency(rng, pairs):
         carrier.records = recs
         carrier.values, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
     restarts = {3: 20, 6: 45, 9: 10}
-    return carriers, [plan_carrier(carriers[0]), plan_carrier(carriers[1], restarts)]
+    return carriers, [plan_carrier(carriers[0], early={4: 300, 8: 120}), plan_carrier(carriers[1], restarts)]
 
 
-SCENARIOS = ("estimators", "sweep", "false", "latency")
+def scenario_corners(rng, scale):
+    """Thresholds, levels and references away from their reset values: rails
+    from 0.02 to 0.9 of full scale, so that products saturate and the gain
+    clamps, and thresholds from 8 to 40 on noisy carriers."""
+    # number, modulation, Es/N0, rail, Msym/s, agc_reference, threshold, bursts
+    table = [
+        (0, "QPSK", 4.0, 0.9, 5.0, 0x4000, 0x1400, 60),
+        (1, "QPSK", 30.0, 0.7, 5.0, 0x7FFF, 0x1400, 60),
+        (2, "QPSK", 4.0, 0.02, 5.0, 0x4000, 0x1400, 60),
+        (3, "8PSK", 30.0, 0.02, 5.0, 0x7FFF, 0x1400, 60),
+        (4, "BPSK", 0.0, 0.3, 5.0, 0x0400, 0x0800, 60),
+        (5, "QPSK", 2.0, 0.2, 5.0, 0x4000, 0x0A00, 60),
+        (6, "8PSK", 8.0, 0.4, 5.0, 0x2000, 0x2800, 60),
+        (7, "QPSK", 40.0, 0.5, 5.0, 0x4000, 0xFFFF, 60),
+        (8, "BPSK", 20.0, 0.6, 5.0, 0x1000, 0x0001, 60),
+        (9, "QPSK", 4.0, 0.15, 5.0, 0x4000, 0x0000, 60),
+        (10, "8PSK", 12.0, 0.15, 5.0, 0x4000, 0x1000, 60),
+        (11, "QPSK", 10.0, 0.3, 5.0, 0xFFFF, 0x1800, 60),
+        (12, "BPSK", 4.0, 0.05, 5.0, 0x4000, 0x1400, 60),
+        (13, "QPSK", 0.0, 0.25, 5.0, 0x4000, 0x0C00, 60),
+        (14, "8PSK", 20.0, 0.8, 5.0, 0x4000, 0x1400, 60),
+        (15, "QPSK", 6.0, 0.1, 5.0, 0x0001, 0x1400, 60),
+    ]
+    carriers = []
+    for number, modulation, esn0, rail, rate, reference, threshold, count in table:
+        carrier = Carrier(number, modulation, esn0, rail, rate * 1e6, reference, threshold,
+                          label=f"{modulation} {esn0:g} dB, rail {rail}, threshold {threshold / 256:g}")
+        carrier.offset = rng.uniform(0, carrier.spacing)
+        make_bursts(carrier, max(4, int(count * scale)), rng, guards=(0, 60), levels=(0.7, 1.3))
+        carriers.append(carrier)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+SCENARIOS = ("estimators", "sweep", "false", "latency", "corners")
 
 
 # ----------------------------------------------------------------------------
@@ -342,6 +397,8 @@ def main():
     elif args.scenario == "false":
         carriers, plans = scenario_false(rng, args.symbols)
         extra["noise_symbols"] = sum(c.rails.shape[0] // 2 for c in carriers)
+    elif args.scenario == "corners":
+        carriers, plans = scenario_corners(rng, args.scale)
     else:
         carriers, plans = scenario_latency(rng, args.bursts)
     events = schedule(carriers, plans, rng)
@@ -349,7 +406,7 @@ def main():
     # the stream model on the interleaved events is the reference
     setups = {c.number: c.setup() for c in carriers}
     detections = bf.run_stream(event_rows(carriers, events), setups)
-    planned = sum(1 for plan in plans for p in plan if p[1] != bf.ITEM)
+    planned = sum(1 for plan in plans for p in plan if p[1] in (bf.REARM, bf.RESTART) and p[3] == -1)
     if planned != len(detections):
         sys.exit(f"the plans rearm or restart {planned} times for {len(detections)} detections of the stream model")
     bursts, doubles = [], []

@@ -304,6 +304,18 @@ def main():
         verdict.expect(len(handoffs) <= FALSE_LIMIT and symbols >= FALSE_SYMBOLS,
                        f"{len(handoffs)} detections over {symbols:,} noise symbols (at most {FALSE_LIMIT} over "
                        f"{FALSE_SYMBOLS:,}), model {len(summary['expected'])}")
+    elif scenario == "corners":
+        expected = summary["expected"]
+        limits = (("G at 2^24 - 1", lambda e: e["handoff"][5] == (1 << 24) - 1),
+                  ("G at 0", lambda e: e["handoff"][5] == 0),
+                  ("N_pre at 65,535", lambda e: e["handoff"][6] == 65535),
+                  ("N_pre at 0", lambda e: e["handoff"][6] == 0),
+                  ("delta at a limit", lambda e: abs(e["status"][3]) == 16384),
+                  ("metric at 65,535", lambda e: e["status"][1] == 65535),
+                  ("D not positive", lambda e: e["status"][3] == 0))
+        counts = ", ".join(f"{name} {sum(1 for e in expected if test(e))}" for name, test in limits)
+        print(f"    model detections at a limit of their fields: {counts}")
+        figures(verdict, summary, matched, False)
     elif scenario == "latency":
         latency(verdict, matched, summary["expected"])
         restarted = [e for e in summary["expected"] if e["restart_clock"] is not None]

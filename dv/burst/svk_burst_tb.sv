@@ -11,6 +11,7 @@ module svk_burst_tb;
   localparam int KIND_ITEM    = 0;
   localparam int KIND_REARM   = 1;
   localparam int KIND_RESTART = 2;
+  localparam int KIND_STALE   = 3;
 
   logic                                       clk;
   logic                                       rst_n;
@@ -80,7 +81,8 @@ module svk_burst_tb;
   // Stimulus
   // ==========================================================================
   // Line: clock kind carrier on_time count i q. Every event of one clock is
-  // applied at the falling edge before that clock's rising edge.
+  // applied at the falling edge before that clock's rising edge. A stale item
+  // carries the epoch before the carrier's last restart.
   int last_clock;
 
   task automatic drive();
@@ -104,11 +106,11 @@ module svk_burst_tb;
       while (clock + 1 < at) @(negedge clk);
       while (fields == 7 && at == clock + 1) begin
         case (kind)
-          KIND_ITEM: begin
+          KIND_ITEM, KIND_STALE: begin
             if (timing_burst_valid) $fatal(1, "TEST FAILED two items in clock %0d", at);
             timing_burst_valid               = 1'b1;
             timing_burst_item.tag.carrier    = svk_carrier_t'(carrier);
-            timing_burst_item.tag.epoch      = regs_state[carrier].epoch;
+            timing_burst_item.tag.epoch      = regs_state[carrier].epoch - (kind == KIND_STALE);
             timing_burst_item.on_time        = on_time[0];
             timing_burst_item.count          = BURST_COUNT_BITS'(count);
             timing_burst_item.value.i        = SYMBOL_WIDTH'(value_i);
