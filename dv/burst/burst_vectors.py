@@ -93,13 +93,15 @@ def make_noise(carrier, symbols, rng):
 # of one carrier. Interpolants stop HANDOFF_WAIT clocks after the look-ahead
 # interpolant, as timing recovery stops them at the step, and the carrier is
 # rearmed at the end of the burst by the model's own estimate.
-def plan_carrier(carrier, restarts=None, early=None, noise_gap=50):
+def plan_carrier(carrier, restarts=None, early=None, cut=None, noise_gap=50):
     """restarts maps a detection number to the clocks after its look-ahead
-    interpolant at which the carrier is restarted, and early to the clocks
-    before it, inside the unique word. Each restart is followed by one item
-    of the old epoch."""
+    interpolant at which the carrier is restarted, early to the clocks before
+    it, inside the unique word, and cut to the clocks after interpolant i, so
+    that the restart falls between i and its look-ahead. Each restart is
+    followed by one item of the old epoch."""
     restarts = restarts or {}
     early = dict(early or {})
+    cut = dict(cut or {})
     setup = carrier.setup()
     last = carrier.rails.shape[0]
     plan = []
@@ -139,6 +141,13 @@ def plan_carrier(carrier, restarts=None, early=None, noise_gap=50):
             armed = restart(when, stop, -2)
             continue
 
+        # restart while interpolant i is in the correlator
+        if detections in cut:
+            detected_index = armed + detected
+            plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, detected_index + 1)]
+            armed = restart(carrier.nominal(detected_index) + cut.pop(detections), detected_index, -2)
+            continue
+
         wait = min(HANDOFF_WAIT, restarts[detections] - RESTART_GAP) if detections in restarts else HANDOFF_WAIT
         stop = lookahead
         while stop + 1 < last and carrier.nominal(stop + 1) <= carrier.nominal(lookahead) + wait:
@@ -165,11 +174,14 @@ def plan_carrier(carrier, restarts=None, early=None, noise_gap=50):
 def schedule(carriers, plans, rng):
     """Clock of every event: at most one item a clock, a carrier's items at
     least CARRIER_SPACING clocks apart, with up to JITTER clocks of delay."""
+    # A delayed item never passes the restart or rearm behind it.
     rows = []
     for carrier, plan in zip(carriers, plans):
+        time = -math.inf
         for nominal, kind, epoch, index, base in plan:
             delay = rng.uniform(0, JITTER) if kind == bf.ITEM else 0.0
-            rows.append((nominal + delay, carrier.number, kind, epoch, index, base))
+            time = max(nominal + delay, time + 1e-6)
+            rows.append((time, carrier.number, kind, epoch, index, base))
     rows.sort(key=lambda row: (row[0], row[1]))
     taken = set()
     last_item = {}
@@ -194,10 +206,18 @@ def schedule(carriers, plans, rng):
 
 
 def event_rows(carriers, events):
-    """Model rows (kind, carrier, epoch, on_time, count, i, q) of the events."""
+    """Model rows (kind, carrier, epoch, on_time, count, i, q) of the events.
+    The testbench tags an item with the carrier's epoch at that clock and a
+    stale item with the one before, so the plan's epochs must agree."""
     by_number = {c.number: c for c in carriers}
+    current = {c.number: 0 for c in carriers}
     rows = []
     for clock, kind, number, epoch, index, base in events:
+        if kind == bf.RESTART:
+            current[number] = epoch
+        driven = (current[number] - (kind == STALE)) % 4
+        if kind in (bf.ITEM, STALE) and epoch != driven:
+            sys.exit(f"carrier {number} clock {clock}: item of epoch {epoch} driven with epoch {driven}")
         if kind in (bf.ITEM, STALE):
             i, q = by_number[number].rails[index]
             rows.append((bf.ITEM, number, epoch, int(index % 2 == 0), (index - base) % 256, int(i), int(q)))
@@ -284,7 +304,7 @@ def scenario_false(rng, symbols):
 def scenario_latency(rng, pairs):
     """Two 40 Msym/s carriers whose unique words end within a few symbols of
     each other, restarts of carrier 1 in mid-estimate and of carrier 0 inside
-    a unique word."""
+    a unique word or between a detected interpolant and its look-ahead."""
     carriers = [Carrier(number, "QPSK", 12.0, 0.2, 40e6, label="QPSK 12 dB, 40 Msym/s") for number in (0, 1)]
     carriers[0].offset = 0.0
     carriers[1].offset = rng.uniform(0, carriers[1].spacing)
@@ -304,7 +324,7 @@ def scenario_latency(rng, pairs):
         carrier.records = recs
         carrier.values, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
     restarts = {3: 20, 6: 45, 9: 10}
-    return carriers, [plan_carrier(carriers[0], early={4: 300, 8: 120}), plan_carrier(carriers[1], restarts)]
+    return carriers, [plan_carrier(carriers[0], early={4: 300, 8: 120}, cut={2: 1, 6: 2, 10: 3, 12: 6}), plan_carrier(carriers[1], restarts)]
 
 
 def scenario_corners(rng, scale):
