@@ -360,7 +360,33 @@ def scenario_corners(rng, scale):
     return carriers, [plan_carrier(c) for c in carriers]
 
 
-SCENARIOS = ("estimators", "sweep", "false", "latency", "corners")
+def scenario_queue(rng, rounds):
+    """One 40 Msym/s carrier and eight of 5 Msym/s whose unique words end
+    together, the fast one's 60 to 76 clocks later, so that its detection
+    finds the queue full of slower ones."""
+    rates = [40.0] + [5.0] * 8
+    carriers = [Carrier(number, "QPSK", 20.0, 0.2, rate * 1e6, label=f"QPSK 20 dB, {rate:g} Msym/s")
+                for number, rate in enumerate(rates)]
+    period = 12000
+    first = 3000
+    for carrier in carriers:
+        # the unique word ends on an on-time interpolant at the nominal clock of the round
+        fast = carrier.symbol_rate >= 40e6
+        carrier.offset = 0.0 if fast else carrier.number
+        carrier.records = []
+        for round_number in range(rounds):
+            late = rng.uniform(60, 76) if fast else 0.0
+            target = first + round_number * period + late
+            index = 2 * int(round(target / carrier.spacing / 2))
+            start = (index / 2 - (btx.UNIQUE_WORD - 1)) * SPS
+            frame = bf.burst_frame("QPSK", PAYLOAD, rng)
+            carrier.records.append(btx.BurstRecord(round_number, frame, start, SPS, rng.uniform(-1 / 16, 1 / 16), 1.0,
+                                                   rng.uniform(), 0.0, SPS))
+        carrier.values, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, "QPSK", carrier.rail)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+SCENARIOS = ("estimators", "sweep", "false", "latency", "corners", "queue")
 
 
 # ----------------------------------------------------------------------------
@@ -419,6 +445,8 @@ def main():
         extra["noise_symbols"] = sum(c.rails.shape[0] // 2 for c in carriers)
     elif args.scenario == "corners":
         carriers, plans = scenario_corners(rng, args.scale)
+    elif args.scenario == "queue":
+        carriers, plans = scenario_queue(rng, args.bursts)
     else:
         carriers, plans = scenario_latency(rng, args.bursts)
     events = schedule(carriers, plans, rng)

@@ -258,12 +258,15 @@ def sweep(verdict, summary, matched):
                    f"1 in 1,000), {len(false)} detections on no burst")
 
 
-def latency(verdict, matched, expected):
+def neighbours(verdict, expected):
     clocks = {c: [e["lookahead_clock"] for e in expected if e["carrier"] == c] for c in (0, 1)}
     apart = [min(abs(a - b) for b in clocks[1]) for a in clocks[0]] if clocks[0] and clocks[1] else []
     close = sum(1 for gap in apart if gap <= 8)
     verdict.expect(close >= 5, f"{close} detections of carrier 0 within 8 clocks of one of carrier 1, "
                    f"{sum(1 for gap in apart if gap <= 100)} within 100 clocks (12 symbols)")
+
+
+def latency(verdict, matched):
     lookahead = [item[0] - e["lookahead_clock"] for e, item in matched]
     detected = [item[0] - e["detected_clock"] for e, item in matched]
     if not matched:
@@ -316,8 +319,19 @@ def main():
         counts = ", ".join(f"{name} {sum(1 for e in expected if test(e))}" for name, test in limits)
         print(f"    model detections at a limit of their fields: {counts}")
         figures(verdict, summary, matched, False)
+    elif scenario == "queue":
+        fast = {c["number"] for c in summary["carriers"] if c["symbol_rate"] >= 40e6}
+        slow_clocks = [e["lookahead_clock"] for e in summary["expected"] if e["carrier"] not in fast]
+        crowded = sum(1 for e in summary["expected"] if e["carrier"] in fast
+                      and sum(1 for c in slow_clocks if 0 <= e["lookahead_clock"] - c <= 16) >= 4)
+        verdict.expect(crowded >= 5, f"{crowded} detections of the 40 Msym/s carrier with four or more slower "
+                       f"detections in the 16 clocks before its look-ahead")
+        latency(verdict, [(e, item) for e, item in matched if e["carrier"] in fast])
+        slow = [item[0] - e["lookahead_clock"] for e, item in matched if e["carrier"] not in fast]
+        print(f"    5 Msym/s carriers: {min(slow)} to {max(slow)} clocks after the look-ahead interpolant")
     elif scenario == "latency":
-        latency(verdict, matched, summary["expected"])
+        neighbours(verdict, summary["expected"])
+        latency(verdict, matched)
         restarted = [e for e in summary["expected"] if e["restart_clock"] is not None]
         early = sum(1 for e, _ in matched if e["restart_clock"] is not None)
         spells = [(c, low, high) for c, low, high in lows]
