@@ -16,6 +16,8 @@ import numpy as np
 # from interpolant i
 STAGE_BUDGET = 8 + 8 + 8 + 21 + 16 + 10 + 2
 LOOKAHEAD_BUDGET = 10
+QUEUE_STAGE = 8
+QUEUE_SLOT = 4
 
 # A restart may hold idle low while the stale detection drains, and no longer
 IDLE_WINDOW = 200
@@ -327,8 +329,15 @@ def main():
         verdict.expect(crowded >= 5, f"{crowded} detections of the 40 Msym/s carrier with four or more slower "
                        f"detections in the 16 clocks before its look-ahead")
         latency(verdict, [(e, item) for e, item in matched if e["carrier"] in fast])
-        slow = [item[0] - e["lookahead_clock"] for e, item in matched if e["carrier"] not in fast]
-        print(f"    5 Msym/s carriers: {min(slow)} to {max(slow)} clocks after the look-ahead interpolant")
+        # A slower carrier waits 4 clocks for each carrier of its rate or above
+        rates = {c["number"]: c["symbol_rate"] for c in summary["carriers"]}
+        slow = [(item[0] - e["lookahead_clock"], STAGE_BUDGET - QUEUE_STAGE + QUEUE_SLOT
+                 * sum(1 for rate in rates.values() if rate >= rates[e["carrier"]]))
+                for e, item in matched if e["carrier"] not in fast]
+        verdict.expect(all(seen <= limit for seen, limit in slow),
+                       f"5 Msym/s carriers: {min(s for s, _ in slow)} to {max(s for s, _ in slow)} clocks after "
+                       f"the look-ahead interpolant (at most {max(limit for _, limit in slow)}, 4 clocks of queue "
+                       f"for each carrier of the same or a higher rate)")
     elif scenario == "latency":
         neighbours(verdict, summary["expected"])
         latency(verdict, matched)
