@@ -45,7 +45,6 @@ class Carrier:
     threshold: int = bf.RESET_THRESHOLD
     label: str = ""
     records: list = dataclasses.field(default_factory=list)
-    values: np.ndarray = None
     rails: np.ndarray = None
     offset: float = 0.0
 
@@ -76,14 +75,14 @@ def make_bursts(carrier, count, rng, guards=(0, 70), zero_guard=0.25, timing=Non
                    for t in timings]
     gaps = np.where(rng.uniform(size=count) < zero_guard, 0, rng.integers(max(guards[0], 1), guards[1] + 1, count))
     carrier.records = bf.burst_records(carrier.modulation, impairments, gaps, PAYLOAD, rng, lead=guards[1] // 2 + 8)
-    carrier.values, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, carrier.modulation,
-                                                    carrier.rail)
+    _, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, carrier.modulation,
+                                 carrier.rail)
 
 
 def make_noise(carrier, symbols, rng):
     carrier.records = []
-    carrier.values, carrier.rails = bf.interpolants([], carrier.esn0, rng, carrier.modulation, carrier.rail,
-                                                    symbols=symbols)
+    _, carrier.rails = bf.interpolants([], carrier.esn0, rng, carrier.modulation, carrier.rail,
+                                 symbols=symbols)
 
 
 # ----------------------------------------------------------------------------
@@ -322,7 +321,7 @@ def scenario_latency(rng, pairs):
         start += btx.PREAMBLE + PAYLOAD + 30 + rng.integers(0, 20)
     for carrier, recs in zip(carriers, records):
         carrier.records = recs
-        carrier.values, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
+        _, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
     restarts = {3: 20, 6: 45, 9: 10}
     return carriers, [plan_carrier(carriers[0], early={4: 300, 8: 120}, cut={2: 1, 6: 2, 10: 3, 12: 6}), plan_carrier(carriers[1], restarts)]
 
@@ -382,7 +381,7 @@ def scenario_queue(rng, rounds):
             frame = bf.burst_frame("QPSK", PAYLOAD, rng)
             carrier.records.append(btx.BurstRecord(round_number, frame, start, SPS, rng.uniform(-1 / 16, 1 / 16), 1.0,
                                                    rng.uniform(), 0.0, SPS))
-        carrier.values, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, "QPSK", carrier.rail)
+        _, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, "QPSK", carrier.rail)
     return carriers, [plan_carrier(c) for c in carriers]
 
 
