@@ -75,14 +75,12 @@ def make_bursts(carrier, count, rng, guards=(0, 70), zero_guard=0.25, timing=Non
                    for t in timings]
     gaps = np.where(rng.uniform(size=count) < zero_guard, 0, rng.integers(max(guards[0], 1), guards[1] + 1, count))
     carrier.records = bf.burst_records(carrier.modulation, impairments, gaps, PAYLOAD, rng, lead=guards[1] // 2 + 8)
-    _, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, carrier.modulation,
-                                 carrier.rail)
+    _, carrier.rails = bf.interpolants(carrier.records, carrier.esn0, rng, carrier.modulation, carrier.rail)
 
 
 def make_noise(carrier, symbols, rng):
     carrier.records = []
-    _, carrier.rails = bf.interpolants([], carrier.esn0, rng, carrier.modulation, carrier.rail,
-                                 symbols=symbols)
+    _, carrier.rails = bf.interpolants([], carrier.esn0, rng, carrier.modulation, carrier.rail, symbols=symbols)
 
 
 # ----------------------------------------------------------------------------
