@@ -321,7 +321,9 @@ def scenario_latency(rng, pairs):
         carrier.records = recs
         _, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
     restarts = {3: 20, 6: 45, 9: 10}
-    return carriers, [plan_carrier(carriers[0], early={4: 300, 8: 120}, cut={2: 1, 6: 2, 10: 3, 12: 6}), plan_carrier(carriers[1], restarts)]
+    plans = [plan_carrier(carriers[0], early={4: 300, 8: 120}, cut={2: 1, 6: 2, 10: 3, 12: 6}),
+             plan_carrier(carriers[1], restarts)]
+    return carriers, plans
 
 
 def scenario_corners(rng, scale):

@@ -583,8 +583,9 @@ def check_constants(expect):
     alpha = tuple(round(2 ** 20 * math.atan(2.0 ** -j) / (2 * math.pi)) for j in range(ARCTAN_STEPS))
     expect(alpha == ALPHA, "arctangent angles round(2^20 atan(2^-j) / 2 pi)")
     root = math.sqrt(63 * CORDIC_GAIN / 1024)
-    derived = (round(2 ** 16 * root), round(2 ** 16 * math.sqrt(2) * root), round(2 ** 16 * math.sqrt(1 / math.pi) * root),
-               round(2 ** 16 * math.sqrt(2 / math.pi) * root), round(2 ** 32 / (63 * CORDIC_GAIN)))
+    derived = (round(2 ** 16 * root), round(2 ** 16 * math.sqrt(2) * root),
+               round(2 ** 16 * math.sqrt(1 / math.pi) * root), round(2 ** 16 * math.sqrt(2 / math.pi) * root),
+               round(2 ** 32 / (63 * CORDIC_GAIN)))
     expect(derived == (GAMMA["BPSK"], GAMMA["QPSK"], PSI["BPSK"], PSI["QPSK"], LAMBDA),
            f"Gamma, Psi and LAMBDA from their definitions {derived}")
 
