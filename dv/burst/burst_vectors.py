@@ -329,7 +329,7 @@ def scenario_latency(rng, pairs):
 def scenario_corners(rng, scale):
     """Thresholds, levels and references away from their reset values: rails
     from 0.02 to 0.9 of full scale, so that products saturate and the gain
-    clamps, and thresholds from 8 to 40 on noisy carriers."""
+    and N_pre clamp, and thresholds from 0 to 0xFFFF."""
     # number, modulation, Es/N0, rail, Msym/s, agc_reference, threshold, bursts
     table = [
         (0, "QPSK", 4.0, 0.9, 5.0, 0x4000, 0x1400, 60),
