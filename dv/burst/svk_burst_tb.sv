@@ -6,12 +6,12 @@ module svk_burst_tb;
   import svk_pkg::*;
 
   localparam int unsigned NUM_CARRIERS = 16;
-  localparam int unsigned WATCHDOG     = 40_000_000;
+  localparam int unsigned WATCHDOG = 40_000_000;
 
-  localparam int KIND_ITEM    = 0;
-  localparam int KIND_REARM   = 1;
+  localparam int KIND_ITEM = 0;
+  localparam int KIND_REARM = 1;
   localparam int KIND_RESTART = 2;
-  localparam int KIND_STALE   = 3;
+  localparam int KIND_STALE = 3;
 
   logic                                       clk;
   logic                                       rst_n;
@@ -66,7 +66,9 @@ module svk_burst_tb;
     if (file == 0) $fatal(1, "TEST FAILED cannot open config");
     regs_config = '0;
     regs_state  = '0;
-    while ($fscanf(file, "%d %d %d %d %h", carrier, modulation, threshold, reference, rate) == 5) begin
+    while ($fscanf(
+        file, "%d %d %d %d %h", carrier, modulation, threshold, reference, rate
+    ) == 5) begin
       regs_config[carrier].burst_mode      = 1'b1;
       regs_config[carrier].modulation      = svk_modulation_e'(modulation);
       regs_config[carrier].burst_threshold = 16'(threshold);
@@ -97,7 +99,8 @@ module svk_burst_tb;
     int fields;
     file = $fopen({directory, "/stimulus.txt"}, "r");
     if (file == 0) $fatal(1, "TEST FAILED cannot open stimulus");
-    fields = $fscanf(file, "%d %d %d %d %d %d %d", at, kind, carrier, on_time, count, value_i, value_q);
+    fields =
+        $fscanf(file, "%d %d %d %d %d %d %d", at, kind, carrier, on_time, count, value_i, value_q);
     while (fields == 7) begin
       @(negedge clk);
       timing_burst_valid = 1'b0;
@@ -108,20 +111,20 @@ module svk_burst_tb;
         case (kind)
           KIND_ITEM, KIND_STALE: begin
             if (timing_burst_valid) $fatal(1, "TEST FAILED two items in clock %0d", at);
-            timing_burst_valid               = 1'b1;
-            timing_burst_item.tag.carrier    = svk_carrier_t'(carrier);
-            timing_burst_item.tag.epoch      = regs_state[carrier].epoch - (kind == KIND_STALE);
-            timing_burst_item.on_time        = on_time[0];
-            timing_burst_item.count          = BURST_COUNT_BITS'(count);
-            timing_burst_item.value.i        = SYMBOL_WIDTH'(value_i);
-            timing_burst_item.value.q        = SYMBOL_WIDTH'(value_q);
+            timing_burst_valid            = 1'b1;
+            timing_burst_item.tag.carrier = svk_carrier_t'(carrier);
+            timing_burst_item.tag.epoch   = regs_state[carrier].epoch - (kind == KIND_STALE);
+            timing_burst_item.on_time     = on_time[0];
+            timing_burst_item.count       = BURST_COUNT_BITS'(count);
+            timing_burst_item.value.i     = SYMBOL_WIDTH'(value_i);
+            timing_burst_item.value.q     = SYMBOL_WIDTH'(value_q);
           end
           KIND_REARM: timing_burst_rearm[carrier] = 1'b1;
           KIND_RESTART: begin
             regs_restart[carrier]     = 1'b1;
             regs_state[carrier].epoch = regs_state[carrier].epoch + 1'b1;
           end
-          default: $fatal(1, "TEST FAILED unknown event kind %0d", kind);
+          default:    $fatal(1, "TEST FAILED unknown event kind %0d", kind);
         endcase
         last_clock = at;
         fields = $fscanf(file, "%d %d %d %d %d %d %d", at, kind, carrier, on_time, count, value_i,
@@ -140,7 +143,7 @@ module svk_burst_tb;
   // Record
   // ==========================================================================
   // Clock n is the rising edge at which the stimulus of clock n is sampled.
-  logic [NUM_CARRIERS-1:0]       idle_seen;
+  logic [      NUM_CARRIERS-1:0] idle_seen;
   logic [BURST_OFFSET_WIDTH-1:0] offset_bits;
 
   // The offset is printed as its unsigned bits, because Verilator formats a
@@ -151,8 +154,9 @@ module svk_burst_tb;
     if (rst_n) begin
       clock <= clock + 1;
       if (burst_timing_valid) begin
-        $fdisplay(record, "H %0d %0d %0d %0d %0d %0d %0d %0d", clock + 1, burst_timing_item.tag.carrier,
-                  burst_timing_item.tag.epoch, burst_timing_item.tau0, burst_timing_item.preload.frequency,
+        $fdisplay(record, "H %0d %0d %0d %0d %0d %0d %0d %0d", clock + 1,
+                  burst_timing_item.tag.carrier, burst_timing_item.tag.epoch,
+                  burst_timing_item.tau0, burst_timing_item.preload.frequency,
                   burst_timing_item.preload.phase, burst_timing_item.preload.gain,
                   burst_timing_item.preload.noise);
       end
