@@ -360,13 +360,13 @@ def scenario_corners(rng, scale):
 
 
 def scenario_queue(rng, rounds):
-    """One 40 Msym/s carrier and eight of 5 Msym/s whose unique words end
-    together, the fast one's 60 to 76 clocks later, so that its detection
+    """One 40 Msym/s carrier and fifteen of 2.67 Msym/s whose unique words end
+    together, the fast one's 72 to 84 clocks later, so that its detection
     finds the queue full of slower ones."""
-    rates = [40.0] + [5.0] * 8
-    carriers = [Carrier(number, "QPSK", 20.0, 0.2, rate * 1e6, label=f"QPSK 20 dB, {rate:g} Msym/s")
+    rates = [40.0] + [40.0 / 15] * 15
+    carriers = [Carrier(number, "QPSK", 20.0, 0.2, rate * 1e6, label=f"QPSK 20 dB, {rate:.3g} Msym/s")
                 for number, rate in enumerate(rates)]
-    period = 12000
+    period = 25000
     first = 3000
     for carrier in carriers:
         # the unique word ends on an on-time interpolant at the nominal clock of the round
@@ -374,7 +374,7 @@ def scenario_queue(rng, rounds):
         carrier.offset = 0.0 if fast else carrier.number
         carrier.records = []
         for round_number in range(rounds):
-            late = rng.uniform(60, 76) if fast else 0.0
+            late = rng.uniform(72, 84) if fast else 0.0
             target = first + round_number * period + late
             index = 2 * int(round(target / carrier.spacing / 2))
             start = (index / 2 - (btx.UNIQUE_WORD - 1)) * SPS

@@ -335,7 +335,7 @@ def main():
                  * sum(1 for rate in rates.values() if rate >= rates[e["carrier"]]))
                 for e, item in matched if e["carrier"] not in fast]
         verdict.expect(all(seen <= limit for seen, limit in slow),
-                       f"5 Msym/s carriers: {min(s for s, _ in slow)} to {max(s for s, _ in slow)} clocks after "
+                       f"slower carriers: {min(s for s, _ in slow)} to {max(s for s, _ in slow)} clocks after "
                        f"the look-ahead interpolant (at most {max(limit for _, limit in slow)}, 4 clocks of queue "
                        f"for each carrier of the same or a higher rate)")
     elif scenario == "latency":
