@@ -27,6 +27,7 @@ JITTER = 2
 PAYLOAD = 40
 HANDOFF_WAIT = 80
 STALE = 3
+MODULATION_ORDER = ("QPSK", "BPSK", "8PSK")
 RESTART_GAP = 8
 DRAIN = 400
 
@@ -385,7 +386,39 @@ def scenario_queue(rng, rounds):
     return carriers, [plan_carrier(c) for c in carriers]
 
 
-SCENARIOS = ("estimators", "sweep", "false", "latency", "corners", "queue")
+def exact_threshold(rng, length=200):
+    """A stream of one constant value per phase whose first detection meets
+    the threshold with equality, and that threshold."""
+    while True:
+        pair = rng.integers(-32768, 32768, size=(2, 2))
+        rails = np.tile(pair, (length // 2, 1))
+        items = np.column_stack([np.arange(length) % 2 == 1, np.arange(length) % 256, rails]).astype(np.int64)
+        stats = bf.statistics(items, 0)
+        for i in range(1, length - 1):
+            peak, power = int(stats.peak_power[i]), int(stats.pair_power[i])
+            if not (peak > stats.peak_power[i - 1] and peak >= stats.peak_power[i + 1]):
+                continue
+            if power and 256 * peak % power == 0 and 0 < 256 * peak // power < 0xFFFF:
+                return pair, 256 * peak // power
+
+
+def scenario_edge(rng, repeats):
+    """Constant streams whose statistic meets the threshold exactly, with the
+    threshold one below, equal and one above."""
+    carriers = []
+    for pattern in range(3):
+        pair, threshold = exact_threshold(rng)
+        for step in (-1, 0, 1):
+            number = len(carriers)
+            carrier = Carrier(number, MODULATION_ORDER[pattern], 30.0, 0.1, 5e6, threshold=threshold + step,
+                              label=f"constant pattern {pattern}, threshold {step:+d}")
+            carrier.offset = number
+            carrier.rails = np.tile(pair, (repeats * 100, 1))
+            carriers.append(carrier)
+    return carriers, [plan_carrier(c, noise_gap=40) for c in carriers]
+
+
+SCENARIOS = ("estimators", "sweep", "false", "latency", "corners", "queue", "edge")
 
 
 # ----------------------------------------------------------------------------
@@ -444,6 +477,8 @@ def main():
         extra["noise_symbols"] = sum(c.rails.shape[0] // 2 for c in carriers)
     elif args.scenario == "corners":
         carriers, plans = scenario_corners(rng, args.scale)
+    elif args.scenario == "edge":
+        carriers, plans = scenario_edge(rng, args.bursts)
     elif args.scenario == "queue":
         carriers, plans = scenario_queue(rng, args.bursts)
     else:

@@ -321,6 +321,15 @@ def main():
         counts = ", ".join(f"{name} {sum(1 for e in expected if test(e))}" for name, test in limits)
         print(f"    model detections at a limit of their fields: {counts}")
         figures(verdict, summary, matched, False)
+    elif scenario == "edge":
+        for carrier in summary["carriers"]:
+            count = sum(1 for e in summary["expected"] if e["carrier"] == carrier["number"])
+            print(f"    {carrier['label']}: {count} detections")
+        equal = [c["number"] for c in summary["carriers"] if c["label"].endswith("+0")]
+        above = [c["number"] for c in summary["carriers"] if c["label"].endswith("+1")]
+        counts = [sum(1 for e in summary["expected"] if e["carrier"] in group) for group in (equal, above)]
+        verdict.expect(counts[0] > counts[1], f"the model detects more at the threshold met with equality than "
+                       f"one above it ({counts[0]} and {counts[1]})")
     elif scenario == "queue":
         fast = {c["number"] for c in summary["carriers"] if c["symbol_rate"] >= 40e6}
         slow_clocks = [e["lookahead_clock"] for e in summary["expected"] if e["carrier"] not in fast]
