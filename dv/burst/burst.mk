@@ -16,8 +16,9 @@ BURST_SCENARIO_burst_latency            := latency --bursts 24 --seed 5
 BURST_SCENARIO_burst_corners            := corners --seed 6
 BURST_SCENARIO_burst_queue              := queue --bursts 20 --seed 7
 BURST_SCENARIO_burst_edge               := edge --bursts 20 --seed 8
+BURST_SCENARIO_burst_reset              := reset --bursts 24 --seed 9
 
-BURST_TESTS := burst_estimators burst_detect_sweep burst_false burst_latency burst_corners burst_queue burst_edge
+BURST_TESTS := burst_estimators burst_detect_sweep burst_false burst_latency burst_corners burst_queue burst_edge burst_reset
 
 TESTS += model_burst_fixed $(BURST_TESTS)
 

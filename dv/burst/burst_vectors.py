@@ -27,6 +27,8 @@ JITTER = 2
 PAYLOAD = 40
 HANDOFF_WAIT = 80
 STALE = 3
+RESET = 4
+RESET_QUIET = 10
 MODULATION_ORDER = ("QPSK", "BPSK", "8PSK")
 RESTART_GAP = 8
 DRAIN = 400
@@ -211,7 +213,7 @@ def event_rows(carriers, events):
     current = {c.number: 0 for c in carriers}
     rows = []
     for clock, kind, number, epoch, index, base in events:
-        if kind == bf.RESTART:
+        if kind in (bf.RESTART, RESET):
             current[number] = epoch
         driven = (current[number] - (kind == STALE)) % 4
         if kind in (bf.ITEM, STALE) and epoch != driven:
@@ -220,7 +222,7 @@ def event_rows(carriers, events):
             i, q = by_number[number].rails[index]
             rows.append((bf.ITEM, number, epoch, int(index % 2 == 0), (index - base) % 256, int(i), int(q)))
         else:
-            rows.append((kind, number, epoch, 0, 0, 0, 0))
+            rows.append((bf.RESTART if kind == RESET else kind, number, epoch, 0, 0, 0, 0))
     return rows
 
 
@@ -299,10 +301,9 @@ def scenario_false(rng, symbols):
     return carriers, [plan_carrier(c) for c in carriers]
 
 
-def scenario_latency(rng, pairs):
+def fast_pair(rng, pairs):
     """Two 40 Msym/s carriers whose unique words end within a few symbols of
-    each other, restarts of carrier 1 in mid-estimate and of carrier 0 inside
-    a unique word or between a detected interpolant and its look-ahead."""
+    each other."""
     carriers = [Carrier(number, "QPSK", 12.0, 0.2, 40e6, label="QPSK 12 dB, 40 Msym/s") for number in (0, 1)]
     carriers[0].offset = 0.0
     carriers[1].offset = rng.uniform(0, carriers[1].spacing)
@@ -321,10 +322,47 @@ def scenario_latency(rng, pairs):
     for carrier, recs in zip(carriers, records):
         carrier.records = recs
         _, carrier.rails = bf.interpolants(recs, carrier.esn0, rng, "QPSK", carrier.rail)
+    return carriers
+
+
+def scenario_latency(rng, pairs):
+    """The fast pair with restarts of carrier 1 in mid-estimate and of carrier
+    0 inside a unique word or between a detected interpolant and its
+    look-ahead."""
+    carriers = fast_pair(rng, pairs)
     restarts = {3: 20, 6: 45, 9: 10}
     plans = [plan_carrier(carriers[0], early={4: 300, 8: 120}, cut={2: 1, 6: 2, 10: 3, 12: 6}),
              plan_carrier(carriers[1], restarts)]
     return carriers, plans
+
+
+def scenario_reset(rng, pairs):
+    """The fast pair, reset as a whole by apply_resets."""
+    carriers = fast_pair(rng, pairs)
+    return carriers, [plan_carrier(c) for c in carriers]
+
+
+def apply_resets(carriers, events, detections, picks):
+    """Resets of the whole unit, each the given clocks after the look-ahead
+    interpolant of a detection of carrier 0. Items within RESET_QUIET clocks
+    of a reset are removed, every carrier starts a new epoch at it, and its
+    items keep their counts."""
+    lookahead = [events[d.lookahead_row][0] for d in detections if d.carrier == 0]
+    clocks = sorted(lookahead[number] + delay for number, delay in picks if number < len(lookahead))
+    out = []
+    shift = {c.number: 0 for c in carriers}
+    pending = list(clocks)
+    for event in events:
+        clock, kind, number, epoch, index, base = event
+        while pending and pending[0] <= clock:
+            at = pending.pop(0)
+            for carrier in carriers:
+                shift[carrier.number] += 1
+                out.append((at, RESET, carrier.number, shift[carrier.number] % 4, -1, -1))
+        if kind == bf.ITEM and any(-RESET_QUIET <= clock - at <= RESET_QUIET for at in clocks):
+            continue
+        out.append((clock, kind, number, (epoch + shift[number]) % 4, index, base))
+    return out, clocks
 
 
 def scenario_corners(rng, scale):
@@ -418,7 +456,10 @@ def scenario_edge(rng, repeats):
     return carriers, [plan_carrier(c, noise_gap=40) for c in carriers]
 
 
-SCENARIOS = ("estimators", "sweep", "false", "latency", "corners", "queue", "edge")
+SCENARIOS = ("estimators", "sweep", "false", "latency", "corners", "queue", "edge", "reset")
+
+# detection of carrier 0 and clocks after its look-ahead interpolant of each reset
+RESET_PICKS = ((3, 25), (7, 50), (11, 400), (15, 12))
 
 
 # ----------------------------------------------------------------------------
@@ -443,7 +484,8 @@ def write(directory, name, carriers, events, detections, bursts, doubles, extra)
             centre_index=int(events[e.centre][4]), centre_count=int(e.count),
             handoff=[int(v) for v in d.handoff()], status=[int(v) for v in d.status()],
             u32=int(e.u32), shift=int(e.shift), peak_root=int(e.peak_root), noise64=int(e.noise64)))
-    restarts = [dict(carrier=number, clock=clock) for clock, kind, number, *_ in events if kind == bf.RESTART]
+    restarts = [dict(carrier=number, clock=clock) for clock, kind, number, *_ in events
+                if kind in (bf.RESTART, RESET)]
     summary = dict(
         scenario=name, clocks=events[-1][0] + DRAIN, carriers=[
             dict(number=c.number, modulation=c.modulation, esn0=c.esn0, rail=c.rail, symbol_rate=c.symbol_rate,
@@ -477,6 +519,8 @@ def main():
         extra["noise_symbols"] = sum(c.rails.shape[0] // 2 for c in carriers)
     elif args.scenario == "corners":
         carriers, plans = scenario_corners(rng, args.scale)
+    elif args.scenario == "reset":
+        carriers, plans = scenario_reset(rng, args.bursts)
     elif args.scenario == "edge":
         carriers, plans = scenario_edge(rng, args.bursts)
     elif args.scenario == "queue":
@@ -489,7 +533,10 @@ def main():
     setups = {c.number: c.setup() for c in carriers}
     detections = bf.run_stream(event_rows(carriers, events), setups)
     planned = sum(1 for plan in plans for p in plan if p[1] in (bf.REARM, bf.RESTART) and p[3] == -1)
-    if planned != len(detections):
+    if args.scenario == "reset":
+        events, extra["resets"] = apply_resets(carriers, events, detections, RESET_PICKS)
+        detections = bf.run_stream(event_rows(carriers, events), setups)
+    elif planned != len(detections):
         sys.exit(f"the plans rearm or restart {planned} times for {len(detections)} detections of the stream model")
     bursts, doubles = [], []
     for carrier, plan in zip(carriers, plans):

@@ -321,6 +321,15 @@ def main():
         counts = ", ".join(f"{name} {sum(1 for e in expected if test(e))}" for name, test in limits)
         print(f"    model detections at a limit of their fields: {counts}")
         figures(verdict, summary, matched, False)
+    elif scenario == "reset":
+        resets = summary["resets"]
+        cut = [e for e in summary["expected"] if e["restart_clock"] is not None]
+        early = sum(1 for e, _ in matched if e["restart_clock"] is not None)
+        print(f"    resets at clocks {resets}; {len(cut)} detections followed by a reset, {early} handed over "
+              f"before it")
+        verdict.expect(len(resets) > 0 and len(cut) > 0, f"{len(resets)} resets driven, {len(cut)} detections "
+                       f"followed by one")
+        latency(verdict, matched)
     elif scenario == "edge":
         for carrier in summary["carriers"]:
             count = sum(1 for e in summary["expected"] if e["carrier"] == carrier["number"])

@@ -12,6 +12,7 @@ module svk_burst_tb;
   localparam int KIND_REARM = 1;
   localparam int KIND_RESTART = 2;
   localparam int KIND_STALE = 3;
+  localparam int KIND_RESET = 4;
 
   logic                                       clk;
   logic                                       rst_n;
@@ -85,7 +86,22 @@ module svk_burst_tb;
   // Line: clock kind carrier on_time count i q. Every event of one clock is
   // applied at the falling edge before that clock's rising edge. A stale item
   // carries the epoch before the carrier's last restart.
-  int last_clock;
+  // A reset holds rst_n low for one clock, and the carriers it names are
+  // restarted in the clock after it, as a START would do.
+  int                      last_clock;
+  logic [NUM_CARRIERS-1:0] reset_restart;
+
+  task automatic next_clock();
+    @(negedge clk);
+    rst_n              = 1'b1;
+    timing_burst_valid = 1'b0;
+    timing_burst_rearm = '0;
+    regs_restart       = reset_restart;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (reset_restart[c]) regs_state[c].epoch = regs_state[c].epoch + 1'b1;
+    end
+    reset_restart = '0;
+  endtask
 
   task automatic drive();
     int file;
@@ -102,11 +118,8 @@ module svk_burst_tb;
     fields =
         $fscanf(file, "%d %d %d %d %d %d %d", at, kind, carrier, on_time, count, value_i, value_q);
     while (fields == 7) begin
-      @(negedge clk);
-      timing_burst_valid = 1'b0;
-      timing_burst_rearm = '0;
-      regs_restart       = '0;
-      while (clock + 1 < at) @(negedge clk);
+      next_clock();
+      while (clock + 1 < at) next_clock();
       while (fields == 7 && at == clock + 1) begin
         case (kind)
           KIND_ITEM, KIND_STALE: begin
@@ -124,6 +137,10 @@ module svk_burst_tb;
             regs_restart[carrier]     = 1'b1;
             regs_state[carrier].epoch = regs_state[carrier].epoch + 1'b1;
           end
+          KIND_RESET: begin
+            rst_n                  = 1'b0;
+            reset_restart[carrier] = 1'b1;
+          end
           default:    $fatal(1, "TEST FAILED unknown event kind %0d", kind);
         endcase
         last_clock = at;
@@ -132,10 +149,8 @@ module svk_burst_tb;
       end
     end
     if (fields != -1) $fatal(1, "TEST FAILED unparsed stimulus after clock %0d", last_clock);
-    @(negedge clk);
-    timing_burst_valid = 1'b0;
-    timing_burst_rearm = '0;
-    regs_restart       = '0;
+    next_clock();
+    next_clock();
     $fclose(file);
   endtask
 
@@ -150,9 +165,11 @@ module svk_burst_tb;
   // signed member of a packed struct with stray upper bits.
   assign offset_bits = burst_regs_status.offset;
 
+  logic started;
+
   always @(posedge clk) begin
+    if (started) clock <= clock + 1;
     if (rst_n) begin
-      clock <= clock + 1;
       if (burst_timing_valid) begin
         $fdisplay(record, "H %0d %0d %0d %0d %0d %0d %0d %0d", clock + 1,
                   burst_timing_item.tag.carrier, burst_timing_item.tag.epoch,
@@ -186,13 +203,16 @@ module svk_burst_tb;
     clock              = 0;
     last_clock         = 0;
     idle_seen          = '0;
+    reset_restart      = '0;
+    started            = 1'b0;
     regs_restart       = '0;
     timing_burst_valid = 1'b0;
     timing_burst_item  = '0;
     timing_burst_rearm = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    started = 1'b1;
 
     fork
       drive();
