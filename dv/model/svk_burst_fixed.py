@@ -91,17 +91,21 @@ def newton(mantissa):
 
 
 def reciprocal(value):
-    """(z, x1) with 1 / value close to x1 2^z / 2^31, value 1 to 65,535."""
-    if not 1 <= value <= 0xFFFF:
+    """(z, x1) with 1 / value close to x1 2^z / 2^31, value 0 to 65,535. Zero
+    takes the reciprocal of 1."""
+    if not 0 <= value <= 0xFFFF:
         raise ValueError(f"reciprocal of {value} out of range")
+    value = max(value, 1)
     zeros = 16 - value.bit_length()
     return zeros, newton(value << zeros)
 
 
 def reciprocal_wide(value):
-    """(z, x1) with 1 / value close to x1 2^z / 2^47, value of up to 32 bits."""
-    if not 1 <= value < 1 << 32:
+    """(z, x1) with 1 / value close to x1 2^z / 2^47, value of up to 32 bits.
+    Zero takes the reciprocal of 1."""
+    if not 0 <= value < 1 << 32:
         raise ValueError(f"reciprocal of {value} out of range")
+    value = max(value, 1)
     zeros = 32 - value.bit_length()
     return zeros, newton((value << zeros) >> 16)
 
@@ -613,8 +617,10 @@ def check_reciprocal(expect):
     worst = max(abs(x1 * 2.0 ** z / 2 ** 31 * d - 1) for d in range(1, 65536) for z, x1 in [reciprocal(d)])
     wide = [int(v) for v in np.random.default_rng(5).integers(1, 1 << 32, 20000)]
     worst_wide = max(abs(x1 * 2.0 ** z / 2 ** 47 * d - 1) for d in wide for z, x1 in [reciprocal_wide(d)])
-    expect(worst < 1e-4 and worst_wide < 1e-4,
-           f"reciprocal within {worst:.1e} of 1 / D over 16 bits and {worst_wide:.1e} over 32 bits")
+    expect(worst < 1e-4 and worst_wide < 1e-4 and reciprocal(0) == reciprocal(1)
+           and reciprocal_wide(0) == reciprocal_wide(1),
+           f"reciprocal within {worst:.1e} of 1 / D over 16 bits and {worst_wide:.1e} over 32 bits, "
+           f"zero taken as 1")
 
 
 def check_stream(expect, rng):
