@@ -240,9 +240,13 @@ edge. The runs of the present SDC repair hold with 40 ps to spare
 of hold at BC after detailed routing. Each run reports the insertion delay
 of its own tree over both corners: 129 to 248 ps for the tuner, 104 to 266
 ps for the Viterbi decoder, 124 to 241 ps for the resolver, 100 to 196 ps
-for the register file and 54 to 118 ps for the output stage. The tuner took
-36 minutes in up to 17.8 GB, the Viterbi decoder 46, the resolver 29 and the
-register file 18, each alone on the machine with eight threads.
+for the register file, 102 to 213 ps for the RS decoder and 54 to 118 ps for
+the output stage. The tuner took 36 minutes in up to 17.8 GB, the Viterbi
+decoder 46, the resolver 29, the register file 18 and the RS decoder 20, each
+alone on the machine with eight threads. The RS decoder was laid out from the
+RTL of release 1.1, which burst mode leaves unchanged apart from unused
+configuration bits at its ports. The register file, the resolver, the Viterbi
+decoder and the framer were laid out before burst mode changed their RTL.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -252,7 +256,7 @@ register file 18, each alone on the machine with eight threads.
 | `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_tuner` | boundary clock | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
 | `svk_regs` | boundary clock | 25,694 | 3,176.5 | 0 | +368.4 ps | +85.9 ps | +854.4 ps | +12.9 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
-| `svk_rs_decoder` | ideal edge | 16,979 | 2,752.1 | 1 | +543.0 ps | +83.2 ps | +1,043.0 ps | +33.5 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
+| `svk_rs_decoder` | boundary clock | 16,812 | 2,739.4 | 1 | +744.7 ps | +91.5 ps | +1,055.1 ps | +19.3 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
 from `make harden-multiplier`, at its full tap count. The macro is routed on
@@ -542,28 +546,34 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed seven units at two carriers on the present RTL. The
-  tuner, the Viterbi decoder, the resolver, the register file and the output
-  stage are routed under the boundary-clock SDC. The framer and the RS decoder are
-  routed under the earlier SDC, which timed the ports against the ideal
-  clock edge, and are not yet laid out again. The other four units have no
-  layout under the
-  boundary-clock SDC, which was introduced because the earlier one does not
-  hold once a deep clock tree is built: the tree's insertion delay moves
-  every capture later against inputs timed from the ideal edge, so hold
-  fails at the inputs, and the hold buffers then take the setup budget (the
-  acquisition engine's worst setup path after global routing passed 53 hold
-  buffers). The table below gives their best figures, all under the
-  earlier SDC. The order of the next layouts is timing recovery, carrier
-  recovery, the acquisition engine and the filter engine, one at a time on
-  an otherwise idle machine.
+- `make pnr` has routed eight units at two carriers. The tuner, the Viterbi
+  decoder, the resolver, the register file, the output stage and the RS
+  decoder are routed under the boundary-clock SDC, and the framer under the
+  earlier SDC, which timed the ports against the ideal clock edge. Burst mode
+  changed the RTL of the register file, the resolver, the Viterbi decoder and
+  the framer after their layouts, so those rows are of release 1.1 and the
+  four units are to be laid out again. Timing recovery, carrier recovery and
+  the filter engine have no layout under the boundary-clock SDC. The earlier
+  SDC does not hold once a deep clock tree is built: the tree's insertion
+  delay moves every capture later against inputs timed from the ideal edge,
+  so hold fails at the inputs, and the hold buffers then take the setup
+  budget. The acquisition engine has had its two attempts under the
+  boundary-clock SDC (`make pnr PNR_UNITS=svk_acq`, on the release 1.1 RTL)
+  and misses: both runs passed clock tree synthesis and global routing and
+  were killed for memory in the first iteration of detailed routing, at a
+  peak of 23 GB with eight threads and again with four, resumed from the
+  global route. Its best figure is therefore that of global routing. Burst
+  mode has since changed its RTL by one request gate. The table below gives
+  the best figures of the units without a routed layout. The order of the
+  next layouts is timing recovery and carrier recovery, then the filter
+  engine, one at a time on an otherwise idle machine.
 
-  | Unit | Cells | Attempts, earlier SDC | Furthest stage | Best figure at WC |
+  | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
-  | `svk_timing` | 68,082 | 2 | detailed routing, stopped twice | setup +304.4 ps, hold +23.6 ps after global routing |
-  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2 | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
-  | `svk_acq` | 108,328 | 1 | global routing, stopped before detailed routing | setup -9.5 ps, hold -51.3 ps |
-  | `svk_carrier` | 83,903 | 1 | placement, stopped | none |
+  | `svk_acq` | 108,328 | 2, boundary-clock SDC | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
+  | `svk_timing` | 68,082 | 2, earlier SDC | detailed routing, stopped twice | setup +304.4 ps, hold +23.6 ps after global routing |
+  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, earlier SDC | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
+  | `svk_carrier` | 83,903 | 1, earlier SDC | placement, stopped | none |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
   under the boundary-clock SDC). Every other run treats `rst_n` as a false
