@@ -15,9 +15,8 @@ review of the same plan, done by reading alone, added the cases SR-1 to SR-4.
 The 8PSK addition to the architecture was reviewed in the same way before its
 design work, and DR-12 to DR-16 are its findings. Burst mode was reviewed in
 the same way before its design work, partly with a NumPy simulation of the
-detector, and DR-17 to DR-21 are its findings. Its RTL and tests are not yet
-built, so those rows name the tests that will cover them. Where no test covers
-a case yet, the last column says so. A named top-level test runs in ``make
+detector, and DR-17 to DR-21 are its findings. Where no test covers a case
+yet, the last column says so. A named top-level test runs in ``make
 test`` unless the verification plan lists it under ``make test-extended``.
 
 .. list-table:: Review findings
@@ -233,10 +232,12 @@ test`` unless the verification plan lists it under ``make test-extended``.
        unique-word symbol from a coherent sum of its last 16 symbols, in four
        blocks derotated by the frequency estimate (burst mode chapter, section
        3.6).
-     - To be built, because this release has no burst RTL: ``burst_latency``
-       (unit, latency of every stage and of the queue with detections of
-       several carriers in one clock) and ``top_burst_40m`` (a burst at 40
-       Msym/s with every stage at its full latency, packets bit-exact).
+     - ``burst_latency`` (unit, two 40 Msym/s carriers detecting within a
+       few symbols, 67 to 70 clocks from the look-ahead interpolant to the
+       hand-off against 73), ``burst_queue`` (unit, a 40 Msym/s detection
+       behind fifteen slower ones), ``timing_burst`` (unit, steps at tail 15
+       and later) and ``top_burst_40m`` (a burst carrier at 40 Msym/s with
+       every stage at its full latency, packets bit-exact).
    * - DR-18
      - major
      - On noise alone a threshold below 0.20 of the normalized lag-1 statistic
@@ -252,10 +253,11 @@ test`` unless the verification plan lists it under ``make test-extended``.
        ``dv/burst/burst_study.py``, 0.2 false detections per 2,000,000 symbols
        and at most 7 misses in 10,000 bursts at any timing offset (burst mode
        chapter, section 2.6).
-     - To be built: ``burst_detect_sweep`` (unit, 10,000 bursts at timing
-       offsets over the whole symbol including a quarter, frequency offsets to
-       plus and minus Rs/16) and ``burst_false`` (unit, 2,000,000 noise-only
-       symbols). The design study is not a test.
+     - ``burst_detect_sweep`` (unit, 2,000 bursts at timing offsets over the
+       whole symbol in steps of 1/16, frequency offsets to plus and minus
+       Rs/16, at most 1 in 1,000 missed), ``burst_detect_sweep_long`` (the
+       same over 10,000 bursts, outside ``make test``) and ``burst_false``
+       (unit, 2,000,000 noise-only symbols). The design study is not a test.
    * - DR-19
      - major
      - With the soft step carried over from burst to burst, a terminal at 3 dB
@@ -266,8 +268,10 @@ test`` unless the verification plan lists it under ``make test-extended``.
        scaled by the AGC preload (burst mode chapter, sections 3.7 and 6.2),
        never from an earlier burst, and the noise windows restart at payload
        symbol 0.
-     - To be built: ``top_burst_levels`` (consecutive bursts alternating
-       between Es/N0 20 dB and 4 dB, packets and counters as the model's).
+     - ``carrier_burst`` (unit, QPSK bursts at 20 dB then 4 dB, soft items
+       against the carrier model) and ``top_burst_levels`` (consecutive
+       bursts alternating between Es/N0 20 dB and 4 dB, packets and counters
+       as the model's).
    * - DR-20
      - major
      - A frequency error of 0.3% of Rs handed to a loop with B_L T = 0.005
@@ -283,10 +287,12 @@ test`` unless the verification plan lists it under ``make test-extended``.
        burst carriers (section 7 of that chapter). The design study meets the
        target for 8PSK at 12 dB and BPSK at 4 dB but not for QPSK at 4 dB
        (section 6.6 of that chapter), where the hand-off remains open.
-     - To be built: ``burst_estimators`` (unit, frequency and timing errors
-       against the model over offsets to plus and minus Rs/16) and
-       ``top_burst_handoff`` (1,000 bursts of 16 packets at QPSK 4 dB and 8PSK
-       12 dB, no cycle slip).
+     - ``burst_estimators`` (unit, frequency and timing errors against the
+       model over offsets to plus and minus Rs/16) and ``top_burst_handoff``
+       (a short run of 16-packet bursts at QPSK 4 dB and 8PSK 12 dB). The
+       target of 1,000 bursts has the named long case
+       ``top_burst_handoff_long``, outside ``make test``, which was not run
+       on the block.
    * - DR-21
      - major
      - A three-packet burst at rate 5/6 has 4,905 steps, 38 blocks and a flush
@@ -298,10 +304,11 @@ test`` unless the verification plan lists it under ``make test-extended``.
        either half of a word, and every burst starts on an even slot with the
        ring base, the written-step count and the first-traceback rule reset
        (burst mode chapter, section 7.2).
-     - To be built: ``viterbi_flush`` (unit, flush blocks of every length from
-       1 to 128 against the model) and ``top_burst_back_to_back`` (three-packet
-       bursts back to back at zero guard at rates 5/6 and 7/8, packets
-       bit-exact).
+     - ``viterbi_flush`` (unit, flush blocks of every length from 1 to 128
+       at every rate, three-packet bursts back to back at 5/6 and 7/8 with
+       odd flush blocks of 41 and 43 steps) and ``top_burst_back_to_back``
+       (three-packet bursts back to back at zero guard at rates 5/6 and 7/8,
+       packets bit-exact).
    * - SR-1
      - critical
      - OQPSK realigned before carrier derotation works only near multiples of
