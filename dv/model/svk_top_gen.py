@@ -221,11 +221,14 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.op("identical", carrier, scenario.carriers[source]["identical"])
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "switch":
-            # switch C S CYCLE: C takes the shadow set of scenario carrier S,
-            # a START written from a planned cycle applies it, and only then
-            # does the scoreboard expect the packets of S
+            # switch C S CYCLE: C is stopped, because its coefficients cannot
+            # be written while it runs, and takes the shadow set and
+            # coefficients of scenario carrier S. A START written from a
+            # planned cycle applies them, and only then does the scoreboard
+            # expect the packets of S.
             carrier, source = int(args[0]), int(args[1])
             source_of[carrier] = source
+            svk_settings.stop(regmap, program, carrier)
             settings[source].program(regmap, program, carrier)
             cycle_now = int(float(args[2]))
             program.op("at_cycle", cycle_now)
@@ -631,9 +634,6 @@ def translate(scenario, settings, regmap, program, model, run=""):
             cycle_now = restart_cycle(regmap, scenario, sample)
             program.op("at_cycle", cycle_now)
             svk_settings.start(regmap, program, carrier, interval=1)
-        elif op == "burst_state":
-            # burst_state C STATE: BURST_STATE read against a state
-            program.read(regmap.carrier(int(args[0]), "BURST_STATE"), int(args[1]))
         elif op == "capture":
             carrier, name = int(args[0]), args[1]
             program.capture(regmap.carrier(carrier, name), f"{name.lower()}_{carrier}")
