@@ -17,18 +17,20 @@ The cases are listed in the table below.
 
 | Case | Test | State |
 |------|------|-------|
-| 3.1 | top_burst_switch | Open |
-| 3.2 | top_burst_switch | Open |
+| 3.1 | top_burst_switch | Closed, the switch step now stops the carrier before it writes the coefficients |
+| 3.2 | top_burst_switch | Closed, the continuous carriers now run at rate 7/8 and meet their deadlines |
 | 3.3 | top_burst_sixteen | Open |
 | 3.4 | top_burst_rates | Closed, the case file now places carrier 4 on R = 4 and the test passes |
+| 3.5 | top_burst_switch | Open |
 
 ## 3. Cases
 
 ### 3.1 Coefficient writes to an enabled carrier at a mode switch
 
-The step `switch C S CYCLE` writes the whole shadow set of scenario carrier S
-to carrier C, coefficient windows included, and then writes the START. Carrier
-C is enabled while it is written, because the switch has no STOP before it.
+In the first version of the generator, the step `switch C S CYCLE` wrote the
+whole shadow set of scenario carrier S to carrier C, coefficient windows
+included, and then the START. Carrier C was enabled while it was written, because the switch had no
+STOP before it.
 
 | Item | Value |
 |------|-------|
@@ -37,15 +39,16 @@ C is enabled while it is written, because the switch has no STOP before it.
 | Seen | 94 writes refused with PSLVERR, 47 to each window, from cycle 390,188 on |
 | Specification | Interface specification, register chapter, section 11: a write to the window of a carrier that is enabled or STARTING is refused |
 
-The shadow registers are written without error, and both switched carriers run
+The shadow registers were written without error, and both switched carriers ran
 on their old coefficients, which belong to the same symbol rate and roll-off.
 A STOP before the coefficient writes, or the coefficient writes left out of
 the switch where they do not change, would follow the specification.
 
 ### 3.2 Continuous packet deadlines shorter than the deinterleaver fill
 
-Carriers 0 and 2 of top_burst_switch run in continuous mode from cycles 12,049
-and 14,049. The scoreboard asks for good packets by fixed cycles.
+In the first version of top_burst_switch, carriers 0 and 2 ran in continuous
+mode at rate 1/2 from cycles 12,049 and 14,049. The scoreboard asks for good
+packets by fixed cycles.
 
 | Item | Carrier 0 (QPSK 1/2, 20 Msym/s) | Carrier 2 (BPSK 1/2, 20 Msym/s) |
 |------|------|------|
@@ -106,6 +109,27 @@ with a CIC ratio of 3. The START of carrier 4 was refused with PSLVERR and its
 
 Carriers 0 to 3 delivered their 9, 6, 4 and 16 packets bit-exact in the same
 run.
+
+### 3.5 Packet count of a switched carrier in the verdict
+
+With cases 3.1 and 3.2 closed, every step of top_burst_switch passes in the
+simulation, and the verdict still fails. The verdict keeps the last `packets`
+record of each carrier and compares it with every `packets_required` line of
+that carrier. Carrier 1 is asked for 5 burst packets before its switch and 3
+continuous packets after it, and the scoreboard restarts its count at the
+switch.
+
+| Item | Value |
+|------|-------|
+| Stimulus | `burst_packets 1 390000`, then `switch 1 3 405000` and `packets 1 3 990000` |
+| Expected | The 5 burst packets by cycle 390,000 and 3 continuous packets after the switch |
+| Seen | 5 burst packets by cycle 344,717 and 3 continuous packets by cycle 837,063, all bit-exact, simulation PASSED |
+| Verdict | "carrier 1: 3 of 5 packets after lock" |
+
+The other carriers of the run deliver carrier 0 its 3 continuous and then 5
+burst packets, and carrier 2 its 20 packets (34 by the end), all bit-exact.
+The burst counters of carriers 0 and 1 equal the model's. A requirement that
+is checked against the count of its own step would follow the sequence.
 
 ## 4. Model weakness
 
