@@ -35,6 +35,9 @@ unit rate table of the specification.
    * - svk_acq
      - Nonlinearity, 1,024-point FFT, accumulation, peak search
      - symbols of one carrier at a time
+   * - svk_burst
+     - Unique-word correlator, local maximum, preamble estimators
+     - 0.48 interpolants of waiting burst carriers
    * - svk_carrier
      - AGC, derotator, Costas loop, lock, MER and noise, soft quantizer
      - 0.24 symbols

@@ -253,11 +253,10 @@ test`` unless the verification plan lists it under ``make test-extended``.
        ``dv/burst/burst_study.py``, 0.2 false detections per 2,000,000 symbols
        and at most 7 misses in 10,000 bursts at any timing offset (burst mode
        chapter, section 2.6).
-     - ``burst_detect_sweep`` (unit, 2,000 bursts at timing offsets over the
-       whole symbol in steps of 1/16, frequency offsets to plus and minus
-       Rs/16, at most 1 in 1,000 missed), ``burst_detect_sweep_long`` (the
-       same over 10,000 bursts, outside ``make test``) and ``burst_false``
-       (unit, 2,000,000 noise-only symbols). The design study is not a test.
+     - ``burst_detect_sweep`` (unit, 10,000 bursts at timing offsets over
+       the whole symbol in steps of 1/16, frequency offsets to plus and minus
+       Rs/16, at most 1 in 1,000 missed) and ``burst_false`` (unit,
+       2,000,000 noise-only symbols). The design study is not a test.
    * - DR-19
      - major
      - With the soft step carried over from burst to burst, a terminal at 3 dB

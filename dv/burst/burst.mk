@@ -9,8 +9,7 @@ BURST_SOURCES := -f rtl/common/svk_common.f -f rtl/carrier/svk_carrier.f -f rtl/
 
 # Scenario of each test, with the options of burst_vectors.py
 BURST_SCENARIO_burst_estimators         := estimators
-BURST_SCENARIO_burst_detect_sweep       := sweep --bursts 2000 --seed 2
-BURST_SCENARIO_burst_detect_sweep_long  := sweep --bursts 10000 --seed 3
+BURST_SCENARIO_burst_detect_sweep       := sweep --bursts 10000 --seed 3
 BURST_SCENARIO_burst_false              := false --symbols 2000000 --seed 4
 BURST_SCENARIO_burst_latency            := latency --bursts 24 --seed 5
 BURST_SCENARIO_burst_corners            := corners --seed 6
@@ -22,7 +21,7 @@ BURST_TESTS := burst_estimators burst_detect_sweep burst_false burst_latency bur
 
 TESTS += model_burst_fixed $(BURST_TESTS)
 
-.PHONY: test-model_burst_fixed $(addprefix test-,$(BURST_TESTS) burst_detect_sweep_long)
+.PHONY: test-model_burst_fixed $(addprefix test-,$(BURST_TESTS))
 
 test-model_burst_fixed: venv
 	mkdir -p $(BUILD)/model_burst_fixed
@@ -33,7 +32,7 @@ test-model_burst_fixed: venv
 # ----------------------------------------------------------------------------
 # The verdict reads the record that the testbench writes, so a simulation
 # that stops early fails on its missing end line.
-$(addprefix test-,$(BURST_TESTS) burst_detect_sweep_long): test-%: venv
+$(addprefix test-,$(BURST_TESTS)): test-%: venv
 	@set -eo pipefail; dir=$(BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; \
 	start=$$(date +%s); \
 	$(PYTHON) -B dv/burst/burst_vectors.py $(BURST_SCENARIO_$*) $$dir; \

@@ -17,13 +17,14 @@ technology is ASAP7.
               | mixers,   |--->| comp., matched    |    | Gardner,  |<---| MER, soft   |
               | CIC       |    | filter (96 mult.) |    | PI loop   | err| quantizer   |
               +-----------+    +-------------------+    +-----+-----+    +------+------+
-                                                              |  preload ^      |
-                                                              v          |      v
-                                                         +---------+     |  +--------------+
-                                                         | svk_acq |-----+  | svk_resolver |
-                                                         | x^2/x^4,|        | syndrome     |
-                                                         | FFT     |        | hypotheses   |
-                                                         +---------+        +------+-------+
+                                                   step ^     |  preload ^      |
+                                                        |     v          |      v
+                                            +-----------+  +---------+   |  +--------------+
+                                            | svk_burst |  | svk_acq |---+  | svk_resolver |
+                                            | unique    |  | x^2/x^4,|      | syndrome     |
+                                            | word,     |  | FFT     |      | hypotheses   |
+                                            | estimates |  +---------+      +------+-------+
+                                            +-----------+                          |
                                                                                    |
    axis_* <---+------------+    +----------------+    +------------+    +----------v--+
               | svk_output |<---| svk_rs_decoder |<---| svk_framer |<---| svk_viterbi |
@@ -36,17 +37,19 @@ technology is ASAP7.
 
 ## Features
 
-Release 1.1 (the VERSION register reads 0x00010001). It holds every feature
-that the requirements ask of the first release, and adds 8PSK with its own
-ambiguity resolution, the first item of the requirements' later work. The
-table gives each feature with the top-level test that shows it, run by
-`make test-<name>`; the unit tests and proofs behind it are in the
-verification plan. The release does not meet every sign-off target of the
-requirements: the full build is timed only from unit models before
-placement, on an earlier RTL, seven of the eleven units are routed, the full
-netlist has not been simulated with traffic, and one top-level test fails,
-as the known issues say. Burst mode, the next item of the later work, is
-specified and modelled but not built.
+Release 1.2 (the VERSION register reads 0x00010002). It holds every feature
+that the requirements ask of the first release, 8PSK with its own ambiguity
+resolution, and burst mode with preamble-aided acquisition, the first two
+items of the requirements' later work. The table gives each feature with the
+top-level test that shows it, run by `make test-<name>`; the unit tests and
+proofs behind it are in the verification plan. The release does not meet
+every sign-off target of the requirements: the full build is timed only from
+unit models before placement, on an earlier RTL, eight of the twelve units
+are routed, four of them on the RTL before burst mode, and the full netlist
+has not been simulated with traffic. Of the burst targets, the hand-off
+target is not met by the model and was not measured on the block over 1,000
+bursts, and the packet-error-rate target has no measurement. These and the
+failing tests are in the known issues.
 
 | Feature | Shown at the top level by |
 |---|---|
@@ -64,6 +67,7 @@ specified and modelled but not built.
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
 | Registers: shadowed per-carrier parameters applied at restart, start checks (lock timer and map timeout at every tie rate), a RESOLVER reset that selects the code rate's setting, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
+| Burst mode per carrier (BPSK, QPSK and 8PSK at every rate, 1 to 16 packets a burst): unique-word detector on the on-time and mid interpolants with no divide, feedforward timing, frequency, phase, gain and noise estimates, one timing step, preloads, data-aided tail with confirmation and abandon, terminated code flushed from state 0, burst framing without hunt or deinterleaver | `top_burst_basic`, `top_burst_rates`, `top_burst_back_to_back`, `top_burst_levels`, `top_burst_40m`, `top_burst_offsets`, `top_burst_wrong_tail`, `top_burst_restart`, `top_burst_first`, `top_burst_handoff`, `top_burst_switch`, `top_burst_sixteen` |
 | Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
 | One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_8psk_reprogram` (QPSK to 8PSK), `top_sixteen_reprogram` (one of sixteen) |
 
