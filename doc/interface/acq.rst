@@ -126,7 +126,11 @@ It is cleared when carrier c is disabled or its job starts. The preloading bit
 is high from the clock of the result and cleared in the clock after
 ``carrier_acq_preloaded[c]``, a restart of c or its disable. A restart with a
 request, and repeated requests, therefore give one job, and a restart while
-preloading gives a new job for the new epoch.
+preloading gives a new job for the new epoch. The engine takes a burst
+carrier (``regs_config[c].burst_mode`` high) as disabled in every rule of
+this section, so a burst carrier never has a pending bit or a job, and a job
+of a carrier that becomes a burst carrier is dropped when its new active set
+takes effect.
 
 A job starts in the first clock in which no job runs and a pending bit of an
 enabled carrier is set. The carrier served is the first pending one in
