@@ -304,24 +304,52 @@ tests stay in the suite and are listed in `dv/known_failures.txt`.
 
 Verification and function:
 
-- Burst mode with preamble-aided acquisition, the next item of the
-  requirements' later work, is not built. Its specification (interface
-  document, chapter Burst mode), its microarchitecture and the review rows
-  DR-17 to DR-21 are written, and the reference model has its transmitter,
-  detector and estimators in double precision, checked by `make
-  test-model_burst` (50 checks, among them frequency and timing error RMS of
-  0.065 % of Rs and 0.044 symbol at QPSK Es/N0 4 dB over timing offsets
-  spread across the symbol) and `make test-model_burst_detection_long` (6
-  misses in 10,000 bursts, none at a quarter symbol, and no false detection
-  in 2,000,000 noise symbols). The model has no timing loop after the step
-  and a fixed waiting grid, so the hand-off, packet-error-rate and
-  whole-chain burst targets have no model figure yet. At a fixed timing
-  offset of a quarter symbol the model's timing RMS is 0.053 symbol, above
-  0.05. In the design study of the chapter (`dv/burst/burst_study.py`, not a
-  test), 24 to 39 of 1,000 QPSK bursts of 16 packets at Es/N0 4 dB slip
-  after the hand-off, against a target of none, while BPSK at 4 dB and 8PSK
-  at 12 dB do not slip. The burst estimators need a rail amplitude of at
-  least about 0.04 of full scale at the detector input.
+- Burst mode misses its hand-off target in the model: over 1,000 bursts of
+  16 packets with offsets to plus and minus Rs/16, 31 QPSK rate-1/2 bursts
+  at Es/N0 4 dB and 1 8PSK rate-2/3 burst at 12 dB end with a cycle slip,
+  against a target of none (`make test-model_burst_handoff_long`, outside
+  `make test`, about 25 minutes a modulation). The design study of the
+  burst mode chapter predicted the QPSK miss (section 6.6 of that chapter).
+  On the block, `top_burst_handoff` decodes 2 QPSK and 4 8PSK bursts of 16
+  packets at these Es/N0 bit-exact, and the 1,000-burst case
+  `top_burst_handoff_long` (219,000,000 samples) was not run.
+- The packet-error-rate target of burst mode (one-packet QPSK rate-1/2
+  bursts, Es/N0 at 1e-2 within 0.3 dB of the model's) has no measurement on
+  the model or the block.
+- `model_burst_fixed` fails one check: the fixed-point N_pre of 8PSK at
+  Es/N0 12 dB and a rail of 0.075 of full scale is 0.9979 of the
+  double-precision value (median of 200 bursts), where the burst mode
+  chapter (section 3.10) states agreement within 0.1 %. The design study's
+  own fixed-point render, with which the model is bit-exact on 200
+  detections, gives 0.9972, so the chapter's figure is not met by either.
+- At a fixed timing offset of a quarter symbol the burst model's timing RMS
+  is 0.053 symbol, above 0.05. The target holds over offsets spread across
+  the symbol (0.044 symbol), as the chapter states it.
+- The top-level burst tests take their expected packets from the model's
+  burst receiver, which applies the timing step at once. A step that lands
+  late, which carrier recovery must abandon, is covered at unit level only
+  (`timing_burst`, `carrier_burst`). The burst generator does not apply the
+  START rules, so a case that breaks one shows up only as a refused START in
+  simulation.
+- Carrier recovery, timing recovery, the resolver, the Viterbi decoder, the
+  framer, the acquisition engine and the register file were not synthesized
+  after their burst changes. Their designers name the paths that grew: the
+  timing step ahead of eta - W in timing recovery, the burst gain select
+  before the C5 multiply in carrier recovery, the opening-context select in
+  the framer's sync stage, the count select in the resolver's front stage
+  and the flush-length select ahead of the Viterbi level adder.
+- svk_timing relies on three input rules that its checker asserts rather
+  than handles: no hand-off within 8 clocks of a rearm, one abandon per
+  burst, and a stepped eta within U5.23. The Viterbi decoder relies on every
+  burst holding more steps than its input buffer (the chapter's shortest
+  payload has 1,638 against 1,024) and on burst_last never falling on a held
+  X1 bit, which its checker asserts.
+- A burst carrier's resolver switch decided on the burst's last code bit
+  counts a cycle slip but marks no code bit.
+- Verilator 5.052 reads `$past` of a net declared inside a generate loop
+  from the loop's first iteration, so the checkers take such values from
+  module-level vectors. Only `$past`, `$rose`, `$fell` and `$stable` on
+  loop-local nets were searched for, by text.
 - `top_sixteen_reprogram` fails on carrier 10 (QPSK rate 5/6 with the
   1,000 Hz phase noise of `top_sixteen`): it delivers packets 8 to 34
   bit-exact, then loses carrier lock twice and delivers 12 packets with
