@@ -486,16 +486,31 @@ def main():
     elif verdict[-1][1] != "PASSED":
         failures.append("simulation: " + " ".join(verdict[-1][2:]))
 
+    # packet steps in order
+    # Each requirement is paired with the record of its own step, because the
+    # scoreboard restarts its count at a mode switch and a later record of the
+    # carrier belongs to another span.
     delivered = {}
     for line in results:
         if line[0] == "packets":
-            delivered[int(line[1])] = int(line[2])
+            delivered.setdefault(int(line[1]), []).append(int(line[2]))
+    steps = {}
     for line in model:
         if line[0] == "packets_required":
             carrier, required = int(line[1]), int(line[2])
-            if delivered.get(carrier, 0) < required:
-                failures.append(f"carrier {carrier}: {delivered.get(carrier, 0)} of {required} "
-                                "packets after lock")
+            index = steps.get(carrier, 0)
+            steps[carrier] = index + 1
+            records = delivered.get(carrier, [])
+            if index >= len(records):
+                failures.append(f"carrier {carrier}: no record of packet step {index + 1}, "
+                                f"{required} packets required")
+            elif records[index] < required:
+                failures.append(f"carrier {carrier}: {records[index]} of {required} "
+                                f"packets after lock in packet step {index + 1}")
+    for carrier, records in delivered.items():
+        if len(records) > steps.get(carrier, 0):
+            failures.append(f"carrier {carrier}: {len(records)} packet records for "
+                            f"{steps.get(carrier, 0)} packet steps")
 
     captures = {line[1]: int(line[2], 16) for line in results if line[0] == "capture"}
     records = [line for line in results if line[0] == "mer_window"]
