@@ -1531,6 +1531,9 @@ Their results are given in the table below, with the simulation time of a
 machine shared with layout runs. A failed test stopped at the assertion
 named, and every packet that it had delivered up to then was bit-exact and in
 order. The failures are described as cases in ``dv/tests/burst_cases.md``.
+The rows of ``top_burst_switch`` and ``top_burst_sixteen`` come from later
+runs on the integration branch with the burst changes of the acquisition
+engine merged.
 
 .. list-table:: Burst results
    :header-rows: 1
@@ -1588,9 +1591,12 @@ order. The failures are described as cases in ``dv/tests/burst_cases.md``.
      - 56,913
      - 10 s simulation
    * - ``top_burst_switch``
-     - fail, the same assertion on carrier 1 at cycle 119,948
-     - 119,948
-     - 21 s simulation
+     - pass, carrier 1 gives its 5 burst packets before the switch and 3
+       continuous packets after it, carrier 0 its 3 continuous and then 5
+       burst packets, carrier 2 34 packets, all bit-exact, burst counters as
+       the model's, no drop or overrun
+     - 838,111
+     - 154 s simulation (5,448 cycles/s)
    * - ``top_burst_sixteen``
      - fail, ``a_burst_no_hunt_events`` of the continuous carrier 13 at cycle
        274,997, 22 burst packets bit-exact before it

@@ -21,7 +21,7 @@ The cases are listed in the table below.
 | 3.2 | top_burst_switch | Closed, the continuous carriers now run at rate 7/8 and meet their deadlines |
 | 3.3 | top_burst_sixteen | Open |
 | 3.4 | top_burst_rates | Closed, the case file now places carrier 4 on R = 4 and the test passes |
-| 3.5 | top_burst_switch | Open |
+| 3.5 | top_burst_switch | Closed, the verdict now pairs each packet requirement with the record of its own step and the test passes |
 
 ## 3. Cases
 
@@ -130,6 +130,14 @@ The other carriers of the run deliver carrier 0 its 3 continuous and then 5
 burst packets, and carrier 2 its 20 packets (34 by the end), all bit-exact.
 The burst counters of carriers 0 and 1 equal the model's. A requirement that
 is checked against the count of its own step would follow the sequence.
+
+The verdict now pairs the n-th `packets_required` line of a carrier with the
+n-th `packets` record of that carrier, and a requirement without its record
+fails. The burst span of carrier 1 is judged on its 5 packets and the
+continuous span on its 3, each bit-exact in the scoreboard. The test passes
+after 838,111 cycles (154 s of simulation). Copies of its results with 4
+burst packets, with 2 continuous packets or without the second record each
+fail the verdict.
 
 ## 4. Model weakness
 
