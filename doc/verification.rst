@@ -567,7 +567,7 @@ figure is within its limit.
    * - ``top_burst_sixteen``
      - Sixteen carriers at 5 Msym/s, eight burst carriers (8PSK 7/8, QPSK 3/4
        and BPSK 5/6, five bursts each at zero guard) whose first unique words
-       end within 3 symbols, eight continuous carriers, 820,000 samples
+       end within 3 symbols, eight continuous carriers, 1,600,000 samples
      - Burst packets bit-exact, carrier, resolver and framer lock of every
        continuous carrier, no drop or overrun
    * - ``top_burst_handoff``
@@ -1598,10 +1598,12 @@ engine merged.
      - 838,111
      - 154 s simulation (5,448 cycles/s)
    * - ``top_burst_sixteen``
-     - fail, ``a_burst_no_hunt_events`` of the continuous carrier 13 at cycle
-       274,997, 22 burst packets bit-exact before it
-     - 274,997
-     - 43 s simulation
+     - pass, the eight burst carriers 5 packets each bit-exact by cycle
+       730,694 with BURST_CONFIRMED_COUNT 5 as the model's, the eight
+       continuous carriers in carrier, resolver and framer lock after their
+       acquisitions in turn, no drop or overrun
+     - 1,444,523
+     - 235 s simulation (6,151 cycles/s)
    * - ``top_burst_handoff_long``
      - not run, its stimulus of about 219,000,000 samples was not generated
      -

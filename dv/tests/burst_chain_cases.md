@@ -19,7 +19,7 @@ The cases are listed in the table below.
 |------|------|-------|
 | 3.1 | top_burst_switch | Closed, the switch step now stops the carrier before it writes the coefficients |
 | 3.2 | top_burst_switch | Closed, the continuous carriers now run at rate 7/8 and meet their deadlines |
-| 3.3 | top_burst_sixteen | Open |
+| 3.3 | top_burst_sixteen | Closed, the case now runs 1,600,000 samples with a budget of 1,590,000 cycles and the test passes |
 | 3.4 | top_burst_rates | Closed, the case file now places carrier 4 on R = 4 and the test passes |
 | 3.5 | top_burst_switch | Closed, the verdict now pairs each packet requirement with the record of its own step and the test passes |
 
@@ -93,6 +93,18 @@ watchdog.
 Specification: interface specification, acquisition engine chapter, section 3
 (one job at a time, round robin) and register chapter, section 5 (four frames
 at least for 8PSK).
+
+The case now runs 1,600,000 samples with a budget of 1,590,000 cycles, and
+every `lock` step waits up to 1,580,000 cycles. The eight carriers, their
+rates and starts and the burst carriers are unchanged. The `burst_packets`
+steps now come ahead of the `lock` steps, so the burst packets are checked
+by their own deadline of cycle 810,000 and not at the later cycle at which
+a step behind a lock would run. The eight burst carriers had their 5
+packets each bit-exact by cycle 730,694. Carrier 15 reached carrier,
+resolver and framer lock at about cycle 1,443,500, about 218,000 cycles
+after the end of its acquisition job, and the run ended after 1,444,523
+cycles (235 s of simulation), which leaves about 145,000 cycles of the
+budget.
 
 ### 3.4 Three carriers of R = 3 on prefilter lane 0
 
