@@ -371,6 +371,7 @@ module svk_burst_correlator
   logic [     POWER_WIDTH-1:0]                  power_b3;
   logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b3;
   logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b4;
+  logic [ THRESHOLD_WIDTH-1:0]                  threshold_b4;
   logic [    SCALED_WIDTH-1:0]                  scaled_b5;
 
   always_ff @(posedge clk) begin
@@ -396,13 +397,15 @@ module svk_burst_correlator
     end
   end
 
+  // The threshold is selected a stage ahead of its multiply, because the
+  // configuration port arrives late in the clock.
   always_ff @(posedge clk) begin
     if (live[3]) begin
       pair_power_b4 <= pair_power_b3;
+      threshold_b4  <= regs_config[index[3]].burst_threshold;
     end
     if (live[4]) begin
-      scaled_b5 <= SCALED_WIDTH'(regs_config[index[4]].burst_threshold) *
-          SCALED_WIDTH'(pair_power_b4);
+      scaled_b5 <= SCALED_WIDTH'(threshold_b4) * SCALED_WIDTH'(pair_power_b4);
     end
   end
 
