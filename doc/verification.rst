@@ -1524,16 +1524,14 @@ the design they ran on where it is not this release.
      - 1,570,552
      - 163 s simulation (9,635 cycles/s, two-core run)
 
-The burst tests were run on the integration branch with the burst
-detector, timing, carrier recovery, register file, resolver, Viterbi decoder
-and framer merged, and with no burst change of the acquisition engine merged.
-Their results are given in the table below, with the simulation time of a
-machine shared with layout runs. A failed test stopped at the assertion
-named, and every packet that it had delivered up to then was bit-exact and in
-order. The failures are described as cases in ``dv/tests/burst_cases.md``.
-The rows of ``top_burst_switch`` and ``top_burst_sixteen`` come from later
-runs on the integration branch with the burst changes of the acquisition
-engine merged.
+The burst tests were run on the integration branch with every burst change
+merged, before the burst correlator's threshold was moved a stage ahead of
+its multiply, on a machine shared with layout runs. The first runs, without
+the burst change of the acquisition engine, stopped in eight tests where an
+acquisition preload reached a burst carrier inside a burst, and in
+``top_burst_sixteen`` at a checker assertion that read carrier 0's mode for
+every carrier. Both faults were fixed, and ``dv/tests/burst_cases.md`` and
+``dv/tests/burst_chain_cases.md`` hold the cases.
 
 .. list-table:: Burst results
    :header-rows: 1
@@ -1542,83 +1540,58 @@ engine merged.
      - Result
      - Cycles
      - Run time
-   * - ``top_burst_first``
-     - pass, every packet bit-exact, BURST_CONFIRMED_COUNT 3 and 2 as the
-       model's
-     - 128,065
-     - 20 s simulation
-   * - ``top_burst_wrong_tail``
-     - pass, BURST_ABANDONED_COUNT 2 and 1 and BURST_CONFIRMED_COUNT 2 and 2
-       as the model's, the real bursts bit-exact
-     - 58,690
-     - 9 s simulation
+   * - ``top_burst_basic``
+     - pass, 4 and 6 packets bit-exact, burst counters as the model's
+     - 203,492
+     - 33 s simulation
+   * - ``top_burst_rates``
+     - pass, 9, 6, 4, 16 and 12 packets bit-exact over every rate and modulation
+     - 349,211
+     - 61 s simulation
+   * - ``top_burst_back_to_back``
+     - pass, 12 and 18 packets bit-exact at rates 5/6 and 7/8, zero guard
+     - 217,301
+     - 38 s simulation
    * - ``top_burst_levels``
      - pass, the ten bursts bit-exact, BURST_CONFIRMED_COUNT 10
      - 305,384
-     - 49 s simulation
-   * - ``top_burst_basic``
-     - fail, ``a_preload_leaves_acquire`` of carrier 0 at cycle 100,066, 5
-       packets bit-exact before it
-     - 100,066
-     - 15 s simulation
-   * - ``top_burst_rates``
-     - fail, the same assertion at cycle 121,104, 20 packets bit-exact before
-       it
-     - 121,104
-     - 20 s simulation
-   * - ``top_burst_back_to_back``
-     - fail, the same assertion at cycle 99,886, 11 packets bit-exact before
-       it
-     - 99,886
-     - 16 s simulation
+     - 57 s simulation
    * - ``top_burst_40m``
-     - fail, the same assertion at cycle 57,005, 4 packets bit-exact before
-       it
-     - 57,005
-     - 9 s simulation
-   * - ``top_burst_offsets``
-     - fail, the same assertion at cycle 121,600, 10 packets bit-exact before
-       it
-     - 121,600
-     - 20 s simulation
-   * - ``top_burst_restart``
-     - fail, the same assertion at cycle 99,706, before the planned restart
-     - 99,706
+     - pass, 5 and 5 packets bit-exact at 40 Msym/s
+     - 91,862
      - 16 s simulation
+   * - ``top_burst_offsets``
+     - pass, 4, 4, 3 and 5 packets bit-exact
+     - 228,093
+     - 39 s simulation
+   * - ``top_burst_wrong_tail``
+     - pass, BURST_ABANDONED_COUNT 2 and 1 and BURST_CONFIRMED_COUNT 2 and 2 as the model's, the real bursts bit-exact
+     - 58,690
+     - 12 s simulation
+   * - ``top_burst_restart``
+     - pass, 9 and 5 packets bit-exact around the restart
+     - 326,728
+     - 53 s simulation
+   * - ``top_burst_first``
+     - pass, 3 and 2 packets bit-exact, BURST_CONFIRMED_COUNT 3 and 2 as the model's
+     - 128,065
+     - 21 s simulation
    * - ``top_burst_handoff``
-     - fail, the same assertion at cycle 56,913, 8 packets bit-exact before
-       it
-     - 56,913
-     - 10 s simulation
+     - pass, 32 QPSK and 64 8PSK packets of 16-packet bursts bit-exact
+     - 454,764
+     - 81 s simulation
    * - ``top_burst_switch``
-     - pass, carrier 1 gives its 5 burst packets before the switch and 3
-       continuous packets after it, carrier 0 its 3 continuous and then 5
-       burst packets, carrier 2 34 packets, all bit-exact, burst counters as
-       the model's, no drop or overrun
+     - pass, carrier 1 gives its 5 burst packets before the switch and 3 continuous packets after it, carrier 0 its 3 continuous and then 5 burst packets, carrier 2 34 packets, all bit-exact, burst counters as the model's, no drop or overrun
      - 838,111
      - 154 s simulation (5,448 cycles/s)
    * - ``top_burst_sixteen``
-     - pass, the eight burst carriers 5 packets each bit-exact by cycle
-       730,694 with BURST_CONFIRMED_COUNT 5 as the model's, the eight
-       continuous carriers in carrier, resolver and framer lock after their
-       acquisitions in turn, no drop or overrun
+     - pass, the eight burst carriers 5 packets each bit-exact by cycle 730,694 with BURST_CONFIRMED_COUNT 5 as the model's, the eight continuous carriers in carrier, resolver and framer lock after their acquisitions in turn, no drop or overrun
      - 1,444,523
      - 235 s simulation (6,151 cycles/s)
    * - ``top_burst_handoff_long``
      - not run, its stimulus of about 219,000,000 samples was not generated
      -
      -
-
-Copies of the failing cases with ACQUISITION FRAMES 16 and SETTLE 65,535 on
-the burst carriers, which move the acquisition job past the end of each
-stimulus, were run as a probe outside the suite. ``top_burst_basic`` (203,492
-cycles, 37 s), ``top_burst_back_to_back`` (217,301 cycles, 40 s),
-``top_burst_40m`` (91,862 cycles, 16 s), ``top_burst_restart`` (326,728
-cycles, 54 s), ``top_burst_offsets`` (228,093 cycles, 38 s),
-``top_burst_rates`` (349,211 cycles, 55 s) and ``top_burst_handoff``
-(454,764 cycles, 83 s) then pass whole, packets and counters. The probe of
-``top_burst_switch`` stops at ``a_burst_no_hunt_events`` of the continuous
-carrier 2 at cycle 420,476, after both carriers changed mode.
 
 The 8PSK tests were first run on the 8PSK design as merged, with the
 figures below. Where a row names an earlier combination of the 8PSK unit
