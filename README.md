@@ -168,6 +168,13 @@ none.
 | A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | pass: no turn, no slip or lock loss, 100 bit-exact packets (3,510,097 cycles) | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_rate_extremes_long` |
 | One carrier reprogrammed while fifteen run | packets bit-exact on all sixteen | fails on carrier 10 (known issues): all 17 bins as the model, carriers 4 and 10 at the model's peak, the reprogrammed carrier 15 delivers its new signal's packets bit-exact, 14 other carriers deliver with steady counters; carrier 10 loses lock after 27 bit-exact packets and delivers 12 with TUSER, as the model's receiver also loses lock on it (5,137,217 cycles, 886 s simulation, on the release 1.0 RTL). On the present RTL it fails in the same way: carrier 10 counts 3 lock losses where it counted 1 after its steady mark, and sets TUSER on packet 35 | `make test-top_sixteen_reprogram` |
+| Missed bursts, QPSK, roll-off 0.35, Es/N0 4 dB, timing offsets over the symbol in steps of 1/16, carrier offsets to plus and minus Rs/16, reset threshold, 10,000 bursts at unit level | at most 1 in 1,000 | 1 of 10,000 | `make test-burst_detect_sweep` |
+| False detections, noise alone, reset threshold, unit level | at most 2 over 2,000,000 symbols | 0 over 2,000,000 symbols (the fixed-point model also 0) | `make test-burst_false` |
+| Frequency and timing error at detection, QPSK and BPSK at Es/N0 4 dB, offsets to plus and minus Rs/16 | RMS within 10 % of the model's, the model's at most 0.1 % of Rs and 0.05 symbol | the block's RMS equals the model's (1.000), QPSK 0.0619 % of Rs and 0.0448 symbol, BPSK 0.0571 % and 0.0408; every hand-off item bit-exact against the fixed-point model | `make test-burst_estimators` |
+| Burst hand-off, 1,000 bursts of 16 packets, QPSK at 4 dB and 8PSK at 12 dB | no cycle slip in the model or the block | not met in the model: 31 of 1,000 QPSK and 1 of 1,000 8PSK bursts slip; the block's 1,000-burst case was not run, and its short case decodes 2 QPSK and 4 8PSK bursts bit-exact | `make test-model_burst_handoff_long`, `make test-top_burst_handoff` |
+| Packet error rate of one-packet QPSK rate-1/2 bursts | Es/N0 at 1e-2 within 0.3 dB of the model's | not measured | none |
+| Burst latency at 40 Msym/s, from the look-ahead interpolant to the hand-off item | within the stages of the burst mode chapter's budget up to the hand-off, 73 clocks | 67 to 70 clocks | `make test-burst_latency` |
+| Whole chain: bursts of 1, 3 and 16 packets, every code rate, BPSK, QPSK and 8PSK, frequency, timing and symbol-rate offsets, noise and phase noise | packets bit-exact against the model, counters as the model's | pass | `make test-top_burst_rates` |
 | Line and branch coverage of the RTL | at least 90 % each | 99.07 % line (1,281 of 1,293 points), 99.44 % branch (1,422 of 1,430); 28 of 28 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 1 waived | `make mutants` |
