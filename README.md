@@ -602,15 +602,20 @@ Proofs, timing and layout:
   were killed for memory in the first iteration of detailed routing, at a
   peak of 23 GB with eight threads and again with four, resumed from the
   global route. Its best figure is therefore that of global routing. Burst
-  mode has since changed its RTL by one request gate. The table below gives
-  the best figures of the units without a routed layout. The order of the
-  next layouts is timing recovery and carrier recovery, then the filter
-  engine, one at a time on an otherwise idle machine.
+  mode has since changed its RTL by one request gate. Timing recovery, laid
+  out with its burst changes, was killed for memory in the same way in its
+  first attempt under the boundary-clock SDC. Detailed routing of these
+  units needs more memory than the machine's 24 GB at any thread count
+  tried, so their next attempts need a lighter router setting or a hardened
+  sub-block. The table below gives the best figures of the units without a
+  routed layout. The order of the next layouts is timing recovery and
+  carrier recovery, then the filter engine, one at a time on an otherwise
+  idle machine.
 
   | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
   | `svk_acq` | 108,328 | 2, boundary-clock SDC | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
-  | `svk_timing` | 68,082 | 2, earlier SDC | detailed routing, stopped twice | setup +304.4 ps, hold +23.6 ps after global routing |
+  | `svk_timing`, with burst mode | 68,082 before burst mode | 1, boundary-clock SDC (2 before, earlier SDC) | detailed routing, killed at 24.3 GB in its second iteration | setup +517.7 ps, hold +40.1 ps after global routing |
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, earlier SDC | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
   | `svk_carrier` | 83,903 | 1, earlier SDC | placement, stopped | none |
 - Recovery and removal of the synchronized reset are timed in the output
