@@ -175,10 +175,10 @@ none.
 | Packet error rate of one-packet QPSK rate-1/2 bursts | Es/N0 at 1e-2 within 0.3 dB of the model's | not measured | none |
 | Burst latency at 40 Msym/s, from the look-ahead interpolant to the hand-off item | within the stages of the burst mode chapter's budget up to the hand-off, 73 clocks | 67 to 70 clocks | `make test-burst_latency` |
 | Whole chain: bursts of 1, 3 and 16 packets, every code rate, BPSK, QPSK and 8PSK, frequency, timing and symbol-rate offsets, noise and phase noise | packets bit-exact against the model, counters as the model's | pass | `make test-top_burst_rates` |
-| Line and branch coverage of the RTL | at least 90 % each | 99.07 % line (1,281 of 1,293 points), 99.44 % branch (1,422 of 1,430); 28 of 28 cover points hit | `make coverage` |
-| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 20 of 20 pass: 11 unbounded by k-induction, `viterbi_spread` bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 63 rows: 56 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 1 waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | 52.4 minutes on two cores (`taskset -c 0,1`, layouts and other work held on the other six): lint 1.0 and tests 35.7 in `.ci/run` (64 passed, `top_sixteen_reprogram` failed as listed, and `top_acq_stale` failed, after which its stimulus was doubled), then in the same clone elab 0.3, coverage under 0.1, proofs 2.9 and mutants 12.5. The longer `top_acq_stale` (107 s of simulation against 42) and `model_burst` (38 s) came after it. An earlier run of the same two-core setup, with the eight target cases back in `make test` but before this release's other changes, passed in 44.8 minutes. On eight cores the final state passed in 18.8 minutes (66 passed, `top_sixteen_reprogram` failed as listed, 20 of 20 proofs, 63 mutant rows) | `.ci/run` |
+| Line and branch coverage of the RTL | at least 90 % each | 98.99 % line (1,562 of 1,578 points), 99.43 % branch (1,907 of 1,918); 35 of 35 cover points hit | `make coverage` |
+| SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 25 of 25 pass: 13 unbounded by k-induction, `viterbi_spread` and the three proofs from a burst's known state bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 79 rows: 71 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; the 16 rows drawn for the burst lines are all killed but one waived | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 42.0 minutes on eight cores (94 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, 25 of 25 proofs, 79 mutant rows), beside a synthesis run on one of the cores. The burst tests added 29.8 minutes of summed test time (132.6 minutes in all), and the two-core figure was not measured on this release; release 1.1 took 52.4 minutes on two cores | `.ci/run` |
 
 ## Formal proofs
 
@@ -192,8 +192,8 @@ shown to catch.
 |---|---|---|
 | Every context slot owned by exactly one carrier, no state leaking between carriers | `deinterleave`, `output`, `viterbi_separation` (two copies of the ACS array), `rs_syndromes`, `framer_separation` (two copies of sync and hunt queue), `context_store` and `context_store_latency2` (carrier and timing recovery contexts) | unbounded, k-induction at depths 3 to 6 |
 | No accumulator overflow within the coefficient-norm limit | `engine_datapath` (matched-filter datapath with RAMs, pre-adders and multipliers, 5 taps, norm below 2^19), `engine_multiplier_*` (eight product-bound tasks), `engine_prefilter` and `engine_matched` (adder trees, 8 and 9 terms) | unbounded at depths 5 and 6; the multiplier tasks are one-step checks of a stateless harness |
-| Modular path-metric comparison correct for the stated spread | `viterbi_compare` (every pair of metrics within 180, from any saved context word) | unbounded, depth 2 |
-| The spread itself | `viterbi_spread` | bounded, 12 clocks from reset (the first seven steps of a 128-step block) |
+| Modular path-metric comparison correct for the stated spread | `viterbi_compare` (every pair of metrics within 180, from any saved context word), `viterbi_compare_s3` and `viterbi_compare_s5` (the spread plus a burst's Delta0 at soft widths 3 and 5) | unbounded, depth 2 |
+| The spread itself | `viterbi_spread`, and `viterbi_spread_known_s3`, `_s4` and `_s5` from the known state of a burst start | bounded, 12 clocks from reset or from the burst start (the first seven steps of a block) |
 | Deinterleaver delay exact on every branch | `deinterleave` | unbounded, depth 4 |
 | Output stage loses and duplicates nothing among accepted packets, bytes in order | `output` | unbounded, depth 6 |
 
@@ -217,16 +217,17 @@ release unless the row names an earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs` | 138,297 | 17,318.4 | 0 | +491.9 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_regs`, on the RTL before burst mode | 138,297 | 17,318.4 | 0 | +491.9 ps | `make synth SYNTH_TOP=svk_regs` |
 | `svk_tuner` | 464,038 | 58,701.3 | 0 | +502.3 ps | `make synth SYNTH_TOP=svk_tuner` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
-| `svk_timing` | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
-| `svk_acq` | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` (two shared soft multipliers; 102,291 cells, 14,705.6 um2 and +497.8 ps with six before) | 97,031 | 14,149.3 | 8 | +561.6 ps | `make synth SYNTH_TOP=svk_carrier` |
-| `svk_resolver` | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi` (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_timing`, on the RTL before burst mode | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
+| `svk_acq`, on the RTL before burst mode | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
+| `svk_carrier` (two shared soft multipliers; 102,291 cells, 14,705.6 um2 and +497.8 ps with six before), on the RTL before burst mode | 97,031 | 14,149.3 | 8 | +561.6 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_burst` (-294.2 ps on 15 endpoints before the threshold select was registered a stage ahead of its multiply) | 452,268 | 61,591.0 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
+| `svk_resolver`, on the RTL before burst mode | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_viterbi`, on the RTL before burst mode (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_framer`, on the RTL before burst mode | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
@@ -671,12 +672,12 @@ Proofs, timing and layout:
 
 CI:
 
-- The two-core CI figure of this release, 52.4 minutes, is put together
-  from one `.ci/run` that stopped after its test phase, on the failure of
-  `top_acq_stale` that its longer stimulus then fixed, and the later phases
-  run by hand in the same clone on the same two cores. The final state
-  passed a complete `.ci/run` on eight cores only. The top-level
-  testbenches are built with Verilator `-O3`, which takes about a tenth off
-  their simulation for an eighth more build time. Earlier two-core runs on a
-  more loaded machine took 79.6 to 100.4 minutes, and the cause of that
-  difference was not measured.
+- CI misses its time aim. The final state passed a complete `.ci/run` on
+  eight cores in 42.0 minutes, beside a synthesis run pinned to one of the
+  cores, against an aim of about 30. Burst mode added 29.8 minutes of summed
+  test time (132.6 minutes in all, the longest `top_sixteen_reprogram` at
+  1,135 s, `top_burst_sixteen` at 285 s and `burst_detect_sweep` at 246 s),
+  five proofs and sixteen mutant rows. The two-core figure was not measured
+  on this release, and from the summed test time it can be expected above
+  the 100-minute limit. Release 1.1 took 52.4 minutes on two cores. The
+  top-level testbenches are built with Verilator `-O3`.
