@@ -2060,11 +2060,11 @@ The extended and long tests did not run in it.
    * - Figure
      - Result
    * - Line coverage
-     - 99.06 % (1,268 of 1,280 points)
+     - 98.99 % (1,562 of 1,578 points)
    * - Branch coverage
-     - 99.44 % (1,408 of 1,416 points)
+     - 99.43 % (1,907 of 1,918 points)
    * - Cover points
-     - 28 of 28 hit
+     - 35 of 35 hit
 
 10. Mutation runs
 ~~~~~~~~~~~~~~~~~
@@ -2152,6 +2152,24 @@ wait for the array to go idle after a block that cannot leave a traceback
 job, so the next block issues one clock late. The decoded bits are
 unchanged, and ``viterbi_decode`` kills it with its check of the block
 period of 135 clocks.
+
+Rows 67 to 82 were drawn by the script from the lines that burst mode added
+or changed in timing and carrier recovery, the resolver, the Viterbi
+decoder, the framer and the register file (two rows each) and from the new
+burst unit (four rows), and committed before their first run. A row in a
+changed unit is judged by that unit's burst test, which also runs continuous
+carriers, and a row of the burst unit by ``burst_detector`` for the
+correlator and by ``burst_estimators`` for the estimator. Three estimator
+rows survived ``burst_detector``, which compares detection records and
+windows only, and are killed by ``burst_estimators``, which compares every
+hand-off item with the fixed-point model. Row 72 changes the QPSK phase rule
+of a continuous carrier and survived ``resolver_burst``, whose continuous
+carriers are not QPSK at a phase the rule refuses, and is killed by
+``resolver_hypotheses``. Row 78 sets the reset value of the register file's
+own-rate strobe. Its only effect is to load the unreset product into the
+carrier's own rate in the clock after reset, and every START loads that
+rate again before the active set reads it, so it is waived. It is the
+second waived row.
 
 Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
 same columns, and run outside ``make mutants`` with ``python3

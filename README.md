@@ -678,6 +678,6 @@ CI:
   test time (132.6 minutes in all, the longest `top_sixteen_reprogram` at
   1,135 s, `top_burst_sixteen` at 285 s and `burst_detect_sweep` at 246 s),
   five proofs and sixteen mutant rows. The two-core figure was not measured
-  on this release, and from the summed test time it can be expected above
+  on this release, and from the summed test time it can be expected near
   the 100-minute limit. Release 1.1 took 52.4 minutes on two cores. The
   top-level testbenches are built with Verilator `-O3`.
