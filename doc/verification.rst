@@ -2163,9 +2163,8 @@ correlator and by ``burst_estimators`` for the estimator. Three estimator
 rows survived ``burst_detector``, which compares detection records and
 windows only, and are killed by ``burst_estimators``, which compares every
 hand-off item with the fixed-point model. Row 72 changes the QPSK phase rule
-of a continuous carrier and survived ``resolver_burst``, whose continuous
-carriers are not QPSK at a phase the rule refuses, and is killed by
-``resolver_hypotheses``. Row 78 sets the reset value of the register file's
+of a continuous carrier. It survived ``resolver_burst``, whose stimulus was
+not examined for the reason, and is killed by ``resolver_hypotheses``. Row 78 sets the reset value of the register file's
 own-rate strobe. Its only effect is to load the unreset product into the
 carrier's own rate in the clock after reset, and every START loads that
 rate again before the active set reads it, so it is waived. It is the
