@@ -354,6 +354,12 @@ Verification and function:
   X1 bit, which its checker asserts.
 - A burst carrier's resolver switch decided on the burst's last code bit
   counts a cycle slip but marks no code bit.
+- `svk_ram_1r1w_mask`, the wrapper of the burst unit's X window array,
+  repeats about 120 lines of the macro tiling of `svk_ram_1r1w` instead of
+  sharing them (found by the duplicate-code check). Adding the write mask
+  to `svk_ram_1r1w` itself would have changed the RTL of every unit that
+  instances it, among them the routed ones, so the two wrappers are to be
+  merged when those units are laid out again.
 - Verilator 5.052 reads `$past` of a net declared inside a generate loop
   from the loop's first iteration, so the checkers take such values from
   module-level vectors. Only `$past`, `$rose`, `$fell` and `$stable` on
