@@ -116,7 +116,7 @@ build with the two boundary delays raised from 600 ps to 1,500 ps
 (``SVK_IO_DELAY`` in the flow configuration). ``rst_n`` is asynchronous and
 feeds only the reset synchronizer, so it is a false path. In a unit run the
 same port carries the synchronized reset, and the timed-reset layout variant
-(``make pnr PNR_RESET_TIMED=1``) keeps its input delays of 1,500 ps and 50 ps
+(``make pnr PNR_RESET_TIMED=1``) keeps its input delays of 1,500 ps and 0 ps
 instead of the false path, so recovery and removal at the unit flops are
 timed after the reset net has been buffered.
 
@@ -128,8 +128,11 @@ boundary see. It lies between the tree latencies of the framer, RS decoder
 and register file after clock tree synthesis at two carriers, which are 137
 to 187 ps at the fast corner and 211 to 262 ps at the slow corner (``make
 pnr`` reports them for every unit as ``BC_clock_latency_ps`` and
-``WC_clock_latency_ps``). Minimum delays refer to
-the same clock. The full-chip SDC keeps its own port delays against ``clk``.
+``WC_clock_latency_ps``). Minimum delays refer to the same clock and are
+0 ps on inputs and outputs alike. An output of unit A then must not change
+before the boundary instant, and an input of unit B is taken to change no
+earlier than that instant, so the two hold checks meet there. The full-chip
+SDC keeps its own port delays against ``clk``.
 
 The latency of the virtual clock and of each unit's own tree cancel when two
 unit runs are put together. For a path from unit A to unit B, where the chip

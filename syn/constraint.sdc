@@ -19,6 +19,12 @@ if {[info exists ::env(SVK_IO_DELAY)]} {
   set input_delay_max  $::env(SVK_IO_DELAY)
   set output_delay_max $::env(SVK_IO_DELAY)
 
+  # Minimum delays of 0 ps on both sides, so that the output hold check of
+  # one unit and the input hold check of its neighbour meet at the same
+  # instant and their hold slacks add up across the boundary
+  set input_delay_min  0
+  set output_delay_min 0
+
   # Port delays of a unit run refer to a virtual clock that arrives with the
   # insertion delay of the chip tree at the unit boundary, because the flops
   # of the neighbouring unit see that delay too. 200 ps lies between the tree
