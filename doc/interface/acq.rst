@@ -247,9 +247,9 @@ otherwise.
 6. Fold sign and result
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A positive offset delta-f gives a positive bin near 512 P delta-f / Rs
+A positive offset delta-f gives a positive bin near 1,024 P delta-f / Rs
 (2,048, 4,096 and 8,192 delta-f / Rs for P = 2, 4 and 8). An offset of
-+Rs/P lies on the fold and reads as k = -512. The phase of C is
++Rs/(2P) lies on the fold and reads as k = -512. The phase of C is
 pi P_C delta-f / Rs, so the sign of C tells the sign of the offset there. For
 8PSK the eighth power of the interpolants correlates too weakly to settle the
 fold, and the correlation of the fourth powers is used, whose phase is plus or
@@ -263,8 +263,8 @@ The result bin therefore lies in [-514, 514]. The frequency word is the result
 bin times 2^(22 - log2 P), that is 2^21, 2^20 and 2^19 for P = 2, 4 and 8,
 modulo 2^32. It is the phase increment per symbol that the carrier NCO must
 follow, with 2^32 for one cycle, so a positive offset gives a positive word.
-The estimate is within one bin of the offset for offsets up to Rs/P at the
-conditions of section 7.
+The estimate is within one bin of the offset for offsets up to Rs/(2P) at
+the conditions of section 7.
 
 ``acq_carrier_valid`` and ``acq_regs_result_valid`` are high for one clock,
 2,087 clocks (2,090 for 8PSK) after the transfer of the last used item, unless
@@ -275,8 +275,9 @@ the job was dropped before. The preload carries the tag {carrier, epoch of the j
 
 The unit tests compare every accumulator word, the correlation and the result
 with a bit-exact model of section 5, on items from a symbol-level transmitter
-(roll-off 0.35, Eb/N0 8 dB, K = 1 or 2 mostly, and Es/N0 14 dB with K = 4 for
-8PSK, whose point k lies at angle (2k + 1) pi/8). The table gives the cases
+(roll-off 0.35, Eb/N0 8 dB per channel bit (Es/N0 11 dB), K = 1 or 2 mostly,
+and Es/N0 14 dB with K = 4 for 8PSK, whose point k lies at angle
+(2k + 1) pi/8). The table gives the cases
 and the make targets that run them.
 
 .. list-table:: Unit tests
@@ -286,7 +287,8 @@ and the make targets that run them.
      - Cases
      - Result
    * - ``make test-acq_target``
-     - QPSK, 8 Msym/s, 50 kHz (true bin 25.6), Eb/N0 8 dB, K = 1 and K = 2
+     - QPSK, 8 Msym/s, 50 kHz (true bin 25.6), Eb/N0 8 dB per channel bit (Es/N0
+       11 dB), K = 1 and K = 2
      - bin 26 in both, error 781 Hz against a bin of 1,953 Hz
    * - ``make test-acq_sweep``
      - QPSK at plus and minus Rs/8, 0.5, 1.6 and 3 bins inside, and three more

@@ -13,9 +13,6 @@ and the start of the code, so a burst carrier needs no FFT acquisition, no
 resolver search and no frame sync hunt. Burst mode is selected per carrier by
 the BURST field beside MODULATION and adds no build parameter.
 
-The RTL of this release does not contain burst mode. svk_burst does not
-exist, and no other unit has a burst state.
-
 BPSK, QPSK and 8PSK are allowed in burst mode at every code rate. OQPSK is
 not, because its half-symbol rail offset and its open timing loop do not suit
 a feedforward timing estimate, and a START of an OQPSK burst carrier is

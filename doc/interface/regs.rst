@@ -25,7 +25,8 @@ states is fixed per access type, as the table below gives.
      - Wait states
    * - Any read, any write other than a START command
      - 1
-   * - Write of CONTROL with COMMAND = START (accepted or refused)
+   * - Write of CONTROL with COMMAND = START (accepted or refused, whatever
+       ``apb_pstrb``)
      - NUM_CARRIERS + 6
 
 A write takes effect at the edge that completes the transfer. Read data and
@@ -285,7 +286,8 @@ own.
      - 10
      - RO
      - live
-     - Frame sync lock
+     - Frame sync lock. Held while the carrier sends no bits. A sync loss
+       needs misses in received bits.
    * - 0x004
      - STATUS
      - HYPOTHESIS_LOCK

@@ -9,7 +9,7 @@ hypothesis over a window of code bits, locks on the lightest one, and watches
 the weight of the hypothesis in use to detect cycle slips. Switches are
 counted as slips only in resolver lock, which needs a window received under
 carrier lock, so the turning constellation of a carrier loop in pull-in never
-counts as a slip.
+counts as a slip, apart from the flips of section 8.2.
 The 180 degree ambiguity of BPSK, QPSK and OQPSK is left to the framer.
 Hypotheses that give equal syndromes on every stream (the rate 5/6 pairs and
 the 8PSK tie groups) are told apart by the framer's flip request. The unit
@@ -481,8 +481,8 @@ is the 204 bytes of the old polarity and the 25 bytes of the traceback, and
 it reaches at most 14 codewords at every rate. The bound holds for BPSK, QPSK
 and OQPSK.
 
-An 8PSK switch lands on the right symmetry, which never inverts the stream,
-so B has no 204 bytes of old polarity. At rates 1/2 and 3/4 a step is
+An 8PSK switch that lands on the right symmetry never inverts the stream,
+so B then has no 204 bytes of old polarity. At rates 1/2 and 3/4 a step is
 counted as above with B of 58 and 218 bytes, which flags at most 13 and 14
 packets and loses none. At the rates with ties a step recovered by flips
 loses the packets between the framer's loss of sync and its next lock, a time
@@ -640,7 +640,7 @@ with no other hypothesis.
 At rate 2/3 the input 1010... gives X = Y = 1010..., and the serial pattern
 110 at phase 0 is the codeword behind the 180 degree tie. A tie member that
 is not the transmitted symmetry decodes to the data XOR a periodic pattern,
-so the framer never locks on it. The window search takes the lowest member.
+so the framer never locks on it. A first lock takes the lowest member.
 
 A pulse on framer_resolver_flip[c] is consumed as in section 8.1. If at that
 bit an 8PSK carrier is locked at a rate and phase with a group of more than
@@ -652,9 +652,12 @@ symmetry 0 cycles through 0, 4, 12, 8. Every such flip is counted as a cycle
 slip and sets resolution_change on the next code bit sent. In every other
 case the pulse is dropped.
 
-A first lock therefore needs at most G - 1 flips, each after framer_map_timeout
-x 1,632 decoded bits in HUNT (framer chapter, section 8), and the same holds
-after a step that the framer has to recover. From the first hypothesis lock,
+Bits sent before carrier lock count towards the map timeout too, so a first
+lock can take more flips than G - 1. From carrier lock on, at most G - 1
+flips reach the transmitted member, each after at most framer_map_timeout x
+1,632 decoded bits in HUNT (framer chapter, section 8), the first of them
+possibly sooner, and the same holds after a step that the framer has to
+recover. From the first hypothesis lock,
 at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 
   F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632

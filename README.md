@@ -120,7 +120,7 @@ none.
 | MER at the decision point, 8PSK, roll-off 0.35, 8 Msym/s, Es/N0 16 dB, 20,480 symbols from the planned enable | within 0.3 dB of the model | 15.93 dB against 15.92 dB (+0.01 dB), every window within 0.04 dB | `make test-top_8psk_mer` |
 | The same 8PSK case at unit level, 20,000 symbols, the carrier chain alone | within 0.3 dB of the model | 16.01 dB against 15.96 dB (+0.06 dB) | `make test-carrier_chain` |
 | MER at roll-off 0.20, otherwise as above, with 4 bit-exact packets after the MER windows | within 0.3 dB of the model | 11.87 dB against 11.86 dB (+0.01 dB), 4 good packets after the last window | `make test-top_rolloff_020` |
-| Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB, 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
+| Acquisition, 8 Msym/s, 50 kHz offset, Eb/N0 8 dB per channel bit (Es/N0 11 dB), 1,024 points | within one bin (1,953 Hz) | bin 26 for a true 25.6 (781 Hz) | `make test-acq_target` |
 | Acquisition sweep to plus and minus Rs/8, both sides of the fold, 21 cases | within one bin | at most 0.5 bin | `make test-acq_sweep` |
 | 8PSK acquisition, 8 Msym/s, Es/N0 14 dB, 1,024 points, K = 4 | within one bin of 8 MHz/(8 x 1,024) | bins 51 and -51 for a true plus and minus 51.2 | `make test-acq_8psk_target` |
 | 8PSK acquisition sweep to plus and minus Rs/16 and 0.5, 1.6 and 3 bins inside both sides of the fold, 14 cases | within one bin | at most 0.5 bin, every bin as the model | `make test-acq_8psk_sweep` |
