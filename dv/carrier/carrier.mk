@@ -57,3 +57,21 @@ test-carrier_burst: venv
 	    exit 1; \
 	  fi; \
 	done; echo "TEST PASSED"
+
+# Decision points at the corners of the rails for every modulation, with the
+# AGC gain of every decision checked
+TESTS += carrier_corners
+.PHONY: test-carrier_corners
+test-carrier_corners: venv
+	@set -eo pipefail; dir=$(BUILD)/carrier_corners; mkdir -p $$dir; \
+	$(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --corners --soft-width 5; \
+	$(call sim_build,carrier_5,svk_carrier_tb,-GSOFT_WIDTH=5 $(CARRIER_SOURCES)); \
+	number=0; for pass in +stall=30 +spacing=7:+stall=0; do \
+	  number=$$((number + 1)); \
+	  $(BUILD)/tb/carrier_5/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number: /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"

@@ -224,6 +224,7 @@ class CarrierContext:
                 self.turn_score = score
             ref = cfg["agc_reference"]
             self.gain = max(0, min(GAIN_MAX, self.gain + (((ref - amplitude) << 5) >> cfg["agc_shift"])))
+            out["gain"] = self.gain
 
             if modulation == PSK8:
                 ideal_i = sign(p_i) * ((ref * abs(p_i)) >> 12)

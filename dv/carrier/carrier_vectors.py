@@ -255,6 +255,83 @@ def run_model(cfg, events, soft_width, relock_freq=None):
     return out
 
 
+def new_entry():
+    return {"rises": 0, "losses": 0, "requests": 0, "preloads": 0, "timing_rises": 0, "soft": 0, "mer": 0}
+
+
+def model_walk(order, configs, soft_width):
+    """Runs the model over an interleaved stream; a restart or the reset starts a new run of a carrier."""
+    runs = {carrier: 0 for carrier in configs}
+    models = {carrier: cm.CarrierContext(configs[carrier], soft_width) for carrier in configs}
+    tally = {}
+    lines = {name: [] for name in ("soft", "terr", "mer", "raw", "error", "gain")}
+    decisions = {}
+    for carrier, event in order:
+        if event[0] in ("R", "X"):
+            for other in (configs if event[0] == "X" else [carrier]):
+                runs[other] += 1
+                models[other] = cm.CarrierContext(configs[other], soft_width)
+            continue
+        if event[0] == "P":
+            models[carrier].preload(event[1])
+            continue
+        if event[0] == "D":
+            before = models[carrier].timing_lock
+            models[carrier].decoding = event[1] == DECODING
+            entry = tally.setdefault((carrier, runs[carrier]), new_entry())
+            entry["timing_rises"] += int(models[carrier].timing_lock and not before)
+            continue
+        before = models[carrier].timing_lock
+        result = models[carrier].step(*event[1])
+        run = runs[carrier]
+        entry = tally.setdefault((carrier, run), new_entry())
+        entry["turns"] = entry.get("turns", 0) + int(result["quarter_turn"])
+        if result["soft"] is not None:
+            lines["soft"].append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
+                                 f"{int(result['quarter_turn'])}")
+            entry["soft"] += 1
+            lines["raw"].append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])} {result['metric']}")
+            lines["error"].append(f"{carrier} {run} {result['error']} {result['amplitude']}")
+            lines["gain"].append(f"{carrier} {run} {result['gain']}")
+            decisions.setdefault((carrier, run), []).append(result)
+        if result["timing_error"] is not None:
+            lines["terr"].append(f"{carrier} {run} {result['timing_error']}")
+        if result["mer"] is not None:
+            lines["mer"].append(f"{carrier} {run} {result['mer'][0]} {result['mer'][1]} {result['mer'][2]}")
+            entry["mer"] += 1
+        entry["rises"] += result["lock_rise"]
+        entry["losses"] += result["lock_lost"]
+        entry["requests"] += result["request"]
+        entry["preloads"] += result["preloaded"]
+        entry["timing_rises"] += int(models[carrier].timing_lock and not before)
+        entry["locked"] = int(result["locked"])
+    return tally, lines, decisions
+
+
+def write_files(out, config_lines, order, lines, status_lines):
+    key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
+    with open(os.path.join(out, "config.txt"), "w") as handle:
+        handle.write("\n".join(config_lines) + "\n")
+    with open(os.path.join(out, "stimulus.txt"), "w") as handle:
+        for carrier, event in order:
+            if event[0] == "R":
+                handle.write(f"1 {carrier} 0 0 0 0\n")
+            elif event[0] == "X":
+                handle.write("3 0 0 0 0 0\n")
+            elif event[0] == "P":
+                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+            elif event[0] == "D":
+                handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
+            else:
+                (mi, mq), (oi, oq) = event[1]
+                handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
+    for name, content in dict(lines, status=status_lines).items():
+        content = sorted(content, key=key)
+        with open(os.path.join(out, f"{name}.txt"), "w") as handle:
+            handle.write("\n".join(content) + ("\n" if content else ""))
+
+
+
 # ----------------------------------------------------------------------------
 # Burst carriers
 # ----------------------------------------------------------------------------
@@ -615,14 +692,99 @@ def burst_main(args):
             handle.write("\n".join(content) + ("\n" if content else ""))
 
 
+# ----------------------------------------------------------------------------
+# Full-scale decision points
+# ----------------------------------------------------------------------------
+CORNER_BASE = {"agc_reference": 0x4000, "agc_shift": 4, "kp": 0, "ki": 0, "lock_threshold": 65535,
+               "lock_window_log2": 4, "mer_window_log2": 4, "lock_timeout": 0}
+CORNERS = ((-32768, -32768), (32767, 32767), (-32768, 32767), (32767, -32768))
+WARM_UP = 90
+
+
+def corner_targets(rng):
+    """Rails ahead of the AGC: small points that raise the gain, then each corner with two more after it.
+
+    The testbench sees a MER window only when its results differ from the
+    previous window, so no window may repeat the one before it."""
+    targets = [tuple(int(v) for v in rng.integers(-300, 301, 2)) for _ in range(WARM_UP)]
+    for block in range(48):
+        targets.append(CORNERS[block % len(CORNERS)])
+        targets += [tuple(int(v) for v in rng.integers(-4000, 4001, 2)) for _ in range(2)]
+    return targets
+
+
+def corner_items(modulation, targets):
+    """Items whose decision points at phase 0 are the targets after the AGC.
+
+    At phase 0 the derotation keeps a lone I on-time rail and a lone Q mid
+    rail exactly, so the OQPSK point of item k takes the I rail of the on-time
+    interpolant of item k - 1 and the Q rail of the mid interpolant of item k.
+    The other modulations take the target as their on-time point."""
+    if modulation != cm.OQPSK:
+        return [((0, 0), target) for target in targets]
+    items = [((0, 0), (targets[0][0], 0))]
+    for k, (_, rail_q) in enumerate(targets):
+        following = targets[k + 1][0] if k + 1 < len(targets) else 0
+        items.append(((0, rail_q), (following, 0)))
+    return items
+
+
+def corners_main(args):
+    rng = np.random.default_rng(5)
+    os.makedirs(args.out, exist_ok=True)
+    configs, streams, config_lines = {}, [], []
+    for carrier, modulation in ((2, cm.OQPSK), (6, cm.QPSK), (11, cm.BPSK), (13, cm.PSK8)):
+        cfg = dict(CORNER_BASE, modulation=modulation)
+        configs[carrier] = cfg
+        config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
+                            f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
+                            f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
+        items = corner_items(modulation, corner_targets(rng))
+        streams.append((carrier, [("P", preload_word(0.0))] + [("S", item) for item in items]))
+
+    order = []
+    cursor = [0] * len(streams)
+    while any(cursor[k] < len(streams[k][1]) for k in range(len(streams))):
+        live = [k for k in range(len(streams)) if cursor[k] < len(streams[k][1])]
+        k = live[int(rng.integers(len(live)))]
+        order.append((streams[k][0], streams[k][1][cursor[k]]))
+        cursor[k] += 1
+
+    tally, lines, decisions = model_walk(order, configs, args.soft_width)
+    status_lines = []
+    failures = []
+    for (carrier, run), entry in sorted(tally.items()):
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
+                            f"{entry['requests']} {entry['preloads']} {entry['timing_rises']}")
+        made = decisions[(carrier, run)]
+        reached = sorted({result["decision"] for result in made if max(map(abs, result["decision"])) >= 32767})
+        largest = max(result["amplitude"] for result in made)
+        low = min(result["gain"] for result in made[WARM_UP:])
+        print(f"carrier {carrier}: {entry['soft']} decisions, {entry['mer']} MER windows, largest amplitude "
+              f"{largest}, least gain after the warm-up {low:#x}, {len(reached)} full-scale decision points")
+        if configs[carrier]["modulation"] == cm.OQPSK and not set(CORNERS) <= set(reached):
+            failures.append(f"OQPSK carrier {carrier} misses corners {sorted(set(CORNERS) - set(reached))}")
+        if not reached:
+            failures.append(f"carrier {carrier} reaches no full-scale decision point")
+        if entry["mer"] < 10:
+            failures.append(f"carrier {carrier} completes {entry['mer']} MER windows")
+    if failures:
+        raise SystemExit("TEST FAILED " + "; ".join(failures))
+    write_files(args.out, config_lines, order, lines, status_lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--soft-width", type=int, default=4)
     parser.add_argument("--burst", action="store_true", help="burst carriers beside continuous ones")
+    parser.add_argument("--corners", action="store_true", help="decision points at the corners of the rails")
     args = parser.parse_args()
     if args.burst:
         burst_main(args)
+        return
+    if args.corners:
+        corners_main(args)
         return
     rng = np.random.default_rng(7)
     os.makedirs(args.out, exist_ok=True)
@@ -669,55 +831,12 @@ def main():
               for carrier, event in interleave([len(streams) - 1] + timer_stream)]
     streams.pop()
 
-    # Model walk: a restart or the reset starts a new run of a carrier
-    runs = {carrier: 0 for carrier in configs}
-    models = {carrier: cm.CarrierContext(configs[carrier], args.soft_width) for carrier in configs}
-    tally = {}
-    soft_lines, terr_lines, mer_lines, raw_lines, error_lines = [], [], [], [], []
+    tally, lines, decisions = model_walk(order, configs, args.soft_width)
     eight_decisions, eight_raws = [], []
-    for carrier, event in order:
-        if event[0] in ("R", "X"):
-            for other in (configs if event[0] == "X" else [carrier]):
-                runs[other] += 1
-                models[other] = cm.CarrierContext(configs[other], args.soft_width)
-            continue
-        if event[0] == "P":
-            models[carrier].preload(event[1])
-            continue
-        if event[0] == "D":
-            before = models[carrier].timing_lock
-            models[carrier].decoding = event[1] == DECODING
-            entry = tally.setdefault((carrier, runs[carrier]), {"rises": 0, "losses": 0, "requests": 0,
-                                                                "preloads": 0, "timing_rises": 0,
-                                                                "soft": 0, "mer": 0})
-            entry["timing_rises"] += int(models[carrier].timing_lock and not before)
-            continue
-        before = models[carrier].timing_lock
-        result = models[carrier].step(*event[1])
-        run = runs[carrier]
-        entry = tally.setdefault((carrier, run), {"rises": 0, "losses": 0, "requests": 0, "preloads": 0,
-                                                  "timing_rises": 0, "soft": 0, "mer": 0})
-        entry["turns"] = entry.get("turns", 0) + int(result["quarter_turn"])
-        if result["soft"] is not None:
-            soft_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['soft'])} "
-                              f"{int(result['quarter_turn'])}")
-            entry["soft"] += 1
-            raw_lines.append(f"{carrier} {run} {' '.join(str(v) for v in result['raw'])} {result['metric']}")
-            error_lines.append(f"{carrier} {run} {result['error']} {result['amplitude']}")
-            if configs[carrier]["modulation"] == cm.PSK8:
-                eight_decisions.append(result["decision"])
-                eight_raws.append(result["raw"])
-        if result["timing_error"] is not None:
-            terr_lines.append(f"{carrier} {run} {result['timing_error']}")
-        if result["mer"] is not None:
-            mer_lines.append(f"{carrier} {run} {result['mer'][0]} {result['mer'][1]} {result['mer'][2]}")
-            entry["mer"] += 1
-        entry["rises"] += result["lock_rise"]
-        entry["losses"] += result["lock_lost"]
-        entry["requests"] += result["request"]
-        entry["preloads"] += result["preloaded"]
-        entry["timing_rises"] += int(models[carrier].timing_lock and not before)
-        entry["locked"] = int(result["locked"])
+    for (carrier, _), made in decisions.items():
+        if configs[carrier]["modulation"] == cm.PSK8:
+            eight_decisions += [result["decision"] for result in made]
+            eight_raws += [result["raw"] for result in made]
     status_lines = []
     for (carrier, run), entry in sorted(tally.items()):
         status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
@@ -741,7 +860,6 @@ def main():
     if turns != {(TURN_CARRIER, 0): 1} or not tally[(TURN_CARRIER, 0)]["locked"]:
         raise SystemExit(f"TEST FAILED quarter turns {turns}: the OQPSK step carrier must turn once "
                          "and end locked, and no other carrier may turn")
-    key = lambda line: tuple(int(v) for v in line.split()[:2])  # noqa: E731
     eight_run = tally.get((EIGHT_CARRIER, 0))
     if not eight_run or not eight_run["rises"] or not eight_run["locked"]:
         raise SystemExit("TEST FAILED the 8PSK pull-in carrier does not end locked")
@@ -757,31 +875,7 @@ def main():
     for esn0, locked, turning in lock_metric_means(np.random.default_rng(8)):
         print(f"8PSK lock metric, double precision: Es/N0 {esn0} dB mean {locked:.2f} A, "
               f"turning constellation {turning:+.3f} A")
-    soft_lines.sort(key=key)
-    raw_lines.sort(key=key)
-    error_lines.sort(key=key)
-    terr_lines.sort(key=key)
-    mer_lines.sort(key=key)
-
-    with open(os.path.join(args.out, "config.txt"), "w") as handle:
-        handle.write("\n".join(config_lines) + "\n")
-    with open(os.path.join(args.out, "stimulus.txt"), "w") as handle:
-        for carrier, event in order:
-            if event[0] == "R":
-                handle.write(f"1 {carrier} 0 0 0 0\n")
-            elif event[0] == "X":
-                handle.write("3 0 0 0 0 0\n")
-            elif event[0] == "P":
-                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
-            elif event[0] == "D":
-                handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
-            else:
-                (mi, mq), (oi, oq) = event[1]
-                handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
-    for name, lines in (("soft", soft_lines), ("terr", terr_lines), ("mer", mer_lines), ("raw", raw_lines), ("error", error_lines),
-                        ("status", status_lines)):
-        with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
-            handle.write("\n".join(lines) + ("\n" if lines else ""))
+    write_files(args.out, config_lines, order, lines, status_lines)
 
 
 if __name__ == "__main__":

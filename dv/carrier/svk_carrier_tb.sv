@@ -86,8 +86,8 @@ module svk_carrier_tb #(
   // Streams: 0 soft values and quarter-turn flag, 1 timing errors, 2 MER
   // triples, 3 values ahead of the soft scale and the lock metric, 4 Costas
   // error and AGC amplitude, 5 lock and burst flags of the soft items, 6 burst
-  // confirmations (1) and abandons (2)
-  localparam int STREAMS = 7;
+  // confirmations (1) and abandons (2), 7 AGC gain after each decision
+  localparam int STREAMS = 8;
   localparam int MAX_WIDTH = SOFT_VALUES + 1;
   int                        expected       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS] [$];
   int                        position       [     STREAMS] [NUM_CARRIERS] [MAX_RUNS];
@@ -107,6 +107,7 @@ module svk_carrier_tb #(
   int                        errors;
   string                     directory;
   bit                        burst_test;
+  bit                        gain_test;
   int                        stall_percent;
   int                        spacing;
   int                        input_stalls;
@@ -179,6 +180,12 @@ module svk_carrier_tb #(
     load_stream(3, "raw.txt", SOFT_VALUES + 1);
     load_stream(4, "error.txt", 2);
     load_stream(6, "events.txt", 1, 1'b1);
+    file = $fopen({directory, "/gain.txt"}, "r");
+    gain_test = file != 0;
+    if (gain_test) begin
+      $fclose(file);
+      load_stream(7, "gain.txt", 1);
+    end
     // Burst carriers: carrier, CONFIRM, GEAR, burst KP and KI
     file = $fopen({directory, "/burst_config.txt"}, "r");
     burst_test = file != 0;
@@ -385,6 +392,10 @@ module svk_carrier_tb #(
         values[SOFT_VALUES] = int'(u_dut.metric_c6);
         check(3, int'(u_dut.control[6].tag.carrier), u_dut.control[6].tag.epoch, values,
               SOFT_VALUES + 1, 1'b0);
+        if (gain_test) begin
+          values[0] = int'(u_dut.front_next_c6.gain);
+          check(7, int'(u_dut.control[6].tag.carrier), u_dut.control[6].tag.epoch, values, 1, 1'b0);
+        end
       end
       // The error at a tie of the rail magnitudes is seen by no output of a
       // carrier whose loop gains are zero
