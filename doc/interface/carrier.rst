@@ -604,6 +604,16 @@ chapter, written from the specification.
        model at every sweep point must agree with a max-log demapper that
        searches the eight points of the map, within the rounding of the
        weights
+   * - ``make test-carrier_corners``
+     - OQPSK, QPSK, BPSK and 8PSK carriers at phase 0 with the loop gains
+       at zero, AGC reference 0x4000 and agc_shift 4. Small points raise G
+       to about 3.8, and each carrier is then driven to full-scale decision
+       points. The OQPSK carrier reaches all four corners of the rails,
+       (-32,768, -32,768) among them. The other modulations reach full scale
+       on one rail, because a single derotated point cannot saturate both.
+       The run has output stalls, and then items seven clocks apart
+     - The streams of ``make test-carrier_loops`` and G after every
+       decision against the model
    * - ``make test-carrier_chain``
      - Timing and carrier recovery together on QPSK, OQPSK and 8PSK
        carriers. The QPSK carrier runs at roll-off 0.35, 8 Msym/s, Es/N0

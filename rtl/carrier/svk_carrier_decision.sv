@@ -149,7 +149,7 @@ module svk_carrier_decision
     eight_phase_c4 <= eight_phase_c3;
     decide_c4 <= decide_c3;
     costas_c4 <= saturate_rail(36'(costas_c3));
-    amplitude_c4 <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((abs_i_c3 + abs_q_c3) >>> 1);
+    amplitude_c4 <= (modulation_c3 == MOD_BPSK) ? abs_i_c3 : wide_rail_t'((operand_t'(abs_i_c3) + operand_t'(abs_q_c3)) >>> 1);
     metric_c4 <= metric_c3;
     turned_metric_c4 <= turned_metric_c3;
     error_i_c4 <= metric_t'(decision_i_c3) - metric_t'(ideal_i_c3);

@@ -24,8 +24,8 @@ package svk_carrier_pkg;
   typedef logic signed [SYMBOL_WIDTH-1:0] rail_t;
   typedef logic signed [SYMBOL_WIDTH:0] wide_rail_t;
 
-  // 8PSK operands: magnitudes and rail sums of up to 2^16, and their weighted
-  // values with 12 fraction bits
+  // Sums of two rails or two magnitudes reach 2^16, and their 8PSK weighted
+  // values carry 12 fraction bits
   localparam int unsigned OPERAND_BITS = SYMBOL_WIDTH + 2;
   localparam int unsigned WEIGHT_SHIFT = 12;
   localparam int unsigned WEIGHTED_BITS = OPERAND_BITS + WEIGHT_SHIFT + 2;

@@ -159,6 +159,11 @@ module svk_carrier_checker
     (int'(costas_c5) <= PHASE_ERROR_LIMIT) && (int'(costas_c5) >= -PHASE_ERROR_LIMIT) &&
     (amplitude_c5 >= 0));
 
+  // The other modulations take a magnitude or the mean of two
+  a_amplitude_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && !eight_phase_c5 |->
+    (amplitude_c5 >= 0));
+
   // The issue interlock keeps C6 empty while an 8PSK symbol uses the
   // multipliers for its later pairs
   a_soft_pairs_exclusive :
