@@ -593,10 +593,10 @@ chapter, written from the specification.
        and three clocks behind an 8PSK item
      - Soft items (all six slots) with their quarter-turn flags; for every
        decision the six values w ahead of the soft scale, the lock metric,
-       the Costas error and the AGC amplitude; OQPSK timing errors, MER
-       and noise windows, lock rises, lock losses, acquisition requests,
-       applied preloads and timing lock rises against the model, idle at the
-       end. The OQPSK step carrier must turn exactly once and end locked, and
+       the Costas error, the AGC amplitude and G after the update; OQPSK
+       timing errors, MER and noise windows, lock rises, lock losses,
+       acquisition requests, applied preloads and timing lock rises against
+       the model, idle at the end. The OQPSK step carrier must turn exactly once and end locked, and
        no other carrier may turn. The last three carriers must show one timer
        request, two timer requests and no lock, and one loss without a
        request followed by one timer request and a new lock. The 8PSK
@@ -612,8 +612,9 @@ chapter, written from the specification.
        (-32,768, -32,768) among them. The other modulations reach full scale
        on one rail, because a single derotated point cannot saturate both.
        The run has output stalls, and then items seven clocks apart
-     - The streams of ``make test-carrier_loops`` and G after every
-       decision against the model
+     - Soft items, values ahead of the soft scale, Costas errors, AGC
+       amplitudes, G after every decision, OQPSK timing errors and the MER
+       and noise windows against the model
    * - ``make test-carrier_chain``
      - Timing and carrier recovery together on QPSK, OQPSK and 8PSK
        carriers. The QPSK carrier runs at roll-off 0.35, 8 Msym/s, Es/N0
