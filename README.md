@@ -538,7 +538,8 @@ Verification and function:
   waits for more input, so latency is long for slow carriers.
 - One mutant is waived with its reason in the table: row 31 sets a field
   that is never read. Row 13 left the table because release 1.1 rewrote its
-  line in the acquisition pass. Row 64 of the Viterbi decoder, a loop pass
+  line in the acquisition pass, and row 57 because the AGC amplitude sum of
+  carrier recovery was widened on its line. Row 64 of the Viterbi decoder, a loop pass
   that writes outside its vector, is equivalent under the language rules and
   in the synthesized netlist, where the write is dropped. Verilator instead
   cuts the index to the vector's address bits, and only that reading is
