@@ -15,11 +15,12 @@ context and the head of its candidate queue, computes the next context and
 writes it back in one clock. The context holds the search state, the
 eight-bit window, the bit counter of the 1,632-bit period, the miss counter,
 the delivery flag, the bits since the last re-resolution mark, the map
-timeout counters, the bits since a candidate last scored, the held flip
-request and the state of one candidate (hit count, polarity flag, polarity
-and group-phase knowledge, group slot and pending re-resolution), 88 bits per
-carrier. In LOCK the candidate state is the carrier's own, and the
-flywheel classifies the window at every 1,632nd bit. In HUNT the bit counter
+timeout counters, the bits since the carrier last scored, the held flip
+request, the count of scores in a row that confirms a lock, the codeword
+count of a burst and the state of one candidate (hit count, polarity flag,
+polarity and group-phase knowledge, group slot and pending re-resolution),
+95 bits per carrier. In LOCK the candidate state is the carrier's own, and
+the flywheel classifies the window at every 1,632nd bit. In HUNT the bit counter
 runs modulo 1,632 and gives each candidate its position. A bit at a sync
 position, or at a byte end while the carrier delivers, is held in the input
 register until the byte queue has room, whether it emits a byte or not. This

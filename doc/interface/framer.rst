@@ -27,8 +27,8 @@ table lists.
      - Misses in a row that lose lock
    * - framer_map_timeout
      - 0 to 65,535, 0 disables
-     - Bits out of lock, in units of 1,632 bits, after which the map flip
-       request is raised
+     - Bits out of confirmed lock, in units of 1,632 bits, after which the
+       map flip request is raised
 
 2. Bit input
 ~~~~~~~~~~~~
@@ -97,6 +97,14 @@ In LOCK the sync position is every 1,632nd bit after the bit that gave lock.
 A hit or a slip clears the miss count and a miss adds one to it. When the
 count reaches framer_misses the carrier returns to HUNT with no candidate and
 ``framer_regs_sync_loss[c]`` pulses. ``framer_regs_lock[c]`` is high in LOCK.
+
+A lock is confirmed when the carrier scores a hit or a slip at two sync
+positions in a row in LOCK. A miss before that starts the pair again. The
+lock of a true candidate is therefore confirmed at its sync byte H + 2
+(section 9), and a false lock on random payload is confirmed with a
+probability of about 128^-2 (6e-5). Confirmation acts on the map flip request
+alone (section 8), and in every other respect a lock that is not yet
+confirmed behaves as a confirmed one.
 
 4. Polarity and group phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,32 +225,58 @@ expected value. A sync byte that was a miss is delivered as received.
 8. Map flip request
 ~~~~~~~~~~~~~~~~~~~
 
-While the carrier is in HUNT, the unit counts its accepted bits.
-Each time the count reaches framer_map_timeout x 1,632, ``framer_resolver_flip[c]``
-pulses and the count starts again from zero. The pulse is held back while
-any candidate of the carrier has scored a hit or a slip at a sync position
-within the last 1,632 bits, the current bit included, and it comes at the
-first bit at which that is no longer true. The count stays at zero while the
-pulse is held back. A candidate on the right map therefore holds the request
-off from its second sync byte to lock, whatever framer_hits is. The count,
-the held pulse and the record of the last score are cleared when the carrier
-enters LOCK and at restart. A framer_map_timeout of 0 disables the request.
-The request is raised at every code rate.
+While the carrier is out of confirmed lock, that is in HUNT and in LOCK
+before the lock is confirmed (section 3), the unit counts its accepted bits.
+Each time the count reaches framer_map_timeout x 1,632,
+``framer_resolver_flip[c]`` pulses and the count starts again from zero. A
+score is a hit or a slip of a candidate at its sync position in HUNT, or of
+the carrier at its sync position in LOCK. The pulse is held back while the
+carrier has scored within the last 1,632 bits, the current bit included, and
+it comes at the first bit at which that is no longer true. The count stays at
+zero while the pulse is held back. A candidate on the right map therefore
+holds the request off from its second sync byte until its lock is confirmed,
+whatever framer_hits is. The count, the held pulse and the record of the last
+score are cleared when the lock is confirmed and at restart. A
+framer_map_timeout of 0 disables the request. The request is raised at every
+code rate.
 
-The resolver acts on the request only where hypotheses tie: QPSK and OQPSK
-at rate 5/6, and 8PSK at rates 2/3, 5/6 and 7/8, where it steps through a tie
-group of two or four symmetries (resolver chapter, section 8). A candidate
-needs two sync bytes under one map before it can hold the request off, so
-framer_map_timeout must be at least 2 wherever the request is needed, and a
-START refuses a lower value there (register chapter, section 5). The
-reset value of 4 periods moves a carrier off the wrong member of a pair
-within about 6,500 bits, and through a group of four within about 19,600
-bits. With random payload a
-false candidate scores in about one period in ten and rarely twice in a row,
-so on the wrong map the pulse is
+A lock that is lost before it is confirmed leaves the count running, so false
+locks do not postpone the request. This matters at framer_hits of 1, where a
+random match in the payload locks at once, and at 2, where a false candidate
+locks about once in ten periods. On random payload a false candidate scores
+in about one period in ten and rarely twice in a row, so on the wrong map the
+pulse comes framer_map_timeout x 1,632 bits after the one before and is
 seldom held back for more than one period. Restarting the count at every
 score instead would let false candidates postpone the request without limit
 when framer_map_timeout is large.
+
+The resolver acts on the request only where hypotheses tie: QPSK and OQPSK
+at rate 5/6, and 8PSK at rates 2/3, 5/6 and 7/8, where it steps through a tie
+group of two or four symmetries (resolver chapter, section 8). Decoded bits
+that left the resolver before the pulse still reach the unit under the old
+map. The Viterbi decoder holds at most 1,506 steps of a carrier, each one
+decoded bit: 1,024 in its input buffer, 224 in the trellis array and behind
+the last traceback, 256 in the two release banks and 2 in its output queue
+(Viterbi decoder chapter, sections 4 and 5). Fewer than 14 more lie in the
+resolver output register, the decoder input stage and the input register of
+this unit while the pulse takes two clocks to reach the resolver. The
+latency D from the pulse to the first bit under the new map is therefore at
+most 1,520 decoded bits at every modulation and rate with ties. The next 97
+bits can still be in error, because the traceback of the decoder spans both
+maps (resolver chapter, section 6).
+
+A candidate on the new map holds the next request off from its second sync
+byte, which ends at most D + 97 + 2 x 1,632 + 7 = 4,888 bits after the
+pulse. The pulse period must reach that bit, so framer_map_timeout must be at
+least 3 wherever the request is needed, and a START refuses a lower value
+there (register chapter, section 5). Because the pulse period is a whole
+number of periods, the first sync byte of a member falls at the same offset
+from the pulse at every visit, and a period of 2 can miss the same member
+every time. The first sync byte under the new map ends at most
+D + 97 + 1,639 = 3,256 bits after the pulse, which the flip bound F of the
+resolver chapter (section 8.2) covers with one period of its own. The reset
+value of 4 periods moves a carrier off the wrong member of a pair within
+about 6,500 bits, and through a group of four within about 19,600 bits.
 
 9. Time to lock and to the first codeword
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,6 +294,8 @@ error and no candidate of the carrier is dropped. H is framer_hits (0 acts as
      - Bit, at the latest
    * - Lock
      - p0 + (H - 1) x 1,632
+   * - Lock confirmed (section 3)
+     - p0 + (H + 1) x 1,632
    * - Delivery start S (section 6)
      - p0 + max(H + 6, 9) x 1,632
    * - Last byte of the first delivered codeword completed at the input
@@ -287,6 +323,14 @@ With the map timeout enabled, the bounds also need the map to stay put, which
 is the case from the second sync byte of the true candidate on (section 8).
 A flip between p0 and that byte makes the search start again under the
 other map.
+
+The bounds also need the carrier to be in HUNT at p0. At H = 1 on random
+payload the carrier spends most of its search in false locks of
+framer_misses periods each, in which no candidate is searched. The true sync
+byte starts a candidate only when it comes before the first random match of
+a search, which happens in about one search in 13. At a rate with ties only
+some visits to the right member then end in lock, and the flips go on until
+one does.
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.
@@ -376,6 +420,18 @@ delivered codewords. The table gives the tests and their results.
        periods of noise before their stream
      - every delivered codeword bit-exact, event counts as the model gives,
        including the flip requests of the 8PSK carriers
+   * - ``make test-framer_flip``
+     - Payload as decoded on the wrong member of a tie, with framer_hits of
+       0 and 1, framer_misses of 1 and 3 and framer_map_timeout of 3 and 4,
+       for at least 12 flip periods, the same at framer_hits of 2 and 3, and
+       two carriers at framer_map_timeout of 3 whose stream turns to the
+       right map D + 97 bits after their second flip request, with the first
+       sync byte at the latest bit of section 8
+     - every flip request within two bits of the model's bit, every interval
+       between requests equal to framer_map_timeout x 1,632 bits plus the
+       hold that the model gives, false locks and losses as the model gives,
+       and lock before a third request and bit-exact codewords on the
+       turning carriers
    * - ``make test-framer_reset``
      - Two carriers delivering when the unit is reset, a bit presented in the
        first clock after the reset

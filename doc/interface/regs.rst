@@ -824,7 +824,7 @@ is refused when any of them fails.
      - ENABLE of BURST = 0, MODULATION = 3 and FRAMES of ACQUISITION below 4
    * - Map timeout
      - MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER
-       is below 2
+       is below 3
    * - Lock timer
      - ENABLE of BURST = 0, MODULATION and CODE_RATE are checked, TIMEOUT of
        CARRIER_TIMEOUT is not 0, and 256 x TIMEOUT x b x R is below the flip
@@ -903,7 +903,7 @@ resolver and framer must both lock within one period of the carrier lock
 timer, 256 x TIMEOUT symbols (carrier recovery chapter, section 7). Where the
 hypotheses of the modulation tie at the code rate, the framer may first have
 to move the resolver through a tie group of G members by map flips, one after
-every MAP_TIMEOUT x 1,632 decoded bits in HUNT. The groups are those of the
+every MAP_TIMEOUT x 1,632 decoded bits out of confirmed lock. The groups are those of the
 resolver chapter (section 8): 8PSK has groups of 2 at rates 2/3 and 5/6 and of
 4 at rate 7/8, QPSK and OQPSK have pairs at rate 5/6, and BPSK has none,
 because the resolver drops every flip of a BPSK carrier. Every other
@@ -912,7 +912,9 @@ time to framer lock, flips included, by F decoded bits::
 
   F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632
 
-The bound holds provided that no false sync candidate holds a flip back. Here R
+The bound holds provided that no false sync candidate holds a flip back and
+that the framer is in HUNT at the first sync byte on the right member, which
+a HITS of 1 makes unlikely (framer chapter, section 9). Here R
 is the code rate, w is WINDOW_LOG2 of RESOLVER, L is the puncturing period,
 MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. A
 symbol carries b x R decoded bits, with b = 1 for BPSK, 2 for QPSK and OQPSK
@@ -922,11 +924,13 @@ other modulation at every rate with G above 1, that is QPSK and OQPSK at rate
 is not 0 and 256 x TIMEOUT x b x R is below F. A TIMEOUT of 0 turns the timer
 off and passes. The comparison is exact.
 
-A candidate needs two sync bytes under one map before it can hold a flip off
-(framer chapter, section 8), and a MAP_TIMEOUT of 0 turns the flips off. A
-START at a modulation and rate with G above 1 is therefore refused when
-MAP_TIMEOUT of FRAMER is below 2, whatever TIMEOUT is. Elsewhere the flips are
-dropped by the resolver and MAP_TIMEOUT is not checked.
+A candidate needs two sync bytes under one map before it can hold a flip
+off, and the decoded bits of the old map keep reaching the framer for up to
+1,520 bits after a flip. The framer chapter (section 8) shows that the flip
+period must then be at least three sync periods, and a MAP_TIMEOUT of 0 turns
+the flips off. A START at a modulation and rate with G above 1 is therefore
+refused when MAP_TIMEOUT of FRAMER is below 3, whatever TIMEOUT is. Elsewhere
+the flips are dropped by the resolver and MAP_TIMEOUT is not checked.
 
 The table below gives L and G per rate and the smallest TIMEOUT that satisfies
 the bound with the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3 (the
