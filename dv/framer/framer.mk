@@ -54,3 +54,16 @@ test-framer_burst: venv
 	cd $(FRAMER_BURST_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_burst.py check \
 	  --expected $(FRAMER_BURST_BUILD)/expected.txt --results $(FRAMER_BURST_BUILD)/results.txt
+
+TESTS += framer_flip
+
+FRAMER_FLIP_BUILD := $(BUILD)/framer_flip
+
+test-framer_flip: venv
+	mkdir -p $(FRAMER_FLIP_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --scenario flip --seed 21 --codewords 60 \
+	  --stimulus $(FRAMER_FLIP_BUILD)/stimulus.txt --expected $(FRAMER_FLIP_BUILD)/expected.txt
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_FLIP_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_FLIP_BUILD)/expected.txt --results $(FRAMER_FLIP_BUILD)/results.txt

@@ -12,6 +12,11 @@ CELL = 17
 FILL = BRANCHES - 1
 GROUP = 8
 HUNT_CAPACITY = 33
+CONFIRM_SCORES = 2
+# Decoded bits still under the old map after a flip request, and the bits
+# after them that the traceback can spoil
+FLIP_LATENCY_BITS = 1520
+TRACEBACK_ERROR_BITS = 97
 SEED = [1, 0, 0, 1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 0, 0]  # r1 .. r15
 
 CODEC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2)
@@ -93,7 +98,9 @@ class SpecSync:
         self.score_age = None
         self.flip_pending = False
         self.flip_bits = []
+        self.reach_bits = []
         self.scored = False
+        self.confirm = 0
         self.capacity = capacity
         self.invert = 0
         self.window = 0
@@ -150,6 +157,7 @@ class SpecSync:
         self.queue = []
         self.next_sync = position + CODEWORD * 8
         self.miss_count = 0
+        self.confirm = 0
         self.delivering = False
         self.lock_bits.append(position)
         self.start_check(position)
@@ -174,9 +182,9 @@ class SpecSync:
         return self
 
     def map_timeout(self, position):
-        """Bits out of lock. A flip that falls due waits until no candidate
-        has scored at its sync position within the last period."""
-        if self.locked is not None:
+        """Bits out of confirmed lock. A flip that falls due waits until the
+        carrier has not scored at a sync position within the last period."""
+        if self.locked is not None and self.confirm >= CONFIRM_SCORES:
             self.hunt_count = 0
             self.score_age = None
             self.flip_pending = False
@@ -191,6 +199,7 @@ class SpecSync:
             if self.timeout and self.hunt_count == self.timeout * CODEWORD * 8:
                 self.flip_pending = True
                 self.hunt_count = 0
+                self.reach_bits.append(position)
         if self.flip_pending and not held:
             self.flip_bits.append(position)
             self.flip_pending = False
@@ -227,6 +236,10 @@ class SpecSync:
             self.delivering = False
         if slip:
             self.slips += 1
+        if hit or slip:
+            self.scored = True
+        if self.confirm < CONFIRM_SCORES:
+            self.confirm = self.confirm + 1 if hit or slip else 0
         if hit or slip:
             self.miss_count = 0
         elif self.miss_count + 1 >= self.misses:
@@ -456,8 +469,157 @@ def check_bounds(expected, bounds, delivered, locks, events):
                       f" overflow {overflows}")
     print("TEST PASSED framer bounds: " + ", ".join(report))
 
+def wrong_member(rng, modulation, total):
+    """Decoded stream on the wrong member of a tie. At QPSK rate 5/6 it is the
+    transmitted stream XOR the input 1, 1, 0, 1, 0 repeated. For 8PSK it is
+    taken as random bits."""
+    if modulation == 3:
+        return [rng.randrange(2) for _ in range(total)]
+    tx = Transmitter(rng, identical=False)
+    sent = tx.bits(total // (8 * CODEWORD) + 1)[:total]
+    pattern = (1, 1, 0, 1, 0)
+    return [bit ^ pattern[index % len(pattern)] for index, bit in enumerate(sent)]
+
+
+def check_flip_rule(label, model, timeout, least):
+    """Every request framer_map_timeout periods after the previous one plus
+    its hold, and at least the flips asked for."""
+    period = 8 * CODEWORD
+    if len(model.flip_bits) < least:
+        raise SystemExit(f"{label}: {len(model.flip_bits)} flips, fewer than {least}")
+    previous = -1
+    for reach, flip in zip(model.reach_bits, model.flip_bits):
+        if reach - previous != timeout * period or flip < reach:
+            raise SystemExit(f"{label}: count reached at {reach}, flip at {flip},"
+                             f" previous flip at {previous}")
+        previous = flip
+
+
+def generate_flip(args):
+    """Payload decoded on the wrong member of a tie, and two carriers whose
+    stream turns to the right member after their second flip request."""
+    rng = random.Random(args.seed)
+    period = 8 * CODEWORD
+    carriers = {}
+    config = {}
+    modulation = {}
+    notes = []
+    rows = []
+    holds = []
+
+    # Carrier, hits, misses, map timeout, modulation, code rate
+    plan = [(0, 1, 3, 4, 1, 3), (1, 0, 1, 4, 1, 3), (2, 1, 1, 3, 3, 4), (3, 0, 3, 3, 3, 4),
+            (4, 2, 3, 3, 1, 3), (5, 3, 3, 4, 3, 4)]
+    for carrier, hits, misses, timeout, mod, rate in plan:
+        bits = wrong_member(rng, mod, (12 * timeout + 8) * period)
+        model = SpecSync(hits, misses, timeout=timeout).run(bits)
+        label = f"carrier {carrier} H={hits} M={misses} T={timeout}"
+        check_flip_rule(label, model, timeout, 12)
+        if hits <= 1 and model.losses == 0:
+            raise SystemExit(f"{label}: no false lock on the wrong member")
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        config[carrier] = (hits, misses, timeout)
+        modulation[carrier] = (mod, rate)
+        rows.append((carrier, 0, model))
+        holds.extend(flip - reach for reach, flip in zip(model.reach_bits, model.flip_bits))
+
+    # The latest first sync byte of section 8: D bits of the old member, 97
+    # bits of traceback errors, then the stream one bit after a sync byte starts
+    for carrier, hits, mod, rate in ((6, 3, 1, 3), (7, 5, 3, 4)):
+        timeout = 3
+        wrong = wrong_member(rng, mod, 4 * timeout * period)
+        early = SpecSync(hits, 3, timeout=timeout).run(wrong)
+        turn = early.flip_bits[1] + 1 + FLIP_LATENCY_BITS
+        tx = Transmitter(rng, identical=False)
+        sent = tx.bits(args.codewords)
+        # The last spoiled bit is the sync byte's first bit in error
+        spoiled = [rng.randrange(2) for _ in range(TRACEBACK_ERROR_BITS - 1)] + [sent[0] ^ 1]
+        bits = wrong[:turn] + spoiled + sent[1:]
+        first_sync = turn + TRACEBACK_ERROR_BITS + period - 1 + 7
+        if first_sync - early.flip_bits[1] != FLIP_LATENCY_BITS + TRACEBACK_ERROR_BITS + 1639:
+            raise SystemExit(f"carrier {carrier}: first sync {first_sync - early.flip_bits[1]}"
+                             " bits after the flip")
+        model = SpecSync(hits, 3, timeout=timeout).run(bits)
+        lock = first_sync + (hits - 1) * period
+        label = f"carrier {carrier} H={hits} turning"
+        check_flip_rule(label, model, timeout, 2)
+        if model.flip_bits != early.flip_bits[:2] or model.lock_bits[-1:] != [lock] or \
+                model.locked is None or not model.start_bits:
+            raise SystemExit(f"{label}: flips {model.flip_bits}, locks {model.lock_bits},"
+                             f" lock expected at {lock}")
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        config[carrier] = (hits, 3, timeout)
+        modulation[carrier] = (mod, rate)
+        rows.append((carrier, 1, model))
+        notes.append((carrier, tx.codewords))
+
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    with open(args.stimulus, "w") as handle:
+        for carrier in sorted(config):
+            hits, misses, timeout = config[carrier]
+            handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, (mod, rate) in sorted(modulation.items()):
+            handle.write(f"M {carrier} {mod} {rate} 0\n")
+        for carrier, turning, _ in rows:
+            if not turning:
+                handle.write(f"Q {carrier} 0 0 0\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        for carrier, turning, model in rows:
+            locked = int(model.locked is not None)
+            handle.write(f"P {carrier} {turning} {model.losses} {locked} " +
+                         " ".join(str(bit) for bit in model.flip_bits) + "\n")
+            if model.lock_bits:
+                handle.write(f"K {carrier} " + " ".join(str(bit) for bit in model.lock_bits) + "\n")
+        handle.write(f"# flip 1 longest_hold {max(holds)}\n")
+
+
+def check_flip(expected, rows, locks, flips, delivered, events):
+    """Flip requests and locks at the model's bits, losses as the model gives,
+    and the turning carriers deliver the transmitted codewords in order."""
+    report = []
+    for carrier, turning, losses, locked, wanted, lock_bits in rows:
+        seen = flips.get(carrier, [])
+        if len(seen) != len(wanted):
+            fail(f"carrier {carrier} made {len(seen)} flip requests, the model {len(wanted)}")
+        for number, (bit, got) in enumerate(zip(wanted, seen)):
+            if not bit + 1 <= got <= bit + 2:
+                fail(f"carrier {carrier} flip {number} after {got} bits, expected {bit + 1} or {bit + 2}")
+        got_locks = locks.get(carrier, [])
+        if len(got_locks) != len(lock_bits) or \
+                any(not bit + 1 <= got <= bit + 2 for bit, got in zip(lock_bits, got_locks)):
+            fail(f"carrier {carrier} locked after {got_locks[:4]} bits, the model at {lock_bits[:4]}")
+        got = events.get(carrier, [0, 0, 0, 0, 0, 0])
+        if got[0] != losses or got[2] != len(wanted) or got[3] != locked:
+            fail(f"carrier {carrier} losses, flips, lock {got[0]}, {got[2]}, {got[3]},"
+                 f" expected {losses}, {len(wanted)}, {locked}")
+        if turning:
+            words = [w for w in delivered.get((carrier, 0), []) if len(w) == CODEWORD]
+            reference = expected[(carrier, 0)]
+            if len(words) < 20:
+                fail(f"carrier {carrier} delivered {len(words)} codewords after the turn")
+            start = [k for k in range(len(reference)) if reference[k] == words[0]]
+            if not start or any(start[0] + number >= len(reference) or
+                                word != reference[start[0] + number]
+                                for number, word in enumerate(words)):
+                fail(f"carrier {carrier} codewords are not the transmitted ones in order")
+        report.append(f"c{carrier}:{len(seen)} flips {losses} losses")
+    print("TEST PASSED framer flip: " + ", ".join(report))
+
 
 def generate(args):
+    if args.scenario == "flip":
+        generate_flip(args)
+        return
     if args.scenario == "reset":
         generate_reset(args)
         return
@@ -731,8 +893,17 @@ def check(args):
     meta = {}
     spoils = {}
     bounds = []
+    flip_rows = []
     with open(args.expected) as handle:
         for line in handle:
+            if line.startswith("P"):
+                fields = [int(x) for x in line.split()[1:]]
+                flip_rows.append(fields[:4] + [fields[4:], []])
+                continue
+            if line.startswith("K"):
+                fields = [int(x) for x in line.split()[1:]]
+                flip_rows[-1][5] = fields[1:]
+                continue
             if line.startswith("B"):
                 bounds.append([int(x) for x in line.split()[1:]])
                 continue
@@ -749,6 +920,7 @@ def check(args):
     delivered = {}
     leaving = {}
     locks = {}
+    flips = {}
     events = {}
     current_epoch = {}
     slip_marks = []
@@ -773,6 +945,8 @@ def check(args):
                 leaving.setdefault(key, {})[len(words) - 1] = int(fields[5])
             elif fields[0] == "L":
                 locks.setdefault(int(fields[1]), []).append(int(fields[2]))
+            elif fields[0] == "P":
+                flips.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "E":
                 events[int(fields[1])] = [int(x) for x in fields[2:]]
             elif fields[0] == "R":
@@ -828,6 +1002,9 @@ def check(args):
         return runs, checked, index
 
     report = []
+    if "flip" in meta:
+        check_flip(expected, flip_rows, locks, flips, delivered, events)
+        return
     if "bounds" in meta:
         paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
                   for key, words in delivered.items()}
@@ -891,7 +1068,7 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--codewords", type=int, default=72)
     parser.add_argument("--noise-bits", type=int, default=30000)
-    parser.add_argument("--scenario", choices=["main", "reset", "bounds"], default="main")
+    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip"], default="main")
     parser.add_argument("--stimulus")
     parser.add_argument("--expected")
     parser.add_argument("--results")

@@ -76,6 +76,7 @@ module svk_framer_tb;
   int          sync_errors  [NUM_CARRIERS];
   int          accepted     [NUM_CARRIERS];
   bit          was_locked   [NUM_CARRIERS];
+  bit          lock_free    [NUM_CARRIERS];
   int          results;
   int          stall_cycles;
   int          failures;
@@ -100,6 +101,9 @@ module svk_framer_tb;
         // Burst mode and packets of a burst carrier
         regs_config[item.carrier].burst_mode    = item.epoch[0];
         regs_config[item.carrier].burst_packets = BURST_PACKETS_BITS'(item.value);
+      end else if (item.kind == "Q") begin
+        // The model gives this carrier's lock at the end
+        lock_free[item.carrier] = 1'b1;
       end else if (item.kind == "M") begin
         regs_config[item.carrier].modulation = svk_modulation_e'(item.epoch);
         regs_config[item.carrier].code_rate  = svk_code_rate_e'(item.value);
@@ -132,6 +136,7 @@ module svk_framer_tb;
       sync_errors[carrier] = 0;
       accepted[carrier]    = 0;
       was_locked[carrier]  = 1'b0;
+      lock_free[carrier]   = 1'b0;
     end
     load_stimulus();
     results = $fopen("results.txt", "w");
@@ -246,6 +251,9 @@ module svk_framer_tb;
         end
         // Map flips are counted in the epoch with the noise only
         if (framer_resolver_flip[carrier] && epochs[carrier] == 0) flips[carrier]++;
+        if (framer_resolver_flip[carrier]) begin
+          $fwrite(results, "P %0d %0d\n", carrier, accepted[carrier]);
+        end
       end
     end
     if (viterbi_framer_valid && viterbi_framer_ready) begin
@@ -262,7 +270,8 @@ module svk_framer_tb;
               slips[carrier], flips[carrier], framer_regs_lock[carrier], overflows[carrier],
               sync_errors[carrier]);
       // A burst carrier waits between bursts out of lock
-      if (used[carrier] && !regs_config[carrier].burst_mode && !framer_regs_lock[carrier]) begin
+      if (used[carrier] && !regs_config[carrier].burst_mode && !lock_free[carrier] &&
+          !framer_regs_lock[carrier]) begin
         $display("TEST FAILED carrier %0d not locked at the end", carrier);
         failures++;
       end
