@@ -21,6 +21,7 @@ package svk_framer_pkg;
   localparam int unsigned SCRAMBLER_BITS = 15;
   localparam logic [SCRAMBLER_BITS-1:0] SCRAMBLER_SEED = 15'b000_0000_1010_1001;
   localparam int unsigned TIMEOUT_BITS = 16;
+  localparam logic [1:0] CONFIRM_SCORES = 2'd2;
   localparam int unsigned HUNT_DEPTH = 32;
 
   // --------------------------------------------------------------------------
@@ -60,6 +61,7 @@ package svk_framer_pkg;
     logic [TIMEOUT_BITS-1:0]       hunt_units;
     logic [BIT_COUNT_BITS-1:0]     score_age;
     logic                          flip_pending;
+    logic [1:0]                    confirm_count;
     logic [BURST_PACKETS_BITS-1:0] burst_codeword;
   } svk_framer_sync_context_t;
 

@@ -63,6 +63,7 @@ module svk_framer_sync
       hunt_units: '0,
       score_age: MARK_NONE,
       flip_pending: 1'b0,
+      confirm_count: '0,
       burst_codeword: '0
   };
 
@@ -90,6 +91,7 @@ module svk_framer_sync
       hunt_units: '0,
       score_age: MARK_NONE,
       flip_pending: 1'b0,
+      confirm_count: CONFIRM_SCORES,
       burst_codeword: '0
   };
 
@@ -339,10 +341,11 @@ module svk_framer_sync
         end
 
         if (lock_entered) begin
-          context_next.state      = SYNC_LOCK;
-          context_next.bit_count  = '0;
-          context_next.miss_count = '0;
-          context_next.delivering = 1'b0;
+          context_next.state         = SYNC_LOCK;
+          context_next.bit_count     = '0;
+          context_next.miss_count    = '0;
+          context_next.confirm_count = '0;
+          context_next.delivering    = 1'b0;
         end
       end
 
@@ -365,6 +368,11 @@ module svk_framer_sync
             context_next.miss_count = context_now.miss_count + 1'b1;
           end
         end
+
+        // Two scores in a row confirm the lock
+        if (at_sync && (context_now.confirm_count != CONFIRM_SCORES)) begin
+          context_next.confirm_count = (hit || slip) ? context_now.confirm_count + 1'b1 : '0;
+        end
       end
     endcase
 
@@ -383,11 +391,12 @@ module svk_framer_sync
       emit_s0 = byte_done && context_now.delivering;
     end
 
-    // Map timeout counted in codeword lengths of bits out of lock. A flip
-    // that falls due waits while any candidate has scored within the last
-    // period, because a candidate that keeps scoring may be on the right map
-    // and a flip would take that map away before lock.
-    scored = due && (hit || slip);
+    // Map timeout counted in codeword lengths of bits out of confirmed lock.
+    // A flip that falls due waits while the carrier has scored within the
+    // last period, because a candidate or lock that keeps scoring may be on
+    // the right map. A false lock must not restart the count, or frequent
+    // false locks at low framer_hits would hold the flip off for ever.
+    scored = at_sync && (hit || slip);
     flip_held = scored || (context_now.score_age < LAST_BIT);
     flip_reached = context_now.flip_pending;
     context_next.score_age = scored ? '0 :
@@ -410,7 +419,7 @@ module svk_framer_sync
     flip_due = flip_reached && !flip_held;
     context_next.flip_pending = flip_reached && flip_held;
 
-    if (context_next.state == SYNC_LOCK) begin
+    if ((context_next.state == SYNC_LOCK) && (context_next.confirm_count == CONFIRM_SCORES)) begin
       context_next.hunt_bits    = '0;
       context_next.hunt_units   = '0;
       context_next.score_age    = MARK_NONE;
