@@ -69,7 +69,19 @@ FRAMER_PERIOD_BITS = 1632
 TIMER_UNIT_SYMBOLS = 256
 # decoded bits per symbol are b R, b per modulation BPSK, QPSK, OQPSK, 8PSK
 SYMBOL_BITS = (1, 2, 2, 3)
-MAP_TIMEOUT_MIN_TIE = 2
+
+
+def map_timeout_minimum():
+    """Smallest MAP_TIMEOUT that a START accepts at a tie, from the table of
+    start checks."""
+    checks = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Start checks of the shadow set")
+    rule = dict(checks)["Map timeout"]
+    prefix = "MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER is below "
+    assert rule.startswith(prefix), rule
+    return int(rule[len(prefix):])
+
+
+MAP_TIMEOUT_MIN_TIE = map_timeout_minimum()
 
 
 def lock_timer_rows():

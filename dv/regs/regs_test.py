@@ -856,7 +856,7 @@ def scenario_timer(ops, rng):
     expect(smallest(configure(eight, 4, 10, 0, 4)) == smallest(configure(eight, 4, 10, 1, 4)),
            "HITS 0 as 1")
     for modulation in (HEADER["SVK_MODULATION_QPSK"], HEADER["SVK_MODULATION_OQPSK"]):
-        for rate, window, hits, map_timeout in ((3, 15, 0, 2), (3, 0, 15, 0xFFFF)):
+        for rate, window, hits, map_timeout in ((3, 15, 0, 3), (3, 0, 15, 0xFFFF)):
             shadow = configure(modulation, rate, window, hits, map_timeout)
             least = smallest(shadow)
             label = f"modulation {modulation} w {window} H {hits} MAP_TIMEOUT {map_timeout}"
@@ -888,15 +888,16 @@ def scenario_timer(ops, rng):
 
 
 def scenario_map_timeout(ops, rng):
-    """MAP_TIMEOUT below 2 refused at every modulation and rate with ties."""
-    from regs_model import lock_timer_pass, map_timeout_pass, smallest_timeout, tie_group
+    """MAP_TIMEOUT below 3 refused at every modulation and rate with ties."""
+    from regs_model import (MAP_TIMEOUT_MIN_TIE, lock_timer_pass, map_timeout_pass, smallest_timeout,
+                            tie_group)
     ops.reset()
     carrier = ops.n - 1
     rows = ops.model.timer_rows
     address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
                for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
     keep_framer = HEADER["SVK_FRAMER_RESET"] & ~HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]
-    minimum = HEADER["SVK_FRAMER_MAP_TIMEOUT_MIN_TIE"]
+    minimum = MAP_TIMEOUT_MIN_TIE
     program(ops, carrier, 8, 0, 0x600000)
     ties = 0
     for name in MODULATIONS:
@@ -907,17 +908,19 @@ def scenario_map_timeout(ops, rng):
             shadow = dict(ops.model.carriers[carrier].shadow)
             tie = tie_group(shadow, rows) > 1
             ties += tie
-            # the timer off, the reset timer, and a timer just long enough at MAP_TIMEOUT 2
+            # the timer off, the reset timer, and a timer just long enough at the
+            # smallest MAP_TIMEOUT accepted
             least = smallest_timeout(dict(shadow, framer_map_timeout=minimum), rows)
             for timeout in (0, HEADER["SVK_CARRIER_TIMEOUT_RESET"], least):
                 ops.write(address["CARRIER_TIMEOUT"], timeout)
-                for map_timeout in (0, 1, minimum, minimum + 1):
+                for map_timeout in (0, 1, 2, 3, 4):
                     ops.write(address["FRAMER"], keep_framer |
                               (map_timeout << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
                     trial = dict(shadow, framer_map_timeout=map_timeout, carrier_lock_timeout=timeout)
-                    expect(map_timeout_pass(trial, rows) == (not tie or map_timeout >= 2),
+                    expect(map_timeout_pass(trial, rows) == (not tie or map_timeout >= 3),
                            f"{name} rate {RATE_NAMES[rate]} MAP_TIMEOUT {map_timeout}")
-                    # the timer passes below MAP_TIMEOUT 2, so only the map check refuses there
+                    # the timer passes below the smallest accepted value, so only the
+                    # map check refuses there
                     expect(lock_timer_pass(trial, rows) or map_timeout > minimum,
                            f"{name} rate {RATE_NAMES[rate]} timer at MAP_TIMEOUT {map_timeout}")
                     refused = not (map_timeout_pass(trial, rows) and lock_timer_pass(trial, rows))
