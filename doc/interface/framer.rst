@@ -273,8 +273,10 @@ there (register chapter, section 5). Because the pulse period is a whole
 number of periods, the first sync byte of a member falls at the same offset
 from the pulse at every visit, and a period of 2 can miss the same member
 every time. The first sync byte under the new map ends at most
-D + 97 + 1,639 = 3,256 bits after the pulse, which the flip bound F of the
-resolver chapter (section 8.2) covers with one period of its own. The reset
+D + 97 + 1,639 = 3,256 bits after the pulse, so lock on the new member comes
+at most 3,256 + (H - 1) x 1,632 bits after it. That is within the H + 1
+periods that the flip bound F of the resolver chapter (section 8.2) allows
+after the last flip. The reset
 value of 4 periods moves a carrier off the wrong member of a pair within
 about 6,500 bits, and through a group of four within about 19,600 bits.
 
@@ -371,7 +373,7 @@ the byte queue is full. At most one carrier has an event in a clock.
    * - ``framer_regs_polarity_slip[c]``
      - Slip at a sync position in LOCK with no re-resolution pending
    * - ``framer_resolver_flip[c]``
-     - Map timeout reached out of lock
+     - Map timeout reached out of confirmed lock
    * - ``framer_regs_hunt_overflow[c]``
      - Candidate dropped because the carrier already holds 33
 
