@@ -102,9 +102,9 @@ A lock is confirmed when the carrier scores a hit or a slip at two sync
 positions in a row in LOCK. A miss before that starts the pair again. The
 lock of a true candidate is therefore confirmed at its sync byte H + 2
 (section 9), and a false lock on random payload is confirmed with a
-probability of about 128^-2 (6e-5). Confirmation acts on the map flip request
-alone (section 8), and in every other respect a lock that is not yet
-confirmed behaves as a confirmed one.
+probability of about framer_misses x 128^-2 (2e-4 for framer_misses = 3).
+Confirmation acts on the map flip request alone (section 8), and in every
+other respect a lock that is not yet confirmed behaves as a confirmed one.
 
 4. Polarity and group phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
