@@ -903,11 +903,11 @@ resolver and framer must both lock within one period of the carrier lock
 timer, 256 x TIMEOUT symbols (carrier recovery chapter, section 7). Where the
 hypotheses of the modulation tie at the code rate, the framer may first have
 to move the resolver through a tie group of G members by map flips, one after
-every MAP_TIMEOUT x 1,632 decoded bits out of confirmed lock. The groups are those of the
-resolver chapter (section 8): 8PSK has groups of 2 at rates 2/3 and 5/6 and of
-4 at rate 7/8, QPSK and OQPSK have pairs at rate 5/6, and BPSK has none,
-because the resolver drops every flip of a BPSK carrier. Every other
-modulation and rate has G = 1. The resolver chapter (section 8.2) bounds the
+every MAP_TIMEOUT x 1,632 decoded bits out of confirmed lock. The groups are
+those of the resolver chapter (section 8): 8PSK has groups of 2 at rates 2/3
+and 5/6 and of 4 at rate 7/8, QPSK and OQPSK have pairs at rate 5/6, and
+BPSK has none, because the resolver drops every flip of a BPSK carrier. Every
+other modulation and rate has G = 1. The resolver chapter (section 8.2) bounds the
 time to framer lock, flips included, by F decoded bits::
 
   F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632

@@ -653,8 +653,8 @@ slip and sets resolution_change on the next code bit sent. In every other
 case the pulse is dropped.
 
 A first lock therefore needs at most G - 1 flips, each after framer_map_timeout
-x 1,632 decoded bits out of confirmed lock (framer chapter, section 8), and the same holds
-after a step that the framer has to recover. From the first hypothesis lock,
+x 1,632 decoded bits out of confirmed lock (framer chapter, section 8), and the
+same holds after a step that the framer has to recover. From the first hypothesis lock,
 at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 
   F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632
@@ -662,9 +662,9 @@ at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 decoded bits, where R is the code rate and H is framer_hits (0 taken as 1),
 as long as no false candidate holds a flip back and the framer is in HUNT at
 the first sync byte on the right member (framer chapter, sections 8 and 9).
-The last of the H + 1 periods covers the bits that are still on their way to
-the framer under the old map after the last flip, and the first sync byte
-under the new map (framer chapter, section 8).
+After the last flip, the H + 1 periods cover the decoded bits still on their
+way to the framer under the old map, the wait for the first sync byte under
+the new map and the H - 1 periods to lock (framer chapter, section 8).
 An 8PSK symbol carries 3 R decoded bits. A carrier that decodes below the
 lock threshold of carrier recovery is held only by decoding, so its lock
 timer must cover F:
