@@ -655,15 +655,19 @@ case the pulse is dropped.
 Bits sent before carrier lock count towards the map timeout too, so a first
 lock can take more flips than G - 1. From carrier lock on, at most G - 1
 flips reach the transmitted member, each after at most framer_map_timeout x
-1,632 decoded bits in HUNT (framer chapter, section 8), the first of them
-possibly sooner, and the same holds after a step that the framer has to
-recover. From the first hypothesis lock,
+1,632 decoded bits out of confirmed lock (framer chapter, section 8), the
+first of them possibly sooner, and the same holds after a step that the
+framer has to recover. From the first hypothesis lock,
 at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 
   F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632
 
 decoded bits, where R is the code rate and H is framer_hits (0 taken as 1),
-as long as no false candidate holds a flip back (framer chapter, section 8).
+as long as no false candidate holds a flip back and the framer is in HUNT at
+the first sync byte on the right member (framer chapter, sections 8 and 9).
+After the last flip, the H + 1 periods cover the decoded bits still on their
+way to the framer under the old map, the wait for the first sync byte under
+the new map and the H - 1 periods to lock (framer chapter, section 8).
 An 8PSK symbol carries 3 R decoded bits. A carrier that decodes below the
 lock threshold of carrier recovery is held only by decoding, so its lock
 timer must cover F:

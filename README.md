@@ -440,7 +440,7 @@ Verification and function:
   model places carrier 4's lock two symbols after the block's.
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
-  other one. FRAMER.MAP_TIMEOUT must be at least 2 there (reset value 4).
+  other one. FRAMER.MAP_TIMEOUT must be at least 3 there (reset value 4).
 - A 20 dB fade of 720 symbols costs carrier lock and framer sync, so
   `top_fades` makes its uncorrectable codewords with 180 degree steps.
   Corrected-byte counts are bounded there, not predicted.
@@ -491,7 +491,7 @@ Verification and function:
   stall only through bit-exact packets and zero OVERRUN counts.
 - START checks CARRIER_TIMEOUT against the flip bound for 8PSK at every rate
   and for QPSK and OQPSK at rate 5/6, and refuses a FRAMER.MAP_TIMEOUT below
-  2 at these five tie cases. BPSK at every rate and QPSK and OQPSK at rates
+  3 at these five tie cases. BPSK at every rate and QPSK and OQPSK at rates
   without ties are not checked, although by computation, not simulation, a
   link below LOCK.THRESHOLD needs up to 54 units there (BPSK at rate 1/2).
   The reset value of 64 covers every modulation and rate, and doubles the
