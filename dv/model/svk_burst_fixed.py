@@ -582,15 +582,15 @@ GAIN_AGREEMENT = 1e-3
 
 def check_constants(expect):
     signs = "".join("+" if s > 0 else "-" for s in SIGNS)
-    expect(signs == CHAPTER_SIGNS and np.array_equal(SIGNS, btx.SIGNS),
+    expect("preamble_signs", signs == CHAPTER_SIGNS and np.array_equal(SIGNS, btx.SIGNS),
            "preamble signs as printed in the chapter and as sent by the transmitter")
     alpha = tuple(round(2 ** 20 * math.atan(2.0 ** -j) / (2 * math.pi)) for j in range(ARCTAN_STEPS))
-    expect(alpha == ALPHA, "arctangent angles round(2^20 atan(2^-j) / 2 pi)")
+    expect("arctangent_angles", alpha == ALPHA, "arctangent angles round(2^20 atan(2^-j) / 2 pi)")
     root = math.sqrt(63 * CORDIC_GAIN / 1024)
     derived = (round(2 ** 16 * root), round(2 ** 16 * math.sqrt(2) * root),
                round(2 ** 16 * math.sqrt(1 / math.pi) * root), round(2 ** 16 * math.sqrt(2 / math.pi) * root),
                round(2 ** 32 / (63 * CORDIC_GAIN)))
-    expect(derived == (GAMMA["BPSK"], GAMMA["QPSK"], PSI["BPSK"], PSI["QPSK"], LAMBDA),
+    expect("derived_constants", derived == (GAMMA["BPSK"], GAMMA["QPSK"], PSI["BPSK"], PSI["QPSK"], LAMBDA),
            f"Gamma, Psi and LAMBDA from their definitions {derived}")
 
 
@@ -608,7 +608,7 @@ def check_arctangent(expect, rng, count=200_000):
         exact = math.atan2(y, x) / (2 * math.pi) * 2 ** 20
         worst_angle = max(worst_angle, abs(wrap(round(angle - exact)) + (angle - exact - round(angle - exact))))
         worst_magnitude = max(worst_magnitude, abs(magnitude / (CORDIC_GAIN * math.hypot(x, y)) - 1))
-    expect(worst_angle <= 6 and worst_magnitude <= 2e-5,
+    expect("arctangent_accuracy", worst_angle <= 6 and worst_magnitude <= 2e-5,
            f"arctangent over {count:,} vectors: angle within {worst_angle:.2f} units (6), magnitude "
            f"within {worst_magnitude:.1e} (2e-5)")
 
@@ -617,7 +617,7 @@ def check_reciprocal(expect):
     worst = max(abs(x1 * 2.0 ** z / 2 ** 31 * d - 1) for d in range(1, 65536) for z, x1 in [reciprocal(d)])
     wide = [int(v) for v in np.random.default_rng(5).integers(1, 1 << 32, 20000)]
     worst_wide = max(abs(x1 * 2.0 ** z / 2 ** 47 * d - 1) for d in wide for z, x1 in [reciprocal_wide(d)])
-    expect(worst < 1e-4 and worst_wide < 1e-4 and reciprocal(0) == reciprocal(1)
+    expect("reciprocal", worst < 1e-4 and worst_wide < 1e-4 and reciprocal(0) == reciprocal(1)
            and reciprocal_wide(0) == reciprocal_wide(1),
            f"reciprocal within {worst:.1e} of 1 / D over 16 bits and {worst_wide:.1e} over 32 bits, "
            f"zero taken as 1")
@@ -644,7 +644,7 @@ def check_stream(expect, rng):
     detections = run_stream(events, {0: setup})
     grid = [(detected, e.tau0, e.frequency, e.phase, e.gain, e.noise) for _, detected, e in found]
     stream = [(index[d.detected_row], *d.handoff()[2:]) for d in detections]
-    expect(grid == stream and len(grid) == len(records),
+    expect("stream_grid", grid == stream and len(grid) == len(records),
            f"stream model and grid scan agree on {len(stream)} detections of {len(records)} bursts")
 
 
@@ -701,10 +701,10 @@ def self_check():
 
     failed = []
 
-    def expect(condition, text):
-        print(f"  {'ok  ' if condition else 'FAIL'} {text}", flush=True)
+    def expect(check, condition, text):
+        print(f"  {'ok  ' if condition else 'FAIL'} {check}: {text}", flush=True)
         if not condition:
-            failed.append(text)
+            failed.append((check, text))
 
     start = time.time()
     print("constants", flush=True)
@@ -719,21 +719,27 @@ def self_check():
         same = [row for row in rows if row is not None]
         f_diff, t_diff, p_diff, g_diff, n_diff, f_true, t_true = (np.array(column) for column in zip(*same))
         name = f"{modulation} {esn0:g} dB, rail {rail}"
+        check = f"{modulation.lower()}_{esn0:g}db_rail_{rail:g}"
         print(f"    {name}: {len(rows)} of {sent} detected, {len(rows) - len(same)} on another centre; "
               f"frequency {rms(f_diff):.1e} of Rs, centre {rms(t_diff):.1e} symbol, phase {rms(p_diff):.3f} "
               f"degrees; against the true offsets frequency RMS {100 * rms(f_true):.4f}% of Rs, timing RMS "
               f"{rms(t_true):.4f} symbol", flush=True)
-        expect(sent - len(same) <= misses, f"{name}: {len(same)} of {sent} detected on the double's centre "
-               f"(at least {sent - misses})")
-        expect(rms(f_diff) <= f_limit and rms(t_diff) <= t_limit and rms(p_diff) <= p_limit,
+        expect(f"{check}_detected", sent - len(same) <= misses,
+               f"{name}: {len(same)} of {sent} detected on the double's centre (at least {sent - misses})")
+        expect(f"{check}_rms", rms(f_diff) <= f_limit and rms(t_diff) <= t_limit and rms(p_diff) <= p_limit,
                f"{name}: RMS from double precision {rms(f_diff):.1e} of Rs ({f_limit:g}), {rms(t_diff):.1e} "
                f"symbol ({t_limit:g}), {rms(p_diff):.3f} degrees ({p_limit:g})")
-        expect(abs(np.median(g_diff)) <= GAIN_AGREEMENT and abs(np.median(n_diff)) <= GAIN_AGREEMENT,
-               f"{name}: G and N_pre over double precision {1 + np.median(g_diff):.4f} and "
-               f"{1 + np.median(n_diff):.4f} (median, within {100 * GAIN_AGREEMENT:g}%)")
+        expect(f"{check}_gain", abs(np.median(g_diff)) <= GAIN_AGREEMENT,
+               f"{name}: G over double precision {1 + np.median(g_diff):.4f} (median, within "
+               f"{100 * GAIN_AGREEMENT:g}%)")
+        expect(f"{check}_n_pre", abs(np.median(n_diff)) <= GAIN_AGREEMENT,
+               f"{name}: N_pre over double precision {1 + np.median(n_diff):.4f} (median, within "
+               f"{100 * GAIN_AGREEMENT:g}%)")
 
     print(f"{len(failed)} failed checks, {time.time() - start:.0f} s")
     if failed:
+        for check, text in failed:
+            print(f"CHECK FAILED {check} {text}")
         print("TEST FAILED model_burst_fixed")
         sys.exit(1)
     print("TEST PASSED model_burst_fixed")

@@ -5,7 +5,30 @@
 
 import math
 import os
+import re
 import sys
+
+
+class Failures(list):
+    """Failing checks of one verdict. A check sets its name in check before it
+    appends, and a message that starts with "carrier N:" is filed under
+    carrierN_<check>, so that the known-failure list can name one carrier's
+    check and no other."""
+
+    def __init__(self):
+        super().__init__()
+        self.check = "verdict"
+        self.identifiers = []
+
+    def append(self, message):
+        super().append(message)
+        carrier = re.match(r"carrier (\d+):", message)
+        self.identifiers.append(f"carrier{carrier.group(1)}_{self.check}" if carrier else self.check)
+
+    def report(self):
+        for identifier, message in zip(self.identifiers, self):
+            print(f"CHECK FAILED {identifier} {message}")
+        print("TEST FAILED " + "; ".join(self))
 
 
 def read_lines(path):
@@ -85,6 +108,7 @@ def check_counters(model, results, captures, failures):
         for name in STEADY:
             before = captures.get(f"steady_mark_{carrier}_{name}")
             after = captures.get(f"steady_check_{carrier}_{name}")
+            failures.check = "steady_reads"
             if before is None or after is None:
                 failures.append(f"carrier {carrier}: {name} not read at both marks")
                 continue
@@ -95,6 +119,7 @@ def check_counters(model, results, captures, failures):
                 continue
             if name == "uncorrectable_count" and corrupted.get(source):
                 continue
+            failures.check = f"steady_{name}"
             if after != before:
                 failures.append(f"carrier {carrier}: {name} moved from {before} to {after} "
                                 "while packets arrived bit-exact")
@@ -107,17 +132,20 @@ def check_counters(model, results, captures, failures):
         uncorrectable = captures.get(f"final_{carrier}_uncorrectable_count")
         lock_losses = captures.get(f"final_{carrier}_lock_loss_count")
         span = spans.get(carrier)
+        failures.check = "counters_reads"
         if None in (corrected, uncorrectable, lock_losses) or span is None:
             failures.append(f"carrier {carrier}: final counters or packet span missing")
             continue
         first, following, tuser_seen, tuser_delivered = span
         print(f"carrier {carrier}: packets {first} to {following - 1} received, corrected "
               f"{corrected}, uncorrectable {uncorrectable}, lock losses {lock_losses}")
+        failures.check = "counters_lock_losses"
         if losses.get(source) == 0 and lock_losses != 0:
             failures.append(f"carrier {carrier}: {lock_losses} lock losses, model 0")
 
         # packets up to three past the last one received may be in the output buffer
         listed = corrupted.get(source, [])
+        failures.check = "counters_first"
         if any(index < first for index, _, _ in listed):
             failures.append(f"carrier {carrier}: a corrupted packet precedes the first delivered")
             continue
@@ -130,14 +158,18 @@ def check_counters(model, results, captures, failures):
         if not clean.get(source):
             high_words += 3
         missing = [index for index, _, ok in inside if not ok]
+        failures.check = "counters_tuser"
         if len(missing) != tuser_seen:
             failures.append(f"carrier {carrier}: {tuser_seen} of {len(missing)} uncorrectable "
                             "packets arrived with TUSER")
+        failures.check = "counters_corrected"
         if clean.get(source) and not low_bytes <= corrected <= high_bytes:
             failures.append(f"carrier {carrier}: {corrected} corrected bytes, transmitter put "
                             f"{low_bytes} to {high_bytes} into the packets received")
+        failures.check = "counters_corrupted"
         if listed and not inside:
             failures.append(f"carrier {carrier}: no corrupted packet within the packets received")
+        failures.check = "counters_uncorrectable"
         if not low_words <= uncorrectable <= high_words:
             failures.append(f"carrier {carrier}: {uncorrectable} uncorrectable packets, "
                             f"{low_words} to {high_words} expected from TUSER and the transmitter")
@@ -151,6 +183,7 @@ def check_lock_losses(model, captures, failures):
     for line in model:
         if line[0] != "lock_loss_check":
             continue
+        failures.check = line[0]
         carrier, source = line[1], line[2]
         block = captures.get(line[3])
         if block is None or source not in losses:
@@ -252,6 +285,7 @@ def check_slips(model, results, failures):
         if line[0] == "slip_step":
             steps.setdefault(line[1], []).append(line[2:])
     marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
+    failures.check = "slip_step"
     for carrier, records in steps.items():
         good, flagged, lost = placed_packets(results, carrier)
         if not good:
@@ -311,6 +345,7 @@ def check_turns(model, results, marks, failures):
     for line in model:
         if line[0] not in ("turn_trace", "turn_quiet"):
             continue
+        failures.check = line[0]
         carrier, name, index, sample = line[1], line[2], int(line[3]), int(line[4])
         degrees, decision = line[5], int(line[6])
         step = steps.get((carrier, index))
@@ -411,7 +446,8 @@ def check_stale_requests(line, test_dir, failures):
 
 def compare_runs(first_dir, second_dir, carriers):
     """Delivered stream, counters and events of the given carriers in two runs."""
-    failures = []
+    failures = Failures()
+    failures.check = "compare"
     runs = [read_lines(os.path.join(folder, "results.txt")) for folder in (first_dir, second_dir)]
     # packets are compared up to the end of the shorter run, because the
     # other one can go on for carriers of its own
@@ -457,7 +493,7 @@ def compare_runs(first_dir, second_dir, carriers):
                 failures.append(f"carrier {carrier}: {EVENT_NAMES.get(bit, bit)} events "
                                 f"{events[0].get(bit)} against {events[1].get(bit)}")
     if failures:
-        print("TEST FAILED " + "; ".join(failures))
+        failures.report()
         sys.exit(1)
     print(f"TEST PASSED runs of {os.path.basename(os.path.normpath(first_dir))} and "
           f"{os.path.basename(os.path.normpath(second_dir))} agree")
@@ -470,7 +506,8 @@ def main():
     test_dir = sys.argv[1]
     results = read_lines(os.path.join(test_dir, "results.txt"))
     model = read_lines(os.path.join(test_dir, "model.txt"))
-    failures = []
+    failures = Failures()
+    failures.check = "simulation"
 
     rc_path = os.path.join(test_dir, "sim.rc")
     rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
@@ -490,6 +527,7 @@ def main():
     # Each requirement is paired with the record of its own step, because the
     # scoreboard restarts its count at a mode switch and a later record of the
     # carrier belongs to another span.
+    failures.check = "packets_required"
     delivered = {}
     for line in results:
         if line[0] == "packets":
@@ -515,9 +553,11 @@ def main():
     captures = {line[1]: int(line[2], 16) for line in results if line[0] == "capture"}
     records = [line for line in results if line[0] == "mer_window"]
     marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
+    failures.check = "mer_check"
     if any(len(line) != 6 for line in records):
         failures.append("MER window record without its carrier")
     for line in model:
+        failures.check = line[0]
         if line[0] == "mer_check":
             # the block's windows of this carrier alone, against the model's
             # windows of the same index from the carrier's enable
@@ -567,6 +607,7 @@ def main():
                     if line[0] == "acq_enable"}
     marks = {line[1]: int(line[2]) for line in results if line[0] == "mark"}
     for line in model:
+        failures.check = line[0]
         if line[0] == "acq_check":
             carrier, source = int(line[1]), int(line[2])
             word = captures.get(line[3])
@@ -585,6 +626,7 @@ def main():
                 failures.append(f"carrier {carrier}: acquisition bin {measured}, model {expected}")
 
     for line in model:
+        failures.check = line[0]
         if line[0] == "drops_check":
             dropped = captures.get(line[2], 0)
             print(f"carrier {line[1]}: {dropped} packets dropped at its stalled sink")
@@ -594,6 +636,7 @@ def main():
     mark = {}
     polarity_mark = {}
     for line in model:
+        failures.check = line[0]
         if line[0] == "slip_mark":
             mark[line[1]] = captures.get(line[2])
             polarity_mark[line[1]] = f"{line[2]}_polarity"
@@ -623,6 +666,7 @@ def main():
 
     gaps = {line[1]: [int(word) for word in line[2:6]] for line in results if line[0] == "gaps"}
     for line in model:
+        failures.check = line[0]
         if line[0] == "loss_check":
             carrier, lost_limit, flagged_limit = line[1], int(line[2]), int(line[3])
             if len(gaps.get(carrier, [])) != 4:
@@ -640,6 +684,7 @@ def main():
 
     counts = {(line[1], line[2]): line for line in results if line[0] == "count"}
     for line in model:
+        failures.check = line[0]
         if line[0] == "rs_check":
             carrier, flagged_min, bytes_min = line[1], int(line[3]), int(line[4])
             corrected = captures.get(line[2])
@@ -674,6 +719,7 @@ def main():
         if line[0] == "model_turns" and len(line) > 2:
             print(f"model carrier {line[1]}: quarter turns at items {' '.join(line[2:])}")
     for line in model:
+        failures.check = line[0]
         if line[0] == "count_limit":
             value = captures.get(line[2])
             low, high = int(line[3]), int(line[4])
@@ -712,6 +758,7 @@ def main():
                 failures.append(f"carrier {line[1]}: {len(after)} good packets from packet "
                                 f"{line[2]} on, {line[3]} required")
     for line in model:
+        failures.check = line[0]
         if line[0] == "event_record":
             counts = event_counts(results, line[2])
             if not counts:
@@ -730,7 +777,7 @@ def main():
     if failures:
         for name, value in captures.items():
             print(f"register {name} = 0x{value:08x}")
-        print("TEST FAILED " + "; ".join(failures))
+        failures.report()
         sys.exit(1)
     print(f"TEST PASSED {os.path.basename(os.path.normpath(test_dir))}")
 
