@@ -8,16 +8,37 @@ coverage_root=$(realpath -m "$BUILD/coverage")
 export coverage_root
 mkdir -p "$log_dir"
 
+# A listed test is KNOWN only if its verdict ran to the end and failed exactly
+# the checks that its lines name. It is STALE if a named check no longer fails.
+judge_listed() {
+  local name=$1 status=$2 log=$log_dir/$1.log listed failing
+  listed=$(awk -v name="$name" '$1 == name { print $2 }' "$known_list" | sort -u)
+  failing=$(sed -n 's/^CHECK FAILED \([^ ]*\) .*/\1/p' "$log" | sort -u)
+  if [ "$status" -eq 0 ] && grep -q "^TEST PASSED" "$log"; then
+    echo STALE
+  elif [ "$status" -eq 124 ] || [ -z "$failing" ]; then
+    echo FAIL
+  elif [ "$failing" = "$listed" ]; then
+    echo KNOWN
+  elif [ -z "$(comm -23 <(echo "$failing") <(echo "$listed"))" ]; then
+    echo STALE
+  else
+    echo FAIL
+  fi
+}
+export -f judge_listed
+
 run_one() {
-  local name=$1 start result
+  local name=$1 start result status
   start=$(date +%s)
   rm -rf "${coverage_root:?}/$name"
-  if timeout "${TEST_TIMEOUT:-2400}" make --no-print-directory "test-$name" JOBS=2 \
-       COVERAGE_DIR="$coverage_root/$name" \
-       >"$log_dir/$name.log" 2>&1 && grep -q "^TEST PASSED" "$log_dir/$name.log"; then
+  timeout "${TEST_TIMEOUT:-2400}" make --no-print-directory "test-$name" JOBS=2 \
+    COVERAGE_DIR="$coverage_root/$name" >"$log_dir/$name.log" 2>&1
+  status=$?
+  if awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' "$known_list"; then
+    result=$(judge_listed "$name" "$status")
+  elif [ "$status" -eq 0 ] && grep -q "^TEST PASSED" "$log_dir/$name.log"; then
     result=PASS
-  elif grep -q "^$name " "$known_list"; then
-    result=KNOWN
   else
     result=FAIL
   fi
@@ -57,10 +78,14 @@ for name in "$@"; do
   case $result in
     PASS) passed=$((passed + 1)); label=PASS ;;
     KNOWN) failed=$((failed + 1)); known=$((known + 1)); label="FAIL (known issue)" ;;
+    STALE) failed=$((failed + 1)); label="FAIL (stale known issue)"
+       awk -v name="$name" '$1 == name { print $2 }' "$known_list" | sort -u |
+         comm -23 - <(sed -n 's/^CHECK FAILED \([^ ]*\) .*/\1/p' "$log_dir/$name.log" | sort -u) |
+         sed "s/^/  $name: listed check passed: /" ;;
     *) failed=$((failed + 1)); label=FAIL
        tail -n 20 "$log_dir/$name.log" | sed "s/^/  $name: /" ;;
   esac
-  printf '%-40s %-20s %4ds\n' "$name" "$label" "$seconds"
+  printf '%-40s %-24s %4ds\n' "$name" "$label" "$seconds"
 done
 if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"

@@ -512,6 +512,8 @@ def main():
     rc_path = os.path.join(test_dir, "sim.rc")
     rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
     verdict = [line for line in results if line[0] == "sim"]
+    own_errors = next((int(line[1]) for line in results if line[0] == "testbench_errors"), None)
+    scoreboards = [line for line in results if line[0] == "scoreboard_errors"]
     if rc != "0":
         failures.append(f"simulation exit code {rc}")
     # every model file starts with the sample count, and without it no model
@@ -520,8 +522,15 @@ def main():
         failures.append("model.txt missing or incomplete")
     if not verdict:
         failures.append("simulation ended without a verdict (assertion or crash, see sim.log)")
-    elif verdict[-1][1] != "PASSED":
+    elif verdict[-1][1] != "PASSED" and (own_errors != 0 or not scoreboards):
         failures.append("simulation: " + " ".join(verdict[-1][2:]))
+
+    # Scoreboard errors are judged per carrier, because the simulation's own
+    # verdict names only the first carrier that failed.
+    failures.check = "scoreboard"
+    for line in scoreboards:
+        failures.append(f"carrier {line[1]}: {line[2]} scoreboard errors, the first "
+                        + " ".join(line[3:]))
 
     # packet steps in order
     # Each requirement is paired with the record of its own step, because the

@@ -594,8 +594,11 @@ module svk_top_tb
   // End of test
   // --------------------------------------------------------------------------
   task automatic finish_test();
+    $fdisplay(results_fd, "testbench_errors %0d", errors);
     for (int unsigned c = 0; c < NUM_CARRIERS; c++) begin
       if (scoreboard[c].errors != 0) begin
+        $fdisplay(results_fd, "scoreboard_errors %0d %0d %s", c, scoreboard[c].errors,
+                  scoreboard[c].first_error);
         errors += scoreboard[c].errors;
         if (first_error == "")
           first_error = $sformatf("carrier %0d: %s", c, scoreboard[c].first_error);

@@ -308,7 +308,12 @@ after 17 minutes of the stage when the run was stopped.
 
 Each line names an unmet target, a failing test, a feature not yet built or a
 weakness found by a test, a review or by reading, with its reason. Failing
-tests stay in the suite and are listed in `dv/known_failures.txt`.
+tests stay in the suite. `dv/known_failures.txt` names each check that a
+listed test fails, by the identifier that its verdict prints on a `CHECK
+FAILED` line. `make test` counts such a test as a known issue only when its
+verdict ran to the end and failed exactly the listed checks. Any other
+failure of the test, a timeout or a listed check that passes fails `make
+test`.
 
 Verification and function:
 
@@ -324,12 +329,14 @@ Verification and function:
 - The packet-error-rate target of burst mode (one-packet QPSK rate-1/2
   bursts, Es/N0 at 1e-2 within 0.3 dB of the model's) has no measurement on
   the model or the block.
-- `model_burst_fixed` fails one check: the fixed-point N_pre of 8PSK at
-  Es/N0 12 dB and a rail of 0.075 of full scale is 0.9979 of the
-  double-precision value (median of 200 bursts), where the burst mode
-  chapter (section 3.10) states agreement within 0.1 %. The design study's
-  own fixed-point render, with which the model is bit-exact on 200
+- `model_burst_fixed` fails one check, `8psk_12db_rail_0.075_n_pre`. The
+  fixed-point N_pre of 8PSK at Es/N0 12 dB and a rail of 0.075 of full scale
+  is 0.9979 of the double-precision value (median of 200 bursts), where the
+  burst mode chapter (section 3.10) states agreement within 0.1 %. The design
+  study's own fixed-point render, with which the model is bit-exact on 200
   detections, gives 0.9972, so the chapter's figure is not met by either.
+  Every other check of the test is enforced, the G agreement of the same
+  case among them.
 - At a fixed timing offset of a quarter symbol the burst model's timing RMS
   is 0.053 symbol, above 0.05. The target holds over offsets spread across
   the symbol (0.044 symbol), as the chapter states it.
@@ -371,7 +378,14 @@ Verification and function:
   2,650,000 and then holds its loop, so neither this test's nor
   `top_sixteen`'s steady counters for carrier 10 have support from the
   model. Every acquisition bin equals the model's and the reprogrammed
-  carrier delivers bit-exact packets.
+  carrier delivers bit-exact packets. The five listed checks of carrier 10
+  are not enforced: `carrier10_scoreboard`,
+  `carrier10_steady_lock_loss_count`, `carrier10_steady_uncorrectable_count`,
+  `carrier10_steady_corrected_byte_count` and `carrier10_counters_corrected`.
+  Because the scoreboard of carrier 10 is waived as a whole, a wrong or lost
+  packet on that carrier would go unnoticed too. Every check of the other
+  fifteen carriers, the acquisition and packet counts of carrier 10 and the
+  testbench's own errors are enforced.
 - A 180 degree step is counted only once the framer is in lock and has
   settled its polarity after resolver lock, which can take up to about nine
   sync periods. Steps closer than about three resolver windows or three sync
