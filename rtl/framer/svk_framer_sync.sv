@@ -223,10 +223,13 @@ module svk_framer_sync
     at_sync = locked ? (context_now.bit_count == LAST_BIT) : due;
     byte_done = locked && (context_now.bit_count[2:0] == 3'd7);
 
-    // The hold reads the stored context alone. The first bit of a burst
-    // never emits, so it may only wait longer than it needs.
+    // The hold reads the stored context alone, which keeps the burst-open
+    // select on the configuration port off the path to the ready output. The
+    // first bit of a burst never emits, so it may only wait longer than it
+    // needs.
     emit_possible_s0 = ((context_stored.state == SYNC_LOCK) ?
-                        (context_stored.bit_count == LAST_BIT) : due) ||
+                        (context_stored.bit_count == LAST_BIT) :
+                        (hunt_head_valid && (hunt_head.position == context_stored.bit_count))) ||
                        ((context_stored.state == SYNC_LOCK) &&
                         (context_stored.bit_count[2:0] == 3'd7) && context_stored.delivering);
   end
