@@ -375,6 +375,8 @@
 #define SVK_SYMBOL_BITS_8PSK            3u
 /* MAP_TIMEOUT below this is refused wherever G > 1 */
 #define SVK_FRAMER_MAP_TIMEOUT_MIN_TIE  3u
+/* HITS below this is refused wherever G > 1 */
+#define SVK_FRAMER_HITS_MIN_TIE         2u
 #define SVK_8PSK_TIE_GROUP_RATE_1_2     1u
 #define SVK_8PSK_TIE_GROUP_RATE_2_3     2u
 #define SVK_8PSK_TIE_GROUP_RATE_3_4     1u

@@ -241,9 +241,9 @@ framer_map_timeout of 0 disables the request. The request is raised at every
 code rate.
 
 A lock that is lost before it is confirmed leaves the count running, so false
-locks do not postpone the request. This matters at framer_hits of 1, where a
-random match in the payload locks at once, and at 2, where a false candidate
-locks about once in ten periods. On random payload a false candidate scores
+locks do not postpone the request. This matters at framer_hits of 2, where a
+false candidate locks about once in ten periods. A START refuses lower values
+wherever the request is needed (register chapter, section 5). On random payload a false candidate scores
 in about one period in ten and rarely twice in a row, so on the wrong map the
 pulse comes framer_map_timeout x 1,632 bits after the one before and is
 seldom held back for more than one period. Restarting the count at every
@@ -330,9 +330,9 @@ The bounds also need the carrier to be in HUNT at p0. At H = 1 on random
 payload the carrier spends most of its search in false locks of
 framer_misses periods each, in which no candidate is searched. The true sync
 byte starts a candidate only when it comes before the first random match of
-a search, which happens in about one search in 13. At a rate with ties only
-some visits to the right member then end in lock, and the flips go on until
-one does.
+a search, which happens in about one search in 13. At a rate with ties most
+visits to the right member would then end without lock, so a START refuses
+a framer_hits below 2 there (register chapter, section 5).
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.

@@ -827,6 +827,9 @@ is refused when any of them fails.
    * - Map timeout
      - MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER
        is below 3
+   * - Framer hits
+     - MODULATION and CODE_RATE have ties (G above 1) and HITS of FRAMER is
+       below 2
    * - Lock timer
      - ENABLE of BURST = 0, MODULATION and CODE_RATE are checked, TIMEOUT of
        CARRIER_TIMEOUT is not 0, and 256 x TIMEOUT x b x R is below the flip
@@ -915,8 +918,8 @@ time to framer lock, flips included, by F decoded bits::
   F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632
 
 The bound holds provided that no false sync candidate holds a flip back and
-that the framer is in HUNT at the first sync byte on the right member, which
-a HITS of 1 makes unlikely (framer chapter, section 9). Here R
+that the framer is in HUNT at the first sync byte on the right member
+(framer chapter, section 9). Here R
 is the code rate, w is WINDOW_LOG2 of RESOLVER, L is the puncturing period,
 MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. A
 symbol carries b x R decoded bits, with b = 1 for BPSK, 2 for QPSK and OQPSK
@@ -933,6 +936,13 @@ period must then be at least three sync periods, and a MAP_TIMEOUT of 0 turns
 the flips off. A START at a modulation and rate with G above 1 is therefore
 refused when MAP_TIMEOUT of FRAMER is below 3, whatever TIMEOUT is. Elsewhere
 the flips are dropped by the resolver and MAP_TIMEOUT is not checked.
+
+At a HITS of 0 or 1 a random match in the payload locks the framer at once,
+and the true sync byte starts a candidate in only about one search in 13
+(framer chapter, section 9). Most visits to the right member of a tie group
+then end without lock, and no bound on the time to lock holds. A START at a
+modulation and rate with G above 1 is therefore refused when HITS of FRAMER
+is below 2, whatever TIMEOUT is. Elsewhere HITS is not checked.
 
 The table below gives L and G per rate and the smallest TIMEOUT that satisfies
 the bound with the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3 (the

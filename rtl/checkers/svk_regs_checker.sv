@@ -150,7 +150,8 @@ module svk_regs_checker
       regs_state[carrier].enable |->
         ((regs_config[carrier].burst_symbols != '0) && (regs_config[carrier].burst_fill != 2'd3)));
 
-    // Every tie rate needs a map timeout of at least three periods
+    // Every tie rate needs a map timeout of at least three periods and at
+    // least two hits
     enabled_tie_map_timeout :
     assert property (@(posedge clk) disable iff (!rst_n)
       (regs_state[carrier].enable &&
@@ -161,7 +162,8 @@ module svk_regs_checker
         (((regs_config[carrier].modulation == MOD_QPSK) ||
           (regs_config[carrier].modulation == MOD_OQPSK)) &&
          (regs_config[carrier].code_rate == RATE_5_6)))) |->
-        (regs_config[carrier].framer_map_timeout >= 16'd3));
+        ((regs_config[carrier].framer_map_timeout >= 16'd3) &&
+         (regs_config[carrier].framer_hits >= 4'd2)));
 
     // The reserved RESOLVER value 0 never reaches the units
     enabled_resolver_set :

@@ -31,6 +31,7 @@ module svk_regs_mode_check
   logic                             operand_burst_q;
   logic                             operand_frames_q;
   logic                             operand_map_short_q;
+  logic                             operand_hits_short_q;
   logic            [TIMER_BITS-1:0] operand_timer_q;
   logic            [TIMER_BITS-1:0] operand_map_timeout_q;
   logic            [           3:0] operand_hits_q;
@@ -51,6 +52,7 @@ module svk_regs_mode_check
       operand_burst_q       <= check_set.burst_mode;
       operand_frames_q      <= (check_set.acq_frames >= ACQ_FRAMES_MIN_8PSK);
       operand_map_short_q   <= (check_set.framer_map_timeout < MAP_TIMEOUT_MIN_TIE);
+      operand_hits_short_q  <= (check_set.framer_hits < HITS_MIN_TIE);
       operand_timer_q       <= check_set.carrier_lock_timeout;
       operand_map_timeout_q <= check_set.framer_map_timeout;
       operand_hits_q        <= check_set.framer_hits;
@@ -187,7 +189,7 @@ module svk_regs_mode_check
       stage1_burst_pass_q <= !(operand_burst_q && (operand_modulation_q == MOD_OQPSK));
       stage1_timed_q      <= rate_timed && !operand_burst_q;
       stage1_disabled_q   <= (operand_timer_q == '0);
-      stage1_map_pass_q   <= !rate_tie || !operand_map_short_q;
+      stage1_map_pass_q   <= !rate_tie || !(operand_map_short_q || operand_hits_short_q);
       stage1_timer_q      <= SIDE_BITS'(operand_timer_q) * SIDE_BITS'(symbol_bits);
       stage1_resolver_q   <= resolver_bits;
       stage1_periods_q    <= flip_periods + FLIP_BITS'(hits_used) + FLIP_BITS'(1);

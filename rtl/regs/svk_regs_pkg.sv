@@ -152,6 +152,7 @@ package svk_regs_pkg;
   localparam logic [15:0] AGC_REFERENCE_MAX = 16'h7FFF;
   localparam logic [4:0] ACQ_FRAMES_MIN_8PSK = 5'd4;
   localparam logic [15:0] MAP_TIMEOUT_MIN_TIE = 16'd3;
+  localparam logic [3:0] HITS_MIN_TIE = 4'd2;
 
   // --------------------------------------------------------------------------
   // Burst registers and payload length
