@@ -27,6 +27,8 @@ CARRIER_DEFAULTS = {
     "mer_window_log2": 12,
     "resolver_timeout": 4096,
     "map_timeout": 4,
+    "framer_hits": 3,
+    "framer_misses": 3,
     "iq_swap": 0,
     "fades": "",
     "fade_db": 20.0,

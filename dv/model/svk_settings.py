@@ -24,10 +24,10 @@ MATCHED_NORM_MAX = 3.8
 COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
 OUTPUT_EXPONENT_MAX = 7
-FRAMER_HITS = 3
-FRAMER_MISSES = 3
 CARRIER_TIMEOUT_RESET = 0x0040
-MAP_TIMEOUT_MIN_TIE = 2
+# smallest MAP_TIMEOUT that a START accepts at a rate with ties (register
+# chapter, section 5)
+MAP_TIMEOUT_MIN_TIE = 3
 
 
 class CarrierSettings:
@@ -68,19 +68,25 @@ class CarrierSettings:
             ("ACQUISITION", "FRAMES"): config["acq_frames"],
             ("ACQUISITION", "SETTLE"): config["acq_settle"],
             ("RESOLVER_TIMEOUT", "TIMEOUT"): config["resolver_timeout"],
-            ("FRAMER", "HITS"): FRAMER_HITS,
-            ("FRAMER", "MISSES"): FRAMER_MISSES,
+            ("FRAMER", "HITS"): config["framer_hits"],
+            ("FRAMER", "MISSES"): config["framer_misses"],
             ("FRAMER", "MAP_TIMEOUT"): config["map_timeout"],
             ("CARRIER_TIMEOUT", "TIMEOUT"): CARRIER_TIMEOUT_RESET,
         }
         if config["modulation"] == "8PSK":
             # A / 4, which the 8PSK lock metric passes from about Es/N0 12 dB
             self.fields[("LOCK", "THRESHOLD")] = 0x1000
+        # Fields that the start checks refuse are kept as written in refused,
+        # and the set takes the smallest accepted value. The config keeps the
+        # accepted one, so that every bound below is that of the running set.
+        self.refused = {}
+        written = config.setdefault("map_timeout_written", config["map_timeout"])
+        if tie_group_size(config) > 1 and written < MAP_TIMEOUT_MIN_TIE:
+            self.refused[("FRAMER", "MAP_TIMEOUT")] = written
+            config["map_timeout"] = MAP_TIMEOUT_MIN_TIE
+            self.fields[("FRAMER", "MAP_TIMEOUT")] = MAP_TIMEOUT_MIN_TIE
         self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
             self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], least_lock_timeout(config))
-        if tie_group_size(config) > 1 and config["map_timeout"] < MAP_TIMEOUT_MIN_TIE:
-            raise ValueError(f"carrier {number}: map_timeout {config['map_timeout']} is refused "
-                             "by the START at a rate with ties")
         if config["lock_threshold"]:
             self.fields[("LOCK", "THRESHOLD")] = config["lock_threshold"]
         if config["carrier_timeout"] >= 0:
@@ -221,8 +227,10 @@ class CarrierSettings:
     # ------------------------------------------------------------------------
     # Register programming
     # ------------------------------------------------------------------------
-    def register_words(self, regmap):
+    def register_words(self, regmap, refused=False):
         fields = dict(self.fields)
+        if refused:
+            fields.update(self.refused)
         rate = (self.config["program_rate"] or self.config["rate"]).replace("/", "_")
         value = regmap[f"RESOLVER_RATE_{rate}_VALUE"]
         for field in ("WINDOW_LOG2", "MARGIN", "THRESHOLD"):
@@ -276,7 +284,17 @@ def flip_bound(config):
     value = fr.CODE_RATE_VALUE[rate]
     period = len(fr.PUNCTURE_ORDERS[rate])
     return (value * (2 * 2 ** RESOLVER_WINDOW_LOG2[rate] + period)
-            + ((tie_group_size(config) - 1) * config["map_timeout"] + FRAMER_HITS + 1) * 1632)
+            + ((tie_group_size(config) - 1) * config["map_timeout"] + framer_hits(config) + 1)
+            * 1632)
+
+
+def framer_hits(config):
+    """framer_hits H with 0 taken as 1."""
+    return max(config["framer_hits"], 1)
+
+
+def framer_misses(config):
+    return max(config["framer_misses"], 1)
 
 
 def least_lock_timeout(config):
@@ -386,6 +404,18 @@ def start(regmap, program, carrier, interval=None):
                  regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"], START_TIMEOUT,
                  interval)
     program.read(status, 0, regmap["STATUS_NORM_ERROR_MASK"] | regmap["STATUS_NORM_TIMEOUT_MASK"])
+
+
+def start_refused(regmap, program, carrier):
+    """A START that a start check refuses: PSLVERR after the wait states of a
+    START, and the carrier stays stopped."""
+    program.comment(f"carrier {carrier}: start refused")
+    program.write(regmap.carrier(carrier, "CONTROL"),
+                  regmap.pack("CONTROL", COMMAND=regmap["COMMAND_START"]), error=True,
+                  waits=program.start_waits)
+    program.read(regmap.carrier(carrier, "STATUS"), 0,
+                 regmap["STATUS_ENABLE_MASK"] | regmap["STATUS_STARTING_MASK"]
+                 | regmap["STATUS_RESTART_BUSY_MASK"])
 
 
 def start_norm_error(regmap, program, carrier):

@@ -12,6 +12,7 @@ import numpy as np
 import svk_burst_top as burst
 import svk_burst_tx as btx
 import svk_channel as ch
+import svk_flip_search
 import svk_framing as fr
 import svk_receiver as rx
 import svk_regmap
@@ -52,6 +53,14 @@ START_ENABLE_CYCLES = 24
 # period with the old polarity and 97 traceback steps on each side
 SLIP_POLARITY_BYTES = fr.CODEWORD_BYTES
 SLIP_TRACEBACK_BITS = 194
+
+# bits from lock to the last bit of the first delivered codeword beyond
+# max(7, 10 - H) periods (framer chapter, section 9)
+FIRST_CODEWORD_BITS = 19576
+# carrier lock detector window of the LOCK register's reset value
+LOCK_WINDOW_SYMBOLS = 256
+# periods over which the framer model looks for a confirmed lock
+FLIP_SEARCH_PERIODS = 600
 
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
@@ -228,6 +237,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
             # expect the packets of S.
             carrier, source = int(args[0]), int(args[1])
             source_of[carrier] = source
+            accepted_start(settings, source_of, carrier)
             svk_settings.stop(regmap, program, carrier)
             settings[source].program(regmap, program, carrier)
             cycle_now = int(float(args[2]))
@@ -238,14 +248,39 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.op("identical", carrier, scenario.carriers[source]["identical"])
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "start":
+            accepted_start(settings, source_of, int(args[0]))
             svk_settings.start(regmap, program, int(args[0]))
         elif op == "start_at":
             # start_at C CYCLE: the START of C is written from a planned cycle,
             # which the model's receiver of that carrier also starts from
+            accepted_start(settings, source_of, int(args[0]))
             cycle_now = int(float(args[1]))
             program.op("at_cycle", cycle_now)
             svk_settings.start(regmap, program, int(args[0]), interval=1)
             program.op("mark", f"enable_{int(args[0])}")
+        elif op == "start_rules":
+            # start_rules C CYCLE: start_at under the model's start checks. A
+            # shadow set that they refuse is written and started first, which
+            # must end in PSLVERR, and the set with the smallest accepted value
+            # is then started from the planned cycle.
+            carrier = int(args[0])
+            setting = settings[source_of.get(carrier, carrier)]
+            if setting.refused:
+                accepted = setting.register_words(regmap)
+                refused = {register: word for register, word
+                           in setting.register_words(regmap, refused=True).items()
+                           if word != accepted[register]}
+                for register, word in refused.items():
+                    program.write(regmap.carrier(carrier, register), word)
+                    program.read(regmap.carrier(carrier, register), word)
+                svk_settings.start_refused(regmap, program, carrier)
+                for register in refused:
+                    program.write(regmap.carrier(carrier, register), accepted[register])
+                    program.read(regmap.carrier(carrier, register), accepted[register])
+            cycle_now = int(float(args[1]))
+            program.op("at_cycle", cycle_now)
+            svk_settings.start(regmap, program, carrier, interval=1)
+            program.op("mark", f"enable_{carrier}")
         elif op == "event_count":
             # event_C C CYCLES: every event of C counted over a span of cycles
             carrier = int(args[0])
@@ -256,6 +291,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
         elif op == "restart":
             # a START is refused while RESTART_BUSY, so wait for it to clear
             carrier = int(args[0])
+            accepted_start(settings, source_of, carrier)
             program.poll(regmap.carrier(carrier, "STATUS"), 0,
                          regmap["STATUS_RESTART_BUSY_MASK"] | regmap["STATUS_STARTING_MASK"],
                          svk_settings.START_TIMEOUT)
@@ -266,6 +302,16 @@ def translate(scenario, settings, regmap, program, model, run=""):
             svk_settings.wait_lock(regmap, program, int(args[0]), int(float(args[1])))
         elif op == "packets":
             carrier, count, budget = int(args[0]), int(args[1]), int(float(args[2]))
+            program.op("packets", carrier, count, budget)
+            model.append(f"packets_required {carrier} {count}")
+        elif op == "packets_bound":
+            # packets_bound C N: N packets by the cycle that the lock and
+            # delivery bounds give from the carrier's planned start
+            carrier, count = int(args[0]), int(args[1])
+            source = source_of.get(carrier, carrier)
+            budget = packet_bound(scenario.carriers[source], start_samples(scenario, regmap),
+                                  source, count)
+            print(f"model carrier {carrier}: {count} packets due by cycle {budget}")
             program.op("packets", carrier, count, budget)
             model.append(f"packets_required {carrier} {count}")
         elif op in ("turn_trace", "turn_quiet"):
@@ -528,6 +574,16 @@ def translate(scenario, settings, regmap, program, model, run=""):
                 value |= regmap.field("STATUS", field, int(level))
                 mask |= regmap[f"STATUS_{field}_MASK"]
             program.read(regmap.carrier(carrier, "STATUS"), value, mask)
+        elif op == "status_symmetry":
+            # status_symmetry C: the map field of the held hypothesis, read
+            # from STATUS, is the planned 8PSK symmetry of the carrier
+            carrier = int(args[0])
+            config = scenario.carriers[source_of.get(carrier, carrier)]
+            if config["modulation"] != "8PSK" or config["symmetry"] < 0:
+                raise ValueError(f"carrier {carrier}: status_symmetry needs 8PSK and a symmetry")
+            shift = regmap["STATUS_HYPOTHESIS_SHIFT"] + 3
+            mask = regmap["STATUS_HYPOTHESIS_MASK"] >> shift << shift
+            program.read(regmap.carrier(carrier, "STATUS"), config["symmetry"] << shift, mask)
         elif op == "event_range":
             # event_range C EVENT LOW HIGH: the count of the last event_count of C
             model.append(f"event_range {int(args[0])} events_{int(args[0])} "
@@ -647,6 +703,16 @@ def translate(scenario, settings, regmap, program, model, run=""):
 # ----------------------------------------------------------------------------
 # Start samples and phase steps
 # ----------------------------------------------------------------------------
+def accepted_start(settings, source_of, carrier):
+    """A plain START step needs a shadow set that the start checks accept."""
+    refused = settings[source_of.get(carrier, carrier)].refused
+    if refused:
+        names = ", ".join(f"{register}.{field} {value}" for (register, field), value
+                          in refused.items())
+        raise ValueError(f"carrier {carrier}: {names} is refused by the START, which only "
+                         "start_rules expects")
+
+
 def start_samples(scenario, regmap):
     """ADC sample at which each scenario carrier's receiver starts: the restart
     of a start_at step, or sample 0 for a carrier started at no planned cycle."""
@@ -658,7 +724,7 @@ def start_samples(scenario, regmap):
             step = step[1:]
         if step[0] == "configure":
             source_of[int(step[1])] = int(step[2]) if len(step) > 2 else int(step[1])
-        elif step[0] in ("start_at", "switch"):
+        elif step[0] in ("start_at", "start_rules", "switch"):
             carrier = int(step[1])
             if step[0] == "switch":
                 source_of[carrier] = int(step[2])
@@ -721,6 +787,8 @@ def slip_counts(config, kinds):
     if config["modulation"] != "8PSK":
         cycle = sum(1 for degrees in kinds if abs(degrees) == 90)
         return cycle, len(kinds) - cycle
+    if config["symmetry"] >= 0:
+        return planned_slips(config, kinds), 0
     group = len(svk_symmetry.tie_group(config["rate"], 0))
     low = high = 0
     for degrees in kinds:
@@ -731,6 +799,32 @@ def slip_counts(config, kinds):
         else:
             low, high = low + 1, high + 1
     return (str(low) if low == high else f"{low}:{high}"), 0
+
+
+def planned_slips(config, kinds):
+    """Exact cycle slips of 8PSK steps from the planned symmetry. A step of
+    k x 45 degrees takes the right symmetry from (j, m) to (j, m + k). The
+    switch of a step that leaves the group lands on the new right one, or on
+    its 180 degree partner where flips recover the step, and every flip from
+    there to the right member counts once."""
+    held = config["symmetry"]
+    slips = 0
+    for degrees in kinds:
+        turn = int(degrees) // 45
+        right = (held & 8) | ((held + turn) % 8)
+        group = svk_symmetry.members(config["rate"], 0, right)
+        if within_tie_group(config, degrees):
+            pass
+        elif flip_recovered(config, degrees):
+            held = right ^ 4
+            slips += 1
+        else:
+            held = right
+            slips += 1
+        while held != right:
+            held = svk_symmetry.next_member(held, group)
+            slips += 1
+    return slips
 
 
 def within_tie_group(config, degrees):
@@ -749,6 +843,53 @@ def flip_recovered(config, degrees):
     group, or a -90 degree step whose switch lands on the 180 degree partner."""
     return within_tie_group(config, degrees) or (within_tie_group(config, 180)
                                                  and degrees % 360 == 270)
+
+
+def packet_bound(config, starts, source, count):
+    """Cycle by which a carrier has delivered count packets: its enable, the
+    model's carrier lock and one lock window, resolver lock within
+    2 x 2^w + L code bits, framer lock, the first codeword after lock and a
+    codeword period per further packet (resolver chapter, section 8.2, and
+    framer chapter, section 9).
+
+    Framer lock is bounded by F with one period per flip for a false
+    candidate that holds it back. Where the first lock takes the wrong map of
+    a QPSK pair, it is the latest confirmed lock of the framer model over a
+    period of start bits and flip latencies up to the chapter's maximum, on
+    the carrier's own decoded stream. At H = 1 most visits to the right map
+    end without lock, so F does not hold there (framer chapter, section 9)."""
+    if source not in starts:
+        raise ValueError(f"carrier {source}: packets_bound needs a planned start")
+    rate = symbol_rate_of(config)
+    clocks_per_symbol = ch.FS / rate
+    bits_per_symbol = fr.BITS_PER_SYMBOL[config["modulation"]]
+    code_rate = fr.CODE_RATE_VALUE[config["rate"]]
+    clocks_per_bit = clocks_per_symbol / (bits_per_symbol * code_rate)
+    period = fr.CODEWORD_BYTES * 8
+    hits = svk_settings.framer_hits(config)
+    group = svk_settings.tie_group_size(config)
+    window = 2 ** svk_settings.RESOLVER_WINDOW_LOG2[config["rate"]]
+    code_bits = 2 * window + len(fr.PUNCTURE_ORDERS[config["rate"]])
+    symbols = config["model_lock_symbol"] + LOCK_WINDOW_SYMBOLS
+    if config["iq_swap"] and group == 2 and config["modulation"] != "8PSK":
+        k0 = int(np.floor(starts[source] * rate / ch.FS))
+        first = int(((k0 + symbols) * bits_per_symbol + code_bits) * code_rate)
+        bits = config["decoded_bits"]
+        wrong = svk_flip_search.pair_pattern(bits.size, config["rate"])
+        lock = svk_flip_search.latest_lock(bits, wrong, first, config["framer_hits"],
+                                           config["framer_misses"], config["map_timeout"],
+                                           period, first + FLIP_SEARCH_PERIODS * period)
+        if lock is None:
+            raise RuntimeError(f"carrier {source}: the framer model confirms no lock within "
+                               f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
+        print(f"model carrier {source}: confirmed lock at most {lock} decoded bits after the "
+              "first hypothesis lock")
+    else:
+        lock = svk_settings.flip_bound(config) + (group - 1) * period
+    bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
+            + FIRST_CODEWORD_BITS + (count - 1) * period)
+    return int(np.ceil(starts[source] + ADC_FIRST_CYCLE + symbols * clocks_per_symbol
+                       + bits * clocks_per_bit))
 
 
 def recovery_reads(carrier, config):
@@ -770,7 +911,7 @@ def recovery_reads(carrier, config):
                                                   config.get("planned_kinds", []))):
         if not flip_recovered(config, degrees):
             continue
-        lost = sample + ADC_FIRST_CYCLE + (svk_settings.FRAMER_MISSES + 1) * period
+        lost = sample + ADC_FIRST_CYCLE + (svk_settings.framer_misses(config) + 1) * period
         back = lost + svk_settings.flip_bound(config) * clocks + (group - 1) * period
         reads.append((int(np.ceil(lost)), carrier, index, "out of lock", 0))
         reads.append((int(np.ceil(back)), carrier, index, "back in lock", 1))
@@ -782,8 +923,8 @@ def flip_packets(config, regmap):
     loss, one map timeout per flip through the group, the hits to lock, and
     the interleaver spread."""
     group = len(svk_symmetry.tie_group(config["rate"], 0))
-    periods = (svk_settings.FRAMER_MISSES + (group - 1) * config["map_timeout"]
-               + svk_settings.FRAMER_HITS + 2)
+    periods = (svk_settings.framer_misses(config) + (group - 1) * config["map_timeout"]
+               + svk_settings.framer_hits(config) + 2)
     return periods + fr.INTERLEAVER_BRANCHES + 1
 
 
@@ -1102,6 +1243,8 @@ def main():
             model.append(f"corrupted {number} {index} 0 0")
         start = starts.get(number, 0)
         run, ser, delay = receive_carrier(received, settings[number], start, tx)
+        scenario.carriers[number]["model_lock_symbol"] = run.lock_item
+        scenario.carriers[number]["decoded_bits"] = tx.info_bits
         mer = run.mer_windows(MER_WINDOWS)
         mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
         print(f"model carrier {number}: start at sample {start}, {run.decided.size} symbols, "
