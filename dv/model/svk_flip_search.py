@@ -121,8 +121,8 @@ class FlipSearch:
 def confirmed_lock(bits, wrong, first, hits, misses, map_timeout, latency, limit):
     """Bit at which a carrier that starts on the wrong member of a pair at
     decoded bit first confirms its lock on the true sync bytes, or None by
-    bit limit. The stream under the wrong member is bits XOR wrong, and a flip
-    takes effect latency bits after its pulse."""
+    bit limit. The stream under the wrong member is bits XOR wrong, and bit
+    latency + 1 after a pulse is the first under the other map."""
     search = FlipSearch(hits, misses, map_timeout)
     last = min(limit, bits.size)
     right = bits[first:last].tolist()
@@ -135,24 +135,24 @@ def confirmed_lock(bits, wrong, first, hits, misses, map_timeout, latency, limit
             turn = None
         value = other[position - first] if on_wrong else right[position - first]
         if search.step(position, value) and turn is None:
-            turn = position + latency
+            turn = position + 1 + latency
         if search.confirmed and not on_wrong and position % PERIOD == 7:
             return position
     return None
 
 
-def latest_lock(bits, wrong, first, hits, misses, map_timeout, spread, limit, trials=24):
+def latest_lock(bits, wrong, first, hits, misses, map_timeout, spread, limit, starts=16):
     """Latest confirmed lock over starts from first to first + spread and
-    flip latencies up to the chapter's maximum, in decoded bits from first.
-    None if any of them has no lock by limit."""
+    flip latencies of 0, D / 2 and D, in decoded bits from first. None if any
+    of them has no lock by limit."""
     worst = 0
-    for trial in range(trials):
-        start = first + trial * spread // trials
-        latency = FLIP_LATENCY_MAX * (trial % 3) // 2
-        found = confirmed_lock(bits, wrong, start, hits, misses, map_timeout, latency, limit)
-        if found is None:
-            return None
-        worst = max(worst, found - first)
+    for index in range(starts):
+        start = first + index * spread // starts
+        for latency in (0, FLIP_LATENCY_MAX // 2, FLIP_LATENCY_MAX):
+            found = confirmed_lock(bits, wrong, start, hits, misses, map_timeout, latency, limit)
+            if found is None:
+                return None
+            worst = max(worst, found - first)
     return worst
 
 

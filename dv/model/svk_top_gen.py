@@ -884,6 +884,9 @@ def packet_bound(config, starts, source, count):
                                f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
         print(f"model carrier {source}: confirmed lock at most {lock} decoded bits after the "
               "first hypothesis lock")
+        # one more visit to each map, because the bound is taken over a sample
+        # of starts and latencies
+        lock += 2 * config["map_timeout"] * period
     else:
         lock = svk_settings.flip_bound(config) + (group - 1) * period
     bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
