@@ -14,137 +14,116 @@ SYNC_VALUES = (0x47, 0xB8)
 # (framer chapter, section 8)
 FLIP_LATENCY_MAX = 1520
 
+# last bit of a transmitted sync byte within its period
+SYNC_PHASE = 7
 
-class FlipSearch:
-    """Sync search, lock confirmation and map flip request of one carrier, as
-    the framer chapter gives them (sections 3 and 8), reduced to the timing of
-    lock. A sync position scores when its window is 0x47 or 0xB8 whatever the
-    polarity and group phase, because the expected value and its complement
-    are those two values. Polarity, group phase and delivery are left out."""
 
-    def __init__(self, hits, misses, map_timeout):
-        self.hits = max(hits, 1)
-        self.misses = max(misses, 1)
-        self.map_timeout = map_timeout
-        self.window = 0
-        self.queue = []
-        self.locked = False
-        self.next_sync = None
-        self.miss_count = 0
-        self.in_row = 0
-        self.confirmed = False
-        self.count = 0
-        self.score_age = None
-        self.pending = False
-        self.flips = []
-        self.locks = []
-        self.confirms = []
-
-    def step(self, position, value):
-        self.window = ((self.window << 1) | int(value)) & 0xFF
-        scored = self.hunt(position) if not self.locked else self.flywheel(position)
-        return self.request(position, scored)
-
-    # ------------------------------------------------------------------------
-    # Search and flywheel
-    # ------------------------------------------------------------------------
-    def hunt(self, position):
-        if self.queue and self.queue[0][0] == position:
-            _, count = self.queue.pop(0)
-            if self.window not in SYNC_VALUES:
-                return False
-            if count + 1 >= self.hits:
-                self.lock(position)
-            else:
-                self.queue.append((position + PERIOD, count + 1))
-            return True
-        if self.window in SYNC_VALUES:
-            if self.hits == 1:
-                self.lock(position)
-            elif len(self.queue) < HUNT_CAPACITY:
-                self.queue.append((position + PERIOD, 1))
-        return False
-
-    def lock(self, position):
-        self.locked = True
-        self.queue = []
-        self.next_sync = position + PERIOD
-        self.miss_count = 0
-        self.in_row = 0
-        self.confirmed = False
-        self.locks.append(position)
-
-    def flywheel(self, position):
-        if position != self.next_sync:
-            return False
-        self.next_sync = position + PERIOD
-        if self.window in SYNC_VALUES:
-            self.miss_count = 0
-            self.in_row += 1
-            if self.in_row >= 2 and not self.confirmed:
-                self.confirmed = True
-                self.confirms.append(position)
-            return True
-        self.in_row = 0
-        self.miss_count += 1
-        if self.miss_count >= self.misses:
-            self.locked = False
-        return False
-
-    # ------------------------------------------------------------------------
-    # Map flip request
-    # ------------------------------------------------------------------------
-    def request(self, position, scored):
-        """True at the bit at which the flip request pulses."""
-        if self.confirmed:
-            self.count = 0
-            self.score_age = None
-            self.pending = False
-            return False
-        held = scored or (self.score_age is not None and self.score_age + 1 < PERIOD)
-        if scored:
-            self.score_age = 0
-        elif self.score_age is not None:
-            self.score_age += 1
-        if not self.pending:
-            self.count += 1
-            if self.map_timeout and self.count == self.map_timeout * PERIOD:
-                self.pending = True
-                self.count = 0
-        if self.pending and not held:
-            self.pending = False
-            self.flips.append(position)
-            return True
-        return False
+def sync_matches(bits):
+    """Whether the window that ends at each bit, from bit 7 on, is 0x47 or
+    0xB8."""
+    window = np.zeros(bits.size - 7, dtype=np.int32)
+    for offset in range(8):
+        window = (window << 1) | bits[offset:bits.size - 7 + offset]
+    return ((window == SYNC_VALUES[0]) | (window == SYNC_VALUES[1])).tolist()
 
 
 def confirmed_lock(bits, wrong, first, hits, misses, map_timeout, latency, limit):
     """Bit at which a carrier that starts on the wrong member of a pair at
-    decoded bit first confirms its lock on the true sync bytes, or None by
-    bit limit. The stream under the wrong member is bits XOR wrong, and bit
-    latency + 1 after a pulse is the first under the other map."""
-    search = FlipSearch(hits, misses, map_timeout)
+    decoded bit first confirms a lock on the true sync bytes, or None by bit
+    limit. The stream under the wrong member is bits XOR wrong, and bit
+    latency + 1 after a pulse is the first under the other map.
+
+    The sync search, lock confirmation and flip request are those of the
+    framer chapter (sections 3 and 8), reduced to the timing of lock. A sync
+    position scores when its window is 0x47 or 0xB8, whatever the polarity
+    and group phase, because the expected value and its complement are those
+    two values. The window of each map is taken from its own stream, which
+    differs from the received one only in the seven bits after a turn."""
+    hits = max(hits, 1)
+    misses = max(misses, 1)
     last = min(limit, bits.size)
-    right = bits[first:last].tolist()
-    other = (bits[first:last] ^ wrong[first:last]).tolist()
+    if first < 7 or last <= first:
+        return None
+    right = sync_matches(bits[first - 7:last])
+    other = sync_matches(bits[first - 7:last] ^ wrong[first - 7:last])
+    timeout = map_timeout * PERIOD
+
+    queue = []
+    locked = confirmed = pending = False
     on_wrong = True
-    turn = None
-    for position in range(first, last):
-        if turn is not None and position == turn:
+    lock_phase = next_sync = misses_seen = in_row = 0
+    count = 0
+    age = -1
+    turn = -1
+    for index in range(last - first):
+        position = first + index
+        if position == turn:
             on_wrong = not on_wrong
-            turn = None
-        value = other[position - first] if on_wrong else right[position - first]
-        if search.step(position, value) and turn is None:
-            turn = position + 1 + latency
-        if search.confirmed and not on_wrong and position % PERIOD == 7:
-            return position
+            turn = -1
+        match = other[index] if on_wrong else right[index]
+        scored = False
+
+        # search and flywheel
+        if not locked:
+            if queue and queue[0][0] == position:
+                _, score = queue.pop(0)
+                if match:
+                    scored = True
+                    if score + 1 >= hits:
+                        locked, queue = True, []
+                    else:
+                        queue.append((position + PERIOD, score + 1))
+            elif match:
+                if hits == 1:
+                    locked, queue = True, []
+                elif len(queue) < HUNT_CAPACITY:
+                    queue.append((position + PERIOD, 1))
+            if locked:
+                lock_phase = position % PERIOD
+                next_sync = position + PERIOD
+                misses_seen = in_row = 0
+        elif position == next_sync:
+            next_sync += PERIOD
+            if match:
+                scored = True
+                misses_seen = 0
+                in_row += 1
+                if in_row >= 2:
+                    if lock_phase == SYNC_PHASE and not on_wrong:
+                        return position
+                    confirmed = True
+            else:
+                in_row = 0
+                misses_seen += 1
+                if misses_seen >= misses:
+                    locked = confirmed = False
+
+        # flip request
+        if confirmed:
+            count, age, pending = 0, -1, False
+            continue
+        held = scored or (0 <= age and age + 1 < PERIOD)
+        if scored:
+            age = 0
+        elif age >= 0:
+            age += 1
+        if not pending:
+            count += 1
+            if timeout and count == timeout:
+                pending, count = True, 0
+        if pending and not held:
+            pending = False
+            if turn < 0:
+                turn = position + 1 + latency
     return None
 
 
-def latest_lock(bits, wrong, first, hits, misses, map_timeout, spread, limit, starts=16):
-    """Latest confirmed lock over starts from first to first + spread and
-    flip latencies of 0, D / 2 and D, in decoded bits from first. None if any
-    of them has no lock by limit."""
+def latest_lock(bits, wrong, first, hits, misses, map_timeout, limit, starts=32):
+    """Latest confirmed lock over starts that sweep two flip periods from
+    first, so that every phase of the flip cycle against the payload is
+    tried, and flip latencies of 0, D / 2 and D, in decoded bits from first.
+    None if any of them has no lock by limit."""
+    spread = 2 * max(map_timeout, 1) * PERIOD
     worst = 0
     for index in range(starts):
         start = first + index * spread // starts

@@ -878,7 +878,7 @@ def packet_bound(config, starts, source, count):
         wrong = svk_flip_search.pair_pattern(bits.size, config["rate"])
         lock = svk_flip_search.latest_lock(bits, wrong, first, config["framer_hits"],
                                            config["framer_misses"], config["map_timeout"],
-                                           period, first + FLIP_SEARCH_PERIODS * period)
+                                           first + FLIP_SEARCH_PERIODS * period)
         if lock is None:
             raise RuntimeError(f"carrier {source}: the framer model confirms no lock within "
                                f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
