@@ -854,10 +854,11 @@ def packet_bound(config, starts, source, count):
 
     Framer lock is bounded by F with one period per flip for a false
     candidate that holds it back. Where the first lock takes the wrong map of
-    a QPSK pair, it is the latest confirmed lock of the framer model over a
-    period of start bits and flip latencies up to the chapter's maximum, on
-    the carrier's own decoded stream. At H = 1 most visits to the right map
-    end without lock, so F does not hold there (framer chapter, section 9)."""
+    a QPSK pair, it is the latest confirmed lock of the framer model over
+    starts that sweep two flip periods and flip latencies up to the
+    chapter's maximum, on the carrier's own decoded stream. At H = 1 most
+    visits to the right map end without lock, so F does not hold there
+    (framer chapter, section 9)."""
     if source not in starts:
         raise ValueError(f"carrier {source}: packets_bound needs a planned start")
     rate = symbol_rate_of(config)
