@@ -214,20 +214,22 @@ The tests are listed below, with the scenarios each one runs.
    * - regs_header
      - (none)
      - Header against the register tables, event and bank tables, wait
-       states, rule 4 limit, resolver settings per rate and
-       svk_carrier_config_t
+       states, start check limits, rule 4 limit, resolver settings per rate
+       and svk_carrier_config_t
    * - regs_unit
      - 16
      - map, rules, table, equal, busy, events, reset, random, pairing, frames,
-       timer, map_timeout, defaults
+       timer, map_timeout, framer_hits, defaults
    * - regs_small
      - 3
      - map, busy, events, reset, random, pairing, frames, timer, map_timeout,
-       defaults, burst_start, burst_length, burst_status, burst_events
+       framer_hits, defaults, burst_start, burst_length, burst_status,
+       burst_events
    * - regs_single
      - 1
-     - map, busy, events, reset, random, frames, timer, map_timeout, defaults,
-       burst_start, burst_length, burst_status, burst_events
+     - map, busy, events, reset, random, frames, timer, map_timeout,
+       framer_hits, defaults, burst_start, burst_length, burst_status,
+       burst_events
    * - regs_burst
      - 16
      - burst_map, burst_start, burst_length, burst_status, burst_events,
@@ -274,18 +276,25 @@ The scenarios cover the following.
 * timer: for every modulation and rate at the rate's RESOLVER setting, the
   smallest CARRIER_TIMEOUT of the lock timer table (accepted) and one less
   (refused) where the timer is checked, TIMEOUT 1 (accepted) where it is not,
-  the reset value and 0; the same pair for 8PSK with HITS of 0, 1 and 15,
+  the reset value and 0; the same pair for 8PSK with HITS of 0 and 1 at
+  rate 3/4 and 15 at rate 7/8,
   windows of 0 and 15, MAP_TIMEOUT of 0 where G is 1, 9 and 0xFFFF (out of
   reach at rates 2/3 and 7/8), and for QPSK and OQPSK at rate 5/6 with windows
   of 0 and 15; RESOLVER 0 at every checked modulation and rate with the
   table's smallest TIMEOUT (accepted) and one less (refused); BPSK at rate 5/6
   and BPSK, QPSK and OQPSK at rate 7/8 not checked; a running 8PSK carrier at rate 7/8 and a running OQPSK carrier at
   rate 5/6 whose restart fails the check.
-* map_timeout: every modulation and rate with MAP_TIMEOUT of 0, 1, 2 and 3,
-  each with the timer off, at the reset value and at the smallest TIMEOUT for
-  MAP_TIMEOUT 2, so that 0 and 1 are refused at the five ties by the map check
-  alone and accepted elsewhere; a running QPSK carrier at rate 5/6 whose
+* map_timeout: every modulation and rate with MAP_TIMEOUT of 0 to 4, each
+  with the timer off, at the reset value and at the smallest TIMEOUT for
+  MAP_TIMEOUT 3, so that 0, 1 and 2 are refused at the five ties by the map
+  check alone and accepted elsewhere; a running QPSK carrier at rate 5/6 whose
   restart with MAP_TIMEOUT 1 is refused.
+* framer_hits: every modulation and rate with HITS of 0 to 3, each with the
+  timer off, at the reset value and at the smallest TIMEOUT for HITS 2, so
+  that 0 and 1 are refused at the five ties by the hits check alone and
+  accepted elsewhere; 8PSK at rate 7/8 with HITS 1 and MAP_TIMEOUT 2
+  (refused), QPSK at rate 7/8 with HITS 1 (accepted), and a running OQPSK
+  carrier at rate 5/6 whose restart with HITS 1 is refused.
 * defaults: from reset, for every modulation and rate, a carrier with only
   MODE and NCO_WORD written (accepted, with the header's setting of the rate
   in the active set and RESOLVER reading 0), and a second carrier at the reset
@@ -301,8 +310,8 @@ The scenarios cover the following.
   refused only in burst mode), with the acquisition request counted in the
   model log (one for a continuous carrier, none for a burst carrier); 8PSK
   with one acquisition frame and a lock timer of 1 and QPSK at rate 5/6 with
-  a lock timer of 1 (accepted only in burst mode); MAP_TIMEOUT 1 still
-  refused at a tie; a running continuous OQPSK carrier refused as a burst
+  a lock timer of 1 (accepted only in burst mode); MAP_TIMEOUT 1 and HITS 1
+  still refused at a tie; a running continuous OQPSK carrier refused as a burst
   carrier, then switched to QPSK burst and back.
 * burst_length: for BPSK, QPSK and 8PSK in burst mode and OQPSK in
   continuous mode, every rate and every N from 1 to 16, a START on a random

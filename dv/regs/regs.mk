@@ -24,9 +24,9 @@ test-$(1): venv
 	@echo "TEST PASSED $(1)"
 endef
 
-$(eval $(call regs_sim_test,regs_unit,map$(REGS_COMMA)rules$(REGS_COMMA)table$(REGS_COMMA)equal$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults,16,1))
-$(eval $(call regs_sim_test,regs_small,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults$(REGS_COMMA)burst_start$(REGS_COMMA)burst_length$(REGS_COMMA)burst_status$(REGS_COMMA)burst_events,3,7))
-$(eval $(call regs_sim_test,regs_single,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)defaults$(REGS_COMMA)burst_start$(REGS_COMMA)burst_length$(REGS_COMMA)burst_status$(REGS_COMMA)burst_events,1,11))
+$(eval $(call regs_sim_test,regs_unit,map$(REGS_COMMA)rules$(REGS_COMMA)table$(REGS_COMMA)equal$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)framer_hits$(REGS_COMMA)defaults,16,1))
+$(eval $(call regs_sim_test,regs_small,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)pairing$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)framer_hits$(REGS_COMMA)defaults$(REGS_COMMA)burst_start$(REGS_COMMA)burst_length$(REGS_COMMA)burst_status$(REGS_COMMA)burst_events,3,7))
+$(eval $(call regs_sim_test,regs_single,map$(REGS_COMMA)busy$(REGS_COMMA)events$(REGS_COMMA)reset$(REGS_COMMA)random$(REGS_COMMA)frames$(REGS_COMMA)timer$(REGS_COMMA)map_timeout$(REGS_COMMA)framer_hits$(REGS_COMMA)defaults$(REGS_COMMA)burst_start$(REGS_COMMA)burst_length$(REGS_COMMA)burst_status$(REGS_COMMA)burst_events,1,11))
 $(eval $(call regs_sim_test,regs_burst,burst_map$(REGS_COMMA)burst_start$(REGS_COMMA)burst_length$(REGS_COMMA)burst_status$(REGS_COMMA)burst_events$(REGS_COMMA)burst_idle,16,5))
 
 .PHONY: test-regs_header

@@ -119,6 +119,13 @@ def main():
     else:
         expect("SVK_FRAMER_MAP_TIMEOUT_MIN_TIE", int(m.group(1)))
 
+    m = re.fullmatch(r"MODULATION and CODE_RATE have ties \(G above 1\) and HITS of FRAMER "
+                     r"is below (\d+)", checks.get("Framer hits", ""))
+    if not m:
+        errors.append("framer hits check missing from the start check table")
+    else:
+        expect("SVK_FRAMER_HITS_MIN_TIE", int(m.group(1)))
+
     # Decoded bits per symbol
     m = re.search(r"with b = (\d) for BPSK, (\d) for QPSK and OQPSK\s+and (\d) for 8PSK", text)
     if not m:

@@ -71,17 +71,18 @@ TIMER_UNIT_SYMBOLS = 256
 SYMBOL_BITS = (1, 2, 2, 3)
 
 
-def map_timeout_minimum():
-    """Smallest MAP_TIMEOUT that a START accepts at a tie, from the table of
-    start checks."""
+def tie_minimum(check, field):
+    """Smallest value of a FRAMER field that a START accepts at a tie, from the
+    table of start checks."""
     checks = regs_map.parse_list_table(open(regs_map.DOC_PATH).read(), "Start checks of the shadow set")
-    rule = dict(checks)["Map timeout"]
-    prefix = "MODULATION and CODE_RATE have ties (G above 1) and MAP_TIMEOUT of FRAMER is below "
+    rule = dict(checks)[check]
+    prefix = f"MODULATION and CODE_RATE have ties (G above 1) and {field} of FRAMER is below "
     assert rule.startswith(prefix), rule
     return int(rule[len(prefix):])
 
 
-MAP_TIMEOUT_MIN_TIE = map_timeout_minimum()
+MAP_TIMEOUT_MIN_TIE = tie_minimum("Map timeout", "MAP_TIMEOUT")
+HITS_MIN_TIE = tie_minimum("Framer hits", "HITS")
 
 
 def lock_timer_rows():
@@ -141,6 +142,10 @@ def lock_timer_pass(shadow, rows):
 
 def map_timeout_pass(shadow, rows):
     return tie_group(shadow, rows) == 1 or shadow["framer_map_timeout"] >= MAP_TIMEOUT_MIN_TIE
+
+
+def hits_pass(shadow, rows):
+    return tie_group(shadow, rows) == 1 or shadow["framer_hits"] >= HITS_MIN_TIE
 
 
 def smallest_timeout(shadow, rows):
@@ -424,6 +429,7 @@ class RegsModel:
                              shadow["acq_frames"] < FRAMES_MIN_8PSK and not burst)
             ok = ok and (burst or lock_timer_pass(shadow, self.timer_rows))
             ok = ok and map_timeout_pass(shadow, self.timer_rows)
+            ok = ok and hits_pass(shadow, self.timer_rows)
             ok = ok and not (burst and shadow["modulation"] == MODULATION_OQPSK)
             if ok:
                 members = []

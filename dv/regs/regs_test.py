@@ -758,7 +758,8 @@ def timer_table():
 
 def scenario_timer(ops, rng):
     """START refused when the carrier lock timer is shorter than the flip bound."""
-    from regs_model import lock_timer_checked, lock_timer_pass, map_timeout_pass, smallest_timeout
+    from regs_model import (hits_pass, lock_timer_checked, lock_timer_pass, map_timeout_pass,
+                            smallest_timeout)
     ops.reset()
     carrier = ops.n - 1
     rows = ops.model.timer_rows
@@ -785,7 +786,8 @@ def scenario_timer(ops, rng):
     def try_start(timeout, shadow, label):
         ops.write(address["CARRIER_TIMEOUT"], timeout)
         shadow = dict(shadow, carrier_lock_timeout=timeout)
-        passes = lock_timer_pass(shadow, rows) and map_timeout_pass(shadow, rows)
+        passes = (lock_timer_pass(shadow, rows) and map_timeout_pass(shadow, rows) and
+                  hits_pass(shadow, rows))
         decision = start_and_answer(ops, carrier)
         expect(decision["error"] == int(not passes), f"{label} TIMEOUT {timeout}")
         if not decision["error"]:
@@ -839,9 +841,9 @@ def scenario_timer(ops, rng):
                     command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
                     ops.wait(4)
 
-    # HITS of 0 counts as 1, large windows, the largest map timeout, no map timeout where
-    # the flips are dropped
-    cases = [(4, 10, 0, 4), (4, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
+    # HITS of 0 counts as 1 where it is not refused, large windows, the largest map timeout,
+    # no map timeout where the flips are dropped
+    cases = [(2, 10, 0, 4), (2, 10, 1, 4), (4, 10, 15, 4), (0, 15, 3, 4), (0, 0, 3, 4),
              (3, 15, 2, 9), (2, 10, 3, 0), (0, 8, 3, 1), (1, 8, 3, 0xFFFF), (4, 10, 3, 0xFFFF)]
     for rate, window, hits, map_timeout in cases:
         shadow = configure(eight, rate, window, hits, map_timeout)
@@ -853,10 +855,10 @@ def scenario_timer(ops, rng):
         else:
             expect(not try_start(0xFFFF, shadow, label), f"{label} out of reach")
         expect(try_start(0, shadow, label), f"{label} timer off")
-    expect(smallest(configure(eight, 4, 10, 0, 4)) == smallest(configure(eight, 4, 10, 1, 4)),
+    expect(smallest(configure(eight, 2, 10, 0, 4)) == smallest(configure(eight, 2, 10, 1, 4)),
            "HITS 0 as 1")
     for modulation in (HEADER["SVK_MODULATION_QPSK"], HEADER["SVK_MODULATION_OQPSK"]):
-        for rate, window, hits, map_timeout in ((3, 15, 0, 3), (3, 0, 15, 0xFFFF)):
+        for rate, window, hits, map_timeout in ((3, 15, 2, 3), (3, 0, 15, 0xFFFF)):
             shadow = configure(modulation, rate, window, hits, map_timeout)
             least = smallest(shadow)
             label = f"modulation {modulation} w {window} H {hits} MAP_TIMEOUT {map_timeout}"
@@ -940,6 +942,75 @@ def scenario_map_timeout(ops, rng):
     ops.write(address["FRAMER"], HEADER["SVK_FRAMER_RESET"])
     expect(not start_and_answer(ops, carrier)["error"], "QPSK rate 5/6 running")
     ops.write(address["FRAMER"], keep_framer | (1 << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
+    ops.read(address["STATUS"])
+    ops.read(address["FRAMER"])
+
+
+def scenario_framer_hits(ops, rng):
+    """HITS below 2 refused at every modulation and rate with ties."""
+    from regs_model import (HITS_MIN_TIE, hits_pass, lock_timer_pass, map_timeout_pass,
+                            smallest_timeout, tie_group)
+    ops.reset()
+    carrier = ops.n - 1
+    rows = ops.model.timer_rows
+    address = {name: carrier_address(carrier, HEADER[f"SVK_{name}"])
+               for name in ("MODE", "RESOLVER", "FRAMER", "CARRIER_TIMEOUT", "STATUS")}
+    keep_framer = HEADER["SVK_FRAMER_RESET"] & ~HEADER["SVK_FRAMER_HITS_MASK"]
+    minimum = HITS_MIN_TIE
+    program(ops, carrier, 8, 0, 0x600000)
+    ties = 0
+    for name in MODULATIONS:
+        modulation = HEADER[f"SVK_MODULATION_{name}"]
+        for rate in range(len(RATE_NAMES)):
+            ops.write(address["MODE"], modulation | (rate << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+            ops.write(address["RESOLVER"], HEADER[f"SVK_RESOLVER_RATE_{RATE_NAMES[rate]}_VALUE"])
+            shadow = dict(ops.model.carriers[carrier].shadow)
+            tie = tie_group(shadow, rows) > 1
+            ties += tie
+
+            # timer off, reset timer, timer just long enough at the smallest HITS accepted
+            least = smallest_timeout(dict(shadow, framer_hits=minimum), rows)
+            for timeout in (0, HEADER["SVK_CARRIER_TIMEOUT_RESET"], least):
+                ops.write(address["CARRIER_TIMEOUT"], timeout)
+                for hits in (0, 1, 2, 3):
+                    ops.write(address["FRAMER"], keep_framer |
+                              (hits << HEADER["SVK_FRAMER_HITS_SHIFT"]))
+                    trial = dict(shadow, framer_hits=hits, carrier_lock_timeout=timeout)
+                    label = f"{name} rate {RATE_NAMES[rate]} HITS {hits}"
+                    expect(hits_pass(trial, rows) == (not tie or hits >= 2), label)
+                    expect(map_timeout_pass(trial, rows), f"{label} map timeout")
+                    # the timer passes below the smallest accepted value, so only the
+                    # hits check refuses there
+                    expect(lock_timer_pass(trial, rows) or hits > minimum, f"{label} timer")
+                    refused = not (hits_pass(trial, rows) and lock_timer_pass(trial, rows))
+                    decision = start_and_answer(ops, carrier)
+                    expect(decision["error"] == int(refused), f"{label} TIMEOUT {timeout}")
+                    if not decision["error"]:
+                        command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+                        ops.wait(4)
+            ops.read(address["STATUS"])
+    expect(ties == 5, "ties at 8PSK 2/3, 5/6, 7/8 and QPSK, OQPSK 5/6")
+
+    # HITS 1 with MAP_TIMEOUT 2 at a tie, and HITS 1 at a rate without ties
+    keep_misses = keep_framer & ~HEADER["SVK_FRAMER_MAP_TIMEOUT_MASK"]
+    ops.write(address["CARRIER_TIMEOUT"], HEADER["SVK_CARRIER_TIMEOUT_RESET"])
+    ops.write(address["FRAMER"], keep_misses | (1 << HEADER["SVK_FRAMER_HITS_SHIFT"]) |
+              (2 << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
+    ops.write(address["MODE"], HEADER["SVK_MODULATION_8PSK"] | (4 << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+    ops.write(address["RESOLVER"], HEADER["SVK_RESOLVER_RATE_7_8_VALUE"])
+    expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "both FRAMER checks")
+    ops.write(address["MODE"], HEADER["SVK_MODULATION_QPSK"] | (4 << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+    expect(not start_and_answer(ops, carrier)["error"], "QPSK rate 7/8 HITS 1")
+    command(ops, carrier, HEADER["SVK_COMMAND_STOP"])
+    ops.wait(4)
+
+    # a running carrier at a tie keeps its set when HITS is lowered
+    ops.write(address["MODE"], HEADER["SVK_MODULATION_OQPSK"] | (3 << HEADER["SVK_MODE_CODE_RATE_SHIFT"]))
+    ops.write(address["RESOLVER"], HEADER["SVK_RESOLVER_RATE_5_6_VALUE"])
+    ops.write(address["FRAMER"], HEADER["SVK_FRAMER_RESET"])
+    expect(not start_and_answer(ops, carrier)["error"], "OQPSK rate 5/6 running")
+    ops.write(address["FRAMER"], keep_framer | (1 << HEADER["SVK_FRAMER_HITS_SHIFT"]))
     expect(command(ops, carrier, HEADER["SVK_COMMAND_START"])["error"] == 1, "restart refused")
     ops.read(address["STATUS"])
     ops.read(address["FRAMER"])
@@ -1187,10 +1258,14 @@ def scenario_burst_start(ops, rng):
         attempt(0, modulation, rate, f"{name} timer 1 rate {RATE_NAMES[rate]}", True)
     ops.write(address["CARRIER_TIMEOUT"], HEADER["SVK_CARRIER_TIMEOUT_RESET"])
 
-    # the map timeout check still applies
+    # the map timeout and hits checks still apply
     ops.write(address["FRAMER"], keep_framer | (1 << HEADER["SVK_FRAMER_MAP_TIMEOUT_SHIFT"]))
     attempt(1, eight, 1, "8PSK burst MAP_TIMEOUT 1 at a tie", True)
     attempt(1, eight, 2, "8PSK burst MAP_TIMEOUT 1 without a tie", False)
+    ops.write(address["FRAMER"], (HEADER["SVK_FRAMER_RESET"] & ~HEADER["SVK_FRAMER_HITS_MASK"]) |
+              (1 << HEADER["SVK_FRAMER_HITS_SHIFT"]))
+    attempt(1, eight, 1, "8PSK burst HITS 1 at a tie", True)
+    attempt(1, eight, 2, "8PSK burst HITS 1 without a tie", False)
     ops.write(address["FRAMER"], HEADER["SVK_FRAMER_RESET"])
 
     # mode switch of a running carrier, and a refused switch that keeps the running set
@@ -1434,6 +1509,7 @@ SCENARIOS = {"map": scenario_map, "rules": scenario_rules, "table": scenario_tab
              "events": scenario_events, "reset": scenario_reset, "random": scenario_random,
              "pairing": scenario_pairing, "frames": scenario_frames,
              "timer": scenario_timer, "map_timeout": scenario_map_timeout,
+             "framer_hits": scenario_framer_hits,
              "defaults": scenario_defaults, "burst_map": scenario_burst_map,
              "burst_start": scenario_burst_start, "burst_length": scenario_burst_length,
              "burst_status": scenario_burst_status, "burst_events": scenario_burst_events,
