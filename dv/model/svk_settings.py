@@ -25,9 +25,10 @@ COEF_MAX = 0.99
 OUTPUT_GAIN_MAX = 0x1FFFF
 OUTPUT_EXPONENT_MAX = 7
 CARRIER_TIMEOUT_RESET = 0x0040
-# smallest MAP_TIMEOUT that a START accepts at a rate with ties (register
-# chapter, section 5)
+# smallest MAP_TIMEOUT and HITS that a START accepts at a rate with ties
+# (register chapter, section 5)
 MAP_TIMEOUT_MIN_TIE = 3
+HITS_MIN_TIE = 2
 
 
 class CarrierSettings:
@@ -85,6 +86,11 @@ class CarrierSettings:
             self.refused[("FRAMER", "MAP_TIMEOUT")] = written
             config["map_timeout"] = MAP_TIMEOUT_MIN_TIE
             self.fields[("FRAMER", "MAP_TIMEOUT")] = MAP_TIMEOUT_MIN_TIE
+        written = config.setdefault("framer_hits_written", config["framer_hits"])
+        if tie_group_size(config) > 1 and written < HITS_MIN_TIE:
+            self.refused[("FRAMER", "HITS")] = written
+            config["framer_hits"] = HITS_MIN_TIE
+            self.fields[("FRAMER", "HITS")] = HITS_MIN_TIE
         self.fields[("CARRIER_TIMEOUT", "TIMEOUT")] = max(
             self.fields[("CARRIER_TIMEOUT", "TIMEOUT")], least_lock_timeout(config))
         if config["lock_threshold"]:

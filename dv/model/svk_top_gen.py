@@ -12,7 +12,6 @@ import numpy as np
 import svk_burst_top as burst
 import svk_burst_tx as btx
 import svk_channel as ch
-import svk_flip_search
 import svk_framing as fr
 import svk_receiver as rx
 import svk_regmap
@@ -59,8 +58,6 @@ SLIP_TRACEBACK_BITS = 194
 FIRST_CODEWORD_BITS = 19576
 # carrier lock detector window of the LOCK register's reset value
 LOCK_WINDOW_SYMBOLS = 256
-# periods over which the framer model looks for a confirmed lock
-FLIP_SEARCH_PERIODS = 600
 
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
@@ -853,12 +850,8 @@ def packet_bound(config, starts, source, count):
     framer chapter, section 9).
 
     Framer lock is bounded by F with one period per flip for a false
-    candidate that holds it back. Where the first lock takes the wrong map of
-    a QPSK pair, it is the latest confirmed lock of the framer model over
-    starts that sweep two flip periods and flip latencies up to the
-    chapter's maximum, on the carrier's own decoded stream. At H = 1 most
-    visits to the right map end without lock, so F does not hold there
-    (framer chapter, section 9)."""
+    candidate that holds it back. F needs H of 2 or more at a rate with ties,
+    which the START enforces there (framer chapter, section 9)."""
     if source not in starts:
         raise ValueError(f"carrier {source}: packets_bound needs a planned start")
     rate = symbol_rate_of(config)
@@ -872,24 +865,7 @@ def packet_bound(config, starts, source, count):
     window = 2 ** svk_settings.RESOLVER_WINDOW_LOG2[config["rate"]]
     code_bits = 2 * window + len(fr.PUNCTURE_ORDERS[config["rate"]])
     symbols = config["model_lock_symbol"] + LOCK_WINDOW_SYMBOLS
-    if config["iq_swap"] and group == 2 and config["modulation"] != "8PSK":
-        k0 = int(np.floor(starts[source] * rate / ch.FS))
-        first = int(((k0 + symbols) * bits_per_symbol + code_bits) * code_rate)
-        bits = config["decoded_bits"]
-        wrong = svk_flip_search.pair_pattern(bits.size, config["rate"])
-        lock = svk_flip_search.latest_lock(bits, wrong, first, config["framer_hits"],
-                                           config["framer_misses"], config["map_timeout"],
-                                           first + FLIP_SEARCH_PERIODS * period)
-        if lock is None:
-            raise RuntimeError(f"carrier {source}: the framer model confirms no lock within "
-                               f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
-        print(f"model carrier {source}: confirmed lock at most {lock} decoded bits after the "
-              "first hypothesis lock")
-        # one more visit to each map, because the bound is taken over a sample
-        # of starts and latencies
-        lock += 2 * config["map_timeout"] * period
-    else:
-        lock = svk_settings.flip_bound(config) + (group - 1) * period
+    lock = svk_settings.flip_bound(config) + (group - 1) * period
     bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
             + FIRST_CODEWORD_BITS + (count - 1) * period)
     return int(np.ceil(starts[source] + ADC_FIRST_CYCLE + symbols * clocks_per_symbol
