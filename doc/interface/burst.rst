@@ -300,7 +300,9 @@ table below gives NS for one, three and sixteen packets.
 
 Timing recovery sends every interpolant of a burst carrier in the waiting
 state (section 5) to svk_burst, at most one per clock and at most 0.48 per
-clock in aggregate. The item is given below.
+clock in aggregate. Items of one carrier may arrive in consecutive clocks,
+and the detector gives the same result at any spacing. The item is given
+below.
 
 .. list-table:: Interpolant item to svk_burst
    :header-rows: 1
@@ -361,17 +363,30 @@ the first interpolant after the windows were cleared):
 * pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^39
 * pair product power Sp(i) = S(i) + S(i - 1), below 2^32
 
-Interpolant i passes the threshold when
+Interpolant i of a QPSK or 8PSK carrier passes the threshold when
 
   256 P(i) >= THRESHOLD x Sp(i)
 
+and interpolant i of a BPSK carrier when
+
+  128 P(i) >= THRESHOLD x Sp(i)
+
 compared exactly, where THRESHOLD is the 16-bit field of BURST_DETECT (U8.8).
+A BPSK carrier therefore works at twice the programmed threshold.
+
 P(i) / Sp(i) is the coherent power of the window pair over its incoherent
-power. On noise, on data and on a window that holds only part of a unique word
-it has about the same distribution whatever the level and whatever the number
-of non-zero products, so the rate of false detections does not depend on the
-signal level, on the idle level or on the shape of a burst edge. At the
-unique word the ratio of one phase on the symbol centre is about
+power. On noise and on a window that holds only part of a unique word it has
+about the same distribution whatever the level and whatever the number of
+non-zero products, so the rate of false detections on noise does not depend
+on the signal level, on the idle level or on the shape of a burst edge. On
+data the ratio has a heavier tail, because a window of data can agree with
+the unique word in most of its symbols by chance. The tail is heaviest for
+BPSK. Its lag-1 products of data lie on one line through the origin, as those
+of the unique word do, so the correlation has one degree of freedom where it
+has two on noise. The doubled threshold brings the rate of false detections
+of a BPSK carrier on data down to about its rate on noise. A QPSK or 8PSK
+carrier on data detects more often than on noise, as section 2.6 gives. At
+the unique word the ratio of one phase on the symbol centre is about
 63 (Es/N0)^2 / (1 + Es/N0)^2, which is 32 at Es/N0 4 dB.
 
 The pair sum adds the on-time and mid correlations coherently. A timing
