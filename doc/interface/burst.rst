@@ -472,6 +472,96 @@ meet the target of section 10 in the study. The pair is specified because
 it removes the quarter-symbol loss of a single phase, at the cost of a
 smaller loss at an offset of zero.
 
+The study also renders the statistic and the local maximum on continuous
+random data, with the roll-off, carrier offsets and timing offsets above and
+every window full (``--part data``). The table gives the local maxima above
+the threshold per 2,000,000 symbols, over 20,000,000 symbols a BPSK line and
+10,000,000 symbols a QPSK or 8PSK line. A BPSK carrier compares at 40.0 and
+the other carriers at 20.0 (section 2.3).
+
+.. list-table:: False detections on data
+   :header-rows: 1
+
+   * - Data
+     - Es/N0
+     - At 20.0
+     - At 40.0
+   * - BPSK
+     - 4 dB
+     - 15.5
+     - 0
+   * - BPSK
+     - 8 dB
+     - 129
+     - 0.1
+   * - BPSK
+     - 12 dB
+     - 339
+     - 0
+   * - BPSK
+     - 20 dB
+     - 636
+     - 0.1
+   * - BPSK
+     - no noise
+     - 678
+     - 0.2
+   * - QPSK
+     - 4 dB
+     - 1.4
+     - 0
+   * - QPSK
+     - 8 dB
+     - 4.2
+     - 0
+   * - QPSK
+     - 20 dB
+     - 9.1
+     - 0
+   * - QPSK
+     - no noise
+     - 8.3
+     - 0
+   * - 8PSK
+     - 12 dB
+     - 5.8
+     - 0
+   * - 8PSK
+     - 20 dB
+     - 6.4
+     - 0
+   * - 8PSK
+     - no noise
+     - 6.0
+     - 0
+
+A BPSK carrier armed on data therefore detects about as often as on noise. A
+QPSK or 8PSK carrier armed on data detects up to about 45 times as often as
+on noise. Its threshold is not raised, because the QPSK misses above would
+rise with it. Carrier recovery abandons all but about 2.7% of such false
+detections of QPSK and 0.03% of 8PSK (section 6.4), and the carrier is then
+armed again.
+
+The doubled threshold costs BPSK bursts about 3.5 dB against QPSK bursts at
+the reset threshold. The study, with timing over the whole symbol and 10,000
+bursts a line, misses the BPSK bursts given below.
+
+.. list-table:: BPSK bursts missed at the reset threshold
+   :header-rows: 1
+
+   * - Es/N0
+     - Missed of 10,000
+   * - 4 dB
+     - 4,248
+   * - 5 dB
+     - 1,530
+   * - 6 dB
+     - 273
+   * - 7 dB
+     - 21
+   * - 8 dB
+     - 1
+
 3. Estimators
 ~~~~~~~~~~~~~
 

@@ -119,6 +119,32 @@ def noise_interpolants(rng, count, symbols, rolloff):
     return out[:, len(taps):len(taps) + 2 * symbols]
 
 
+def data_interpolants(rng, rows, symbols, esn0_db, modulation, rolloff):
+    """Matched-filter interpolants at half-symbol spacing of continuous random
+    data, one carrier offset within plus and minus Rs/16 and one timing offset
+    a row. esn0_db None leaves the noise out."""
+    points, _ = constellation(modulation)
+    taps = pulse(rolloff, OVERSAMPLE)
+    length = (symbols + 2 * SPAN) * OVERSAMPLE
+    size = 1 << int(np.ceil(np.log2(length + 2 * len(taps))))
+    upsampled = np.zeros((rows, length), dtype=complex)
+    upsampled[:, ::OVERSAMPLE] = rng.choice(points, size=(rows, symbols + 2 * SPAN))
+    taps_f = np.fft.fft(taps, size)
+    shaped = np.fft.ifft(np.fft.fft(upsampled, size, axis=1) * taps_f, axis=1)
+    offsets = rng.uniform(-1 / 16, 1 / 16, size=rows)
+    n = np.arange(size)
+    shaped *= np.exp(1j * (2 * np.pi * offsets[:, None] * n[None, :] / OVERSAMPLE
+                           + rng.uniform(0, 2 * np.pi, size=rows)[:, None]))
+    if esn0_db is not None:
+        sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+        shaped += sigma * (rng.standard_normal(shaped.shape) + 1j * rng.standard_normal(shaped.shape))
+    filtered = np.fft.ifft(np.fft.fft(shaped, axis=1) * taps_f, axis=1)
+    steps = rng.integers(0, OVERSAMPLE, size=rows)
+    index = (2 * SPAN * OVERSAMPLE + steps[:, None]
+             + (OVERSAMPLE // 2) * np.arange(2 * symbols)[None, :])
+    return np.take_along_axis(filtered, index, axis=1)
+
+
 # ----------------------------------------------------------------------------
 # Detector
 # ----------------------------------------------------------------------------
@@ -260,6 +286,23 @@ def false_detections(rng, symbols, rolloff, thresholds, combined=True):
     for j, threshold in enumerate(thresholds):
         counts[j] = np.sum(peaks >= threshold)
     return counts, np.sort(peaks)[::-1][:12]
+
+
+def data_detections(rng, symbols, esn0_db, modulation, rolloff, thresholds):
+    """Local maxima of the pair statistic above each threshold on continuous
+    data, with every window full."""
+    chunk = 40_000
+    rows = 4
+    peaks = []
+    done = 0
+    while done < symbols:
+        x = data_interpolants(rng, rows, chunk + UNIQUE, esn0_db, modulation, rolloff)
+        correlation, product_power = windows(x)
+        power, ratio = statistics(correlation, product_power)
+        peaks.append(ratio[local_maxima(power, ratio, min(thresholds))])
+        done += rows * chunk
+    peaks = np.concatenate(peaks)
+    return [int(np.sum(peaks >= threshold)) for threshold in thresholds], done
 
 
 def detection_run(rng, count, esn0_db, modulation, rolloff, threshold, timing=None,
@@ -698,9 +741,10 @@ def detection_summary(rng, bursts, esn0_db, modulation, threshold, timing=None, 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--part", choices=["noise", "detect", "estimators", "handoff", "fixed"], required=True)
+    parser.add_argument("--part", choices=["noise", "data", "detect", "estimators", "handoff", "fixed"], required=True)
     parser.add_argument("--bursts", type=int, default=10_000)
     parser.add_argument("--noise-symbols", type=int, default=20_000_000)
+    parser.add_argument("--data-symbols", type=int, default=4_000_000)
     parser.add_argument("--threshold", type=float, default=20.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--burst-bandwidth", type=float, default=0.01)
@@ -718,6 +762,25 @@ def main():
                 scaled = number * 2_000_000 / args.noise_symbols
                 print(f"  threshold {threshold:5.1f}: {number:7d} maxima, {scaled:9.3f} per 2,000,000 symbols")
             print("  largest: " + " ".join(f"{v:.2f}" for v in top))
+
+    if args.part == "data":
+        thresholds = [20, 24, 28, 30, 32, 34, 36, 38, 40, 44, 48]
+        cases = (("BPSK", 4.0), ("BPSK", 8.0), ("BPSK", 12.0), ("BPSK", 20.0), ("BPSK", None),
+                 ("QPSK", 4.0), ("QPSK", 8.0), ("QPSK", 20.0), ("QPSK", None),
+                 ("8PSK", 12.0), ("8PSK", 20.0), ("8PSK", None))
+        for modulation, esn0 in cases:
+            if args.modulation and modulation != args.modulation:
+                continue
+            counts, done = data_detections(rng, args.data_symbols, esn0, modulation, 0.35, thresholds)
+            level = "noise-free" if esn0 is None else f"{esn0:.0f} dB"
+            print(f"{modulation} data {level}, {done:,} symbols, local maxima per 2,000,000 symbols: "
+                  + ", ".join(f"{t} {n * 2_000_000 / done:.2f} ({n})" for t, n in zip(thresholds, counts)),
+                  flush=True)
+        if args.modulation in (None, "BPSK") and args.bursts:
+            for esn0 in (4.0, 5.0, 6.0, 7.0, 8.0):
+                line = detection_summary(rng, args.bursts, esn0, "BPSK", 2 * args.threshold)
+                print(f"BPSK {esn0:.0f} dB, whole symbol, threshold {2 * args.threshold:g}: {line}",
+                      flush=True)
 
     if args.part == "detect":
         cases = (("whole symbol", None), ("quarter symbol", 0.25), ("half symbol", 0.5), ("on time", 0.0))
