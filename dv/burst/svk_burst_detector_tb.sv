@@ -8,7 +8,7 @@ module svk_burst_detector_tb;
 
   localparam int unsigned NUM_CARRIERS = 16;
   localparam int unsigned DRAIN = 2_000;
-  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned WATCHDOG = 20_000_000;
   localparam int unsigned MAX_DETECTIONS = 4_096;
 
   logic                                       clk;
@@ -62,6 +62,28 @@ module svk_burst_detector_tb;
   int                   queue_wait_max;
   int                   arrival_clock      [NUM_CARRIERS];
   int                   clock_now;
+  int                   detections_made;
+  int                   detection_bound;
+  bit                   check_statistics;
+  int                   statistics_checked;
+
+  typedef struct {
+    int              carrier;
+    bit              on_time;
+    int              count;
+    svk_burst_corr_t correlation;
+    longint          peak;
+    longint          pair_power;
+  } statistic_t;
+
+  statistic_t expected_statistic[           $];
+
+  // Rearm of each carrier a fixed delay after each of its detections, from the
+  // clock in which the look-ahead item was driven
+  bit         rearm_closed;
+  int         rearm_delay;
+  int         rearm_due         [NUM_CARRIERS];
+  int         drive_clock;
 
   task automatic load_files();
     int     file;
@@ -69,6 +91,7 @@ module svk_burst_detector_tb;
     int     threshold;
     int     rate_high;
     int     rate_low;
+    int     modulation;
     int     values     [13];
     longint power;
     longint pair_power;
@@ -77,10 +100,10 @@ module svk_burst_detector_tb;
     regs_config = '0;
     regs_state  = '0;
     while ($fscanf(
-        file, "%d %d %d %d", carrier, threshold, rate_high, rate_low
-    ) == 4) begin
+        file, "%d %d %d %d %d", carrier, threshold, rate_high, rate_low, modulation
+    ) == 5) begin
       regs_config[carrier].burst_mode      = 1'b1;
-      regs_config[carrier].modulation      = MOD_QPSK;
+      regs_config[carrier].modulation      = (modulation == 0) ? MOD_BPSK : MOD_QPSK;
       regs_config[carrier].burst_threshold = 16'(threshold);
       regs_config[carrier].burst_rate      = {23'(rate_high), 24'(rate_low)};
       regs_state[carrier].enable           = 1'b1;
@@ -141,6 +164,38 @@ module svk_burst_detector_tb;
     end
     $fclose(file);
     if (expected.size() > MAX_DETECTIONS) $fatal(1, "TEST FAILED too many detections");
+
+    file = $fopen({directory, "/bound.txt"}, "r");
+    if (file == 0) $fatal(1, "TEST FAILED cannot open bound");
+    if ($fscanf(file, "%d", detection_bound) != 1) $fatal(1, "TEST FAILED no bound");
+    $fclose(file);
+
+    if (check_statistics) begin
+      file = $fopen({directory, "/statistics.txt"}, "r");
+      if (file == 0) $fatal(1, "TEST FAILED cannot open statistics");
+      while ($fscanf(
+          file,
+          "%d %d %d %d %d %d %d",
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          power,
+          pair_power
+      ) == 7) begin
+        statistic_t statistic;
+        statistic.carrier       = values[0];
+        statistic.on_time       = values[1] != 0;
+        statistic.count         = values[2];
+        statistic.correlation.i = CORR_WIDTH'(values[3]);
+        statistic.correlation.q = CORR_WIDTH'(values[4]);
+        statistic.peak          = power;
+        statistic.pair_power    = pair_power;
+        expected_statistic.push_back(statistic);
+      end
+      $fclose(file);
+    end
   endtask
 
   // ==========================================================================
@@ -167,9 +222,13 @@ module svk_burst_detector_tb;
     );
     for (int clock = 0; pending == 7; clock++) begin
       @(negedge clk);
+      drive_clock        = clock;
       timing_burst_valid = 1'b0;
       timing_burst_rearm = '0;
       regs_restart       = '0;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (rearm_due[carrier] == clock) timing_burst_rearm[carrier] = 1'b1;
+      end
       while (pending == 7 && values[0] == clock) begin
         int carrier;
         carrier = values[2];
@@ -221,9 +280,47 @@ module svk_burst_detector_tb;
     end
   end
 
+  // ==========================================================================
+  // Statistic of every item that reaches B7 of an armed carrier
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && check_statistics && u_dut.u_correlator.active_b7) begin
+      statistic_t got;
+      got.carrier     = int'(u_dut.u_correlator.item[7].tag.carrier);
+      got.on_time     = u_dut.u_correlator.item[7].on_time;
+      got.count       = int'(u_dut.u_correlator.item[7].count);
+      got.correlation = u_dut.u_correlator.correlation_b7;
+      got.peak        = longint'(u_dut.u_correlator.peak_b7);
+      got.pair_power  = longint'(u_dut.u_correlator.pair_power_b7);
+      if (expected_statistic.size() == 0) begin
+        errors++;
+        if (errors < 20) $display("statistic of carrier %0d not expected: %p", got.carrier, got);
+      end else begin
+        statistic_t want;
+        want = expected_statistic.pop_front();
+        statistics_checked++;
+        if (got != want) begin
+          errors++;
+          if (errors < 20) begin
+            $display("statistic %0d differs at clock %0d", statistics_checked - 1, clock_now);
+            $display("  got      %p", got);
+            $display("  expected %p", want);
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rearm_closed && u_dut.u_correlator.detect_b7) begin
+      rearm_due[u_dut.u_correlator.item[7].tag.carrier] = drive_clock - 7 + rearm_delay;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_dut.correlator_queue_valid) begin
       arrival_clock[u_dut.correlator_queue_detection.tag.carrier] = clock_now;
+      detections_made++;
     end
     if (rst_n && u_dut.detection_valid) begin
       int carrier;
@@ -296,9 +393,15 @@ module svk_burst_detector_tb;
     timing_burst_rearm = '0;
     clock_now          = 0;
     queue_wait_max     = 0;
+    detections_made    = 0;
+    statistics_checked = 0;
+    check_statistics   = $test$plusargs("statistics");
+    rearm_closed       = $value$plusargs("rearm=%d", rearm_delay);
+    drive_clock        = -1;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       last_issued[carrier]   = -1;
       arrival_clock[carrier] = 0;
+      rearm_due[carrier]     = -1;
     end
     if (!$value$plusargs("dir=%s", directory)) $fatal(1, "TEST FAILED no +dir");
     load_files();
@@ -318,6 +421,14 @@ module svk_burst_detector_tb;
       errors++;
       $display("%0d of %0d centre windows read", windows_checked, expected.size());
     end
+    if (check_statistics && (expected_statistic.size() != 0)) begin
+      errors++;
+      $display("%0d expected statistics not seen", expected_statistic.size());
+    end
+    if (detections_made > detection_bound) begin
+      errors++;
+      $display("%0d detections, more than the bound of %0d", detections_made, detection_bound);
+    end
     if (burst_regs_idle !== '1) begin
       errors++;
       $display("idle %b at the end", burst_regs_idle);
@@ -326,6 +437,8 @@ module svk_burst_detector_tb;
     $display("- items %0d, detections %0d of %0d, windows %0d, hand-off items %0d", items_sent,
              detections_checked, expected.size(), windows_checked, handoffs);
     $display("- longest wait from the correlator to the estimator %0d clocks", queue_wait_max);
+    $display("- detections %0d, bound %0d, statistics %0d", detections_made, detection_bound,
+             statistics_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
