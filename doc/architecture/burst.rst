@@ -68,7 +68,8 @@ are given in the table below.
    * - B4
      - Tree levels 5 and 6 give C(i); THRESHOLD x Sp (16 x 32 multiply)
    * - B5
-     - Pair sum Cp(i) = C(i) + C(i - 1)
+     - Pair sum Cp(i) = C(i) + C(i - 1), with C(i - 1) forwarded from B6 or
+       B7; THRESHOLD x Sp doubled for a BPSK carrier
    * - B6
      - P(i) from two 20 x 20 squares; abs(C(i))^2 and abs(C(i - 1))^2
    * - B7
@@ -110,7 +111,7 @@ stage that reads it and the stage that writes it.
      - B3
    * - C of the last three interpolants
      - 114
-     - B5, B7
+     - B5 (or forwarded from B6 and B7), B7
      - B7
    * - Candidate flag, centre choice, phase, count, P and Sp
      - 82
@@ -121,10 +122,20 @@ stage that reads it and the stage that writes it.
      - B7
      - B7
 
-A carrier holds 292 bits. The history of C is written in B7 and read in B5
-by the next interpolant of the carrier. Because the items of a carrier are
-at least 3 clocks apart, that interpolant reaches B5 after the write, so
-no state needs forwarding.
+A carrier holds 292 bits. Items of one carrier may follow each other in
+consecutive clocks. The last x, S, candidate and slot state are read and
+written in one stage, so they need no forwarding. The history of C is written
+in B7, and the next interpolant of the carrier reads C(i - 1) in B5. When the
+previous item of the carrier is still in B6 or B7, its C is taken from that
+stage instead of the history. If that item is dropped, by a clear or because
+the carrier was disarmed, the item in B5 is dropped too, so the forwarded
+value is never used wrongly.
+
+The threshold and the modulation of the carrier are selected in B3, a stage
+ahead of the multiply, because the configuration port arrives late in the
+clock. For a BPSK carrier the product THRESHOLD x Sp is shifted left by one
+bit on its way from B5 to B6, off the multiply and square paths, and the
+compare in B7 is one bit wider.
 
 2. Windows
 ~~~~~~~~~~
@@ -135,9 +146,11 @@ word holds S (31 bits) above the 63 products of 26 bits, with z(k) in
 product k - 1, so z(1) is at the bottom. It is shifted physically, because
 the adder trees take the products in a fixed order. The correlator reads
 the word in B0 and writes it back in B2. Consecutive interpolants of one
-carrier alternate between the on-time and the mid word and are at least 3
-clocks apart, so a word is read again at least 6 clocks after its last
-read and the array needs no bypass.
+carrier alternate between the on-time and the mid word, so a word is read
+again at least 2 clocks after its last read. A read in the clock of the
+write-back takes the write data through the read-during-write bypass of
+svk_ram_1r1w, and the Z valid flop, which is set only in the clock after
+the write, is forwarded from the write port in B0.
 
 The X word holds 64 values of 24 bits as a circular buffer. The correlator
 writes one slot per interpolant in B7 through the bit mask of
@@ -169,6 +182,8 @@ when the new power does not exceed it. The centre choice abs(C(i))^2 >=
 abs(C(i - 1))^2 is made when the candidate is written, so the detection clock
 only selects the three correlations of the record from the history. The
 record leaves B7 through a flop and disarms the carrier in the next clock.
+An item of the carrier that reaches B7 while the record is in that flop is
+dropped in B7, because the armed flag has not yet fallen.
 
 The armed flag is checked in B0 and again in B7. An item that passed B0
 before the detection is dropped in B7 without a state update or an X write.
@@ -376,87 +391,134 @@ carrier, where each holds two words.
 ~~~~~~~~~~~~~~~
 
 The unit test ``burst_detector`` compares every detection record at the
-estimator input, and the centre window that the estimator reads for it,
-with the fixed-point detector model ``dv/burst/detector_model.py``. The
-model is written from sections 2.1 to 2.5 of the burst mode chapter. It
-also generates the stimulus, QPSK bursts at Es/N0 4 dB and 20 dB with
-random timing and frequency offsets (within plus and minus Rs/16) in
-continuous noise, on six carriers interleaved at random gaps with the items
-of a carrier at least 3 clocks apart. Carriers 0, 1 and 3 share one burst
-plan and one item spacing, so their detections meet in the queue, and 1 and
-3 share a burst_rate. Carriers 6 and 9 run at thresholds of 8 and 3 and
-detect often on noise. Each detection is followed by a rearm 400 clocks
-later, half of them in the clock of an item of the carrier, and each
-carrier is restarted once in the middle of a window, one clock after one of
-its items. In the nominal passes an item of the old epoch follows the
-restart and must be dropped, and the dense passes leave no free clock for
-it. The passes are given in the table below.
+estimator input, the centre window that the estimator reads for it, and C(i),
+P(i) and Sp(i) of every item that reaches B7 of an armed carrier with the
+fixed-point detector model ``dv/burst/detector_model.py``. The model is
+written from sections 2.1 to 2.5 of the burst mode chapter. It also
+generates the stimulus, QPSK bursts at Es/N0 4 dB and 20 dB with random
+timing and frequency offsets (within plus and minus Rs/16) in continuous
+noise, on six carriers interleaved at random gaps with the items of a
+carrier at least 3 clocks apart. Carriers 0, 1 and 3 share one burst plan
+and one item spacing, so their detections meet in the queue, and 1 and 3
+share a burst_rate. Carriers 6 and 9 run at thresholds of 8 and 3 and detect
+often on noise. Each detection is followed by a rearm 400 clocks later, half
+of them in the clock of an item of the carrier, and each carrier is
+restarted once in the middle of a window, one clock after one of its items.
+In the nominal passes an item of the old epoch follows the restart and must
+be dropped, and the dense passes leave no free clock for it.
+
+The test ``burst_detector_close`` runs the same carriers and checks in runs
+of items 1 and 2 clocks apart: one carrier in consecutive clocks, two
+carriers alternating, or a mix of both, with idle clocks between some runs.
+About 70% of its items come within 2 clocks of the previous item of their
+carrier. The test ``burst_detector_data`` feeds eight BPSK carriers with
+125,000 symbols of random data each, at Es/N0 20 dB on the even carriers and
+near noise-free on the odd ones, followed by three real bursts, the first 60
+symbols after the data. Its testbench rearms a carrier 400 clocks after each
+detection of the block, so every false detection is counted, and fails when
+the block makes more detections than the real bursts plus 2 per 2,000,000
+symbols. The model fails the test if it misses a real burst. The passes are
+given in the table below.
 
 .. list-table:: Detector unit test passes
    :header-rows: 1
 
-   * - Pass
+   * - Test
+     - Pass
      - Stimulus
-   * - 1
+   * - burst_detector
+     - 1
      - Six bursts a carrier, below 0.48 items a clock, seed 1
-   * - 2
+   * - burst_detector
+     - 2
      - Six bursts a carrier, about 0.85 items a clock, seed 2
-   * - 3
+   * - burst_detector
+     - 3
      - Ten bursts a carrier, below 0.48 items a clock, seed 3
-   * - 4
+   * - burst_detector
+     - 4
      - Ten bursts a carrier, about 0.97 items a clock, seed 5
+   * - burst_detector_close
+     - 1
+     - Six bursts a carrier, runs 1 and 2 clocks apart, seed 7
+   * - burst_detector_close
+     - 2
+     - Ten bursts a carrier, runs 1 and 2 clocks apart, seed 8
+   * - burst_detector_data
+     - 1
+     - 1,000,000 BPSK data symbols and 24 bursts on eight carriers, about
+       0.8 items a clock, seed 21
 
-The testbench checks every record bit by bit, that no other detection is
-issued, that every centre window read matches the model's window, and that
-``burst_regs_idle`` is high at the end. The bound checker
+The testbench checks every record and statistic bit by bit, that no other
+detection is issued, that every centre window read matches the model's
+window, and that ``burst_regs_idle`` is high at the end. The bound checker
 ``svk_burst_checker`` asserts that a detection comes only from an armed
 carrier, that a carrier never has two detections outstanding, that the X
-window of an outstanding detection is never written, that a Z word is not
-read again before its write-back, that the queue issues at most once in 4
-clocks and in order of rate and then arrival, that a rearm never meets an
-outstanding detection, that a stale entry keeps the carrier busy, and that
-the items of a carrier are at least 3 clocks apart.
+window of an outstanding detection is never written, that the on-time and
+mid items of a carrier alternate and a Z word is never read in the clock
+after its read, that the queue issues at most once in 4 clocks and in order
+of rate and then arrival, that a rearm never meets an outstanding detection,
+and that a stale entry keeps the carrier busy.
 
 The results of the last run, with the estimator of this unit in place, are
 given in the table below. The wait runs from the record leaving the
 correlator to the record at the estimator input. Its longest value of 12
 clocks comes from carriers 0, 1 and 3 detecting within a few clocks of one
 another, three carriers at about 15 Msym/s each, where the budget allows
-the queue about one symbol (22 clocks).
+the queue about one symbol (22 clocks). The 24 detections of the data pass
+are its 24 real bursts.
 
 .. list-table:: Detector unit test results
    :header-rows: 1
 
-   * - Pass
+   * - Test, pass
      - Items
      - Rearms, restarts
+     - Statistics matched
      - Detections matched
-     - Windows matched
      - Longest wait, clocks
-   * - 1
+   * - burst_detector, 1
      - 23,316
      - 137, 6
+     - 20,149
      - 138 of 138
-     - 138
      - 4
-   * - 2
+   * - burst_detector, 2
      - 23,128
      - 86, 6
+     - 17,080
      - 87 of 87
-     - 87
      - 8
-   * - 3
+   * - burst_detector, 3
      - 37,421
      - 259, 6
+     - 31,575
      - 260 of 260
-     - 260
      - 12
-   * - 4
+   * - burst_detector, 4
      - 38,152
      - 128, 6
+     - 28,934
      - 129 of 129
-     - 129
      - 9
+   * - burst_detector_close, 1
+     - 24,722
+     - 87, 6
+     - 19,776
+     - 88 of 88
+     - 2
+   * - burst_detector_close, 2
+     - 37,296
+     - 144, 6
+     - 29,017
+     - 145 of 145
+     - 3
+   * - burst_detector_data, 1
+     - 2,016,180
+     - 23, 0
+     - not compared
+     - 24 of 24
+     - 2
 
 The unit test ``burst_estimator`` drives svk_burst_estimator alone with
 detection records and X words from the fixed-point estimator model

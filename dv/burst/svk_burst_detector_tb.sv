@@ -58,6 +58,7 @@ module svk_burst_detector_tb;
   int                   detections_checked;
   int                   windows_checked;
   int                   items_sent;
+  int                   rearms_sent;
   int                   handoffs;
   int                   queue_wait_max;
   int                   arrival_clock      [NUM_CARRIERS];
@@ -227,7 +228,10 @@ module svk_burst_detector_tb;
       timing_burst_rearm = '0;
       regs_restart       = '0;
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        if (rearm_due[carrier] == clock) timing_burst_rearm[carrier] = 1'b1;
+        if (rearm_due[carrier] == clock) begin
+          timing_burst_rearm[carrier] = 1'b1;
+          rearms_sent++;
+        end
       end
       while (pending == 7 && values[0] == clock) begin
         int carrier;
@@ -244,7 +248,10 @@ module svk_burst_detector_tb;
             timing_burst_item.value.q     = 16'(values[6]);
             items_sent++;
           end
-          1:       timing_burst_rearm[carrier] = 1'b1;
+          1: begin
+            timing_burst_rearm[carrier] = 1'b1;
+            rearms_sent++;
+          end
           2: begin
             regs_restart[carrier]     = 1'b1;
             regs_state[carrier].epoch = regs_state[carrier].epoch + 1'b1;
@@ -437,8 +444,8 @@ module svk_burst_detector_tb;
     $display("- items %0d, detections %0d of %0d, windows %0d, hand-off items %0d", items_sent,
              detections_checked, expected.size(), windows_checked, handoffs);
     $display("- longest wait from the correlator to the estimator %0d clocks", queue_wait_max);
-    $display("- detections %0d, bound %0d, statistics %0d", detections_made, detection_bound,
-             statistics_checked);
+    $display("- detections %0d, bound %0d, statistics %0d, rearms %0d", detections_made,
+             detection_bound, statistics_checked, rearms_sent);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -142,9 +142,12 @@ module svk_burst
   // ==========================================================================
   // Window arrays
   // ==========================================================================
+  // Items of a carrier one clock apart read a word in the clock of its
+  // write-back
   svk_ram_1r1w #(
-      .DEPTH(WINDOWS),
-      .WIDTH(Z_WORD_WIDTH)
+      .DEPTH (WINDOWS),
+      .WIDTH (Z_WORD_WIDTH),
+      .BYPASS(1'b1)
   ) u_z_array (
       .clk          (clk),
       .write_enable (z_write_enable),

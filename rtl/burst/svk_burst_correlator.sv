@@ -54,6 +54,7 @@ module svk_burst_correlator
   localparam int unsigned SQUARE_WIDTH = 2 * PRODUCT_WIDTH;
   localparam int unsigned THRESHOLD_WIDTH = 16;
   localparam int unsigned SCALED_WIDTH = PAIR_POWER_WIDTH + THRESHOLD_WIDTH;
+  localparam int unsigned COMPARE_WIDTH = SCALED_WIDTH + 1;
   localparam int unsigned MAGNITUDE_WIDTH = 2 * CORR_WIDTH - 1;
   localparam int unsigned TREE_INPUTS = 32;
   localparam logic signed [PRODUCT_WIDTH-1:0] PRODUCT_MAX = (1 <<< (PRODUCT_WIDTH - 1)) - 1;
@@ -230,9 +231,12 @@ module svk_burst_correlator
   logic signed      [RAW_WIDTH-1:0] imag_b1;
   product_t                         newest_b1;
 
+  // A word read in the clock of its write-back comes from the RAM bypass, and
+  // its valid flop is set only in the next clock
   always_ff @(posedge clk) begin
     if (accept_b0) begin
-      z_valid_b1 <= z_word_valid[address_b0] && !window_clear[index_b0];
+      z_valid_b1 <= (z_word_valid[address_b0] || (z_write_enable && (z_write_address == address_b0)))
+          && !window_clear[index_b0];
     end
   end
 
@@ -372,7 +376,9 @@ module svk_burst_correlator
   logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b3;
   logic [PAIR_POWER_WIDTH-1:0]                  pair_power_b4;
   logic [ THRESHOLD_WIDTH-1:0]                  threshold_b4;
+  logic                                         bpsk_b4;
   logic [    SCALED_WIDTH-1:0]                  scaled_b5;
+  logic                                         bpsk_b5;
 
   always_ff @(posedge clk) begin
     if (live[2]) begin
@@ -403,9 +409,11 @@ module svk_burst_correlator
     if (live[3]) begin
       pair_power_b4 <= pair_power_b3;
       threshold_b4  <= regs_config[index[3]].burst_threshold;
+      bpsk_b4       <= regs_config[index[3]].modulation == MOD_BPSK;
     end
     if (live[4]) begin
       scaled_b5 <= SCALED_WIDTH'(threshold_b4) * SCALED_WIDTH'(pair_power_b4);
+      bpsk_b5   <= bpsk_b4;
     end
   end
 
@@ -413,12 +421,15 @@ module svk_burst_correlator
   // B5 pair sum
   // ==========================================================================
   // C of the last three interpolants, newest first. The history is written in
-  // B7 and read from B5, which needs the items of a carrier 3 clocks apart.
+  // B7, so C(i - 1) of an item is taken from B6 or B7 when the previous item of
+  // its carrier is still there. A dropped previous item drops this one too.
   svk_burst_corr_t [   NUM_CARRIERS-1:0][2:0] history;
   svk_burst_corr_t                            correlation_b5;
   svk_burst_corr_t                            last_b5;
   logic signed     [PAIR_CORR_WIDTH-1:0]      pair_i_b5;
   logic signed     [PAIR_CORR_WIDTH-1:0]      pair_q_b5;
+  svk_burst_corr_t                            correlation_b6;
+  svk_burst_corr_t                            correlation_b7;
 
   always_ff @(posedge clk) begin
     if (live[4]) begin
@@ -427,7 +438,13 @@ module svk_burst_correlator
   end
 
   always_comb begin
-    last_b5   = history[index[5]][0];
+    if (valid[6] && (index[6] == index[5])) begin
+      last_b5 = correlation_b6;
+    end else if (valid[7] && (index[7] == index[5])) begin
+      last_b5 = correlation_b7;
+    end else begin
+      last_b5 = history[index[5]][0];
+    end
     pair_i_b5 = PAIR_CORR_WIDTH'(correlation_b5.i) + PAIR_CORR_WIDTH'(last_b5.i);
     pair_q_b5 = PAIR_CORR_WIDTH'(correlation_b5.q) + PAIR_CORR_WIDTH'(last_b5.q);
   end
@@ -435,11 +452,10 @@ module svk_burst_correlator
   // ==========================================================================
   // B6 squares
   // ==========================================================================
-  svk_burst_corr_t                        correlation_b6;
   svk_burst_corr_t                        last_b6;
   logic signed     [ PAIR_CORR_WIDTH-1:0] pair_i_b6;
   logic signed     [ PAIR_CORR_WIDTH-1:0] pair_q_b6;
-  logic            [    SCALED_WIDTH-1:0] scaled_b6;
+  logic            [   COMPARE_WIDTH-1:0] scaled_b6;
   logic            [PAIR_POWER_WIDTH-1:0] pair_power_b5;
   logic            [PAIR_POWER_WIDTH-1:0] pair_power_b6;
   logic            [PEAK_POWER_WIDTH-1:0] peak_b6;
@@ -455,7 +471,8 @@ module svk_burst_correlator
       last_b6        <= last_b5;
       pair_i_b6      <= pair_i_b5;
       pair_q_b6      <= pair_q_b5;
-      scaled_b6      <= scaled_b5;
+      // A BPSK carrier compares with twice the threshold
+      scaled_b6      <= bpsk_b5 ? {scaled_b5, 1'b0} : {1'b0, scaled_b5};
       pair_power_b6  <= pair_power_b5;
     end
   end
@@ -473,11 +490,10 @@ module svk_burst_correlator
   // ==========================================================================
   // B7 threshold and local maximum
   // ==========================================================================
-  svk_burst_corr_t                        correlation_b7;
-  logic            [PEAK_POWER_WIDTH-1:0] peak_b7;
-  logic            [PAIR_POWER_WIDTH-1:0] pair_power_b7;
-  logic            [    SCALED_WIDTH-1:0] scaled_b7;
-  logic                                   later_b7;
+  logic [PEAK_POWER_WIDTH-1:0] peak_b7;
+  logic [PAIR_POWER_WIDTH-1:0] pair_power_b7;
+  logic [   COMPARE_WIDTH-1:0] scaled_b7;
+  logic                        later_b7;
 
   always_ff @(posedge clk) begin
     if (live[6]) begin
@@ -504,11 +520,15 @@ module svk_burst_correlator
   logic                                              detect_b7;
   address_t                                          address_b7;
 
+  // The armed flag falls two clocks after a detection, so an item in the
+  // clock after it is dropped here
   always_comb begin
-    active_b7  = live[7] && carrier_armed[index[7]];
-    pass_b7    = {1'b0, peak_b7, 8'd0} >= scaled_b7;
-    rising_b7  = peak_b7 > candidate_peak[index[7]];
-    detect_b7  = active_b7 && candidate[index[7]] && (candidate_peak[index[7]] >= peak_b7);
+    active_b7 = live[7] && carrier_armed[index[7]] &&
+        !(correlator_queue_valid &&
+          (carrier_index(correlator_queue_detection.tag.carrier) == index[7]));
+    pass_b7 = COMPARE_WIDTH'({peak_b7, 8'd0}) >= scaled_b7;
+    rising_b7 = peak_b7 > candidate_peak[index[7]];
+    detect_b7 = active_b7 && candidate[index[7]] && (candidate_peak[index[7]] >= peak_b7);
     address_b7 = window_address(index[7], item[7].on_time);
   end
 

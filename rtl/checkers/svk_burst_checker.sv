@@ -40,7 +40,6 @@ module svk_burst_checker
 );
 
   localparam int unsigned INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
-  localparam int unsigned ITEM_SPACING = 3;
   localparam int unsigned ISSUE_SPACING = 4;
 
   typedef logic [INDEX_BITS-1:0] index_t;
@@ -54,30 +53,57 @@ module svk_burst_checker
   // ==========================================================================
   // Input rules
   // ==========================================================================
-  // Items of one carrier at least 3 clocks apart; the pair flops and the
-  // window arrays have no forwarding
-  for (genvar gap = 1; gap < ITEM_SPACING; gap++) begin : g_gap
-    a_item_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) timing_burst_valid && $past(
-        timing_burst_valid, gap
-    ) |-> $past(
-        timing_burst_item.tag.carrier, gap
-    ) != timing_burst_item.tag.carrier);
+  // The on-time and mid items of a carrier alternate from its first item after
+  // a clear. The correlator needs no other spacing.
+  logic   [NUM_CARRIERS-1:0] item_seen;
+  logic   [NUM_CARRIERS-1:0] item_on_time;
+  logic                      item_current;
+  index_t                    item_index;
+
+  assign item_index = carrier_index(timing_burst_item.tag.carrier);
+  assign item_current = timing_burst_valid && regs_state[item_index].enable &&
+      (regs_state[item_index].epoch == timing_burst_item.tag.epoch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_seen    <= '0;
+      item_on_time <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (regs_restart[carrier] || timing_burst_rearm[carrier]) begin
+          item_seen[carrier] <= 1'b0;
+        end
+      end
+      if (item_current) begin
+        item_seen[item_index]    <= 1'b1;
+        item_on_time[item_index] <= timing_burst_item.on_time;
+      end
+    end
   end
+
+  a_item_alternation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_current && item_seen[item_index] && !regs_restart[item_index] &&
+      !timing_burst_rearm[item_index] |-> timing_burst_item.on_time != item_on_time[item_index]);
 
   // ==========================================================================
   // Window arrays
   // ==========================================================================
-  // A Z word is written back two clocks after its read, and is never read in
-  // between
-  for (genvar gap = 1; gap <= 2; gap++) begin : g_write_back
-    a_z_read_after_write_back :
-    assert property (@(posedge clk) disable iff (!rst_n) z_read_enable && $past(
-        z_read_enable, gap
-    ) |-> $past(
-        z_read_address, gap
-    ) != z_read_address);
-  end
+  // A word read two clocks after its last read takes the RAM bypass, but one
+  // read in the next clock would miss the write-back. The item of a clear
+  // starts a new window and reads a cleared word.
+  index_t z_read_index;
+  logic   z_read_clear;
+
+  assign z_read_index = index_t'(32'(z_read_address) >> 1);
+  assign z_read_clear = regs_restart[z_read_index] || timing_burst_rearm[z_read_index];
+
+  a_z_read_alternation :
+  assert property (@(posedge clk) disable iff (!rst_n) z_read_enable && !z_read_clear && $past(
+      z_read_enable
+  ) |-> $past(
+      z_read_address
+  ) != z_read_address);
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
     localparam index_t INDEX = index_t'(carrier);
