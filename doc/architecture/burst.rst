@@ -515,8 +515,8 @@ are its 24 real bursts.
      - 3
    * - burst_detector_data, 1
      - 2,016,180
-     - 23, 0
-     - not compared
+     - 24, 0
+     - not kept
      - 24 of 24
      - 2
 
