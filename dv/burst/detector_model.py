@@ -62,7 +62,7 @@ class Detector:
         self.clear()
 
     def passes(self, peak, pair_power):
-        """Threshold of section 2.3, twice THRESHOLD for BPSK."""
+        """A BPSK carrier compares with twice THRESHOLD."""
         scale = 128 if self.modulation == BPSK else 256
         return scale * peak >= self.threshold * pair_power
 
