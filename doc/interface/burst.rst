@@ -297,7 +297,9 @@ table below gives NS for one, three and sixteen packets.
 
 Timing recovery sends every interpolant of a burst carrier in the waiting
 state (section 5) to svk_burst, at most one per clock and at most 0.48 per
-clock in aggregate. The item is given below.
+clock in aggregate. Items of one carrier may arrive in consecutive clocks,
+and the detector gives the same result at any spacing. The item is given
+below.
 
 .. list-table:: Interpolant item to svk_burst
    :header-rows: 1
@@ -358,17 +360,30 @@ the first interpolant after the windows were cleared):
 * pair power P(i) = Re Cp(i)^2 + Im Cp(i)^2, below 2^39
 * pair product power Sp(i) = S(i) + S(i - 1), below 2^32
 
-Interpolant i passes the threshold when
+Interpolant i of a QPSK or 8PSK carrier passes the threshold when
 
   256 P(i) >= THRESHOLD x Sp(i)
 
+and interpolant i of a BPSK carrier when
+
+  128 P(i) >= THRESHOLD x Sp(i)
+
 compared exactly, where THRESHOLD is the 16-bit field of BURST_DETECT (U8.8).
+A BPSK carrier therefore works at twice the programmed threshold.
+
 P(i) / Sp(i) is the coherent power of the window pair over its incoherent
-power. On noise, on data and on a window that holds only part of a unique word
-it has about the same distribution whatever the level and whatever the number
-of non-zero products, so the rate of false detections does not depend on the
-signal level, on the idle level or on the shape of a burst edge. At the
-unique word the ratio of one phase on the symbol centre is about
+power. On noise and on a window that holds only part of a unique word it has
+about the same distribution whatever the level and whatever the number of
+non-zero products, so the rate of false detections on noise does not depend
+on the signal level, on the idle level or on the shape of a burst edge. On
+data the ratio has a heavier tail, because a window of data can agree with
+the unique word in most of its symbols by chance. The tail is heaviest for
+BPSK. Its lag-1 products of data lie on one line through the origin, as those
+of the unique word do, so the correlation has one degree of freedom where it
+has two on noise. The doubled threshold brings the rate of false detections
+of a BPSK carrier on data down to about its rate on noise. A QPSK or 8PSK
+carrier on data detects more often than on noise, as section 2.6 gives. At
+the unique word the ratio of one phase on the symbol centre is about
 63 (Es/N0)^2 / (1 + Es/N0)^2, which is 32 at Es/N0 4 dB.
 
 The pair sum adds the on-time and mid correlations coherently. A timing
@@ -453,6 +468,96 @@ symbol, none at an offset of zero and 1 over the whole symbol. Both forms
 meet the target of section 10 in the study. The pair is specified because
 it removes the quarter-symbol loss of a single phase, at the cost of a
 smaller loss at an offset of zero.
+
+The study also renders the statistic and the local maximum on continuous
+random data, with the roll-off, carrier offsets and timing offsets above and
+every window full (``--part data``). The table gives the local maxima above
+the threshold per 2,000,000 symbols, over 20,000,000 symbols a BPSK line and
+10,000,000 symbols a QPSK or 8PSK line. A BPSK carrier compares at 40.0 and
+the other carriers at 20.0 (section 2.3).
+
+.. list-table:: False detections on data
+   :header-rows: 1
+
+   * - Data
+     - Es/N0
+     - At 20.0
+     - At 40.0
+   * - BPSK
+     - 4 dB
+     - 15.5
+     - 0
+   * - BPSK
+     - 8 dB
+     - 129
+     - 0.1
+   * - BPSK
+     - 12 dB
+     - 339
+     - 0
+   * - BPSK
+     - 20 dB
+     - 636
+     - 0.1
+   * - BPSK
+     - no noise
+     - 678
+     - 0.2
+   * - QPSK
+     - 4 dB
+     - 1.4
+     - 0
+   * - QPSK
+     - 8 dB
+     - 4.2
+     - 0
+   * - QPSK
+     - 20 dB
+     - 9.1
+     - 0
+   * - QPSK
+     - no noise
+     - 8.3
+     - 0
+   * - 8PSK
+     - 12 dB
+     - 5.8
+     - 0
+   * - 8PSK
+     - 20 dB
+     - 6.4
+     - 0
+   * - 8PSK
+     - no noise
+     - 6.0
+     - 0
+
+A BPSK carrier armed on data therefore detects about as often as on noise. A
+QPSK or 8PSK carrier armed on data detects up to about 45 times as often as
+on noise. Its threshold is not raised, because the QPSK misses above would
+rise with it. Carrier recovery abandons all but about 2.7% of such false
+detections of QPSK and 0.03% of 8PSK (section 6.4), and the carrier is then
+armed again.
+
+The doubled threshold costs BPSK bursts about 3.5 dB against QPSK bursts at
+the reset threshold. The study, with timing over the whole symbol and 10,000
+bursts a line, misses the BPSK bursts given below.
+
+.. list-table:: BPSK bursts missed at the reset threshold
+   :header-rows: 1
+
+   * - Es/N0
+     - Missed of 10,000
+   * - 4 dB
+     - 4,248
+   * - 5 dB
+     - 1,530
+   * - 6 dB
+     - 273
+   * - 7 dB
+     - 21
+   * - 8 dB
+     - 1
 
 3. Estimators
 ~~~~~~~~~~~~~
