@@ -7,6 +7,7 @@ import math
 
 import numpy as np
 
+import svk_burst_fixed as bfx
 import svk_burst_rx as brx
 import svk_burst_tx as btx
 import svk_channel as ch
@@ -62,7 +63,7 @@ def plan_bursts(number, config, start_sample, rng):
     offsets = number_list(config["burst_offset_hz"])
     wrong = set(number_list(config["burst_wrong_tail"], int))
     first = config["burst_first_sample"] or start_sample
-    clock = first * rate / ch.FS + config["burst_lead"]
+    clock = first * rate / ch.FS + config["burst_data_symbols"] + config["burst_lead"]
     bursts = []
     for index in range(config["burst_count"]):
         packets = fr.make_packets(config["burst_packets"], rng)
@@ -86,6 +87,27 @@ def plan_bursts(number, config, start_sample, rng):
     for burst in bursts:
         burst.start += config["burst_shift"]
     return bursts
+
+
+def plan_data(config, start_sample, rng):
+    """Coded payload of another terminal on the carrier's channel, at the
+    carrier's rate and frequency, running from before the first sample to
+    burst_data_symbols after it. It carries no preamble and is never
+    delivered. Returns a list of at most one span."""
+    length = config["burst_data_symbols"]
+    if not length:
+        return []
+    rate = symbol_rate_of(config)
+    first = math.floor((config["burst_first_sample"] or start_sample) * rate / ch.FS)
+    count = length + SHAPE_MARGIN
+    payloads = []
+    while sum(part.size for part in payloads) < count:
+        packets = fr.make_packets(btx.MAX_PACKETS, rng)
+        frame = btx.build_frame(packets, config["rate"], config["modulation"])
+        payloads.append(frame.symbols[btx.PREAMBLE:].astype(complex))
+    symbols = np.concatenate(payloads)[:count]
+    return [SentBurst(-1, first - SHAPE_MARGIN, symbols, packets[:0], 1.0, config["esn0_db"],
+                      rng.uniform(), 0.0, False)]
 
 
 def symbol_rate_of(config):
@@ -205,13 +227,18 @@ def sync_errors(detection, packets):
     return misses
 
 
+def timing_input(received, setting, start, stop):
+    """Matched-filter samples of one carrier from a restart, in units of full scale."""
+    engine_input = received[start:stop] * setting.tuner_gain
+    matched = rx.filter_chain(engine_input, setting)
+    return matched * setting.output_gain() / 2 ** 18 / 2 ** 15
+
+
 def receive(received, setting, start, stop):
     """The model's burst receiver of one carrier over ADC samples start to
     stop - 1, from a restart at start."""
     config = setting.config
-    engine_input = received[start:stop] * setting.tuner_gain
-    matched = rx.filter_chain(engine_input, setting)
-    samples = matched * setting.output_gain() / 2 ** 18 / 2 ** 15
+    samples = timing_input(received, setting, start, stop)
     demodulator = brx.BurstDemodulator(loops_of(setting), config["modulation"], config["rate"],
                                        config["burst_packets"], keep_bits=True)
     detections = demodulator.run(samples)
@@ -222,6 +249,33 @@ def receive(received, setting, start, stop):
                     sum(d.confirmed for d in detections),
                     sum(d.abandoned for d in detections),
                     sum(sync_errors(d, config["burst_packets"]) for d in detections))
+
+
+def first_status(received, setting, start, stop, detection):
+    """Status words of the first detection after a restart from the
+    fixed-point detector and estimators, run on the model's waiting-state
+    interpolants rounded to the 16-bit rails of the item to svk_burst."""
+    config = setting.config
+    samples = timing_input(received, setting, start, stop)
+    demodulator = brx.BurstDemodulator(loops_of(setting), config["modulation"], config["rate"],
+                                       config["burst_packets"])
+    padded = np.concatenate([np.zeros(3, dtype=complex), samples])
+    found = detection.estimate.detected
+    _, _, values = demodulator.waiting_grid(padded, 0, 0.0, found + 2)
+    limit = bfx.FULL_SCALE
+    index = np.arange(values.size)
+    items = np.column_stack([index % 2, index % 256,
+                             np.clip(np.round(values.real * limit), -limit, limit - 1),
+                             np.clip(np.round(values.imag * limit), -limit, limit - 1)]).astype(np.int64)
+    threshold = setting.fields[("BURST_DETECT", "THRESHOLD")]
+    detected = bfx.scan(items, threshold)
+    if detected != found:
+        raise RuntimeError(f"carrier {setting.number}: the fixed-point detector finds interpolant "
+                           f"{detected}, the model's receiver {found}")
+    estimate = bfx.detection_estimate(items, detected, threshold, config["modulation"],
+                                      setting.fields[("AGC", "REFERENCE")])
+    return {"BURST_METRIC": estimate.metric, "BURST_FREQUENCY": estimate.frequency,
+            "BURST_TIMING": (estimate.delta % (1 << 17)) | (estimate.on_time << 24)}
 
 
 def sample_of(config, symbol):

@@ -48,6 +48,7 @@ CARRIER_DEFAULTS = {
     "burst_packets": 1,
     "burst_count": 0,
     "burst_lead": 100,
+    "burst_data_symbols": 0,
     "burst_first_sample": 0,
     "burst_grid_first": -1.0,
     "burst_shift": 0.0,

@@ -34,6 +34,10 @@ MODEL_SER_LIMIT = 1e-4
 # ADC sample 0 reaches the block at testbench cycle 9, and a START written from
 # cycle N restarts its carrier after the setup, access and wait-state cycles
 ADC_FIRST_CYCLE = 9
+# adc_gap_percent 100 holds adc_valid low from the first cycle, and adc_resume
+# sends sample 0 in the cycle after the planned one
+ADC_HELD_PERCENT = 100
+ADC_RESUME_CYCLES = 1
 # cycles between a slip read of slip_trace_plan and the next step of the carrier
 SLIP_TRACE_LEAD = 1000
 # cycles that the reads of one at_cycle can take before the next one
@@ -58,6 +62,13 @@ ACQ_TRACE_MARGIN = 60
 
 # lock threshold of the model's own receiver where a test programs one out of reach
 MODEL_LOCK_THRESHOLD = 0x2000
+
+# A status word is read this many cycles after the model's detection, past the
+# latency budget of the detector and estimators. The model's interpolants are
+# not those of the block bit for bit, so BURST_METRIC may differ by the
+# relative tolerance.
+METRIC_READ_DELAY = 400
+METRIC_TOLERANCE = 0.02
 
 
 # ----------------------------------------------------------------------------
@@ -117,7 +128,7 @@ def compose(scenario, settings):
     for number, config in sorted(scenario.carriers.items()):
         carrier_rng = np.random.default_rng([scenario["seed"], number, config["seed"]])
         if config["burst"]:
-            tx, wave = None, burst.burst_wave(config, config["bursts"], samples)
+            tx, wave = None, burst.burst_wave(config, config["bursts"] + config["burst_data"], samples)
         else:
             tx, wave = build_carrier(number, config, samples, carrier_rng)
         power = density * config["symbol_rate"] * 10 ** (config["esn0_db"] / 10)
@@ -199,6 +210,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
     source_of = {}
     sync_marks = {}
     cycle_now = 0
+    first_sample_cycle = ADC_FIRST_CYCLE
     build = (scenario["num_carriers"], scenario["input_width"], scenario["soft_width"])
     for step_number, step in enumerate(scenario.sequence):
         if step[0].endswith(":"):
@@ -239,6 +251,18 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
         elif op == "start":
             svk_settings.start(regmap, program, int(args[0]))
+        elif op == "adc_resume":
+            # adc_resume CYCLE: the held ADC sends its first sample from a
+            # planned cycle, so that every carrier started before it sees the
+            # stimulus from sample 0
+            if scenario["adc_gap_percent"] != ADC_HELD_PERCENT:
+                raise ValueError(f"{scenario.path}: adc_resume needs adc_gap_percent "
+                                 f"{ADC_HELD_PERCENT}")
+            cycle_now = int(float(args[0]))
+            first_sample_cycle = cycle_now + ADC_RESUME_CYCLES
+            program.op("at_cycle", cycle_now)
+            program.op("adc_gap", 0)
+            program.op("mark", "adc_resume")
         elif op == "start_at":
             # start_at C CYCLE: the START of C is written from a planned cycle,
             # which the model's receiver of that carrier also starts from
@@ -620,6 +644,32 @@ def translate(scenario, settings, regmap, program, model, run=""):
                 name = f"{counter.lower()}_{carrier}_{step_number}"
                 program.capture(regmap.carrier(carrier, counter), name)
                 model.append(f"count_limit {carrier} {name} 0 0 {counter}")
+        elif op == "burst_metric":
+            # burst_metric C: BURST_METRIC of C read between the model's first
+            # and second detections of the carrier, against the fixed-point
+            # statistic of the model's interpolants within METRIC_TOLERANCE
+            carrier = int(args[0])
+            result = scenario.carriers[source_of.get(carrier, carrier)]["burst_result"]
+            if result["status"] is None:
+                raise ValueError(f"carrier {carrier}: burst_metric without a model detection")
+            times = result["detection_samples"]
+            begin = times[0] + first_sample_cycle + METRIC_READ_DELAY
+            end = (times[1] if len(times) > 1 else scenario["samples"]) + first_sample_cycle
+            if end - begin < 2 * METRIC_READ_DELAY:
+                raise ValueError(f"carrier {carrier}: no time to read BURST_METRIC between "
+                                 "its first two detections")
+            at = (begin + end) // 2
+            if at <= cycle_now:
+                raise ValueError(f"carrier {carrier}: BURST_METRIC read at cycle {at}, not "
+                                 f"after cycle {cycle_now}")
+            cycle_now = at
+            program.op("at_cycle", cycle_now)
+            name = f"burst_metric_{carrier}_{step_number}"
+            program.capture(regmap.carrier(carrier, "BURST_METRIC"), name)
+            expected = result["status"]["BURST_METRIC"]
+            low = int(np.floor(expected * (1 - METRIC_TOLERANCE)))
+            high = int(np.ceil(expected * (1 + METRIC_TOLERANCE)))
+            model.append(f"count_limit {carrier} {name} {low} {high} BURST_METRIC")
         elif op == "burst_losses":
             # burst_losses C: no packet lost but those of bursts cut by a restart
             carrier = int(args[0])
@@ -649,15 +699,21 @@ def translate(scenario, settings, regmap, program, model, run=""):
 # ----------------------------------------------------------------------------
 def start_samples(scenario, regmap):
     """ADC sample at which each scenario carrier's receiver starts: the restart
-    of a start_at step, or sample 0 for a carrier started at no planned cycle."""
+    of a start_at step, sample 0 for a carrier started while the ADC is held,
+    or sample 0 for a carrier started at no planned cycle."""
     waits = scenario["num_carriers"] + regmap["START_WAIT_STATES_BASE"]
     source_of = {}
     starts = {}
+    held = scenario["adc_gap_percent"] == ADC_HELD_PERCENT
     for step in scenario.sequence:
         if step[0].endswith(":"):
             step = step[1:]
         if step[0] == "configure":
             source_of[int(step[1])] = int(step[2]) if len(step) > 2 else int(step[1])
+        elif step[0] == "adc_resume":
+            held = False
+        elif step[0] == "start" and held:
+            starts.setdefault(source_of.get(int(step[1]), int(step[1])), 0)
         elif step[0] in ("start_at", "switch"):
             carrier = int(step[1])
             if step[0] == "switch":
@@ -881,7 +937,8 @@ def compose_received(scenario, settings):
     received = (i + 1j * q).astype(complex)
     for setting in settings.values():
         if setting.config["burst"]:
-            setting.active = burst.active_samples(setting.config, setting.config["bursts"], received.size)
+            sent = setting.config["bursts"] + setting.config["burst_data"]
+            setting.active = burst.active_samples(setting.config, sent, received.size)
         setting.set_levels(received, scenario["input_width"])
         burst.set_gains(setting)
     return i, q, scale, clipped, received, transmissions
@@ -1012,9 +1069,10 @@ def place_bursts(scenario, starts, restarts):
         config["bursts"] = burst.plan_bursts(number, config, starts[number], burst_rng)
 
 
-def receive_bursts(number, config, setting, received, start, restarts, out, model):
+def receive_bursts(number, config, setting, received, start, restarts, out, model, status_wanted):
     """The model's burst receiver over each span between restarts, the
-    expected packets and the model's counters."""
+    expected packets and the model's counters, and where wanted the status
+    words of the first detection."""
     bounds = [start] + sorted(restarts) + [received.size]
     runs = [burst.receive(received, setting, low, high) for low, high in zip(bounds[:-1], bounds[1:])]
     for line in burst.report(number, config, config["bursts"], runs, setting.decimation):
@@ -1034,9 +1092,18 @@ def receive_bursts(number, config, setting, received, start, restarts, out, mode
     confirmed = sum(run.confirmed for run in runs)
     abandoned = sum(run.abandoned for run in runs)
     errors = sum(run.sync_errors for run in runs)
+    # ADC sample of each detection, and the status words of the first one
+    times = [int(run.start + d.uw63 * setting.decimation) for run in runs for d in run.detections]
+    status = None
+    if status_wanted and runs[0].detections:
+        status = burst.first_status(received, setting, runs[0].start, runs[0].stop,
+                                    runs[0].detections[0])
+        print(f"model carrier {number}: first detection at sample {times[0]}, fixed-point "
+              + ", ".join(f"{name} 0x{value:x}" for name, value in status.items()))
     config["burst_result"] = {"packets": decoded.shape[0], "cut": sum(b.packets.shape[0] for b in cut),
                               "BURST_CONFIRMED_COUNT": confirmed, "BURST_ABANDONED_COUNT": abandoned,
-                              "SYNC_ERROR_COUNT": errors}
+                              "SYNC_ERROR_COUNT": errors, "detection_samples": times,
+                              "status": status}
     print(f"model carrier {number}: {len(config['bursts'])} bursts sent, {confirmed} confirmed, "
           f"{abandoned} abandoned, {errors} sync errors, {decoded.shape[0]} packets decoded, "
           f"{len(cut)} bursts cut by a restart")
@@ -1065,6 +1132,8 @@ def main():
                 raise ValueError(f"carrier {number}: a burst carrier needs a start_at step")
             burst_rng = np.random.default_rng([scenario["seed"], number, config["seed"], 5])
             config["bursts"] = burst.plan_bursts(number, config, starts[number], burst_rng)
+            data_rng = np.random.default_rng([scenario["seed"], number, config["seed"], 6])
+            config["burst_data"] = burst.plan_data(config, starts[number], data_rng)
     place_bursts(scenario, starts, restart_samples(scenario, regmap))
     restarts = restart_samples(scenario, regmap)
     place_slips(scenario, regmap, starts, model)
@@ -1085,10 +1154,13 @@ def main():
         print(f"model carrier {number}: matched-filter rms {setting.level['matched_rms']:.0f}, "
               f"output rms {setting.level['output_rms']:.0f}, "
               f"output gain 0x{setting.fields[('OUTPUT_GAIN', 'GAIN')]:05x}")
+    status_carriers = {int(words[1]) for words in (step[1:] if step[0].endswith(":") else step
+                                                   for step in scenario.sequence)
+                       if words[0] == "burst_metric"}
     for number, config in scenario.carriers.items():
         if config["burst"]:
             receive_bursts(number, config, settings[number], received, starts[number],
-                           restarts.get(number, []), options.out, model)
+                           restarts.get(number, []), options.out, model, number in status_carriers)
     for number, tx in transmissions.items():
         if tx is None:
             continue
