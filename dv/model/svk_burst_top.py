@@ -20,6 +20,10 @@ SHAPE_MARGIN = ch.PULSE_SPAN + 2
 
 COUNTERS = ("BURST_CONFIRMED_COUNT", "BURST_ABANDONED_COUNT", "SYNC_ERROR_COUNT")
 
+# interpolants between the fixed-point detection on the block's decimation
+# phase and the model's own detection of the same unique word
+DETECTION_SPREAD = 2
+
 
 def number_list(text, kind=float):
     return [kind(float(word)) for word in text.replace(",", " ").split()]
@@ -256,12 +260,15 @@ def first_status(received, setting, start, stop, detection):
     fixed-point detector and estimators, run on the model's waiting-state
     interpolants rounded to the 16-bit rails of the item to svk_burst."""
     config = setting.config
-    samples = timing_input(received, setting, start, stop)
+    # rx.filter_chain takes decimated output m from input m D, where the tuner
+    # and engine chapters complete it at input m D + D - 1. The packets do not
+    # depend on it, but the status words do, so the stream is advanced here.
+    samples = timing_input(received, setting, start + setting.decimation - 1, stop)
     demodulator = brx.BurstDemodulator(loops_of(setting), config["modulation"], config["rate"],
                                        config["burst_packets"])
     padded = np.concatenate([np.zeros(3, dtype=complex), samples])
     found = detection.estimate.detected
-    _, _, values = demodulator.waiting_grid(padded, 0, 0.0, found + 2)
+    _, _, values = demodulator.waiting_grid(padded, 0, 0.0, found + 2 + DETECTION_SPREAD)
     limit = bfx.FULL_SCALE
     index = np.arange(values.size)
     items = np.column_stack([index % 2, index % 256,
@@ -269,7 +276,7 @@ def first_status(received, setting, start, stop, detection):
                              np.clip(np.round(values.imag * limit), -limit, limit - 1)]).astype(np.int64)
     threshold = setting.fields[("BURST_DETECT", "THRESHOLD")]
     detected = bfx.scan(items, threshold)
-    if detected != found:
+    if detected is None or abs(detected - found) > DETECTION_SPREAD:
         raise RuntimeError(f"carrier {setting.number}: the fixed-point detector finds interpolant "
                            f"{detected}, the model's receiver {found}")
     estimate = bfx.detection_estimate(items, detected, threshold, config["modulation"],

@@ -68,7 +68,7 @@ MODEL_LOCK_THRESHOLD = 0x2000
 # not those of the block bit for bit, so BURST_METRIC may differ by the
 # relative tolerance.
 METRIC_READ_DELAY = 400
-METRIC_TOLERANCE = 0.02
+METRIC_TOLERANCE = 0.005
 
 
 # ----------------------------------------------------------------------------

@@ -25,7 +25,8 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_burst_basic top_burst_rates top_burst_back_to_back top_burst_levels \
                  top_burst_40m top_burst_offsets top_burst_wrong_tail top_burst_restart \
                  top_burst_first top_burst_switch top_burst_sixteen top_burst_handoff \
-                 top_burst_bpsk_data top_burst_spacing
+                 top_burst_bpsk_data top_burst_bpsk_data_1_12_3 top_burst_bpsk_data_2_16_5 \
+                 top_burst_spacing
 # top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
 # per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
 TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
@@ -41,12 +42,14 @@ TOP_EXTENDED  := top_rate_extremes top_slip_random top_slip_random_oqpsk top_det
 TOP_CI        := $(filter-out $(TOP_EXTENDED),$(TOP_TESTS))
 TOP_PAIRED    := top_determinism
 TOP_DEFAULT   := 16_14_4
-top_corner_1_12_3_CONFIG      := 1_12_3
-top_corner_2_16_5_CONFIG      := 2_16_5
-top_corner_5_12_5_CONFIG      := 5_12_5
-top_corner_1_12_3_8psk_CONFIG := 1_12_3
-top_corner_2_16_5_8psk_CONFIG := 2_16_5
-top_rate_extremes_long_CONFIG := 3_14_4
+top_corner_1_12_3_CONFIG          := 1_12_3
+top_corner_2_16_5_CONFIG          := 2_16_5
+top_corner_5_12_5_CONFIG          := 5_12_5
+top_corner_1_12_3_8psk_CONFIG     := 1_12_3
+top_corner_2_16_5_8psk_CONFIG     := 2_16_5
+top_burst_bpsk_data_1_12_3_CONFIG := 1_12_3
+top_burst_bpsk_data_2_16_5_CONFIG := 2_16_5
+top_rate_extremes_long_CONFIG     := 3_14_4
 
 TESTS         += model_framing model_burst $(TOP_CI)
 
