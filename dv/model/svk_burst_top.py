@@ -260,9 +260,9 @@ def first_status(received, setting, start, stop, detection):
     fixed-point detector and estimators, run on the model's waiting-state
     interpolants rounded to the 16-bit rails of the item to svk_burst."""
     config = setting.config
-    # rx.filter_chain takes decimated output m from input m D, where the tuner
-    # and engine chapters complete it at input m D + D - 1. The packets do not
-    # depend on it, but the status words do, so the stream is advanced here.
+    # rx.filter_chain takes decimated output m from input m D, where the block
+    # completes it at input m D + D - 1. The packets do not depend on that
+    # phase but the status words do, so the stream is advanced by D - 1.
     samples = timing_input(received, setting, start + setting.decimation - 1, stop)
     demodulator = brx.BurstDemodulator(loops_of(setting), config["modulation"], config["rate"],
                                        config["burst_packets"])
