@@ -27,6 +27,10 @@ SEED_BITS = 6
 RESET_THRESHOLD = 0x1400
 RESET_AGC_REFERENCE = 0x4000
 
+# A BPSK interpolant passes at 128 P >= THRESHOLD Sp, the same integer test
+# as 256 P >= 2 THRESHOLD Sp, so BPSK carries a threshold scale of 2
+THRESHOLD_SCALE = {"BPSK": 2, "QPSK": 1, "8PSK": 1}
+
 ALPHA = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 GAMMA = {"BPSK": 20860, "QPSK": 29501, "8PSK": 20860}
 PSI = {"BPSK": 11769, "QPSK": 16644, "8PSK": 11769}
@@ -197,8 +201,14 @@ class Statistics:
     passed: np.ndarray
 
 
+def pass_threshold(threshold, modulation):
+    """T of the test 256 P(i) >= T Sp(i) for a programmed THRESHOLD."""
+    return threshold * THRESHOLD_SCALE[modulation]
+
+
 def statistics(items, threshold):
-    """items: int64 array of rows (on_time, count, i, q), all after one arming."""
+    """items: int64 array of rows (on_time, count, i, q), all after one arming.
+    threshold is T of pass_threshold."""
     values_i = items[:, 2] >> VALUE_SHIFT
     values_q = items[:, 3] >> VALUE_SHIFT
     count = items.shape[0]
@@ -229,7 +239,8 @@ def first_peak(stats, low):
 
 def scan(items, threshold):
     """First detection of an armed stretch: (i, statistics window start), or None.
-    The look-ahead item i + 1 must lie in the stretch."""
+    The look-ahead item i + 1 must lie in the stretch. threshold is T of
+    pass_threshold."""
     total = items.shape[0]
     low = 0
     while low + 1 < total:
@@ -361,7 +372,7 @@ def estimate(window, before, middle, after, centre, count, on_time, peak_power, 
 def detection_estimate(items, detected, threshold, modulation, agc_reference):
     """Estimate of a detection at item detected of an armed stretch."""
     start = max(0, detected - HISTORY)
-    stats = statistics(items[start:detected + 2], threshold)
+    stats = statistics(items[start:detected + 2], pass_threshold(threshold, modulation))
     local = detected - start
     corr = list(zip(stats.corr_i.tolist(), stats.corr_q.tolist()))
     later, earlier = corr[local], corr[local - 1] if local >= 1 else (0, 0)
@@ -435,7 +446,7 @@ def run_stream(events, setups):
             if len(stretch) < 2:
                 return None
             items = events[stretch][:, 3:7]
-            detected = scan(items, setup.threshold)
+            detected = scan(items, pass_threshold(setup.threshold, setup.modulation))
             if detected is None:
                 return None
             found = detection_estimate(items, detected, setup.threshold, setup.modulation, setup.agc_reference)
@@ -549,7 +560,7 @@ def detect_grid(rails, setup, payload, first=1, last=None, sps=btx.SAMPLES_PER_S
     armed = first
     while armed + 1 < last:
         items = grid_items(rails, armed, last)
-        detected = scan(items, setup.threshold)
+        detected = scan(items, pass_threshold(setup.threshold, setup.modulation))
         if detected is None:
             break
         result = detection_estimate(items, detected, setup.threshold, setup.modulation, setup.agc_reference)

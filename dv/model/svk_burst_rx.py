@@ -9,6 +9,7 @@ import math
 import numpy as np
 from scipy import signal
 
+import svk_burst_fixed as bfx
 import svk_burst_tx as btx
 import svk_framing as fr
 import svk_inverse as inv
@@ -88,7 +89,8 @@ def pair(correlation, power, previous_correlation, previous_power):
 
 def first_detection(x, armed, threshold):
     """First interpolant at or after the armed one that is detected, with
-    C, P and Sp around it, or None when the record ends first."""
+    C, P and Sp around it, or None when the record ends first. threshold is
+    T of the test 256 P >= T Sp (svk_burst_fixed.pass_threshold)."""
     limit = threshold / THRESHOLD_FRACTION
     low = armed
     previous_correlation = 0j
@@ -513,7 +515,8 @@ class BurstDemodulator:
         while True:
             # the first interpolant of every waiting span is a mid one
             grid, mu, x = self.waiting_grid(padded, sample, eta, span)
-            detected = first_detection(x, 0, loops.threshold) if x.size > 2 else None
+            threshold = bfx.pass_threshold(loops.threshold, self.modulation)
+            detected = first_detection(x, 0, threshold) if x.size > 2 else None
             if detected is None or detected + 1 >= x.size:
                 if x.size < span:
                     break

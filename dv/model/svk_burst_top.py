@@ -275,7 +275,7 @@ def first_status(received, setting, start, stop, detection):
                              np.clip(np.round(values.real * limit), -limit, limit - 1),
                              np.clip(np.round(values.imag * limit), -limit, limit - 1)]).astype(np.int64)
     threshold = setting.fields[("BURST_DETECT", "THRESHOLD")]
-    detected = bfx.scan(items, threshold)
+    detected = bfx.scan(items, bfx.pass_threshold(threshold, config["modulation"]))
     if detected is None or abs(detected - found) > DETECTION_SPREAD:
         raise RuntimeError(f"carrier {setting.number}: the fixed-point detector finds interpolant "
                            f"{detected}, the model's receiver {found}")
