@@ -26,7 +26,7 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_burst_40m top_burst_offsets top_burst_wrong_tail top_burst_restart \
                  top_burst_first top_burst_switch top_burst_sixteen top_burst_handoff \
                  top_burst_bpsk_data top_burst_bpsk_data_1_12_3 top_burst_bpsk_data_2_16_5 \
-                 top_burst_spacing
+                 top_burst_spacing top_burst_spacing_sixteen
 # top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
 # per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
 TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
