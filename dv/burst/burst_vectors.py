@@ -124,7 +124,7 @@ def plan_carrier(carrier, restarts=None, early=None, cut=None, noise_gap=50):
     while armed + 1 < last:
         items = bf.grid_items(carrier.rails, armed, last)
         items[:, 1] = (np.arange(armed, last) - base) % 256
-        detected = bf.scan(items, setup.threshold)
+        detected = bf.scan(items, bf.pass_threshold(setup.threshold, setup.modulation))
         if detected is None:
             plan += [(carrier.nominal(j), bf.ITEM, epoch, j, base) for j in range(armed, last)]
             break
@@ -243,7 +243,7 @@ def truth(carrier, plan):
     arms += [plan[k + 1][3] for k, p in enumerate(plan[:-1]) if p[1] != bf.ITEM and plan[k + 1][1] == bf.ITEM]
     values = carrier.rails[:, 0] / bf.FULL_SCALE + 1j * carrier.rails[:, 1] / bf.FULL_SCALE
     for armed in arms:
-        detected = brx.first_detection(values, armed, carrier.threshold)
+        detected = brx.first_detection(values, armed, bf.pass_threshold(carrier.threshold, carrier.modulation))
         if detected is None or detected + 1 >= values.size:
             continue
         est = brx.estimate(values, armed, detected, carrier.modulation, armed)
