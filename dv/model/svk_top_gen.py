@@ -12,6 +12,7 @@ import numpy as np
 import svk_burst_top as burst
 import svk_burst_tx as btx
 import svk_channel as ch
+import svk_flip_search
 import svk_framing as fr
 import svk_receiver as rx
 import svk_regmap
@@ -58,6 +59,8 @@ SLIP_TRACEBACK_BITS = 194
 FIRST_CODEWORD_BITS = 19576
 # carrier lock detector window of the LOCK register's reset value
 LOCK_WINDOW_SYMBOLS = 256
+# periods over which the framer model looks for a confirmed lock
+FLIP_SEARCH_PERIODS = 600
 
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
@@ -851,7 +854,12 @@ def packet_bound(config, starts, source, count):
 
     Framer lock is bounded by F with one period per flip for a false
     candidate that holds it back. F needs H of 2 or more at a rate with ties,
-    which the START enforces there (framer chapter, section 9)."""
+    which the START enforces there, and the carrier in HUNT at the first sync
+    byte on the right member (framer chapter, section 9). A false lock on the
+    wrong member of a QPSK pair can break the second condition, so there the
+    framer lock is the latest one of the framer model over starts that sweep
+    two flip periods and flip latencies up to the chapter's maximum, on the
+    carrier's own decoded stream."""
     if source not in starts:
         raise ValueError(f"carrier {source}: packets_bound needs a planned start")
     rate = symbol_rate_of(config)
@@ -866,10 +874,32 @@ def packet_bound(config, starts, source, count):
     code_bits = 2 * window + len(fr.PUNCTURE_ORDERS[config["rate"]])
     symbols = config["model_lock_symbol"] + LOCK_WINDOW_SYMBOLS
     lock = svk_settings.flip_bound(config) + (group - 1) * period
-    bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
-            + FIRST_CODEWORD_BITS + (count - 1) * period)
-    return int(np.ceil(starts[source] + ADC_FIRST_CYCLE + symbols * clocks_per_symbol
-                       + bits * clocks_per_bit))
+
+    def due_cycle(lock):
+        bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
+                + FIRST_CODEWORD_BITS + (count - 1) * period)
+        return int(np.ceil(starts[source] + ADC_FIRST_CYCLE + symbols * clocks_per_symbol
+                           + bits * clocks_per_bit))
+
+    if not (config["iq_swap"] and group == 2 and config["modulation"] != "8PSK"):
+        return due_cycle(lock)
+
+    # framer model on the wrong member of the pair
+    k0 = int(np.floor(starts[source] * rate / ch.FS))
+    first = int(((k0 + symbols) * bits_per_symbol + code_bits) * code_rate)
+    stream = config["decoded_bits"]
+    wrong = svk_flip_search.pair_pattern(stream.size, config["rate"])
+    found = svk_flip_search.latest_lock(stream, wrong, first, hits,
+                                        svk_settings.framer_misses(config), config["map_timeout"],
+                                        first + FLIP_SEARCH_PERIODS * period)
+    if found is None:
+        raise RuntimeError(f"carrier {source}: the framer model confirms no lock within "
+                           f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
+    print(f"model carrier {source}: framer lock at most {found[0] / period:.2f} periods after "
+          f"bit {first}, confirmed at most {found[1] / period:.2f}, against "
+          f"{lock / period:.2f} for F and one period per flip")
+    print(f"model carrier {source}: {count} packets due by cycle {due_cycle(lock)} from F")
+    return due_cycle(found[0])
 
 
 def recovery_reads(carrier, config):
