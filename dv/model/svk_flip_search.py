@@ -30,8 +30,8 @@ def sync_matches(bits):
 def confirmed_lock(bits, wrong, first, hits, misses, map_timeout, latency, limit):
     """Bits at which a carrier that starts on the wrong member of a pair at
     decoded bit first enters and confirms its lock on the true sync bytes, or
-    None by bit limit. The stream under the wrong member is bits XOR wrong, and bit
-    latency + 1 after a pulse is the first under the other map.
+    None by bit limit. The stream under the wrong member is bits XOR wrong,
+    and bit latency + 1 after a pulse is the first under the other map.
 
     The sync search, lock confirmation and flip request are those of the
     framer chapter (sections 3 and 8), reduced to the timing of lock. A sync
