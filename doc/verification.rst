@@ -579,6 +579,42 @@ figure is within its limit.
      - The hand-off target, 1,000 bursts of each case of ``top_burst_handoff``,
        about 219,000,000 samples, outside ``make test``
      - As ``top_burst_handoff``
+   * - ``top_burst_bpsk_data``, ``top_burst_bpsk_data_1_12_3``,
+       ``top_burst_bpsk_data_2_16_5``
+     - One BPSK rate 3/4 burst carrier at 40 Msym/s with the reset THRESHOLD
+       and CONFIRM, started while ``adc_valid`` is low, on 3,000 symbols of a
+       coded rate 3/4 BPSK payload of another terminal at Es/N0 20 dB, then
+       a burst 60 symbols after the data and more after 200 to 300 symbols
+       of noise, on the 16-, 1- and 2-carrier builds
+     - Every real burst bit-exact and in order, burst counters as the
+       model's
+   * - ``top_burst_spacing``
+     - QPSK rate 7/8 burst carriers 12 (38.7 Msym/s), 0 and 2 (19.3 Msym/s)
+       started while ``adc_valid`` is low, so that their first items reach
+       svk_burst one and two clocks apart, idle noise at Es/N0 22 dB
+     - Bursts bit-exact, burst counters as the model's, BURST_METRIC of the
+       first burst of each carrier within 0.5 % of the fixed-point detector
+       on the model's interpolants, every checker assertion quiet
+   * - ``top_burst_spacing_sixteen``
+     - Sixteen burst carriers of 1.25 to 20 Msym/s, 76.25 Msym/s in all,
+       started while ``adc_valid`` is low
+     - As ``top_burst_spacing``
+   * - ``top_framer_low_hits``, ``top_framer_low_hits_1_12_3``,
+       ``top_framer_low_hits_2_16_5``
+     - QPSK rate 5/6 at 40 Msym/s with I and Q swapped, Es/N0 20 dB, a START
+       with FRAMER.HITS 1 (or 0) and then one with HITS 2, MISSES 1 and
+       MAP_TIMEOUT 4, on the 16-, 1- and 2-carrier builds
+     - The first START refused with PSLVERR, then 2 and 8 bit-exact packets
+       by the latest lock of the flip search model (``svk_flip_search.py``,
+       the rules of the framer chapter, sections 3, 8 and 9, over start
+       phases and flip latencies) plus the delivery bounds of the framer
+       chapter (section 9)
+   * - ``top_8psk_map_timeout_1_12_3``, ``top_8psk_map_timeout_2_16_5``
+     - 8PSK rate 7/8 at 38.7 Msym/s, Es/N0 24 dB, HITS 3, MISSES 3, a START
+       with MAP_TIMEOUT 2 and then one with 3, followed by -90 degree steps
+     - The first START refused with PSLVERR, then for the first step the
+       switch and three flips (4 cycle slips) and one sync loss, FRAMER_LOCK
+       back within the flip bound, packets bit-exact
    * - ``top_qpsk_basic``
      - One QPSK carrier, rate 1/2, 20 Msym/s, R = 3, h = 1, roll-off 0.35,
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples

@@ -63,11 +63,11 @@ failing tests are in the known issues.
 | Carrier recovery: AGC, Costas loop with a second-order filter (8PSK nearest-point decision), quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer (two max-log triples for 8PSK) | `top_mer`, `top_8psk_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk`, `top_oqpsk_turns` |
 | Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_minus90`, `top_8psk_tie_start` |
 | Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps at two steps per clock, shared in overlapping blocks of 128 steps, a restart cancelling the carrier's blocks in flight | every packet of every top-level test, `top_8psk_sixteen` at full load; BER figures at unit level |
-| Frame sync with flywheel and parallel candidate hunt, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades` |
+| Frame sync with flywheel and parallel candidate hunt, map flip request whose count only a confirmed lock clears, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades`, `top_framer_low_hits`, `top_8psk_map_timeout_1_12_3` |
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
-| Registers: shadowed per-carrier parameters applied at restart, start checks (lock timer and map timeout at every tie rate), a RESOLVER reset that selects the code rate's setting, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts` |
-| Burst mode per carrier (BPSK, QPSK and 8PSK at every rate, 1 to 16 packets a burst): unique-word detector on the on-time and mid interpolants with no divide, feedforward timing, frequency, phase, gain and noise estimates, one timing step, preloads, data-aided tail with confirmation and abandon, terminated code flushed from state 0, burst framing without hunt or deinterleaver | `top_burst_basic`, `top_burst_rates`, `top_burst_back_to_back`, `top_burst_levels`, `top_burst_40m`, `top_burst_offsets`, `top_burst_wrong_tail`, `top_burst_restart`, `top_burst_first`, `top_burst_handoff`, `top_burst_switch`, `top_burst_sixteen` |
+| Registers: shadowed per-carrier parameters applied at restart, start checks (lock timer, map timeout of at least 3 and framer hits of at least 2 at every tie rate), a RESOLVER reset that selects the code rate's setting, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts`, `top_framer_low_hits`, `top_8psk_map_timeout_1_12_3` |
+| Burst mode per carrier (BPSK, QPSK and 8PSK at every rate, 1 to 16 packets a burst): unique-word detector on the on-time and mid interpolants with no divide, exact at one item a clock, BPSK at twice the threshold so that data detects about as often as noise, feedforward timing, frequency, phase, gain and noise estimates, one timing step, preloads, data-aided tail with confirmation and abandon, terminated code flushed from state 0, burst framing without hunt or deinterleaver | `top_burst_basic`, `top_burst_rates`, `top_burst_back_to_back`, `top_burst_levels`, `top_burst_40m`, `top_burst_offsets`, `top_burst_wrong_tail`, `top_burst_restart`, `top_burst_first`, `top_burst_handoff`, `top_burst_switch`, `top_burst_sixteen`, `top_burst_bpsk_data`, `top_burst_spacing`, `top_burst_spacing_sixteen` |
 | Reset alone, in mid-traffic, and an access in the first cycle after it ends | `top_reset` |
 | One carrier reprogrammed while the others run | `top_reprogram` (one of two), `top_8psk_reprogram` (QPSK to 8PSK), `top_sixteen_reprogram` (one of sixteen) |
 
@@ -213,21 +213,25 @@ corner. Areas include the macros.
 
 The table below gives each unit synthesized alone at 16 carriers with the
 flow's ABC speed script, unless the row says otherwise, on the RTL of this
-release unless the row names an earlier state.
+release unless the row names an earlier state. Synthesis times setup on data
+pins only, so the minimum port delays do not enter it, and the boundary
+clock shifts launch and capture at a port by the same 200 ps. The rows of
+this release's RTL were run under the present `syn/constraint.sdc`, and the
+older rows under its earlier versions give the same setup figures.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---|---|---|---|
-| `svk_regs`, on the RTL before burst mode | 138,297 | 17,318.4 | 0 | +491.9 ps | `make synth SYNTH_TOP=svk_regs` |
+| `svk_regs` (138,297 cells, 17,318.4 um2 and +491.9 ps before burst mode) | 190,952 | 23,942.3 | 0 | +283.2 ps | `make synth SYNTH_TOP=svk_regs` |
 | `svk_tuner` | 464,038 | 58,701.3 | 0 | +502.3 ps | `make synth SYNTH_TOP=svk_tuner` |
 | `svk_tuner_channel`, one channel | 29,331 | 3,691.4 | 0 | +4.2 ps | `make synth SYNTH_TOP=svk_tuner_channel SYNTH_CARRIERS=1` |
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
-| `svk_timing`, on the RTL before burst mode | 112,991 | 15,598.0 | 3 | +641 ps | `make synth SYNTH_TOP=svk_timing` |
-| `svk_acq`, on the RTL before burst mode | 110,155 | 19,897.7 | 25 | +675.6 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` (two shared soft multipliers; 102,291 cells, 14,705.6 um2 and +497.8 ps with six before), on the RTL before burst mode | 97,031 | 14,149.3 | 8 | +561.6 ps | `make synth SYNTH_TOP=svk_carrier` |
-| `svk_burst` (-294.2 ps on 15 endpoints before the threshold select was registered a stage ahead of its multiply) | 452,268 | 61,591.0 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
-| `svk_resolver`, on the RTL before burst mode | 36,384 | 5,897.7 | 4 | +574.0 ps | `make synth SYNTH_TOP=svk_resolver` |
-| `svk_viterbi`, on the RTL before burst mode (block scheduler registered; -127.8 ps with 17 failing endpoints before) | 36,051 | 23,030.6 | 79 | +752.6 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer`, on the RTL before burst mode | 28,728 | 10,585.2 | 38 | +287.3 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_timing` (112,991 cells and +641 ps before burst mode) | 140,302 | 19,834.8 | 3 | +522.5 ps | `make synth SYNTH_TOP=svk_timing` |
+| `svk_acq` | 109,815 | 19,851.4 | 25 | +622.9 ps | `make synth SYNTH_TOP=svk_acq` |
+| `svk_carrier` (97,031 cells and +561.6 ps before burst mode) | 103,880 | 15,655.1 | 8 | +698.0 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_burst` (452,268 cells, 61,591.0 um2 and +0.3 ps before the correlator's forwarding) | 461,875 | 62,868.4 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
+| `svk_resolver` | 36,204 | 5,923.1 | 4 | +664.3 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_viterbi` | 44,563 | 24,151.9 | 79 | +715.7 ps | `make synth SYNTH_TOP=svk_viterbi` |
+| `svk_framer` (-506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 30,435 | 10,757.6 | 38 | +280.8 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
@@ -329,6 +333,34 @@ Verification and function:
 - The packet-error-rate target of burst mode (one-packet QPSK rate-1/2
   bursts, Es/N0 at 1e-2 within 0.3 dB of the model's) has no measurement on
   the model or the block.
+- A BPSK burst carrier compares its statistic with twice THRESHOLD, because
+  the lag-1 products of BPSK data lie on one line, as those of the unique
+  word do, and at the programmed threshold data detects over a thousand
+  times as often as noise. BPSK bursts therefore need about 3.5 dB more Es/N0
+  than QPSK bursts at the reset threshold: the design study misses 4,248,
+  1,530, 273, 21 and 1 of 10,000 BPSK bursts at 4, 5, 6, 7 and 8 dB (burst
+  mode chapter, section 2.6). A BPSK carrier whose channel carries only noise
+  between bursts can be given a lower THRESHOLD. The BPSK rate-1/2 line of
+  `make test-model_burst_handoff_long` (outside `make test`) runs at 4 dB
+  and now fails, with 10 of 20 bursts missed in a 20-burst run, and the
+  BPSK rows of section 3.10 of the chapter were measured at the earlier
+  threshold.
+- QPSK and 8PSK carriers armed on data still detect more often than on
+  noise, up to 9.1 and 6.4 times per 2,000,000 symbols in the design study
+  against 0.2 on noise (burst mode chapter, section 2.6). Carrier recovery
+  abandons all but about 2.7 % of the QPSK and 0.03 % of the 8PSK ones at
+  tail symbol 31, and a real burst whose unique word starts before that is
+  lost. `burst_detector_data` measures the BPSK case on 1,000,000 data
+  symbols with a bound of 1, half the length that the bound of section 10
+  is stated for, because the unit model runs slowly.
+- The model's filter chain takes decimated output m from input sample m D,
+  where the tuner and engine chapters complete it at m D + D - 1. The
+  BURST_METRIC check of the top-level burst cases corrects for it, and the
+  other comparisons absorb it within their bounds.
+- In carrier recovery the lock metric a - 5 abs(e) of a data-aided burst
+  tail decision can wrap (abs(e) reaches 42,808). The value is never used,
+  because a burst carrier stays in its acquire state and the estimator
+  takes no tail decision.
 - `model_burst_fixed` fails one check, `8psk_12db_rail_0.075_n_pre`. The
   fixed-point N_pre of 8PSK at Es/N0 12 dB and a rail of 0.075 of full scale
   is 0.9979 of the double-precision value (median of 200 bursts), where the
@@ -454,7 +486,27 @@ Verification and function:
   model places carrier 4's lock two symbols after the block's.
 - At rate 5/6 with QPSK or OQPSK the resolver cannot tell the two maps of a
   pair apart and the framer's map flip request moves the carrier to the
-  other one. FRAMER.MAP_TIMEOUT must be at least 3 there (reset value 4).
+  other one. FRAMER.MAP_TIMEOUT must be at least 3 and FRAMER.HITS at least
+  2 there (reset values 4 and 3). The minimum of 3 periods rests on a flip
+  latency of at most 1,520 decoded bits, which the framer chapter (section 8)
+  derives from the buffer sizes of the Viterbi decoder and the resolver, not
+  from a measurement, and it leaves 8 bits to spare.
+- The flip bound F of the resolver chapter (section 8.2), and with it the
+  lock-timer START check, holds only while the framer is in HUNT at the
+  first sync byte on the right member. At FRAMER.HITS 2 and MISSES 1 on
+  a QPSK rate 5/6 pair with I and Q swapped, carrier 0 of
+  `top_framer_low_hits` missed its first visit to the swapping map and
+  delivered its first packet at cycle 295,769, after the 292,299 that F
+  gives. The flip search model of the framer chapter gives latest locks of
+  14 to 24 periods after the first resolver lock on these stimuli, against
+  about 9 from F, and the low-hits cases take their packet budgets from that
+  model. A link below LOCK.THRESHOLD at a tie rate can therefore time out
+  and be acquired again before its framer locks.
+- At FRAMER.HITS 0 or 1 a random match in the payload locks the framer at
+  once, so the true sync byte starts a candidate in only about one search in
+  13 (framer chapter, section 9). At the tie rates the START refuses these
+  values. At the other rates they stay legal, and no test measures the time
+  to lock there.
 - A 20 dB fade of 720 symbols costs carrier lock and framer sync, so
   `top_fades` makes its uncorrectable codewords with 180 degree steps.
   Corrected-byte counts are bounded there, not predicted.
@@ -486,8 +538,7 @@ Verification and function:
   because the model does not predict the member of the tie group at which
   the block's carrier loop locks.
 - An 8PSK carrier at a rate with ties counts the framer's map flips as cycle
-  slips before carrier lock (resolver chapter, section 8.2), although the
-  introduction of that chapter says that pull-in never counts as a slip. In
+  slips before carrier lock too (resolver chapter, section 8.2). In
   `top_8psk_minus90` the rate 7/8 carrier counted 5 before its first lock,
   and no test bounds this count.
 - `top_8psk_sixteen` asks every carrier for two packets by a fixed cycle, so
@@ -505,7 +556,7 @@ Verification and function:
   stall only through bit-exact packets and zero OVERRUN counts.
 - START checks CARRIER_TIMEOUT against the flip bound for 8PSK at every rate
   and for QPSK and OQPSK at rate 5/6, and refuses a FRAMER.MAP_TIMEOUT below
-  3 at these five tie cases. BPSK at every rate and QPSK and OQPSK at rates
+  3 and a FRAMER.HITS below 2 at these five tie cases. BPSK at every rate and QPSK and OQPSK at rates
   without ties are not checked, although by computation, not simulation, a
   link below LOCK.THRESHOLD needs up to 54 units there (BPSK at rate 1/2).
   The reset value of 64 covers every modulation and rate, and doubles the
