@@ -67,3 +67,18 @@ test-framer_flip: venv
 	cd $(FRAMER_FLIP_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_FLIP_BUILD)/expected.txt --results $(FRAMER_FLIP_BUILD)/results.txt
+
+# A carrier that locks from its hunt at a group start while the sink holds
+# the byte queue full
+TESTS += framer_stall
+
+FRAMER_STALL_BUILD := $(BUILD)/framer_stall
+
+test-framer_stall: venv
+	mkdir -p $(FRAMER_STALL_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --scenario stall --seed 4 --codewords 60 \
+	  --stimulus $(FRAMER_STALL_BUILD)/stimulus.txt --expected $(FRAMER_STALL_BUILD)/expected.txt
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_STALL_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS) +hunt_stall
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_STALL_BUILD)/expected.txt --results $(FRAMER_STALL_BUILD)/results.txt

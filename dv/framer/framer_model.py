@@ -312,6 +312,42 @@ def generate_reset(args):
         handle.write("# scenario 1\n")
 
 
+def generate_stall(args):
+    """A carrier that locks from its hunt at a group start, beside a carrier
+    that keeps the byte queue full. The second stream opens at packet 6, so
+    its third sync byte is the inverted one and delivery starts at the bit
+    that locks it."""
+    rng = random.Random(args.seed)
+    carriers = {}
+    notes = []
+    for carrier in range(2):
+        tx = Transmitter(rng, identical=False)
+        bits = tx.bits(args.codewords)
+        if carrier == 0:
+            bits = [rng.randrange(2) for _ in range(rng.randrange(900, 1600))] + bits
+        else:
+            bits = [rng.randrange(2) for _ in range(rng.randrange(30000, 34000))] + \
+                bits[6 * 8 * CODEWORD:]
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        notes.append((carrier, tx.codewords))
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    with open(args.stimulus, "w") as handle:
+        for carrier in carriers:
+            handle.write(f"C {carrier} 3 3 0\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        handle.write("# stall 1\n")
+
+
 def sweep_bounds(rng):
     """Every framer_hits, first group slot and polarity on a clean stream:
     lock exactly at the stated bit, and the delivery start bound reached."""
@@ -625,6 +661,9 @@ def generate(args):
         return
     if args.scenario == "bounds":
         generate_bounds(args)
+        return
+    if args.scenario == "stall":
+        generate_stall(args)
         return
     sweep_double_inversions(random.Random(args.seed + 1))
     rng = random.Random(args.seed)
@@ -1010,6 +1049,17 @@ def check(args):
                   for key, words in delivered.items()}
         check_bounds(expected, bounds, paired, locks, events)
         return
+    if "stall" in meta:
+        for carrier in (0, 1):
+            runs, checked, last = segments((carrier, 0))
+            total = len(expected[(carrier, 0)])
+            if runs != 1 or checked < 20 or last is None or last < total - FILL - 1:
+                fail(f"carrier {carrier} runs {runs}, codewords {checked}, last {last}")
+            if events.get(carrier, [0, 0, 0])[:3] != [0, 0, 0]:
+                fail(f"carrier {carrier} events {events.get(carrier)}")
+            report.append(f"c{carrier}:{checked}")
+        print("TEST PASSED framer stall: codewords checked " + " ".join(report))
+        return
     if "scenario" in meta:
         if resets != 1:
             fail("the reset never happened")
@@ -1068,7 +1118,7 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--codewords", type=int, default=72)
     parser.add_argument("--noise-bits", type=int, default=30000)
-    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip"], default="main")
+    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip", "stall"], default="main")
     parser.add_argument("--stimulus")
     parser.add_argument("--expected")
     parser.add_argument("--results")

@@ -208,10 +208,26 @@ module svk_framer_tb;
   bit             in_reset = 1'b0;
   int             sink_cycle = 0;
 
+  // With +hunt_stall the sink takes one byte in 64 clocks while any carrier is
+  // out of lock, so that a carrier locks from its hunt beside a full byte queue
+  bit             hunt_stall;
+
+  initial hunt_stall = $test$plusargs("hunt_stall");
+
   always @(posedge clk) begin
+    bit hunting;
+    hunting = 1'b0;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      hunting |= used[carrier] && !framer_regs_lock[carrier];
+    end
+
     // Random back-pressure, and long stalls that reach the input
     sink_cycle++;
-    framer_rs_ready <= ($urandom_range(99) < READY_PERCENT) && (sink_cycle % 5000 > 800);
+    if (hunt_stall && hunting) begin
+      framer_rs_ready <= (sink_cycle % 64 == 0);
+    end else begin
+      framer_rs_ready <= ($urandom_range(99) < READY_PERCENT) && (sink_cycle % 5000 > 800);
+    end
     // The reset is logged after the bytes accepted at the edge that asserts it
     if (!rst_n) begin
       held <= 1'b0;
