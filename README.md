@@ -44,9 +44,9 @@ items of the requirements' later work. The table gives each feature with the
 top-level test that shows it, run by `make test-<name>`; the unit tests and
 proofs behind it are in the verification plan. The release does not meet
 every sign-off target of the requirements: the full build is timed only from
-unit models before placement, on an earlier RTL, eight of the twelve units
-are routed, four of them on the RTL before burst mode, and the full netlist
-has not been simulated with traffic. Of the burst targets, the hand-off
+unit models before placement, on an earlier RTL, seven of the twelve units
+are routed, six of them on the present RTL under the present SDC, and the
+full netlist has not been simulated with traffic. Of the burst targets, the hand-off
 target is not met by the model and was not measured on the block over 1,000
 bursts, and the packet-error-rate target has no measurement. These and the
 failing tests are in the known issues.
@@ -206,7 +206,9 @@ boundary (architecture document, section Timing budget). The port delays
 refer to a virtual clock that arrives 200 ps after the clock edge, the
 insertion delay that the chip's tree is taken to have at a unit boundary,
 and the chip must deliver the clock to neighbouring units with a skew
-within the smaller of the two boundary slacks. `svk_demod_top` holds only
+within the smaller of the two boundary slacks. The minimum delays of a unit
+run are 0 ps on inputs and outputs, so the hold slacks of two neighbouring
+units add up across their boundary. `svk_demod_top` holds only
 the unit instances and the reset synchronizer. The target for
 every row is a worst setup slack on data pins of at least 0 ps at the slow
 corner. Areas include the macros.
@@ -249,30 +251,29 @@ area and was not kept.
 
 The table below gives the layouts of the units that were routed, each alone
 at two carriers, with the slack of the worst path at each corner. The SDC
-column says whether the ports were timed against the boundary clock of the
-present `syn/constraint.sdc` or, in earlier runs, against the ideal clock
-edge. The runs of the present SDC repair hold with 40 ps to spare
-(`HOLD_SLACK_MARGIN`), because with 10 ps the output stage ended at -7.4 ps
-of hold at BC after detailed routing. Each run reports the insertion delay
-of its own tree over both corners: 129 to 248 ps for the tuner, 104 to 266
-ps for the Viterbi decoder, 124 to 241 ps for the resolver, 100 to 196 ps
-for the register file, 102 to 213 ps for the RS decoder and 54 to 118 ps for
-the output stage. The tuner took 36 minutes in up to 17.8 GB, the Viterbi
-decoder 46, the resolver 29, the register file 18 and the RS decoder 20, each
-alone on the machine with eight threads. The RS decoder was laid out from the
-RTL of release 1.1, which burst mode leaves unchanged apart from unused
-configuration bits at its ports. The register file, the resolver, the Viterbi
-decoder and the framer were laid out before burst mode changed their RTL.
+column names the version of `syn/constraint.sdc` that the run used: the
+present one (boundary clock, minimum delays of 0 ps), or the earlier boundary
+clock with minimum delays of 50 ps, whose hold checks did not compose
+across a boundary. Every run repairs hold with 40 ps to spare
+(`HOLD_SLACK_MARGIN`), because detailed routing follows the last repair, and
+ends with less at BC. Each run reports the insertion delay of its own tree
+over both corners: 201 to 288 ps for the Viterbi decoder, 120 to 230 ps for
+the resolver, 101 to 212 ps for the RS decoder, 54 to 117 ps for the output
+stage, 85 to 203 ps for the framer, 119 to 234 ps for the register file and
+129 to 248 ps for the tuner. The runs of the present SDC took 33 (Viterbi
+decoder), 46 (resolver), 41 (RS decoder), 6 (output stage), 17 (framer) and
+31 minutes (register file) with eight threads, beside simulations and
+synthesis runs.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `svk_viterbi` | boundary clock | 26,139 | 5,950.1 | 10 | +484.9 ps | +85.8 ps | +916.1 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
-| `svk_resolver` | boundary clock | 29,939 | 4,392.9 | 0 | +322.4 ps | +83.7 ps | +859.3 ps | +38.0 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
-| `svk_output`, reset timed (recovery +1,226.0 and +1,281.9 ps, removal +141.9 and +192.1 ps at WC and BC) | boundary clock | 1,158 | 427.7 | 1 | +714.7 ps | +93.6 ps | +1,026.0 ps | +22.1 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
-| `svk_framer` | ideal edge | 13,213 | 2,763.4 | 5 | +496.9 ps | +80.8 ps | +994.2 ps | +29.7 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
-| `svk_tuner` | boundary clock | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
-| `svk_regs` | boundary clock | 25,694 | 3,176.5 | 0 | +368.4 ps | +85.9 ps | +854.4 ps | +12.9 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
-| `svk_rs_decoder` | boundary clock | 16,812 | 2,739.4 | 1 | +744.7 ps | +91.5 ps | +1,055.1 ps | +19.3 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
+| `svk_viterbi` | present | 27,268 | 6,160.3 | 10 | +494.9 ps | +87.0 ps | +931.0 ps | +11.7 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
+| `svk_resolver` | present | 30,331 | 4,427.3 | 0 | +332.8 ps | +85.0 ps | +848.6 ps | +5.7 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_output`, reset timed (recovery +1,226.6 and +1,280.7 ps, removal +90.9 and +141.6 ps at WC and BC) | present | 1,275 | 436.6 | 1 | +796.5 ps | +90.9 ps | +1,054.8 ps | +14.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
+| `svk_framer` | present | 13,549 | 2,788.1 | 5 | +274.8 ps | +76.7 ps | +852.7 ps | +11.0 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_regs` | present | 38,867 | 4,691.5 | 0 | +360.3 ps | +82.3 ps | +885.5 ps | +3.1 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
+| `svk_rs_decoder` | present | 16,907 | 2,746.4 | 1 | +715.3 ps | +89.7 ps | +1,040.8 ps | +7.1 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
+| `svk_tuner` | earlier, 50 ps minimum | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
 from `make harden-multiplier`, at its full tap count. The macro is routed on
@@ -658,39 +659,28 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed eight units at two carriers. The tuner, the Viterbi
-  decoder, the resolver, the register file, the output stage and the RS
-  decoder are routed under the boundary-clock SDC, and the framer under the
-  earlier SDC, which timed the ports against the ideal clock edge. Burst mode
-  changed the RTL of the register file, the resolver, the Viterbi decoder and
-  the framer after their layouts, so those rows are of release 1.1 and the
-  four units are to be laid out again. Timing recovery, carrier recovery and
-  the filter engine have no layout under the boundary-clock SDC. The earlier
-  SDC does not hold once a deep clock tree is built: the tree's insertion
-  delay moves every capture later against inputs timed from the ideal edge,
-  so hold fails at the inputs, and the hold buffers then take the setup
-  budget. The acquisition engine has had its two attempts under the
-  boundary-clock SDC (`make pnr PNR_UNITS=svk_acq`, on the release 1.1 RTL)
-  and misses: both runs passed clock tree synthesis and global routing and
-  were killed for memory in the first iteration of detailed routing, at a
-  peak of 23 GB with eight threads and again with four, resumed from the
-  global route. Its best figure is therefore that of global routing. Burst
-  mode has since changed its RTL by one request gate. Timing recovery, laid
-  out with its burst changes, was killed for memory in the same way in its
-  first attempt under the boundary-clock SDC. Detailed routing of these
-  units needs more memory than the machine's 24 GB at any thread count
-  tried, so their next attempts need a lighter router setting or a hardened
-  sub-block. The table below gives the best figures of the units without a
-  routed layout. The order of the next layouts is timing recovery and
-  carrier recovery, then the filter engine, one at a time on an otherwise
-  idle machine.
+- `make pnr` has routed seven units at two carriers. Six of them (the
+  Viterbi decoder, the resolver, the output stage, the framer, the register
+  file and the RS decoder) are routed on the present RTL under the present
+  SDC. The tuner, whose RTL is unchanged, is routed only under the earlier
+  SDC with minimum port delays of 50 ps, and was not laid out again for lack
+  of time. The remaining five units have no routed layout. Timing recovery,
+  the acquisition engine and carrier recovery exceed the cell count at which
+  detailed routing has run out of the machine's 24 GB at eight and four
+  threads, and `svk_burst` is larger still and is not among the `PNR_UNITS`
+  of the layout target. None of them was attempted under the present SDC.
+  Their next attempts need a lighter router setting or hardened sub-blocks,
+  one at a time on an otherwise idle machine. The table below gives the best
+  figures of the units without a routed layout, every one from an earlier
+  SDC.
 
   | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
-  | `svk_acq` | 108,328 | 2, boundary-clock SDC | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
-  | `svk_timing`, with burst mode | 68,082 before burst mode | 1, boundary-clock SDC (2 before, earlier SDC) | detailed routing, killed at 24.3 GB in its second iteration | setup +517.7 ps, hold +40.1 ps after global routing |
-  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, earlier SDC | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
-  | `svk_carrier` | 83,903 | 1, earlier SDC | placement, stopped | none |
+  | `svk_acq` | 108,328 | 2, boundary clock with 50 ps minimum delays | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
+  | `svk_timing`, with burst mode | 68,082 before burst mode | 1, boundary clock with 50 ps minimum delays (2 before, ideal edge) | detailed routing, killed at 24.3 GB in its second iteration | setup +517.7 ps, hold +40.1 ps after global routing |
+  | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, ideal edge | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
+  | `svk_carrier` | 83,903 | 1, ideal edge | placement, stopped | none |
+  | `svk_burst` | not synthesized at two carriers | none | none | none |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
   under the boundary-clock SDC). Every other run treats `rst_n` as a false
