@@ -2206,6 +2206,20 @@ carrier's own rate in the clock after reset, and every START loads that
 rate again before the active set reads it, so it is waived. It is the
 second waived row.
 
+Row 57 left the table because its line, the AGC amplitude sum of carrier
+recovery, was rewritten one bit wider. Rows 83 to 88 were then drawn by the
+script from the lines changed by that sum, the framer's lock confirmation
+and input hold, the framer hits check of the register file and the
+forwarding of the burst correlator, and committed before their first run.
+The burst rows are judged by ``burst_detector_close``, whose items of one
+carrier come one and two clocks apart. Row 84 makes the framer's input hold
+ignore a hunt bit at its candidate's sync position. It survived every other
+framer test, because a hunt lock emits a byte only at a group start and the
+byte queue is seldom full then, and it is killed by ``framer_stall``, where
+a carrier locks from its hunt at a group start while the sink holds the
+queue full, through the checker's assertion that a byte offered to the
+queue stays offered.
+
 Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
 same columns, and run outside ``make mutants`` with ``python3
 scripts/mutants.py run --table dv/mutants/deliberate.tsv``, because their
