@@ -172,13 +172,21 @@ none.
 | False detections, noise alone, reset threshold, unit level | at most 2 over 2,000,000 symbols | 0 over 2,000,000 symbols (the fixed-point model also 0) | `make test-burst_false` |
 | Frequency and timing error at detection, QPSK and BPSK at Es/N0 4 dB, offsets to plus and minus Rs/16 | RMS within 10 % of the model's, the model's at most 0.1 % of Rs and 0.05 symbol | the block's RMS equals the model's (1.000), QPSK 0.0619 % of Rs and 0.0448 symbol, BPSK 0.0571 % and 0.0408; every hand-off item bit-exact against the fixed-point model | `make test-burst_estimators` |
 | Burst hand-off, 1,000 bursts of 16 packets, QPSK at 4 dB and 8PSK at 12 dB | no cycle slip in the model or the block | not met in the model: 31 of 1,000 QPSK and 1 of 1,000 8PSK bursts slip; the block's 1,000-burst case was not run, and its short case decodes 2 QPSK and 4 8PSK bursts bit-exact | `make test-model_burst_handoff_long`, `make test-top_burst_handoff` |
+| False detections of BPSK burst carriers armed on data, Es/N0 20 dB, reset threshold, eight carriers, unit level | at most 2 over 2,000,000 symbols (the bound of the burst mode chapter on noise, scaled to 1 over the 1,000,000 run) | 0 over 1,000,000 symbols, then 24 of 24 bursts detected (267 on the RTL before the BPSK threshold) | `make test-burst_detector_data` |
+| Detection statistic of items of one carrier 1 and 2 clocks apart, unit level | every statistic bit-exact against the fixed-point model | pass (the earlier RTL failed its spacing assertion at clock 38) | `make test-burst_detector_close` |
+| BPSK burst carrier at 40 Msym/s armed on a coded BPSK payload, then real bursts | every real burst delivered bit-exact | pass on the 16-, 1- and 2-carrier builds (the earlier RTL delivered a false burst with TUSER and 0 of 4 real bursts) | `make test-top_burst_bpsk_data`, `_1_12_3`, `_2_16_5` |
+| Burst carriers whose items reach svk_burst 1 and 2 clocks apart | BURST_METRIC within 0.5 % of the fixed-point detector on the model's interpolants | carrier 12: 25,235 against 25,222 (the earlier RTL read 9,627) | `make test-top_burst_spacing` |
+| AGC amplitude at d_I = d_Q = -32,768 and the other rail corners | G and the MER and noise windows as the carrier chapter's arithmetic | as the unit model (the earlier RTL gave an amplitude of -32,768) | `make test-carrier_corners` |
+| Map flips at FRAMER.HITS 0 to 3 on the wrong member, unit level | a flip request every MAP_TIMEOUT periods out of confirmed lock | flips as the model (the earlier RTL made none at HITS 0 and 1) | `make test-framer_flip` |
+| START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip search model's latest lock plus the framer chapter's delivery bounds | refused; first packets at cycles 230,490 to 295,769 against budgets of 335,540 to 417,148 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
+| START of 8PSK rate 7/8 with FRAMER.MAP_TIMEOUT 2, then 3, and -90 degree steps | refused, then the switch and three flips (4 cycle slips) and one sync loss for the first step | pass on the 1- and 2-carrier builds | `make test-top_8psk_map_timeout_1_12_3`, `_2_16_5` |
 | Packet error rate of one-packet QPSK rate-1/2 bursts | Es/N0 at 1e-2 within 0.3 dB of the model's | not measured | none |
 | Burst latency at 40 Msym/s, from the look-ahead interpolant to the hand-off item | within the stages of the burst mode chapter's budget up to the hand-off, 73 clocks | 67 to 70 clocks | `make test-burst_latency` |
 | Whole chain: bursts of 1, 3 and 16 packets, every code rate, BPSK, QPSK and 8PSK, frequency, timing and symbol-rate offsets, noise and phase noise | packets bit-exact against the model, counters as the model's | pass | `make test-top_burst_rates` |
 | Line and branch coverage of the RTL | at least 90 % each | 98.99 % line (1,562 of 1,578 points), 99.43 % branch (1,907 of 1,918); 35 of 35 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 25 of 25 pass: 13 unbounded by k-induction, `viterbi_spread` and the three proofs from a burst's known state bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 79 rows: 71 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; the 16 rows drawn for the burst lines are all killed but one waived | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 42.0 minutes on eight cores (94 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, 25 of 25 proofs, 79 mutant rows), beside a synthesis run on one of the cores. The burst tests added 29.8 minutes of summed test time (132.6 minutes in all), and the two-core figure was not measured on this release; release 1.1 took 52.4 minutes on two cores | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 84 rows: 76 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; rows 83 to 88, drawn for the lines of this release's mends, are all killed | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 33.0 minutes on eight cores (109 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, line coverage 98.99 % and branch coverage 99.43 % with 35 of 35 cover points, 25 of 25 proofs, 84 mutant rows). The two-core figure was not measured on this release; release 1.1 took 52.4 minutes on two cores | `.ci/run` |
 
 ## Formal proofs
 
@@ -735,11 +743,8 @@ Proofs, timing and layout:
 CI:
 
 - CI misses its time aim. The final state passed a complete `.ci/run` on
-  eight cores in 42.0 minutes, beside a synthesis run pinned to one of the
-  cores, against an aim of about 30. Burst mode added 29.8 minutes of summed
-  test time (132.6 minutes in all, the longest `top_sixteen_reprogram` at
-  1,135 s, `top_burst_sixteen` at 285 s and `burst_detect_sweep` at 246 s),
-  five proofs and sixteen mutant rows. The two-core figure was not measured
-  on this release, and from the summed test time it can be expected near
-  the 100-minute limit. Release 1.1 took 52.4 minutes on two cores. The
-  top-level testbenches are built with Verilator `-O3`.
+  eight cores in 33.0 minutes on an otherwise idle machine, against an aim of
+  about 30. The two-core figure was not measured on this release, and from
+  the summed test time it can be expected near the 100-minute limit.
+  Release 1.1 took 52.4 minutes on two cores. The top-level testbenches are
+  built with Verilator `-O3`.
