@@ -172,7 +172,7 @@ none.
 | False detections, noise alone, reset threshold, unit level | at most 2 over 2,000,000 symbols | 0 over 2,000,000 symbols (the fixed-point model also 0) | `make test-burst_false` |
 | Frequency and timing error at detection, QPSK and BPSK at Es/N0 4 dB, offsets to plus and minus Rs/16 | RMS within 10 % of the model's, the model's at most 0.1 % of Rs and 0.05 symbol | the block's RMS equals the model's (1.000), QPSK 0.0619 % of Rs and 0.0448 symbol, BPSK 0.0571 % and 0.0408; every hand-off item bit-exact against the fixed-point model | `make test-burst_estimators` |
 | Burst hand-off, 1,000 bursts of 16 packets, QPSK at 4 dB and 8PSK at 12 dB | no cycle slip in the model or the block | not met in the model: 31 of 1,000 QPSK and 1 of 1,000 8PSK bursts slip; the block's 1,000-burst case was not run, and its short case decodes 2 QPSK and 4 8PSK bursts bit-exact | `make test-model_burst_handoff_long`, `make test-top_burst_handoff` |
-| False detections of BPSK burst carriers armed on data, Es/N0 20 dB, reset threshold, eight carriers, unit level | at most 2 over 2,000,000 symbols (the bound of the burst mode chapter on noise, scaled to 1 over the 1,000,000 run) | 0 over 1,000,000 symbols, then 24 of 24 bursts detected (267 on the RTL before the BPSK threshold) | `make test-burst_detector_data` |
+| False detections of BPSK burst carriers armed on data, Es/N0 20 dB, reset threshold, eight carriers, unit level | at most 2 over 2,000,000 symbols (the bound of the burst mode chapter on noise, scaled to 1 over the 1,000,000 run) | 0 over 1,000,000 symbols, then 24 of 24 bursts detected (243 on data on the RTL before the BPSK threshold) | `make test-burst_detector_data` |
 | Detection statistic of items of one carrier 1 and 2 clocks apart, unit level | every statistic bit-exact against the fixed-point model | pass (the earlier RTL failed its spacing assertion at clock 38) | `make test-burst_detector_close` |
 | BPSK burst carrier at 40 Msym/s armed on a coded BPSK payload, then real bursts | every real burst delivered bit-exact | pass on the 16-, 1- and 2-carrier builds (the earlier RTL delivered a false burst with TUSER and 0 of 4 real bursts) | `make test-top_burst_bpsk_data`, `_1_12_3`, `_2_16_5` |
 | Burst carriers whose items reach svk_burst 1 and 2 clocks apart | BURST_METRIC within 0.5 % of the fixed-point detector on the model's interpolants | carrier 12: 25,235 against 25,222 (the earlier RTL read 9,627) | `make test-top_burst_spacing` |
