@@ -36,8 +36,9 @@ table lists.
 Each item on ``viterbi_framer`` carries one decoded bit of one carrier, in
 stream order. The unit keeps a polarity flag per carrier, cleared at restart,
 and XORs every bit with it before any other use. The flag changes only at sync
-positions in LOCK and at the bit that gives lock (sections 3 to 5). ``viterbi_framer_ready`` is low only while the
-byte queue inside the unit is full, which happens when
+positions in LOCK and at the bits that give lock or a takeover (sections 3
+to 5). ``viterbi_framer_ready`` is low only while the byte queue inside the
+unit is full, which happens when
 ``framer_rs_ready`` has been low for some time. Items of a disabled carrier
 and items whose epoch differs from the carrier's current epoch are accepted
 and discarded.
@@ -56,14 +57,15 @@ bit, and the window at each of its sync positions is classified by the table
 below. Every candidate keeps its own hit count, polarity flag (copied from the
 carrier's flag when it starts) and group phase, and sees the window through
 its own flag. A hit or a slip adds one to the candidate's hit count, and a
-miss ends the candidate. When the count reaches framer_hits, the carrier
-enters LOCK at that bit with the candidate's polarity flag, group phase and
-re-resolution state, and every other candidate of the carrier is dropped. With
-framer_hits = 1 the first sync byte gives lock.
+miss ends the candidate. When the count reaches framer_hits in HUNT, the
+carrier enters LOCK at that bit with the candidate's polarity flag, group
+phase and re-resolution state. The other candidates stay, and the search goes
+on until the lock is confirmed (section 3.1). With framer_hits = 1 the first
+sync byte gives lock.
 
-A bit that is the sync position of a candidate never starts another one,
-because its window is then a hit or a slip of that candidate or matches
-neither sync value. A carrier holds at most 33 candidates. A new candidate
+A bit that is the sync position of a candidate, of the standby (section
+3.1) or of the carrier in LOCK never starts a candidate, because its window
+is then a hit or a slip of that position or matches neither sync value. A carrier holds at most 33 candidates. A new candidate
 that would be the 34th is dropped, and ``framer_regs_hunt_overflow[c]``
 pulses. A candidate at its sync position leaves before the bit's own
 candidate is considered, so a candidate that survives its check is never
@@ -95,16 +97,47 @@ below 1e-6.
 
 In LOCK the sync position is every 1,632nd bit after the bit that gave lock.
 A hit or a slip clears the miss count and a miss adds one to it. When the
-count reaches framer_misses the carrier returns to HUNT with no candidate and
-``framer_regs_sync_loss[c]`` pulses. ``framer_regs_lock[c]`` is high in LOCK.
+count reaches framer_misses the carrier returns to HUNT with the candidates
+that it holds, none after a confirmed lock, and ``framer_regs_sync_loss[c]``
+pulses. ``framer_regs_lock[c]`` is high in LOCK.
 
 A lock is confirmed when the carrier scores a hit or a slip at two sync
 positions in a row in LOCK. A miss before that starts the pair again. The
 lock of a true candidate is therefore confirmed at its sync byte H + 2
 (section 9), and a false lock on random payload is confirmed with a
 probability of about framer_misses x 128^-2 (2e-4 for framer_misses = 3).
-Confirmation acts on the map flip request alone (section 8), and in every
-other respect a lock that is not yet confirmed behaves as a confirmed one.
+Confirmation ends the search of section 3.1 and clears the map flip count
+(section 8). In every other respect a lock that is not yet confirmed behaves
+as a confirmed one.
+
+3.1 Search before confirmation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+From the bit that gives lock until the lock is confirmed, the search goes on
+beside the flywheel. Candidates start and are checked at their sync positions
+exactly as in HUNT. A candidate that reaches framer_hits in LOCK becomes the
+standby of the carrier if the carrier has none. Otherwise it stays a
+candidate, with its hit count held at framer_hits, and is offered again at
+its next sync position. The standby is checked at its own sync positions as
+a candidate is, and a miss ends it. A carrier has at most one standby, and
+it is not counted among the 33 candidates.
+
+The standby takes the lock over at the first bit at which the carrier holds
+it and the miss count of the carrier is not zero. That is the bit at which
+it becomes the standby if the last sync position of the carrier was a miss,
+and otherwise the next sync position of the carrier that misses, where the
+miss is not counted. The carrier then stays in LOCK with the sync position,
+polarity flag, group phase and re-resolution state of the standby, its miss
+count and score pair cleared and its delivery stopped, as if the standby had
+given lock at its own last sync position. ``framer_regs_lock[c]`` stays high
+and ``framer_regs_sync_loss[c]`` does not pulse. A carrier that holds a
+standby therefore does not lose lock.
+
+A false lock on random payload misses at its first sync position with a
+probability of 127/128, so the search that goes on beside it lets the true
+candidate start, score and lock at the same bits as in HUNT. A lock that
+scores at every sync position, as a true lock does, is never taken over, so
+a false candidate cannot take a true lock before it is confirmed.
 
 4. Polarity and group phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -229,8 +262,8 @@ While the carrier is out of confirmed lock, that is in HUNT and in LOCK
 before the lock is confirmed (section 3), the unit counts its accepted bits.
 Each time the count reaches framer_map_timeout x 1,632,
 ``framer_resolver_flip[c]`` pulses and the count starts again from zero. A
-score is a hit or a slip of a candidate at its sync position in HUNT, or of
-the carrier at its sync position in LOCK. The pulse is held back while the
+score is a hit or a slip of a candidate or of the standby at its sync
+position, or of the carrier at its sync position in LOCK. The pulse is held back while the
 carrier has scored within the last 1,632 bits, the current bit included, and
 it comes at the first bit at which that is no longer true. The count stays at
 zero while the pulse is held back. A candidate on the right map therefore
@@ -242,7 +275,10 @@ code rate.
 
 A lock that is lost before it is confirmed leaves the count running, so false
 locks do not postpone the request. This matters at framer_hits of 2, where a
-false candidate locks about once in ten periods. A START refuses lower values
+false candidate locks about once in ten periods. Because the search goes on
+during such a lock (section 3.1), the true sync bytes under the new map start
+and score a candidate as they would in HUNT, and a false lock does not let
+the count run out before that candidate holds the request off. A START refuses lower values
 wherever the request is needed (register chapter, section 5). On random payload a false candidate scores
 in about one period in ten and rarely twice in a row, so on the wrong map the
 pulse comes framer_map_timeout x 1,632 bits after the one before and is
@@ -310,8 +346,11 @@ error and no candidate of the carrier is dropped. H is framer_hits (0 acts as
 The candidate started at p0 reaches H hits exactly at the bit of the first
 row. Lock can come earlier only on a false candidate, which needs H - 1
 random hits in a row. With random payload that happens with a probability
-of about 13 x 128^-(H - 1) per period (8e-4 for H = 3), and the first codeword
-then waits for framer_misses misses and a new search. Delivery waits for the
+of about 13 x 128^-(H - 1) per period (8e-4 for H = 3). The search goes on
+beside such a lock (section 3.1), and the true candidate takes the lock over
+with the sync position of the first row. If it becomes the standby first, a
+delivery that would have started at its own sync position starts at the
+next group slot 0, eight periods later. Delivery waits for the
 candidate's polarity, which takes at most three sync positions, and then for
 the next group slot 0. The group phase is used from that sync position on,
 before it is confirmed, so the confirmation of section 4 does not delay
@@ -326,13 +365,12 @@ is the case from the second sync byte of the true candidate on (section 8).
 A flip between p0 and that byte makes the search start again under the
 other map.
 
-The bounds also need the carrier to be in HUNT at p0. At H = 1 on random
-payload the carrier spends most of its search in false locks of
-framer_misses periods each, in which no candidate is searched. The true sync
-byte starts a candidate only when it comes before the first random match of
-a search, which happens in about one search in 13. At a rate with ties most
-visits to the right member would then end without lock, so a START refuses
-a framer_hits below 2 there (register chapter, section 5).
+At H = 1 every random match of the window reaches framer_hits at once, so
+on random payload the carrier is nearly always in a false lock with a random
+standby, and the true sync byte becomes the standby only once the standby
+before it has missed. Lock can then come periods after the first row of the
+table, so at a rate with ties a START refuses a framer_hits below 2 (register
+chapter, section 5).
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.

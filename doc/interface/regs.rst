@@ -917,8 +917,7 @@ time to framer lock, flips included, by F decoded bits::
 
   F = R x (2 x 2^w + L) + ((G - 1) x MAP_TIMEOUT + H + 1) x 1632
 
-The bound holds provided that no false sync candidate holds a flip back and
-that the framer is in HUNT at the first sync byte on the right member
+The bound holds provided that no false sync candidate holds a flip back
 (framer chapter, section 9). Here R
 is the code rate, w is WINDOW_LOG2 of RESOLVER, L is the puncturing period,
 MAP_TIMEOUT is that of FRAMER and H is HITS of FRAMER, with 0 taken as 1. A

@@ -663,8 +663,8 @@ at most 2 x 2^w + L code bits after carrier lock, the framer locks within
   F = R x (2 x 2^w + L) + ((G - 1) x framer_map_timeout + H + 1) x 1,632
 
 decoded bits, where R is the code rate and H is framer_hits (0 taken as 1),
-as long as no false candidate holds a flip back and the framer is in HUNT at
-the first sync byte on the right member (framer chapter, sections 8 and 9).
+as long as no false candidate holds a flip back (framer chapter, sections 8
+and 9).
 After the last flip, the H + 1 periods cover the decoded bits still on their
 way to the framer under the old map, the wait for the first sync byte under
 the new map and the H - 1 periods to lock (framer chapter, section 8).
@@ -733,11 +733,21 @@ lock.
 10. Flow control, restart and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-carrier_resolver_ready is high when the symbol register is empty, and a symbol
-stays there for one clock per code bit, so the unit takes a QPSK symbol every
-three clocks, a BPSK symbol every two and an 8PSK symbol every four. At
-80 Msym/s of 8PSK the register is full 96% of the time. Code bits advance through the unit
-only while resolver_viterbi is not stalled.
+Symbols enter a FIFO of 32 symbols, and carrier_resolver_ready is high while
+it has room. The symbol register behind the FIFO holds a symbol for one clock
+per code bit and takes the next symbol in the clock after its last code bit
+leaves, so the unit takes a BPSK symbol every clock, a QPSK or OQPSK symbol
+every two clocks and an 8PSK symbol every three. A symbol of an old epoch or
+of a disabled carrier leaves the register in one clock without a code bit.
+Code bits advance through the unit only while resolver_viterbi is not
+stalled.
+
+Within the rate rules of the register chapter (section 7) the register is
+busy for at most 3 x 80 / 333.33, that is 0.72, of the clocks while
+resolver_viterbi is ready, and the FIFO absorbs the symbols that the
+carriers deliver close together. The FIFO then never fills and
+carrier_resolver_ready stays high, so the resolver never holds carrier
+recovery, timing recovery or the filter engine.
 
 On a restart of carrier c the unit clears c's code bit count, weights, lock,
 resolver lock, hold-over, hypothesis, timeout, steady state and pending flip. Symbols and code bits of c whose epoch
@@ -746,8 +756,8 @@ a symbol of c that arrives in the clock of its restart. A stale code bit that
 already sits in the output register stays there until resolver_viterbi
 accepts it. resolver_regs_idle[c] is driven from a flop and reports the clock
 before. It is low in the clock after any clock in which a symbol or code bit of
-c with an old epoch is held, or such a symbol is presented on
-carrier_resolver_item. From the clock after the one with regs_restart[c] on, a
+c with an old epoch is held in the FIFO, the symbol register or the
+pipeline, or such a symbol is presented on carrier_resolver_item. From the clock after the one with regs_restart[c] on, a
 high resolver_regs_idle[c] therefore means that the unit holds nothing of an
 earlier epoch of c in that same clock.
 
