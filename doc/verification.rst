@@ -2212,13 +2212,12 @@ script from the lines changed by that sum, the framer's lock confirmation
 and input hold, the framer hits check of the register file and the
 forwarding of the burst correlator, and committed before their first run.
 The burst rows are judged by ``burst_detector_close``, whose items of one
-carrier come one and two clocks apart. Row 84 makes the framer's input hold
-ignore a hunt bit at its candidate's sync position. It survived every other
-framer test, because a hunt lock emits a byte only at a group start and the
-byte queue is seldom full then, and it is killed by ``framer_stall``, where
-a carrier locks from its hunt at a group start while the sink holds the
-queue full, through the checker's assertion that a byte offered to the
-queue stays offered.
+carrier come one and two clocks apart. Row 84, a fault of the framer's
+input hold at a candidate's sync position, left the table when the hold
+came to compare the head candidate with the search counter instead of the
+period count, so its line is gone. ``framer_stall`` still runs the case
+that killed it, a carrier that locks from its hunt at a group start while
+the sink holds the byte queue full.
 
 Deliberate test bugs are kept apart in ``dv/mutants/deliberate.tsv``, in the
 same columns, and run outside ``make mutants`` with ``python3

@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_framer_checker_hunt.sv : sync candidate queue assertions
+// svk_framer_checker_hunt.sv : candidate queue and standby assertions
 // ============================================================================
 
 // disable iff reads the asynchronous reset by design of SVA
@@ -11,20 +11,33 @@ module svk_framer_checker_hunt
     parameter  int unsigned NUM_CARRIERS       = 16,
     localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                   [      NUM_CARRIERS-1:0] flush,
-    input logic                                            operate,
-    input logic                   [CARRIER_INDEX_BITS-1:0] carrier,
-    input logic                                            pop,
-    input logic                                            push,
-    input svk_framer_hunt_entry_t                          push_entry,
-    input logic                                            head_valid,
-    input svk_framer_hunt_entry_t                          head_entry,
-    input logic                                            full,
-    input logic                                            push_head,
-    input logic                                            push_memory,
-    input logic                   [      NUM_CARRIERS-1:0] overflow
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                     [      NUM_CARRIERS-1:0] flush,
+    input logic                                              operate,
+    input logic                     [CARRIER_INDEX_BITS-1:0] carrier,
+    input logic                                              pop,
+    input logic                                              push,
+    input svk_framer_hunt_entry_t                            push_entry,
+    input logic                                              head_valid,
+    input svk_framer_hunt_entry_t                            head_entry,
+    input logic                                              full,
+    input logic                                              push_head,
+    input logic                                              push_memory,
+    input logic                     [      NUM_CARRIERS-1:0] overflow,
+    // The checker reads a few fields of the context
+    /* verilator lint_off UNUSEDSIGNAL */
+    input svk_framer_sync_context_t                          context_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     [                   3:0] hits_needed,
+    input logic                                              confirmed,
+    input logic                                              flywheel_due,
+    input logic                                              standby_due,
+    input logic                                              scored,
+    input logic                                              claim,
+    input logic                                              enter,
+    input logic                                              takeover,
+    input logic                                              lock_lost
 );
 
   localparam int unsigned CAPACITY = HUNT_DEPTH + 1;
@@ -111,29 +124,77 @@ module svk_framer_checker_hunt
   a_overflow_cause :
   assert property (overflow != '0 |-> $past(operate && push && full));
 
+  // The flywheel, the standby and the head never share a sync position
+  a_one_due :
+  assert property (operate |-> $onehot0({flywheel_due, standby_due, pop}));
+
+  // No candidate and no standby in a confirmed lock
+  a_confirmed_no_search :
+  assert property (operate && confirmed |-> !pop && !push && !standby_due);
+
+  // A queued candidate holds between one hit and framer_hits
+  a_push_hits :
+  assert property (operate && push |->
+                   push_entry.candidate.hit_count != '0 &&
+                   push_entry.candidate.hit_count <= hits_needed);
+
+  // A candidate takes a lock over at its own sync position only from a lock
+  // whose last sync position missed, and the standby only at a miss of the
+  // flywheel
+  a_enter_miss :
+  assert property (operate && enter && context_now.state == SYNC_LOCK |->
+                   context_now.miss_count != '0 && !context_now.standby.valid);
+  a_takeover_miss :
+  assert property (operate && takeover |-> flywheel_due && !scored && context_now.standby.valid);
+
+  // A carrier that holds a standby does not lose lock
+  a_loss_no_standby :
+  assert property (operate && lock_lost |-> !context_now.standby.valid);
+
   // Hunt events for the coverage report
   c_deep_queue :
   cover property (operate && shadow_level >= 24);
   c_overflow :
   cover property (overflow != '0);
+  c_standby_made :
+  cover property (operate && claim && !enter);
+  c_takeover_at_claim :
+  cover property (operate && enter && context_now.state == SYNC_LOCK);
+  c_takeover_at_miss :
+  cover property (operate && takeover);
+  c_held_push :
+  cover property (operate && push && context_now.state == SYNC_LOCK &&
+                  push_entry.candidate.hit_count == hits_needed);
+  c_loss_keeps_candidates :
+  cover property (operate && lock_lost && shadow_valid);
 
 endmodule
 
 bind svk_framer_sync svk_framer_checker_hunt #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_hunt_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (hunt_flush),
-    .operate    (context_write),
-    .carrier    (carrier_s0),
-    .pop        (due),
-    .push       (hunt_push),
-    .push_entry (hunt_push_entry),
-    .head_valid (hunt_head_valid),
-    .head_entry (hunt_head),
-    .full       (hunt_full),
-    .push_head  (u_hunt.push_head),
-    .push_memory(u_hunt.push_memory),
-    .overflow   (framer_regs_hunt_overflow)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (hunt_flush),
+    .operate     (context_write),
+    .carrier     (carrier_s0),
+    .pop         (head_due),
+    .push        (hunt_push),
+    .push_entry  (hunt_push_entry),
+    .head_valid  (hunt_head_valid),
+    .head_entry  (hunt_head),
+    .full        (hunt_full),
+    .push_head   (u_hunt.push_head),
+    .push_memory (u_hunt.push_memory),
+    .overflow    (framer_regs_hunt_overflow),
+    .context_now (context_now),
+    .hits_needed (hits_needed),
+    .confirmed   (confirmed),
+    .flywheel_due(flywheel_due),
+    .standby_due (standby_due),
+    .scored      (scored),
+    .claim       (claim),
+    .enter       (enter),
+    .takeover    (takeover),
+    .lock_lost   (lock_lost)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// svk_framer_sync_checker.sv : per-carrier sync and hunt state separation
+// svk_framer_sync_checker.sv : per-carrier sync and search state invariants
 // ============================================================================
 
 // disable iff reads the asynchronous reset by design of SVA
@@ -89,6 +89,19 @@ module svk_framer_sync_checker
     assert property (!(context_write && carrier == LANE) &&
                      !(refill_done && refill_carrier == LANE) |=>
                      heads[lane] == heads_past[lane]);
+
+    // A standby stands beside a lock that is neither confirmed nor missing,
+    // and a confirmed lock holds no candidate
+    a_standby_lock :
+    assert property (contexts[lane].standby.valid |->
+                     contexts[lane].state == SYNC_LOCK &&
+                     contexts[lane].confirm_count != CONFIRM_SCORES &&
+                     contexts[lane].miss_count == '0);
+
+    a_confirmed_empty :
+    assert property (contexts[lane].state == SYNC_LOCK &&
+                     contexts[lane].confirm_count == CONFIRM_SCORES |->
+                     !heads_valid[lane] && !fetching[lane] && stored[lane] == '0);
   end
 
   // A candidate word is written into the writing carrier's own part of the RAM

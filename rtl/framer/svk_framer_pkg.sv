@@ -49,12 +49,21 @@ package svk_framer_pkg;
     svk_framer_candidate_t     candidate;
   } svk_framer_hunt_entry_t;
 
+  // Candidate that holds framer_hits beside a lock that is not confirmed
+  typedef struct packed {
+    logic                      valid;
+    logic [BIT_COUNT_BITS-1:0] bit_count;
+    svk_framer_candidate_t     candidate;
+  } svk_framer_standby_t;
+
   typedef struct packed {
     svk_framer_sync_state_e        state;
     logic [7:0]                    window;
     logic [BIT_COUNT_BITS-1:0]     bit_count;
+    logic [BIT_COUNT_BITS-1:0]     search_count;
     logic [3:0]                    miss_count;
     svk_framer_candidate_t         candidate;
+    svk_framer_standby_t           standby;
     logic                          delivering;
     logic [BIT_COUNT_BITS-1:0]     mark_age;
     logic [BIT_COUNT_BITS-1:0]     hunt_bits;

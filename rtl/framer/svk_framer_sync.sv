@@ -51,12 +51,20 @@ module svk_framer_sync
       resolution_pending: 1'b0
   };
 
+  localparam svk_framer_standby_t STANDBY_RESET = '{
+      valid: 1'b0,
+      bit_count: '0,
+      candidate: CANDIDATE_RESET
+  };
+
   localparam svk_framer_sync_context_t CONTEXT_RESET = '{
       state: SYNC_HUNT,
       window: '0,
       bit_count: '0,
+      search_count: '0,
       miss_count: '0,
       candidate: CANDIDATE_RESET,
+      standby: STANDBY_RESET,
       delivering: 1'b0,
       mark_age: MARK_NONE,
       hunt_bits: '0,
@@ -74,6 +82,7 @@ module svk_framer_sync
       state: SYNC_LOCK,
       window: '0,
       bit_count: BIT_COUNT_BITS'(CODEWORD_BITS - 8),
+      search_count: '0,
       miss_count: '0,
       candidate: '{
           hit_count: '0,
@@ -85,6 +94,7 @@ module svk_framer_sync
           group_slot: 3'd7,
           resolution_pending: 1'b0
       },
+      standby: STANDBY_RESET,
       delivering: 1'b0,
       mark_age: MARK_NONE,
       hunt_bits: '0,
@@ -145,16 +155,25 @@ module svk_framer_sync
   logic                                          window_is_sync;
   logic                                          window_is_inverted;
   logic                     [BIT_COUNT_BITS-1:0] count_next;
+  logic                     [BIT_COUNT_BITS-1:0] search_next;
+  logic                     [BIT_COUNT_BITS-1:0] standby_count_next;
   logic                     [BIT_COUNT_BITS-1:0] mark_age;
   logic                                          locked;
-  logic                                          due;
+  logic                                          confirmed;
+  logic                                          confirmed_next;
+  logic                                          flywheel_due;
+  logic                                          standby_due;
+  logic                                          head_due;
   logic                                          at_sync;
+  logic                                          sync_now;
   logic                                          byte_done;
   logic                     [               3:0] hits_needed;
   logic                     [               3:0] misses_needed;
   logic                     [  TIMEOUT_BITS-1:0] timeout_units;
   logic                                          lock_lost;
-  logic                                          lock_entered;
+  logic                                          enter;
+  logic                                          takeover;
+  logic                                          confirm_reached;
   logic                                          flip_due;
   logic                                          flip_reached;
   logic                                          scored;
@@ -175,6 +194,7 @@ module svk_framer_sync
   svk_framer_candidate_t                         candidate_now;
   svk_framer_candidate_t                         candidate_next;
   svk_framer_candidate_t                         candidate_fresh;
+  svk_framer_candidate_t                         candidate_grown;
   logic                     [               7:0] candidate_window;
   logic                     [               2:0] slot;
   logic                     [               7:0] expected;
@@ -183,7 +203,14 @@ module svk_framer_sync
   logic                                          abandon;
   logic                                          slip_counted;
   logic                                          resolution_open;
+  logic                                          carrier_pending;
+  logic                                          standby_pending;
   logic                     [               7:0] sync_value;
+  logic                                          search_start;
+  logic                                          head_scored;
+  logic                     [               3:0] hits_total;
+  logic                                          hits_reached;
+  logic                                          claim;
 
   // Bursts
   assign burst_carrier = regs_config[carrier_s0].burst_mode;
@@ -207,6 +234,9 @@ module svk_framer_sync
     window_is_sync = (window == SYNC_BYTE) || (window == SYNC_BYTE_INVERTED);
     window_is_inverted = (window == SYNC_BYTE_INVERTED);
     count_next = (context_now.bit_count == LAST_BIT) ? '0 : context_now.bit_count + 1'b1;
+    search_next = (context_now.search_count == LAST_BIT) ? '0 : context_now.search_count + 1'b1;
+    standby_count_next = (context_now.standby.bit_count == LAST_BIT) ?
+                         '0 : context_now.standby.bit_count + 1'b1;
 
     // Bits since the last mark, held at one period
     if (item_s0.resolution_change) begin
@@ -217,19 +247,23 @@ module svk_framer_sync
       mark_age = context_now.mark_age + 1'b1;
     end
 
-    // The flywheel checks its own sync position, the hunt the head candidate
+    // Sync positions of the flywheel, the standby and the head candidate.
+    // Their positions differ, so at most one is due in a bit.
     locked = (context_now.state == SYNC_LOCK);
-    due = !locked && hunt_head_valid && (hunt_head.position == context_now.bit_count);
-    at_sync = locked ? (context_now.bit_count == LAST_BIT) : due;
+    confirmed = locked && (context_now.confirm_count == CONFIRM_SCORES);
+    flywheel_due = locked && (context_now.bit_count == LAST_BIT);
+    standby_due = context_now.standby.valid && (context_now.standby.bit_count == LAST_BIT);
+    head_due = hunt_head_valid && (hunt_head.position == context_now.search_count);
+    at_sync = flywheel_due || standby_due || head_due;
     byte_done = locked && (context_now.bit_count[2:0] == 3'd7);
 
     // The hold reads the stored context alone, which keeps the burst-open
     // select on the configuration port off the path to the ready output. The
     // first bit of a burst never emits, so it may only wait longer than it
-    // needs.
-    emit_possible_s0 = ((context_stored.state == SYNC_LOCK) ?
-                        (context_stored.bit_count == LAST_BIT) :
-                        (hunt_head_valid && (hunt_head.position == context_stored.bit_count))) ||
+    // needs. A standby at its sync position never emits.
+    emit_possible_s0 = ((context_stored.state == SYNC_LOCK) &&
+                        (context_stored.bit_count == LAST_BIT)) ||
+                       (hunt_head_valid && (hunt_head.position == context_stored.search_count)) ||
                        ((context_stored.state == SYNC_LOCK) &&
                         (context_stored.bit_count[2:0] == 3'd7) && context_stored.delivering);
   end
@@ -238,13 +272,20 @@ module svk_framer_sync
   // Sync position of one candidate
   // ==========================================================================
   // A candidate keeps its own polarity view, so its window differs from the
-  // carrier's by the XOR of the two flags. In hunt every mark since the
-  // candidate's last sync position opens its re-resolution.
+  // carrier's by the XOR of the two flags. The flywheel and the standby
+  // gather marks bit by bit, the queued candidates through the mark age.
   always_comb begin
-    candidate_now = locked ? context_now.candidate : hunt_head.candidate;
+    carrier_pending = context_now.candidate.resolution_pending || item_s0.resolution_change;
+    standby_pending = context_now.standby.candidate.resolution_pending || item_s0.resolution_change;
+
+    unique case (1'b1)
+      flywheel_due: candidate_now = context_now.candidate;
+      standby_due:  candidate_now = context_now.standby.candidate;
+      default:      candidate_now = hunt_head.candidate;
+    endcase
     candidate_window = window ^ {8{candidate_now.invert ^ context_now.candidate.invert}};
     resolution_open = candidate_now.resolution_pending ||
-                      (locked ? item_s0.resolution_change : (mark_age != MARK_NONE));
+                      (head_due ? (mark_age != MARK_NONE) : item_s0.resolution_change);
 
     slot = candidate_now.group_slot + 1'b1;
     expected = (slot == '0) ? SYNC_BYTE_INVERTED : SYNC_BYTE;
@@ -286,7 +327,7 @@ module svk_framer_sync
       if (slip) begin
         candidate_next.invert = !candidate_now.invert;
         sync_value            = ~candidate_window;
-        slip_counted          = locked && at_sync && !resolution_open;
+        slip_counted          = flywheel_due && !resolution_open;
         if (!candidate_now.group_confirmed) begin
           candidate_next.group_known = 1'b0;
           abandon                    = 1'b1;
@@ -298,100 +339,121 @@ module svk_framer_sync
     end
 
     // First sync byte of a new candidate
-    candidate_fresh                   = CANDIDATE_RESET;
-    candidate_fresh.hit_count         = 4'd1;
-    candidate_fresh.invert            = context_now.candidate.invert;
+    candidate_fresh = CANDIDATE_RESET;
+    candidate_fresh.hit_count = 4'd1;
+    candidate_fresh.invert = context_now.candidate.invert;
     candidate_fresh.previous_inverted = window_is_inverted;
+
+    // A candidate that reaches framer_hits claims the carrier's sync if no
+    // standby holds it, and otherwise waits in the queue with its count held
+    search_start = !confirmed && !at_sync && window_is_sync;
+    head_scored = head_due && (hit || slip);
+    hits_total = head_due ? candidate_now.hit_count + 1'b1 : 4'd1;
+    hits_reached = hits_total >= hits_needed;
+    claim = (head_scored || search_start) && hits_reached && !context_now.standby.valid;
+    candidate_grown = head_due ? candidate_next : candidate_fresh;
+    candidate_grown.hit_count = hits_reached ? hits_needed : hits_total;
   end
 
   // ==========================================================================
-  // Hunt and flywheel
+  // Search, standby and flywheel
   // ==========================================================================
   always_comb begin
-    context_next           = context_now;
-    context_next.window    = window;
+    context_next = context_now;
+    context_next.window = window;
     context_next.bit_count = count_next;
-    context_next.mark_age  = mark_age;
-    hunt_push              = 1'b0;
-    hunt_push_entry        = '0;
-    lock_entered           = 1'b0;
-    lock_lost              = 1'b0;
-    sync_error             = 1'b0;
-    emit_s0                = 1'b0;
+    context_next.search_count = search_next;
+    context_next.mark_age = mark_age;
+    context_next.standby.bit_count = standby_count_next;
 
-    unique case (context_now.state)
-      SYNC_HUNT: begin
-        // A hit that is still short of lock goes back to the tail, a miss is dropped
-        if (due && (hit || slip)) begin
-          if (candidate_now.hit_count + 1'b1 >= hits_needed) begin
-            lock_entered           = 1'b1;
-            context_next.candidate = candidate_next;
-          end else begin
-            hunt_push                           = 1'b1;
-            hunt_push_entry.position            = context_now.bit_count;
-            hunt_push_entry.candidate           = candidate_next;
-            hunt_push_entry.candidate.hit_count = candidate_now.hit_count + 1'b1;
-          end
-        end else if (!due && window_is_sync) begin
-          if (hits_needed == 4'd1) begin
-            lock_entered           = 1'b1;
-            context_next.candidate = candidate_fresh;
-          end else begin
-            hunt_push                 = 1'b1;
-            hunt_push_entry.position  = context_now.bit_count;
-            hunt_push_entry.candidate = candidate_fresh;
-          end
-        end
+    // Marks gathered by the flywheel and the standby
+    context_next.candidate.resolution_pending = carrier_pending;
+    context_next.standby.candidate.resolution_pending = standby_pending;
 
-        if (lock_entered) begin
-          context_next.state         = SYNC_LOCK;
-          context_next.bit_count     = '0;
-          context_next.miss_count    = '0;
-          context_next.confirm_count = '0;
-          context_next.delivering    = 1'b0;
+    hunt_push = (head_scored || search_start) && !claim;
+    hunt_push_entry.position = context_now.search_count;
+    hunt_push_entry.candidate = candidate_grown;
+    enter = claim && (!locked || (context_now.miss_count != '0));
+    takeover = 1'b0;
+    lock_lost = 1'b0;
+    sync_error = 1'b0;
+    emit_s0 = 1'b0;
+
+    // A claim beside a lock with no miss outstanding makes the standby
+    if (claim && !enter) begin
+      context_next.standby.valid     = 1'b1;
+      context_next.standby.bit_count = '0;
+      context_next.standby.candidate = candidate_grown;
+    end
+
+    if (standby_due) begin
+      if (hit || slip) begin
+        context_next.standby.candidate = candidate_next;
+      end else begin
+        context_next.standby.valid = 1'b0;
+      end
+    end
+
+    if (flywheel_due) begin
+      if (hit || slip) begin
+        context_next.candidate  = candidate_next;
+        context_next.miss_count = '0;
+      end else if (context_now.standby.valid) begin
+        // The standby takes over as if it had locked at its last sync position
+        takeover                                  = 1'b1;
+        context_next.candidate                    = context_now.standby.candidate;
+        context_next.candidate.resolution_pending = standby_pending;
+        context_next.bit_count                    = standby_count_next;
+        context_next.miss_count                   = '0;
+        context_next.confirm_count                = '0;
+        context_next.delivering                   = 1'b0;
+        context_next.standby.valid                = 1'b0;
+      end else begin
+        context_next.candidate = candidate_next;
+        if (burst_carrier) begin
+          sync_error = 1'b1;
+        end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
+          context_next.state      = SYNC_HUNT;
+          context_next.delivering = 1'b0;
+          lock_lost               = 1'b1;
+        end else begin
+          context_next.miss_count = context_now.miss_count + 1'b1;
         end
       end
-
-      default: begin
-        context_next.candidate.resolution_pending = resolution_open;
-        if (at_sync) begin
-          context_next.candidate = candidate_next;
-          if (abandon) begin
-            context_next.delivering = 1'b0;
-          end
-          if (hit || slip) begin
-            context_next.miss_count = '0;
-          end else if (burst_carrier) begin
-            sync_error = 1'b1;
-          end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
-            context_next.state      = SYNC_HUNT;
-            context_next.delivering = 1'b0;
-            lock_lost               = 1'b1;
-          end else begin
-            context_next.miss_count = context_now.miss_count + 1'b1;
-          end
-        end
-
-        // Two scores in a row confirm the lock
-        if (at_sync && (context_now.confirm_count != CONFIRM_SCORES)) begin
-          context_next.confirm_count = (hit || slip) ? context_now.confirm_count + 1'b1 : '0;
-        end
+      if (abandon) begin
+        context_next.delivering = 1'b0;
       end
-    endcase
+
+      // Two scores in a row confirm the lock
+      if (!takeover && (context_now.confirm_count != CONFIRM_SCORES)) begin
+        context_next.confirm_count = (hit || slip) ? context_now.confirm_count + 1'b1 : '0;
+      end
+    end
+
+    // Lock entry, or a takeover at the claiming candidate's own sync position
+    if (enter) begin
+      context_next.state         = SYNC_LOCK;
+      context_next.candidate     = candidate_grown;
+      context_next.bit_count     = '0;
+      context_next.miss_count    = '0;
+      context_next.confirm_count = '0;
+      context_next.delivering    = 1'b0;
+    end
 
     if (context_next.state == SYNC_HUNT) begin
       context_next.candidate.resolution_pending = 1'b0;
     end
 
     // Delivery starts on a group-start sync in lock
-    if (at_sync) begin
+    sync_now = enter || (flywheel_due && !takeover);
+    if (sync_now) begin
       if (context_next.state == SYNC_LOCK && context_next.candidate.group_known &&
           context_next.candidate.group_slot == '0) begin
         context_next.delivering = 1'b1;
       end
       emit_s0 = context_next.delivering;
     end else begin
-      emit_s0 = byte_done && context_now.delivering;
+      emit_s0 = byte_done && context_now.delivering && !takeover;
     end
 
     // Map timeout counted in codeword lengths of bits out of confirmed lock.
@@ -422,20 +484,25 @@ module svk_framer_sync
     flip_due = flip_reached && !flip_held;
     context_next.flip_pending = flip_reached && flip_held;
 
-    if ((context_next.state == SYNC_LOCK) && (context_next.confirm_count == CONFIRM_SCORES)) begin
-      context_next.hunt_bits    = '0;
-      context_next.hunt_units   = '0;
-      context_next.score_age    = MARK_NONE;
-      context_next.flip_pending = 1'b0;
-      flip_due                  = 1'b0;
+    // Confirmation ends the search and the standby
+    confirmed_next = (context_next.state == SYNC_LOCK) &&
+                     (context_next.confirm_count == CONFIRM_SCORES);
+    confirm_reached = confirmed_next && !confirmed;
+    if (confirmed_next) begin
+      context_next.hunt_bits     = '0;
+      context_next.hunt_units    = '0;
+      context_next.score_age     = MARK_NONE;
+      context_next.flip_pending  = 1'b0;
+      context_next.standby.valid = 1'b0;
+      flip_due                   = 1'b0;
     end
 
     // Burst path. Bits past the last codeword and bits between bursts are
     // dropped, and only the burst's last bit still acts on them, by ending lock.
     if (burst_carrier) begin
-      hunt_push    = 1'b0;
-      lock_entered = 1'b0;
-      flip_due     = 1'b0;
+      hunt_push       = 1'b0;
+      confirm_reached = 1'b0;
+      flip_due        = 1'b0;
       if (burst_codeword_end) begin
         context_next.burst_codeword = context_now.burst_codeword + 1'b1;
         if (context_now.burst_codeword + 1'b1 == regs_config[carrier_s0].burst_packets) begin
@@ -459,10 +526,10 @@ module svk_framer_sync
   always_comb begin
     sync_queue_item             = '0;
     sync_queue_item.tag         = item_s0.tag;
-    sync_queue_item.data        = at_sync ? sync_value : window;
-    sync_queue_item.sync        = at_sync;
-    sync_queue_item.group_start = at_sync && (context_next.candidate.group_slot == '0);
-    sync_queue_item.start       = at_sync && !context_now.delivering;
+    sync_queue_item.data        = sync_now ? sync_value : window;
+    sync_queue_item.sync        = sync_now;
+    sync_queue_item.group_start = sync_now && (context_next.candidate.group_slot == '0);
+    sync_queue_item.start       = sync_now && (enter || !context_now.delivering);
     sync_queue_item.burst       = burst_carrier;
   end
 
@@ -478,7 +545,7 @@ module svk_framer_sync
 
   always_comb begin
     hunt_flush = regs_restart;
-    if (context_write && lock_entered) begin
+    if (context_write && confirm_reached) begin
       hunt_flush[carrier_s0] = 1'b1;
     end
   end
@@ -491,14 +558,13 @@ module svk_framer_sync
       .flush     (hunt_flush),
       .operate   (context_write),
       .carrier   (carrier_s0),
-      .pop       (due),
+      .pop       (head_due),
       .push      (hunt_push),
       .push_entry(hunt_push_entry),
       .head_valid(hunt_head_valid),
       .head_entry(hunt_head),
       .full      (hunt_full)
   );
-
   // ==========================================================================
   // Context store
   // ==========================================================================
