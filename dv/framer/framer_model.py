@@ -87,7 +87,8 @@ class Transmitter:
 
 class SpecSync:
     """Sync search of the interface specification for one carrier: the
-    candidate queue in hunt, the flywheel in lock, polarity and group phase.
+    candidate queue, the flywheel in lock, the search beside a lock until it
+    is confirmed with its standby and takeover, polarity and group phase.
     Re-resolution marks are not modelled; the streams given to it carry none."""
 
     def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0):
@@ -105,11 +106,16 @@ class SpecSync:
         self.invert = 0
         self.window = 0
         self.locked = None
+        self.standby = None
         self.queue = []
         self.next_sync = None
         self.miss_count = 0
+        self.delivering = False
         self.lock_bits = []
         self.start_bits = []
+        self.standby_bits = []
+        self.takeover_bits = []
+        self.confirm_bits = []
         self.overflows = 0
         self.losses = 0
         self.slips = 0
@@ -151,16 +157,48 @@ class SpecSync:
                     abandon = True
         return hit, slip, abandon
 
+    def searching(self):
+        return self.locked is None or self.confirm < CONFIRM_SCORES
+
     def lock(self, candidate, position):
         self.locked = candidate
         self.invert = candidate["invert"]
-        self.queue = []
         self.next_sync = position + CODEWORD * 8
         self.miss_count = 0
         self.confirm = 0
         self.delivering = False
         self.lock_bits.append(position)
         self.start_check(position)
+
+    def offer(self, candidate, position):
+        """A candidate at framer_hits: lock in HUNT, else the standby if the
+        carrier has none, else held in the queue."""
+        if self.locked is None:
+            self.lock(candidate, position)
+        elif self.standby is None:
+            self.standby = candidate
+            self.standby_bits.append(position)
+            if self.miss_count:
+                self.take_over(position)
+        elif len(self.queue) < self.capacity:
+            self.queue.append(candidate)
+        else:
+            self.overflows += 1
+
+    def take_over(self, position):
+        """The standby takes the lock as if it had locked at its own last sync
+        position. Delivery starts there only if that is this bit."""
+        standby = self.standby
+        self.standby = None
+        self.locked = standby
+        self.invert = standby["invert"]
+        self.next_sync = standby["due"]
+        self.miss_count = 0
+        self.confirm = 0
+        self.delivering = False
+        self.takeover_bits.append(position)
+        if standby["due"] == position + CODEWORD * 8:
+            self.start_check(position)
 
     def start_check(self, position):
         candidate = self.locked
@@ -174,10 +212,12 @@ class SpecSync:
                 break
             self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
             self.scored = False
-            if self.locked is None:
-                self.hunt(position)
-            elif position == self.next_sync:
+            if self.locked is not None and position == self.next_sync:
                 self.flywheel(position)
+            elif self.standby is not None and position == self.standby["due"]:
+                self.check_standby(position)
+            elif self.searching():
+                self.hunt(position)
             self.map_timeout(position)
         return self
 
@@ -204,24 +244,35 @@ class SpecSync:
             self.flip_bits.append(position)
             self.flip_pending = False
 
+    def flipped(self, candidate):
+        return 0xFF if candidate["invert"] != self.invert else 0
+
+    def check_standby(self, position):
+        standby = self.standby
+        hit, slip, _ = self.classify(standby, self.window ^ self.flipped(standby))
+        if hit or slip:
+            self.scored = True
+            standby["due"] = position + CODEWORD * 8
+        else:
+            self.standby = None
+
     def hunt(self, position):
         due = self.queue and self.queue[0]["due"] == position
         if due:
             candidate = self.queue.pop(0)
-            flip = 0xFF if candidate["invert"] != self.invert else 0
-            hit, slip, _ = self.classify(candidate, self.window ^ flip)
+            hit, slip, _ = self.classify(candidate, self.window ^ self.flipped(candidate))
             if hit or slip:
                 self.scored = True
-                candidate["hits"] += 1
-                if candidate["hits"] >= self.hits:
-                    self.lock(candidate, position)
-                    return
+                candidate["hits"] = min(candidate["hits"] + 1, self.hits)
                 candidate["due"] = position + CODEWORD * 8
-                self.queue.append(candidate)
+                if candidate["hits"] >= self.hits:
+                    self.offer(candidate, position)
+                else:
+                    self.queue.append(candidate)
         elif self.window in (0x47, 0xB8):
             candidate = self.fresh(self.window, self.invert, position)
             if self.hits == 1:
-                self.lock(candidate, position)
+                self.offer(candidate, position)
             elif len(self.queue) < self.capacity:
                 self.queue.append(candidate)
             else:
@@ -238,15 +289,25 @@ class SpecSync:
             self.slips += 1
         if hit or slip:
             self.scored = True
-        if self.confirm < CONFIRM_SCORES:
-            self.confirm = self.confirm + 1 if hit or slip else 0
-        if hit or slip:
             self.miss_count = 0
-        elif self.miss_count + 1 >= self.misses:
-            self.locked = None
-            self.losses += 1
-            return
+            if self.confirm < CONFIRM_SCORES:
+                self.confirm += 1
+                if self.confirm == CONFIRM_SCORES:
+                    # Confirmation ends the search
+                    self.confirm_bits.append(position)
+                    self.queue = []
+                    self.standby = None
         else:
+            if self.confirm < CONFIRM_SCORES:
+                self.confirm = 0
+            if self.standby is not None:
+                self.take_over(position)
+                return
+            if self.miss_count + 1 >= self.misses:
+                # Candidates stay for the search in HUNT, none after confirmation
+                self.locked = None
+                self.losses += 1
+                return
             self.miss_count += 1
         self.start_check(position)
 
@@ -551,8 +612,9 @@ def generate_flip(args):
         model = SpecSync(hits, misses, timeout=timeout).run(bits)
         label = f"carrier {carrier} H={hits} M={misses} T={timeout}"
         check_flip_rule(label, model, timeout, 12)
-        if hits <= 1 and model.losses == 0:
-            raise SystemExit(f"{label}: no false lock on the wrong member")
+        # At one hit a random standby takes over every false lock that misses
+        if hits <= 1 and not model.takeover_bits:
+            raise SystemExit(f"{label}: no takeover of a false lock on the wrong member")
         carriers[carrier] = [("B", 0, b, 0) for b in bits]
         config[carrier] = (hits, misses, timeout)
         modulation[carrier] = (mod, rate)
