@@ -82,3 +82,18 @@ test-framer_stall: venv
 	cd $(FRAMER_STALL_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS) +hunt_stall
 	$(PYTHON) dv/framer/framer_model.py check \
 	  --expected $(FRAMER_STALL_BUILD)/expected.txt --results $(FRAMER_STALL_BUILD)/results.txt
+
+# False locks on the right map around the true sync bytes after a flip
+# request, placed by chosen payload bytes
+TESTS += framer_false_lock
+
+FRAMER_FALSE_LOCK_BUILD := $(BUILD)/framer_false_lock
+
+test-framer_false_lock: venv
+	mkdir -p $(FRAMER_FALSE_LOCK_BUILD)
+	$(PYTHON) dv/framer/framer_model.py generate --scenario false_lock --seed 29 --codewords 60 \
+	  --stimulus $(FRAMER_FALSE_LOCK_BUILD)/stimulus.txt --expected $(FRAMER_FALSE_LOCK_BUILD)/expected.txt
+	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
+	cd $(FRAMER_FALSE_LOCK_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
+	$(PYTHON) dv/framer/framer_model.py check \
+	  --expected $(FRAMER_FALSE_LOCK_BUILD)/expected.txt --results $(FRAMER_FALSE_LOCK_BUILD)/results.txt

@@ -34,6 +34,20 @@ class Transmitter:
         self.count = 0
         self.position = 0
         self.codewords = []
+        self.chosen = {}
+
+    def choose(self, bit, value):
+        """Payload byte whose scrambled and interleaved image ends at the given
+        bit of the stream as value. Bytes 1 and 2 carry the count, and the
+        parity bytes cannot be chosen."""
+        if (bit - 7) % 8:
+            raise ValueError(f"bit {bit} ends no byte")
+        position = (bit - 7) // 8
+        index = position % CODEWORD
+        word = position // CODEWORD - index % BRANCHES
+        if not 3 <= index < PACKET or word < self.count:
+            raise ValueError(f"bit {bit} is byte {index} of codeword {word}")
+        self.chosen[(word, index)] = value ^ scramble_mask(position)
 
     def codeword(self):
         sync = 0xB8 if self.count % 8 == 0 else 0x47
@@ -42,7 +56,10 @@ class Transmitter:
         else:
             body = bytes([self.count & 0xFF, (self.count >> 8) & 0xFF]) + bytes(
                 self.rng.randrange(256) for _ in range(PACKET - 3))
-        packet = bytes([sync]) + body
+        packet = bytearray([sync]) + body
+        for (number, index), value in self.chosen.items():
+            if number == self.count:
+                packet[index] = value
         word = bytes(CODEC.encode(bytes(255 - CODEWORD) + packet))[255 - CODEWORD:]
         self.count += 1
         self.codewords.append(word)
@@ -85,14 +102,28 @@ class Transmitter:
         return out
 
 
+def scramble_mask(position):
+    """Scrambler byte of interleaved byte position, which repeats every group"""
+    register = list(SEED)
+    mask = 0
+    for offset in range(1, position % (GROUP * CODEWORD) + 1):
+        mask = 0
+        for _ in range(8):
+            out = register[13] ^ register[14]
+            register = [out] + register[:14]
+            mask = (mask << 1) | out
+    return 0 if position % CODEWORD == 0 else mask
+
+
 class SpecSync:
     """Sync search of the interface specification for one carrier: the
     candidate queue, the flywheel in lock, the search beside a lock until it
     is confirmed with its standby and takeover, polarity and group phase.
     Re-resolution marks are not modelled; the streams given to it carry none."""
 
-    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0):
+    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0, beside=True):
         self.hits = max(hits, 1)
+        self.beside = beside
         self.misses = max(misses, 1)
         self.timeout = timeout
         self.hunt_count = 0
@@ -116,6 +147,8 @@ class SpecSync:
         self.standby_bits = []
         self.takeover_bits = []
         self.confirm_bits = []
+        self.loss_bits = []
+        self.held = 0
         self.overflows = 0
         self.losses = 0
         self.slips = 0
@@ -158,9 +191,15 @@ class SpecSync:
         return hit, slip, abandon
 
     def searching(self):
+        """With beside off, the search of the earlier framer chapter, which
+        stopped at lock and dropped the candidates"""
+        if not self.beside:
+            return self.locked is None
         return self.locked is None or self.confirm < CONFIRM_SCORES
 
     def lock(self, candidate, position):
+        if not self.beside:
+            self.queue = []
         self.locked = candidate
         self.invert = candidate["invert"]
         self.next_sync = position + CODEWORD * 8
@@ -181,6 +220,7 @@ class SpecSync:
             if self.miss_count:
                 self.take_over(position)
         elif len(self.queue) < self.capacity:
+            self.held += 1
             self.queue.append(candidate)
         else:
             self.overflows += 1
@@ -307,6 +347,7 @@ class SpecSync:
                 # Candidates stay for the search in HUNT, none after confirmation
                 self.locked = None
                 self.losses += 1
+                self.loss_bits.append(position)
                 return
             self.miss_count += 1
         self.start_check(position)
@@ -714,7 +755,181 @@ def check_flip(expected, rows, locks, flips, delivered, events):
     print("TEST PASSED framer flip: " + ", ".join(report))
 
 
+def false_lock_stream(rng, case, codewords):
+    """Noise decoded on the wrong member up to the bit after a flip request
+    at which the new map arrives, the bits that the traceback spoils, then
+    the transmitted stream from lead bits before true sync byte s0. Chosen
+    payload bytes place 0x47 at d bits before sync byte s0 + k for each
+    (k, d), and sync byte s0 + k has a bit in error for each k spoiled.
+    Returns the bits, the transmitter, the bit of s0 and the codeword that
+    s0 starts."""
+    period = 8 * CODEWORD
+    noise = [rng.randrange(2) for _ in range((case["turn_after"] + 2) * case["timeout"] * period)]
+    early = SpecSync(case["hits"], case["misses"], timeout=case["timeout"]).run(noise)
+    turn = early.flip_bits[case["turn_after"] - 1] + 1 + FLIP_LATENCY_BITS
+    tx = Transmitter(rng, identical=False)
+    first = case["first"]
+    for k, d in case["false"]:
+        tx.choose((first + k) * period + 7 - d, 0x47)
+    sent = tx.bits(codewords)
+    for k in case["spoiled"]:
+        sent[(first + k) * period] ^= 1
+    traceback = [rng.randrange(2) for _ in range(TRACEBACK_ERROR_BITS)]
+    bits = noise[:turn] + traceback + sent[first * period + 7 - case["lead"]:]
+    return bits, tx, turn + TRACEBACK_ERROR_BITS + case["lead"], first
+
+
+def false_lock_kind(case, model, s0):
+    """Whether the search of the case does what the case is for: the true
+    candidate takes over at once, from the standby, past a held candidate,
+    or locks from the candidates kept at a loss."""
+    period = 8 * CODEWORD
+    true_phase = [bit for bit in model.takeover_bits if bit >= s0 and (bit - s0) % period == 0]
+    kind = case["kind"]
+    if kind == "immediate":
+        return any(bit in model.standby_bits for bit in true_phase)
+    if kind == "standby":
+        return any((bit - s0) % period == 0 and bit not in model.takeover_bits
+                   for bit in model.standby_bits) and model.takeover_bits != []
+    if kind == "held":
+        return model.held > 0
+    if kind == "kept":
+        return any(0 < lock - loss < period and (lock - s0) % period == 0
+                   for loss in model.loss_bits for lock in model.lock_bits)
+    raise ValueError(kind)
+
+
+# Carrier, case, framer_hits, framer_misses, framer_map_timeout, flips before
+# the turn, codeword of s0, false sync bytes (k, d), spoiled sync bytes, and
+# transmitted bits ahead of s0
+FALSE_LOCK_PLAN = [
+    (0, "immediate", 2, 2, 4, 1, 16, [(-1, 400), (0, 400)], [-1], 2048),
+    (1, "immediate", 3, 2, 4, 2, 14, [(-1, 600), (0, 600), (1, 600)], [-1], 2248),
+    (2, "standby", 2, 1, 3, 1, 17, [(0, 400), (1, 400)], [], 416),
+    (3, "standby", 2, 2, 3, 2, 17, [(0, 400), (1, 400)], [], 416),
+    (4, "standby", 2, 2, 3, 1, 19, [(0, 400), (1, 400), (2, 400)], [], 416),
+    (5, "standby", 3, 1, 4, 1, 22, [(0, 200), (1, 200), (2, 200), (3, 200)], [], 216),
+    (6, "held", 2, 2, 3, 1, 17, [(0, 600), (1, 600), (0, 304), (1, 304)], [], 616),
+    (7, "held", 3, 1, 4, 1, 20, [(0, 600), (1, 600), (2, 600), (0, 304), (1, 304),
+                                 (2, 304)], [], 616),
+    (8, "kept", 2, 1, 4, 1, 16, [(-1, 304), (0, 304)], [-1], 1952),
+    (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680),
+]
+
+
+def generate_false_lock(args):
+    """False candidates on the right map around the true sync bytes after a
+    flip request, each placed by chosen payload bytes"""
+    rng = random.Random(args.seed)
+    period = 8 * CODEWORD
+    carriers = {}
+    config = {}
+    notes = []
+    rows = []
+    for carrier, kind, hits, misses, timeout, turn_after, first, false, spoiled, lead in \
+            FALSE_LOCK_PLAN:
+        case = {"kind": kind, "hits": hits, "misses": misses, "timeout": timeout,
+                "turn_after": turn_after, "first": first, "false": false,
+                "spoiled": spoiled, "lead": lead}
+        # Each case draws from its own generator, so that one can be moved alone
+        bits, tx, s0, first = false_lock_stream(random.Random(args.seed * 100 + carrier), case,
+                                                args.codewords)
+        model = SpecSync(hits, misses, timeout=timeout).run(bits)
+        earlier = SpecSync(hits, misses, timeout=timeout, beside=False).run(bits)
+        label = f"carrier {carrier} {kind} H={hits} M={misses} T={timeout}"
+        check_flip_rule(label, model, timeout, turn_after)
+        starts = [bit for bit in model.start_bits if bit > s0 - period]
+        if len(model.flip_bits) != turn_after or model.locked is None or \
+                model.confirm < CONFIRM_SCORES or (model.next_sync - s0) % period or \
+                len(starts) != 1 or (starts[0] - s0) % period:
+            raise SystemExit(f"{label}: flips {model.flip_bits}, locks {model.lock_bits},"
+                             f" starts {model.start_bits}, s0 {s0}")
+        if not false_lock_kind(case, model, s0):
+            raise SystemExit(f"{label}: standby {model.standby_bits}, takeover"
+                             f" {model.takeover_bits}, held {model.held}, losses"
+                             f" {model.loss_bits}, locks {model.lock_bits}, s0 {s0}")
+        if (earlier.flip_bits, earlier.lock_bits, earlier.losses) == \
+                (model.flip_bits, model.lock_bits, model.losses):
+            raise SystemExit(f"{label}: a search that stops at lock gives the same result")
+        codeword = first + (starts[0] - s0) // period
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        config[carrier] = (hits, misses, timeout)
+        notes.append((carrier, tx.codewords))
+        rows.append((carrier, model, starts[0], codeword))
+        print(f"{label}: s0 {s0 - model.flip_bits[-1]} bits after the last flip, takeover"
+              f" {[round((bit - s0) / period, 2) for bit in model.takeover_bits]} periods"
+              f" from s0; a search that stops at lock: {len(earlier.flip_bits)} flips,"
+              f" {earlier.losses} losses")
+
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    with open(args.stimulus, "w") as handle:
+        for carrier in sorted(config):
+            hits, misses, timeout = config[carrier]
+            handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        for carrier, model, start, codeword in rows:
+            handle.write(f"P {carrier} 1 {model.losses} 1 " +
+                         " ".join(str(bit) for bit in model.flip_bits) + "\n")
+            handle.write(f"K {carrier} " + " ".join(str(bit) for bit in model.lock_bits) + "\n")
+            handle.write(f"G {carrier} {start} {codeword} {model.slips} {model.overflows}\n")
+        handle.write("# false_lock 1\n")
+
+
+def check_false_lock(expected, rows, starts, locks, falls, flips, paired, events):
+    """Flip requests, lock rises and falls at the model's bits, and delivery
+    from the model's codeword at the model's bit"""
+    in_flight = 8 * (4 + 1 + 2) + 8
+    report = []
+    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
+            zip(rows, starts):
+        seen = flips.get(carrier, [])
+        if len(seen) != len(wanted) or \
+                any(not bit + 1 <= got <= bit + 2 for bit, got in zip(wanted, seen)):
+            fail(f"carrier {carrier} flip requests after {seen} bits, the model at {wanted}")
+        got_locks = locks.get(carrier, [])
+        if len(got_locks) != len(lock_bits) or \
+                any(not bit + 1 <= got <= bit + 2 for bit, got in zip(lock_bits, got_locks)):
+            fail(f"carrier {carrier} locked after {got_locks} bits, the model at {lock_bits}")
+        if len(falls.get(carrier, [])) != losses:
+            fail(f"carrier {carrier} lock fell after {falls.get(carrier, [])} bits,"
+                 f" the model has {losses} losses")
+        got = events.get(carrier, [0, 0, 0, 0, 0, 0])
+        if got[:5] != [losses, slips, len(wanted), 1, overflows]:
+            fail(f"carrier {carrier} losses, slips, flips, lock, overflows {got[:5]},"
+                 f" expected {[losses, slips, len(wanted), 1, overflows]}")
+        words = paired.get((carrier, 0), [])
+        reference = expected[(carrier, 0)]
+        whole = [(word, leave) for word, leave in words if len(word) == CODEWORD]
+        if len(whole) < 20 or len(whole) < len(words) - 1:
+            fail(f"carrier {carrier} delivered {len(whole)} whole codewords of {len(words)}")
+        for number, (word, _) in enumerate(whole):
+            if codeword + number >= len(reference) or word != reference[codeword + number]:
+                fail(f"carrier {carrier} codeword {number} is not transmitted codeword"
+                     f" {codeword + number}")
+        complete = start + FIRST_CODEWORD_BITS
+        leave = whole[0][1]
+        if not complete + 1 <= leave <= complete + 1 + in_flight:
+            fail(f"carrier {carrier} first codeword left after {leave} bits,"
+                 f" completed at {complete}")
+        report.append(f"c{carrier}:{len(seen)} flips {len(got_locks)} locks {losses} losses"
+                      f" {len(whole)} codewords from {codeword}")
+    print("TEST PASSED framer false lock: " + ", ".join(report))
+
+
 def generate(args):
+    if args.scenario == "false_lock":
+        generate_false_lock(args)
+        return
     if args.scenario == "flip":
         generate_flip(args)
         return
@@ -994,6 +1209,7 @@ def check(args):
     meta = {}
     spoils = {}
     bounds = []
+    starts = []
     flip_rows = []
     with open(args.expected) as handle:
         for line in handle:
@@ -1004,6 +1220,9 @@ def check(args):
             if line.startswith("K"):
                 fields = [int(x) for x in line.split()[1:]]
                 flip_rows[-1][5] = fields[1:]
+                continue
+            if line.startswith("G"):
+                starts.append([int(x) for x in line.split()[2:]])
                 continue
             if line.startswith("B"):
                 bounds.append([int(x) for x in line.split()[1:]])
@@ -1021,6 +1240,7 @@ def check(args):
     delivered = {}
     leaving = {}
     locks = {}
+    falls = {}
     flips = {}
     events = {}
     current_epoch = {}
@@ -1046,6 +1266,8 @@ def check(args):
                 leaving.setdefault(key, {})[len(words) - 1] = int(fields[5])
             elif fields[0] == "L":
                 locks.setdefault(int(fields[1]), []).append(int(fields[2]))
+            elif fields[0] == "F":
+                falls.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "P":
                 flips.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "E":
@@ -1105,6 +1327,11 @@ def check(args):
     report = []
     if "flip" in meta:
         check_flip(expected, flip_rows, locks, flips, delivered, events)
+        return
+    if "false_lock" in meta:
+        paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
+                  for key, words in delivered.items()}
+        check_false_lock(expected, flip_rows, starts, locks, falls, flips, paired, events)
         return
     if "bounds" in meta:
         paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
@@ -1180,7 +1407,7 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--codewords", type=int, default=72)
     parser.add_argument("--noise-bits", type=int, default=30000)
-    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip", "stall"], default="main")
+    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip", "stall", "false_lock"], default="main")
     parser.add_argument("--stimulus")
     parser.add_argument("--expected")
     parser.add_argument("--results")
