@@ -910,12 +910,10 @@ def packet_bound(config, starts, source, count):
 
     Framer lock is bounded by F with one period per flip for a false
     candidate that holds it back. F needs H of 2 or more at a rate with ties,
-    which the START enforces there, and the carrier in HUNT at the first sync
-    byte on the right member (framer chapter, section 9). A false lock on the
-    wrong member of a QPSK pair can break the second condition, so there the
-    framer lock is the latest one of the framer model over starts that sweep
-    two flip periods and flip latencies up to the chapter's maximum, on the
-    carrier's own decoded stream."""
+    which the START enforces there (framer chapter, section 9). On the wrong
+    member of a QPSK pair the flip search model, over starts that sweep two
+    flip periods and flip latencies up to the chapter's maximum, must lock
+    within that bound on the carrier's own decoded stream."""
     if source not in starts:
         raise ValueError(f"carrier {source}: packets_bound needs a planned start")
     rate = symbol_rate_of(config)
@@ -940,22 +938,25 @@ def packet_bound(config, starts, source, count):
     if not (config["iq_swap"] and group == 2 and config["modulation"] != "8PSK"):
         return due_cycle(lock)
 
-    # framer model on the wrong member of the pair
+    # flip search model from the wrong member of the pair
     k0 = int(np.floor(starts[source] * rate / ch.FS))
     first = int(((k0 + symbols) * bits_per_symbol + code_bits) * code_rate)
     stream = config["decoded_bits"]
-    wrong = svk_flip_search.pair_pattern(stream.size, config["rate"])
-    found = svk_flip_search.latest_lock(stream, wrong, first, hits,
+    patterns = [svk_flip_search.pair_pattern(stream.size, config["rate"]),
+                np.zeros(stream.size, dtype=np.uint8)]
+    found = svk_flip_search.latest_lock(stream, patterns, first, hits,
                                         svk_settings.framer_misses(config), config["map_timeout"],
                                         first + FLIP_SEARCH_PERIODS * period)
     if found is None:
         raise RuntimeError(f"carrier {source}: the framer model confirms no lock within "
                            f"{FLIP_SEARCH_PERIODS} periods or by the end of the stimulus")
     print(f"model carrier {source}: framer lock at most {found[0] / period:.2f} periods after "
-          f"bit {first}, confirmed at most {found[1] / period:.2f}, against "
+          f"its start, confirmed at most {found[1] / period:.2f}, against "
           f"{lock / period:.2f} for F and one period per flip")
-    print(f"model carrier {source}: {count} packets due by cycle {due_cycle(lock)} from F")
-    return due_cycle(found[0])
+    if found[0] + code_bits * code_rate > lock:
+        raise RuntimeError(f"carrier {source}: the flip search model locks past F and one "
+                           "period per flip")
+    return due_cycle(lock)
 
 
 def recovery_reads(carrier, config):
