@@ -129,9 +129,11 @@ and otherwise the next sync position of the carrier that misses, where the
 miss is not counted. The carrier then stays in LOCK with the sync position,
 polarity flag, group phase and re-resolution state of the standby, its miss
 count and score pair cleared and its delivery stopped, as if the standby had
-given lock at its own last sync position. ``framer_regs_lock[c]`` stays high
-and ``framer_regs_sync_loss[c]`` does not pulse. A carrier that holds a
-standby therefore does not lose lock.
+given lock at its own last sync position. Delivery can start at the bit of
+the takeover only if that bit is the standby's own sync position (section
+6), and otherwise waits for the next sync position at group slot 0.
+``framer_regs_lock[c]`` stays high and ``framer_regs_sync_loss[c]`` does not
+pulse. A carrier that holds a standby therefore does not lose lock.
 
 A false lock on random payload misses at its first sync position with a
 probability of 127/128, so the search that goes on beside it lets the true
@@ -162,9 +164,11 @@ every group and never lose lock. Delivery abandoned in this way has delivered
 nothing, because the deinterleaver needs 11 periods to fill (section 6).
 
 A slip means that the stream inverted. The polarity flag is inverted at that
-sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
-in LOCK and no re-resolution is pending (section 5). Bits between the
-inversion and its detection are delivered inverted.
+sync position, and ``framer_regs_polarity_slip[c]`` pulses if the slip is
+the carrier's own at its sync position in LOCK and no re-resolution is
+pending (section 5). A slip of a candidate or of the standby (section 3.1)
+never pulses. Bits between the inversion and its detection are delivered
+inverted.
 
 5. Re-resolution
 ~~~~~~~~~~~~~~~~
@@ -172,9 +176,10 @@ inversion and its detection are delivered inverted.
 A bit with ``resolution_change`` set, called a mark below, follows a change of
 map in the resolver. The resolver cannot tell whether the change inverted the
 decoded stream, so the polarity is open until a sync byte shows it. In LOCK a
-mark makes a re-resolution pending for the carrier. In HUNT it makes one
-pending for every candidate that started before the marked bit, and a later
-candidate starts with none. The polarity flags are left as they are, and
+mark makes a re-resolution pending for the carrier. In HUNT, and beside a
+lock that is not confirmed (section 3.1), it makes one pending for every
+candidate and for the standby that started before the marked bit, and a
+later candidate starts with none. The polarity flags are left as they are, and
 delivery continues with the carrier's flag. A mark does nothing to a candidate
 that an unannounced inversion would not do, because a slip is not counted in
 HUNT, but it covers a candidate that gives lock before its settling sync.
@@ -409,7 +414,8 @@ the byte queue is full. At most one carrier has an event in a clock.
    * - ``framer_regs_sync_loss[c]``
      - LOCK left after framer_misses misses in a row
    * - ``framer_regs_polarity_slip[c]``
-     - Slip at a sync position in LOCK with no re-resolution pending
+     - Slip of the carrier at its sync position in LOCK with no
+       re-resolution pending
    * - ``framer_resolver_flip[c]``
      - Map timeout reached out of confirmed lock
    * - ``framer_regs_hunt_overflow[c]``
