@@ -13,19 +13,42 @@ of one carrier can follow each other in consecutive clocks without a hazard.
 ``svk_framer_sync`` registers the input item, then reads the carrier's sync
 context and the head of its candidate queue, computes the next context and
 writes it back in one clock. The context holds the search state, the
-eight-bit window, the bit counter of the 1,632-bit period, the miss counter,
-the delivery flag, the bits since the last re-resolution mark, the map
-timeout counters, the bits since the carrier last scored, the held flip
-request, the count of scores in a row that confirms a lock, the codeword
-count of a burst and the state of one candidate (hit count, polarity flag,
-polarity and group-phase knowledge, group slot and pending re-resolution),
-95 bits per carrier. In LOCK the candidate state is the carrier's own, and
-the flywheel classifies the window at every 1,632nd bit. In HUNT the bit counter
-runs modulo 1,632 and gives each candidate its position. A bit at a sync
-position, or at a byte end while the carrier delivers, is held in the input
-register until the byte queue has room, whether it emits a byte or not. This
-keeps the classification off the path to the context write enables, and it is
-the only source of back-pressure on ``viterbi_framer``.
+eight-bit window, the period count of the flywheel, the search count, the
+miss counter, the delivery flag, the bits since the last re-resolution
+mark, the map timeout counters, the bits since the carrier last scored, the
+held flip request, the count of scores in a row that confirms a lock, the
+codeword count of a burst, the carrier's candidate state (hit count,
+polarity flag, polarity and group-phase knowledge, group slot and pending
+re-resolution) and the standby (valid flag, its own period count and
+candidate state), 131 bits per carrier.
+
+The period count restarts at the bit that gives lock and places the sync
+position of the flywheel at every 1,632nd bit. The search count runs modulo
+1,632 from restart on, in HUNT and LOCK alike, and gives each queued
+candidate its position. The standby's period count runs from its last sync
+position like the flywheel's, so a takeover copies it into the period count
+and needs no subtraction. In a bit at most one of the flywheel, the standby
+and the head candidate is at its sync position, and one classification
+datapath serves whichever it is. The candidate state passes through it and
+comes back with the hit or slip, the polarity, the group slot and the
+sync value of the window as that candidate sees it.
+
+A candidate that reaches framer_hits enters LOCK from HUNT, takes a lock
+over whose last sync position missed, or otherwise becomes the standby. If
+a standby is already held, it is pushed back with its hit count held at
+framer_hits. The standby takes over at a sync position of the flywheel
+that misses. That miss is not counted, and the miss count, the
+confirmation count and the delivery flag are cleared. The flywheel and the
+standby collect re-resolution marks bit by bit, and a queued candidate
+takes them from the mark age at its sync position.
+
+A bit at a sync position of the flywheel or of the head candidate, or at a
+byte end while the carrier delivers, is held in the input register until
+the byte queue has room, whether it emits a byte or not. The test reads the
+stored context and the queue head only. This keeps the classification off
+the path to the context write enables and to ``viterbi_framer_ready``, and
+it is the only source of back-pressure on ``viterbi_framer``. A standby at
+its sync position never emits a byte, so it is not held.
 
 The stage emits each delivered byte with the flags that the next stage needs:
 sync position, group start and delivery start.
@@ -38,10 +61,12 @@ arrival order. An entry is 24 bits: the 11-bit position and the 13-bit
 candidate state. Candidates start in bit order and each is checked exactly
 1,632 bits after its start or its last check, so the oldest entry is always
 the next one due. The sync stage compares only the head's position with the
-bit counter. A head that is due is popped, and a hit that is still short of
-lock is pushed again at the tail with the same position, so at most one pop
-and one push happen per bit and no memory is searched. Lock and restart
-flush the carrier's queue by resetting its pointers.
+search count. A head that is due is popped, and a hit that does not claim
+the carrier is pushed again at the tail with the same position, so at most
+one pop and one push happen per bit and no memory is searched. The queue
+keeps its entries through lock entry, takeover and the loss of a lock that
+was not confirmed. Confirmation and restart flush the carrier's queue by
+resetting its pointers, and no candidate is pushed in a confirmed lock.
 
 The head of every queue is held in flops, so the comparison and the
 candidate update use it in the clock of the bit. The other entries wait in
@@ -70,15 +95,20 @@ word in one clock, and the wrapper returns the old word, which is the entry
 wanted. Capacity is the head and 32 RAM entries. The bound checker keeps a
 shadow of every queue and asserts the head order, the check exactly 1,632 bits
 after each push, a present head when it is due, and the overflow pulse of
-every dropped push.
+every dropped push. It also asserts that the flywheel, the standby and the
+head never fall due in one bit, that a confirmed lock holds no candidate and
+no standby, that a standby stands only beside a lock with a zero miss count,
+and that a takeover comes only from a lock whose last sync position missed.
 
-A trial synthesis of ``svk_framer`` alone at 16 carriers, with the flow
-settings of the block and taken to the floorplan stage, mapped the candidate
-RAM onto two 128 x 64 register-file macros and the deinterleaver onto 36
-512 x 8 macros. Before placement the worst setup slack at the slow corner was
-1,197 ps, on the path from the carrier register through the queue head to
-``viterbi_framer_ready`` with 600 ps of output delay, and at least 1,286 ps
-between registers and macros. No placed or routed figure exists for the unit.
+A synthesis of ``svk_framer`` alone at 16 carriers, with the flow settings
+of the block, maps the candidate RAM onto two 128 x 64 register-file macros
+and the deinterleaver onto 36 512 x 8 macros, in 33,524 cells and
+11,206.6 um2. Before placement the worst setup slack at the slow corner is
+340.9 ps, on the path from the carrier register through the queue head to
+``viterbi_framer_ready`` with 1,500 ps of output delay. It is 356.4 ps from
+a configuration input with 1,500 ps of input delay to the queue pointers,
+and 1,284.5 ps between registers. The layout of the unit was made on the
+RTL before the search beside an unconfirmed lock.
 
 3. Descrambler and deinterleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

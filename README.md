@@ -45,7 +45,7 @@ top-level test that shows it, run by `make test-<name>`; the unit tests and
 proofs behind it are in the verification plan. The release does not meet
 every sign-off target of the requirements: the full build is timed only from
 unit models before placement, on an earlier RTL, seven of the twelve units
-are routed, six of them on the present RTL under the present SDC, and the
+are routed, five of them on the present RTL under the present SDC, and the
 full netlist has not been simulated with traffic. Of the burst targets, the hand-off
 target is not met by the model and was not measured on the block over 1,000
 bursts, and the packet-error-rate target has no measurement. These and the
@@ -241,7 +241,7 @@ older rows under its earlier versions give the same setup figures.
 | `svk_burst` (452,268 cells, 61,591.0 um2 and +0.3 ps before the correlator's forwarding) | 461,875 | 62,868.4 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
 | `svk_resolver` | 36,204 | 5,923.1 | 4 | +664.3 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` | 44,563 | 24,151.9 | 79 | +715.7 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` (-506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 30,435 | 10,757.6 | 38 | +280.8 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 33,524 | 11,206.6 | 38 | +340.9 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
@@ -278,7 +278,7 @@ synthesis runs.
 | `svk_viterbi` | present | 27,268 | 6,160.3 | 10 | +494.9 ps | +87.0 ps | +931.0 ps | +11.7 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
 | `svk_resolver` | present | 30,331 | 4,427.3 | 0 | +332.8 ps | +85.0 ps | +848.6 ps | +5.7 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.6 and +1,280.7 ps, removal +90.9 and +141.6 ps at WC and BC) | present | 1,275 | 436.6 | 1 | +796.5 ps | +90.9 ps | +1,054.8 ps | +14.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
-| `svk_framer` | present | 13,549 | 2,788.1 | 5 | +274.8 ps | +76.7 ps | +852.7 ps | +11.0 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_framer`, on the RTL before the search beside an unconfirmed lock | present | 13,549 | 2,788.1 | 5 | +274.8 ps | +76.7 ps | +852.7 ps | +11.0 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_regs` | present | 38,867 | 4,691.5 | 0 | +360.3 ps | +82.3 ps | +885.5 ps | +3.1 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | present | 16,907 | 2,746.4 | 1 | +715.3 ps | +89.7 ps | +1,040.8 ps | +7.1 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 | `svk_tuner` | earlier, 50 ps minimum | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
@@ -667,10 +667,11 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed seven units at two carriers. Six of them (the
-  Viterbi decoder, the resolver, the output stage, the framer, the register
-  file and the RS decoder) are routed on the present RTL under the present
-  SDC. The tuner, whose RTL is unchanged, is routed only under the earlier
+- `make pnr` has routed seven units at two carriers. Five of them (the
+  Viterbi decoder, the resolver, the output stage, the register file and
+  the RS decoder) are routed on the present RTL under the present SDC. The
+  framer is routed under the present SDC on its RTL before the search
+  beside an unconfirmed lock, and was not laid out again. The tuner, whose RTL is unchanged, is routed only under the earlier
   SDC with minimum port delays of 50 ps, and was not laid out again for lack
   of time. The remaining five units have no routed layout. Timing recovery,
   the acquisition engine and carrier recovery exceed the cell count at which
@@ -696,8 +697,9 @@ Proofs, timing and layout:
 - The full netlist has not been simulated with traffic on the present RTL.
   `make gls-test` hands Verilator each unit as one flat module of
   Liberty gates and flops, and it passed `top_qpsk_basic` with each of the
-  eleven unit netlists of the present RTL in the RTL top, as the table below
-  gives. The full netlist of the RTL before this release's changes to carrier
+  eleven unit netlists in the RTL top, as the table below gives. The
+  framer's netlist is of its RTL before the search beside an unconfirmed
+  lock, and the other ten are of the present RTL. The full netlist of the RTL before this release's changes to carrier
   recovery and the register file, assembled by `make gls-assemble` from the
   top of `make synth-models SYNTH_CARRIERS=2` and the eleven unit netlists
   (641,927 cell instances), leaves reset from unknown
