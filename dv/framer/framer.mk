@@ -91,7 +91,7 @@ FRAMER_FALSE_LOCK_BUILD := $(BUILD)/framer_false_lock
 
 test-framer_false_lock: venv
 	mkdir -p $(FRAMER_FALSE_LOCK_BUILD)
-	$(PYTHON) dv/framer/framer_model.py generate --scenario false_lock --seed 29 --codewords 60 \
+	$(PYTHON) dv/framer/framer_model.py generate --scenario false_lock --seed 29 --codewords 72 \
 	  --stimulus $(FRAMER_FALSE_LOCK_BUILD)/stimulus.txt --expected $(FRAMER_FALSE_LOCK_BUILD)/expected.txt
 	$(call sim_build,framer,svk_framer_tb,$(FRAMER_SOURCES))
 	cd $(FRAMER_FALSE_LOCK_BUILD) && $(abspath $(BUILD))/tb/framer/svk_framer_tb $(SIM_RUN_ARGS)
