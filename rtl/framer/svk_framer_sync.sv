@@ -208,7 +208,7 @@ module svk_framer_sync
   logic                     [               7:0] sync_value;
   logic                                          search_start;
   logic                                          head_scored;
-  logic                     [               3:0] hits_total;
+  logic                     [               4:0] hits_total;
   logic                                          hits_reached;
   logic                                          claim;
 
@@ -348,11 +348,12 @@ module svk_framer_sync
     // standby holds it, and otherwise waits in the queue with its count held
     search_start = !confirmed && !at_sync && window_is_sync;
     head_scored = head_due && (hit || slip);
-    hits_total = head_due ? candidate_now.hit_count + 1'b1 : 4'd1;
-    hits_reached = hits_total >= hits_needed;
+    // One bit wider, because a held count of 15 scores again
+    hits_total = head_due ? {1'b0, candidate_now.hit_count} + 5'd1 : 5'd1;
+    hits_reached = hits_total >= {1'b0, hits_needed};
     claim = (head_scored || search_start) && hits_reached && !context_now.standby.valid;
     candidate_grown = head_due ? candidate_next : candidate_fresh;
-    candidate_grown.hit_count = hits_reached ? hits_needed : hits_total;
+    candidate_grown.hit_count = hits_reached ? hits_needed : hits_total[3:0];
   end
 
   // ==========================================================================
