@@ -34,10 +34,14 @@ table lists.
 ~~~~~~~~~~~~
 
 Each item on ``viterbi_framer`` carries one decoded bit of one carrier, in
-stream order. The unit keeps a polarity flag per carrier, cleared at restart,
-and XORs every bit with it before any other use. The flag changes only at sync
-positions in LOCK and at the bits that give lock or a takeover (sections 3
-to 5). ``viterbi_framer_ready`` is low only while the byte queue inside the
+stream order. The unit keeps the last eight bits of each carrier as received
+(the window, oldest bit as MSB) and a polarity flag per carrier, cleared at
+restart. Every classification and every delivered byte XORs the whole window
+with one polarity flag, that of the carrier in LOCK or that of the candidate
+or standby being checked, so a flag that changes within the last eight bits
+never leaves a window of mixed polarity. The carrier's flag changes only at
+its sync positions in LOCK and at the bits that give lock or a takeover
+(sections 3 to 5). ``viterbi_framer_ready`` is low only while the byte queue inside the
 unit is full, which happens when
 ``framer_rs_ready`` has been low for some time. Items of a disabled carrier
 and items whose epoch differs from the carrier's current epoch are accepted
@@ -46,8 +50,8 @@ and discarded.
 3. Sync search and flywheel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search works on the polarity-corrected bits and their last eight values
-(the window, oldest bit as MSB). A carrier is in HUNT or LOCK. It starts in
+The search works on the window read through the polarity flag that applies
+(section 2). A carrier is in HUNT or LOCK. It starts in
 HUNT after reset and after every restart.
 
 In HUNT every bit is a possible sync position, and all of them are tested side
@@ -56,8 +60,9 @@ one hit. The candidate's sync position is then every 1,632nd bit after that
 bit, and the window at each of its sync positions is classified by the table
 below. Every candidate keeps its own hit count, polarity flag (copied from the
 carrier's flag when it starts) and group phase, and sees the window through
-its own flag. A hit or a slip adds one to the candidate's hit count, and a
-miss ends the candidate. When the count reaches framer_hits in HUNT, the
+its own flag. A hit or a slip adds one to the candidate's hit count, which
+never exceeds framer_hits, and a miss ends the candidate. A candidate whose
+count is framer_hits after a hit or a slip reaches framer_hits at that bit. When the count reaches framer_hits in HUNT, the
 carrier enters LOCK at that bit with the candidate's polarity flag, group
 phase and re-resolution state. The other candidates stay, and the search goes
 on until the lock is confirmed (section 3.1). With framer_hits = 1 the first
@@ -115,35 +120,67 @@ as a confirmed one.
 
 From the bit that gives lock until the lock is confirmed, the search goes on
 beside the flywheel. Candidates start and are checked at their sync positions
-exactly as in HUNT. A candidate that reaches framer_hits in LOCK becomes the
-standby of the carrier if the carrier has none. Otherwise it stays a
-candidate, with its hit count held at framer_hits, and is offered again at
-its next sync position. The standby is checked at its own sync positions as
-a candidate is, and a miss ends it. A carrier has at most one standby, and
-it is not counted among the 33 candidates.
+exactly as in HUNT. A carrier in LOCK can also hold one standby, a second
+locked position kept in case the flywheel is false. The standby is not
+counted among the 33 candidates. The flywheel is proven once it has scored at
+one of its own sync positions after the bit that gave it lock, and it stays
+proven until the carrier leaves LOCK or a takeover replaces it.
 
-The standby takes the lock over at the first bit at which the carrier holds
-it and the miss count of the carrier is not zero. That is the bit at which
-it becomes the standby if the last sync position of the carrier was a miss,
-and otherwise the next sync position of the carrier that misses, where the
-miss is not counted. The carrier then stays in LOCK with the sync position,
-polarity flag, group phase and re-resolution state of the standby, its miss
-count and score pair cleared and its delivery stopped, as if the standby had
-given lock at its own last sync position. ``framer_regs_lock[c]`` stays high
-and ``framer_regs_sync_loss[c]`` does not pulse. A carrier that holds a
-standby therefore does not lose lock.
+The table gives what a candidate does when it reaches framer_hits in LOCK.
+
+.. list-table:: Candidate at framer_hits in LOCK
+   :header-rows: 1
+
+   * - Flywheel
+     - Standby held
+     - Result
+   * - not proven
+     - either
+     - The candidate takes the lock over and gives lock at that bit as in
+       HUNT. The displaced flywheel becomes the standby if it has reached no
+       sync position since its lock bit and no standby is held, and is
+       dropped otherwise
+   * - proven
+     - no
+     - The candidate becomes the standby
+   * - proven
+     - yes
+     - The candidate stays a candidate with its count at framer_hits
+
+The standby is checked at its own sync positions as a candidate is, and its
+first miss ends it. It counts its scores in a row as the flywheel does. When
+the flywheel misses at a sync position while a standby is held, and the
+flywheel is not proven or the miss would reach framer_misses, the standby
+takes the lock over at that bit and the miss is not counted. The carrier then
+stays in LOCK with the sync position, polarity flag, group phase,
+re-resolution state and scores in a row of the standby, its miss count
+cleared and its delivery stopped, and the displaced flywheel is dropped. The
+new flywheel is proven if the standby has scored at one of its own sync
+positions. At every takeover ``framer_regs_lock[c]`` stays high and
+``framer_regs_sync_loss[c]`` does not pulse.
+
+Confirmation, by the flywheel or at a takeover by a standby that has scored
+at two sync positions in a row, drops every candidate and the standby in the
+bit that confirms, and the search stops until the carrier returns to HUNT. A
+burst carrier runs no search and holds no standby (burst mode chapter).
 
 A false lock on random payload misses at its first sync position with a
-probability of 127/128, so the search that goes on beside it lets the true
-candidate start, score and lock at the same bits as in HUNT. A lock that
-scores at every sync position, as a true lock does, is never taken over, so
-a false candidate cannot take a true lock before it is confirmed.
+probability of 127/128 and is then not proven, so the true candidate takes it
+over at the bit at which it reaches framer_hits, which is the bit at which it
+would lock in HUNT. A proven lock is taken over only by a standby, and only
+when the lock misses, so a single errored sync byte does not hand a true lock
+to a false candidate before the lock would be lost. A false candidate that
+reaches framer_hits after a true lock and before its first sync position
+takes the lock over, and the true lock then waits as the standby and takes it
+back at the false lock's first miss with its own scores, so its confirmation
+is not delayed.
 
 4. Polarity and group phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Polarity and group phase belong to a candidate from its first sync byte on,
-and in LOCK to the carrier, which takes them from the candidate that locked.
+and in LOCK to the carrier, which takes them from the candidate or standby
+that gave it lock.
 They are found again for every candidate. Two
 consecutive sync positions that are both hits with the same value can only
 hold the majority value of a group, so they fix the polarity. If that value is
@@ -162,8 +199,9 @@ every group and never lose lock. Delivery abandoned in this way has delivered
 nothing, because the deinterleaver needs 11 periods to fill (section 6).
 
 A slip means that the stream inverted. The polarity flag is inverted at that
-sync position, and ``framer_regs_polarity_slip[c]`` pulses if the carrier is
-in LOCK and no re-resolution is pending (section 5). Bits between the
+sync position. ``framer_regs_polarity_slip[c]`` pulses for a slip of the
+carrier at its own sync position in LOCK with no re-resolution pending
+(section 5), and never for a slip of a candidate or the standby. Bits between the
 inversion and its detection are delivered inverted.
 
 5. Re-resolution
@@ -172,9 +210,10 @@ inversion and its detection are delivered inverted.
 A bit with ``resolution_change`` set, called a mark below, follows a change of
 map in the resolver. The resolver cannot tell whether the change inverted the
 decoded stream, so the polarity is open until a sync byte shows it. In LOCK a
-mark makes a re-resolution pending for the carrier. In HUNT it makes one
-pending for every candidate that started before the marked bit, and a later
-candidate starts with none. The polarity flags are left as they are, and
+mark makes a re-resolution pending for the carrier and for the standby. In
+HUNT, and in LOCK before confirmation, it makes one pending for every
+candidate that started before the marked bit, and a later candidate starts
+with none. The polarity flags are left as they are, and
 delivery continues with the carrier's flag. A mark does nothing to a candidate
 that an unannounced inversion would not do, because a slip is not counted in
 HUNT, but it covers a candidate that gives lock before its settling sync.
@@ -217,8 +256,9 @@ The following cases follow from the rule.
   and that slip settles the mark without being counted.
 * A slip at a sync position after the settling one, with no new mark, is
   counted.
-* The pending state is cleared when the carrier enters HUNT and at restart,
-  and a candidate carries its own into LOCK.
+* The pending state of the carrier is cleared when the carrier enters HUNT
+  and at restart. Candidates keep their own when the carrier enters HUNT, and
+  a candidate or the standby carries its own into LOCK.
 
 The bytes between the change of polarity and the settling sync position are
 delivered with the old polarity, so they are inverted if the stream inverted,
@@ -231,7 +271,9 @@ accepted, because the bits decoded around a carrier slip are in error anyway.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Delivery starts at the first sync position in LOCK that is group slot 0 and
-stops at sync loss or restart. From the start, every byte of the carrier
+stops at sync loss, at a takeover by the standby and at restart. A takeover
+by a candidate gives lock at the candidate's sync position, so delivery
+starts there if that position is group slot 0. From the start, every byte of the carrier
 (eight bits from the sync position on) is descrambled as the framing chapter
 describes, with the scrambler loaded at each group slot 0 and sync bytes left
 in clear, and is deinterleaved with branch j delaying by 17 (11 - j) branch
@@ -321,9 +363,10 @@ about 6,500 bits, and through a group of four within about 19,600 bits.
 
 The bounds below count bits of one carrier at the input of the unit. They
 start at bit p0, the last bit of a sync byte that arrives while the carrier is
-in HUNT, provided that every later sync byte of the carrier arrives without
-error and no candidate of the carrier is dropped. H is framer_hits (0 acts as
-1).
+in HUNT or in LOCK before confirmation, provided that every later sync byte
+of the carrier arrives without error and no candidate of the carrier is
+dropped. H is framer_hits (0 acts as 1). Lock means the flywheel on the sync
+position of p0, which ``framer_regs_lock[c]`` does not tell from a false lock.
 
 .. list-table:: Bounds from bit p0
    :header-rows: 1
@@ -347,10 +390,14 @@ The candidate started at p0 reaches H hits exactly at the bit of the first
 row. Lock can come earlier only on a false candidate, which needs H - 1
 random hits in a row. With random payload that happens with a probability
 of about 13 x 128^-(H - 1) per period (8e-4 for H = 3). The search goes on
-beside such a lock (section 3.1), and the true candidate takes the lock over
-with the sync position of the first row. If it becomes the standby first, a
-delivery that would have started at its own sync position starts at the
-next group slot 0, eight periods later. Delivery waits for the
+beside such a lock (section 3.1), and the true candidate takes it over at the
+bit of the first row unless the false lock has scored at its own sync
+position, about once in 128. It then becomes the standby and takes the lock
+over at the false lock's next miss. A false candidate that takes over a true
+lock before its first sync position hands it back in the same way (section
+3.1). In both cases a delivery that would have started at group slot 0 before
+the handover starts at the next group slot 0, eight periods later, and lock
+and confirmation keep their bounds. Delivery waits for the
 candidate's polarity, which takes at most three sync positions, and then for
 the next group slot 0. The group phase is used from that sync position on,
 before it is confirmed, so the confirmation of section 4 does not delay
@@ -365,12 +412,13 @@ is the case from the second sync byte of the true candidate on (section 8).
 A flip between p0 and that byte makes the search start again under the
 other map.
 
-At H = 1 every random match of the window reaches framer_hits at once, so
-on random payload the carrier is nearly always in a false lock with a random
-standby, and the true sync byte becomes the standby only once the standby
-before it has missed. Lock can then come periods after the first row of the
-table, so at a rate with ties a START refuses a framer_hits below 2 (register
-chapter, section 5).
+At H = 1 every random match of the window reaches framer_hits at once. On
+random payload about 13 false candidates a period take an unproven false lock
+over, each displacing the one before, so the true sync byte gives lock at p0
+but is displaced by the next random match and rarely returns as the standby.
+Lock on p0 can then come many periods after the first row of the table, and
+at a rate with ties a START refuses a framer_hits below 2 (register chapter,
+section 5).
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.
@@ -419,7 +467,8 @@ the byte queue is full. At most one carrier has an event in a clock.
 ~~~~~~~~~~~
 
 A reset clears every carrier as a restart does and empties the queues. A
-restart of carrier c returns its search to HUNT, drops its candidates, clears
+restart of carrier c returns its search to HUNT, drops its candidates and
+standby, clears
 its polarity flag, pending re-resolution, counters and map timeout count, and
 stops its delivery. Items of c that
 carry an earlier epoch are discarded wherever they are, except the bytes
