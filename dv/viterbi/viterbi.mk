@@ -3,7 +3,8 @@
 # ============================================================================
 
 VITERBI_SOURCES := -f rtl/common/svk_common.f -f rtl/viterbi/svk_viterbi.f \
-                   -f rtl/checkers/svk_viterbi_checkers.f dv/viterbi/tb_svk_viterbi.sv
+                   rtl/checkers/svk_common_checker_input_buffer.sv -f rtl/checkers/svk_viterbi_checkers.f \
+                   dv/viterbi/tb_svk_viterbi.sv
 
 # build-viterbi-tb: test folder, NUM_CARRIERS, SOFT_WIDTH
 define build-viterbi-tb

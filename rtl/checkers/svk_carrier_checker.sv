@@ -393,3 +393,19 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
     .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed)
 );
+
+bind svk_carrier svk_common_checker_input_buffer #(
+    .WIDTH       ($bits(input_entry)),
+    .SENDER_WIDTH($bits(timing_carrier_item))
+) u_input_checker (
+    .clk        (u_input.clk),
+    .rst_n      (u_input.rst_n),
+    .push_valid (u_input.push_valid),
+    .push_ready (u_input.push_ready),
+    .push_item  (u_input.push_item),
+    .sender_item(timing_carrier_item),
+    .pop_valid  (u_input.pop_valid),
+    .pop_ready  (u_input.pop_ready),
+    .pop_item   (u_input.pop_item),
+    .slot_valid (u_input.slot_valid)
+);

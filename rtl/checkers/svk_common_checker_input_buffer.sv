@@ -5,23 +5,36 @@
 // disable iff reads the asynchronous reset by design of SVA
 /* verilator lint_off SYNCASYNCNET */
 module svk_common_checker_input_buffer #(
-    parameter  int unsigned WIDTH = 8,
-    localparam int unsigned SLOTS = 2
+    parameter  int unsigned WIDTH        = 8,
+    parameter  int unsigned SENDER_WIDTH = WIDTH,
+    localparam int unsigned SLOTS        = 2
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             push_valid,
-    input logic             push_ready,
-    input logic [WIDTH-1:0] push_item,
-    input logic             pop_valid,
-    input logic             pop_ready,
-    input logic [WIDTH-1:0] pop_item,
-    input logic [SLOTS-1:0] slot_valid
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    push_valid,
+    input logic                    push_ready,
+    input logic [       WIDTH-1:0] push_item,
+    input logic [SENDER_WIDTH-1:0] sender_item,
+    input logic                    pop_valid,
+    input logic                    pop_ready,
+    input logic [       WIDTH-1:0] pop_item,
+    input logic [       SLOTS-1:0] slot_valid
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // Sender's part of the entry
+  // The entry holds the sender's item in its upper bits. The bits below are
+  // the receiver's own fields, which it takes in the accepting clock, so they
+  // may change while the sender is stalled.
+  logic [SENDER_WIDTH-1:0] push_sender;
+
+  assign push_sender = push_item[WIDTH-1-:SENDER_WIDTH];
+
+  a_sender_in_entry :
+  assert property (push_valid |-> push_sender == sender_item);
 
   // Slot order and ready
   a_slot_order :
@@ -48,20 +61,6 @@ module svk_common_checker_input_buffer #(
 
   // The sender holds its item while stalled
   a_push_stable :
-  assert property (push_valid && !push_ready |=> push_valid && $stable(push_item));
+  assert property (push_valid && !push_ready |=> push_valid && $stable(push_sender));
 
 endmodule
-
-bind svk_input_buffer svk_common_checker_input_buffer #(
-    .WIDTH($bits(push_item))
-) u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .push_ready(push_ready),
-    .push_item (push_item),
-    .pop_valid (pop_valid),
-    .pop_ready (pop_ready),
-    .pop_item  (pop_item),
-    .slot_valid(slot_valid)
-);

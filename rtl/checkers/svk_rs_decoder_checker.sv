@@ -100,3 +100,19 @@ bind svk_rs_decoder svk_rs_decoder_checker #(
     .queue_push             (last_a),
     .queue_full             (32'(u_queue.level) == SLOT_COUNT)
 );
+
+bind svk_rs_decoder svk_common_checker_input_buffer #(
+    .WIDTH       ($bits(framer_rs_item)),
+    .SENDER_WIDTH($bits(framer_rs_item))
+) u_buffer_checker (
+    .clk        (u_buffer.clk),
+    .rst_n      (u_buffer.rst_n),
+    .push_valid (u_buffer.push_valid),
+    .push_ready (u_buffer.push_ready),
+    .push_item  (u_buffer.push_item),
+    .sender_item(framer_rs_item),
+    .pop_valid  (u_buffer.pop_valid),
+    .pop_ready  (u_buffer.pop_ready),
+    .pop_item   (u_buffer.pop_item),
+    .slot_valid (u_buffer.slot_valid)
+);

@@ -292,3 +292,19 @@ bind svk_timing svk_timing_checker #(
     .current_t7             (current_t7),
     .strobes_t7             (control_t7.strobes)
 );
+
+bind svk_timing svk_common_checker_input_buffer #(
+    .WIDTH       ($bits(accept_entry)),
+    .SENDER_WIDTH($bits(engine_timing_item))
+) u_input_checker (
+    .clk        (u_input.clk),
+    .rst_n      (u_input.rst_n),
+    .push_valid (u_input.push_valid),
+    .push_ready (u_input.push_ready),
+    .push_item  (u_input.push_item),
+    .sender_item(engine_timing_item),
+    .pop_valid  (u_input.pop_valid),
+    .pop_ready  (u_input.pop_ready),
+    .pop_item   (u_input.pop_item),
+    .slot_valid (u_input.slot_valid)
+);

@@ -233,3 +233,19 @@ bind svk_viterbi svk_viterbi_checker #(
     .job_state             (job_state),
     .job_bits              (job_bits)
 );
+
+bind svk_viterbi svk_common_checker_input_buffer #(
+    .WIDTH       ($bits(resolver_viterbi_item)),
+    .SENDER_WIDTH($bits(resolver_viterbi_item))
+) u_buffer_checker (
+    .clk        (u_buffer.clk),
+    .rst_n      (u_buffer.rst_n),
+    .push_valid (u_buffer.push_valid),
+    .push_ready (u_buffer.push_ready),
+    .push_item  (u_buffer.push_item),
+    .sender_item(resolver_viterbi_item),
+    .pop_valid  (u_buffer.pop_valid),
+    .pop_ready  (u_buffer.pop_ready),
+    .pop_item   (u_buffer.pop_item),
+    .slot_valid (u_buffer.slot_valid)
+);
