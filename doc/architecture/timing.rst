@@ -209,10 +209,16 @@ The unit test ``timing_burst`` runs four burst carriers beside two
 continuous ones. Each burst carrier follows a script of hand-offs, abandons
 and restarts, and the testbench compares every item with its position tag and
 preload, every interpolant to svk_burst with its count, every rearm pulse and
-every change of ``timing_regs_burst_state`` with the model. There are two
+every change of ``timing_regs_burst_state`` with the model. There are three
 vector sets. The scripted set holds the cases listed further below, and the
 random set draws 14 bursts a carrier with random lateness, hand-off mode and
-ending. Each set runs the passes in the table below.
+ending. The stalled set runs the scripted bursts with every hand-off and
+abandon arriving while the next sample of its carrier waits at a full input.
+The testbench fills the input with samples of a third continuous carrier while
+the output is held, offers the sample, drives the event and then releases the
+output, so the event applies to that sample. It also checks that every such
+event changes the marks beside the held sample. Each set runs the passes in
+the table below.
 
 .. list-table:: Burst unit test passes
    :header-rows: 1
@@ -264,7 +270,8 @@ The scripted set contains the cases listed below.
 The testbench also checks that ``timing_regs_idle`` is high for every
 carrier that has not restarted since the last reset, and high for all at the
 end. The bound checkers assert the handshakes, that the input buffer fills
-from its head and is ready exactly when its second entry is free, that a push
+from its head and is ready exactly when its second entry is free, that a
+stalled sample is held while the marks beside it follow its carrier, that a push
 never meets a full queue, that every loop-filter result finds its reserved
 queue entry, that the step queue never holds more than seven entries, and
 that an item of an earlier epoch at the head of the output queue keeps

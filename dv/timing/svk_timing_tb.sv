@@ -85,7 +85,12 @@ module svk_timing_tb;
   int               tagged_checked;
   int               steps_stalled;
   int               restarts_in_state[           3];
+  int               stalled_events;
+  int               stalled_marks;
   localparam int unsigned STEP_STALL = 12;
+  localparam int unsigned STALLED = 3;
+  localparam int unsigned FULL_CLOCKS = 8;
+  localparam int unsigned HELD_CLOCKS = 3;
 
   // Burst tokens to svk_burst: an interpolant, or a rearm pulse (rearm set)
   typedef struct packed {
@@ -331,6 +336,98 @@ module svk_timing_tb;
     engine_timing_valid    = 1'b0;
   endtask
 
+  // Sample line that follows a stalled event
+  task automatic read_sample(input int file, output int carrier, output int sample_i,
+                             output int sample_q);
+    string line;
+    int    kind;
+    if ($fgets(line, file) == 0 || field_count(line) != 4) begin
+      $fatal(1, "TEST FAILED a stalled event needs sample lines after it");
+    end
+    void'($sscanf(line, "%d %d %d %d", kind, carrier, sample_i, sample_q));
+    if (kind != 0) $fatal(1, "TEST FAILED a stalled event needs sample lines after it");
+    lines_driven++;
+  endtask
+
+  // The event arrives while the next sample of its carrier waits at a full
+  // input. The samples of other carriers that follow it in the stimulus fill
+  // the input with the output held. Their order against the carrier's own
+  // lines does not change what either carrier's model gives.
+  task automatic stalled_event(input int file, input int carrier, input logic abandon);
+    int                            target_carrier;
+    int                            target_i;
+    int                            target_q;
+    int                            filler_carrier;
+    int                            filler_i;
+    int                            filler_q;
+    int                            full_clocks;
+    svk_timing_pkg::timing_marks_t marks;
+    events_driven++;
+    read_sample(file, target_carrier, target_i, target_q);
+    if (target_carrier != carrier) begin
+      $fatal(1, "TEST FAILED a stalled event of carrier %0d is followed by carrier %0d", carrier,
+             target_carrier);
+    end
+
+    // Fill the input
+    hold_ready  = 1'b1;
+    full_clocks = 0;
+    while (full_clocks < FULL_CLOCKS) begin
+      if (engine_timing_ready) begin
+        read_sample(file, filler_carrier, filler_i, filler_q);
+        if (filler_carrier == carrier) begin
+          $fatal(1, "TEST FAILED the input of carrier %0d did not fill before its stalled event",
+                 carrier);
+        end
+        engine_timing_valid            = 1'b1;
+        engine_timing_item.tag.carrier = svk_carrier_t'(filler_carrier);
+        engine_timing_item.tag.epoch   = regs_state[filler_carrier].epoch;
+        engine_timing_item.i           = 16'(filler_i);
+        engine_timing_item.q           = 16'(filler_q);
+        @(negedge clk);
+        while (!accepted) @(negedge clk);
+        engine_timing_valid = 1'b0;
+        full_clocks         = 0;
+      end else begin
+        @(negedge clk);
+        full_clocks++;
+      end
+    end
+
+    // Offer the sample, then the event while it waits
+    engine_timing_valid            = 1'b1;
+    engine_timing_item.tag.carrier = svk_carrier_t'(carrier);
+    engine_timing_item.tag.epoch   = regs_state[carrier].epoch;
+    engine_timing_item.i           = 16'(target_i);
+    engine_timing_item.q           = 16'(target_q);
+    @(negedge clk);
+    if (accepted || engine_timing_ready) begin
+      $fatal(1, "TEST FAILED the sample of carrier %0d was not held for its stalled event", carrier);
+    end
+    marks = u_dut.accept_marks;
+    if (abandon) carrier_timing_abandon[carrier] = 1'b1;
+    else burst_timing_valid = 1'b1;
+    @(negedge clk);
+    burst_timing_valid     = 1'b0;
+    carrier_timing_abandon = '0;
+    repeat (HELD_CLOCKS) begin
+      @(negedge clk);
+      if (accepted) begin
+        $fatal(1, "TEST FAILED the sample of carrier %0d was taken with the output held", carrier);
+      end
+    end
+    if (u_dut.accept_marks != marks) stalled_marks++;
+
+    // Release the output
+    hold_ready = 1'b0;
+    while (!accepted) begin
+      input_stalls++;
+      @(negedge clk);
+    end
+    engine_timing_valid = 1'b0;
+    stalled_events++;
+  endtask
+
   task automatic drive();
     int    file;
     int    kind;
@@ -388,7 +485,6 @@ module svk_timing_tb;
       end
       if (kind == 3) begin
         // Hand-off: mode, stale flag, tau0, then the preload words
-        burst_timing_valid                  = 1'b1;
         burst_timing_item.tag.carrier       = svk_carrier_t'(carrier);
         burst_timing_item.tag.epoch         = regs_state[carrier].epoch - svk_epoch_t'(fields[1]);
         burst_timing_item.tau0              = BURST_TAU_WIDTH'(fields[2]);
@@ -396,12 +492,21 @@ module svk_timing_tb;
         burst_timing_item.preload.phase     = words[1];
         burst_timing_item.preload.gain      = BURST_GAIN_WIDTH'(words[2]);
         burst_timing_item.preload.noise     = BURST_NOISE_WIDTH'(words[3]);
-        burst_event(file, fields[0]);
+        if (fields[0] == STALLED) begin
+          stalled_event(file, carrier, 1'b0);
+        end else begin
+          burst_timing_valid = 1'b1;
+          burst_event(file, fields[0]);
+        end
         continue;
       end
       if (kind == 4) begin
-        carrier_timing_abandon[carrier] = 1'b1;
-        burst_event(file, fields[0]);
+        if (fields[0] == STALLED) begin
+          stalled_event(file, carrier, 1'b1);
+        end else begin
+          carrier_timing_abandon[carrier] = 1'b1;
+          burst_event(file, fields[0]);
+        end
         continue;
       end
       offer_sample(carrier, fields[0], fields[1]);
@@ -605,6 +710,8 @@ module svk_timing_tb;
     lines_driven = 0;
     tagged_checked = 0;
     steps_stalled = 0;
+    stalled_events = 0;
+    stalled_marks = 0;
     restarts_in_state = '{default: 0};
     token_errors = 0;
     state_errors = 0;
@@ -681,6 +788,9 @@ module svk_timing_tb;
       $display("TEST FAILED %0d input stalls at the per-carrier rate limit", input_stalls);
     end else if (errors != 0) begin
       $display("TEST FAILED %0d mismatches in %0d items", errors, checked);
+    end else if (stalled_marks != stalled_events) begin
+      $display("TEST FAILED %0d of %0d stalled events changed the marks of the held sample",
+               stalled_marks, stalled_events);
     end else if (token_errors != 0 || state_errors != 0) begin
       $display("TEST FAILED %0d burst token and %0d burst state mismatches", token_errors,
                state_errors);
@@ -693,6 +803,9 @@ module svk_timing_tb;
         $display(
             "burst: %0d steps with the output stalled, restarts in waiting, tail, payload: %0d %0d %0d",
             steps_stalled, restarts_in_state[0], restarts_in_state[1], restarts_in_state[2]);
+        if (stalled_events != 0) begin
+          $display("burst: %0d hand-offs and abandons beside a held sample", stalled_events);
+        end
       end
       $display("TEST PASSED");
     end

@@ -33,9 +33,11 @@ test-timing_recovery: venv
 	done; echo "TEST PASSED"
 
 # Burst passes, as run arguments on each vector case (scripted and random
-# scripts of four burst carriers beside two continuous ones): gaps and
-# back-pressure, back to back, and the output stalled across every restart
-TIMING_BURST_CASES  := scripted random
+# scripts of four burst carriers beside two continuous ones, and the scripted
+# ones with every hand-off and abandon beside a sample held at a full input):
+# gaps and back-pressure, back to back, and the output stalled across every
+# restart
+TIMING_BURST_CASES  := scripted random stalled
 TIMING_BURST_PASSES := +gap=1:+stall=30 +gap=0:+stall=10 +gap=1:+stall=30:+hold=16
 
 TESTS += timing_burst

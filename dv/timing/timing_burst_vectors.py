@@ -66,6 +66,13 @@ BURST = [
 RANDOM_BURSTS = 14
 RANDOM_SYMBOLS = 4200
 
+# The stalled case gives every scripted hand-off and abandon while the
+# carrier's next sample waits at the input, which samples of a filler carrier
+# fill with the output held
+STALLED = 3
+FILLER = (11, tm.QPSK, 2.0, 1.0, 3000, 60)
+FILLER_SAMPLES = 64
+
 
 def random_script(rng):
     """Script of bursts with random lateness, hand-off mode and ending."""
@@ -218,13 +225,19 @@ def run_burst_carrier(rng, spec):
 
     def send_handoff(lateness, mode):
         # Mode 1 drives the hand-off beside the carrier's next sample, which is
-        # then accepted in the hand-off clock and does not take the step.
+        # then accepted in the hand-off clock and does not take the step. In
+        # the stalled mode that sample waits at the input and takes it.
         a = pick_a(rng, lateness)
         preload = random_preload(rng)
         if mode == 1:
             sample = next(samples)
             run.push(sample)
             line = run.handoff(a, mode, preload)
+            run.units.append([line, ("S", carrier, sample)])
+        elif mode == STALLED:
+            line = run.handoff(a, mode, preload)
+            sample = next(samples)
+            run.push(sample)
             run.units.append([line, ("S", carrier, sample)])
         else:
             run.units.append([run.handoff(a, mode, preload)])
@@ -234,6 +247,11 @@ def run_burst_carrier(rng, spec):
             sample = next(samples)
             run.push(sample)
             line = run.abandon(mode)
+            run.units.append([line, ("S", carrier, sample)])
+        elif mode == STALLED:
+            line = run.abandon(mode)
+            sample = next(samples)
+            run.push(sample)
             run.units.append([line, ("S", carrier, sample)])
         else:
             run.units.append([run.abandon(mode)])
@@ -293,24 +311,41 @@ def run_burst_carrier(rng, spec):
     return run
 
 
-def run_continuous_carrier(rng, spec):
+def run_continuous_carrier(rng, spec, events=True):
     carrier, modulation, sps, ratio, kp, ki, symbols = spec
     samples = shaped_samples(rng, modulation, sps, ratio, symbols)
     run = CarrierScript(rng, carrier, modulation, sps, kp, ki, None)
     # Hand-off and abandon of a continuous carrier are ignored
     for index, sample in enumerate(samples):
-        if index == 500:
+        if events and index == 500:
             run.units.append([run.handoff(20 * UNIT, 0, random_preload(rng))])
-        if index == 900:
+        if events and index == 900:
             run.units.append([run.abandon(0)])
         run.sample_unit(sample)
     run.finish()
     return run
 
 
+def stalled_script(script):
+    """The script with every hand-off and abandon given beside a stalled sample."""
+    stalled = []
+    for step in script:
+        if step[0] == "burst":
+            _, lateness, _, end = step
+            if end != "end" and end[0] == "abandon":
+                end = ("abandon", end[1], STALLED)
+            step = ("burst", lateness, STALLED, end)
+        stalled.append(step)
+    return stalled
+
+
+def is_stalled(unit):
+    return any(line[0] in ("H", "A") and line[2] == STALLED for line in unit)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", choices=["scripted", "random"])
+    parser.add_argument("case", choices=["scripted", "random", "stalled"])
     parser.add_argument("out")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -319,12 +354,25 @@ def main():
         rng = np.random.default_rng(20261222)
         bursts = BURST
         continuous = CONTINUOUS
-    else:
+    elif args.case == "random":
         rng = np.random.default_rng(20261223)
         bursts = [spec[:10] + (RANDOM_SYMBOLS, random_script(rng)) for spec in BURST]
         continuous = [spec[:6] + (RANDOM_SYMBOLS,) for spec in CONTINUOUS]
+    else:
+        rng = np.random.default_rng(20261224)
+        bursts = [spec[:11] + (stalled_script(spec[11]),) for spec in BURST]
+        continuous = CONTINUOUS
     runs = [run_continuous_carrier(rng, spec) for spec in continuous]
     runs += [run_burst_carrier(rng, spec) for spec in bursts]
+
+    # Samples of the filler carrier follow every stalled event
+    stalled = sum(is_stalled(unit) for run in runs for unit in run.units)
+    filler = None
+    if stalled:
+        symbols = int((stalled + 1) * FILLER_SAMPLES / FILLER[2]) + 100
+        filler = run_continuous_carrier(rng, FILLER + (symbols,), events=False)
+        continuous = continuous + [FILLER]
+    filler_cursor = 0
 
     # Interleave units at random, keeping each carrier's own order
     order = []
@@ -334,7 +382,16 @@ def main():
         weights = np.array([len(runs[k].units) - cursor[k] for k in live], dtype=float)
         k = live[int(rng.choice(len(live), p=weights / weights.sum()))]
         order += runs[k].units[cursor[k]]
+        if is_stalled(runs[k].units[cursor[k]]):
+            for unit in filler.units[filler_cursor:filler_cursor + FILLER_SAMPLES]:
+                order += unit
+            filler_cursor += FILLER_SAMPLES
+            assert filler_cursor <= len(filler.units), "filler carrier too short"
         cursor[k] += 1
+    if filler is not None:
+        for unit in filler.units[filler_cursor:]:
+            order += unit
+        runs.append(filler)
 
     with open(os.path.join(args.out, "config.txt"), "w") as handle:
         for spec in continuous:
@@ -380,7 +437,7 @@ def main():
     bursts = sum(1 for run in runs for token in run.tokens if token[1] == "R")
     first = sum(1 for run in runs for item in run.items if item[7] == 1)
     last = sum(1 for run in runs for item in run.items if item[8] == 1)
-    print(f"timing burst vectors: {len(order)} stimulus lines, "
+    print(f"timing burst vectors: {len(order)} stimulus lines, {stalled} stalled events, "
           f"{sum(len(run.items) for run in runs)} items, "
           f"{sum(len(run.tokens) for run in runs)} svk_burst tokens, {bursts} rearms, "
           f"{first} first and {last} last items, "
