@@ -57,7 +57,12 @@ the ready comes from a flop and C0 issues from the buffer head. A pending
 preload of the carrier and its frequency are taken into the buffer with the
 first current symbol accepted after the preload, and the carrier's pending bit
 is cleared at that acceptance. A preload therefore goes to the same symbol as
-when it was captured at issue. The table lists the stages.
+when it was captured at issue. While a symbol waits at a full input, the
+preload fields offered beside it follow the carrier's pending preload until
+the symbol is accepted. The unit test ``carrier_held_preload`` drives preloads
+in that window on four carriers of every modulation, with the output held
+while items of a filler carrier fill the input, and compares every output with
+the model. The table lists the stages.
 
 .. list-table:: Symbol pipeline
    :header-rows: 1

@@ -58,6 +58,37 @@ test-carrier_burst: venv
 	  fi; \
 	done; echo "TEST PASSED"
 
+# Preloads that arrive while the next item of their carrier waits at a full
+# input, on four carriers of every modulation beside a filler carrier
+TESTS += carrier_held_preload
+.PHONY: test-carrier_held_preload
+test-carrier_held_preload: venv
+	@set -eo pipefail; dir=$(BUILD)/carrier_held_preload; mkdir -p $$dir; \
+	$(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --held --soft-width 5; \
+	$(call sim_build,carrier_5,svk_carrier_tb,-GSOFT_WIDTH=5 $(CARRIER_SOURCES)); \
+	number=0; for pass in +stall=30 +stall=0; do \
+	  number=$$((number + 1)); \
+	  $(BUILD)/tb/carrier_5/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir $${pass//:/ } >$$dir/pass$$number.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/pass$$number.log | grep -v "^- " | sed "s/^/pass $$number: /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/pass$$number.log; then \
+	    echo "TEST FAILED pass $$number: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/pass$$number.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"
+
+# The same vectors with items of one carrier at least seven clocks apart,
+# where no item may be held once the output is ready again
+TESTS += carrier_held_spacing
+.PHONY: test-carrier_held_spacing
+test-carrier_held_spacing: venv
+	@set -eo pipefail; dir=$(BUILD)/carrier_held_spacing; mkdir -p $$dir; \
+	$(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --held --soft-width 5; \
+	$(call sim_build,carrier_5,svk_carrier_tb,-GSOFT_WIDTH=5 $(CARRIER_SOURCES)); \
+	$(BUILD)/tb/carrier_5/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir +spacing=7 +stall=0 >$$dir/sim.log 2>&1 || true; \
+	sed -n "/^TEST/!p" $$dir/sim.log | grep -v "^- "; \
+	grep -q "^TEST PASSED" $$dir/sim.log || { echo "TEST FAILED spacing pass: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/sim.log)"; exit 1; }; \
+	echo "TEST PASSED"
+
 # Decision points at the corners of the rails for every modulation, with the
 # AGC gain of every decision checked
 TESTS += carrier_corners

@@ -319,7 +319,7 @@ def write_files(out, config_lines, order, lines, status_lines):
             elif event[0] == "X":
                 handle.write("3 0 0 0 0 0\n")
             elif event[0] == "P":
-                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+                handle.write(f"2 {carrier} {event[1]} {int(len(event) > 2 and event[2])} 0 0\n")
             elif event[0] == "D":
                 handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
             else:
@@ -675,7 +675,7 @@ def burst_main(args):
             if event[0] == "R":
                 handle.write(f"1 {carrier} 0 0 0 0\n")
             elif event[0] == "P":
-                handle.write(f"2 {carrier} {event[1]} 0 0 0\n")
+                handle.write(f"2 {carrier} {event[1]} {int(len(event) > 2 and event[2])} 0 0\n")
             else:
                 position = event[2]
                 if position is not None:
@@ -773,13 +773,93 @@ def corners_main(args):
     write_files(args.out, config_lines, order, lines, status_lines)
 
 
+# ----------------------------------------------------------------------------
+# Preloads beside a held item
+# ----------------------------------------------------------------------------
+# Carrier, modulation, Es/N0, phase, frequency, preloads as (item index, frequency,
+# held). A held preload arrives while the carrier's item of that index waits at
+# the unit's full input, which items of the filler carrier fill.
+HELD_PLANS = [
+    (0, cm.QPSK, 15, 30, 0.002, [(0, 0.0025, False), (300, 0.0015, True), (700, 0.0028, True),
+                                 (1100, 0.002, True)]),
+    (1, cm.PSK8, 18, 15, 0.0012, [(0, 0.0011, False), (500, 0.0006, True), (1000, 0.0016, True)]),
+    (2, cm.BPSK, 12, -60, -0.001, [(0, -0.0014, True), (600, -0.0005, True), (1200, -0.001, True)]),
+    (5, cm.OQPSK, 15, 45, 0.0015, [(0, 0.0012, False), (400, 0.0019, True), (900, 0.001, True)]),
+]
+HELD_ITEMS = 1500
+FILLER_CARRIER = 10
+FILLER_ITEMS = 48
+HELD_GAINS = {cm.QPSK: (500, 250), cm.OQPSK: (500, 250), cm.BPSK: (1000, 500), cm.PSK8: (1000, 500)}
+
+
+def held_main(args):
+    rng = np.random.default_rng(11)
+    os.makedirs(args.out, exist_ok=True)
+    configs, config_lines, streams = {}, [], []
+    for carrier, modulation, esn0, phase, freq, preloads in HELD_PLANS:
+        kp, ki = HELD_GAINS[modulation]
+        configs[carrier] = dict(BASE, modulation=modulation, kp=kp, ki=ki)
+        items = interp_items(rng, modulation, HELD_ITEMS, esn0, phase, freq)
+        units = []
+        marks = {index: (word, held) for index, word, held in
+                 ((index, preload_word(value), held) for index, value, held in preloads)}
+        for index, item in enumerate(items):
+            if index in marks:
+                word, held = marks[index]
+                if held:
+                    units.append([("P", word, 1), ("S", item)])
+                    continue
+                units.append([("P", word)])
+            units.append([("S", item)])
+        streams.append((carrier, units))
+
+    held = sum(1 for _, units in streams for unit in units if unit[0][0] == "P" and len(unit[0]) > 2)
+    configs[FILLER_CARRIER] = dict(BASE, modulation=cm.QPSK, kp=500, ki=250)
+    filler = [("S", item) for item in interp_items(rng, cm.QPSK, (held + 1) * FILLER_ITEMS, 15, 5, 0.0007)]
+    for carrier in sorted(configs):
+        cfg = configs[carrier]
+        config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
+                            f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
+                            f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
+
+    # A held preload and its item stay together, and filler items follow them
+    order = [(FILLER_CARRIER, ("P", preload_word(0.0007)))]
+    taken = 0
+    cursor = [0] * len(streams)
+    while any(cursor[k] < len(streams[k][1]) for k in range(len(streams))):
+        live = [k for k in range(len(streams)) if cursor[k] < len(streams[k][1])]
+        k = live[int(rng.integers(len(live)))]
+        carrier, units = streams[k]
+        unit = units[cursor[k]]
+        order += [(carrier, event) for event in unit]
+        if len(unit) > 1:
+            order += [(FILLER_CARRIER, event) for event in filler[taken:taken + FILLER_ITEMS]]
+            taken += FILLER_ITEMS
+        cursor[k] += 1
+    order += [(FILLER_CARRIER, event) for event in filler[taken:]]
+
+    tally, lines, _ = model_walk(order, configs, args.soft_width)
+    status_lines = []
+    for (carrier, run), entry in sorted(tally.items()):
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
+                            f"{entry['requests']} {entry['preloads']} {entry['timing_rises']}")
+        print(f"carrier {carrier}: {entry['soft']} soft, {entry['mer']} MER windows, {entry['rises']} lock "
+              f"rises, {entry['losses']} losses, {entry['preloads']} preloads, locked {bool(entry['locked'])}")
+    print(f"{held} preloads beside a held item, {len(filler)} filler items")
+    write_files(args.out, config_lines, order, lines, status_lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--soft-width", type=int, default=4)
     parser.add_argument("--burst", action="store_true", help="burst carriers beside continuous ones")
     parser.add_argument("--corners", action="store_true", help="decision points at the corners of the rails")
+    parser.add_argument("--held", action="store_true", help="preloads beside an item held at a full input")
     args = parser.parse_args()
+    if args.held:
+        held_main(args)
+        return
     if args.burst:
         burst_main(args)
         return

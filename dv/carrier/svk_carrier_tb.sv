@@ -114,6 +114,12 @@ module svk_carrier_tb #(
   int                        last_accept    [NUM_CARRIERS];
   int                        last_eight_phase;
   longint                    cycle;
+  logic                      hold_ready;
+  int                        held_preloads;
+  int                        held_changes;
+  int                        spacing_errors;
+  localparam int unsigned FULL_CLOCKS = 12;
+  localparam int unsigned HELD_CLOCKS = 3;
 
   function automatic int run_of(int carrier, svk_epoch_t epoch);
     return run_now[carrier] - ((run_now[carrier] - int'(epoch)) & 3);
@@ -253,6 +259,119 @@ module svk_carrier_tb #(
     cycle    <= cycle + 1;
   end
 
+  // Optional minimum spacing between items of one carrier, and of every
+  // item behind an 8PSK item (interface specification, carrier chapter,
+  // section 10)
+  function automatic logic spacing_met(input int carrier);
+    return (cycle - last_accept[carrier] >= spacing) &&
+        ((spacing == 0) || (cycle - last_eight_phase >= EIGHT_PHASE_SPACING));
+  endfunction
+
+  task automatic offer_item(input int v[6], input svk_burst_position_t position);
+    timing_carrier_valid            = 1'b1;
+    timing_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
+    timing_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
+    timing_carrier_item.mid.i       = 16'(v[2]);
+    timing_carrier_item.mid.q       = 16'(v[3]);
+    timing_carrier_item.on_time.i   = 16'(v[4]);
+    timing_carrier_item.on_time.q   = 16'(v[5]);
+    timing_carrier_item.burst       = position;
+  endtask
+
+  task automatic item_taken(input int carrier);
+    last_accept[carrier] = cycle - 1;
+    if (regs_config[carrier].modulation == MOD_8PSK) last_eight_phase = cycle - 1;
+    timing_carrier_valid = 1'b0;
+  endtask
+
+  task automatic read_item(input int file, output int v[6]);
+    if ($fscanf(file, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]) != 6 || v[0] != 0) begin
+      $fatal(1, "TEST FAILED a held preload needs item lines after it");
+    end
+  endtask
+
+  // The preload arrives while the next item of its carrier waits at a full
+  // input. The items of other carriers that follow it in the stimulus fill
+  // the input with the output held. A filler read while the input is full is
+  // offered after the held item, which keeps every carrier's own order.
+  task automatic held_preload(input int file, input int carrier);
+    int                 target [6];
+    int                 filler [6];
+    logic               waiting;
+    int                 full_clocks;
+    svk_carrier_pkg::svk_carrier_input_t entry;
+    read_item(file, target);
+    if (target[1] != carrier) begin
+      $fatal(1, "TEST FAILED a held preload of carrier %0d is followed by carrier %0d", carrier,
+             target[1]);
+    end
+
+    // Fill the input
+    hold_ready  = 1'b1;
+    waiting     = 1'b0;
+    full_clocks = 0;
+    while (full_clocks < FULL_CLOCKS) begin
+      if (!waiting) begin
+        read_item(file, filler);
+        if (filler[1] == carrier) begin
+          $fatal(1, "TEST FAILED the input did not fill before the held preload of carrier %0d",
+                 carrier);
+        end
+        waiting = 1'b1;
+      end
+      if (timing_carrier_ready && spacing_met(filler[1])) begin
+        offer_item(filler, '0);
+        @(negedge clk);
+        while (!accepted) @(negedge clk);
+        item_taken(filler[1]);
+        waiting     = 1'b0;
+        full_clocks = 0;
+      end else begin
+        @(negedge clk);
+        full_clocks = timing_carrier_ready ? 0 : full_clocks + 1;
+      end
+    end
+
+    // Offer the item, then the preload while it waits
+    offer_item(target, '0);
+    @(negedge clk);
+    if (accepted || timing_carrier_ready) begin
+      $fatal(1, "TEST FAILED the item of carrier %0d was not held for its preload", carrier);
+    end
+    entry = u_dut.input_entry;
+    acq_carrier_valid = 1'b1;
+    @(negedge clk);
+    acq_carrier_valid = 1'b0;
+    repeat (HELD_CLOCKS) begin
+      @(negedge clk);
+      if (accepted) begin
+        $fatal(1, "TEST FAILED the item of carrier %0d was taken with the output held", carrier);
+      end
+    end
+    if ({u_dut.input_entry.preload, u_dut.input_entry.frequency} != {entry.preload, entry.frequency} &&
+        u_dut.input_entry.preload && u_dut.input_entry.frequency == acq_carrier_item.frequency) begin
+      held_changes++;
+    end
+
+    // Release the output and let the unit drain, so that the items after it
+    // meet an empty unit with the output ready
+    hold_ready = 1'b0;
+    while (!accepted) @(negedge clk);
+    item_taken(carrier);
+    held_preloads++;
+    while (u_dut.input_slot_valid != '0 || carrier_resolver_valid) @(negedge clk);
+    if (waiting) begin
+      while (!spacing_met(filler[1])) @(negedge clk);
+      offer_item(filler, '0);
+      @(negedge clk);
+      while (!accepted) begin
+        input_stalls++;
+        @(negedge clk);
+      end
+      item_taken(filler[1]);
+    end
+  endtask
+
   task automatic drive();
     int                  file;
     int                  v   [6];
@@ -313,38 +432,27 @@ module svk_carrier_tb #(
         continue;
       end
       if (v[0] == 2) begin
-        acq_carrier_valid            = 1'b1;
         acq_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
         acq_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
         acq_carrier_item.frequency   = PHASE_WIDTH'(v[2]);
+        if (v[3] != 0) begin
+          held_preload(file, v[1]);
+          continue;
+        end
+        acq_carrier_valid = 1'b1;
         @(negedge clk);
         acq_carrier_valid = 1'b0;
         continue;
       end
-      // Optional minimum spacing between items of one carrier, and of every
-      // item behind an 8PSK item (interface specification, carrier chapter,
-      // section 10)
-      while ((cycle - last_accept[v[1]] < spacing) ||
-             ((spacing != 0) && (cycle - last_eight_phase < EIGHT_PHASE_SPACING))) begin
-        @(negedge clk);
-      end
-      timing_carrier_valid            = 1'b1;
-      timing_carrier_item.tag.carrier = svk_carrier_t'(v[1]);
-      timing_carrier_item.tag.epoch   = regs_state[v[1]].epoch;
-      timing_carrier_item.mid.i       = 16'(v[2]);
-      timing_carrier_item.mid.q       = 16'(v[3]);
-      timing_carrier_item.on_time.i   = 16'(v[4]);
-      timing_carrier_item.on_time.q   = 16'(v[5]);
-      timing_carrier_item.burst       = position;
-      position                        = '0;
+      while (!spacing_met(v[1])) @(negedge clk);
+      offer_item(v, position);
+      position = '0;
       @(negedge clk);
       while (!accepted) begin
         input_stalls++;
         @(negedge clk);
       end
-      last_accept[v[1]]    = cycle - 1;
-      if (regs_config[v[1]].modulation == MOD_8PSK) last_eight_phase = cycle - 1;
-      timing_carrier_valid = 1'b0;
+      item_taken(v[1]);
       if (spacing == 0 && $urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
     end
     timing_carrier_valid = 1'b0;
@@ -360,7 +468,7 @@ module svk_carrier_tb #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      carrier_resolver_ready <= ($urandom % 100) >= stall_percent;
+      carrier_resolver_ready <= !hold_ready && (($urandom % 100) >= stall_percent);
     end
   end
 
@@ -465,6 +573,10 @@ module svk_carrier_tb #(
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 0;
     errors = 0;
     input_stalls = 0;
+    held_preloads = 0;
+    held_changes = 0;
+    spacing_errors = 0;
+    hold_ready = 1'b0;
     cycle = 0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_accept[c] = -1000;
     last_eight_phase = -1000;
@@ -553,12 +665,20 @@ module svk_carrier_tb #(
       errors++;
     end
     if (spacing != 0 && input_stalls != 0) begin
-      $display("%0d input stall cycles with items %0d clocks apart", input_stalls, spacing);
+      $display("CHECK FAILED spacing_input_stalls %0d input stall cycles with items %0d clocks apart",
+               input_stalls, spacing);
+      spacing_errors++;
+    end
+    if (held_changes != held_preloads) begin
+      $display("%0d of %0d held preloads reached the entry of the held item", held_changes,
+               held_preloads);
       errors++;
     end
     $display("input stall cycles: %0d", input_stalls);
-    if (errors != 0) begin
-      $display("TEST FAILED %0d errors", errors);
+    if (held_preloads != 0) $display("preloads beside a held item: %0d", held_preloads);
+    if (errors != 0) $display("CHECK FAILED results %0d errors", errors);
+    if (errors + spacing_errors != 0) begin
+      $display("TEST FAILED %0d errors", errors + spacing_errors);
     end else begin
       $display("TEST PASSED");
     end
