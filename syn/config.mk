@@ -52,6 +52,12 @@ export MACRO_PLACE_HALO    = 2 2
 # the last repair. With 10 ps, the output stage's outputs, timed against a
 # boundary clock later than its own shallow tree, ended at -7.4 ps at BC.
 export HOLD_SLACK_MARGIN   = 40
+# The tuner's outputs leave flops on a tree about 50 ps shorter than the
+# boundary clock at BC, and with 40 ps its output hold ended at -8.6 ps after
+# detailed routing
+ifeq ($(SVK_TOP),svk_tuner)
+export HOLD_SLACK_MARGIN   = 80
+endif
 
 # ----------------------------------------------------------------------------
 # Hardened tap multiplier
