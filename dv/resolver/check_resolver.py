@@ -12,8 +12,10 @@ import resolver_model as rm
 TAIL_BITS = 800
 # code bits compared on each side of a map change
 SIDE_BITS = 64
-# code bits that a restart at the end of a case can drop from the pipeline
-DROPPED_AT_END = 8
+# code bits that a restart at the end of a case can drop from the symbol
+# FIFO (32 symbols of up to three code bits), the register and the pipeline
+SYMBOL_FIFO_DEPTH = 32
+DROPPED_AT_END = 8 + 3 * SYMBOL_FIFO_DEPTH
 # cases whose flip request reaches the unit at a time that the stimulus does
 # not fix, so the reference does not model them
 UNMODELLED = ("flip", "flipstep")
@@ -286,9 +288,9 @@ def main():
             continue
         allowed = [case["map"]]
         psk8 = case["mod"] == "8PSK"
-        if case["kind"] in ("sweep", "operating", "pullin") and case["rate"] == "5/6" and case["mod"] in ("QPSK", "OQPSK"):
+        if case["kind"] in ("sweep", "operating", "pullin", "paced") and case["rate"] == "5/6" and case["mod"] in ("QPSK", "OQPSK"):
             allowed.append(3 - case["map"])
-        if psk8 and case["kind"] in ("sweep", "operating"):
+        if psk8 and case["kind"] in ("sweep", "operating", "paced"):
             allowed = rm.psk8_group(case["rate"], case["phase"], case["map"])
         if not lock or not hypothesis_lock or m not in allowed or phase != case["phase"]:
             failures.append(name + ": state lock %d hypothesis lock %d map %d phase %d, want map %s phase %d"
@@ -325,7 +327,7 @@ def main():
         # the restart that ends a case drops the code bits still in the pipeline
         tail = [(v, p) for v, p, _ in got[-TAIL_BITS:]]
         best = TAIL_BITS
-        for dropped in range(8):
+        for dropped in range(DROPPED_AT_END + 1):
             window = reference[len(reference) - dropped - TAIL_BITS:len(reference) - dropped]
             best = min(best, sum(1 for a, b in zip(tail, window) if a != b))
         if best:

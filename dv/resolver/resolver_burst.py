@@ -21,8 +21,11 @@ SOFT_WIDTH = 4
 QPSK_SIGMA = 0.25
 PSK8_SIGMA = 0.15
 BITS = {"BPSK": 1, "QPSK": 2, "8PSK": 3}
-# code bits that a restart can drop from the pipeline before they are sent
-DROPPED_AT_RESTART = 8
+# code bits that a restart can drop from the symbol FIFO (32 symbols), the
+# register and the pipeline before they are sent
+DROPPED_AT_RESTART = 8 + 3 * 32
+# clocks without stimulus that drain a full symbol FIFO at the ready rate of the test
+DRAIN_CLOCKS = 400
 QUARTER = 1
 START = 2
 END = 4
@@ -141,6 +144,10 @@ def generate(args):
     for carrier, generations in sorted(plan().items()):
         lines = []
         for generation, (mod, rate, bursts) in enumerate(generations):
+            # the symbols of a generation that ends whole leave the symbol
+            # FIFO before the next restart
+            if expected and expected[-1]["carrier"] == carrier and not expected[-1]["cut"]:
+                lines.append("6 0 %d 0 0 0 0 0 0" % DRAIN_CLOCKS)
             s = settings[rate]
             window, threshold, margin = s["window_log2"], s["threshold"], s["margin"]
             case = {"carrier": carrier, "generation": generation, "mod": mod, "rate": rate}

@@ -65,11 +65,13 @@ module tb_svk_resolver;
   //   3 flip     c
   //   4 carrier  c lock, carried by the symbols that follow
   //   5 burst    c burst_mode burst_fill, taken by the next restart of c
+  //   6 gap      - clocks, no line taken for that many clocks
   // ==========================================================================
   int     line_kind     [           $];
   int     line_carrier  [           $];
   int     line_field    [           $] [7];
   int     line_index;
+  int     gap_clocks;
   int     generation    [NUM_CARRIERS];
   int     burst_mode    [NUM_CARRIERS];
   int     burst_fill    [NUM_CARRIERS];
@@ -125,6 +127,7 @@ module tb_svk_resolver;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_index             <= 0;
+      gap_clocks             <= 0;
       carrier_resolver_valid <= 1'b0;
       regs_restart           <= '0;
       framer_resolver_flip   <= '0;
@@ -132,7 +135,10 @@ module tb_svk_resolver;
     end else begin
       regs_restart         <= '0;
       framer_resolver_flip <= '0;
-      if (!carrier_resolver_valid || carrier_resolver_ready) begin
+      if (gap_clocks > 0) begin
+        gap_clocks <= gap_clocks - 1;
+        if (carrier_resolver_ready) carrier_resolver_valid <= 1'b0;
+      end else if (!carrier_resolver_valid || carrier_resolver_ready) begin
         carrier_resolver_valid <= 1'b0;
         if (line_index < line_kind.size() && (($urandom % 100) < valid_percent)) begin
           int c;
@@ -165,6 +171,8 @@ module tb_svk_resolver;
           end else if (line_kind[line_index] == 5) begin
             burst_mode[c] = line_field[line_index][0];
             burst_fill[c] = line_field[line_index][1];
+          end else if (line_kind[line_index] == 6) begin
+            gap_clocks <= line_field[line_index][0] - 1;
           end else begin
             carrier_resolver_valid             <= 1'b1;
             carrier_resolver_item              <= '0;
@@ -224,12 +232,53 @@ module tb_svk_resolver;
   end
 
   // ==========================================================================
+  // Flow control and idle after a restart
+  // ==========================================================================
+  // Holds of carrier_resolver, the peak FIFO level, and the clocks after each
+  // restart until the idle report rises
+  longint holds;
+  int     fifo_peak;
+  logic   [NUM_CARRIERS-1:0] idle_watch;
+  logic   [NUM_CARRIERS-1:0] idle_seen;
+  int     idle_low      [NUM_CARRIERS];
+  int     idle_generation[NUM_CARRIERS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holds      <= 0;
+      fifo_peak  <= 0;
+      idle_watch <= '0;
+      idle_seen  <= '0;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        idle_low[c]        <= 0;
+        idle_generation[c] <= 0;
+      end
+    end else begin
+      if (carrier_resolver_valid && !carrier_resolver_ready) holds <= holds + 1;
+      if (int'(dut.u_front.fifo_level) > fifo_peak) fifo_peak <= int'(dut.u_front.fifo_level);
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (regs_restart[c]) begin
+          if (idle_seen[c]) $fdisplay(log_fd, "IDLE %0d %0d %0d", c, idle_generation[c], idle_low[c]);
+          idle_generation[c] <= generation[c] - 1;
+          idle_seen[c]  <= 1'b1;
+          idle_watch[c] <= 1'b1;
+          idle_low[c]   <= 0;
+        end else if (idle_watch[c]) begin
+          if (resolver_regs_idle[c]) idle_watch[c] <= 1'b0;
+          else idle_low[c] <= idle_low[c] + 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // End of test
   // ==========================================================================
   initial begin
     wait (rst_n === 1'b1);
     wait (stimulus_done === 1'b1 || cycle > max_cycles);
-    repeat (100) @(posedge clk);
+    // long enough to drain a full symbol FIFO at a low ready rate
+    repeat (1000) @(posedge clk);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (generation[c] >= 0) begin
         $fdisplay(log_fd, "STATE %0d %0d %0d %0d %0d %0d", c, generation[c], resolver_regs_lock[c],
@@ -245,6 +294,10 @@ module tb_svk_resolver;
       errors++;
       $display("watchdog at cycle %0d", cycle);
     end
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (idle_seen[c]) $fdisplay(log_fd, "IDLE %0d %0d %0d", c, idle_generation[c], idle_low[c]);
+    end
+    $fdisplay(log_fd, "FLOW %0d %0d", holds, fifo_peak);
     $fdisplay(log_fd, "END %0d", errors);
     $fclose(log_fd);
     $display("simulation done, %0d testbench errors, %0d cycles", errors, cycle);

@@ -30,10 +30,82 @@ module svk_resolver_front
 );
 
   // ==========================================================================
+  // Symbol FIFO
+  // ==========================================================================
+  svk_soft_item_t                                                 fifo_item;
+  logic                                                           fifo_valid;
+  logic                                                           fifo_push_ready;
+  logic                                                           fifo_push;
+  logic                                                           fifo_pop;
+  logic           [ SYMBOL_LEVEL_BITS-1:0]                        fifo_level;
+  logic           [CARRIER_INDEX_BITS-1:0]                        push_carrier;
+  logic           [CARRIER_INDEX_BITS-1:0]                        pop_carrier;
+  logic                                                           push_old;
+  logic                                                           pop_stale;
+  logic           [      NUM_CARRIERS-1:0][SYMBOL_LEVEL_BITS-1:0] queued_count;
+  logic           [      NUM_CARRIERS-1:0][SYMBOL_LEVEL_BITS-1:0] stale_count;
+
+  svk_fifo #(
+      .WIDTH($bits(svk_soft_item_t)),
+      .DEPTH(SYMBOL_FIFO_DEPTH)
+  ) u_symbols (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(carrier_resolver_valid),
+      .push_ready(fifo_push_ready),
+      .push_data (carrier_resolver_item),
+      .pop_valid (fifo_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (fifo_item),
+      .level     (fifo_level)
+  );
+
+  // Ready is the FIFO level compare alone
+  assign carrier_resolver_ready = fifo_push_ready;
+  assign fifo_push = carrier_resolver_valid && fifo_push_ready;
+  assign push_carrier = CARRIER_INDEX_BITS'(carrier_resolver_item.tag.carrier);
+  assign pop_carrier = CARRIER_INDEX_BITS'(fifo_item.tag.carrier);
+  assign push_old = (carrier_resolver_item.tag.epoch != regs_state[push_carrier].epoch);
+
+  // The FIFO keeps order, so the entries of c queued at its restart are the
+  // next ones of c to leave. Counting them marks a stale symbol without a
+  // search, also where the two-bit epoch has wrapped.
+  assign pop_stale = (stale_count[pop_carrier] != '0) || regs_restart[pop_carrier];
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_queued
+    logic push_here;
+    logic pop_here;
+    logic pop_stale_here;
+
+    assign push_here = fifo_push && (push_carrier == CARRIER_INDEX_BITS'(c));
+    assign pop_here = fifo_pop && (pop_carrier == CARRIER_INDEX_BITS'(c));
+    assign pop_stale_here = pop_here && (stale_count[c] != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_count[c] <= '0;
+        stale_count[c]  <= '0;
+      end else begin
+        if (push_here != pop_here) begin
+          queued_count[c] <= push_here ? queued_count[c] + 1'b1 : queued_count[c] - 1'b1;
+        end
+        if (regs_restart[c]) begin
+          stale_count[c] <= queued_count[c] + SYMBOL_LEVEL_BITS'(push_here) -
+                            SYMBOL_LEVEL_BITS'(pop_here);
+        end else if ((push_here && push_old) != pop_stale_here) begin
+          stale_count[c] <= pop_stale_here ? stale_count[c] - 1'b1 : stale_count[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Symbol register, one code bit leaves per clock
   // ==========================================================================
   logic                                    item_valid;
   svk_soft_item_t                          item;
+  logic                                    item_stale;
   logic           [         SLOT_BITS-1:0] item_slot;
   logic           [CARRIER_INDEX_BITS-1:0] item_carrier;
   logic                                    item_current;
@@ -43,6 +115,7 @@ module svk_resolver_front
   logic           [         SLOT_BITS-1:0] item_symbol_last_slot;
   logic           [         SLOT_BITS-1:0] item_last_slot;
   logic                                    item_last_bit;
+  logic                                    item_leave;
   logic                                    bit_fire;
   logic                                    burst_accept;
   logic                                    burst_first_bit;
@@ -50,6 +123,7 @@ module svk_resolver_front
 
   assign item_carrier = CARRIER_INDEX_BITS'(item.tag.carrier);
   assign item_current  = regs_state[item_carrier].enable && !regs_restart[item_carrier] &&
+                         !item_stale &&
                          (regs_state[item_carrier].epoch == item.tag.epoch);
   assign item_bpsk = (regs_config[item_carrier].modulation == MOD_BPSK);
   assign item_8psk = (regs_config[item_carrier].modulation == MOD_8PSK);
@@ -58,26 +132,27 @@ module svk_resolver_front
   assign item_live = item_current && burst_accept;
   assign bit_fire = item_valid && item_live && pipeline_advance;
 
-  assign carrier_resolver_ready = !item_valid;
+  // A stale symbol leaves without a code bit, and the next one follows at once
+  assign item_leave = !item_valid || !item_live || (bit_fire && item_last_bit);
+  assign fifo_pop = fifo_valid && item_leave;
 
-  // Stale symbols leave without a code bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_valid <= 1'b0;
+      item_stale <= 1'b0;
       item_slot  <= '0;
-    end else if (!item_valid) begin
-      item_valid <= carrier_resolver_valid;
+    end else if (item_leave) begin
+      item_valid <= fifo_valid;
+      item_stale <= pop_stale;
       item_slot  <= '0;
-    end else if (!item_live || (bit_fire && item_last_bit)) begin
-      item_valid <= 1'b0;
     end else if (bit_fire) begin
       item_slot <= item_slot + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!item_valid && carrier_resolver_valid) begin
-      item <= carrier_resolver_item;
+    if (fifo_pop) begin
+      item <= fifo_item;
     end
   end
 
@@ -302,9 +377,19 @@ module svk_resolver_front
     end
   end
 
+  // ==========================================================================
+  // Idle per carrier
+  // ==========================================================================
+  // Entries queued at a restart turn stale in its clock but are counted only
+  // from the next one, so the restart clock reports them from the queue count
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_idle
-    assign front_regs_idle[c] = !(item_valid && (item_carrier == CARRIER_INDEX_BITS'(c)) &&
-                                  (item.tag.epoch != regs_state[c].epoch));
+    logic register_old;
+    logic queue_old;
+
+    assign register_old = item_valid && (item_carrier == CARRIER_INDEX_BITS'(c)) &&
+                          (item_stale || (item.tag.epoch != regs_state[c].epoch));
+    assign queue_old = (stale_count[c] != '0) || (regs_restart[c] && (queued_count[c] != '0));
+    assign front_regs_idle[c] = !register_old && !queue_old;
   end
 
 endmodule

@@ -18,6 +18,12 @@ package svk_resolver_pkg;
   localparam int unsigned TIMEOUT_BITS = 16;
   localparam int unsigned SLOT_BITS = 2;
 
+  // --------------------------------------------------------------------------
+  // Symbol queue
+  // --------------------------------------------------------------------------
+  localparam int unsigned SYMBOL_FIFO_DEPTH = 32;
+  localparam int unsigned SYMBOL_LEVEL_BITS = $clog2(SYMBOL_FIFO_DEPTH + 1);
+
   // QPSK and OQPSK maps; 8PSK uses all sixteen map values as symmetries
   localparam logic [MAP_BITS-1:0] MAP_IDENTITY = 4'd0;
   localparam logic [MAP_BITS-1:0] MAP_ROTATE = 4'd1;
