@@ -833,6 +833,18 @@ against the plan as well as the unit against the reference.
        bit sent, event and final state equal to the reference. The stimulus
        generator first checks that noise-free symbols under every symmetry
        decide to their own code bits through the table of section 2.1
+   * - ``make test-resolver_flow``
+     - 16 carriers with resolver_viterbi always ready, symbols offered at
+       fixed clocks: BPSK in every clock, QPSK in every second, 8PSK in every
+       third, one 8PSK symbol beside three BPSK symbols in every six clocks,
+       and groups of two 8PSK symbols of every carrier back to back at 0.24
+       symbols a clock. The groups end with twelve symbols of one carrier
+       back to back and its restart while they are queued
+     - carrier_resolver_ready never low while a symbol is offered, the peak
+       FIFO level equal to that of a clock-by-clock model of section 10, every
+       code bit sent, final state and map equal to the reference, and after
+       every restart that drops code bits an idle report that falls in the
+       next clock and rises within 104 clocks
    * - ``make test-resolver_hypotheses_corner``
      - The plan of ``test-resolver_hypotheses`` on a 1-carrier build with
        3-bit soft values

@@ -6,6 +6,7 @@ import argparse
 import json
 import os
 import re
+from collections import defaultdict, deque
 
 import numpy as np
 
@@ -20,6 +21,8 @@ MARGIN = 4
 SIGMA = 0.25
 CASE_BITS = 5 * (1 << WINDOW_LOG2)
 TIMEOUT_SYMBOLS = 300
+# symbol FIFO of the flow control chapter, section 10
+SYMBOL_FIFO_DEPTH = 32
 NO_TIMEOUT = 60000
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "sw", "svk_regs.h")
 # noise at the operating point (QPSK at Es/N0 12 dB) and past it
@@ -118,6 +121,8 @@ def main():
     parser.add_argument("--window-log2", type=int, default=WINDOW_LOG2)
     parser.add_argument("--steps", action="store_true", help="the 90 degree step plan alone")
     parser.add_argument("--psk8", action="store_true", help="the 8PSK plan alone")
+    parser.add_argument("--paced", action="store_true", help="the flow-control plan alone, paced by clock")
+    parser.add_argument("--queue", help="queue model results of the paced plan")
     parser.add_argument("--stimulus", required=True)
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
@@ -127,6 +132,9 @@ def main():
     rate_rng = np.random.default_rng(args.seed + 1000)
     cases = []
     settings = rate_settings()
+    if args.paced:
+        write_paced(args, rng)
+        return
     if args.psk8:
         psk8_self_check(args.soft_width)
         cases = plan_psk8(rng, settings)
@@ -288,6 +296,164 @@ def plan_psk8(rng, settings):
         cases.append({"kind": "flip", "mod": "8PSK", "rate": rate, "offset": offset,
                       "transform": ["S%d" % s], "symmetry": s, "flips": flips})
     return cases
+
+
+def paced_case(rng, c, generation, mod, window_log2, soft_width):
+    """One sweep-like case of the paced plan with its symbols."""
+    rate = rm.RATES[int(rng.integers(0, len(rm.RATES)))]
+    length = rm.LENGTH[rate]
+    offsets = [2 * j for j in range(rm.QPSK_PHASES[rate])] if mod == "QPSK" else list(range(length))
+    offset = offsets[int(rng.integers(0, len(offsets)))]
+    case = {"kind": "paced", "mod": mod, "rate": rate, "offset": offset, "carrier": c, "generation": generation,
+            "window_log2": window_log2, "threshold": THRESHOLD[rate], "margin": MARGIN,
+            "timeout": NO_TIMEOUT, "lock_timeout": CARRIER_LOCK_TIMEOUT, "lock_changes": [[0, 1]]}
+    if mod == "8PSK":
+        symmetry = int(rng.integers(0, 16))
+        case.update({"transform": ["S%d" % symmetry], "symmetry": symmetry, "map": symmetry, "truth": symmetry})
+        case["symbols"] = psk8_symbols(rng, rate, offset, CASE_BITS, [symmetry], None, soft_width)
+    else:
+        names = ["I", "R2"] if mod == "BPSK" else ["I", "R", "R2", "R3", "S", "RS", "R2S", "R3S"]
+        name = names[int(rng.integers(0, len(names)))]
+        case.update({"transform": [name], "map": rm.expected_map(name, mod == "BPSK")})
+        case["symbols"] = symbols(rng, mod, rate, offset, CASE_BITS, [compose([name])], None, soft_width)
+    case["phase"] = offset % length
+    return case
+
+
+def paced_queue(timeline):
+    """Clock-by-clock model of the symbol FIFO and register of the flow
+    control chapter: a symbol holds the register one clock per code bit, a
+    stale one a single clock, and the next one enters in the clock after the
+    last bit leaves. Returns the peak FIFO level."""
+    restarts = defaultdict(list)
+    for t, (kind, c, _) in enumerate(timeline):
+        if kind == "restart":
+            restarts[c].append(t)
+    fifo = deque()
+    remaining = 0
+    register = None
+    peak = 0
+    for t, (kind, c, index) in enumerate(timeline + [("idle", 0, 0)] * (4 * SYMBOL_FIFO_DEPTH)):
+        if register is not None:
+            # a restart turns the held symbol stale, and it leaves in that clock
+            carrier, pushed = register
+            if any(pushed <= r <= t for r in restarts[carrier]):
+                remaining = min(remaining, 1)
+        leave = remaining <= 1
+        if remaining > 0:
+            remaining -= 1
+        if remaining == 0:
+            register = None
+        if leave and fifo:
+            carrier, pushed, k = fifo.popleft()
+            stale = any(pushed <= r <= t + 1 for r in restarts[carrier])
+            remaining = 1 if stale else k
+            register = (carrier, pushed)
+        if kind == "symbol":
+            fifo.append((c, t, index))
+        peak = max(peak, len(fifo))
+    return peak
+
+
+def write_paced(args, rng):
+    """Symbols offered at fixed clocks with resolver_viterbi always ready: BPSK
+    in every clock, QPSK in every second, 8PSK in every third, 8PSK beside
+    three BPSK symbols, and 8PSK groups of two symbols a carrier at 0.24
+    symbols a clock. The groups end with one carrier's last twelve symbols
+    back to back and its restart."""
+    phases = [("BPSK", 0), ("QPSK", 1), ("8PSK", 2), ("mixed", 0), ("groups", 0)]
+    cases = []
+    timeline = []
+    lines = []
+
+    def emit(kind, c, line, index=0):
+        lines.append(line)
+        timeline.append((kind, c, index))
+
+    def gap(n):
+        if n:
+            lines.append("6 0 %d 0 0 0 0 0 0" % n)
+            timeline.extend([("idle", 0, 0)] * n)
+
+    def symbol(case, k):
+        values = list(case["symbols"][k]) + [0] * (6 - len(case["symbols"][k]))
+        bits = 1 if case["mod"] == "BPSK" else 3 if case["mod"] == "8PSK" else 2
+        emit("symbol", case["carrier"], "1 %d %d %d 0 %d %d %d %d" % (case["carrier"], values[0], values[1],
+                                                                     *values[2:]), bits)
+
+    for generation, (name, spacing) in enumerate(phases):
+        mods = []
+        for c in range(args.carriers):
+            if name == "mixed":
+                mods.append("8PSK" if c % 2 == 0 or args.carriers == 1 else "BPSK")
+            elif name == "groups":
+                mods.append("8PSK")
+            else:
+                mods.append(name)
+        phase_cases = [paced_case(rng, c, generation, mods[c], args.window_log2, args.soft_width)
+                       for c in range(args.carriers)]
+        for case in phase_cases:
+            c = case["carrier"]
+            emit("restart", c, "2 %d %d %d %d %d %d %d %d" % (c, rm.MOD_CODES[case["mod"]], rm.RATES.index(case["rate"]),
+                                                            case["window_log2"], case["threshold"], case["margin"],
+                                                            case["timeout"], case["lock_timeout"]))
+        cursor = [0] * args.carriers
+        left = lambda c: len(phase_cases[c]["symbols"]) - cursor[c]
+
+        def take(c, n):
+            for _ in range(min(n, left(c))):
+                symbol(phase_cases[c], cursor[c])
+                cursor[c] += 1
+
+        if name in ("BPSK", "QPSK", "8PSK"):
+            while any(left(c) for c in range(args.carriers)):
+                live = [c for c in range(args.carriers) if left(c)]
+                take(live[int(rng.integers(0, len(live)))], 1)
+                gap(spacing)
+        elif name == "mixed":
+            psk8 = [c for c in range(args.carriers) if mods[c] == "8PSK"]
+            bpsk = [c for c in range(args.carriers) if mods[c] == "BPSK"]
+            while any(left(c) for c in range(args.carriers)):
+                live8 = [c for c in psk8 if left(c)]
+                if live8:
+                    take(live8[int(rng.integers(0, len(live8)))], 1)
+                for _ in range(3):
+                    live1 = [c for c in bpsk if left(c)]
+                    if live1:
+                        take(live1[int(rng.integers(0, len(live1)))], 1)
+                # two more clocks of the register per 8PSK symbol
+                gap(2 if live8 else 0)
+        else:
+            final = 12
+            period = int(np.ceil(2 * args.carriers / 0.24))
+            while any(left(c) for c in range(args.carriers)):
+                start = len(timeline)
+                order = list(rng.permutation(args.carriers))
+                for c in order:
+                    if c == 0 and left(0) <= final + 2:
+                        continue
+                    take(int(c), 2)
+                if not any(left(c) for c in range(1, args.carriers)):
+                    take(0, left(0))
+                    emit("restart", 0, "2 0 %d %d %d %d %d %d %d" % (
+                        rm.MOD_CODES["8PSK"], rm.RATES.index(phase_cases[0]["rate"]), phase_cases[0]["window_log2"],
+                        phase_cases[0]["threshold"], phase_cases[0]["margin"], phase_cases[0]["timeout"],
+                        phase_cases[0]["lock_timeout"]))
+                    break
+                gap(max(period - (len(timeline) - start), 0))
+        cases += phase_cases
+
+    peak = paced_queue(timeline)
+    with open(args.stimulus, "w") as f:
+        f.write("\n".join(lines) + "\n")
+    with open(args.plan, "w") as f:
+        json.dump(cases, f)
+    symbols_offered = sum(1 for kind, _, _ in timeline if kind == "symbol")
+    with open(args.queue, "w") as f:
+        json.dump({"peak": peak, "clocks": len(timeline), "symbols": symbols_offered,
+                   "fifo_depth": SYMBOL_FIFO_DEPTH}, f)
+    print("generated %d paced cases on %d carriers, %d symbols in %d clocks, model FIFO peak %d"
+          % (len(cases), args.carriers, symbols_offered, len(timeline), peak))
 
 
 def turn_plan(case, window_bits):

@@ -84,3 +84,18 @@ test-resolver_burst: venv
 	  +max_cycles=20000000 +stimulus=$(BUILD)/resolver_burst/stimulus.txt +log=$(BUILD)/resolver_burst/events.log
 	$(PYTHON) dv/resolver/resolver_burst.py check --plan $(BUILD)/resolver_burst/plan.json \
 	  --log $(BUILD)/resolver_burst/events.log
+
+TESTS += resolver_flow
+.PHONY: test-resolver_flow
+test-resolver_flow: venv
+	mkdir -p $(BUILD)/resolver_flow
+	$(call sim_build,resolver_16_4,tb_svk_resolver,-GNUM_CARRIERS=16 -GSOFT_WIDTH=4 $(RESOLVER_SOURCES))
+	$(PYTHON) dv/resolver/gen_resolver.py --carriers 16 --seed 31 --paced \
+	  --stimulus $(BUILD)/resolver_flow/stimulus.txt --plan $(BUILD)/resolver_flow/plan.json \
+	  --queue $(BUILD)/resolver_flow/queue.json
+	$(BUILD)/tb/resolver_16_4/tb_svk_resolver $(SIM_RUN_ARGS) +seed=31 +ready_percent=100 +valid_percent=100 \
+	  +stimulus=$(BUILD)/resolver_flow/stimulus.txt +log=$(BUILD)/resolver_flow/events.log
+	$(PYTHON) dv/resolver/check_resolver.py --plan $(BUILD)/resolver_flow/plan.json \
+	  --log $(BUILD)/resolver_flow/events.log
+	$(PYTHON) dv/resolver/check_flow.py --plan $(BUILD)/resolver_flow/plan.json \
+	  --queue $(BUILD)/resolver_flow/queue.json --log $(BUILD)/resolver_flow/events.log
