@@ -1,11 +1,12 @@
 Ambiguity and node-sync resolver
 --------------------------------
 
-The resolver splits each symbol into code bits and runs them through a
-four-stage pipeline at one code bit per clock. All stages advance together and
-stop while the output register is stalled. The per-carrier state of a stage is
-read and written by that stage alone, so consecutive code bits of one carrier
-need no forwarding between stages.
+The resolver queues the symbols of all carriers in one FIFO, splits each
+symbol into code bits and runs them through a four-stage pipeline at one code
+bit per clock. All stages advance together and stop while the output register
+is stalled. The per-carrier state of a stage is read and written by that stage
+alone, so consecutive code bits of one carrier need no forwarding between
+stages.
 
 1. Pipeline
 ~~~~~~~~~~~
@@ -17,6 +18,9 @@ The table gives the work of each stage.
 
    * - Stage
      - Work
+   * - symbol FIFO
+     - 32 symbols in arrival order (svk_fifo), with the per-carrier counts of
+       queued and stale entries
    * - symbol register
      - holds one symbol for one clock per code bit, with its carrier lock flag
        and the slot of the bit in the symbol
@@ -50,9 +54,11 @@ the current bit, where s is the current bit's slot, so the package folds the
 taps into three residue parities per rate and s0 rotates them by the slot.
 Sixteen syndromes then need four parity trees, as QPSK needs two.
 
-The register empties one clock after the last code bit of a symbol, so an
-8PSK symbol takes four clocks. At 80 Msym/s of 8PSK the register is busy
-96% of the time, and every stage behind it takes one code bit per clock.
+The register loads the FIFO head in the clock in which its last code bit
+leaves, so a BPSK symbol takes one clock, a QPSK or OQPSK symbol two and an
+8PSK symbol three. A stale symbol leaves in one clock. At 80 Msym/s of 8PSK
+the register is busy 72% of the time, and every stage behind it takes one code
+bit per clock.
 
 A BPSK symbol gives one hard bit from I to the direct history. Stage s1 offers
 map 0 alone to the sweep for a BPSK carrier, s3 drops its flip requests and
@@ -81,7 +87,9 @@ carrier and word, cleared at restart, makes an unwritten word read as zero.
 Per carrier the flops hold the code bit count, the position in the period,
 four 50-bit histories, the sweep best, the hypothesis, lock, resolver lock,
 hold-over, current weight, timeout count, two steady flags and the pending
-resolution change and flip, about 300 bits.
+resolution change and flip, about 300 bits. The symbol FIFO holds 32 soft
+items of 41 bits in flops, and every carrier has a 6-bit count of its queued
+entries and a 6-bit count of its stale ones.
 
 The carrier lock flag travels with its symbol through the symbol register and
 with each code bit through s1 and s2, and s3 reads it from the code bit. No
@@ -118,6 +126,42 @@ also drives resolver_carrier_lock, which carrier recovery reads as the
 resolver's part of decoding. A code bit sent
 while the resolver lock flop is clear, or without carrier lock, leaves with
 resolution_change set.
+
+3.1 Symbol FIFO depth
+^^^^^^^^^^^^^^^^^^^^^
+
+carrier_resolver_ready is the level compare of the FIFO. A carrier i with
+symbol rate r_i (symbols per clock) delivers at most r_i T + b symbols in any
+T consecutive clocks. Every symbol holds the register for at most three
+clocks, so in a busy period of T clocks at least (T - 2) / 3 symbols leave,
+while at most T times the sum of r_i plus N b arrive for N carriers. The rate
+rules keep the sum of r_i at or below 80 / 333.33 = 0.24, which is less than
+1/3, so the FIFO and the register together never hold more than N b + 2/3
+symbols. The FIFO therefore needs N b entries.
+
+The burst term b is 2. One symbol comes from the symbol instants, which fall
+on the carrier's sample clocks, so T clocks can hold one instant more than
+r_i T. The other covers a symbol that the shared queues of timing recovery
+and carrier recovery hold back while the carrier's next symbol catches up
+with it. With 16 carriers this gives 32 entries. While the resolver does not
+hold it, carrier recovery also delivers an 8PSK symbol at least three clocks
+before the next symbol of any carrier, which is the register's own pace, so a
+long run of 8PSK symbols never builds up in the FIFO. Groups of two 8PSK
+symbols of each of 16 carriers, offered back to back at 0.24 symbols a clock,
+reach a level of 21 in the ``resolver_flow`` test.
+
+3.2 Stale symbols and idle
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The FIFO keeps order, so the entries of carrier c that are queued at its
+restart are the next ones of c to leave. The restart copies c's queued count,
+with the entry pushed in that clock, into its stale count. A symbol that
+arrives with an old epoch adds one, and every entry of c that leaves while the
+stale count is not zero is marked stale in the register and takes one from
+it. No entry is searched, and the mark does not rely on the 2-bit epoch,
+which wraps after four restarts. The front reports c not idle while the stale
+count of c is not zero, in the restart clock when c has queued entries, and
+while the register holds a stale or old-epoch symbol of c.
 
 4. Burst carriers
 ~~~~~~~~~~~~~~~~~
