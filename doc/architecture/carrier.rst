@@ -247,8 +247,8 @@ are at least seven clocks apart, and it leaves room for one 8PSK symbol in
 three clocks against 0.24 symbols a clock in all. A burst of symbols of
 several carriers is delayed by at most two clocks for each 8PSK symbol ahead
 of it and waits in the input buffer and in the output queue of timing
-recovery. The resolver takes one 8PSK symbol in four clocks, so over a long
-burst the output credit and not the block sets the pace. The checker asserts
+recovery. The resolver takes one 8PSK symbol in three clocks behind its
+symbol FIFO, so over a long burst the block sets the pace. The checker asserts
 that C6 is empty whenever a later pair is in the multipliers.
 
 6. Configuration copy

@@ -468,8 +468,8 @@ same carrier is still being processed (seven clocks), while the output buffer
 cannot take every item under way, or in the two clocks after an 8PSK item
 starts, because the soft scale of an 8PSK item takes three clocks. The unit
 therefore starts at most one 8PSK item in three clocks, more than the rate
-rules need (0.24 symbols a clock in all) and more than the resolver takes (one
-8PSK symbol in four clocks). Items of one carrier spaced seven or more clocks
+rules need (0.24 symbols a clock in all) and the pace at which the resolver
+takes 8PSK symbols (one in three clocks). Items of one carrier spaced seven or more clocks
 apart are never held when the output is ready, provided that every item
 follows the last accepted 8PSK item by at least three clocks. At the
 per-carrier limit of one symbol per 8.33 clocks, timing recovery can deliver
