@@ -41,14 +41,16 @@ module svk_resolver_checker_front
   typedef struct packed {
     svk_soft_item_t item;
     logic           old;
+    int unsigned    restarts;
   } shadow_entry_t;
 
   // ==========================================================================
   // Shadow FIFO
   // ==========================================================================
-  // An entry is old when it arrived with an earlier epoch, in the restart
-  // clock of its carrier or before that restart
+  // An entry is old when it arrived with an earlier epoch or in the restart
+  // clock of its carrier, or when its carrier has restarted since
   shadow_entry_t                           shadow          [           $];
+  int unsigned                             restarts        [NUM_CARRIERS];
   logic                                    register_old;
   int unsigned                             shadow_queued   [NUM_CARRIERS];
   int unsigned                             shadow_old      [NUM_CARRIERS];
@@ -62,18 +64,27 @@ module svk_resolver_checker_front
   assign push_fire    = carrier_resolver_valid && carrier_resolver_ready;
   assign push_carrier = CARRIER_INDEX_BITS'(carrier_resolver_item.tag.carrier);
 
+  function automatic logic entry_old(input shadow_entry_t entry);
+    logic [CARRIER_INDEX_BITS-1:0] carrier;
+    carrier = CARRIER_INDEX_BITS'(entry.item.tag.carrier);
+    return entry.old || (entry.restarts != restarts[carrier]) || regs_restart[carrier];
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();
       register_old <= 1'b0;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        restarts[carrier] <= 0;
+      end
     end else begin
-      for (int index = 0; index < shadow.size(); index++) begin
-        if (regs_restart[CARRIER_INDEX_BITS'(shadow[index].item.tag.carrier)]) begin
-          shadow[index].old = 1'b1;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (regs_restart[carrier]) begin
+          restarts[carrier] <= restarts[carrier] + 1;
         end
       end
       if (fifo_pop && shadow.size() != 0) begin
-        register_old <= shadow[0].old;
+        register_old <= shadow_head_old;
         void'(shadow.pop_front());
       end else if (item_leave) begin
         register_old <= 1'b0;
@@ -84,8 +95,8 @@ module svk_resolver_checker_front
                          regs_restart[push_carrier]
                          || (
                          carrier_resolver_item.tag.epoch != regs_state[push_carrier].epoch
-                         )
-                         });
+                         ),
+                         restarts: restarts[push_carrier]});
       end
     end
   end
@@ -97,14 +108,13 @@ module svk_resolver_checker_front
     end
     for (int index = 0; index < shadow.size(); index++) begin
       shadow_queued[int'(CARRIER_INDEX_BITS'(shadow[index].item.tag.carrier))]++;
-      if (shadow[index].old || regs_restart[CARRIER_INDEX_BITS'(shadow[index].item.tag.carrier)]) begin
+      if (entry_old(shadow[index])) begin
         shadow_old[int'(CARRIER_INDEX_BITS'(shadow[index].item.tag.carrier))]++;
       end
     end
-    shadow_level = shadow.size();
-    shadow_head = (shadow.size() != 0) ? shadow[0].item : '0;
-    shadow_head_old = (shadow.size() != 0) &&
-        (shadow[0].old || regs_restart[CARRIER_INDEX_BITS'(shadow[0].item.tag.carrier)]);
+    shadow_level    = shadow.size();
+    shadow_head     = (shadow.size() != 0) ? shadow[0].item : '0;
+    shadow_head_old = (shadow.size() != 0) && entry_old(shadow[0]);
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       shadow_idle[carrier] = (shadow_old[carrier] == 0) &&
           !(item_valid && (CARRIER_INDEX_BITS'(item.tag.carrier) == CARRIER_INDEX_BITS'(carrier)) &&
