@@ -57,7 +57,12 @@ the ready comes from a flop and C0 issues from the buffer head. A pending
 preload of the carrier and its frequency are taken into the buffer with the
 first current symbol accepted after the preload, and the carrier's pending bit
 is cleared at that acceptance. A preload therefore goes to the same symbol as
-when it was captured at issue. The table lists the stages.
+when it was captured at issue. While a symbol waits at a full input, the
+preload fields offered beside it follow the carrier's pending preload until
+the symbol is accepted. The unit test ``carrier_held_preload`` drives preloads
+in that window on four carriers of every modulation, with the output held
+while items of a filler carrier fill the input, and compares every output with
+the model. The table lists the stages.
 
 .. list-table:: Symbol pipeline
    :header-rows: 1
@@ -247,8 +252,8 @@ are at least seven clocks apart, and it leaves room for one 8PSK symbol in
 three clocks against 0.24 symbols a clock in all. A burst of symbols of
 several carriers is delayed by at most two clocks for each 8PSK symbol ahead
 of it and waits in the input buffer and in the output queue of timing
-recovery. The resolver takes one 8PSK symbol in four clocks, so over a long
-burst the output credit and not the block sets the pace. The checker asserts
+recovery. The resolver takes one 8PSK symbol in three clocks behind its
+symbol FIFO, so over a long burst the block sets the pace. The checker asserts
 that C6 is empty whenever a later pair is in the multipliers.
 
 6. Configuration copy
