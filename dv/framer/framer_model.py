@@ -118,12 +118,15 @@ def scramble_mask(position):
 class SpecSync:
     """Sync search of the interface specification for one carrier: the
     candidate queue, the flywheel in lock, the search beside a lock until it
-    is confirmed with its standby and takeover, polarity and group phase.
+    is confirmed with its standby and takeovers, polarity and group phase.
+    The window is kept as received and read through one polarity flag.
     Re-resolution marks are not modelled; the streams given to it carry none."""
 
-    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0, beside=True):
+    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0, beside=True,
+                 mixed=False):
         self.hits = max(hits, 1)
         self.beside = beside
+        self.mixed = mixed
         self.misses = max(misses, 1)
         self.timeout = timeout
         self.hunt_count = 0
@@ -133,6 +136,7 @@ class SpecSync:
         self.reach_bits = []
         self.scored = False
         self.confirm = 0
+        self.proven = False
         self.capacity = capacity
         self.invert = 0
         self.window = 0
@@ -146,6 +150,7 @@ class SpecSync:
         self.start_bits = []
         self.standby_bits = []
         self.takeover_bits = []
+        self.handover_bits = []
         self.confirm_bits = []
         self.loss_bits = []
         self.held = 0
@@ -157,12 +162,12 @@ class SpecSync:
     def fresh(window, invert, position):
         return {"due": position + CODEWORD * 8, "hits": 1, "invert": invert,
                 "polarity": False, "previous": window == 0xB8, "group": False,
-                "confirmed": False, "slot": 0}
+                "confirmed": False, "slot": 0, "scores": 0}
 
     @staticmethod
     def classify(candidate, window):
-        """Sync position of one candidate; returns hit, slip and the sync
-        value, and updates the candidate."""
+        """Sync position of one candidate; returns hit, slip and abandon, and
+        updates the candidate."""
         slot = (candidate["slot"] + 1) % GROUP
         expected = 0xB8 if slot == 0 else 0x47
         group = candidate["group"]
@@ -190,6 +195,14 @@ class SpecSync:
                     abandon = True
         return hit, slip, abandon
 
+    def seen(self, invert):
+        """Window through one polarity flag. With mixed set the window is
+        kept through the carrier's flag, as a check of the cases that need
+        the window as received."""
+        if self.mixed:
+            return self.window ^ (0xFF if invert != self.invert else 0)
+        return self.window ^ (0xFF if invert else 0)
+
     def searching(self):
         """With beside off, the search of the earlier framer chapter, which
         stopped at lock and dropped the candidates"""
@@ -197,7 +210,7 @@ class SpecSync:
             return self.locked is None
         return self.locked is None or self.confirm < CONFIRM_SCORES
 
-    def lock(self, candidate, position):
+    def lock(self, candidate, position, rise=True):
         if not self.beside:
             self.queue = []
         self.locked = candidate
@@ -205,40 +218,60 @@ class SpecSync:
         self.next_sync = position + CODEWORD * 8
         self.miss_count = 0
         self.confirm = 0
+        self.proven = False
         self.delivering = False
-        self.lock_bits.append(position)
+        if rise:
+            self.lock_bits.append(position)
         self.start_check(position)
 
     def offer(self, candidate, position):
-        """A candidate at framer_hits: lock in HUNT, else the standby if the
-        carrier has none, else held in the queue."""
+        """A candidate at framer_hits: lock in HUNT, takeover of an unproven
+        flywheel, else the standby if the carrier has none, else held in the
+        queue with its count at framer_hits."""
         if self.locked is None:
             self.lock(candidate, position)
+        elif not self.proven:
+            displaced = self.locked
+            fresh = self.miss_count == 0
+            displaced["due"] = self.next_sync
+            displaced["invert"] = self.invert
+            displaced["scores"] = 0
+            self.takeover_bits.append(position)
+            self.lock(candidate, position, rise=False)
+            if fresh and self.standby is None:
+                self.standby = displaced
+                self.standby_bits.append(position)
         elif self.standby is None:
+            candidate["scores"] = 0
             self.standby = candidate
             self.standby_bits.append(position)
-            if self.miss_count:
-                self.take_over(position)
         elif len(self.queue) < self.capacity:
             self.held += 1
             self.queue.append(candidate)
         else:
             self.overflows += 1
 
-    def take_over(self, position):
-        """The standby takes the lock as if it had locked at its own last sync
-        position. Delivery starts there only if that is this bit."""
+    def hand_over(self, position):
+        """The standby takes the lock at a sync position of the flywheel.
+        Delivery stops, and a standby that scored twice in a row confirms."""
         standby = self.standby
         self.standby = None
         self.locked = standby
         self.invert = standby["invert"]
         self.next_sync = standby["due"]
         self.miss_count = 0
-        self.confirm = 0
+        self.confirm = standby["scores"]
+        self.proven = standby["scores"] > 0
         self.delivering = False
-        self.takeover_bits.append(position)
-        if standby["due"] == position + CODEWORD * 8:
-            self.start_check(position)
+        self.handover_bits.append(position)
+        if self.confirm >= CONFIRM_SCORES:
+            self.confirmed(position)
+
+    def confirmed(self, position):
+        # Confirmation ends the search
+        self.confirm_bits.append(position)
+        self.queue = []
+        self.standby = None
 
     def start_check(self, position):
         candidate = self.locked
@@ -250,7 +283,8 @@ class SpecSync:
         for position, value in enumerate(bits):
             if until_start and self.start_bits:
                 break
-            self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
+            stored = value ^ self.invert if self.mixed else value
+            self.window = ((self.window << 1) | stored) & 0xFF
             self.scored = False
             if self.locked is not None and position == self.next_sync:
                 self.flywheel(position)
@@ -284,15 +318,13 @@ class SpecSync:
             self.flip_bits.append(position)
             self.flip_pending = False
 
-    def flipped(self, candidate):
-        return 0xFF if candidate["invert"] != self.invert else 0
-
     def check_standby(self, position):
         standby = self.standby
-        hit, slip, _ = self.classify(standby, self.window ^ self.flipped(standby))
+        hit, slip, _ = self.classify(standby, self.seen(standby["invert"]))
         if hit or slip:
             self.scored = True
             standby["due"] = position + CODEWORD * 8
+            standby["scores"] = min(standby["scores"] + 1, CONFIRM_SCORES)
         else:
             self.standby = None
 
@@ -300,17 +332,17 @@ class SpecSync:
         due = self.queue and self.queue[0]["due"] == position
         if due:
             candidate = self.queue.pop(0)
-            hit, slip, _ = self.classify(candidate, self.window ^ self.flipped(candidate))
+            hit, slip, _ = self.classify(candidate, self.seen(candidate["invert"]))
             if hit or slip:
                 self.scored = True
                 candidate["hits"] = min(candidate["hits"] + 1, self.hits)
                 candidate["due"] = position + CODEWORD * 8
-                if candidate["hits"] >= self.hits:
+                if candidate["hits"] == self.hits:
                     self.offer(candidate, position)
                 else:
                     self.queue.append(candidate)
-        elif self.window in (0x47, 0xB8):
-            candidate = self.fresh(self.window, self.invert, position)
+        elif self.seen(self.invert) in (0x47, 0xB8):
+            candidate = self.fresh(self.seen(self.invert), self.invert, position)
             if self.hits == 1:
                 self.offer(candidate, position)
             elif len(self.queue) < self.capacity:
@@ -320,7 +352,7 @@ class SpecSync:
 
     def flywheel(self, position):
         candidate = self.locked
-        hit, slip, abandon = self.classify(candidate, self.window)
+        hit, slip, abandon = self.classify(candidate, self.seen(self.invert))
         self.invert = candidate["invert"]
         self.next_sync = position + CODEWORD * 8
         if abandon:
@@ -330,20 +362,19 @@ class SpecSync:
         if hit or slip:
             self.scored = True
             self.miss_count = 0
+            self.proven = True
             if self.confirm < CONFIRM_SCORES:
                 self.confirm += 1
                 if self.confirm == CONFIRM_SCORES:
-                    # Confirmation ends the search
-                    self.confirm_bits.append(position)
-                    self.queue = []
-                    self.standby = None
+                    self.confirmed(position)
         else:
             if self.confirm < CONFIRM_SCORES:
                 self.confirm = 0
-            if self.standby is not None:
-                self.take_over(position)
+            losing = self.miss_count + 1 >= self.misses
+            if self.standby is not None and (not self.proven or losing):
+                self.hand_over(position)
                 return
-            if self.miss_count + 1 >= self.misses:
+            if losing:
                 # Candidates stay for the search in HUNT, none after confirmation
                 self.locked = None
                 self.losses += 1
@@ -464,11 +495,15 @@ def sweep_bounds(rng):
                 model = SpecSync(hits, 3).run(bits, until_start=True)
                 if model.lock_bits[:1] != [7 + lock_bound(hits)]:
                     raise SystemExit(f"sweep H={hits} slot {skip}: lock {model.lock_bits[:1]}")
+                # At one hit every random match of the payload takes the true
+                # lock over, so only the lock bit is bounded
+                if hits == 1:
+                    continue
                 start = model.start_bits[0] - 7
                 if start % period or start > start_bound(hits):
                     raise SystemExit(f"sweep H={hits} slot {skip}: start {start}")
                 worst = max(worst, start)
-        if worst != start_bound(hits):
+        if hits > 1 and worst != start_bound(hits):
             raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
 
 
@@ -521,7 +556,7 @@ def generate_bounds(args):
     # sync), inverted, bytes of 0x47 in the lead
     plan = [(0, 3, rng.randrange(900, 1600), 0, False, 0),
             (1, 3, rng.randrange(900, 1600), 7, True, 0),
-            (2, 1, 0, 7, False, 0),
+            (2, 2, 0, 7, False, 0),
             (3, 2, rng.randrange(900, 1600), 6, True, 0),
             (4, 8, rng.randrange(900, 1600), 3, False, 0),
             (5, 15, rng.randrange(900, 1600), 5, True, 0),
@@ -760,13 +795,20 @@ def false_lock_stream(rng, case, codewords):
     at which the new map arrives, the bits that the traceback spoils, then
     the transmitted stream from lead bits before true sync byte s0. Chosen
     payload bytes place 0x47 at d bits before sync byte s0 + k for each
-    (k, d), and sync byte s0 + k has a bit in error for each k spoiled.
-    Returns the bits, the transmitter, the bit of s0 and the codeword that
-    s0 starts."""
+    (k, d), sync byte s0 + k has a bit in error for each k spoiled, and each
+    forced (offset, value) writes the window that ends offset bits after s0
+    as received. Without flips the stream starts at the transmitter's first
+    bit. Returns the bits, the transmitter, the bit of s0 and the codeword
+    that s0 starts."""
     period = 8 * CODEWORD
-    noise = [rng.randrange(2) for _ in range((case["turn_after"] + 2) * case["timeout"] * period)]
-    early = SpecSync(case["hits"], case["misses"], timeout=case["timeout"]).run(noise)
-    turn = early.flip_bits[case["turn_after"] - 1] + 1 + FLIP_LATENCY_BITS
+    if case["turn_after"]:
+        noise = [rng.randrange(2) for _ in range((case["turn_after"] + 2) * case["timeout"] *
+                                                 period)]
+        early = SpecSync(case["hits"], case["misses"], timeout=case["timeout"]).run(noise)
+        turn = early.flip_bits[case["turn_after"] - 1] + 1 + FLIP_LATENCY_BITS
+        traceback = [rng.randrange(2) for _ in range(TRACEBACK_ERROR_BITS)]
+    else:
+        noise, turn, traceback = [], 0, []
     tx = Transmitter(rng, identical=False)
     first = case["first"]
     for k, d in case["false"]:
@@ -774,63 +816,97 @@ def false_lock_stream(rng, case, codewords):
     sent = tx.bits(codewords)
     for k in case["spoiled"]:
         sent[(first + k) * period] ^= 1
-    traceback = [rng.randrange(2) for _ in range(TRACEBACK_ERROR_BITS)]
-    bits = noise[:turn] + traceback + sent[first * period + 7 - case["lead"]:]
-    return bits, tx, turn + TRACEBACK_ERROR_BITS + case["lead"], first
+    if case["invert"]:
+        sent = [bit ^ 1 for bit in sent]
+    start = first * period + 7 - case["lead"]
+    bits = noise[:turn] + traceback + sent[start:]
+    s0 = turn + len(traceback) + case["lead"]
+
+    # Forced windows lie before the delivery start and leave the sync bytes
+    for offset, value in case["forced"]:
+        end = s0 + offset
+        bits[end - 7:end + 1] = [(value >> (7 - bit)) & 1 for bit in range(8)]
+    for k in range(-first, codewords - first):
+        sync = (first + k) * period
+        if sync >= start and bits[s0 + k * period - 7:s0 + k * period + 1] != sent[sync:sync + 8]:
+            raise SystemExit(f"a forced window overwrites sync byte s0 + {k}")
+    return bits, tx, s0, first
 
 
-def false_lock_kind(case, model, s0):
-    """Whether the search of the case does what the case is for: the true
-    candidate takes over at once, from the standby, past a held candidate,
-    or locks from the candidates kept at a loss."""
+def false_lock_kind(case, model, s0, bits):
+    """Whether the search of the case does what the case is for"""
     period = 8 * CODEWORD
-    true_phase = [bit for bit in model.takeover_bits if bit >= s0 and (bit - s0) % period == 0]
+    hits = case["hits"]
+    lock = s0 + (hits - 1) * period
+    confirm = model.confirm_bits[-1:]
     kind = case["kind"]
-    if kind == "immediate":
-        return any(bit in model.standby_bits for bit in true_phase)
-    if kind == "standby":
-        return any((bit - s0) % period == 0 and bit not in model.takeover_bits
-                   for bit in model.standby_bits) and model.takeover_bits != []
+    if kind == "takeover":
+        return lock in model.takeover_bits and \
+            any(0 < lock - bit < period for bit in model.lock_bits) and \
+            confirm == [lock + 2 * period]
+    if kind == "handback":
+        return lock in model.lock_bits and \
+            any(lock < bit < lock + period for bit in model.takeover_bits) and \
+            model.handover_bits and confirm == [lock + 2 * period]
+    gained = lock in model.lock_bits + model.takeover_bits
+    later = [bit for bit in model.takeover_bits + model.handover_bits if bit > lock]
+    if kind == "proven":
+        return gained and any(bit > lock for bit in model.standby_bits) and not later and \
+            confirm == [lock + 4 * period]
+    if kind == "proven_lost":
+        return gained and any(bit > lock for bit in model.standby_bits) and later and \
+            any(bit > lock for bit in model.loss_bits)
     if kind == "held":
-        return model.held > 0
+        return model.held > 0 and any((bit - s0) % period == 0 for bit in model.standby_bits) \
+            and model.handover_bits
     if kind == "kept":
-        return any(0 < lock - loss < period and (lock - s0) % period == 0
-                   for loss in model.loss_bits for lock in model.lock_bits)
+        return any(0 < rise - loss < period and (rise - s0) % period == 0
+                   for loss in model.loss_bits for rise in model.lock_bits)
+    if kind == "raw":
+        mixed = SpecSync(hits, case["misses"], timeout=case["timeout"], mixed=True).run(bits)
+        return lock in model.takeover_bits and lock - 7 in model.takeover_bits and \
+            (mixed.lock_bits, mixed.takeover_bits) != (model.lock_bits, model.takeover_bits)
     raise ValueError(kind)
 
 
+PERIOD_BITS = 8 * CODEWORD
+
 # Carrier, case, framer_hits, framer_misses, framer_map_timeout, flips before
-# the turn, codeword of s0, false sync bytes (k, d), spoiled sync bytes, and
-# transmitted bits ahead of s0
+# the turn, codeword of s0, chosen sync bytes (k, d), spoiled sync bytes,
+# transmitted bits ahead of s0, stream inverted, forced windows (offset, value)
 FALSE_LOCK_PLAN = [
-    (0, "immediate", 2, 2, 4, 1, 16, [(-1, 400), (0, 400)], [-1], 2048),
-    (1, "immediate", 3, 2, 4, 2, 14, [(-1, 600), (0, 600), (1, 600)], [-1], 2248),
-    (2, "standby", 2, 1, 3, 1, 17, [(0, 400), (1, 400)], [], 416),
-    (3, "standby", 2, 2, 3, 2, 17, [(0, 400), (1, 400)], [], 416),
-    (4, "standby", 2, 2, 3, 1, 19, [(0, 400), (1, 400), (2, 400)], [], 416),
-    (5, "standby", 3, 1, 4, 1, 22, [(0, 200), (1, 200), (2, 200), (3, 200)], [], 216),
-    (6, "held", 2, 2, 3, 1, 17, [(0, 600), (1, 600), (0, 304), (1, 304)], [], 616),
-    (7, "held", 3, 1, 4, 1, 20, [(0, 600), (1, 600), (2, 600), (0, 304), (1, 304),
-                                 (2, 304)], [], 616),
-    (8, "kept", 2, 1, 4, 1, 16, [(-1, 304), (0, 304)], [-1], 1952),
-    (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680),
+    (0, "takeover", 2, 1, 4, 1, 16, [(0, 400), (1, 400)], [], 416, False, []),
+    (1, "takeover", 3, 2, 4, 2, 14, [(0, 600), (1, 600), (2, 600)], [], 616, False, []),
+    (2, "handback", 2, 1, 3, 1, 17, [(1, 1232), (2, 1232)], [], 416, False, []),
+    (3, "handback", 3, 2, 4, 1, 22, [(1, 1032), (2, 1032), (3, 1032)], [], 416, False, []),
+    (4, "proven", 2, 2, 4, 1, 17, [(2, 1232), (3, 1232), (4, 1232)], [3], 416, False, []),
+    (5, "proven", 3, 3, 8, 1, 20, [(0, 600), (1, 600), (2, 600), (2, 1232), (3, 1232),
+                                   (4, 1232)], [4], 616, False, []),
+    (6, "proven_lost", 2, 1, 8, 1, 18, [(2, 1232), (3, 1232)], [3], 500, False, []),
+    (7, "held", 15, 2, 0, 0, 2, [], [-2, -1], 2 * PERIOD_BITS + 7, False,
+     [(j * PERIOD_BITS + 288, 0x47) for j in range(-2, 14)] +
+     [(j * PERIOD_BITS + 672, 0x47) for j in range(-1, 14)]),
+    (8, "kept", 2, 1, 4, 1, 16, [(-1, 304), (0, 304)], [-1], 1952, False, []),
+    (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680, False, []),
+    (10, "raw", 2, 1, 4, 1, 19, [], [], 880, True,
+     [(-800, 0xB8), (PERIOD_BITS - 800, 0xB8), (-7, 0x47), (PERIOD_BITS - 7, 0x47)]),
 ]
 
 
 def generate_false_lock(args):
     """False candidates on the right map around the true sync bytes after a
-    flip request, each placed by chosen payload bytes"""
+    flip request, each placed by chosen payload bytes or forced windows"""
     rng = random.Random(args.seed)
     period = 8 * CODEWORD
     carriers = {}
     config = {}
     notes = []
     rows = []
-    for carrier, kind, hits, misses, timeout, turn_after, first, false, spoiled, lead in \
-            FALSE_LOCK_PLAN:
+    for carrier, kind, hits, misses, timeout, turn_after, first, false, spoiled, lead, \
+            invert, forced in FALSE_LOCK_PLAN:
         case = {"kind": kind, "hits": hits, "misses": misses, "timeout": timeout,
                 "turn_after": turn_after, "first": first, "false": false,
-                "spoiled": spoiled, "lead": lead}
+                "spoiled": spoiled, "lead": lead, "invert": invert, "forced": forced}
         # Each case draws from its own generator, so that one can be moved alone
         bits, tx, s0, first = false_lock_stream(random.Random(args.seed * 100 + carrier), case,
                                                 args.codewords)
@@ -841,25 +917,33 @@ def generate_false_lock(args):
         starts = [bit for bit in model.start_bits if bit > s0 - period]
         if len(model.flip_bits) != turn_after or model.locked is None or \
                 model.confirm < CONFIRM_SCORES or (model.next_sync - s0) % period or \
-                len(starts) != 1 or (starts[0] - s0) % period:
+                not starts or (starts[-1] - s0) % period:
             raise SystemExit(f"{label}: flips {model.flip_bits}, locks {model.lock_bits},"
                              f" starts {model.start_bits}, s0 {s0}")
-        if not false_lock_kind(case, model, s0):
+        if not false_lock_kind(case, model, s0, bits):
             raise SystemExit(f"{label}: standby {model.standby_bits}, takeover"
-                             f" {model.takeover_bits}, held {model.held}, losses"
-                             f" {model.loss_bits}, locks {model.lock_bits}, s0 {s0}")
-        if (earlier.flip_bits, earlier.lock_bits, earlier.losses) == \
-                (model.flip_bits, model.lock_bits, model.losses):
+                             f" {model.takeover_bits}, handover {model.handover_bits}, held"
+                             f" {model.held}, losses {model.loss_bits}, locks {model.lock_bits},"
+                             f" confirm {model.confirm_bits}, s0 {s0}")
+        # At two hits a handback leaves the flips, lock and delivery of a
+        # search that stops at lock, and the case checks the revised rule only
+        same = (earlier.flip_bits, earlier.lock_bits, earlier.losses, earlier.start_bits) == \
+            (model.flip_bits, model.lock_bits, model.losses, model.start_bits)
+        if same and not (kind == "handback" and hits == 2):
             raise SystemExit(f"{label}: a search that stops at lock gives the same result")
-        codeword = first + (starts[0] - s0) // period
+        codeword = first + (starts[-1] - s0) // period
         carriers[carrier] = [("B", 0, b, 0) for b in bits]
         config[carrier] = (hits, misses, timeout)
         notes.append((carrier, tx.codewords))
-        rows.append((carrier, model, starts[0], codeword))
-        print(f"{label}: s0 {s0 - model.flip_bits[-1]} bits after the last flip, takeover"
-              f" {[round((bit - s0) / period, 2) for bit in model.takeover_bits]} periods"
-              f" from s0; a search that stops at lock: {len(earlier.flip_bits)} flips,"
-              f" {earlier.losses} losses")
+        rows.append((carrier, model, starts[-1], codeword))
+
+        def periods(marks):
+            return [round((bit - s0) / period, 2) for bit in marks]
+        print(f"{label}: from s0 in periods, rises {periods(model.lock_bits)}, takeovers"
+              f" {periods(model.takeover_bits)}, standby {periods(model.standby_bits)},"
+              f" handovers {periods(model.handover_bits)}, confirmed"
+              f" {periods(model.confirm_bits)}; a search that stops at lock:"
+              f" {len(earlier.flip_bits)} flips, {earlier.losses} losses")
 
     schedule = []
     cursors = {carrier: 0 for carrier in carriers}
