@@ -30,14 +30,19 @@ module svk_framer_checker_hunt
     input svk_framer_sync_context_t                          context_now,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                     [                   3:0] hits_needed,
+    input logic                     [                   3:0] misses_needed,
     input logic                                              confirmed,
+    input logic                                              confirmed_next,
     input logic                                              flywheel_due,
     input logic                                              standby_due,
     input logic                                              scored,
-    input logic                                              claim,
+    input logic                                              reach,
     input logic                                              enter,
+    input logic                                              promote,
+    input logic                                              demote,
     input logic                                              takeover,
-    input logic                                              lock_lost
+    input logic                                              lock_lost,
+    input logic                                              proven_next
 );
 
   localparam int unsigned CAPACITY = HUNT_DEPTH + 1;
@@ -138,18 +143,62 @@ module svk_framer_checker_hunt
                    push_entry.candidate.hit_count != '0 &&
                    push_entry.candidate.hit_count <= hits_needed);
 
-  // A candidate takes a lock over at its own sync position only from a lock
-  // whose last sync position missed, and the standby only at a miss of the
-  // flywheel
-  a_enter_miss :
-  assert property (operate && enter && context_now.state == SYNC_LOCK |->
-                   context_now.miss_count != '0 && !context_now.standby.valid);
-  a_takeover_miss :
-  assert property (operate && takeover |-> flywheel_due && !scored && context_now.standby.valid);
+  // A candidate at framer_hits locks, becomes the standby or goes back to
+  // the queue
+  a_reach_one :
+  assert property (operate && reach |-> $onehot({enter, promote, push}));
+  a_reach_cause :
+  assert property (operate && (enter || promote) |-> reach);
 
-  // A carrier that holds a standby does not lose lock
+  // A candidate at framer_hits takes over only a flywheel that is not
+  // proven, and becomes the standby only beside a proven one
+  a_enter_unproven :
+  assert property (operate && enter && context_now.state == SYNC_LOCK |-> !context_now.proven);
+  a_promote_proven :
+  assert property (operate && promote |->
+                   context_now.state == SYNC_LOCK && context_now.proven &&
+                   !context_now.standby.valid);
+
+  // Only a displaced flywheel that has reached no sync position since its
+  // lock bit waits as the standby
+  a_demote_fresh :
+  assert property (operate && demote |->
+                   enter && context_now.state == SYNC_LOCK && !context_now.proven &&
+                   context_now.miss_count == '0 && !context_now.standby.valid);
+
+  // A count held at framer_hits goes back to the queue only beside a proven
+  // flywheel with a standby
+  a_held_push :
+  assert property (operate && push && push_entry.candidate.hit_count == hits_needed |->
+                   context_now.state == SYNC_LOCK && context_now.proven &&
+                   context_now.standby.valid);
+
+  // The standby takes over at a miss of the flywheel that is unproven or
+  // would reach framer_misses
+  a_takeover_miss :
+  assert property (operate && takeover |->
+                   flywheel_due && !scored && context_now.standby.valid &&
+                   (!context_now.proven || context_now.miss_count + 1'b1 >= misses_needed));
+  a_takeover_due :
+  assert property (operate && flywheel_due && !scored && context_now.standby.valid &&
+                   (!context_now.proven || context_now.miss_count + 1'b1 >= misses_needed) |->
+                   takeover);
+
+  // A miss that would lose a lock hands it to the standby instead
   a_loss_no_standby :
   assert property (operate && lock_lost |-> !context_now.standby.valid);
+
+  // The flywheel is proven by its own score or by the standby's at a takeover
+  a_proven_cause :
+  assert property (operate && !(context_now.state == SYNC_LOCK && context_now.proven) &&
+                   proven_next |->
+                   (flywheel_due && scored) ||
+                   (takeover && context_now.standby.confirm_count != '0));
+
+  // A takeover by a standby with two scores in a row confirms
+  a_takeover_confirms :
+  assert property (operate && takeover && context_now.standby.confirm_count == CONFIRM_SCORES |->
+                   confirmed_next);
 
   // Hunt events for the coverage report
   c_deep_queue :
@@ -157,11 +206,17 @@ module svk_framer_checker_hunt
   c_overflow :
   cover property (overflow != '0);
   c_standby_made :
-  cover property (operate && claim && !enter);
-  c_takeover_at_claim :
+  cover property (operate && promote);
+  c_takeover_at_reach :
   cover property (operate && enter && context_now.state == SYNC_LOCK);
-  c_takeover_at_miss :
-  cover property (operate && takeover);
+  c_displaced_standby :
+  cover property (operate && demote);
+  c_takeover_unproven :
+  cover property (operate && takeover && !context_now.proven);
+  c_takeover_at_loss :
+  cover property (operate && takeover && context_now.proven);
+  c_takeover_confirms :
+  cover property (operate && takeover && context_now.standby.confirm_count == CONFIRM_SCORES);
   c_held_push :
   cover property (operate && push && context_now.state == SYNC_LOCK &&
                   push_entry.candidate.hit_count == hits_needed);
@@ -173,28 +228,33 @@ endmodule
 bind svk_framer_sync svk_framer_checker_hunt #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_hunt_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (hunt_flush),
-    .operate     (context_write),
-    .carrier     (carrier_s0),
-    .pop         (head_due),
-    .push        (hunt_push),
-    .push_entry  (hunt_push_entry),
-    .head_valid  (hunt_head_valid),
-    .head_entry  (hunt_head),
-    .full        (hunt_full),
-    .push_head   (u_hunt.push_head),
-    .push_memory (u_hunt.push_memory),
-    .overflow    (framer_regs_hunt_overflow),
-    .context_now (context_now),
-    .hits_needed (hits_needed),
-    .confirmed   (confirmed),
-    .flywheel_due(flywheel_due),
-    .standby_due (standby_due),
-    .scored      (scored),
-    .claim       (claim),
-    .enter       (enter),
-    .takeover    (takeover),
-    .lock_lost   (lock_lost)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (hunt_flush),
+    .operate       (context_write),
+    .carrier       (carrier_s0),
+    .pop           (head_due),
+    .push          (hunt_push),
+    .push_entry    (hunt_push_entry),
+    .head_valid    (hunt_head_valid),
+    .head_entry    (hunt_head),
+    .full          (hunt_full),
+    .push_head     (u_hunt.push_head),
+    .push_memory   (u_hunt.push_memory),
+    .overflow      (framer_regs_hunt_overflow),
+    .context_now   (context_now),
+    .hits_needed   (hits_needed),
+    .misses_needed (misses_needed),
+    .confirmed     (confirmed),
+    .confirmed_next(confirmed_next),
+    .flywheel_due  (flywheel_due),
+    .standby_due   (standby_due),
+    .scored        (scored),
+    .reach         (reach),
+    .enter         (enter),
+    .promote       (promote),
+    .demote        (demote),
+    .takeover      (takeover),
+    .lock_lost     (lock_lost),
+    .proven_next   ((context_next.state == SYNC_LOCK) && context_next.proven)
 );

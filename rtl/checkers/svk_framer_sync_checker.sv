@@ -90,13 +90,16 @@ module svk_framer_sync_checker
                      !(refill_done && refill_carrier == LANE) |=>
                      heads[lane] == heads_past[lane]);
 
-    // A standby stands beside a lock that is neither confirmed nor missing,
-    // and a confirmed lock holds no candidate
+    // A standby stands beside an unconfirmed lock that is proven or has not
+    // missed, and a confirmed lock holds no candidate
     a_standby_lock :
     assert property (contexts[lane].standby.valid |->
                      contexts[lane].state == SYNC_LOCK &&
                      contexts[lane].confirm_count != CONFIRM_SCORES &&
-                     contexts[lane].miss_count == '0);
+                     (contexts[lane].proven || contexts[lane].miss_count == '0));
+
+    a_proven_lock :
+    assert property (contexts[lane].proven |-> contexts[lane].state == SYNC_LOCK);
 
     a_confirmed_empty :
     assert property (contexts[lane].state == SYNC_LOCK &&

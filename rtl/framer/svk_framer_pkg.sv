@@ -49,10 +49,11 @@ package svk_framer_pkg;
     svk_framer_candidate_t     candidate;
   } svk_framer_hunt_entry_t;
 
-  // Candidate that holds framer_hits beside a lock that is not confirmed
+  // Second locked position beside a lock that is not confirmed
   typedef struct packed {
     logic                      valid;
     logic [BIT_COUNT_BITS-1:0] bit_count;
+    logic [1:0]                confirm_count;
     svk_framer_candidate_t     candidate;
   } svk_framer_standby_t;
 
@@ -62,6 +63,7 @@ package svk_framer_pkg;
     logic [BIT_COUNT_BITS-1:0]     bit_count;
     logic [BIT_COUNT_BITS-1:0]     search_count;
     logic [3:0]                    miss_count;
+    logic                          proven;
     svk_framer_candidate_t         candidate;
     svk_framer_standby_t           standby;
     logic                          delivering;

@@ -54,6 +54,7 @@ module svk_framer_sync
   localparam svk_framer_standby_t STANDBY_RESET = '{
       valid: 1'b0,
       bit_count: '0,
+      confirm_count: '0,
       candidate: CANDIDATE_RESET
   };
 
@@ -63,6 +64,7 @@ module svk_framer_sync
       bit_count: '0,
       search_count: '0,
       miss_count: '0,
+      proven: 1'b0,
       candidate: CANDIDATE_RESET,
       standby: STANDBY_RESET,
       delivering: 1'b0,
@@ -84,6 +86,7 @@ module svk_framer_sync
       bit_count: BIT_COUNT_BITS'(CODEWORD_BITS - 8),
       search_count: '0,
       miss_count: '0,
+      proven: 1'b0,
       candidate: '{
           hit_count: '0,
           invert: 1'b0,
@@ -152,6 +155,7 @@ module svk_framer_sync
   svk_framer_sync_context_t                      context_next;
 
   logic                     [               7:0] window;
+  logic                     [               7:0] carrier_window;
   logic                                          window_is_sync;
   logic                                          window_is_inverted;
   logic                     [BIT_COUNT_BITS-1:0] count_next;
@@ -172,6 +176,8 @@ module svk_framer_sync
   logic                     [  TIMEOUT_BITS-1:0] timeout_units;
   logic                                          lock_lost;
   logic                                          enter;
+  logic                                          promote;
+  logic                                          demote;
   logic                                          takeover;
   logic                                          confirm_reached;
   logic                                          flip_due;
@@ -210,7 +216,7 @@ module svk_framer_sync
   logic                                          head_scored;
   logic                     [               4:0] hits_total;
   logic                                          hits_reached;
-  logic                                          claim;
+  logic                                          reach;
 
   // Bursts
   assign burst_carrier = regs_config[carrier_s0].burst_mode;
@@ -230,9 +236,11 @@ module svk_framer_sync
                                                                      regs_config[carrier_s0].framer_misses;
     timeout_units = regs_config[carrier_s0].framer_map_timeout;
 
-    window = {context_now.window[6:0], item_s0.data ^ context_now.candidate.invert};
+    // The window holds the bits as received and every reader applies one flag
+    window = {context_now.window[6:0], item_s0.data};
+    carrier_window = window ^ {8{context_now.candidate.invert}};
     window_is_sync = (window == SYNC_BYTE) || (window == SYNC_BYTE_INVERTED);
-    window_is_inverted = (window == SYNC_BYTE_INVERTED);
+    window_is_inverted = (carrier_window == SYNC_BYTE_INVERTED);
     count_next = (context_now.bit_count == LAST_BIT) ? '0 : context_now.bit_count + 1'b1;
     search_next = (context_now.search_count == LAST_BIT) ? '0 : context_now.search_count + 1'b1;
     standby_count_next = (context_now.standby.bit_count == LAST_BIT) ?
@@ -271,9 +279,8 @@ module svk_framer_sync
   // ==========================================================================
   // Sync position of one candidate
   // ==========================================================================
-  // A candidate keeps its own polarity view, so its window differs from the
-  // carrier's by the XOR of the two flags. The flywheel and the standby
-  // gather marks bit by bit, the queued candidates through the mark age.
+  // The flywheel and the standby gather marks bit by bit, the queued
+  // candidates through the mark age.
   always_comb begin
     carrier_pending = context_now.candidate.resolution_pending || item_s0.resolution_change;
     standby_pending = context_now.standby.candidate.resolution_pending || item_s0.resolution_change;
@@ -283,7 +290,7 @@ module svk_framer_sync
       standby_due:  candidate_now = context_now.standby.candidate;
       default:      candidate_now = hunt_head.candidate;
     endcase
-    candidate_window = window ^ {8{candidate_now.invert ^ context_now.candidate.invert}};
+    candidate_window = window ^ {8{candidate_now.invert}};
     resolution_open = candidate_now.resolution_pending ||
                       (head_due ? (mark_age != MARK_NONE) : item_s0.resolution_change);
 
@@ -344,14 +351,13 @@ module svk_framer_sync
     candidate_fresh.invert = context_now.candidate.invert;
     candidate_fresh.previous_inverted = window_is_inverted;
 
-    // A candidate that reaches framer_hits claims the carrier's sync if no
-    // standby holds it, and otherwise waits in the queue with its count held
+    // Hit counts stop at framer_hits
     search_start = !confirmed && !at_sync && window_is_sync;
     head_scored = head_due && (hit || slip);
     // One bit wider, because a held count of 15 scores again
     hits_total = head_due ? {1'b0, candidate_now.hit_count} + 5'd1 : 5'd1;
     hits_reached = hits_total >= {1'b0, hits_needed};
-    claim = (head_scored || search_start) && hits_reached && !context_now.standby.valid;
+    reach = (head_scored || search_start) && hits_reached;
     candidate_grown = head_due ? candidate_next : candidate_fresh;
     candidate_grown.hit_count = hits_reached ? hits_needed : hits_total[3:0];
   end
@@ -371,78 +377,104 @@ module svk_framer_sync
     context_next.candidate.resolution_pending = carrier_pending;
     context_next.standby.candidate.resolution_pending = standby_pending;
 
-    hunt_push = (head_scored || search_start) && !claim;
+    // A candidate at framer_hits locks from HUNT or over a flywheel that has
+    // not scored since its lock bit, becomes the standby beside a proven
+    // one, and otherwise waits in the queue with its count held. A displaced
+    // flywheel that has reached no sync position yet waits as the standby.
+    enter = reach && (!locked || !context_now.proven);
+    demote = enter && locked && (context_now.miss_count == '0) && !context_now.standby.valid;
+    promote = reach && !enter && !context_now.standby.valid;
+    hunt_push = (head_scored || search_start) && !enter && !promote;
     hunt_push_entry.position = context_now.search_count;
     hunt_push_entry.candidate = candidate_grown;
-    enter = claim && (!locked || (context_now.miss_count != '0));
     takeover = 1'b0;
     lock_lost = 1'b0;
     sync_error = 1'b0;
     emit_s0 = 1'b0;
 
-    // A claim beside a lock with no miss outstanding makes the standby
-    if (claim && !enter) begin
-      context_next.standby.valid     = 1'b1;
-      context_next.standby.bit_count = '0;
-      context_next.standby.candidate = candidate_grown;
+    if (promote) begin
+      context_next.standby.valid         = 1'b1;
+      context_next.standby.bit_count     = '0;
+      context_next.standby.confirm_count = '0;
+      context_next.standby.candidate     = candidate_grown;
     end
 
+    if (demote) begin
+      context_next.standby.valid                        = 1'b1;
+      context_next.standby.confirm_count                = '0;
+      context_next.standby.candidate                    = context_now.candidate;
+      context_next.standby.bit_count                    = count_next;
+      context_next.standby.candidate.resolution_pending = carrier_pending;
+    end
+
+    // The standby counts its scores in a row as the flywheel does
     if (standby_due) begin
       if (hit || slip) begin
         context_next.standby.candidate = candidate_next;
+        if (context_now.standby.confirm_count != CONFIRM_SCORES) begin
+          context_next.standby.confirm_count = context_now.standby.confirm_count + 1'b1;
+        end
       end else begin
         context_next.standby.valid = 1'b0;
       end
     end
 
+    // A miss of the flywheel hands the lock to the standby if the flywheel
+    // is unproven or would be lost, and that miss is not counted
     if (flywheel_due) begin
+      context_next.candidate = candidate_next;
       if (hit || slip) begin
-        context_next.candidate  = candidate_next;
         context_next.miss_count = '0;
-      end else if (context_now.standby.valid) begin
-        // The standby takes over as if it had locked at its last sync position
-        takeover                                  = 1'b1;
-        context_next.candidate                    = context_now.standby.candidate;
-        context_next.candidate.resolution_pending = standby_pending;
-        context_next.bit_count                    = standby_count_next;
-        context_next.miss_count                   = '0;
-        context_next.confirm_count                = '0;
-        context_next.delivering                   = 1'b0;
-        context_next.standby.valid                = 1'b0;
+        context_next.proven     = 1'b1;
+      end else if (burst_carrier) begin
+        sync_error = 1'b1;
+      end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
+        takeover  = context_now.standby.valid;
+        lock_lost = !context_now.standby.valid;
       end else begin
-        context_next.candidate = candidate_next;
-        if (burst_carrier) begin
-          sync_error = 1'b1;
-        end else if (context_now.miss_count + 1'b1 >= misses_needed) begin
-          context_next.state      = SYNC_HUNT;
-          context_next.delivering = 1'b0;
-          lock_lost               = 1'b1;
-        end else begin
-          context_next.miss_count = context_now.miss_count + 1'b1;
-        end
+        takeover = context_now.standby.valid && !context_now.proven;
+        context_next.miss_count = context_now.miss_count + 1'b1;
       end
       if (abandon) begin
         context_next.delivering = 1'b0;
       end
 
       // Two scores in a row confirm the lock
-      if (!takeover && (context_now.confirm_count != CONFIRM_SCORES)) begin
+      if (context_now.confirm_count != CONFIRM_SCORES) begin
         context_next.confirm_count = (hit || slip) ? context_now.confirm_count + 1'b1 : '0;
       end
     end
 
-    // Lock entry, or a takeover at the claiming candidate's own sync position
+    if (lock_lost) begin
+      context_next.state      = SYNC_HUNT;
+      context_next.delivering = 1'b0;
+    end
+
+    if (takeover) begin
+      context_next.candidate                    = context_now.standby.candidate;
+      context_next.candidate.resolution_pending = standby_pending;
+      context_next.bit_count                    = standby_count_next;
+      context_next.miss_count                   = '0;
+      context_next.proven                       = (context_now.standby.confirm_count != '0);
+      context_next.confirm_count                = context_now.standby.confirm_count;
+      context_next.delivering                   = 1'b0;
+      context_next.standby.valid                = 1'b0;
+    end
+
+    // Lock entry, from HUNT or over an unproven flywheel
     if (enter) begin
       context_next.state         = SYNC_LOCK;
       context_next.candidate     = candidate_grown;
       context_next.bit_count     = '0;
       context_next.miss_count    = '0;
+      context_next.proven        = 1'b0;
       context_next.confirm_count = '0;
       context_next.delivering    = 1'b0;
     end
 
     if (context_next.state == SYNC_HUNT) begin
       context_next.candidate.resolution_pending = 1'b0;
+      context_next.proven                       = 1'b0;
     end
 
     // Delivery starts on a group-start sync in lock
@@ -516,7 +548,8 @@ module svk_framer_sync
         emit_s0      = 1'b0;
       end
       if (item_s0.burst_last) begin
-        context_next.state = SYNC_HUNT;
+        context_next.state  = SYNC_HUNT;
+        context_next.proven = 1'b0;
       end
     end
 
@@ -527,7 +560,7 @@ module svk_framer_sync
   always_comb begin
     sync_queue_item             = '0;
     sync_queue_item.tag         = item_s0.tag;
-    sync_queue_item.data        = sync_now ? sync_value : window;
+    sync_queue_item.data        = sync_now ? sync_value : carrier_window;
     sync_queue_item.sync        = sync_now;
     sync_queue_item.group_start = sync_now && (context_next.candidate.group_slot == '0);
     sync_queue_item.start       = sync_now && (enter || !context_now.delivering);
