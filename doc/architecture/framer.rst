@@ -14,13 +14,18 @@ of one carrier can follow each other in consecutive clocks without a hazard.
 context and the head of its candidate queue, computes the next context and
 writes it back in one clock. The context holds the search state, the
 eight-bit window, the period count of the flywheel, the search count, the
-miss counter, the delivery flag, the bits since the last re-resolution
-mark, the map timeout counters, the bits since the carrier last scored, the
-held flip request, the count of scores in a row that confirms a lock, the
-codeword count of a burst, the carrier's candidate state (hit count,
-polarity flag, polarity and group-phase knowledge, group slot and pending
-re-resolution) and the standby (valid flag, its own period count and
-candidate state), 131 bits per carrier.
+miss counter, the proven flag of the flywheel, the delivery flag, the bits
+since the last re-resolution mark, the map timeout counters, the bits since
+the carrier last scored, the held flip request, the count of scores in a row
+that confirms a lock, the codeword count of a burst, the carrier's candidate
+state (hit count, polarity flag, polarity and group-phase knowledge, group
+slot and pending re-resolution) and the standby (valid flag, its own period
+count, its scores in a row and candidate state), 134 bits per carrier.
+
+The window keeps the bits as received. The flywheel, the standby and each
+candidate read it through their own polarity flag, and a delivered byte is
+read through the carrier's flag, so a flag that changes at a sync position
+applies to all eight bits of the next byte.
 
 The period count restarts at the bit that gives lock and places the sync
 position of the flywheel at every 1,632nd bit. The search count runs modulo
@@ -33,14 +38,33 @@ datapath serves whichever it is. The candidate state passes through it and
 comes back with the hit or slip, the polarity, the group slot and the
 sync value of the window as that candidate sees it.
 
-A candidate that reaches framer_hits enters LOCK from HUNT, takes a lock
-over whose last sync position missed, or otherwise becomes the standby. If
-a standby is already held, it is pushed back with its hit count held at
-framer_hits. The standby takes over at a sync position of the flywheel
-that misses. That miss is not counted, and the miss count, the
-confirmation count and the delivery flag are cleared. The flywheel and the
-standby collect re-resolution marks bit by bit, and a queued candidate
-takes them from the mark age at its sync position.
+Hit counts stop at framer_hits. The proven flag is set when the flywheel
+scores at its own sync position and cleared at lock entry and in HUNT. The
+table gives what a candidate does at the bit at which it reaches
+framer_hits.
+
+.. list-table:: Candidate at framer_hits
+   :header-rows: 1
+
+   * - Carrier
+     - Action
+   * - HUNT, or LOCK with the flywheel not proven
+     - Enters LOCK at that bit. A displaced flywheel with a zero miss count
+       becomes the standby if none is held, and keeps its period count
+   * - LOCK, flywheel proven, no standby
+     - Becomes the standby with its period count and scores in a row at zero
+   * - LOCK, flywheel proven, standby held
+     - Is pushed back with its hit count at framer_hits
+
+The standby takes over at a sync position of the flywheel that misses while
+the flywheel is not proven or when the miss would reach framer_misses. That
+miss is not counted. The period count, candidate state and scores in a row
+of the standby are copied, the miss count and the delivery flag are
+cleared, and the flywheel is proven if the standby has scored. A standby
+with two scores in a row therefore confirms the lock in the bit of the
+takeover. The flywheel and the standby collect re-resolution marks bit by
+bit, and a queued candidate takes them from the mark age at its sync
+position.
 
 A bit at a sync position of the flywheel or of the head candidate, or at a
 byte end while the carrier delivers, is held in the input register until
@@ -61,8 +85,8 @@ arrival order. An entry is 24 bits: the 11-bit position and the 13-bit
 candidate state. Candidates start in bit order and each is checked exactly
 1,632 bits after its start or its last check, so the oldest entry is always
 the next one due. The sync stage compares only the head's position with the
-search count. A head that is due is popped, and a hit that does not claim
-the carrier is pushed again at the tail with the same position, so at most
+search count. A head that is due is popped, and a hit that neither locks
+nor becomes the standby is pushed again at the tail with the same position, so at most
 one pop and one push happen per bit and no memory is searched. The queue
 keeps its entries through lock entry, takeover and the loss of a lock that
 was not confirmed. Confirmation and restart flush the carrier's queue by
@@ -97,8 +121,11 @@ shadow of every queue and asserts the head order, the check exactly 1,632 bits
 after each push, a present head when it is due, and the overflow pulse of
 every dropped push. It also asserts that the flywheel, the standby and the
 head never fall due in one bit, that a confirmed lock holds no candidate and
-no standby, that a standby stands only beside a lock with a zero miss count,
-and that a takeover comes only from a lock whose last sync position missed.
+no standby, that a candidate takes over only an unproven flywheel and
+becomes the standby only beside a proven one, that a displaced flywheel
+becomes the standby only before its first sync position, that the standby
+takes over exactly at the misses that the rule gives, and that a lock is
+never lost while a standby is held.
 
 A synthesis of ``svk_framer`` alone at 16 carriers, with the flow settings
 of the block, maps the candidate RAM onto two 128 x 64 register-file macros
