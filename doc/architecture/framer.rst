@@ -129,13 +129,13 @@ never lost while a standby is held.
 
 A synthesis of ``svk_framer`` alone at 16 carriers, with the flow settings
 of the block, maps the candidate RAM onto two 128 x 64 register-file macros
-and the deinterleaver onto 36 512 x 8 macros, in 33,553 cells and
-11,251.8 um2. Before placement the worst setup slack at the slow corner is
-327.9 ps, on the path from the carrier register through the queue head to
-``viterbi_framer_ready`` with 1,500 ps of output delay. It is 369.1 ps from
-a configuration input with 1,500 ps of input delay to the queue head,
-and 1,157.6 ps between registers. The layout of the unit was made on the
-RTL before the search beside an unconfirmed lock.
+and the deinterleaver onto 36 512 x 8 macros, in 34,686 cells and
+11,355.8 um2. Before placement the worst setup slack at the slow corner is
+347.5 ps, on the path from a configuration input with 1,500 ps of input
+delay to the fill count of the candidate queue. It is 379.1 ps from the
+carrier register through the queue head to ``viterbi_framer_ready`` with
+1,500 ps of output delay, and 1,112.9 ps between registers. The layout of
+the unit was made on the RTL before the search beside an unconfirmed lock.
 
 3. Descrambler and deinterleaver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
