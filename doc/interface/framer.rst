@@ -457,7 +457,8 @@ the byte queue is full. At most one carrier has an event in a clock.
    * - ``framer_regs_sync_loss[c]``
      - LOCK left after framer_misses misses in a row
    * - ``framer_regs_polarity_slip[c]``
-     - Slip at a sync position in LOCK with no re-resolution pending
+     - Slip of the carrier at its sync position in LOCK with no
+       re-resolution pending
    * - ``framer_resolver_flip[c]``
      - Map timeout reached out of confirmed lock
    * - ``framer_regs_hunt_overflow[c]``

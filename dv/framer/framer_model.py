@@ -34,6 +34,20 @@ class Transmitter:
         self.count = 0
         self.position = 0
         self.codewords = []
+        self.chosen = {}
+
+    def choose(self, bit, value):
+        """Payload byte whose scrambled and interleaved image ends at the given
+        bit of the stream as value. Bytes 1 and 2 carry the count, and the
+        parity bytes cannot be chosen."""
+        if (bit - 7) % 8:
+            raise ValueError(f"bit {bit} ends no byte")
+        position = (bit - 7) // 8
+        index = position % CODEWORD
+        word = position // CODEWORD - index % BRANCHES
+        if not 3 <= index < PACKET or word < self.count:
+            raise ValueError(f"bit {bit} is byte {index} of codeword {word}")
+        self.chosen[(word, index)] = value ^ scramble_mask(position)
 
     def codeword(self):
         sync = 0xB8 if self.count % 8 == 0 else 0x47
@@ -42,7 +56,10 @@ class Transmitter:
         else:
             body = bytes([self.count & 0xFF, (self.count >> 8) & 0xFF]) + bytes(
                 self.rng.randrange(256) for _ in range(PACKET - 3))
-        packet = bytes([sync]) + body
+        packet = bytearray([sync]) + body
+        for (number, index), value in self.chosen.items():
+            if number == self.count:
+                packet[index] = value
         word = bytes(CODEC.encode(bytes(255 - CODEWORD) + packet))[255 - CODEWORD:]
         self.count += 1
         self.codewords.append(word)
@@ -85,13 +102,31 @@ class Transmitter:
         return out
 
 
+def scramble_mask(position):
+    """Scrambler byte of interleaved byte position, which repeats every group"""
+    register = list(SEED)
+    mask = 0
+    for offset in range(1, position % (GROUP * CODEWORD) + 1):
+        mask = 0
+        for _ in range(8):
+            out = register[13] ^ register[14]
+            register = [out] + register[:14]
+            mask = (mask << 1) | out
+    return 0 if position % CODEWORD == 0 else mask
+
+
 class SpecSync:
     """Sync search of the interface specification for one carrier: the
-    candidate queue in hunt, the flywheel in lock, polarity and group phase.
+    candidate queue, the flywheel in lock, the search beside a lock until it
+    is confirmed with its standby and takeovers, polarity and group phase.
+    The window is kept as received and read through one polarity flag.
     Re-resolution marks are not modelled; the streams given to it carry none."""
 
-    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0):
+    def __init__(self, hits, misses, capacity=HUNT_CAPACITY, timeout=0, beside=True,
+                 mixed=False):
         self.hits = max(hits, 1)
+        self.beside = beside
+        self.mixed = mixed
         self.misses = max(misses, 1)
         self.timeout = timeout
         self.hunt_count = 0
@@ -101,15 +136,24 @@ class SpecSync:
         self.reach_bits = []
         self.scored = False
         self.confirm = 0
+        self.proven = False
         self.capacity = capacity
         self.invert = 0
         self.window = 0
         self.locked = None
+        self.standby = None
         self.queue = []
         self.next_sync = None
         self.miss_count = 0
+        self.delivering = False
         self.lock_bits = []
         self.start_bits = []
+        self.standby_bits = []
+        self.takeover_bits = []
+        self.handover_bits = []
+        self.confirm_bits = []
+        self.loss_bits = []
+        self.held = 0
         self.overflows = 0
         self.losses = 0
         self.slips = 0
@@ -118,12 +162,12 @@ class SpecSync:
     def fresh(window, invert, position):
         return {"due": position + CODEWORD * 8, "hits": 1, "invert": invert,
                 "polarity": False, "previous": window == 0xB8, "group": False,
-                "confirmed": False, "slot": 0}
+                "confirmed": False, "slot": 0, "scores": 0}
 
     @staticmethod
     def classify(candidate, window):
-        """Sync position of one candidate; returns hit, slip and the sync
-        value, and updates the candidate."""
+        """Sync position of one candidate; returns hit, slip and abandon, and
+        updates the candidate."""
         slot = (candidate["slot"] + 1) % GROUP
         expected = 0xB8 if slot == 0 else 0x47
         group = candidate["group"]
@@ -151,16 +195,83 @@ class SpecSync:
                     abandon = True
         return hit, slip, abandon
 
-    def lock(self, candidate, position):
+    def seen(self, invert):
+        """Window through one polarity flag. With mixed set the window is
+        kept through the carrier's flag, as a check of the cases that need
+        the window as received."""
+        if self.mixed:
+            return self.window ^ (0xFF if invert != self.invert else 0)
+        return self.window ^ (0xFF if invert else 0)
+
+    def searching(self):
+        """With beside off, the search of the earlier framer chapter, which
+        stopped at lock and dropped the candidates"""
+        if not self.beside:
+            return self.locked is None
+        return self.locked is None or self.confirm < CONFIRM_SCORES
+
+    def lock(self, candidate, position, rise=True):
+        if not self.beside:
+            self.queue = []
         self.locked = candidate
         self.invert = candidate["invert"]
-        self.queue = []
         self.next_sync = position + CODEWORD * 8
         self.miss_count = 0
         self.confirm = 0
+        self.proven = False
         self.delivering = False
-        self.lock_bits.append(position)
+        if rise:
+            self.lock_bits.append(position)
         self.start_check(position)
+
+    def offer(self, candidate, position):
+        """A candidate at framer_hits: lock in HUNT, takeover of an unproven
+        flywheel, else the standby if the carrier has none, else held in the
+        queue with its count at framer_hits."""
+        if self.locked is None:
+            self.lock(candidate, position)
+        elif not self.proven:
+            displaced = self.locked
+            fresh = self.miss_count == 0
+            displaced["due"] = self.next_sync
+            displaced["invert"] = self.invert
+            displaced["scores"] = 0
+            self.takeover_bits.append(position)
+            self.lock(candidate, position, rise=False)
+            if fresh and self.standby is None:
+                self.standby = displaced
+                self.standby_bits.append(position)
+        elif self.standby is None:
+            candidate["scores"] = 0
+            self.standby = candidate
+            self.standby_bits.append(position)
+        elif len(self.queue) < self.capacity:
+            self.held += 1
+            self.queue.append(candidate)
+        else:
+            self.overflows += 1
+
+    def hand_over(self, position):
+        """The standby takes the lock at a sync position of the flywheel.
+        Delivery stops, and a standby that scored twice in a row confirms."""
+        standby = self.standby
+        self.standby = None
+        self.locked = standby
+        self.invert = standby["invert"]
+        self.next_sync = standby["due"]
+        self.miss_count = 0
+        self.confirm = standby["scores"]
+        self.proven = standby["scores"] > 0
+        self.delivering = False
+        self.handover_bits.append(position)
+        if self.confirm >= CONFIRM_SCORES:
+            self.confirmed(position)
+
+    def confirmed(self, position):
+        # Confirmation ends the search
+        self.confirm_bits.append(position)
+        self.queue = []
+        self.standby = None
 
     def start_check(self, position):
         candidate = self.locked
@@ -172,12 +283,15 @@ class SpecSync:
         for position, value in enumerate(bits):
             if until_start and self.start_bits:
                 break
-            self.window = ((self.window << 1) | (value ^ self.invert)) & 0xFF
+            stored = value ^ self.invert if self.mixed else value
+            self.window = ((self.window << 1) | stored) & 0xFF
             self.scored = False
-            if self.locked is None:
-                self.hunt(position)
-            elif position == self.next_sync:
+            if self.locked is not None and position == self.next_sync:
                 self.flywheel(position)
+            elif self.standby is not None and position == self.standby["due"]:
+                self.check_standby(position)
+            elif self.searching():
+                self.hunt(position)
             self.map_timeout(position)
         return self
 
@@ -204,24 +318,33 @@ class SpecSync:
             self.flip_bits.append(position)
             self.flip_pending = False
 
+    def check_standby(self, position):
+        standby = self.standby
+        hit, slip, _ = self.classify(standby, self.seen(standby["invert"]))
+        if hit or slip:
+            self.scored = True
+            standby["due"] = position + CODEWORD * 8
+            standby["scores"] = min(standby["scores"] + 1, CONFIRM_SCORES)
+        else:
+            self.standby = None
+
     def hunt(self, position):
         due = self.queue and self.queue[0]["due"] == position
         if due:
             candidate = self.queue.pop(0)
-            flip = 0xFF if candidate["invert"] != self.invert else 0
-            hit, slip, _ = self.classify(candidate, self.window ^ flip)
+            hit, slip, _ = self.classify(candidate, self.seen(candidate["invert"]))
             if hit or slip:
                 self.scored = True
-                candidate["hits"] += 1
-                if candidate["hits"] >= self.hits:
-                    self.lock(candidate, position)
-                    return
+                candidate["hits"] = min(candidate["hits"] + 1, self.hits)
                 candidate["due"] = position + CODEWORD * 8
-                self.queue.append(candidate)
-        elif self.window in (0x47, 0xB8):
-            candidate = self.fresh(self.window, self.invert, position)
+                if candidate["hits"] == self.hits:
+                    self.offer(candidate, position)
+                else:
+                    self.queue.append(candidate)
+        elif self.seen(self.invert) in (0x47, 0xB8):
+            candidate = self.fresh(self.seen(self.invert), self.invert, position)
             if self.hits == 1:
-                self.lock(candidate, position)
+                self.offer(candidate, position)
             elif len(self.queue) < self.capacity:
                 self.queue.append(candidate)
             else:
@@ -229,7 +352,7 @@ class SpecSync:
 
     def flywheel(self, position):
         candidate = self.locked
-        hit, slip, abandon = self.classify(candidate, self.window)
+        hit, slip, abandon = self.classify(candidate, self.seen(self.invert))
         self.invert = candidate["invert"]
         self.next_sync = position + CODEWORD * 8
         if abandon:
@@ -238,15 +361,25 @@ class SpecSync:
             self.slips += 1
         if hit or slip:
             self.scored = True
-        if self.confirm < CONFIRM_SCORES:
-            self.confirm = self.confirm + 1 if hit or slip else 0
-        if hit or slip:
             self.miss_count = 0
-        elif self.miss_count + 1 >= self.misses:
-            self.locked = None
-            self.losses += 1
-            return
+            self.proven = True
+            if self.confirm < CONFIRM_SCORES:
+                self.confirm += 1
+                if self.confirm == CONFIRM_SCORES:
+                    self.confirmed(position)
         else:
+            if self.confirm < CONFIRM_SCORES:
+                self.confirm = 0
+            losing = self.miss_count + 1 >= self.misses
+            if self.standby is not None and (not self.proven or losing):
+                self.hand_over(position)
+                return
+            if losing:
+                # Candidates stay for the search in HUNT, none after confirmation
+                self.locked = None
+                self.losses += 1
+                self.loss_bits.append(position)
+                return
             self.miss_count += 1
         self.start_check(position)
 
@@ -362,11 +495,15 @@ def sweep_bounds(rng):
                 model = SpecSync(hits, 3).run(bits, until_start=True)
                 if model.lock_bits[:1] != [7 + lock_bound(hits)]:
                     raise SystemExit(f"sweep H={hits} slot {skip}: lock {model.lock_bits[:1]}")
+                # At one hit every random match of the payload takes the true
+                # lock over, so only the lock bit is bounded
+                if hits == 1:
+                    continue
                 start = model.start_bits[0] - 7
                 if start % period or start > start_bound(hits):
                     raise SystemExit(f"sweep H={hits} slot {skip}: start {start}")
                 worst = max(worst, start)
-        if worst != start_bound(hits):
+        if hits > 1 and worst != start_bound(hits):
             raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
 
 
@@ -419,7 +556,7 @@ def generate_bounds(args):
     # sync), inverted, bytes of 0x47 in the lead
     plan = [(0, 3, rng.randrange(900, 1600), 0, False, 0),
             (1, 3, rng.randrange(900, 1600), 7, True, 0),
-            (2, 1, 0, 7, False, 0),
+            (2, 2, 0, 7, False, 0),
             (3, 2, rng.randrange(900, 1600), 6, True, 0),
             (4, 8, rng.randrange(900, 1600), 3, False, 0),
             (5, 15, rng.randrange(900, 1600), 5, True, 0),
@@ -551,8 +688,9 @@ def generate_flip(args):
         model = SpecSync(hits, misses, timeout=timeout).run(bits)
         label = f"carrier {carrier} H={hits} M={misses} T={timeout}"
         check_flip_rule(label, model, timeout, 12)
-        if hits <= 1 and model.losses == 0:
-            raise SystemExit(f"{label}: no false lock on the wrong member")
+        # At one hit a random standby takes over every false lock that misses
+        if hits <= 1 and not model.takeover_bits:
+            raise SystemExit(f"{label}: no takeover of a false lock on the wrong member")
         carriers[carrier] = [("B", 0, b, 0) for b in bits]
         config[carrier] = (hits, misses, timeout)
         modulation[carrier] = (mod, rate)
@@ -652,7 +790,230 @@ def check_flip(expected, rows, locks, flips, delivered, events):
     print("TEST PASSED framer flip: " + ", ".join(report))
 
 
+def false_lock_stream(rng, case, codewords):
+    """Noise decoded on the wrong member up to the bit after a flip request
+    at which the new map arrives, the bits that the traceback spoils, then
+    the transmitted stream from lead bits before true sync byte s0. Chosen
+    payload bytes place 0x47 at d bits before sync byte s0 + k for each
+    (k, d), sync byte s0 + k has a bit in error for each k spoiled, and each
+    forced (offset, value) writes the window that ends offset bits after s0
+    as received. Without flips the stream starts at the transmitter's first
+    bit. Returns the bits, the transmitter, the bit of s0 and the codeword
+    that s0 starts."""
+    period = 8 * CODEWORD
+    if case["turn_after"]:
+        noise = [rng.randrange(2) for _ in range((case["turn_after"] + 2) * case["timeout"] *
+                                                 period)]
+        early = SpecSync(case["hits"], case["misses"], timeout=case["timeout"]).run(noise)
+        turn = early.flip_bits[case["turn_after"] - 1] + 1 + FLIP_LATENCY_BITS
+        traceback = [rng.randrange(2) for _ in range(TRACEBACK_ERROR_BITS)]
+    else:
+        noise, turn, traceback = [], 0, []
+    tx = Transmitter(rng, identical=False)
+    first = case["first"]
+    for k, d in case["false"]:
+        tx.choose((first + k) * period + 7 - d, 0x47)
+    sent = tx.bits(codewords)
+    for k in case["spoiled"]:
+        sent[(first + k) * period] ^= 1
+    if case["invert"]:
+        sent = [bit ^ 1 for bit in sent]
+    start = first * period + 7 - case["lead"]
+    bits = noise[:turn] + traceback + sent[start:]
+    s0 = turn + len(traceback) + case["lead"]
+
+    # Forced windows lie before the delivery start and leave the sync bytes
+    for offset, value in case["forced"]:
+        end = s0 + offset
+        bits[end - 7:end + 1] = [(value >> (7 - bit)) & 1 for bit in range(8)]
+    for k in range(-first, codewords - first):
+        sync = (first + k) * period
+        if sync >= start and bits[s0 + k * period - 7:s0 + k * period + 1] != sent[sync:sync + 8]:
+            raise SystemExit(f"a forced window overwrites sync byte s0 + {k}")
+    return bits, tx, s0, first
+
+
+def false_lock_kind(case, model, s0, bits):
+    """Whether the search of the case does what the case is for"""
+    period = 8 * CODEWORD
+    hits = case["hits"]
+    lock = s0 + (hits - 1) * period
+    confirm = model.confirm_bits[-1:]
+    kind = case["kind"]
+    if kind == "takeover":
+        return lock in model.takeover_bits and \
+            any(0 < lock - bit < period for bit in model.lock_bits) and \
+            confirm == [lock + 2 * period]
+    if kind == "handback":
+        return lock in model.lock_bits and \
+            any(lock < bit < lock + period for bit in model.takeover_bits) and \
+            model.handover_bits and confirm == [lock + 2 * period]
+    gained = lock in model.lock_bits + model.takeover_bits
+    later = [bit for bit in model.takeover_bits + model.handover_bits if bit > lock]
+    if kind == "proven":
+        return gained and any(bit > lock for bit in model.standby_bits) and not later and \
+            confirm == [lock + 4 * period]
+    if kind == "proven_lost":
+        return gained and any(bit > lock for bit in model.standby_bits) and later and \
+            any(bit > lock for bit in model.loss_bits)
+    if kind == "held":
+        return model.held > 0 and any((bit - s0) % period == 0 for bit in model.standby_bits) \
+            and model.handover_bits
+    if kind == "kept":
+        return any(0 < rise - loss < period and (rise - s0) % period == 0
+                   for loss in model.loss_bits for rise in model.lock_bits)
+    if kind == "raw":
+        mixed = SpecSync(hits, case["misses"], timeout=case["timeout"], mixed=True).run(bits)
+        return lock in model.takeover_bits and lock - 7 in model.takeover_bits and \
+            (mixed.lock_bits, mixed.takeover_bits) != (model.lock_bits, model.takeover_bits)
+    raise ValueError(kind)
+
+
+PERIOD_BITS = 8 * CODEWORD
+
+# Carrier, case, framer_hits, framer_misses, framer_map_timeout, flips before
+# the turn, codeword of s0, chosen sync bytes (k, d), spoiled sync bytes,
+# transmitted bits ahead of s0, stream inverted, forced windows (offset, value)
+FALSE_LOCK_PLAN = [
+    (0, "takeover", 2, 1, 4, 1, 16, [(0, 400), (1, 400)], [], 416, False, []),
+    (1, "takeover", 3, 2, 4, 2, 14, [(0, 600), (1, 600), (2, 600)], [], 616, False, []),
+    (2, "handback", 2, 1, 3, 1, 17, [(1, 1232), (2, 1232)], [], 416, False, []),
+    (3, "handback", 3, 2, 4, 1, 22, [(1, 1032), (2, 1032), (3, 1032)], [], 416, False, []),
+    (4, "proven", 2, 2, 4, 1, 17, [(2, 1232), (3, 1232), (4, 1232)], [3], 416, False, []),
+    (5, "proven", 3, 3, 8, 1, 20, [(0, 600), (1, 600), (2, 600), (2, 1232), (3, 1232),
+                                   (4, 1232)], [4], 616, False, []),
+    (6, "proven_lost", 2, 1, 8, 1, 18, [(2, 1232), (3, 1232)], [3], 500, False, []),
+    (7, "held", 15, 2, 0, 0, 2, [], [-2, -1], 2 * PERIOD_BITS + 7, False,
+     [(j * PERIOD_BITS + 288, 0x47) for j in range(-2, 14)] +
+     [(j * PERIOD_BITS + 672, 0x47) for j in range(-1, 14)]),
+    (8, "kept", 2, 1, 4, 1, 16, [(-1, 304), (0, 304)], [-1], 1952, False, []),
+    (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680, False, []),
+    (10, "raw", 2, 1, 4, 1, 19, [], [], 880, True,
+     [(-800, 0xB8), (PERIOD_BITS - 800, 0xB8), (-7, 0x47), (PERIOD_BITS - 7, 0x47)]),
+]
+
+
+def generate_false_lock(args):
+    """False candidates on the right map around the true sync bytes after a
+    flip request, each placed by chosen payload bytes or forced windows"""
+    rng = random.Random(args.seed)
+    period = 8 * CODEWORD
+    carriers = {}
+    config = {}
+    notes = []
+    rows = []
+    for carrier, kind, hits, misses, timeout, turn_after, first, false, spoiled, lead, \
+            invert, forced in FALSE_LOCK_PLAN:
+        case = {"kind": kind, "hits": hits, "misses": misses, "timeout": timeout,
+                "turn_after": turn_after, "first": first, "false": false,
+                "spoiled": spoiled, "lead": lead, "invert": invert, "forced": forced}
+        # Each case draws from its own generator, so that one can be moved alone
+        bits, tx, s0, first = false_lock_stream(random.Random(args.seed * 100 + carrier), case,
+                                                args.codewords)
+        model = SpecSync(hits, misses, timeout=timeout).run(bits)
+        earlier = SpecSync(hits, misses, timeout=timeout, beside=False).run(bits)
+        label = f"carrier {carrier} {kind} H={hits} M={misses} T={timeout}"
+        check_flip_rule(label, model, timeout, turn_after)
+        starts = [bit for bit in model.start_bits if bit > s0 - period]
+        if len(model.flip_bits) != turn_after or model.locked is None or \
+                model.confirm < CONFIRM_SCORES or (model.next_sync - s0) % period or \
+                not starts or (starts[-1] - s0) % period:
+            raise SystemExit(f"{label}: flips {model.flip_bits}, locks {model.lock_bits},"
+                             f" starts {model.start_bits}, s0 {s0}")
+        if not false_lock_kind(case, model, s0, bits):
+            raise SystemExit(f"{label}: standby {model.standby_bits}, takeover"
+                             f" {model.takeover_bits}, handover {model.handover_bits}, held"
+                             f" {model.held}, losses {model.loss_bits}, locks {model.lock_bits},"
+                             f" confirm {model.confirm_bits}, s0 {s0}")
+        # At two hits a handback leaves the flips, lock and delivery of a
+        # search that stops at lock, and the case checks the revised rule only
+        same = (earlier.flip_bits, earlier.lock_bits, earlier.losses, earlier.start_bits) == \
+            (model.flip_bits, model.lock_bits, model.losses, model.start_bits)
+        if same and not (kind == "handback" and hits == 2):
+            raise SystemExit(f"{label}: a search that stops at lock gives the same result")
+        codeword = first + (starts[-1] - s0) // period
+        carriers[carrier] = [("B", 0, b, 0) for b in bits]
+        config[carrier] = (hits, misses, timeout)
+        notes.append((carrier, tx.codewords))
+        rows.append((carrier, model, starts[-1], codeword))
+
+        def periods(marks):
+            return [round((bit - s0) / period, 2) for bit in marks]
+        print(f"{label}: from s0 in periods, rises {periods(model.lock_bits)}, takeovers"
+              f" {periods(model.takeover_bits)}, standby {periods(model.standby_bits)},"
+              f" handovers {periods(model.handover_bits)}, confirmed"
+              f" {periods(model.confirm_bits)}; a search that stops at lock:"
+              f" {len(earlier.flip_bits)} flips, {earlier.losses} losses")
+
+    schedule = []
+    cursors = {carrier: 0 for carrier in carriers}
+    while any(cursors[c] < len(carriers[c]) for c in carriers):
+        carrier = rng.choice([c for c in carriers if cursors[c] < len(carriers[c])])
+        schedule.append((carrier,) + carriers[carrier][cursors[carrier]])
+        cursors[carrier] += 1
+    with open(args.stimulus, "w") as handle:
+        for carrier in sorted(config):
+            hits, misses, timeout = config[carrier]
+            handle.write(f"C {carrier} {hits} {misses} {timeout}\n")
+        for carrier, kind, epoch, value, mark in schedule:
+            handle.write(f"{kind} {carrier} {epoch} {value} {mark}\n")
+    with open(args.expected, "w") as handle:
+        for carrier, words in notes:
+            for word in words:
+                handle.write(f"{carrier} 0 {word.hex()}\n")
+        for carrier, model, start, codeword in rows:
+            handle.write(f"P {carrier} 1 {model.losses} 1 " +
+                         " ".join(str(bit) for bit in model.flip_bits) + "\n")
+            handle.write(f"K {carrier} " + " ".join(str(bit) for bit in model.lock_bits) + "\n")
+            handle.write(f"G {carrier} {start} {codeword} {model.slips} {model.overflows}\n")
+        handle.write("# false_lock 1\n")
+
+
+def check_false_lock(expected, rows, starts, locks, falls, flips, paired, events):
+    """Flip requests, lock rises and falls at the model's bits, and delivery
+    from the model's codeword at the model's bit"""
+    in_flight = 8 * (4 + 1 + 2) + 8
+    report = []
+    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
+            zip(rows, starts):
+        seen = flips.get(carrier, [])
+        if len(seen) != len(wanted) or \
+                any(not bit + 1 <= got <= bit + 2 for bit, got in zip(wanted, seen)):
+            fail(f"carrier {carrier} flip requests after {seen} bits, the model at {wanted}")
+        got_locks = locks.get(carrier, [])
+        if len(got_locks) != len(lock_bits) or \
+                any(not bit + 1 <= got <= bit + 2 for bit, got in zip(lock_bits, got_locks)):
+            fail(f"carrier {carrier} locked after {got_locks} bits, the model at {lock_bits}")
+        if len(falls.get(carrier, [])) != losses:
+            fail(f"carrier {carrier} lock fell after {falls.get(carrier, [])} bits,"
+                 f" the model has {losses} losses")
+        got = events.get(carrier, [0, 0, 0, 0, 0, 0])
+        if got[:5] != [losses, slips, len(wanted), 1, overflows]:
+            fail(f"carrier {carrier} losses, slips, flips, lock, overflows {got[:5]},"
+                 f" expected {[losses, slips, len(wanted), 1, overflows]}")
+        words = paired.get((carrier, 0), [])
+        reference = expected[(carrier, 0)]
+        whole = [(word, leave) for word, leave in words if len(word) == CODEWORD]
+        if len(whole) < 20 or len(whole) < len(words) - 1:
+            fail(f"carrier {carrier} delivered {len(whole)} whole codewords of {len(words)}")
+        for number, (word, _) in enumerate(whole):
+            if codeword + number >= len(reference) or word != reference[codeword + number]:
+                fail(f"carrier {carrier} codeword {number} is not transmitted codeword"
+                     f" {codeword + number}")
+        complete = start + FIRST_CODEWORD_BITS
+        leave = whole[0][1]
+        if not complete + 1 <= leave <= complete + 1 + in_flight:
+            fail(f"carrier {carrier} first codeword left after {leave} bits,"
+                 f" completed at {complete}")
+        report.append(f"c{carrier}:{len(seen)} flips {len(got_locks)} locks {losses} losses"
+                      f" {len(whole)} codewords from {codeword}")
+    print("TEST PASSED framer false lock: " + ", ".join(report))
+
+
 def generate(args):
+    if args.scenario == "false_lock":
+        generate_false_lock(args)
+        return
     if args.scenario == "flip":
         generate_flip(args)
         return
@@ -932,6 +1293,7 @@ def check(args):
     meta = {}
     spoils = {}
     bounds = []
+    starts = []
     flip_rows = []
     with open(args.expected) as handle:
         for line in handle:
@@ -942,6 +1304,9 @@ def check(args):
             if line.startswith("K"):
                 fields = [int(x) for x in line.split()[1:]]
                 flip_rows[-1][5] = fields[1:]
+                continue
+            if line.startswith("G"):
+                starts.append([int(x) for x in line.split()[2:]])
                 continue
             if line.startswith("B"):
                 bounds.append([int(x) for x in line.split()[1:]])
@@ -959,6 +1324,7 @@ def check(args):
     delivered = {}
     leaving = {}
     locks = {}
+    falls = {}
     flips = {}
     events = {}
     current_epoch = {}
@@ -984,6 +1350,8 @@ def check(args):
                 leaving.setdefault(key, {})[len(words) - 1] = int(fields[5])
             elif fields[0] == "L":
                 locks.setdefault(int(fields[1]), []).append(int(fields[2]))
+            elif fields[0] == "F":
+                falls.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "P":
                 flips.setdefault(int(fields[1]), []).append(int(fields[2]))
             elif fields[0] == "E":
@@ -1043,6 +1411,11 @@ def check(args):
     report = []
     if "flip" in meta:
         check_flip(expected, flip_rows, locks, flips, delivered, events)
+        return
+    if "false_lock" in meta:
+        paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
+                  for key, words in delivered.items()}
+        check_false_lock(expected, flip_rows, starts, locks, falls, flips, paired, events)
         return
     if "bounds" in meta:
         paired = {key: [(word, leaving[key][number]) for number, word in enumerate(words)]
@@ -1118,7 +1491,7 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     parser.add_argument("--codewords", type=int, default=72)
     parser.add_argument("--noise-bits", type=int, default=30000)
-    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip", "stall"], default="main")
+    parser.add_argument("--scenario", choices=["main", "reset", "bounds", "flip", "stall", "false_lock"], default="main")
     parser.add_argument("--stimulus")
     parser.add_argument("--expected")
     parser.add_argument("--results")
