@@ -126,7 +126,10 @@ counted among the 33 candidates. The flywheel is proven once it has scored at
 one of its own sync positions after the bit that gave it lock, and it stays
 proven until the carrier leaves LOCK or a takeover replaces it.
 
-The table gives what a candidate does when it reaches framer_hits in LOCK.
+In LOCK a candidate reaches framer_hits only at a hit or a slip at one of its
+sync positions. With framer_hits = 1 a candidate that starts beside a lock
+therefore waits, with its count at 1, until its second sync byte. The table
+gives what a candidate does when it reaches framer_hits in LOCK.
 
 .. list-table:: Candidate at framer_hits in LOCK
    :header-rows: 1
@@ -138,8 +141,9 @@ The table gives what a candidate does when it reaches framer_hits in LOCK.
      - either
      - The candidate takes the lock over and gives lock at that bit as in
        HUNT. The displaced flywheel becomes the standby if it has reached no
-       sync position since its lock bit and no standby is held, and is
-       dropped otherwise
+       sync position since its lock bit and the carrier holds no standby, or
+       holds one that has not yet scored at one of its own sync positions,
+       which it replaces. Otherwise the displaced flywheel is dropped
    * - proven
      - no
      - The candidate becomes the standby
@@ -412,13 +416,14 @@ is the case from the second sync byte of the true candidate on (section 8).
 A flip between p0 and that byte makes the search start again under the
 other map.
 
-At H = 1 every random match of the window reaches framer_hits at once. On
-random payload about 13 false candidates a period take an unproven false lock
-over, each displacing the one before, so the true sync byte gives lock at p0
-but is displaced by the next random match and rarely returns as the standby.
-Lock on p0 can then come many periods after the first row of the table, and
-at a rate with ties a START refuses a framer_hits below 2 (register chapter,
-section 5).
+At H = 1 a random match of the window locks the carrier in HUNT at once, so
+on random payload the carrier is nearly always in a false lock when p0
+arrives. The candidate that starts at p0 beside that lock reaches framer_hits
+only at its second sync byte (section 3.1), and lock then comes at
+p0 + 1,632, one period after the first row, with confirmation and delivery
+one period later as well. The flip bound F counts H - 1 periods from the
+first true sync byte to lock, so at a rate with ties a START refuses a
+framer_hits below 2 (register chapter, section 5).
 
 A carrier of Rb decoded bits per second receives one bit every Fs / Rb
 clocks, which converts the bounds to clocks. The table gives them for H = 3.

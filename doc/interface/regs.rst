@@ -936,10 +936,10 @@ the flips off. A START at a modulation and rate with G above 1 is therefore
 refused when MAP_TIMEOUT of FRAMER is below 3, whatever TIMEOUT is. Elsewhere
 the flips are dropped by the resolver and MAP_TIMEOUT is not checked.
 
-At a HITS of 0 or 1 every random match in the payload locks the framer at
-once and displaces the lock before it, so the true sync byte rarely keeps the
-lock (framer chapter, section 9). Most visits to the right member of a tie
-group then end without lock, and no bound on the time to lock holds. A START at a
+At a HITS of 0 or 1 a random match in the payload locks the framer at once,
+so the framer is nearly always in a false lock when the first true sync byte
+arrives, and the true candidate then locks one period later than F allows
+(framer chapter, section 9). A START at a
 modulation and rate with G above 1 is therefore refused when HITS of FRAMER
 is below 2, whatever TIMEOUT is. Elsewhere HITS is not checked.
 
