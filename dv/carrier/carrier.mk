@@ -106,3 +106,22 @@ test-carrier_corners: venv
 	    exit 1; \
 	  fi; \
 	done; echo "TEST PASSED"
+
+# Fifteen slow 8PSK carriers, with shared and then spread symbol instants,
+# beside one fast 8PSK or QPSK carrier, each symbol offered in the clock that
+# timing recovery would hand it over, with the output always ready
+TESTS += carrier_load
+.PHONY: test-carrier_load
+test-carrier_load: venv
+	@set -eo pipefail; \
+	$(call sim_build,carrier_5,svk_carrier_tb,-GSOFT_WIDTH=5 $(CARRIER_SOURCES)); \
+	for fast in 8psk qpsk; do \
+	  dir=$(BUILD)/carrier_load/$$fast; mkdir -p $$dir; \
+	  $(PYTHON) -B dv/carrier/carrier_vectors.py $$dir --load $$fast --soft-width 5 | sed "s/^/$$fast: /"; \
+	  $(BUILD)/tb/carrier_5/svk_carrier_tb $(SIM_RUN_ARGS) +dir=$$dir +schedule +stall=0 >$$dir/sim.log 2>&1 || true; \
+	  sed -n "/^TEST/!p" $$dir/sim.log | grep -v "^- " | sed "s/^/$$fast: /"; \
+	  if ! grep -q "^TEST PASSED" $$dir/sim.log; then \
+	    echo "TEST FAILED $$fast: $$(grep -m1 "^TEST FAILED\|Assertion" $$dir/sim.log)"; \
+	    exit 1; \
+	  fi; \
+	done; echo "TEST PASSED"

@@ -322,6 +322,8 @@ def write_files(out, config_lines, order, lines, status_lines):
                 handle.write(f"2 {carrier} {event[1]} {int(len(event) > 2 and event[2])} 0 0\n")
             elif event[0] == "D":
                 handle.write(f"4 {carrier} {event[1]} 0 0 0\n")
+            elif event[0] == "W":
+                handle.write(f"7 {event[1]} 0 0 0 0\n")
             else:
                 (mi, mq), (oi, oq) = event[1]
                 handle.write(f"0 {carrier} {mi} {mq} {oi} {oq}\n")
@@ -849,6 +851,85 @@ def held_main(args):
     write_files(args.out, config_lines, order, lines, status_lines)
 
 
+# ----------------------------------------------------------------------------
+# Symbols of many carriers at once
+# ----------------------------------------------------------------------------
+# One fast carrier (38.7 Msym/s on samples four clocks apart) beside fifteen
+# 8PSK carriers of 2.58 Msym/s on samples 52 clocks apart, the mix of the
+# register chapter's rate rules at 77.3 Msym/s in all. The slow carriers share
+# their symbol instants in the first half and are spread in the second.
+CLOCK_MHZ = 1e3 / 3
+FAST_RATE, FAST_SAMPLE = 38.7, 4
+SLOW_RATE, SLOW_SAMPLE = 2.58, 52
+SLOW_SYMBOLS = 360
+LOAD_START = 200
+
+
+def instants(rng, rate, sample, count, offset, drift=0.0):
+    """Clocks of the sample that carries each symbol instant."""
+    period = CLOCK_MHZ / rate * (1 + drift)
+    times = offset + period * np.arange(count)
+    return [int(np.ceil(t / sample) * sample) for t in times]
+
+
+def load_main(args):
+    rng = np.random.default_rng(13 if args.load == "8psk" else 17)
+    os.makedirs(args.out, exist_ok=True)
+    fast_modulation = cm.PSK8 if args.load == "8psk" else cm.QPSK
+    configs, config_lines, nominal, streams = {}, [], [], {}
+    span = SLOW_SYMBOLS * CLOCK_MHZ / SLOW_RATE
+    fast_count = int(span / (CLOCK_MHZ / FAST_RATE))
+    for carrier in range(16):
+        modulation = fast_modulation if carrier == 0 else cm.PSK8
+        kp, ki = HELD_GAINS[modulation]
+        configs[carrier] = dict(BASE, modulation=modulation, kp=kp, ki=ki)
+        count = fast_count if carrier == 0 else SLOW_SYMBOLS
+        freq = rng.uniform(-0.002, 0.002)
+        streams[carrier] = interp_items(rng, modulation, count, 18, rng.uniform(-180, 180), freq)
+        streams[carrier] = (preload_word(freq + rng.uniform(-1e-4, 1e-4)), streams[carrier])
+        if carrier == 0:
+            clocks = instants(rng, FAST_RATE, FAST_SAMPLE, count, 1.0)
+        else:
+            # shared instants, then drawn ones a few ppm apart
+            half = count // 2
+            clocks = instants(rng, SLOW_RATE, SLOW_SAMPLE, half, 0.0)
+            clocks += instants(rng, SLOW_RATE, SLOW_SAMPLE, count - half, clocks[-1] + rng.uniform(60, 200),
+                               rng.uniform(-2e-5, 2e-5))
+        nominal += [(clock, float(rng.random()), carrier, index) for index, clock in enumerate(clocks)]
+        cfg = configs[carrier]
+        config_lines.append(f"{carrier} {cfg['modulation']} {cfg['kp']} {cfg['ki']} {cfg['agc_reference']} "
+                            f"{cfg['agc_shift']} {cfg['lock_threshold']} {cfg['lock_window_log2']} "
+                            f"{cfg['mer_window_log2']} {cfg['lock_timeout']}")
+
+    # Timing recovery hands over one symbol a clock, in the order of its
+    # samples, so symbols of one instant leave one behind the other
+    order = [(carrier, ("P", streams[carrier][0])) for carrier in range(16)]
+    walk = list(order)
+    offered = -1
+    fast_clocks = []
+    for clock, _, carrier, index in sorted(nominal):
+        offered = max(clock + LOAD_START, offered + 1)
+        item = ("S", streams[carrier][1][index])
+        order += [(0, ("W", offered)), (carrier, item)]
+        walk.append((carrier, item))
+        if carrier == 0:
+            fast_clocks.append(offered)
+    gaps = np.diff(fast_clocks)
+    eight = sum(1 for carrier in range(16) if configs[carrier]["modulation"] == cm.PSK8)
+    print(f"{len(nominal)} symbols over {offered} clocks, {len(nominal) / offered:.3f} a clock; "
+          f"{eight} 8PSK carriers; fast carrier gaps {gaps.min()} to {gaps.max()} clocks, "
+          f"{int(np.sum(gaps < 7))} below seven")
+
+    tally, lines, _ = model_walk(walk, configs, args.soft_width)
+    status_lines = []
+    for (carrier, run), entry in sorted(tally.items()):
+        status_lines.append(f"{carrier} {run} {entry['rises']} {entry['losses']} {entry['locked']} "
+                            f"{entry['requests']} {entry['preloads']} {entry['timing_rises']}")
+    print(f"carrier 0: {tally[(0, 0)]['soft']} soft, {tally[(0, 0)]['mer']} MER windows; slow carriers "
+          f"{min(tally[(c, 0)]['soft'] for c in range(1, 16))} soft each")
+    write_files(args.out, config_lines, order, lines, status_lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
@@ -856,7 +937,11 @@ def main():
     parser.add_argument("--burst", action="store_true", help="burst carriers beside continuous ones")
     parser.add_argument("--corners", action="store_true", help="decision points at the corners of the rails")
     parser.add_argument("--held", action="store_true", help="preloads beside an item held at a full input")
+    parser.add_argument("--load", choices=("8psk", "qpsk"), help="fifteen slow 8PSK carriers beside a fast one")
     args = parser.parse_args()
+    if args.load:
+        load_main(args)
+        return
     if args.held:
         held_main(args)
         return

@@ -10,7 +10,6 @@ module svk_carrier_tb #(
   localparam int unsigned NUM_CARRIERS = 16;
   localparam int unsigned MAX_RUNS = 4;
   localparam int unsigned WATCHDOG = 1_000_000;
-  localparam int EIGHT_PHASE_SPACING = 3;
 
   logic                                            clk;
   logic                                            rst_n;
@@ -112,7 +111,8 @@ module svk_carrier_tb #(
   int                        spacing;
   int                        input_stalls;
   int                        last_accept    [NUM_CARRIERS];
-  int                        last_eight_phase;
+  bit                        schedule;
+  longint                    schedule_start;
   longint                    cycle;
   logic                      hold_ready;
   int                        held_preloads;
@@ -259,12 +259,9 @@ module svk_carrier_tb #(
     cycle    <= cycle + 1;
   end
 
-  // Optional minimum spacing between items of one carrier, and of every
-  // item behind an 8PSK item (interface specification, carrier chapter,
-  // section 10)
+  // Optional minimum spacing between items of one carrier
   function automatic logic spacing_met(input int carrier);
-    return (cycle - last_accept[carrier] >= spacing) &&
-        ((spacing == 0) || (cycle - last_eight_phase >= EIGHT_PHASE_SPACING));
+    return cycle - last_accept[carrier] >= spacing;
   endfunction
 
   task automatic offer_item(input int v[6], input svk_burst_position_t position);
@@ -280,7 +277,6 @@ module svk_carrier_tb #(
 
   task automatic item_taken(input int carrier);
     last_accept[carrier] = cycle - 1;
-    if (regs_config[carrier].modulation == MOD_8PSK) last_eight_phase = cycle - 1;
     timing_carrier_valid = 1'b0;
   endtask
 
@@ -396,6 +392,12 @@ module svk_carrier_tb #(
         rst_n = 1'b1;
         continue;
       end
+      // Scheduled offer: the next item is offered in the given clock of the
+      // schedule, or at once if an earlier item was held past it
+      if (v[0] == 7) begin
+        while (cycle - schedule_start < longint'(v[1])) @(negedge clk);
+        continue;
+      end
       if (v[0] == 1) begin
         regs_restart[v[1]]          = 1'b1;
         regs_state[v[1]].epoch      = regs_state[v[1]].epoch + 1'b1;
@@ -453,7 +455,7 @@ module svk_carrier_tb #(
         @(negedge clk);
       end
       item_taken(v[1]);
-      if (spacing == 0 && $urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
+      if (spacing == 0 && !schedule && $urandom % 3 == 0) repeat ($urandom % 4) @(negedge clk);
     end
     timing_carrier_valid = 1'b0;
     $fclose(file);
@@ -571,6 +573,7 @@ module svk_carrier_tb #(
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 0;
+    schedule = $test$plusargs("schedule");
     errors = 0;
     input_stalls = 0;
     held_preloads = 0;
@@ -579,7 +582,6 @@ module svk_carrier_tb #(
     hold_ready = 1'b0;
     cycle = 0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_accept[c] = -1000;
-    last_eight_phase = -1000;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       run_now[c] = 0;
       for (int r = 0; r < MAX_RUNS; r++) begin
@@ -614,6 +616,7 @@ module svk_carrier_tb #(
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
+    schedule_start = cycle;
 
     cycles = 0;
     fork
@@ -667,6 +670,11 @@ module svk_carrier_tb #(
     if (spacing != 0 && input_stalls != 0) begin
       $display("CHECK FAILED spacing_input_stalls %0d input stall cycles with items %0d clocks apart",
                input_stalls, spacing);
+      spacing_errors++;
+    end
+    if (schedule && input_stalls != 0) begin
+      $display("CHECK FAILED schedule_input_stalls %0d input stall cycles with the output ready",
+               input_stalls);
       spacing_errors++;
     end
     if (held_changes != held_preloads) begin

@@ -8,5 +8,6 @@ rtl/carrier/svk_carrier_estimator.sv
 rtl/carrier/svk_carrier_parity.sv
 rtl/carrier/svk_carrier_turn.sv
 rtl/carrier/svk_carrier_burst.sv
+rtl/carrier/svk_carrier_queue.sv
 rtl/carrier/svk_carrier_output.sv
 rtl/carrier/svk_carrier.sv

@@ -48,7 +48,7 @@ module svk_carrier
   localparam int unsigned OUTPUT_DEPTH = 11;
   localparam int unsigned STAGES = 7;
   localparam int unsigned SOFT_STAGES = 9;
-  localparam int unsigned INPUT_SLOTS = 2;
+  localparam int unsigned QUEUE_DEPTH = NUM_CARRIERS + 2;
 
   typedef logic [CARRIER_INDEX_BITS-1:0] index_t;
 
@@ -65,42 +65,48 @@ module svk_carrier
   endfunction
 
   // ==========================================================================
-  // Input buffer and configuration copy
+  // Input queue and configuration copy
   // ==========================================================================
   // The configuration only changes in a restart clock, and a symbol that is not
   // stale reaches it no earlier than the second restart of a start, so a copy
   // one clock late keeps regs_config off the loop and AGC paths.
-  svk_carrier_config_t [NUM_CARRIERS-1:0] config_q;
-  logic                                   symbol_valid;
-  logic                                   symbol_ready;
-  svk_carrier_input_t                     input_entry;
-  svk_carrier_input_t                     symbol_entry;
-  svk_interp_item_t                       symbol_item;
-  logic                [ INPUT_SLOTS-1:0] input_slot_valid;
-  svk_carrier_input_t  [ INPUT_SLOTS-1:0] input_slot_entry;
-  svk_tag_t            [ INPUT_SLOTS-1:0] input_slot_tag;
+  svk_carrier_config_t [      NUM_CARRIERS-1:0] config_q;
+  logic                                         symbol_valid;
+  logic                                         symbol_ready;
+  svk_carrier_input_t                           input_entry;
+  svk_carrier_input_t                           symbol_entry;
+  svk_interp_item_t                             symbol_item;
+  logic                [      NUM_CARRIERS-1:0] carrier_free_c0;
+  logic                [CARRIER_INDEX_BITS-1:0] carrier_c0;
+  logic                [       QUEUE_DEPTH-1:0] input_slot_valid;
+  svk_carrier_input_t  [       QUEUE_DEPTH-1:0] input_slot_entry;
+  svk_tag_t            [       QUEUE_DEPTH-1:0] input_slot_tag;
 
   always_ff @(posedge clk) begin
     config_q <= regs_config;
   end
 
-  svk_input_buffer #(
-      .item_t(svk_carrier_input_t)
+  svk_carrier_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .DEPTH       (QUEUE_DEPTH)
   ) u_input (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(timing_carrier_valid),
-      .push_ready(timing_carrier_ready),
-      .push_item (input_entry),
-      .pop_valid (symbol_valid),
-      .pop_ready (symbol_ready),
-      .pop_item  (symbol_entry),
-      .slot_valid(input_slot_valid),
-      .slot_item (input_slot_entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs_state  (regs_state),
+      .push_valid  (timing_carrier_valid),
+      .push_ready  (timing_carrier_ready),
+      .push_item   (input_entry),
+      .carrier_free(carrier_free_c0),
+      .pop_valid   (symbol_valid),
+      .pop_ready   (symbol_ready),
+      .pop_item    (symbol_entry),
+      .pop_carrier (carrier_c0),
+      .slot_valid  (input_slot_valid),
+      .slot_item   (input_slot_entry)
   );
 
   always_comb begin
-    for (int slot = 0; slot < INPUT_SLOTS; slot++) begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       input_slot_tag[slot] = input_slot_entry[slot].symbol.tag;
     end
   end
@@ -136,11 +142,8 @@ module svk_carrier
   // ==========================================================================
   // C0: issue
   // ==========================================================================
-  index_t                               carrier_c0;
-  logic                                 stale_c0;
-  logic                                 retire_hit_c0;
+  index_t                               retire_carrier_c0;
   logic                                 credit_ok_c0;
-  logic                                 soft_free_c0;
   logic                                 issue_c0;
   logic                                 drop_c0;
   svk_carrier_control_t [SOFT_STAGES:1] control;
@@ -150,22 +153,20 @@ module svk_carrier
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 context_write_c7;
 
-  assign carrier_c0 = carrier_index(symbol_item.tag.carrier);
-  assign stale_c0 = stale(symbol_item.tag, regs_state);
-  assign retire_hit_c0 = control[STAGES].valid && (carrier_index(
-      control[STAGES].tag.carrier
-  ) == carrier_c0);
-  // The soft scale multiplies an 8PSK symbol over three clocks
-  assign soft_free_c0 = !(control[1].valid && control[1].eight_phase) &&
-                        !(control[2].valid && control[2].eight_phase);
-
   // One symbol of a carrier in flight; the next may issue while the last retires.
   // A dropped burst symbol waits the same way, because the symbol ahead of it
-  // can still abandon or end the burst.
-  assign symbol_ready = stale_c0 || ((!busy_q[carrier_c0] || retire_hit_c0) &&
-                                     (drop_c0 || (credit_ok_c0 && soft_free_c0)));
-  assign issue_c0     = symbol_valid && !stale_c0 && !drop_c0 && (!busy_q[carrier_c0] || retire_hit_c0) &&
-                        credit_ok_c0 && soft_free_c0;
+  // can still abandon or end the burst. The queue offers only current symbols
+  // of free carriers.
+  assign retire_carrier_c0 = carrier_index(control[STAGES].tag.carrier);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      carrier_free_c0[c] = !busy_q[c] || (control[STAGES].valid && (retire_carrier_c0 == index_t'(c)));
+    end
+  end
+
+  assign symbol_ready = drop_c0 || credit_ok_c0;
+  assign issue_c0     = symbol_valid && !drop_c0 && credit_ok_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,10 +210,9 @@ module svk_carrier
     if (!rst_n) begin
       control <= '0;
     end else begin
-      control[1].valid       <= issue_c0;
-      control[1].tag         <= symbol_item.tag;
-      control[1].preload     <= symbol_entry.preload;
-      control[1].eight_phase <= config_q[carrier_c0].modulation == MOD_8PSK;
+      control[1].valid   <= issue_c0;
+      control[1].tag     <= symbol_item.tag;
+      control[1].preload <= symbol_entry.preload;
       for (int stage = 2; stage <= SOFT_STAGES; stage++) begin
         control[stage] <= control[stage-1];
       end
@@ -310,7 +310,7 @@ module svk_carrier
       .regs_restart                (regs_restart),
       .carrier_c0                  (carrier_c0),
       .position_c0                 (symbol_item.burst),
-      .pop_c0                      (symbol_valid && symbol_ready && !stale_c0),
+      .pop_c0                      (symbol_valid && symbol_ready),
       .issue_c0                    (issue_c0),
       .drop_c0                     (drop_c0),
       .control                     (control),
@@ -689,7 +689,6 @@ module svk_carrier
       .magnitude_i_c4(magnitude_i_c4),
       .magnitude_q_c4(magnitude_q_c4),
       .carrier_c6    (control[6].tag.carrier),
-      .eight_phase_c6(control[6].valid && control[6].eight_phase),
       .item_c7       (soft_item_c7),
       .decide_c7     (decide_c7 && !burst[7].tail),
       .item_c9       (soft_item_c9),
@@ -709,7 +708,7 @@ module svk_carrier
       .NUM_CARRIERS(NUM_CARRIERS),
       .OUTPUT_DEPTH(OUTPUT_DEPTH),
       .STAGES      (SOFT_STAGES),
-      .INPUT_SLOTS (INPUT_SLOTS)
+      .INPUT_SLOTS (QUEUE_DEPTH)
   ) u_output (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -82,7 +82,6 @@ package svk_carrier_pkg;
     logic     valid;
     svk_tag_t tag;
     logic     preload;
-    logic     eight_phase;
   } svk_carrier_control_t;
 
   // Burst position of a symbol in flight; all zero for a continuous carrier

@@ -19,7 +19,6 @@ module svk_carrier_soft
     input  wide_rail_t                            magnitude_i_c4,
     input  wide_rail_t                            magnitude_q_c4,
     input  svk_carrier_t                          carrier_c6,
-    input  logic                                  eight_phase_c6,
     input  svk_soft_item_t                        item_c7,
     input  logic                                  decide_c7,
     output svk_soft_item_t                        item_c9,
@@ -33,7 +32,6 @@ module svk_carrier_soft
   localparam int unsigned CARRIER_INDEX_BITS = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam int unsigned PRODUCT_BITS = SYMBOL_WIDTH + 19;
   localparam int unsigned SCALE_LATENCY = 4;
-  localparam int unsigned LANES = 2;
   localparam logic [16:0] MANTISSA_INITIAL = 17'd65536;
   localparam logic [3:0] SHIFT_INITIAL = 4'd3;
   localparam int signed SOFT_MAX = (1 <<< (SOFT_WIDTH - 1)) - 1;
@@ -165,110 +163,48 @@ module svk_carrier_soft
     endcase
   end
 
-  // The interlock at issue leaves C6 empty for the two clocks after an 8PSK
-  // symbol, so its values are held there for the later pairs.
-  logic eight_phase_c7;
-  logic eight_phase_c8;
-  logic eight_phase_c9;
-  logic value_enable_c5;
-
-  assign value_enable_c5 = !eight_phase_c6 && !eight_phase_c7;
-
   always_ff @(posedge clk) begin
-    if (value_enable_c5) begin
-      value_c6 <= value_c5;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eight_phase_c7 <= 1'b0;
-      eight_phase_c8 <= 1'b0;
-      eight_phase_c9 <= 1'b0;
-    end else begin
-      eight_phase_c7 <= eight_phase_c6;
-      eight_phase_c8 <= eight_phase_c7;
-      eight_phase_c9 <= eight_phase_c8;
-    end
+    value_c6 <= value_c5;
   end
 
   // ==========================================================================
   // Scale per carrier
   // ==========================================================================
-  logic       [NUM_CARRIERS-1:0][16:0] mantissa_q;
-  logic       [NUM_CARRIERS-1:0][ 3:0] shift_q;
-  logic       [ SCALE_LATENCY:1]       pending_valid;
-  svk_tag_t   [ SCALE_LATENCY:1]       pending_tag;
-  logic       [            15:0]       step_c7;
-  logic       [            16:0]       mantissa_r4;
-  logic       [             3:0]       shift_r4;
-  logic                                scale_write;
-  index_t                              scale_carrier;
+  logic      [NUM_CARRIERS-1:0][16:0] mantissa_q;
+  logic      [NUM_CARRIERS-1:0][ 3:0] shift_q;
+  logic      [ SCALE_LATENCY:1]       pending_valid;
+  svk_tag_t  [ SCALE_LATENCY:1]       pending_tag;
+  logic      [            15:0]       step_c7;
+  logic      [            16:0]       mantissa_r4;
+  logic      [             3:0]       shift_r4;
+  logic                               scale_write;
+  index_t                             scale_carrier;
 
   // ==========================================================================
-  // C6 to C9: values times reciprocal step, two at a time
+  // C6 to C9: values times reciprocal step
   // ==========================================================================
-  // Every symbol multiplies slots 0 and 1 at C6. An 8PSK symbol multiplies
-  // slots 2 and 3 at C7 and slots 4 and 5 at C8, with the scale read at C6.
-  logic       [            16:0]       mantissa_c6;
-  logic       [             3:0]       shift_c6;
-  logic       [            16:0]       mantissa_held;
-  logic       [             3:0]       shift_held;
-  wide_rail_t [       LANES-1:0]       value_operand;
-  logic       [            16:0]       mantissa_operand;
-  logic       [             3:0]       shift_operand;
-  product_t   [       LANES-1:0]       product_q;
-  logic       [             3:0]       product_shift_q;
-  svk_soft_t  [       LANES-1:0]       soft_pair;
-  svk_soft_t  [       LANES-1:0]       soft_c8;
-  svk_soft_t  [     2*LANES-1:0]       soft_c9;
+  logic      [            16:0]       mantissa_c6;
+  logic      [             3:0]       shift_c6;
+  product_t  [ SOFT_VALUES-1:0]       product_c7;
+  logic      [             3:0]       shift_c7;
+  svk_soft_t [ SOFT_VALUES-1:0]       soft_c8;
+  svk_soft_t [ SOFT_VALUES-1:0]       soft_c9;
 
   assign mantissa_c6 = mantissa_q[carrier_index(carrier_c6)];
   assign shift_c6    = shift_q[carrier_index(carrier_c6)];
 
   always_ff @(posedge clk) begin
-    if (eight_phase_c6) begin
-      mantissa_held <= mantissa_c6;
-      shift_held    <= shift_c6;
+    for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+      product_c7[slot] <= product_t'($signed({1'b0, mantissa_c6})) * product_t'(value_c6[slot]);
     end
-  end
-
-  always_comb begin
-    value_operand    = value_c6[LANES-1:0];
-    mantissa_operand = mantissa_c6;
-    shift_operand    = shift_c6;
-    if (eight_phase_c7) begin
-      value_operand    = value_c6[2*LANES-1:LANES];
-      mantissa_operand = mantissa_held;
-      shift_operand    = shift_held;
-    end
-    if (eight_phase_c8) begin
-      value_operand    = value_c6[3*LANES-1:2*LANES];
-      mantissa_operand = mantissa_held;
-      shift_operand    = shift_held;
-    end
+    shift_c7 <= shift_c6;
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      product_q[lane] <= product_t'($signed({1'b0, mantissa_operand})) *
-          product_t'(value_operand[lane]);
+    for (int slot = 0; slot < SOFT_VALUES; slot++) begin
+      soft_c8[slot] <= quantize(product_c7[slot], shift_c7);
     end
-    product_shift_q <= shift_operand;
-  end
-
-  // Quantized pair, slots 0 and 1 of the symbol at C7, 2 and 3 of an 8PSK
-  // symbol at C8 and 4 and 5 of one at C9
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      soft_pair[lane] = quantize(product_q[lane], product_shift_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    soft_c8                  <= soft_pair;
-    soft_c9[LANES-1:0]       <= soft_c8;
-    soft_c9[2*LANES-1:LANES] <= eight_phase_c8 ? soft_pair : '0;
+    soft_c9 <= soft_c8;
   end
 
   // Item fields and the decision flag ride along from C7
@@ -284,9 +220,8 @@ module svk_carrier_soft
   end
 
   always_comb begin
-    item_c9                                    = fields_c9;
-    item_c9.soft_values[2*LANES-1:0]           = soft_c9;
-    item_c9.soft_values[SOFT_VALUES-1:2*LANES] = eight_phase_c9 ? soft_pair : '0;
+    item_c9             = fields_c9;
+    item_c9.soft_values = soft_c9;
   end
 
   // ==========================================================================

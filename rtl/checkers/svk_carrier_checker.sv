@@ -10,7 +10,6 @@ module svk_carrier_checker
     parameter int unsigned SOFT_WIDTH   = 4
 ) (
     input logic                                        clk,
-    input logic                [             1:0]      input_slot_valid,
     input logic                                        rst_n,
     input logic                                        timing_carrier_valid,
     input logic                                        timing_carrier_ready,
@@ -28,6 +27,9 @@ module svk_carrier_checker
     input logic                [NUM_CARRIERS-1:0]      carrier_regs_lock,
     input logic                [NUM_CARRIERS-1:0]      carrier_regs_lock_lost,
     input logic                [NUM_CARRIERS-1:0]      regs_restart,
+    input logic                                        symbol_valid_c0,
+    input logic                                        credit_ok_c0,
+    input logic                                        drop_c0,
     input logic                                        issue_c0,
     input svk_carrier_t                                issue_carrier_c0,
     input logic                [             6:1]      stage_valid,
@@ -38,8 +40,6 @@ module svk_carrier_checker
     input wide_rail_t                                  amplitude_c5,
     input logic signed         [SYMBOL_WIDTH+1:0]      metric_c5,
     input svk_carrier_config_t [NUM_CARRIERS-1:0]      regs_config,
-    input logic                                        soft_first_pair,
-    input logic                                        soft_later_pair,
     input svk_carrier_t                                carrier_c9,
     input svk_soft_t           [ SOFT_VALUES-1:0]      soft_values_c9,
     input logic                                        push_c9,
@@ -90,13 +90,6 @@ module svk_carrier_checker
       carrier_resolver_item.quarter_turn
   ));
 
-  // Input buffer slots fill from the head
-  a_input_slots_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) input_slot_valid[1] |-> input_slot_valid[0]);
-
-  a_input_ready_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) timing_carrier_ready == !input_slot_valid[1]);
-
   a_input_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     timing_carrier_valid && !timing_carrier_ready |=> timing_carrier_valid && $stable(
@@ -131,8 +124,19 @@ module svk_carrier_checker
   end
 
   // ==========================================================================
-  // One symbol per carrier before retire
+  // Issue
   // ==========================================================================
+  // The queue offers a symbol only when its carrier is free, and every
+  // modulation issues at one symbol a clock, so the output credit is the
+  // only other condition
+  a_issue_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    symbol_valid_c0 && (credit_ok_c0 || drop_c0) |-> issue_c0 || drop_c0);
+
+  a_issue_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_c0 |-> symbol_valid_c0 && credit_ok_c0);
+
+  // One symbol per carrier before retire
   for (genvar stage = 1; stage <= 6; stage++) begin : g_stage
     a_single_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,11 +167,6 @@ module svk_carrier_checker
   a_amplitude_sign :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[5] && !eight_phase_c5 |->
     (amplitude_c5 >= 0));
-
-  // The issue interlock keeps C6 empty while an 8PSK symbol uses the
-  // multipliers for its later pairs
-  a_soft_pairs_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_later_pair |-> !soft_first_pair);
 
   a_soft_known :
   assert property (@(posedge clk) disable iff (!rst_n) push_c9 |-> !$isunknown(soft_values_c9));
@@ -328,7 +327,6 @@ bind svk_carrier svk_carrier_checker #(
     .SOFT_WIDTH  (SOFT_WIDTH)
 ) u_checker (
     .clk(clk),
-    .input_slot_valid(input_slot_valid),
     .rst_n(rst_n),
     .timing_carrier_valid(timing_carrier_valid),
     .timing_carrier_ready(timing_carrier_ready),
@@ -346,6 +344,9 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_regs_lock(carrier_regs_lock),
     .carrier_regs_lock_lost(carrier_regs_lock_lost),
     .regs_restart(regs_restart),
+    .symbol_valid_c0(symbol_valid),
+    .credit_ok_c0(credit_ok_c0),
+    .drop_c0(drop_c0),
     .issue_c0(issue_c0),
     .issue_carrier_c0(symbol_item.tag.carrier),
     .stage_valid({
@@ -370,8 +371,6 @@ bind svk_carrier svk_carrier_checker #(
     .amplitude_c5(amplitude_c5),
     .metric_c5(metric_c5),
     .regs_config(config_q),
-    .soft_first_pair(control[6].valid),
-    .soft_later_pair(u_soft.eight_phase_c7 || u_soft.eight_phase_c8),
     .carrier_c9(control[9].tag.carrier),
     .soft_values_c9(soft_item_c9.soft_values),
     .push_c9(push_c9),
@@ -392,20 +391,4 @@ bind svk_carrier svk_carrier_checker #(
     .carrier_timing_abandon(carrier_timing_abandon),
     .carrier_regs_burst_abandoned(carrier_regs_burst_abandoned),
     .carrier_regs_burst_confirmed(carrier_regs_burst_confirmed)
-);
-
-bind svk_carrier svk_common_checker_input_buffer #(
-    .WIDTH       ($bits(input_entry)),
-    .SENDER_WIDTH($bits(timing_carrier_item))
-) u_input_checker (
-    .clk        (u_input.clk),
-    .rst_n      (u_input.rst_n),
-    .push_valid (u_input.push_valid),
-    .push_ready (u_input.push_ready),
-    .push_item  (u_input.push_item),
-    .sender_item(timing_carrier_item),
-    .pop_valid  (u_input.pop_valid),
-    .pop_ready  (u_input.pop_ready),
-    .pop_item   (u_input.pop_item),
-    .slot_valid (u_input.slot_valid)
 );
