@@ -99,11 +99,12 @@ def awgn(sample_count, density, rng):
     return rng.normal(0, sigma, sample_count) + 1j * rng.normal(0, sigma, sample_count)
 
 
-def quantize(stream, width, rms_fraction):
-    """Scales the stream to rms_fraction of full scale and rounds to width bits."""
+def quantize(stream, width, rms_fraction, fixed=False):
+    """Scales the stream to rms_fraction of full scale and rounds to width bits.
+    A fixed stream is already in units of full scale and keeps its level."""
     full = 2 ** (width - 1) - 1
     rms = np.sqrt(np.mean(np.abs(stream) ** 2))
-    scale = rms_fraction * full / rms
+    scale = full if fixed else rms_fraction * full / rms
     i = np.clip(np.round(stream.real * scale), -full, full).astype(np.int64)
     q = np.clip(np.round(stream.imag * scale), -full, full).astype(np.int64)
     clipped = np.mean((np.abs(stream.real * scale) > full) | (np.abs(stream.imag * scale) > full))

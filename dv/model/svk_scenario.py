@@ -11,6 +11,7 @@ CARRIER_DEFAULTS = {
     "halfbands": 0,
     "rolloff": 0.35,
     "esn0_db": 30.0,
+    "amplitude": 0.0,
     "nco_hz": 0.0,
     "offset_hz": 0.0,
     "rate_offset_ppm": 0.0,

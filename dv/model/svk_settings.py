@@ -314,6 +314,39 @@ def least_lock_timeout(config):
     return int(np.ceil(flip_bound(config) / (256 * bits * value)))
 
 
+# ----------------------------------------------------------------------------
+# Rate rules of the START (register chapter, section 7)
+# ----------------------------------------------------------------------------
+LANE_LIMIT = 2 ** 20
+MATCHED_LIMIT = 2 ** 23
+AGGREGATE_LIMIT = 0x1EB8660D8844
+
+
+def rate_loads(settings):
+    """Sums of the four rate rules over a set of carrier settings, keyed by
+    the carrier numbers of the block, with the limit of each."""
+    lanes = [0, 0]
+    matched = 0
+    aggregate = 0
+    for carrier, setting in settings.items():
+        table = -(-2 ** 20 // setting.ratio)
+        lanes[carrier % 2] += table
+        matched += table * 2 ** 3 >> setting.halfbands
+        aggregate += setting.timing_step * (table * 2 ** 3 >> setting.halfbands)
+    return [("lane 0", lanes[0], LANE_LIMIT), ("lane 1", lanes[1], LANE_LIMIT),
+            ("matched filter", matched, MATCHED_LIMIT),
+            ("aggregate symbol rate", aggregate, AGGREGATE_LIMIT)]
+
+
+def rate_refusals(settings):
+    """Rules that a START of the whole set breaks, as text, none if accepted."""
+    refusals = [f"{name} {load} above {limit}" for name, load, limit in rate_loads(settings)
+                if load > limit]
+    refusals += [f"carrier {carrier} decimation {setting.decimation} below 3"
+                 for carrier, setting in settings.items() if setting.decimation < 3]
+    return refusals
+
+
 def loop_constants(bandwidth, damping=0.7071):
     """Proportional and integral gains per symbol for a noise bandwidth B_L T."""
     theta = bandwidth / (damping + 1 / (4 * damping))

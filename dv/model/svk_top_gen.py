@@ -125,13 +125,37 @@ def build_carrier(number, config, samples, rng):
     return tx, wave
 
 
+def fixed_levels(scenario):
+    """True where every carrier gives its RMS level at the ADC as a fraction
+    of full scale, false where none does."""
+    given = [config["amplitude"] > 0 for config in scenario.carriers.values()]
+    if any(given) and not all(given):
+        raise ValueError(f"{scenario.path}: amplitude given for some carriers and not others")
+    return all(given)
+
+
+def noise_density(scenario):
+    """Noise density of the wideband floor, which gives the first carrier its
+    Es/N0. Where the carriers have levels, the Es/N0 of every other one
+    follows from its level and replaces the value of the scenario."""
+    reference = scenario.carriers[min(scenario.carriers)]
+    fixed = fixed_levels(scenario)
+    power = reference["amplitude"] ** 2 if fixed else 1.0
+    density = power / (reference["symbol_rate"] * 10 ** (reference["esn0_db"] / 10))
+    if fixed:
+        for config in scenario.carriers.values():
+            config["esn0_db"] = 10 * np.log10(config["amplitude"] ** 2
+                                              / (density * config["symbol_rate"]))
+    return density
+
+
 def compose(scenario, settings):
-    """Sums the carriers with their impairments and one wideband noise floor."""
+    """Sums the carriers with their impairments and one wideband noise floor.
+    Carriers with levels are in units of full scale, the others at the powers
+    that their Es/N0 gives."""
     samples = scenario["samples"]
     rng = np.random.default_rng(scenario["seed"])
-    first = min(scenario.carriers)
-    reference = scenario.carriers[first]
-    density = 1.0 / (reference["symbol_rate"] * 10 ** (reference["esn0_db"] / 10))
+    density = noise_density(scenario)
     stream = ch.awgn(samples, density, rng)
     transmissions = {}
     for number, config in sorted(scenario.carriers.items()):
@@ -177,6 +201,10 @@ EVENT_BITS = {"OVERRUN": 0, "LOCK_LOSS": 1, "CYCLE_SLIP": 2, "RESOLVER_TIMEOUT":
               "POLARITY_SLIP": 4, "SYNC_LOSS": 5, "CORRECTED": 6, "UNCORRECTABLE": 7,
               "DELIVERED": 8, "DROPPED": 9, "NORM_ERROR": 10, "ACQ_DONE": 11,
               "HUNT_OVERFLOW": 12}
+
+
+# handshakes between the symbol-rate units that the testbench probes
+HANDSHAKES = ("engine_timing", "timing_carrier", "carrier_resolver", "resolver_viterbi")
 
 
 def irq_event(regmap, program, carrier, event, timeout, ready=None):
@@ -259,6 +287,24 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.op("expect", carrier, f"expected_c{source}.txt")
             program.op("identical", carrier, scenario.carriers[source]["identical"])
             program.op("expect_tuser", carrier, f"uncorrectable_c{source}.txt")
+        elif op == "rate_rules":
+            # rate_rules: the configured carriers as one set, which the START
+            # rules must accept, so that every START of them is expected to pass
+            running = {carrier: settings[source] for carrier, source in source_of.items()}
+            for name, load, limit in svk_settings.rate_loads(running):
+                print(f"model: rate rule {name}, load {load / limit:.4f} of its limit")
+                model.append(f"rate_load {name.replace(' ', '_')} {load} {limit}")
+            refusals = svk_settings.rate_refusals(running)
+            if refusals:
+                raise ValueError(f"{scenario.path}: the rate rules refuse the set, "
+                                 + ", ".join(refusals))
+        elif op in ("hold_check", "hold_report"):
+            # hold_check NAME: no clock with valid high and ready low on the
+            # named handshake between units, which must carry items.
+            # hold_report NAME: the same clocks counted and printed alone
+            if args[0] not in HANDSHAKES:
+                raise ValueError(f"{scenario.path}: no probe on handshake {args[0]}")
+            model.append(f"{op} {args[0]}")
         elif op == "start":
             accepted_start(settings, source_of, int(args[0]))
             svk_settings.start(regmap, program, int(args[0]))
@@ -334,7 +380,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
             carrier, count = int(args[0]), int(args[1])
             source = source_of.get(carrier, carrier)
             budget = packet_bound(scenario.carriers[source], start_samples(scenario, regmap),
-                                  source, count)
+                                  source, count, first_sample_cycle)
             print(f"model carrier {carrier}: {count} packets due by cycle {budget}")
             program.op("packets", carrier, count, budget)
             model.append(f"packets_required {carrier} {count}")
@@ -570,6 +616,12 @@ def translate(scenario, settings, regmap, program, model, run=""):
         elif op == "no_event":
             bit = 1 << EVENT_BITS[args[1]]
             program.read(regmap.carrier(int(args[0]), "EVENT_STATUS"), 0, bit)
+        elif op == "event_enable":
+            # event_enable C EVENT ...: the named events of C drive irq
+            bits = sum(1 << EVENT_BITS[name] for name in args[1:])
+            enable = regmap.carrier(int(args[0]), "EVENT_ENABLE")
+            program.write(enable, bits)
+            program.read(enable, bits)
         elif op == "clear_events":
             program.write(regmap.carrier(int(args[0]), "EVENT_STATUS"), regmap["EVENT_ALL_MASK"])
         elif op == "irq_none":
@@ -901,12 +953,13 @@ def flip_recovered(config, degrees):
                                                  and degrees % 360 == 270)
 
 
-def packet_bound(config, starts, source, count):
+def packet_bound(config, starts, source, count, first_cycle=ADC_FIRST_CYCLE):
     """Cycle by which a carrier has delivered count packets: its enable, the
     model's carrier lock and one lock window, resolver lock within
     2 x 2^w + L code bits, framer lock, the first codeword after lock and a
     codeword period per further packet (resolver chapter, section 8.2, and
-    framer chapter, section 9).
+    framer chapter, section 9), from the cycle of ADC sample 0, which a held
+    ADC sends late.
 
     Framer lock is bounded by F with one period per flip for a false
     candidate that holds it back. F needs H of 2 or more at a rate with ties,
@@ -934,7 +987,7 @@ def packet_bound(config, starts, source, count):
     def due_cycle(lock):
         bits = (code_bits * code_rate + lock + SLIP_TRACEBACK_BITS + max(7, 10 - hits) * period
                 + FIRST_CODEWORD_BITS + (count - 1) * period)
-        return int(np.ceil(starts[source] + ADC_FIRST_CYCLE + symbols * clocks_per_symbol
+        return int(np.ceil(starts[source] + first_cycle + symbols * clocks_per_symbol
                            + bits * clocks_per_bit))
 
     if not (config["iq_swap"] and group == 2 and config["modulation"] != "8PSK"):
@@ -1084,7 +1137,8 @@ def receive_carrier(received, setting, start, tx):
 
 def compose_received(scenario, settings):
     stream, transmissions = compose(scenario, settings)
-    i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"])
+    i, q, scale, clipped = ch.quantize(stream, scenario["input_width"], scenario["rms_fraction"],
+                                       fixed_levels(scenario))
     received = (i + 1j * q).astype(complex)
     for setting in settings.values():
         if setting.config["burst"]:
@@ -1277,6 +1331,7 @@ def main():
     regmap = svk_regmap.RegisterMap(options.header)
     starts = start_samples(scenario, regmap)
     model = [f"samples {scenario['samples']}"]
+    noise_density(scenario)
     for number, config in scenario.carriers.items():
         if config["burst"]:
             if number not in starts:
@@ -1294,6 +1349,10 @@ def main():
     write_stimulus(os.path.join(options.out, "stimulus.txt"), i, q)
     np.save(os.path.join(options.out, "stream.npy"), (i + 1j * q).astype(np.complex64))
     model += [f"adc_scale {scale:.6g}", f"adc_clipped {clipped:.3g}"]
+    if fixed_levels(scenario):
+        for number, config in scenario.carriers.items():
+            print(f"model carrier {number}: {config['amplitude']:g} of full scale RMS, "
+                  f"Es/N0 {config['esn0_db']:.2f} dB")
 
     mer_runs = {}
     mer_carriers = set()
