@@ -444,6 +444,30 @@ def check_stale_requests(line, test_dir, failures):
                         f"reached the engine, at least {required} required")
 
 
+def check_holds(model, test_dir, failures):
+    """Clocks with valid high and ready low on the handshakes between units,
+    as the probes bound into the units record them over the whole run."""
+    for line in model:
+        if line[0] not in ("hold_check", "hold_report"):
+            continue
+        failures.check = f"{line[0]}_{line[1]}"
+        records = [record for record in read_lines(os.path.join(test_dir, f"hold_{line[1]}.txt"))
+                   if record[0] == "hold" and len(record) == 14 and record[1] == line[1]]
+        if len(records) != 1:
+            failures.append(f"handshake {line[1]}: no probe record")
+            continue
+        figures = dict(zip(records[0][2::2], (int(word) for word in records[0][3::2])))
+        print(f"handshake {line[1]}: {figures['transfers']} items, {figures['held']} clocks held "
+              f"in {figures['holds']} holds, longest {figures['longest']}, first at cycle "
+              f"{figures['first']}, last at cycle {figures['last']}")
+        if figures["transfers"] == 0:
+            failures.append(f"handshake {line[1]}: the probe saw no item")
+        elif line[0] == "hold_check" and figures["held"]:
+            failures.append(f"handshake {line[1]}: ready low for {figures['held']} clocks with "
+                            f"valid high, from cycle {figures['first']} to {figures['last']}, "
+                            "none allowed")
+
+
 def compare_runs(first_dir, second_dir, carriers):
     """Delivered stream, counters and events of the given carriers in two runs."""
     failures = Failures()
@@ -724,6 +748,7 @@ def main():
     check_lock_losses(model, captures, failures)
     check_slips(model, results, failures)
     check_turns(model, results, marks, failures)
+    check_holds(model, test_dir, failures)
     for line in model:
         if line[0] == "model_turns" and len(line) > 2:
             print(f"model carrier {line[1]}: quarter turns at items {' '.join(line[2:])}")

@@ -735,3 +735,40 @@ bind svk_acq svk_top_acq_monitor #(
   .resolver_acq_request_parity(resolver_acq_request_parity),
   .carrier_acq_preloaded      (carrier_acq_preloaded)
 );
+
+// held clocks of the handshakes between the symbol-rate units, for the verdict
+bind svk_timing svk_top_hold_monitor #(
+  .NAME("engine_timing")
+) u_top_hold_engine_timing (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(engine_timing_valid),
+  .ready(engine_timing_ready)
+);
+
+bind svk_carrier svk_top_hold_monitor #(
+  .NAME("timing_carrier")
+) u_top_hold_timing_carrier (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(timing_carrier_valid),
+  .ready(timing_carrier_ready)
+);
+
+bind svk_resolver svk_top_hold_monitor #(
+  .NAME("carrier_resolver")
+) u_top_hold_carrier_resolver (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(carrier_resolver_valid),
+  .ready(carrier_resolver_ready)
+);
+
+bind svk_resolver svk_top_hold_monitor #(
+  .NAME("resolver_viterbi")
+) u_top_hold_resolver_viterbi (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(resolver_viterbi_valid),
+  .ready(resolver_viterbi_ready)
+);
