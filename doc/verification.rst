@@ -323,6 +323,15 @@ one, and disturb the channel on purpose with the keys below.
      - Carrier phase steps as pairs of symbols after the model's carrier lock
        and degrees
 
+Carriers are placed at the powers that their Es/N0 gives over one wideband
+noise floor, set by the first carrier, and the sum is scaled to the RMS
+level. Where every section instead gives ``amplitude``, the RMS level of the
+carrier at the ADC as a fraction of full scale, the stream is quantized
+without scaling, the noise floor gives the first carrier its Es/N0 and the
+Es/N0 of every other carrier follows from its level. Carriers with equal
+symbol rates, symbol-rate offsets and timing offsets, started while the ADC
+is held, share their symbol instants at the block.
+
 A section can also program a lock threshold (``lock_threshold``) and a
 carrier lock timeout (``carrier_timeout``) other than the model's. Where the
 threshold is out of reach, the model's own receiver still locks at its usual
@@ -383,7 +392,10 @@ fails. The packets that it decodes, in order, are the expected packets.
 The ``[sequence]`` section lists the steps of the test, which the model turns
 into the operations that the testbench executes. A ``start_at`` step writes
 the START at a planned cycle, and the model's receiver of that carrier starts
-at the sample at which the block enables it. A global ``runs`` key names
+at the sample at which the block enables it. A ``rate_rules`` step sums the
+four rate rules of the register chapter (section 7) over the configured
+carriers and stops the model unless the START accepts the whole set. A
+global ``runs`` key names
 several runs of one stimulus, and a step prefixed with a run name and a colon
 belongs to that run alone. The model writes the
 stimulus, the expected packets and the program into the test's build folder,
@@ -448,6 +460,14 @@ contains the following parts.
   defines it. Every request of carrier recovery or the resolver whose parity
   differs is written to ``acq_requests.txt`` with its cycle and the clocks
   since the carrier's last preload.
+* Handshake monitors. ``svk_top_hold_monitor`` is bound to ``svk_timing``,
+  ``svk_carrier`` and ``svk_resolver`` on ``engine_timing``,
+  ``timing_carrier``, ``carrier_resolver`` and ``resolver_viterbi``. It
+  counts the items and the clocks with valid high and ready low, and writes
+  them with the longest hold and the first and last held cycle to
+  ``hold_<handshake>.txt``. A ``hold_check`` step fails on any held clock or
+  on a handshake without items, and a ``hold_report`` step prints the
+  figures alone.
 * A cycle watchdog, set by the program of every test.
 
 The properties of the bound checkers are listed in the table below.
@@ -985,6 +1005,36 @@ figure is within its limit.
        come first because they take longest to fill the deinterleaver
      - 2 bit-exact packets per carrier, counters against the scoreboard
        (no drop, no overrun) and no OVERRUN event on any carrier
+   * - ``top_8psk_load``
+     - QPSK at 38.67 Msym/s (R = 4, h = 0, NCO at -0.3 Fs, 0.12 of full
+       scale) beside fifteen 8PSK carriers of 2.58 Msym/s (R = 52, h = 0,
+       NCOs from -0.15 Fs to +0.45 Fs, 0.035 of full scale) with one timing
+       offset and no symbol-rate offset, rate 7/8, roll-off 0.35, Es/N0 25
+       dB on carrier 0, 77.37 Msym/s in all, every carrier started while the
+       ADC is held, 720,000 samples
+     - The set within the rate rules and every START accepted. Carrier 0
+       delivers 8 bit-exact packets by the delivery bound from the model's
+       lock, with its counters against the scoreboard. Carriers 1 to 15
+       reach the model's acquisition bins and carrier lock, with
+       LOCK_LOSS_COUNT as the model's. OVERRUN_COUNT, DROPPED_COUNT and the
+       OVERRUN event are zero on every carrier, and ``irq`` stays low with
+       OVERRUN enabled. ``carrier_resolver_ready`` and
+       ``resolver_viterbi_ready`` are never low while valid is high, and the
+       holds of ``engine_timing`` and ``timing_carrier`` are reported
+   * - ``top_8psk_load_random``
+     - As ``top_8psk_load`` with 8PSK on carrier 0 (four acquisition frames)
+       and the fifteen slow carriers at drawn timing offsets and symbol-rate
+       offsets within 20 ppm
+     - As ``top_8psk_load``
+   * - ``top_burst_8psk_load``
+     - The carriers of ``top_8psk_load`` in burst mode, 8PSK rate 7/8 on
+       every one. Carrier 0 sends eight bursts of 2 packets, guards of 40 to
+       300 symbols, all within the payloads of one 2-packet burst on each
+       slow carrier, whose bursts share their start and timing, 200,000
+       samples
+     - Every burst delivered bit-exact and in order with the burst counters
+       as the model's, and the checks of ``top_8psk_load`` on overruns, drops,
+       ``irq`` and the handshakes
    * - ``top_corner_1_12_3_8psk``
      - Build of ``top_corner_1_12_3`` with one 8PSK rate 2/3 carrier at
        30 Msym/s
@@ -1274,9 +1324,10 @@ The items below are not covered by a top-level test yet.
   framer has not locked yet before the first resolver lock and hunts again
   after a lost one. The resolver unit test covers a turn before hypothesis
   lock, and no test covers one after a lost lock.
-* An 8PSK input-buffer stall of the Viterbi decoder. The testbench sees only
-  the ports, so ``top_8psk_sixteen`` shows the absence of a stall through
-  bit-exact packets and the OVERRUN counters and events alone.
+* An 8PSK input-buffer stall of the Viterbi decoder. ``top_8psk_sixteen``
+  shows the absence of a stall through bit-exact packets and the OVERRUN
+  counters and events alone, and the load tests (``top_8psk_load`` and its
+  variants) see ``resolver_viterbi_ready`` through the handshake monitor.
 * The exact flip count of an 8PSK step at rate 7/8 at the top level. It
   depends on the symmetry held, which the model does not predict for the
   block when the carrier starts at a planned cycle with a frequency offset.

@@ -8,6 +8,7 @@ TOP_TB_SRC    := dv/top/svk_top_scoreboard_pkg.sv \
                  dv/top/svk_top_apb_checker.sv \
                  dv/top/svk_top_axis_checker.sv \
                  dv/top/svk_top_acq_monitor.sv \
+                 dv/top/svk_top_hold_monitor.sv \
                  dv/top/svk_top_tb.sv
 
 # Build configuration of each test, NUM_CARRIERS_INPUT_WIDTH_SOFT_WIDTH.
@@ -28,7 +29,8 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_burst_bpsk_data top_burst_bpsk_data_1_12_3 top_burst_bpsk_data_2_16_5 \
                  top_burst_spacing top_burst_spacing_sixteen \
                  top_framer_low_hits top_framer_low_hits_1_12_3 top_framer_low_hits_2_16_5 \
-                 top_8psk_map_timeout_1_12_3 top_8psk_map_timeout_2_16_5
+                 top_8psk_map_timeout_1_12_3 top_8psk_map_timeout_2_16_5 \
+                 top_8psk_load top_8psk_load_random top_burst_8psk_load
 # top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
 # per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
 TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
