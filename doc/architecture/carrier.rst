@@ -11,7 +11,8 @@ write-back and does not feed the loops. At the per-carrier limit of one
 symbol per 8.33 clocks (one sample per three clocks, at least two samples per
 symbol) a carrier's symbols leave timing recovery six or nine clocks apart. A
 symbol that follows its predecessor by six clocks waits one clock in the input
-buffer, and the next one, nine clocks later, catches up. The seventh stage
+queue, where symbols of other carriers pass it, and the next one, nine clocks
+later, catches up. The seventh stage
 holds the 8PSK weights, which cannot share a clock with the rounding and the
 magnitude comparison before them.
 
@@ -27,8 +28,8 @@ lists them.
      - Issue, preloads, AGC and derotation datapath, loop update
    * - svk_carrier_decision
      - Decision point, Costas error, AGC amplitude, lock metrics and MER terms of every modulation
-   * - svk_carrier_input
-     - Two-entry input buffer with a registered ready
+   * - svk_carrier_queue
+     - Input queue with a registered ready and issue out of order by carrier
    * - svk_context_store (shared)
      - Front and back contexts, one instance each
    * - svk_carrier_estimator
@@ -42,7 +43,7 @@ lists them.
    * - svk_carrier_rotator, svk_carrier_sine
      - Derotation by the table sine and cosine
    * - svk_carrier_soft, svk_carrier_reciprocal
-     - 8PSK soft triples, the two shared scale multipliers, soft quantizer and the noise-driven scale
+     - 8PSK soft triples, the six scale multipliers, soft quantizer and the noise-driven scale
    * - svk_carrier_output
      - Output queue and its issue credit, per-carrier queue counts, idle
    * - svk_carrier_pkg
@@ -51,12 +52,20 @@ lists them.
 1. Pipeline
 ~~~~~~~~~~~
 
-Symbols enter through svk_input_buffer, a two-entry buffer whose
-``timing_carrier_ready`` is high exactly when its second entry is empty, so
-the ready comes from a flop and C0 issues from the buffer head. A pending
-preload of the carrier and its frequency are taken into the buffer with the
-first current symbol accepted after the preload, and the carrier's pending bit
-is cleared at that acceptance. A preload therefore goes to the same symbol as
+Symbols enter through svk_carrier_queue, NUM_CARRIERS + 2 entries in flops
+whose ``timing_carrier_ready`` is a flop set while an entry will be free. A
+symbol is written into the lowest free entry. Two matrices of entry pairs are
+written with it, one that marks every entry present as older and one that
+marks the present entries of its own carrier, which it must wait for. Each
+clock the queue offers to C0 the oldest entry whose carrier is free and that
+has no older current entry of its carrier. A carrier is free when it has no
+symbol in C1 to C6, so a symbol can issue in the clock in which its
+predecessor is at C7. An entry whose epoch has become stale leaves in the
+clock in which it is seen, without the issue. No RAM is searched, and the
+offered entry is an AND-OR selection of the flops. A pending preload of the
+carrier and its frequency are taken into the queue with the first current
+symbol accepted after the preload, and the carrier's pending bit is cleared at
+that acceptance. A preload therefore goes to the same symbol as
 when it was captured at issue. While a symbol waits at a full input, the
 preload fields offered beside it follow the carrier's pending preload until
 the symbol is accepted. The unit test ``carrier_held_preload`` drives preloads
@@ -70,7 +79,7 @@ the model. The table lists the stages.
    * - Stage
      - Work
    * - C0
-     - Issue from the input buffer head (carrier not busy, output credit, no 8PSK issue in the two clocks before); front context RAM read
+     - Issue of the entry that the input queue offers, if the output credit allows (a dropped burst symbol needs none); front context RAM read
    * - C1
      - Front context (phase, frequency, gain) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
    * - C2
@@ -82,13 +91,13 @@ the model. The table lists the stages.
    * - C5
      - Loop gain products, error and signal powers, 8PSK lock metric; weighted soft triples
    * - C6
-     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; scale read, soft products of slots 0 and 1
+     - Lock state read, NCO and frequency update, quarter-turn score and turn, AGC update, MER and lock windows, lock timer, lock state write and status outputs; scale read, soft products of the six slots
    * - C7
-     - Context write-back; timing error out; quantization of slots 0 and 1; 8PSK soft products of slots 2 and 3
+     - Context write-back; timing error out; quantization of the six soft values
    * - C8
-     - Quantization of slots 2 and 3; 8PSK soft products of slots 4 and 5
+     - Soft values and item fields registered
    * - C9
-     - Quantization of slots 4 and 5; soft item into the output queue
+     - Soft item into the output queue
    * - R1 to R4
      - After a window end: normalize, seed, Newton-Raphson, then the carrier's scale flops
 
@@ -111,7 +120,7 @@ one multiplier per slot.
 
 The OQPSK timing error leaves one clock later than with six stages, so timing
 recovery has its step 20 clocks after the sample instead of 19, and a symbol
-held for one clock in the input buffer adds one more. A one-off run of the
+held for one clock in the input queue adds one more. A one-off run of the
 chain testbench, outside the test suite, with one OQPSK carrier at 2.78
 samples per symbol and samples exactly three clocks apart held no sample in
 timing recovery with either pipeline.
@@ -206,7 +215,7 @@ in the queue, and a second count takes its value at a restart of the carrier.
 Because the queue keeps order, the items counted at the restart are the first
 of that carrier to leave, and each of them decrements the second count.
 ``carrier_regs_idle[c]`` is high when that count is zero and neither the input
-buffer, the symbol accepted in the clock, a stage nor the scale pipeline holds
+queue, the symbol accepted in the clock, a stage nor the scale pipeline holds
 an item of carrier c with a stale epoch. The result is registered, so the
 output shows the previous clock. The registers ignore it in the restart clock
 and the one after (interface specification, register chapter, section 10),
@@ -235,26 +244,16 @@ forms the excess of the larger magnitude with its rail's sign, and C5 applies
 the weights by shift and add with the floor as an arithmetic shift. Every
 weight product is a tree of at most five shifted terms.
 
-The six values are multiplied by the carrier's scale on two shared 18 by 17
-bit multipliers, one pair of slots a clock. Every symbol uses them at C6 for
-slots 0 and 1 (I and Q for the other modulations), and an 8PSK symbol also at
-C7 and C8 for slots 2 to 5. The products go through one shared quantizer and
-are collected in the soft registers of C8 and C9, and slots 2 to 5 of a
-symbol of another modulation are zero. The scale is read at C6 and held for
-the later pairs, so the products equal those of a multiplier per slot.
+The six values are multiplied by the carrier's scale at C6 on one 18 by 17
+bit multiplier per slot, quantized at C7 and registered at C8, so every
+modulation issues at one symbol a clock. Slots 2 to 5 of a symbol of another
+modulation enter as zero and leave as zero. The scale is read at C6 from the
+carrier's flops.
 
-An 8PSK symbol blocks issue for the two clocks after its own, so C6 is empty
-while it uses the multipliers at C7 and C8, and its values are held in the C6
-registers. The flag that sets the schedule is taken from the modulation at
-issue and travels with the symbol, so a restart in flight cannot change it.
-The block never holds a symbol behind one of its own carrier, whose symbols
-are at least seven clocks apart, and it leaves room for one 8PSK symbol in
-three clocks against 0.24 symbols a clock in all. A burst of symbols of
-several carriers is delayed by at most two clocks for each 8PSK symbol ahead
-of it and waits in the input buffer and in the output queue of timing
-recovery. The resolver takes one 8PSK symbol in three clocks behind its
-symbol FIFO, so over a long burst the block sets the pace. The checker asserts
-that C6 is empty whenever a later pair is in the multipliers.
+A run of 8PSK symbols of many carriers, such as the symbols of carriers that
+share their symbol instants, leaves the unit at one symbol a clock. The
+resolver takes one 8PSK symbol in three clocks and holds the run in its
+symbol FIFO (resolver microarchitecture, section 3.1).
 
 6. Configuration copy
 ~~~~~~~~~~~~~~~~~~~~~
@@ -276,7 +275,7 @@ known point, counted tail, tail 31 and burst gains) down the pipeline beside
 the control word. The flags are zero for a continuous carrier, so its path is
 unchanged.
 
-A symbol of a burst carrier leaves the input buffer without issue when its
+A symbol of a burst carrier leaves the input queue without issue when its
 position is none, when it is flagged first but is not tail 15, or when it is
 not flagged first and the carrier has no burst running. Such a symbol waits,
 like an issued one, until the previous symbol of its carrier has reached C7,
@@ -284,7 +283,7 @@ because that symbol can still abandon or end the burst. A first symbol that
 is not tail 15 pulses the abandon outputs in the next clock.
 
 The first symbol takes its preloads at C1. The phase P63 + 16 F is added at
-issue from the buffer head and registered with F and G, so C1 only selects
+issue from the offered entry and registered with F and G, so C1 only selects
 the preloaded front word in place of the stored one. At C3 the first symbol
 clears the mismatch count and payload symbol 0 clears the MER and noise sums
 and count. N_pre travels to C7 and enters the scale pipeline of the soft

@@ -143,10 +143,10 @@ The burst term b is 2. One symbol comes from the symbol instants, which fall
 on the carrier's sample clocks, so T clocks can hold one instant more than
 r_i T. The other covers a symbol that the shared queues of timing recovery
 and carrier recovery hold back while the carrier's next symbol catches up
-with it. With 16 carriers this gives 32 entries. While the resolver does not
-hold it, carrier recovery also delivers an 8PSK symbol at least three clocks
-before the next symbol of any carrier, which is the register's own pace, so a
-long run of 8PSK symbols never builds up in the FIFO. Groups of two 8PSK
+with it. With 16 carriers this gives 32 entries. Carrier recovery delivers
+symbols of every modulation at up to one a clock, so a run of 8PSK symbols of
+carriers that share their symbol instants fills the FIFO by two symbols for
+every three of the run, and the register drains it at its own pace. Groups of two 8PSK
 symbols of each of 16 carriers, offered back to back at 0.24 symbols a clock,
 reach a level of 21 in the ``resolver_flow`` test.
 

@@ -463,22 +463,31 @@ applies from the symbol after the one that completed the window.
 10. Flow control, preloads and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both streams are valid/ready. An item is held while the previous item of the
-same carrier is still being processed (seven clocks), while the output buffer
-cannot take every item under way, or in the two clocks after an 8PSK item
-starts, because the soft scale of an 8PSK item takes three clocks. The unit
-therefore starts at most one 8PSK item in three clocks, more than the rate
-rules need (0.24 symbols a clock in all) and the pace at which the resolver
-takes 8PSK symbols (one in three clocks). Items of one carrier spaced seven or more clocks
-apart are never held when the output is ready, provided that every item
-follows the last accepted 8PSK item by at least three clocks. At the
-per-carrier limit of one symbol per 8.33 clocks, timing recovery can deliver
-two symbols of a carrier six clocks apart, and the first then holds the second
-for one clock. An item with a stale epoch, or of a disabled carrier, is accepted and
-discarded. The unit takes items into a two-entry input buffer, so
-``timing_carrier_ready`` comes from a flop and never depends on the offered
-item. A held item waits in the buffer, and the ready falls once a second item
-has been taken behind it.
+Both streams are valid/ready. The unit takes items into an input queue of
+NUM_CARRIERS + 2 entries, and ``timing_carrier_ready`` is high while the queue
+has a free entry, so the ready comes from a flop and never depends on the
+offered item. In every clock the oldest queued item that may start is
+started. An item may start when the previous item of its carrier has spent
+its seven clocks in the loops, no earlier item of its carrier is queued, and
+the output buffer can take every item under way. Items of one carrier
+therefore start in order, an item that waits for its carrier is passed by
+the items of other carriers, and every modulation starts at up to one item a
+clock. An item with a stale epoch, or of a disabled carrier, is accepted and
+discarded.
+
+Within the rate rules of the register chapter (section 7) the unit never
+holds timing recovery while ``carrier_resolver_ready`` is high. A carrier
+runs at up to 40 Msym/s, 0.12 items a clock, and timing recovery hands over
+at most 0.12 T + 2 items of one carrier in any T clocks, one item more for
+the symbol instants on the carrier's sample clocks and one for an item held
+back in a shared queue (resolver microarchitecture, section 3.1). Three
+items of a carrier are therefore at least eight clocks apart, and a carrier
+has at most one item that waits for its previous one. Only carriers with an
+item in the first six clocks of the loops are busy, so at most six queued
+items wait for their carrier. The other queued items are free to start and
+leave one a clock, and their number grows only in a clock in which an item
+arrives as a waiting item becomes free. With sixteen carriers the queue
+keeps room for twelve of them.
 
 A preload applies to the first item of its carrier accepted after the clock in
 which it arrives. An item accepted in the same clock as the preload does not
@@ -590,7 +599,6 @@ chapter, written from the specification.
        radii, with points on the sector boundaries and next to 22.5 and
        67.5 degrees, decoding with lock windows of four decisions; a reset of the unit late in the stream; 3-bit and 5-bit
        soft values, with output stalls and with items seven clocks apart
-       and three clocks behind an 8PSK item
      - Soft items (all six slots) with their quarter-turn flags; for every
        decision the six values w ahead of the soft scale, the lock metric,
        the Costas error, the AGC amplitude and G after the update; OQPSK
@@ -615,6 +623,16 @@ chapter, written from the specification.
      - Soft items, values ahead of the soft scale, Costas errors, AGC
        amplitudes, G after every decision, OQPSK timing errors and the MER
        and noise windows against the model
+   * - ``make test-carrier_load``
+     - Fifteen 8PSK carriers of 2.58 Msym/s beside one carrier of 38.7
+       Msym/s, 8PSK in one pass and QPSK in the other, 10,800 items each.
+       The slow carriers share their symbol instants for the first half and
+       are spread for the second. Each item is offered in the clock in which
+       timing recovery would hand it over, one item a clock in the order of
+       the sample instants, and the output is always ready
+     - Soft items, values ahead of the soft scale, Costas errors, AGC
+       amplitudes, MER windows and lock events against the model, and no
+       clock in which an offered item is not taken
    * - ``make test-carrier_chain``
      - Timing and carrier recovery together on QPSK, OQPSK and 8PSK
        carriers. The QPSK carrier runs at roll-off 0.35, 8 Msym/s, Es/N0

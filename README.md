@@ -180,6 +180,7 @@ none.
 | BPSK burst carrier at 40 Msym/s armed on a coded BPSK payload, then real bursts | every real burst delivered bit-exact | pass on the 16-, 1- and 2-carrier builds (the earlier RTL delivered a false burst with TUSER and 0 of 4 real bursts) | `make test-top_burst_bpsk_data`, `_1_12_3`, `_2_16_5` |
 | Burst carriers whose items reach svk_burst 1 and 2 clocks apart | BURST_METRIC within 0.5 % of the fixed-point detector on the model's interpolants | carrier 12: 25,235 against 25,222 (the earlier RTL read 9,627) | `make test-top_burst_spacing` |
 | AGC amplitude at d_I = d_Q = -32,768 and the other rail corners | G and the MER and noise windows as the carrier chapter's arithmetic | as the unit model (the earlier RTL gave an amplitude of -32,768) | `make test-carrier_corners` |
+| Fifteen 8PSK carriers of 2.58 Msym/s, first with shared and then with spread symbol instants, beside one of 38.7 Msym/s (8PSK, then QPSK), each symbol offered in its hand-over clock, output always ready | every symbol taken in the clock offered (carrier chapter, section 10), outputs as the unit model | 0 input stall cycles in both passes, outputs as the model (39,862 and 38,323 stall cycles on the previous RTL) | `make test-carrier_load` |
 | Map flips at FRAMER.HITS 0 to 3 on the wrong member, unit level | a flip request every MAP_TIMEOUT periods out of confirmed lock | flips as the model (the earlier RTL made none at HITS 0 and 1) | `make test-framer_flip` |
 | START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip search model's latest lock plus the framer chapter's delivery bounds | refused; first packets at cycles 230,490 to 295,769 against budgets of 335,540 to 417,148 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
 | START of 8PSK rate 7/8 with FRAMER.MAP_TIMEOUT 2, then 3, and -90 degree steps | refused, then the switch and three flips (4 cycle slips) and one sync loss for the first step | pass on the 1- and 2-carrier builds | `make test-top_8psk_map_timeout_1_12_3`, `_2_16_5` |
