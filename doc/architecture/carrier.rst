@@ -58,11 +58,12 @@ symbol is written into the lowest free entry. Two matrices of entry pairs are
 written with it, one that marks every entry present as older and one that
 marks the present entries of its own carrier, which it must wait for. Each
 clock the queue offers to C0 the oldest entry whose carrier is free and that
-has no older current entry of its carrier. A carrier is free when it has no
-symbol in C1 to C6, so a symbol can issue in the clock in which its
-predecessor is at C7. An entry whose epoch has become stale leaves in the
-clock in which it is seen, without the issue. No RAM is searched, and the
-offered entry is an AND-OR selection of the flops. A pending preload of the
+has no older entry of its carrier. A carrier is free when it has no symbol in
+C1 to C6, so a symbol can issue in the clock in which its predecessor is at
+C7. An entry whose epoch has become stale leaves in the clock in which it is
+seen. The epoch compare is kept off the selection, which works on flops
+alone, so an offered stale entry is discarded at C0 instead. No RAM is
+searched, and the offered entry is an AND-OR selection of the flops. A pending preload of the
 carrier and its frequency are taken into the queue with the first current
 symbol accepted after the preload, and the carrier's pending bit is cleared at
 that acceptance. A preload therefore goes to the same symbol as
@@ -79,7 +80,7 @@ the model. The table lists the stages.
    * - Stage
      - Work
    * - C0
-     - Issue of the entry that the input queue offers, if the output credit allows (a dropped burst symbol needs none); front context RAM read
+     - Issue of the entry that the input queue offers, if it is current and the output credit allows (a dropped burst symbol needs none); front context RAM read
    * - C1
      - Front context (phase, frequency, gain) with the preload applied; AGC multiply and saturation; mid phase; sine table (sampled at interval centres, so no rounding adder)
    * - C2

@@ -143,6 +143,7 @@ module svk_carrier
   // C0: issue
   // ==========================================================================
   index_t                               retire_carrier_c0;
+  logic                                 stale_c0;
   logic                                 credit_ok_c0;
   logic                                 issue_c0;
   logic                                 drop_c0;
@@ -155,9 +156,10 @@ module svk_carrier
 
   // One symbol of a carrier in flight; the next may issue while the last retires.
   // A dropped burst symbol waits the same way, because the symbol ahead of it
-  // can still abandon or end the burst. The queue offers only current symbols
-  // of free carriers.
+  // can still abandon or end the burst. The queue offers only symbols of free
+  // carriers.
   assign retire_carrier_c0 = carrier_index(control[STAGES].tag.carrier);
+  assign stale_c0 = stale(symbol_item.tag, regs_state);
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -165,8 +167,8 @@ module svk_carrier
     end
   end
 
-  assign symbol_ready = drop_c0 || credit_ok_c0;
-  assign issue_c0     = symbol_valid && !drop_c0 && credit_ok_c0;
+  assign symbol_ready = stale_c0 || drop_c0 || credit_ok_c0;
+  assign issue_c0     = symbol_valid && !stale_c0 && !drop_c0 && credit_ok_c0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,7 +312,7 @@ module svk_carrier
       .regs_restart                (regs_restart),
       .carrier_c0                  (carrier_c0),
       .position_c0                 (symbol_item.burst),
-      .pop_c0                      (symbol_valid && symbol_ready),
+      .pop_c0                      (symbol_valid && symbol_ready && !stale_c0),
       .issue_c0                    (issue_c0),
       .drop_c0                     (drop_c0),
       .control                     (control),

@@ -70,11 +70,11 @@ module svk_carrier_queue
     for (int entry = 0; entry < DEPTH; entry++) begin
       entry_blocked[entry] = 1'b0;
       for (int other = 0; other < DEPTH; other++) begin
-        if (valid_q[other] && !entry_stale[other] && ahead_q[entry][other]) begin
+        if (valid_q[other] && ahead_q[entry][other]) begin
           entry_blocked[entry] = 1'b1;
         end
       end
-      entry_eligible[entry] = valid_q[entry] && !entry_stale[entry] && !entry_blocked[entry] &&
+      entry_eligible[entry] = valid_q[entry] && !entry_blocked[entry] &&
                               carrier_free[entry_carrier[entry]];
     end
   end
@@ -105,7 +105,8 @@ module svk_carrier_queue
   // ==========================================================================
   // Take and release
   // ==========================================================================
-  // A stale entry leaves in the clock it is seen, without the issue.
+  // A stale entry leaves in the clock in which it is seen. Staleness is kept
+  // off the issue path, so an offered entry can be stale and C0 discards it.
   assign push_ready   = ready_q;
   assign push         = push_valid && push_ready;
   assign push_carrier = carrier_index(push_item.symbol.tag.carrier);
@@ -138,9 +139,8 @@ module svk_carrier_queue
       for (int entry = 0; entry < DEPTH; entry++) begin
         for (int other = 0; other < DEPTH; other++) begin
           if (entry_write[entry]) begin
-            older_q[entry][other] <= valid_q[other] && !entry_leave[other];
-            ahead_q[entry][other] <= valid_q[other] && !entry_leave[other] &&
-                                     (entry_carrier[other] == push_carrier);
+            older_q[entry][other] <= valid_q[other];
+            ahead_q[entry][other] <= valid_q[other] && (entry_carrier[other] == push_carrier);
           end else if (entry_write[other]) begin
             older_q[entry][other] <= 1'b0;
             ahead_q[entry][other] <= 1'b0;

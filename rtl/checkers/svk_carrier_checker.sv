@@ -30,6 +30,7 @@ module svk_carrier_checker
     input logic                                        symbol_valid_c0,
     input logic                                        credit_ok_c0,
     input logic                                        drop_c0,
+    input logic                                        stale_c0,
     input logic                                        issue_c0,
     input svk_carrier_t                                issue_carrier_c0,
     input logic                [             6:1]      stage_valid,
@@ -131,10 +132,11 @@ module svk_carrier_checker
   // only other condition
   a_issue_when_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    symbol_valid_c0 && (credit_ok_c0 || drop_c0) |-> issue_c0 || drop_c0);
+    symbol_valid_c0 && !stale_c0 && (credit_ok_c0 || drop_c0) |-> issue_c0 || drop_c0);
 
   a_issue_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_c0 |-> symbol_valid_c0 && credit_ok_c0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_c0 |-> symbol_valid_c0 && !stale_c0 && credit_ok_c0);
 
   // One symbol per carrier before retire
   for (genvar stage = 1; stage <= 6; stage++) begin : g_stage
@@ -347,6 +349,7 @@ bind svk_carrier svk_carrier_checker #(
     .symbol_valid_c0(symbol_valid),
     .credit_ok_c0(credit_ok_c0),
     .drop_c0(drop_c0),
+    .stale_c0(stale_c0),
     .issue_c0(issue_c0),
     .issue_carrier_c0(symbol_item.tag.carrier),
     .stage_valid({

@@ -86,9 +86,9 @@ module svk_carrier_queue_checker
       end
     end
     for (int entry = 0; entry < DEPTH; entry++) begin
-      slot_first[entry] = slot_current[entry];
+      slot_first[entry] = slot_valid[entry];
       for (int other = 0; other < DEPTH; other++) begin
-        if (slot_current[other] && (slot_carrier[other] == slot_carrier[entry]) &&
+        if (slot_valid[other] && (slot_carrier[other] == slot_carrier[entry]) &&
             (stamp[other] < stamp[entry])) begin
           slot_first[entry] = 1'b0;
         end
@@ -128,10 +128,9 @@ module svk_carrier_queue_checker
       pop_item.symbol.tag.carrier
   )));
 
-  a_pop_current_and_free :
-  assert property (pop_valid |-> !is_stale(
-      pop_item.symbol.tag, regs_state[pop_carrier]
-  ) && carrier_free[pop_carrier]);
+  // A stale entry may be offered, and the carrier discards it
+  a_pop_free :
+  assert property (pop_valid |-> carrier_free[pop_carrier]);
 
   // Items of one carrier leave in the order in which they came
   a_pop_in_carrier_order :
