@@ -106,18 +106,12 @@ The scale written at R4 is four clocks after C7, and the next symbol of the
 carrier reads it at its own C6, at least thirteen clocks after the window end,
 so the new step applies from the next symbol without a stall.
 
-Synthesis of the unit alone in the 2-carrier build (``make synth
-SYNTH_TOP=svk_carrier SYNTH_CARRIERS=2``) gives 77,527 cells and a worst setup
-slack of +599.4 ps on data pins at 3,000 ps and the slow corner, on a path
-from the front context store to the sine table, so the soft stages are not the
-limit. The soft module is 13,448 of the cells. With one scale multiplier per
-slot the unit had 84,223 cells, 20,005 of them in the soft module. OpenSTA on
-the same netlist gives +1,288.9 ps for the worst path into the shared
-products, from the C6 control flops through the scale read and the operand
-multiplexer. The 16-carrier build (``make synth SYNTH_TOP=svk_carrier``) gives
-97,031 cells, 16,504 of them in the soft module, and +561.6 ps on the same
-path from the front context store, against 102,291 cells and +497.8 ps with
-one multiplier per slot.
+Synthesis of the unit alone in the 16-carrier build (``make synth
+SYNTH_TOP=svk_carrier``) gives 132,174 cells and a worst setup slack of
++606.6 ps on data pins at 3,000 ps and the slow corner, on a path from the
+C7 carrier tag through the queue's selection and the issue into the burst
+position register. The input queue is 22,236 of the cells and the soft
+module, with its six scale multipliers, 23,040.
 
 The OQPSK timing error leaves one clock later than with six stages, so timing
 recovery has its step 20 clocks after the sample instead of 19, and a symbol
