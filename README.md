@@ -164,6 +164,9 @@ none.
 | 8PSK steps of -90 degrees at rates 2/3 and 7/8, whose tie groups hold the 180 degree partner, two per carrier at 32 Msym/s | the switch and the flips counted, one sync loss per step, FRAMER_LOCK back within the flip bound, packets within the resolver chapter's bound | pass: 2 slips and 1 sync loss per step, 18 to 22 packets lost against limits of 24 and 30, no polarity slip or lock loss (770,160 cycles) | `make test-top_8psk_minus90` |
 | One carrier reprogrammed from QPSK to 8PSK while the others run | packets of both signals bit-exact | pass | `make test-top_8psk_reprogram` |
 | Sixteen carriers mixing 8PSK with BPSK, QPSK and OQPSK at 80 Msym/s in aggregate, rate 7/8 | packets bit-exact, no overrun | pass: packets bit-exact, OVERRUN events and counters zero (3,239,329 cycles) | `make test-top_8psk_sixteen` |
+| 38.67 Msym/s QPSK (R = 4) beside fifteen 8PSK carriers of 2.58 Msym/s (R = 52) sharing their symbol instants, rate 7/8, 77.37 Msym/s in all, started with the ADC held | every START accepted, no overrun, no hold of carrier_resolver or resolver_viterbi, carrier 0 bit-exact by its delivery bound, the slow carriers' bins, lock and lock losses as the model's | fails (known issues): carriers 2 to 15 give no acquisition result in the stimulus (one job at a time); no overrun, carrier 0 bit-exact from packet 8, timing_carrier, carrier_resolver and resolver_viterbi never held, engine_timing held 7,218 single clocks of 678,669 | `make test-top_8psk_load` |
+| As above with 8PSK on carrier 0 and drawn symbol instants and rate offsets on the slow carriers | as above | fails (known issues): carriers 2 to 15 give no acquisition result in the stimulus (one job at a time); no overrun, carrier 0 bit-exact from packet 24, timing_carrier, carrier_resolver and resolver_viterbi never held, engine_timing held 91 single clocks | `make test-top_8psk_load_random` |
+| The same carriers in 8PSK burst mode, eight 2-packet bursts of carrier 0 within the payloads of the slow carriers | every burst as the model decodes it, no overrun, no hold of carrier_resolver or resolver_viterbi | pass: no overrun, every burst as the model, timing_carrier, carrier_resolver and resolver_viterbi never held | `make test-top_burst_8psk_load` |
 | OQPSK quarter turn after a 90 degree step in resolver lock, four steps | at most 64 symbols from the step to the turn | at most 32.8 symbols (25.9, 28.2, 32.8 and 21.4), measured from the CYCLE_SLIP event as an upper bound | `make test-top_oqpsk_turns` |
 | A locked OQPSK carrier at rate 1/2 and Es/N0 7.5 dB, the lowest at which the model decodes, 201,600 symbols with no phase step | no quarter turn | pass: no turn, no slip or lock loss, 100 bit-exact packets (3,510,097 cycles) | `make test-top_oqpsk_low_esn0` |
 | 0.25 Msym/s carrier beside 40 and 12 Msym/s on a stimulus of 40 million samples, at NUM_CARRIERS = 3 | packets bit-exact, MER as the model | pass: bins 3, -6 and 41 as the model; the slow carrier's MER 29.95 dB against 29.95 dB in the model over windows 3 to 7 from its enable, and its transmitted packets 8 and 9 bit-exact with steady counters; 1,910 and 752 bit-exact packets on the fast carriers (26,245,414 cycles, 2,198 s simulation, on the release 1.0 RTL; not run on this release) | `make test-top_rate_extremes_long` |
@@ -177,6 +180,7 @@ none.
 | BPSK burst carrier at 40 Msym/s armed on a coded BPSK payload, then real bursts | every real burst delivered bit-exact | pass on the 16-, 1- and 2-carrier builds (the earlier RTL delivered a false burst with TUSER and 0 of 4 real bursts) | `make test-top_burst_bpsk_data`, `_1_12_3`, `_2_16_5` |
 | Burst carriers whose items reach svk_burst 1 and 2 clocks apart | BURST_METRIC within 0.5 % of the fixed-point detector on the model's interpolants | carrier 12: 25,235 against 25,222 (the earlier RTL read 9,627) | `make test-top_burst_spacing` |
 | AGC amplitude at d_I = d_Q = -32,768 and the other rail corners | G and the MER and noise windows as the carrier chapter's arithmetic | as the unit model (the earlier RTL gave an amplitude of -32,768) | `make test-carrier_corners` |
+| Fifteen 8PSK carriers of 2.58 Msym/s, first with shared and then with spread symbol instants, beside one of 38.7 Msym/s (8PSK, then QPSK), each symbol offered in its hand-over clock, output always ready | every symbol taken in the clock offered (carrier chapter, section 10), outputs as the unit model | 0 input stall cycles in both passes, outputs as the model (39,862 and 38,323 stall cycles on the previous RTL) | `make test-carrier_load` |
 | Map flips at FRAMER.HITS 0 to 3 on the wrong member, unit level | a flip request every MAP_TIMEOUT periods out of confirmed lock | flips as the model (the earlier RTL made none at HITS 0 and 1) | `make test-framer_flip` |
 | START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip search model's latest lock plus the framer chapter's delivery bounds | refused; first packets at cycles 230,490 to 295,769 against budgets of 335,540 to 417,148 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
 | START of 8PSK rate 7/8 with FRAMER.MAP_TIMEOUT 2, then 3, and -90 degree steps | refused, then the switch and three flips (4 cycle slips) and one sync loss for the first step | pass on the 1- and 2-carrier builds | `make test-top_8psk_map_timeout_1_12_3`, `_2_16_5` |
@@ -575,11 +579,14 @@ Verification and function:
   block period of 136 clocks. The capacity run measures 0.878, the most its
   stimulus of one code bit per clock allows, and the buffer run peaks at 845
   steps against the bound of 854.
-- Carrier recovery scales the soft values on two shared multipliers, so an
-  8PSK symbol holds issue for the next two clocks (Carrier recovery, section
-  10). `top_8psk_sixteen` carries 40 of its 80 Msym/s as 8PSK, and no test
-  runs 80 Msym/s of 8PSK alone, so that case rests on the rate argument of
-  the carrier chapter.
+- In `top_8psk_load` and `top_8psk_load_random` only carriers 0 and 1 are
+  acquired. The acquisition engine serves one carrier at a time, and a job of
+  four 1,024-symbol frames on a 2.58 Msym/s carrier takes about 538,000
+  clocks, so the fifteen slow carriers would need about 8,000,000 clocks
+  against the 720,000 samples of the stimulus. Their bins stay at 0, and the
+  polls for their acquisition and lock time out. No overrun, drop or hold of
+  carrier recovery, the resolver or the Viterbi input is seen, and carrier 0
+  is bit-exact by its bound.
 - RESOLVER resets to 0, which selects the setting of the programmed code
   rate, so a carrier with only MODE and NCO_WORD written is accepted at every
   modulation and rate (the rate rules apply, and every coefficient bank must
