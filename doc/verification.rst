@@ -1014,18 +1014,29 @@ figure is within its limit.
        ADC is held, 720,000 samples
      - The set within the rate rules and every START accepted. Carrier 0
        delivers 8 bit-exact packets by the delivery bound from the model's
-       lock, with its counters against the scoreboard. Carriers 1 to 15
-       reach the model's acquisition bins and carrier lock, with
-       LOCK_LOSS_COUNT as the model's. OVERRUN_COUNT, DROPPED_COUNT and the
-       OVERRUN event are zero on every carrier, and ``irq`` stays low with
-       OVERRUN enabled. ``carrier_resolver_ready`` and
+       lock, with its counters against the scoreboard. OVERRUN_COUNT,
+       DROPPED_COUNT and the OVERRUN event are zero on every carrier, and
+       ``irq`` stays low with OVERRUN enabled. ``carrier_resolver_ready`` and
        ``resolver_viterbi_ready`` are never low while valid is high, and the
-       holds of ``engine_timing`` and ``timing_carrier`` are reported
+       holds of ``engine_timing`` and ``timing_carrier`` are reported. The
+       acquisition state is read at cycle 680,000 against the model's
+       schedule of the acquisition engine (one job at a time in round-robin
+       order, S + 1,024 K + 1 items of the carrier and the result latency,
+       with item times known within 2,000 cycles and every read at least
+       20,000 cycles from the start or end of a job). Carriers 0 and 1,
+       whose jobs end in time, show ACQ_DONE, the model's bin within one
+       (2 and 29, away from the reset value), carrier lock, ACQ_DONE_COUNT 1
+       and LOCK_LOSS_COUNT as the model's, whose receiver of carrier 1 takes
+       its frames from the scheduled item. Carrier 2, in service, shows
+       ACQ_BUSY, and carriers 3 to 15, still pending, do not. On carriers 2
+       to 15 ACQ_DONE, the ACQ_DONE event, CARRIER_LOCK and RESOLVER_LOCK
+       are low, and ACQ_DONE_COUNT and LOCK_LOSS_COUNT are zero
    * - ``top_8psk_load_random``
      - As ``top_8psk_load`` with 8PSK on carrier 0 (four acquisition frames)
        and the fifteen slow carriers at drawn timing offsets and symbol-rate
        offsets within 20 ppm
-     - As ``top_8psk_load``
+     - As ``top_8psk_load``, with the acquisition state read at cycle
+       700,000 (bins 4 and -38 on carriers 0 and 1)
    * - ``top_burst_8psk_load``
      - The carriers of ``top_8psk_load`` in burst mode, 8PSK rate 7/8 on
        every one. Carrier 0 sends eight bursts of 2 packets, guards of 40 to

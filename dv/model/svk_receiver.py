@@ -304,7 +304,7 @@ class CarrierLoop:
         return timing_error
 
 
-def demodulate(samples, loops, modulation, preload_delay_items=0):
+def demodulate(samples, loops, modulation, preload_delay_items=0, job_item=0):
     """Timing recovery, acquisition and carrier recovery over matched-filter
     samples in units of full scale, following the loop equations and delays of
     the specification in double precision."""
@@ -321,7 +321,8 @@ def demodulate(samples, loops, modulation, preload_delay_items=0):
     mids = []
     # the 8PSK fold sign needs the mid interpolant of the item after the last symbol
     acq_extra = 1 if modulation == "8PSK" else 0
-    acq_start = loops.acq_settle
+    # the first job takes items from job_item on, where it waits behind other carriers
+    acq_start = job_item + loops.acq_settle
     acq_end = acq_start + loops.acq_frames * ACQ_POINTS
     preload_item = None
     result = {"bin": None, "cycles": None, "acquisitions": 0, "spectrum": None}
@@ -444,7 +445,7 @@ def psk8_symmetry(decided, transmitted, delay):
 class ModelRun:
     """Double-precision receiver run over one carrier of a stimulus stream."""
 
-    def __init__(self, stream, settings):
+    def __init__(self, stream, settings, job_item=0):
         self.settings = settings
         modulation = settings.config["modulation"]
         self.loops = Loops(settings.fields, settings.timing_step, settings.timing_step_recip)
@@ -453,7 +454,7 @@ class ModelRun:
         gain = settings.output_gain() / 2 ** 18
         samples = matched * gain / 2 ** 15
         self.on_time, self.carrier, acquisition = demodulate(
-            samples, self.loops, modulation, settings.preload_delay_items())
+            samples, self.loops, modulation, settings.preload_delay_items(), job_item)
         self.bin = acquisition["bin"]
         self.spectrum = acquisition["spectrum"]
         self.frequency = acquisition["cycles"]

@@ -69,6 +69,15 @@ FLIP_SEARCH_PERIODS = 600
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
 
+# Cycles that the block's interpolant of a carrier may lag the model's item of
+# the same index (the pipeline from the ADC through timing recovery), and the
+# least distance of an acq_status read from the start or the end of a job
+ACQ_ITEM_SLACK_CYCLES = 2000
+ACQ_STATUS_MARGIN = 20000
+ACQ_STATUS_POLL_CYCLES = 1000
+# acquisition bins of the block and the model may differ by one
+ACQ_BIN_TOLERANCE = 1
+
 # lock threshold of the model's own receiver where a test programs one out of reach
 MODEL_LOCK_THRESHOLD = 0x2000
 
@@ -436,11 +445,73 @@ def translate(scenario, settings, regmap, program, model, run=""):
             program.poll(regmap.carrier(carrier, "STATUS"), lock, lock, timeout)
         elif op == "acq":
             carrier, timeout = int(args[0]), int(float(args[1]))
+            unscheduled(scenario, carrier, op)
             done = regmap["STATUS_ACQ_DONE_MASK"]
             program.poll(regmap.carrier(carrier, "STATUS"), done, done, timeout)
             name = f"acq_bin_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "ACQ_BIN"), name)
             model.append(f"acq_check {carrier} {source_of.get(carrier, carrier)} {name}")
+        elif op == "acq_status":
+            # acq_status C: the state that the acquisition schedule gives at
+            # the last at_cycle. A carrier whose job has ended has the model's
+            # bin, ACQ_DONE, carrier lock, one result and the model's lock
+            # losses. The carrier in service and a pending one have no result,
+            # no lock and no lock loss, and only the first is ACQ_BUSY.
+            carrier = int(args[0])
+            source = source_of.get(carrier, carrier)
+            config = scenario.carriers[source]
+            job = (scenario.acq_plan or {}).get(carrier)
+            if job is None:
+                raise ValueError(f"carrier {carrier}: acq_status on a carrier without a job")
+            status = regmap.carrier(carrier, "STATUS")
+            events = regmap.carrier(carrier, "EVENT_STATUS")
+            done_count = regmap.carrier(carrier, "ACQ_DONE_COUNT")
+            fields = ("ACQ_DONE", "ACQ_BUSY", "CARRIER_LOCK", "RESOLVER_LOCK")
+            mask = sum(regmap[f"STATUS_{field}_MASK"] for field in fields)
+            (start_early, start_late), (end_early, end_late) = job["start"], job["end"]
+            if end_late is not None and end_late + ACQ_STATUS_MARGIN <= cycle_now:
+                if config["model_acquisitions"] != 1:
+                    raise ValueError(f"carrier {carrier}: the model acquires "
+                                     f"{config['model_acquisitions']} times, and only the "
+                                     "first job is scheduled")
+                clocks = ch.FS / symbol_rate_of(config)
+                locked = (first_sample_cycle + start_samples(scenario, regmap).get(source, 0)
+                          + ACQ_ITEM_SLACK_CYCLES
+                          + (config["model_lock_symbol"] + LOCK_WINDOW_SYMBOLS) * clocks)
+                if locked + ACQ_STATUS_MARGIN > cycle_now:
+                    raise ValueError(f"carrier {carrier}: the model locks at cycle "
+                                     f"{locked:.0f}, too late for a read at {cycle_now}")
+                bins = {entry.split()[1]: int(entry.split()[2]) for entry in model
+                        if entry.startswith("model_bin ")}
+                if abs(bins[str(source)]) <= ACQ_BIN_TOLERANCE:
+                    raise ValueError(f"carrier {carrier}: model bin {bins[str(source)]} cannot "
+                                     "be told from the reset value of ACQ_BIN")
+                done = regmap["STATUS_ACQ_DONE_MASK"]
+                lock = regmap["STATUS_CARRIER_LOCK_MASK"]
+                program.poll(status, done | lock, done | lock, ACQ_STATUS_POLL_CYCLES)
+                name = f"acq_bin_{carrier}_{step_number}"
+                program.capture(regmap.carrier(carrier, "ACQ_BIN"), name)
+                model.append(f"acq_check {carrier} {source} {name}")
+                program.read(done_count, 1)
+                name = f"lock_loss_{carrier}_{step_number}"
+                program.capture(regmap.carrier(carrier, "LOCK_LOSS_COUNT"), name)
+                model.append(f"lock_loss_check {carrier} {source} {name}")
+            elif start_late is not None and start_late + ACQ_STATUS_MARGIN <= cycle_now and (
+                    end_early is None or cycle_now + ACQ_STATUS_MARGIN <= end_early):
+                program.read(status, regmap["STATUS_ACQ_BUSY_MASK"], mask)
+                program.read(events, 0, 1 << EVENT_BITS["ACQ_DONE"])
+                program.read(done_count, 0)
+                program.read(regmap.carrier(carrier, "LOCK_LOSS_COUNT"), 0)
+                model.append(f"acq_state {carrier} in_service")
+            elif start_early is None or cycle_now + ACQ_STATUS_MARGIN <= start_early:
+                program.read(status, 0, mask)
+                program.read(events, 0, 1 << EVENT_BITS["ACQ_DONE"])
+                program.read(done_count, 0)
+                program.read(regmap.carrier(carrier, "LOCK_LOSS_COUNT"), 0)
+                model.append(f"acq_state {carrier} pending")
+            else:
+                raise ValueError(f"carrier {carrier}: a read at cycle {cycle_now} lies within "
+                                 f"{ACQ_STATUS_MARGIN} cycles of the start or end of its job")
         elif op == "diagnose":
             carrier = int(args[0])
             for name in ("STATUS", "ACQ_FREQUENCY", "NOISE", "OVERRUN_COUNT", "LOCK_LOSS_COUNT",
@@ -524,6 +595,7 @@ def translate(scenario, settings, regmap, program, model, run=""):
             # lock_loss_check C: LOCK_LOSS_COUNT against the lock losses of the
             # model's receiver over the whole stimulus
             carrier = int(args[0])
+            unscheduled(scenario, carrier, op)
             name = f"lock_loss_{carrier}_{step_number}"
             program.capture(regmap.carrier(carrier, "LOCK_LOSS_COUNT"), name)
             model.append(f"lock_loss_check {carrier} {source_of.get(carrier, carrier)} {name}")
@@ -805,6 +877,120 @@ def translate(scenario, settings, regmap, program, model, run=""):
 # ----------------------------------------------------------------------------
 # Start samples and phase steps
 # ----------------------------------------------------------------------------
+# ----------------------------------------------------------------------------
+# Acquisition schedule
+# ----------------------------------------------------------------------------
+def first_sample_cycle_of(scenario):
+    for step in scenario.sequence:
+        words = step[1:] if step[0].endswith(":") else step
+        if words[0] == "adc_resume":
+            return int(float(words[1])) + ADC_RESUME_CYCLES
+    return ADC_FIRST_CYCLE
+
+
+def acq_requests(scenario, regmap):
+    """Carrier, source and request cycle of every start, in sequence order. A
+    start while the ADC is held is placed ahead of sample 0 in its order."""
+    waits = scenario["num_carriers"] + regmap["START_WAIT_STATES_BASE"]
+    source_of = {}
+    requests = []
+    for step in scenario.sequence:
+        words = step[1:] if step[0].endswith(":") else step
+        op = words[0]
+        if op == "configure":
+            source_of[int(words[1])] = int(words[2]) if len(words) > 2 else int(words[1])
+        elif op in ("restart", "stop", "switch", "reset"):
+            raise ValueError(f"{scenario.path}: the acquisition schedule covers starts alone, "
+                             f"not {op}")
+        elif op == "start":
+            carrier = int(words[1])
+            requests.append((carrier, source_of.get(carrier, carrier), len(requests)))
+        elif op in ("start_at", "start_rules"):
+            carrier = int(words[1])
+            cycle = int(float(words[-1])) + START_ACCESS_CYCLES + waits + START_ENABLE_CYCLES
+            requests.append((carrier, source_of.get(carrier, carrier), cycle))
+    return requests
+
+
+def acq_schedule(scenario, regmap, starts, lag):
+    """Jobs of the continuous carriers under the rules of the acquisition
+    engine chapter (section 3): one job at a time, the first pending carrier
+    counting upwards from the carrier of the previous job (carrier 0 after
+    reset), and from its first item after the start clock S + 1,024 K + 1
+    items and the result latency (section 4 and 6). Item n of a carrier is
+    taken to reach the engine lag cycles after the cycle of its sample in the
+    model. Returns, per carrier, the first item of its first job and the
+    cycles at which that job starts and ends, None for a job that does not
+    start or end within the stimulus."""
+    first_cycle = first_sample_cycle_of(scenario)
+    end = first_cycle + scenario["samples"]
+    count = scenario["num_carriers"]
+    pending = {}
+    for carrier, source, cycle in acq_requests(scenario, regmap):
+        config = scenario.carriers[source]
+        if config["burst"]:
+            continue
+        if carrier in pending:
+            raise ValueError(f"carrier {carrier}: the acquisition schedule takes one start "
+                             "per carrier")
+        pending[carrier] = (source, cycle)
+    jobs = {carrier: (None, None, None) for carrier in pending}
+    served, now = 0, -1
+    while pending:
+        ready = [carrier for carrier, (_, cycle) in pending.items() if cycle <= now]
+        if not ready:
+            now = min(cycle for _, cycle in pending.values())
+            continue
+        carrier = min(ready, key=lambda number: (number - served - 1) % count)
+        source, _ = pending.pop(carrier)
+        config = scenario.carriers[source]
+        clocks = ch.FS / symbol_rate_of(config)
+        base = first_cycle + starts.get(source, 0) + lag
+        first_item = max(0, int(np.floor((now - base) / clocks)) + 1)
+        frames = min(max(config["acq_frames"], 1), 16)
+        last_item = first_item + config["acq_settle"] + 1024 * frames
+        latency = (svk_settings.ACQ_RESULT_CLOCKS_8PSK if config["modulation"] == "8PSK"
+                   else svk_settings.ACQ_RESULT_CLOCKS)
+        result = base + last_item * clocks + latency
+        if now >= end:
+            break
+        jobs[carrier] = (first_item, now, result if result < end else None)
+        if result >= end:
+            break
+        served, now = carrier, int(np.ceil(result))
+    return jobs
+
+
+def acq_plan(scenario, regmap, starts):
+    """The schedule at the earliest and the latest item cycles, with the
+    first item of a job that ends within the stimulus at both. A job that ends
+    at one and not at the other lies too close to the end of the stimulus."""
+    early = acq_schedule(scenario, regmap, starts, 0)
+    late = acq_schedule(scenario, regmap, starts, ACQ_ITEM_SLACK_CYCLES)
+    plan = {}
+    for carrier in early:
+        (item, start_early, end_early), (_, start_late, end_late) = early[carrier], late[carrier]
+        if (end_early is None) != (end_late is None) or (start_early is None) != (start_late is None):
+            raise ValueError(f"carrier {carrier}: its acquisition job ends too close to the end "
+                             "of the stimulus to tell whether it is due")
+        plan[carrier] = {"item": item, "start": (start_early, start_late),
+                         "end": (end_early, end_late)}
+        state = ("ends by cycle " + f"{end_late:.0f}" if end_late is not None
+                 else "starts at cycle " + f"{start_late:.0f}" if start_late is not None
+                 else "does not start")
+        print(f"model carrier {carrier}: acquisition job from item {item}, {state}")
+    return plan
+
+
+def unscheduled(scenario, carrier, op):
+    """Where the test follows the acquisition schedule, the model's bin and
+    lock losses hold only for a carrier whose job ends within the stimulus."""
+    job = (getattr(scenario, "acq_plan", None) or {}).get(carrier)
+    if job is not None and job["end"][1] is None:
+        raise ValueError(f"carrier {carrier}: {op} on a carrier whose acquisition job does "
+                         "not end within the stimulus")
+
+
 def accepted_start(settings, source_of, carrier):
     """A plain START step needs a shadow set that the start checks accept."""
     refused = settings[source_of.get(carrier, carrier)].refused
@@ -1101,16 +1287,17 @@ def quiet_span(number, config, start, settle, size, length=8192, guard=64):
     return long_pieces[0] if long_pieces else max(pieces, key=lambda piece: piece[1] - piece[0])
 
 
-def receive_carrier(received, setting, start, tx):
+def receive_carrier(received, setting, start, tx, job_item=0):
     """The model's receiver of one carrier from its start sample, with the
-    symbol error rate against the transmitted symbols from that sample on."""
+    symbol error rate against the transmitted symbols from that sample on and
+    its first acquisition job from the given item."""
     # A lock threshold above the usual one is a test of the block's lock rules
     # that the link may not reach. The model then locks at the usual
     # threshold, so that it still checks the stimulus.
     programmed = setting.fields[("LOCK", "THRESHOLD")]
     if setting.config["lock_threshold"] > MODEL_LOCK_THRESHOLD:
         setting.fields[("LOCK", "THRESHOLD")] = MODEL_LOCK_THRESHOLD
-    run = rx.ModelRun(received[start:], setting)
+    run = rx.ModelRun(received[start:], setting, job_item)
     setting.fields[("LOCK", "THRESHOLD")] = programmed
     if run.lock_item is None:
         raise RuntimeError(f"carrier {setting.number}: the model's own receiver never locks")
@@ -1345,6 +1532,21 @@ def main():
     restarts = restart_samples(scenario, regmap)
     place_slips(scenario, regmap, starts, model)
 
+    # where a test reads the acquisition state, the model's receivers of the
+    # carriers whose jobs end in time take their first frames as the schedule gives
+    scenario.acq_plan = None
+    job_items = {}
+    if any((step[1:] if step[0].endswith(":") else step)[0] == "acq_status"
+           for step in scenario.sequence):
+        scenario.acq_plan = acq_plan(scenario, regmap, starts)
+        for carrier, source, _ in acq_requests(scenario, regmap):
+            job = scenario.acq_plan.get(carrier)
+            if job is None or job["end"][1] is None:
+                continue
+            if source in job_items:
+                raise ValueError(f"carrier {source}: acq_status needs one receiver per source")
+            job_items[source] = job["item"]
+
     settings = carrier_settings(scenario)
     i, q, scale, clipped, received, transmissions = compose_received(scenario, settings)
     write_stimulus(os.path.join(options.out, "stimulus.txt"), i, q)
@@ -1384,8 +1586,10 @@ def main():
         for index in tx.uncorrectable:
             model.append(f"corrupted {number} {index} 0 0")
         start = starts.get(number, 0)
-        run, ser, delay = receive_carrier(received, settings[number], start, tx)
+        run, ser, delay = receive_carrier(received, settings[number], start, tx,
+                                          job_items.get(number, 0))
         scenario.carriers[number]["model_lock_symbol"] = run.lock_item
+        scenario.carriers[number]["model_acquisitions"] = run.acquisitions
         scenario.carriers[number]["decoded_bits"] = tx.info_bits
         mer = run.mer_windows(MER_WINDOWS)
         mer_text = "no complete window" if mer is None else f"{mer:.2f} dB"
