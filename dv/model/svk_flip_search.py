@@ -36,13 +36,14 @@ class FlipSearch:
     stream decoded through the members of a tie group in flip order.
 
     A sync position scores when its window is 0x47 or 0xB8, whatever the
-    polarity and group phase, because the expected value and its complement
-    are those two values. patterns[m] is the decoded error of member m, zero
-    on the right one, and the window of each member is taken from its own
-    stream, which differs from the received one only in the seven bits after
-    a turn. Bit latency + 1 after a pulse is the first under the next member.
-    With beside off the search stops at lock and drops its candidates, as in
-    the earlier framer chapter."""
+    polarity and group phase, because the window is read through one flag
+    and the expected value and its complement are those two values.
+    patterns[m] is the decoded error of member m, zero on the right one, and
+    the window of each member is taken from its own stream, which differs
+    from the received one only in the seven bits after a turn. Bit latency + 1
+    after a pulse is the first under the next member. With beside off the
+    search stops at lock and drops its candidates, as in the earlier framer
+    chapter."""
 
     def __init__(self, bits, patterns, first, hits, misses, map_timeout, latency, limit,
                  member=0, beside=True):
@@ -59,13 +60,15 @@ class FlipSearch:
         self.right = [not pattern[first:self.last].any() for pattern in patterns]
         self.queue = []
         self.standby = None
-        self.locked = self.confirmed = self.pending = False
+        self.locked = self.confirmed = self.pending = self.proven = False
         self.lock_phase = self.next_sync = self.miss_count = self.in_row = 0
+        self.origin = None
         self.count = 0
         self.age = -1
         self.turn = -1
         self.lock_bits = []
         self.takeover_bits = []
+        self.handover_bits = []
         self.loss_bits = []
         self.flip_bits = []
         self.members = [(first, member)]
@@ -73,7 +76,7 @@ class FlipSearch:
 
     def hold_lock(self, phase):
         """Starts in a confirmed lock at a sync phase, as before a phase step"""
-        self.locked = self.confirmed = True
+        self.locked = self.confirmed = self.proven = True
         self.lock_phase = phase % PERIOD
         self.next_sync = self.first + (phase - self.first) % PERIOD
         self.in_row = CONFIRM_SCORES
@@ -83,36 +86,56 @@ class FlipSearch:
         if not self.beside:
             self.queue = []
         self.locked = True
+        self.proven = False
         self.lock_phase = position % PERIOD
         self.next_sync = position + PERIOD
         self.miss_count = self.in_row = 0
-        self.lock_bits.append(position)
+        self.origin = position
 
     def offer(self, position):
-        """A candidate at framer_hits: lock in HUNT, else the standby if there
-        is none, else held in the queue at its next sync position"""
+        """A candidate at framer_hits: lock in HUNT, takeover of an unproven
+        flywheel, else the standby if there is none, else held in the queue
+        at its next sync position. A standby is (sync position, scores in a
+        row, lock bit)."""
         if not self.locked:
             self.lock(position)
+            self.lock_bits.append(position)
+        elif not self.proven:
+            displaced = (self.next_sync, 0, self.origin)
+            if self.miss_count == 0 and self.standby is None:
+                self.standby = displaced
+            self.lock(position)
+            self.takeover_bits.append(position)
         elif self.standby is None:
-            self.standby = position + PERIOD
-            if self.miss_count:
-                self.take_over(position)
+            self.standby = (position + PERIOD, 0, None)
         elif len(self.queue) < HUNT_CAPACITY:
             self.queue.append((position + PERIOD, self.hits))
 
-    def take_over(self, position):
-        self.lock_phase = self.standby % PERIOD
-        self.next_sync = self.standby
+    def hand_over(self, position):
+        due, scores, origin = self.standby
         self.standby = None
-        self.miss_count = self.in_row = 0
-        self.takeover_bits.append(position)
+        self.lock_phase = due % PERIOD
+        self.next_sync = due
+        self.miss_count = 0
+        self.in_row = scores
+        self.proven = scores > 0
+        self.origin = position if origin is None else origin
+        self.handover_bits.append(position)
+        if scores >= CONFIRM_SCORES:
+            self.confirm(position)
+
+    def confirm(self, position):
+        self.confirmed = True
+        self.confirmed_bit = position
+        self.queue = []
+        self.standby = None
 
     def search(self, position, match):
         if self.queue and self.queue[0][0] == position:
             _, score = self.queue.pop(0)
             if match:
                 score = min(score + 1, self.hits)
-                if score >= self.hits:
+                if score == self.hits:
                     self.offer(position)
                 else:
                     self.queue.append((position + PERIOD, score))
@@ -128,17 +151,16 @@ class FlipSearch:
         self.next_sync += PERIOD
         if match:
             self.miss_count = 0
+            self.proven = True
             self.in_row += 1
             if self.in_row >= CONFIRM_SCORES and not self.confirmed:
-                self.confirmed = True
-                self.confirmed_bit = position
-                self.queue = []
-                self.standby = None
+                self.confirm(position)
             return True
         self.in_row = 0
-        if self.standby is not None and not self.confirmed:
-            self.take_over(position)
-        elif self.miss_count + 1 >= self.misses:
+        losing = self.miss_count + 1 >= self.misses
+        if self.standby is not None and not self.confirmed and (not self.proven or losing):
+            self.hand_over(position)
+        elif losing:
             if self.confirmed:
                 self.queue = []
             self.locked = self.confirmed = False
@@ -147,13 +169,22 @@ class FlipSearch:
             self.miss_count += 1
         return False
 
+    def check_standby(self, position, match):
+        due, scores, origin = self.standby
+        if match:
+            self.standby = (position + PERIOD, min(scores + 1, CONFIRM_SCORES), origin)
+        else:
+            self.standby = None
+        return match
+
     def on_true_lock(self):
         return self.right[self.member] and self.lock_phase == SYNC_PHASE
 
     def run(self, until_confirmed=True):
         """Runs to the confirmed lock on the true sync bytes of the right
-        member and returns the lock bit and the confirmation bit, or None
-        by the limit."""
+        member and returns the bit at which that lock was gained, by a lock,
+        a takeover or a handover, and the confirmation bit, or None by the
+        limit."""
         for index in range(self.last - self.first):
             position = self.first + index
             if position == self.turn:
@@ -168,11 +199,9 @@ class FlipSearch:
                 scored = self.flywheel(position, match)
                 if self.confirmed and self.confirmed_bit == position and self.on_true_lock() \
                         and until_confirmed:
-                    start = (self.takeover_bits + self.lock_bits)
-                    return max(bit for bit in start if bit <= position), position
-            elif self.standby == position:
-                scored = match
-                self.standby = position + PERIOD if match else None
+                    return self.origin, position
+            elif self.standby is not None and self.standby[0] == position:
+                scored = self.check_standby(position, match)
             elif not self.locked or (self.beside and not self.confirmed):
                 scored = self.search(position, match)
 
