@@ -605,10 +605,11 @@ figure is within its limit.
        with FRAMER.HITS 1 (or 0) and then one with HITS 2, MISSES 1 and
        MAP_TIMEOUT 4, on the 16-, 1- and 2-carrier builds
      - The first START refused with PSLVERR, then 2 and 8 bit-exact packets
-       by the latest lock of the flip search model (``svk_flip_search.py``,
-       the rules of the framer chapter, sections 3, 8 and 9, over start
-       phases and flip latencies) plus the delivery bounds of the framer
-       chapter (section 9)
+       by the flip bound F with one period per flip plus the delivery bounds
+       of the framer chapter (section 9). Before the run the flip search
+       model (``svk_flip_search.py``, the rules of the framer chapter,
+       sections 3, 3.1 and 8) must lock within that bound over start phases
+       and flip latencies on each carrier's own stream
    * - ``top_8psk_map_timeout_1_12_3``, ``top_8psk_map_timeout_2_16_5``
      - 8PSK rate 7/8 at 38.7 Msym/s, Es/N0 24 dB, HITS 3, MISSES 3, a START
        with MAP_TIMEOUT 2 and then one with 3, followed by -90 degree steps

@@ -971,42 +971,52 @@ def generate_false_lock(args):
 
 def check_false_lock(expected, rows, starts, locks, falls, flips, paired, events):
     """Flip requests, lock rises and falls at the model's bits, and delivery
-    from the model's codeword at the model's bit"""
+    from the model's codeword at the model's bit. Every carrier is checked
+    and each failing one is reported."""
     in_flight = 8 * (4 + 1 + 2) + 8
     report = []
-    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
-            zip(rows, starts):
+    failures = []
+
+    def verdict(carrier, losses, wanted, lock_bits, start, codeword, slips, overflows):
         seen = flips.get(carrier, [])
         if len(seen) != len(wanted) or \
                 any(not bit + 1 <= got <= bit + 2 for bit, got in zip(wanted, seen)):
-            fail(f"carrier {carrier} flip requests after {seen} bits, the model at {wanted}")
+            return f"flip requests after {seen} bits, the model at {wanted}"
         got_locks = locks.get(carrier, [])
         if len(got_locks) != len(lock_bits) or \
                 any(not bit + 1 <= got <= bit + 2 for bit, got in zip(lock_bits, got_locks)):
-            fail(f"carrier {carrier} locked after {got_locks} bits, the model at {lock_bits}")
+            return f"locked after {got_locks} bits, the model at {lock_bits}"
         if len(falls.get(carrier, [])) != losses:
-            fail(f"carrier {carrier} lock fell after {falls.get(carrier, [])} bits,"
-                 f" the model has {losses} losses")
+            return f"lock fell after {falls.get(carrier, [])} bits, the model has {losses} losses"
         got = events.get(carrier, [0, 0, 0, 0, 0, 0])
         if got[:5] != [losses, slips, len(wanted), 1, overflows]:
-            fail(f"carrier {carrier} losses, slips, flips, lock, overflows {got[:5]},"
-                 f" expected {[losses, slips, len(wanted), 1, overflows]}")
+            return (f"losses, slips, flips, lock, overflows {got[:5]},"
+                    f" expected {[losses, slips, len(wanted), 1, overflows]}")
         words = paired.get((carrier, 0), [])
         reference = expected[(carrier, 0)]
         whole = [(word, leave) for word, leave in words if len(word) == CODEWORD]
         if len(whole) < 20 or len(whole) < len(words) - 1:
-            fail(f"carrier {carrier} delivered {len(whole)} whole codewords of {len(words)}")
+            return f"delivered {len(whole)} whole codewords of {len(words)}"
         for number, (word, _) in enumerate(whole):
             if codeword + number >= len(reference) or word != reference[codeword + number]:
-                fail(f"carrier {carrier} codeword {number} is not transmitted codeword"
-                     f" {codeword + number}")
+                return f"codeword {number} is not transmitted codeword {codeword + number}"
         complete = start + FIRST_CODEWORD_BITS
         leave = whole[0][1]
         if not complete + 1 <= leave <= complete + 1 + in_flight:
-            fail(f"carrier {carrier} first codeword left after {leave} bits,"
-                 f" completed at {complete}")
+            return f"first codeword left after {leave} bits, completed at {complete}"
         report.append(f"c{carrier}:{len(seen)} flips {len(got_locks)} locks {losses} losses"
                       f" {len(whole)} codewords from {codeword}")
+        return None
+
+    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
+            zip(rows, starts):
+        reason = verdict(carrier, losses, wanted, lock_bits, start, codeword, slips, overflows)
+        if reason is not None:
+            failures.append(f"carrier {carrier} {reason}")
+    for reason in failures:
+        print(f"TEST FAILED {reason}")
+    if failures:
+        raise SystemExit(1)
     print("TEST PASSED framer false lock: " + ", ".join(report))
 
 
