@@ -322,6 +322,10 @@ one, and disturb the channel on purpose with the keys below.
    * - ``lock_jumps``
      - Carrier phase steps as pairs of symbols after the model's carrier lock
        and degrees
+   * - ``false_lock``
+     - Pairs of sync-like payload bytes one period apart over the span in
+       which an 8PSK first lock can reach the planned symmetry, placed with
+       the flip search model (section 4)
 
 A section can also program a lock threshold (``lock_threshold``) and a
 carrier lock timeout (``carrier_timeout``) other than the model's. Where the
@@ -616,6 +620,15 @@ figure is within its limit.
      - The first START refused with PSLVERR, then for the first step the
        switch and three flips (4 cycle slips) and one sync loss, FRAMER_LOCK
        back within the flip bound, packets bit-exact
+   * - ``top_8psk_false_lock_1_12_3``
+     - 8PSK rate 7/8 at 38.7 Msym/s, Es/N0 24 dB, symmetry 5, first lock at
+       HITS 2, MISSES 1 and MAP_TIMEOUT 3, with a pair of sync-like payload
+       bytes one period apart starting in every period over which the flip
+       can reach the right member
+     - One flip after carrier lock (CYCLE_SLIP_COUNT), 2 and 6 bit-exact
+       packets by F with one period per flip plus the delivery bounds of the
+       framer chapter (section 9), and the flip search model locking after
+       the one flip within that bound over start phases and flip latencies
    * - ``top_qpsk_basic``
      - One QPSK carrier, rate 1/2, 20 Msym/s, R = 3, h = 1, roll-off 0.35,
        Es/N0 25 dB, 20 kHz and 20 ppm offset, 1,450,000 samples

@@ -41,6 +41,8 @@ CARRIER_DEFAULTS = {
     "slip_kinds": "",
     "symmetry": -1,
     "lock_jumps": "",
+    "false_lock": 0,
+    "false_sync": "",
     "lock_threshold": 0,
     "carrier_timeout": -1,
     "slip_first": 0,

@@ -66,6 +66,10 @@ LOCK_WINDOW_SYMBOLS = 256
 # periods over which the framer model looks for a confirmed lock
 FLIP_SEARCH_PERIODS = 600
 
+# first payload byte and byte step of the sync-like pairs of place_false_locks
+FALSE_PAIR_FIRST_BYTE = 150
+FALSE_PAIR_STEP = 4
+
 # symbols that a resolver timeout must keep from the end of an acquisition job
 ACQ_TRACE_MARGIN = 60
 
@@ -90,6 +94,8 @@ def build_carrier(number, config, samples, rng):
     codewords = int(np.ceil(symbols_needed * bits_per_symbol / (fr.CODEWORD_BYTES * 8))) + 1
     codewords = -(-codewords // fr.GROUP_PACKETS) * fr.GROUP_PACKETS
     packets = fr.make_packets(codewords, rng, bool(config["identical"]))
+    for bit in (int(word) for word in config["false_sync"].split(",") if word.strip()):
+        choose_sync(packets, bit)
     errors = svk_scenario.pairs(config["corrupt"])
     if any(index >= codewords for index, _ in errors):
         raise ValueError(f"carrier {number}: corrupted packet past the transmission")
@@ -123,6 +129,21 @@ def build_carrier(number, config, samples, rng):
     for first, length in svk_scenario.pairs(config["silences"]):
         wave[first:first + length] = 0
     return tx, wave
+
+
+def choose_sync(packets, bit):
+    """Payload byte whose scrambled and interleaved image is 0x47 in the
+    decoded bits that end at bit"""
+    if (bit - 7) % 8:
+        raise ValueError(f"decoded bit {bit} ends no byte")
+    position = (bit - 7) // 8
+    index = position % fr.CODEWORD_BYTES
+    word = position // fr.CODEWORD_BYTES - index % fr.INTERLEAVER_BRANCHES
+    if not 3 <= index < fr.PACKET_BYTES or not 0 <= word < packets.shape[0]:
+        raise ValueError(f"decoded bit {bit} is byte {index} of packet {word}")
+    group = np.zeros(fr.CODEWORD_BYTES * fr.GROUP_PACKETS, dtype=np.uint8)
+    mask = fr.scramble(group)[position % group.size]
+    packets[word, index] = fr.SYNC_BYTE ^ mask
 
 
 def compose(scenario, settings):
@@ -1151,6 +1172,104 @@ def place_slips(scenario, regmap, starts, model):
             config["planned_lost"].append(lost)
 
 
+def false_lock_runs(stream, patterns, placement, grid, config, beside):
+    """Flips to the confirmed lock on the true sync bytes over the grid of
+    count starts and flip latencies, with the chosen sync-like bytes"""
+    bits = stream.copy()
+    for bit in placement:
+        bits[bit - 7:bit + 1] = fr.bytes_to_bits([fr.SYNC_BYTE])
+    flips = []
+    for start, latency in grid:
+        search = svk_flip_search.FlipSearch(
+            bits, patterns, start, svk_settings.framer_hits(config),
+            svk_settings.framer_misses(config), config["map_timeout"], latency,
+            start + FLIP_SEARCH_PERIODS * fr.CODEWORD_BYTES * 8, beside=beside)
+        found = search.run()
+        flips.append(None if found is None else
+                     (sum(bit <= found[0] for bit in search.flip_bits), found[0] - start))
+    return flips
+
+
+def place_false_locks(scenario, starts):
+    """Sync-like payload bytes in pairs one period apart, one pair starting in
+    every period of the span in which an 8PSK first lock can reach the right
+    member, each a few bytes later than the one before, so that the second
+    byte of every pair is followed by a miss. The flip search model runs
+    over count starts from two lock windows and periods before the model's
+    carrier lock to one after it and over flip latencies up to the maximum.
+    The search of the framer chapter must lock after the due flips within F
+    at every point. A search that stops at lock goes round the group again
+    wherever a pair follows the arrival within its period."""
+    planned = [number for number, config in scenario.carriers.items() if config["false_lock"]]
+    if not planned:
+        return
+    settings = carrier_settings(scenario)
+    *_, received, transmissions = compose_received(scenario, settings)
+    period = fr.CODEWORD_BYTES * 8
+    for number in planned:
+        config = scenario.carriers[number]
+        if config["modulation"] != "8PSK" or config["symmetry"] < 0:
+            raise ValueError(f"carrier {number}: false_lock needs 8PSK and a symmetry")
+        tx = transmissions[number]
+        run, _, _ = receive_carrier(received, settings[number], starts[number], tx)
+        rate = symbol_rate_of(config)
+        code_rate = fr.CODE_RATE_VALUE[config["rate"]]
+        k0 = int(np.floor(starts[number] * rate / ch.FS))
+        first = int((k0 + run.lock_item) * 3 * code_rate)
+        group = svk_symmetry.members(config["rate"], 0, config["symmetry"])
+        order = [group[0]]
+        while len(order) < len(group):
+            order.append(svk_symmetry.next_member(order[-1], group))
+        stream = tx.info_bits
+        patterns = [svk_flip_search.member_pattern(
+            stream.size, config["rate"], svk_symmetry.inversion_pattern(config["symmetry"], member))
+            for member in order]
+        due = svk_symmetry.first_lock_flips(config["rate"], 0, config["symmetry"])
+        spread = (LOCK_WINDOW_SYMBOLS * 3 * code_rate) + period
+        grid = [(first + int(spread * step / 8), latency) for step in range(-16, 9)
+                for latency in range(0, svk_flip_search.FLIP_LATENCY_MAX + 1, 760)]
+        bound = svk_settings.flip_bound(config) + (len(group) - 1) * period
+
+        # span of arrivals on the right member
+        arrivals = []
+        for start, latency in grid:
+            search = svk_flip_search.FlipSearch(
+                stream, patterns, start, svk_settings.framer_hits(config),
+                svk_settings.framer_misses(config), config["map_timeout"], latency,
+                start + FLIP_SEARCH_PERIODS * period)
+            if search.run() is None:
+                raise RuntimeError(f"carrier {number}: the flip search model confirms no lock")
+            arrivals += [bit for bit, member in search.members if member == due]
+        begin = min(arrivals) // period - 1
+        end = max(arrivals) // period + 2
+        # One pair a period, each a few bytes later than the one before, late
+        # in the period so that a pair can follow most arrival phases
+        placement = []
+        for index, start_period in enumerate(range(begin, end + 1)):
+            byte = FALSE_PAIR_FIRST_BYTE + FALSE_PAIR_STEP * index
+            if byte >= fr.PACKET_BYTES:
+                raise RuntimeError(f"carrier {number}: arrivals over {end - begin} periods "
+                                   "leave no room for a pair in each")
+            offset = 8 * byte + 7
+            placement += [start_period * period + offset, (start_period + 1) * period + offset]
+
+        new = false_lock_runs(stream, patterns, placement, grid, config, True)
+        old = false_lock_runs(stream, patterns, placement, grid, config, False)
+        late = [found for found in new if found is None or found[0] != due or found[1] > bound]
+        if late:
+            raise RuntimeError(f"carrier {number}: with the chosen bytes the flip search model "
+                               f"locks after {late[0]} flips and bits")
+        again = sum(found is None or found[0] > due for found in old)
+        if not again:
+            raise RuntimeError(f"carrier {number}: a search that stops at lock never goes round "
+                               "the group again")
+        config["false_sync"] = ",".join(str(bit) for bit in sorted(placement))
+        print(f"model carrier {number}: {len(placement) // 2} sync-like pairs from period "
+              f"{begin} to {end + 1}; a search that stops at lock goes round the group again at "
+              f"{again} of {len(grid)} count starts and flip latencies, the present one locks "
+              f"after {due} flips within F at all of them")
+
+
 # ----------------------------------------------------------------------------
 # Burst carriers
 # ----------------------------------------------------------------------------
@@ -1289,6 +1408,7 @@ def main():
     place_bursts(scenario, starts, restart_samples(scenario, regmap))
     restarts = restart_samples(scenario, regmap)
     place_slips(scenario, regmap, starts, model)
+    place_false_locks(scenario, starts)
 
     settings = carrier_settings(scenario)
     i, q, scale, clipped, received, transmissions = compose_received(scenario, settings)

@@ -28,7 +28,8 @@ TOP_TESTS     := top_qpsk_basic top_reset top_mer top_identical top_oqpsk_45 top
                  top_burst_bpsk_data top_burst_bpsk_data_1_12_3 top_burst_bpsk_data_2_16_5 \
                  top_burst_spacing top_burst_spacing_sixteen \
                  top_framer_low_hits top_framer_low_hits_1_12_3 top_framer_low_hits_2_16_5 \
-                 top_8psk_map_timeout_1_12_3 top_8psk_map_timeout_2_16_5
+                 top_8psk_map_timeout_1_12_3 top_8psk_map_timeout_2_16_5 \
+                 top_8psk_false_lock_1_12_3
 # top_burst_handoff_long holds the hand-off target's 1,000 bursts of 16 packets
 # per carrier, about 219,000,000 samples, and top_burst_handoff runs a few of them
 TOP_LONG      := top_rate_extremes_long top_burst_handoff_long
@@ -55,6 +56,7 @@ top_framer_low_hits_1_12_3_CONFIG  := 1_12_3
 top_framer_low_hits_2_16_5_CONFIG  := 2_16_5
 top_8psk_map_timeout_1_12_3_CONFIG := 1_12_3
 top_8psk_map_timeout_2_16_5_CONFIG := 2_16_5
+top_8psk_false_lock_1_12_3_CONFIG  := 1_12_3
 top_rate_extremes_long_CONFIG      := 3_14_4
 
 TESTS         += model_framing model_burst $(TOP_CI)
