@@ -227,7 +227,8 @@ class SpecSync:
     def offer(self, candidate, position):
         """A candidate at framer_hits: lock in HUNT, takeover of an unproven
         flywheel, else the standby if the carrier has none, else held in the
-        queue with its count at framer_hits."""
+        queue with its count at framer_hits. In LOCK a candidate comes here
+        only from a hit or slip at its own sync position."""
         if self.locked is None:
             self.lock(candidate, position)
         elif not self.proven:
@@ -238,7 +239,8 @@ class SpecSync:
             displaced["scores"] = 0
             self.takeover_bits.append(position)
             self.lock(candidate, position, rise=False)
-            if fresh and self.standby is None:
+            # A fresh displaced flywheel replaces a standby that has not scored
+            if fresh and (self.standby is None or self.standby["scores"] == 0):
                 self.standby = displaced
                 self.standby_bits.append(position)
         elif self.standby is None:
@@ -343,7 +345,8 @@ class SpecSync:
                     self.queue.append(candidate)
         elif self.seen(self.invert) in (0x47, 0xB8):
             candidate = self.fresh(self.seen(self.invert), self.invert, position)
-            if self.hits == 1:
+            # Beside a lock a candidate reaches framer_hits only at a score
+            if self.hits == 1 and self.locked is None:
                 self.offer(candidate, position)
             elif len(self.queue) < self.capacity:
                 self.queue.append(candidate)

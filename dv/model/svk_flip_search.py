@@ -96,13 +96,15 @@ class FlipSearch:
         """A candidate at framer_hits: lock in HUNT, takeover of an unproven
         flywheel, else the standby if there is none, else held in the queue
         at its next sync position. A standby is (sync position, scores in a
-        row, lock bit)."""
+        row, lock bit). In LOCK a candidate comes here only from a score at
+        its own sync position."""
         if not self.locked:
             self.lock(position)
             self.lock_bits.append(position)
         elif not self.proven:
             displaced = (self.next_sync, 0, self.origin)
-            if self.miss_count == 0 and self.standby is None:
+            # a fresh displaced flywheel replaces a standby that has not scored
+            if self.miss_count == 0 and (self.standby is None or self.standby[1] == 0):
                 self.standby = displaced
             self.lock(position)
             self.takeover_bits.append(position)
@@ -141,7 +143,8 @@ class FlipSearch:
                     self.queue.append((position + PERIOD, score))
                 return True
         elif match:
-            if self.hits == 1:
+            # beside a lock a candidate reaches framer_hits only at a score
+            if self.hits == 1 and not self.locked:
                 self.offer(position)
             elif len(self.queue) < HUNT_CAPACITY:
                 self.queue.append((position + PERIOD, 1))
