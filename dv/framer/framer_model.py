@@ -498,15 +498,11 @@ def sweep_bounds(rng):
                 model = SpecSync(hits, 3).run(bits, until_start=True)
                 if model.lock_bits[:1] != [7 + lock_bound(hits)]:
                     raise SystemExit(f"sweep H={hits} slot {skip}: lock {model.lock_bits[:1]}")
-                # At one hit every random match of the payload takes the true
-                # lock over, so only the lock bit is bounded
-                if hits == 1:
-                    continue
                 start = model.start_bits[0] - 7
                 if start % period or start > start_bound(hits):
                     raise SystemExit(f"sweep H={hits} slot {skip}: start {start}")
                 worst = max(worst, start)
-        if hits > 1 and worst != start_bound(hits):
+        if worst != start_bound(hits):
             raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
 
 
@@ -559,7 +555,7 @@ def generate_bounds(args):
     # sync), inverted, bytes of 0x47 in the lead
     plan = [(0, 3, rng.randrange(900, 1600), 0, False, 0),
             (1, 3, rng.randrange(900, 1600), 7, True, 0),
-            (2, 2, 0, 7, False, 0),
+            (2, 1, 0, 7, False, 0),
             (3, 2, rng.randrange(900, 1600), 6, True, 0),
             (4, 8, rng.randrange(900, 1600), 3, False, 0),
             (5, 15, rng.randrange(900, 1600), 5, True, 0),
@@ -862,6 +858,21 @@ def false_lock_kind(case, model, s0, bits):
     if kind == "held":
         return model.held > 0 and any((bit - s0) % period == 0 for bit in model.standby_bits) \
             and model.handover_bits
+    if kind == "late_hit":
+        # At one hit the true candidate waits beside a false lock for its
+        # second sync byte, then keeps the lock
+        takeover = lock + period
+        after = [bit for bit in model.takeover_bits + model.handover_bits + model.loss_bits
+                 if bit > takeover]
+        return takeover in model.takeover_bits and lock not in model.takeover_bits and \
+            not after and confirm == [lock + 3 * period]
+    if kind == "double":
+        before = [bit for bit in model.takeover_bits if lock - period < bit < lock]
+        between = [bit for bit in model.takeover_bits if lock < bit < lock + period]
+        back = [bit for bit in model.handover_bits if lock + period < bit < lock + 2 * period]
+        return any(lock - period < bit < min(before + [lock]) for bit in model.lock_bits) and \
+            before and lock in model.takeover_bits and between and \
+            between[0] in model.standby_bits and back and confirm == [lock + 2 * period]
     if kind == "kept":
         return any(0 < rise - loss < period and (rise - s0) % period == 0
                    for loss in model.loss_bits for rise in model.lock_bits)
@@ -893,6 +904,9 @@ FALSE_LOCK_PLAN = [
     (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680, False, []),
     (10, "raw", 2, 1, 4, 1, 19, [], [], 880, True,
      [(-800, 0xB8), (PERIOD_BITS - 800, 0xB8), (-7, 0x47), (PERIOD_BITS - 7, 0x47)]),
+    (11, "late_hit", 1, 1, 4, 1, 16, [(0, 200)], [], 416, False, []),
+    (12, "double", 2, 1, 4, 1, 17, [(0, 1000), (1, 1000), (0, 800), (1, 800), (1, 1232),
+                                    (2, 1232)], [], 1500, False, []),
 ]
 
 
