@@ -532,7 +532,7 @@ delivered codewords. The table gives the tests and their results.
        first clock after the reset
      - both deliver again, bit-exact
    * - ``make test-framer_bounds``
-     - Random payload after a random lead, framer_hits of 2, 3, 8 and 15,
+     - Random payload after a random lead, framer_hits of 1, 2, 3, 8 and 15,
        first sync byte at group slots 0, 1, 3, 5, 6 and 7, both polarities, and
        a lead with 204 bytes of 0x47 that overflows the candidate queue
      - lock at the model's bit, within one bit of pipeline, first delivered
@@ -545,8 +545,11 @@ delivered codewords. The table gives the tests and their results.
        before its first sync position and hands it back (2 and 3), a proven
        true lock with one errored sync byte beside a false standby (misses 1,
        2 and 3), a candidate held at framer_hits 15 that becomes the standby
-       at its next hit, candidates kept at a loss, and a takeover 7 bits
-       before the true candidate's sync position on an inverted stream
+       at its next hit, candidates kept at a loss, a takeover 7 bits
+       before the true candidate's sync position on an inverted stream, a
+       true candidate at framer_hits 1 that starts beside a false lock, and
+       a true lock taken over before its first sync position while the
+       fresh false lock that it displaced is the standby
      - flip requests and lock rises within two bits of the model's bits,
        losses and events as the model gives, first delivered codeword the
        model's at its bit, then bit-exact codewords
@@ -554,15 +557,19 @@ delivered codewords. The table gives the tests and their results.
 Before it writes the stimulus of ``framer_bounds``, the model runs its own
 search on clean streams for every framer_hits from 1 to 15, every first group
 slot and both polarities. Lock comes exactly at the bit of the first row of
-the bounds table. From framer_hits 2 on, the largest delivery start equals
-the stated bound. At framer_hits 1 random matches take the lock over
-(section 9), so no delivery start is bounded there.
+the bounds table, and the largest delivery start equals the stated bound.
 
 Before it writes the stimulus of ``framer_false_lock``, the model checks that
 each case does what it is placed for, and that a search which stops at lock
 gives other flips, locks, losses or delivery in every case except the
 handback at framer_hits 2. For the takeover 7 bits before a sync position it
 also checks that a window kept through the carrier's flag changes the result.
+At framer_hits 1 the true candidate must take the false lock over at its
+second sync byte and keep it, with confirmation two periods later. In the
+last case three false locks A, B and C and the true lock T are placed within
+one period. B takes A over, T takes B over and C takes T over before the
+first sync position of T or A, and T must take the lock back at the first
+miss of C with confirmation at its sync byte H + 2.
 
 Before it writes the stimulus of ``framer_sync``, the model runs its own search
 with two unannounced inversions in the first 11 periods after the first sync

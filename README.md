@@ -512,10 +512,11 @@ Verification and function:
   model. A link below LOCK.THRESHOLD at a tie rate can therefore time out
   and be acquired again before its framer locks.
 - At FRAMER.HITS 0 or 1 a random match in the payload locks the framer at
-  once, so the true sync byte starts a candidate in only about one search in
-  13 (framer chapter, section 9). At the tie rates the START refuses these
-  values. At the other rates they stay legal, and no test measures the time
-  to lock there.
+  once, so the framer is nearly always in a false lock when the first true
+  sync byte arrives, and it locks on the true sync bytes one period later
+  than F allows (framer chapter, section 9). At the tie rates the START
+  refuses these values. At the other rates they stay legal, and only the
+  framer unit tests measure the time to lock there.
 - A 20 dB fade of 720 symbols costs carrier lock and framer sync, so
   `top_fades` makes its uncorrectable codewords with 180 degree steps.
   Corrected-byte counts are bounded there, not predicted.
