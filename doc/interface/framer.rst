@@ -490,7 +490,7 @@ of an earlier epoch of c in that same clock.
 ~~~~~~~~~~~~~~
 
 The unit tests replay bit streams from the transmitter of the framing chapter
-on ten carriers in random order, with random gaps at the input and random
+on up to 14 carriers in random order, with random gaps at the input and random
 back-pressure with long stalls at the output. A Python model written from
 this chapter gives the expected codewords, events, lock bits and first
 delivered codewords. The table gives the tests and their results.
