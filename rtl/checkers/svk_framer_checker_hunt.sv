@@ -36,6 +36,7 @@ module svk_framer_checker_hunt
     input logic                                              flywheel_due,
     input logic                                              standby_due,
     input logic                                              scored,
+    input logic                                              start,
     input logic                                              reach,
     input logic                                              enter,
     input logic                                              promote,
@@ -150,6 +151,14 @@ module svk_framer_checker_hunt
   a_reach_cause :
   assert property (operate && (enter || promote) |-> reach);
 
+  // Beside a lock a candidate reaches framer_hits only by scoring at its own
+  // sync position, so a new one at framer_hits 1 waits in the queue
+  a_reach_scored :
+  assert property (operate && reach && context_now.state == SYNC_LOCK |-> pop && scored);
+  a_start_waits :
+  assert property (operate && start && context_now.state == SYNC_LOCK |->
+                   !reach && push && push_entry.candidate.hit_count == 4'd1);
+
   // A candidate at framer_hits takes over only a flywheel that is not
   // proven, and becomes the standby only beside a proven one
   a_enter_unproven :
@@ -159,17 +168,23 @@ module svk_framer_checker_hunt
                    context_now.state == SYNC_LOCK && context_now.proven &&
                    !context_now.standby.valid);
 
-  // Only a displaced flywheel that has reached no sync position since its
-  // lock bit waits as the standby
+  // A displaced flywheel waits as the standby exactly when it has reached no
+  // sync position since its lock bit and no standby that has scored is held
   a_demote_fresh :
   assert property (operate && demote |->
                    enter && context_now.state == SYNC_LOCK && !context_now.proven &&
-                   context_now.miss_count == '0 && !context_now.standby.valid);
+                   context_now.miss_count == '0 &&
+                   (!context_now.standby.valid || context_now.standby.confirm_count == '0));
+  a_demote_due :
+  assert property (operate && enter && context_now.state == SYNC_LOCK &&
+                   context_now.miss_count == '0 &&
+                   (!context_now.standby.valid || context_now.standby.confirm_count == '0) |->
+                   demote);
 
-  // A count held at framer_hits goes back to the queue only beside a proven
-  // flywheel with a standby
+  // A checked count held at framer_hits goes back to the queue only beside a
+  // proven flywheel with a standby
   a_held_push :
-  assert property (operate && push && push_entry.candidate.hit_count == hits_needed |->
+  assert property (operate && pop && push && push_entry.candidate.hit_count == hits_needed |->
                    context_now.state == SYNC_LOCK && context_now.proven &&
                    context_now.standby.valid);
 
@@ -211,6 +226,12 @@ module svk_framer_checker_hunt
   cover property (operate && enter && context_now.state == SYNC_LOCK);
   c_displaced_standby :
   cover property (operate && demote);
+  c_displaced_replaces :
+  cover property (operate && demote && context_now.standby.valid);
+  c_start_waits_at_one :
+  cover property (operate && start && context_now.state == SYNC_LOCK && hits_needed == 4'd1);
+  c_reach_beside_lock_at_one :
+  cover property (operate && reach && context_now.state == SYNC_LOCK && hits_needed == 4'd1);
   c_takeover_unproven :
   cover property (operate && takeover && !context_now.proven);
   c_takeover_at_loss :
@@ -218,7 +239,7 @@ module svk_framer_checker_hunt
   c_takeover_confirms :
   cover property (operate && takeover && context_now.standby.confirm_count == CONFIRM_SCORES);
   c_held_push :
-  cover property (operate && push && context_now.state == SYNC_LOCK &&
+  cover property (operate && pop && push && context_now.state == SYNC_LOCK &&
                   push_entry.candidate.hit_count == hits_needed);
   c_loss_keeps_candidates :
   cover property (operate && lock_lost && shadow_valid);
@@ -250,6 +271,7 @@ bind svk_framer_sync svk_framer_checker_hunt #(
     .flywheel_due  (flywheel_due),
     .standby_due   (standby_due),
     .scored        (scored),
+    .start         (search_start),
     .reach         (reach),
     .enter         (enter),
     .promote       (promote),

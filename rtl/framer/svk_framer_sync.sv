@@ -357,7 +357,11 @@ module svk_framer_sync
     // One bit wider, because a held count of 15 scores again
     hits_total = head_due ? {1'b0, candidate_now.hit_count} + 5'd1 : 5'd1;
     hits_reached = hits_total >= {1'b0, hits_needed};
-    reach = (head_scored || search_start) && hits_reached;
+
+    // Beside a lock only a score at the candidate's own sync position reaches
+    // framer_hits. At framer_hits 1 every random match would otherwise
+    // displace an unproven lock at its first sync byte.
+    reach = (head_scored || (search_start && !locked)) && hits_reached;
     candidate_grown = head_due ? candidate_next : candidate_fresh;
     candidate_grown.hit_count = hits_reached ? hits_needed : hits_total[3:0];
   end
@@ -380,9 +384,11 @@ module svk_framer_sync
     // A candidate at framer_hits locks from HUNT or over a flywheel that has
     // not scored since its lock bit, becomes the standby beside a proven
     // one, and otherwise waits in the queue with its count held. A displaced
-    // flywheel that has reached no sync position yet waits as the standby.
+    // flywheel that has reached no sync position yet waits as the standby,
+    // in place of a standby that has not scored.
     enter = reach && (!locked || !context_now.proven);
-    demote = enter && locked && (context_now.miss_count == '0) && !context_now.standby.valid;
+    demote = enter && locked && (context_now.miss_count == '0) &&
+             (!context_now.standby.valid || (context_now.standby.confirm_count == '0));
     promote = reach && !enter && !context_now.standby.valid;
     hunt_push = (head_scored || search_start) && !enter && !promote;
     hunt_push_entry.position = context_now.search_count;
