@@ -38,10 +38,13 @@ datapath serves whichever it is. The candidate state passes through it and
 comes back with the hit or slip, the polarity, the group slot and the
 sync value of the window as that candidate sees it.
 
-Hit counts stop at framer_hits. The proven flag is set when the flywheel
-scores at its own sync position and cleared at lock entry and in HUNT. The
-table gives what a candidate does at the bit at which it reaches
-framer_hits.
+Hit counts stop at framer_hits. In LOCK a candidate reaches framer_hits
+only when it scores at its own sync position and never in the bit that
+starts it, so at framer_hits 1 a candidate that starts beside a lock is
+pushed with a count of 1 and acts at its next check. The proven flag is set
+when the flywheel scores at its own sync position and cleared at lock entry
+and in HUNT. The table gives what a candidate does at the bit at which it
+reaches framer_hits.
 
 .. list-table:: Candidate at framer_hits
    :header-rows: 1
@@ -50,7 +53,8 @@ framer_hits.
      - Action
    * - HUNT, or LOCK with the flywheel not proven
      - Enters LOCK at that bit. A displaced flywheel with a zero miss count
-       becomes the standby if none is held, and keeps its period count
+       becomes the standby, with its period count, if no standby is held or
+       the one held has no score yet, which it replaces
    * - LOCK, flywheel proven, no standby
      - Becomes the standby with its period count and scores in a row at zero
    * - LOCK, flywheel proven, standby held
@@ -122,19 +126,20 @@ after each push, a present head when it is due, and the overflow pulse of
 every dropped push. It also asserts that the flywheel, the standby and the
 head never fall due in one bit, that a confirmed lock holds no candidate and
 no standby, that a candidate takes over only an unproven flywheel and
-becomes the standby only beside a proven one, that a displaced flywheel
-becomes the standby only before its first sync position, that the standby
-takes over exactly at the misses that the rule gives, and that a lock is
-never lost while a standby is held.
+becomes the standby only beside a proven one, that a candidate beside a lock
+reaches framer_hits only at its own check, that a displaced flywheel becomes
+the standby exactly when it has reached no sync position and no standby with
+a score is held, that the standby takes over exactly at the misses that the
+rule gives, and that a lock is never lost while a standby is held.
 
 A synthesis of ``svk_framer`` alone at 16 carriers, with the flow settings
 of the block, maps the candidate RAM onto two 128 x 64 register-file macros
-and the deinterleaver onto 36 512 x 8 macros, in 34,686 cells and
-11,355.8 um2. Before placement the worst setup slack at the slow corner is
-347.5 ps, on the path from a configuration input with 1,500 ps of input
-delay to the fill count of the candidate queue. It is 379.1 ps from the
-carrier register through the queue head to ``viterbi_framer_ready`` with
-1,500 ps of output delay, and 1,112.9 ps between registers. The layout of
+and the deinterleaver onto 36 512 x 8 macros, in 34,170 cells and
+11,259.0 um2. Before placement the worst setup slack at the slow corner is
+250.3 ps, on the path from the carrier register through the queue head to
+``viterbi_framer_ready`` with 1,500 ps of output delay. It is 266.4 ps from
+a configuration input with 1,500 ps of input delay to the queue head flops,
+and 1,089.0 ps between registers. The layout of
 the unit was made on the RTL before the search beside an unconfirmed lock.
 
 3. Descrambler and deinterleaver

@@ -241,7 +241,7 @@ older rows under its earlier versions give the same setup figures.
 | `svk_burst` (452,268 cells, 61,591.0 um2 and +0.3 ps before the correlator's forwarding) | 461,875 | 62,868.4 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
 | `svk_resolver` | 36,204 | 5,923.1 | 4 | +664.3 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` | 44,563 | 24,151.9 | 79 | +715.7 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 34,686 | 11,355.8 | 38 | +347.5 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 34,170 | 11,259.0 | 38 | +250.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
