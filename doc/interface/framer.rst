@@ -490,7 +490,7 @@ of an earlier epoch of c in that same clock.
 ~~~~~~~~~~~~~~
 
 The unit tests replay bit streams from the transmitter of the framing chapter
-on ten carriers in random order, with random gaps at the input and random
+on up to 14 carriers in random order, with random gaps at the input and random
 back-pressure with long stalls at the output. A Python model written from
 this chapter gives the expected codewords, events, lock bits and first
 delivered codewords. The table gives the tests and their results.
@@ -538,11 +538,38 @@ delivered codewords. The table gives the tests and their results.
      - lock at the model's bit, within one bit of pipeline, first delivered
        codeword the model's, with 34,264 bits from p0 at H = 3 and slot 7
        (the bound), overflow count equal to the model's (171)
+   * - ``make test-framer_false_lock``
+     - Chosen payload bytes and written windows after a flip request: a
+       false lock less than a period before the true candidate reaches
+       framer_hits (2 and 3), a false candidate that takes a true lock over
+       before its first sync position and hands it back (2 and 3), a proven
+       true lock with one errored sync byte beside a false standby (misses 1,
+       2 and 3), a candidate held at framer_hits 15 that becomes the standby
+       at its next hit, candidates kept at a loss, a takeover 7 bits
+       before the true candidate's sync position on an inverted stream, a
+       true candidate at framer_hits 1 that starts beside a false lock, and
+       a true lock taken over before its first sync position while the
+       fresh false lock that it displaced is the standby
+     - flip requests and lock rises within two bits of the model's bits,
+       losses and events as the model gives, first delivered codeword the
+       model's at its bit, then bit-exact codewords
 
 Before it writes the stimulus of ``framer_bounds``, the model runs its own
 search on clean streams for every framer_hits from 1 to 15, every first group
 slot and both polarities. Lock comes exactly at the bit of the first row of
 the bounds table, and the largest delivery start equals the stated bound.
+
+Before it writes the stimulus of ``framer_false_lock``, the model checks that
+each case does what it is placed for, and that a search which stops at lock
+gives other flips, locks, losses or delivery in every case except the
+handback at framer_hits 2. For the takeover 7 bits before a sync position it
+also checks that a window kept through the carrier's flag changes the result.
+At framer_hits 1 the true candidate must take the false lock over at its
+second sync byte and keep it, with confirmation two periods later. In the
+last case three false locks A, B and C and the true lock T are placed within
+one period. B takes A over, T takes B over and C takes T over before the
+first sync position of T or A, and T must take the lock back at the first
+miss of C with confirmation at its sync byte H + 2.
 
 Before it writes the stimulus of ``framer_sync``, the model runs its own search
 with two unannounced inversions in the first 11 periods after the first sync

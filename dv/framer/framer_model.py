@@ -227,7 +227,8 @@ class SpecSync:
     def offer(self, candidate, position):
         """A candidate at framer_hits: lock in HUNT, takeover of an unproven
         flywheel, else the standby if the carrier has none, else held in the
-        queue with its count at framer_hits."""
+        queue with its count at framer_hits. In LOCK a candidate comes here
+        only from a hit or slip at its own sync position."""
         if self.locked is None:
             self.lock(candidate, position)
         elif not self.proven:
@@ -238,7 +239,8 @@ class SpecSync:
             displaced["scores"] = 0
             self.takeover_bits.append(position)
             self.lock(candidate, position, rise=False)
-            if fresh and self.standby is None:
+            # A fresh displaced flywheel replaces a standby that has not scored
+            if fresh and (self.standby is None or self.standby["scores"] == 0):
                 self.standby = displaced
                 self.standby_bits.append(position)
         elif self.standby is None:
@@ -343,7 +345,8 @@ class SpecSync:
                     self.queue.append(candidate)
         elif self.seen(self.invert) in (0x47, 0xB8):
             candidate = self.fresh(self.seen(self.invert), self.invert, position)
-            if self.hits == 1:
+            # Beside a lock a candidate reaches framer_hits only at a score
+            if self.hits == 1 and self.locked is None:
                 self.offer(candidate, position)
             elif len(self.queue) < self.capacity:
                 self.queue.append(candidate)
@@ -495,15 +498,11 @@ def sweep_bounds(rng):
                 model = SpecSync(hits, 3).run(bits, until_start=True)
                 if model.lock_bits[:1] != [7 + lock_bound(hits)]:
                     raise SystemExit(f"sweep H={hits} slot {skip}: lock {model.lock_bits[:1]}")
-                # At one hit every random match of the payload takes the true
-                # lock over, so only the lock bit is bounded
-                if hits == 1:
-                    continue
                 start = model.start_bits[0] - 7
                 if start % period or start > start_bound(hits):
                     raise SystemExit(f"sweep H={hits} slot {skip}: start {start}")
                 worst = max(worst, start)
-        if hits > 1 and worst != start_bound(hits):
+        if worst != start_bound(hits):
             raise SystemExit(f"sweep H={hits}: worst start {worst}, bound {start_bound(hits)}")
 
 
@@ -556,7 +555,7 @@ def generate_bounds(args):
     # sync), inverted, bytes of 0x47 in the lead
     plan = [(0, 3, rng.randrange(900, 1600), 0, False, 0),
             (1, 3, rng.randrange(900, 1600), 7, True, 0),
-            (2, 2, 0, 7, False, 0),
+            (2, 1, 0, 7, False, 0),
             (3, 2, rng.randrange(900, 1600), 6, True, 0),
             (4, 8, rng.randrange(900, 1600), 3, False, 0),
             (5, 15, rng.randrange(900, 1600), 5, True, 0),
@@ -859,6 +858,21 @@ def false_lock_kind(case, model, s0, bits):
     if kind == "held":
         return model.held > 0 and any((bit - s0) % period == 0 for bit in model.standby_bits) \
             and model.handover_bits
+    if kind == "late_hit":
+        # At one hit the true candidate waits beside a false lock for its
+        # second sync byte, then keeps the lock
+        takeover = lock + period
+        after = [bit for bit in model.takeover_bits + model.handover_bits + model.loss_bits
+                 if bit > takeover]
+        return takeover in model.takeover_bits and lock not in model.takeover_bits and \
+            not after and confirm == [lock + 3 * period]
+    if kind == "double":
+        before = [bit for bit in model.takeover_bits if lock - period < bit < lock]
+        between = [bit for bit in model.takeover_bits if lock < bit < lock + period]
+        back = [bit for bit in model.handover_bits if lock + period < bit < lock + 2 * period]
+        return any(lock - period < bit < min(before + [lock]) for bit in model.lock_bits) and \
+            before and lock in model.takeover_bits and between and \
+            between[0] in model.standby_bits and back and confirm == [lock + 2 * period]
     if kind == "kept":
         return any(0 < rise - loss < period and (rise - s0) % period == 0
                    for loss in model.loss_bits for rise in model.lock_bits)
@@ -890,6 +904,9 @@ FALSE_LOCK_PLAN = [
     (9, "kept", 3, 1, 4, 1, 18, [(-2, 400), (-1, 400), (0, 400)], [-2], 3680, False, []),
     (10, "raw", 2, 1, 4, 1, 19, [], [], 880, True,
      [(-800, 0xB8), (PERIOD_BITS - 800, 0xB8), (-7, 0x47), (PERIOD_BITS - 7, 0x47)]),
+    (11, "late_hit", 1, 1, 4, 1, 16, [(0, 200)], [], 416, False, []),
+    (12, "double", 2, 1, 4, 1, 17, [(0, 1000), (1, 1000), (0, 800), (1, 800), (1, 1232),
+                                    (2, 1232)], [], 1500, False, []),
 ]
 
 
@@ -971,42 +988,52 @@ def generate_false_lock(args):
 
 def check_false_lock(expected, rows, starts, locks, falls, flips, paired, events):
     """Flip requests, lock rises and falls at the model's bits, and delivery
-    from the model's codeword at the model's bit"""
+    from the model's codeword at the model's bit. Every carrier is checked
+    and each failing one is reported."""
     in_flight = 8 * (4 + 1 + 2) + 8
     report = []
-    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
-            zip(rows, starts):
+    failures = []
+
+    def verdict(carrier, losses, wanted, lock_bits, start, codeword, slips, overflows):
         seen = flips.get(carrier, [])
         if len(seen) != len(wanted) or \
                 any(not bit + 1 <= got <= bit + 2 for bit, got in zip(wanted, seen)):
-            fail(f"carrier {carrier} flip requests after {seen} bits, the model at {wanted}")
+            return f"flip requests after {seen} bits, the model at {wanted}"
         got_locks = locks.get(carrier, [])
         if len(got_locks) != len(lock_bits) or \
                 any(not bit + 1 <= got <= bit + 2 for bit, got in zip(lock_bits, got_locks)):
-            fail(f"carrier {carrier} locked after {got_locks} bits, the model at {lock_bits}")
+            return f"locked after {got_locks} bits, the model at {lock_bits}"
         if len(falls.get(carrier, [])) != losses:
-            fail(f"carrier {carrier} lock fell after {falls.get(carrier, [])} bits,"
-                 f" the model has {losses} losses")
+            return f"lock fell after {falls.get(carrier, [])} bits, the model has {losses} losses"
         got = events.get(carrier, [0, 0, 0, 0, 0, 0])
         if got[:5] != [losses, slips, len(wanted), 1, overflows]:
-            fail(f"carrier {carrier} losses, slips, flips, lock, overflows {got[:5]},"
-                 f" expected {[losses, slips, len(wanted), 1, overflows]}")
+            return (f"losses, slips, flips, lock, overflows {got[:5]},"
+                    f" expected {[losses, slips, len(wanted), 1, overflows]}")
         words = paired.get((carrier, 0), [])
         reference = expected[(carrier, 0)]
         whole = [(word, leave) for word, leave in words if len(word) == CODEWORD]
         if len(whole) < 20 or len(whole) < len(words) - 1:
-            fail(f"carrier {carrier} delivered {len(whole)} whole codewords of {len(words)}")
+            return f"delivered {len(whole)} whole codewords of {len(words)}"
         for number, (word, _) in enumerate(whole):
             if codeword + number >= len(reference) or word != reference[codeword + number]:
-                fail(f"carrier {carrier} codeword {number} is not transmitted codeword"
-                     f" {codeword + number}")
+                return f"codeword {number} is not transmitted codeword {codeword + number}"
         complete = start + FIRST_CODEWORD_BITS
         leave = whole[0][1]
         if not complete + 1 <= leave <= complete + 1 + in_flight:
-            fail(f"carrier {carrier} first codeword left after {leave} bits,"
-                 f" completed at {complete}")
+            return f"first codeword left after {leave} bits, completed at {complete}"
         report.append(f"c{carrier}:{len(seen)} flips {len(got_locks)} locks {losses} losses"
                       f" {len(whole)} codewords from {codeword}")
+        return None
+
+    for (carrier, _, losses, _, wanted, lock_bits), (start, codeword, slips, overflows) in \
+            zip(rows, starts):
+        reason = verdict(carrier, losses, wanted, lock_bits, start, codeword, slips, overflows)
+        if reason is not None:
+            failures.append(f"carrier {carrier} {reason}")
+    for reason in failures:
+        print(f"TEST FAILED {reason}")
+    if failures:
+        raise SystemExit(1)
     print("TEST PASSED framer false lock: " + ", ".join(report))
 
 

@@ -245,7 +245,7 @@ older rows under its earlier versions give the same setup figures.
 | `svk_burst` (452,268 cells, 61,591.0 um2 and +0.3 ps before the correlator's forwarding) | 461,875 | 62,868.4 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
 | `svk_resolver` | 36,204 | 5,923.1 | 4 | +664.3 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` | 44,563 | 24,151.9 | 79 | +715.7 ps | `make synth SYNTH_TOP=svk_viterbi` |
-| `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 34,686 | 11,355.8 | 38 | +347.5 ps | `make synth SYNTH_TOP=svk_framer` |
+| `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 34,170 | 11,259.0 | 38 | +250.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
 | `svk_output` | 5,308 | 2,266.3 | 6 | +436.7 ps | `make synth SYNTH_TOP=svk_output` |
 | `svk_demod_top`, two carriers, the full-chip SDC, timed from the models of the eleven units, each synthesized alone at two carriers, on the RTL before the carrier and register changes of this release | 641,974 | 120,069.8 | 136 | +1,672.3 ps | `make synth-models SYNTH_CARRIERS=2` |
@@ -516,10 +516,11 @@ Verification and function:
   model. A link below LOCK.THRESHOLD at a tie rate can therefore time out
   and be acquired again before its framer locks.
 - At FRAMER.HITS 0 or 1 a random match in the payload locks the framer at
-  once, so the true sync byte starts a candidate in only about one search in
-  13 (framer chapter, section 9). At the tie rates the START refuses these
-  values. At the other rates they stay legal, and no test measures the time
-  to lock there.
+  once, so the framer is nearly always in a false lock when the first true
+  sync byte arrives, and it locks on the true sync bytes one period later
+  than F allows (framer chapter, section 9). At the tie rates the START
+  refuses these values. At the other rates they stay legal, and only the
+  framer unit tests measure the time to lock there.
 - A 20 dB fade of 720 symbols costs carrier lock and framer sync, so
   `top_fades` makes its uncorrectable codewords with 180 degree steps.
   Corrected-byte counts are bounded there, not predicted.
