@@ -547,9 +547,11 @@ delivered codewords. The table gives the tests and their results.
        2 and 3), a candidate held at framer_hits 15 that becomes the standby
        at its next hit, candidates kept at a loss, a takeover 7 bits
        before the true candidate's sync position on an inverted stream, a
-       true candidate at framer_hits 1 that starts beside a false lock, and
-       a true lock taken over before its first sync position while the
-       fresh false lock that it displaced is the standby
+       true candidate at framer_hits 1 that starts beside a false lock, a
+       true lock taken over before its first sync position while the
+       fresh false lock that it displaced is the standby, and a true standby
+       that scores twice beside a proven false lock and confirms at the
+       takeover on the miss that reaches framer_misses 3
      - flip requests and lock rises within two bits of the model's bits,
        losses and events as the model gives, first delivered codeword the
        model's at its bit, then bit-exact codewords

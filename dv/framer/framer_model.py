@@ -855,6 +855,13 @@ def false_lock_kind(case, model, s0, bits):
     if kind == "proven_lost":
         return gained and any(bit > lock for bit in model.standby_bits) and later and \
             any(bit > lock for bit in model.loss_bits)
+    if kind == "standby_confirms":
+        # The true standby scores twice beside a proven false flywheel and
+        # takes over at the miss that reaches framer_misses
+        handover = [bit for bit in model.handover_bits if bit > s0]
+        after = [bit for bit in model.takeover_bits + model.loss_bits if bit > s0]
+        return lock in model.standby_bits and not after and len(handover) == 1 and \
+            lock + 2 * period < handover[0] < lock + 3 * period and confirm == handover
     if kind == "held":
         return model.held > 0 and any((bit - s0) % period == 0 for bit in model.standby_bits) \
             and model.handover_bits
@@ -907,6 +914,8 @@ FALSE_LOCK_PLAN = [
     (11, "late_hit", 1, 1, 4, 1, 16, [(0, 200)], [], 416, False, []),
     (12, "double", 2, 1, 4, 1, 17, [(0, 1000), (1, 1000), (0, 800), (1, 800), (1, 1232),
                                     (2, 1232)], [], 1500, False, []),
+    (13, "standby_confirms", 2, 3, 8, 1, 18, [(-1, 400), (0, 400), (1, 400)], [-1], 2100,
+     False, []),
 ]
 
 
