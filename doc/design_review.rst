@@ -493,3 +493,126 @@ faults shown are listed in the table below.
        read return the previous run's signal sum.
      - Every restart of the carrier releases its snapshot.
      - ``regs_unit``, ``regs_small`` and ``regs_single``.
+
+Review of the search before confirmation and the resolver symbol FIFO
+---------------------------------------------------------------------
+
+The search of the framer that goes on beside a lock until it is confirmed,
+and the symbol FIFO of the resolver, were reviewed from the interface and
+architecture chapters, without the RTL, by a reviewer who took no part in
+them. The reviewer worked false and true candidates through the framer
+chapter in every order, recomputed the lock and delivery bounds, the flip
+bound F, the Viterbi buffer level and the FIFO depth, and found the faults
+below. RF-10 and RF-11 were found afterwards, by the load tests and by the
+unit tests of the framer.
+
+.. list-table:: Findings of the review of the search before confirmation
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - RF-01
+     - major
+     - A candidate held at framer_hits that hits again has no defined count.
+       At framer_hits 15 a four-bit count wraps, and a true candidate held
+       behind a standby may never lock while it holds every flip off.
+     - Hit counts stop at framer_hits, and a candidate whose count is
+       framer_hits after a hit or a slip reaches framer_hits at that bit.
+     - ``framer_false_lock`` (a candidate held at framer_hits 15).
+   * - RF-02
+     - major
+     - The window is corrected bit by bit with the carrier's flag, and a
+       takeover changes the flag anywhere in the period. A true sync byte
+       within seven bits of it reads as neither value and misses.
+     - The window is kept as received, and each check and each delivered
+       byte reads it through one flag.
+     - ``framer_false_lock`` (a takeover seven bits before a true sync
+       position on an inverted stream).
+   * - RF-03
+     - major
+     - A false lock entered less than a period before the true candidate
+       reaches framer_hits has a miss count of zero, so the true candidate
+       waits as the standby for up to 1,631 bits. Lock and delivery miss
+       the framer chapter's bounds and the flip bound F in about one visit
+       in ten at framer_hits 2.
+     - A candidate at framer_hits takes over a flywheel that has not scored
+       since its lock bit, at the bit at which it would lock in HUNT. A
+       displaced flywheel that has reached no sync position waits as the
+       standby.
+     - ``framer_false_lock`` (false locks before the true candidate at
+       framer_hits 2 and 3, and a false takeover of a true lock that is
+       handed back).
+   * - RF-04
+     - major
+     - One errored sync byte between lock and confirmation leaves no score
+       within 1,632 bits, and a flip request that has fallen due is
+       released and moves the resolver off the transmitted member.
+     - None. The rule predates the search before confirmation, and the
+       bounds of the framer chapter assume sync bytes without error. The
+       case is listed in the known issues of the README.
+     - None.
+   * - RF-05
+     - minor
+     - One errored sync byte hands an unconfirmed true lock to a false
+       standby, which the earlier rule did not.
+     - The standby takes over only a flywheel that has not scored since its
+       lock bit, or at the miss that would lose the lock.
+     - ``framer_false_lock`` (a proven true lock with one errored sync byte
+       beside a false standby, at framer_misses 1, 2 and 3).
+   * - RF-06
+     - minor
+     - A re-resolution mark during an unconfirmed lock reaches the carrier
+       only, so a takeover can count a polarity slip that the resolver
+       announced.
+     - In LOCK a mark also reaches the standby, and before confirmation
+       every candidate that started before the marked bit.
+     - No case of its own. ``framer_sync`` places marks in HUNT and in
+       LOCK, but none while a standby is held.
+   * - RF-07
+     - minor
+     - Read literally, a slip of a candidate or the standby while the
+       carrier is in LOCK pulses the polarity slip event.
+     - Only a slip of the carrier at its own sync position pulses it.
+     - ``framer_false_lock`` and ``framer_sync`` (event counts as the
+       model gives).
+   * - RF-08
+     - minor
+     - Text of the register, framer, carrier and architecture chapters
+       still described the earlier search and the four-clock resolver.
+     - Corrected.
+     - None (text).
+   * - RF-09
+     - minor
+     - The FIFO depth of the resolver was argued from the mean load, which
+       bounds no queue.
+     - The resolver architecture chapter derives 32 entries from at most
+       two symbols per carrier above the mean rate.
+     - ``resolver_flow`` (peak level 21 of 32, no hold),
+       ``top_8psk_load``, ``top_8psk_load_random`` and
+       ``top_burst_8psk_load`` (carrier_resolver never held).
+   * - RF-10
+     - major
+     - With the resolver mended, fifteen 8PSK symbols of one instant still
+       took carrier recovery 45 clocks, because it started one 8PSK symbol
+       in three clocks, and a symbol waiting for its carrier's previous one
+       blocked every symbol behind it. Timing recovery then held the engine
+       and a 38.7 Msym/s carrier overran.
+     - Carrier recovery takes one symbol a clock at every modulation, and
+       its input queue issues the oldest symbol whose carrier is free, so a
+       waiting symbol is passed by the others.
+     - ``carrier_load``, ``top_8psk_load``, ``top_8psk_load_random`` and
+       ``top_burst_8psk_load`` (timing_carrier never held, no overrun).
+   * - RF-11
+     - major
+     - Found by the unit tests of the rule above. At framer_hits 1 every
+       random match displaced an unproven flywheel at its first sync byte,
+       so on random payload a true lock was displaced within about 128
+       bits and never returned. A true flywheel displaced while a false one
+       waited as the standby was dropped.
+     - Beside a lock a candidate reaches framer_hits only at a score, and a
+       displaced fresh flywheel replaces a standby that has not scored.
+     - ``framer_bounds`` (framer_hits 1) and ``framer_false_lock``.

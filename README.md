@@ -45,8 +45,9 @@ top-level test that shows it, run by `make test-<name>`; the unit tests and
 proofs behind it are in the verification plan. The release does not meet
 every sign-off target of the requirements: the full build is timed only from
 unit models before placement, on an earlier RTL, seven of the twelve units
-are routed, five of them on the present RTL under the present SDC, and the
-full netlist has not been simulated with traffic. Of the burst targets, the hand-off
+are routed on the present RTL under the present SDC, one of them (the
+resolver) with a hold slack of -0.3 ps at BC, and the full netlist has not
+been simulated with traffic. Of the burst targets, the hand-off
 target is not met by the model and was not measured on the block over 1,000
 bursts, and the packet-error-rate target has no measurement. These and the
 failing tests are in the known issues.
@@ -60,10 +61,10 @@ failing tests are in the known issues.
 | Shared filter engine: droop compensation, up to three halfbands, matched filter of roll-off 0.20 to 0.35 and up to 65 taps on 96 multipliers, delay lines and coefficients in RAM | `top_mer`, `top_rolloff_020`, `top_sixteen` |
 | Acquisition: squaring, fourth or eighth power, 1,024-point FFT with block floating point, accumulation and peak search, preload of the carrier loop, shared in turn, one request outstanding per carrier, requests from symbols of an earlier preload ignored | `top_fold`, `top_8psk_fold`, `top_oqpsk_phases`, `top_acq_single`, `top_carrier_timeout` |
 | Timing recovery: cubic Farrow, Gardner, PI loop, skip and stuff, per-carrier context, OQPSK half-symbol offset | `top_integer_sps`, `top_oqpsk_45`, `top_oqpsk_phases`, `top_rate_extremes` |
-| Carrier recovery: AGC, Costas loop with a second-order filter (8PSK nearest-point decision), quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer (two max-log triples for 8PSK) | `top_mer`, `top_8psk_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk`, `top_oqpsk_turns` |
-| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_minus90`, `top_8psk_tie_start` |
+| Carrier recovery: AGC, Costas loop with a second-order filter (8PSK nearest-point decision), quarter turn of an OQPSK loop after a 90 degree step, lock state machine with lock timer, MER, noise-scaled soft quantizer (two max-log triples for 8PSK), one symbol a clock at every modulation from an input queue that lets a waiting carrier be passed | `top_8psk_load`, `top_8psk_load_random`, `top_burst_8psk_load`, `top_mer`, `top_8psk_mer`, `top_carrier_timeout`, `top_lock_fsm`, `top_slip_random_oqpsk`, `top_oqpsk_turns` |
+| Resolver: syndrome weights for every rotation, I/Q swap and puncturing phase (sixteen symmetries for 8PSK), hysteresis, re-resolution after a slip with every slip counted once, flips through 8PSK tie groups, a 32-symbol input FIFO and one clock per code bit | `top_slip`, `top_slip_random`, `top_iq_swap`, `top_irq`, `top_8psk_steps`, `top_8psk_minus90`, `top_8psk_tie_start` |
 | Viterbi decoder: 64 states, modular metrics, depuncturing of rates 1/2 to 7/8, traceback depth of at least 96 steps at two steps per clock, shared in overlapping blocks of 128 steps, a restart cancelling the carrier's blocks in flight | every packet of every top-level test, `top_8psk_sixteen` at full load; BER figures at unit level |
-| Frame sync with flywheel and parallel candidate hunt, map flip request whose count only a confirmed lock clears, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades`, `top_framer_low_hits`, `top_8psk_map_timeout_1_12_3` |
+| Frame sync with flywheel and parallel candidate hunt that goes on beside a lock until it is confirmed, with a standby that takes over a false lock, map flip request whose count only a confirmed lock clears, descrambler, deinterleavers in one SRAM | every top-level test, `top_fades`, `top_framer_low_hits`, `top_8psk_map_timeout_1_12_3`, `top_8psk_false_lock_1_12_3` |
 | RS(204,188) with inversionless Berlekamp-Massey, Chien and Forney, uncorrectable packets flagged on TUSER | `top_fades` |
 | Output stage: per-carrier buffers, whole-packet drops of a stalled carrier only, back-to-back packets | `top_restarts`, `top_reprogram`, `top_oqpsk_phases` |
 | Registers: shadowed per-carrier parameters applied at restart, start checks (lock timer, map timeout of at least 3 and framer hits of at least 2 at every tie rate), a RESOLVER reset that selects the code rate's setting, lock status with the resolver's hypothesis lock, 32-bit saturating counters, interrupt | `top_irq`, `top_reprogram`, `top_reset`, `top_restarts`, `top_framer_low_hits`, `top_8psk_map_timeout_1_12_3` |
@@ -182,6 +183,10 @@ none.
 | AGC amplitude at d_I = d_Q = -32,768 and the other rail corners | G and the MER and noise windows as the carrier chapter's arithmetic | as the unit model (the earlier RTL gave an amplitude of -32,768) | `make test-carrier_corners` |
 | Fifteen 8PSK carriers of 2.58 Msym/s, first with shared and then with spread symbol instants, beside one of 38.7 Msym/s (8PSK, then QPSK), each symbol offered in its hand-over clock, output always ready | every symbol taken in the clock offered (carrier chapter, section 10), outputs as the unit model | 0 input stall cycles in both passes, outputs as the model (39,862 and 38,323 stall cycles on the previous RTL) | `make test-carrier_load` |
 | Map flips at FRAMER.HITS 0 to 3 on the wrong member, unit level | a flip request every MAP_TIMEOUT periods out of confirmed lock | flips as the model (the earlier RTL made none at HITS 0 and 1) | `make test-framer_flip` |
+| False locks around the true sync bytes after a flip, on the right map, framer_hits 1 to 15, unit level: before and around the true candidate, a false takeover handed back, a proven lock with an errored sync byte beside a false standby, a count held at framer_hits 15, a double displacement, a takeover seven bits before a true sync position | flips, locks, losses, events and codewords as the unit model of the framer chapter (sections 3 and 3.1) | pass (on the RTL before the search beside an unconfirmed lock 10 of the first 11 carriers fail, with an extra flip or a later lock, and the first version of the search fails the framer_hits 1 and double-displacement cases); 14 carriers, one of them a standby that confirms at its takeover | `make test-framer_false_lock` |
+| Symbols offered to the resolver at the rates of its flow-control section, BPSK, QPSK and 8PSK, with restarts, unit level | no hold of carrier_resolver, code bits and idle reports as the reference | 116,040 symbols in 221,009 clocks with no hold, peak FIFO level 21 of 32 as the generator's queue model (the earlier RTL held its input 148,875 clocks) | `make test-resolver_flow` |
+| Burst hand-offs and abandons, and acquisition preloads, arriving while the sample or item of their carrier waits at a full input, unit level | applied at the first sample or item accepted after the clock of arrival, no assertion | outputs as the unit models, 30 events per stalled pass of `timing_burst` and 10 preloads of `carrier_held_preload` (the earlier input-buffer checker stopped both on `a_push_stable`) | `make test-timing_burst`, `make test-carrier_held_preload` |
+| Items of one carrier offered at least seven clocks apart after output holds, unit level | never held while the output is ready | pass (the RTL before the input queue held them 23 clocks) | `make test-carrier_held_spacing` |
 | START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip search model's latest lock plus the framer chapter's delivery bounds | refused; first packets at cycles 230,490 to 295,769 against budgets of 335,540 to 417,148 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
 | START of 8PSK rate 7/8 with FRAMER.MAP_TIMEOUT 2, then 3, and -90 degree steps | refused, then the switch and three flips (4 cycle slips) and one sync loss for the first step | pass on the 1- and 2-carrier builds | `make test-top_8psk_map_timeout_1_12_3`, `_2_16_5` |
 | Packet error rate of one-packet QPSK rate-1/2 bursts | Es/N0 at 1e-2 within 0.3 dB of the model's | not measured | none |
@@ -241,9 +246,9 @@ older rows under its earlier versions give the same setup figures.
 | `svk_filter_engine`, with 94 tap multipliers hardened as blocks of their own (`make harden-multiplier` first) | 361,695 | 81,452.9 | 190 | +219.5 ps | `make synth SYNTH_TOP=svk_filter_engine` |
 | `svk_timing` (112,991 cells and +641 ps before burst mode) | 140,302 | 19,834.8 | 3 | +522.5 ps | `make synth SYNTH_TOP=svk_timing` |
 | `svk_acq` | 109,815 | 19,851.4 | 25 | +622.9 ps | `make synth SYNTH_TOP=svk_acq` |
-| `svk_carrier` (97,031 cells and +561.6 ps before burst mode) | 103,880 | 15,655.1 | 8 | +698.0 ps | `make synth SYNTH_TOP=svk_carrier` |
+| `svk_carrier` (97,031 cells and +561.6 ps before burst mode, 103,880 cells, 15,655.1 um2 and +698.0 ps before the input queue and the full-rate 8PSK soft scale) | 132,174 | 19,687.4 | 8 | +606.6 ps | `make synth SYNTH_TOP=svk_carrier` |
 | `svk_burst` (452,268 cells, 61,591.0 um2 and +0.3 ps before the correlator's forwarding) | 461,875 | 62,868.4 | 71 | +0.3 ps | `make synth SYNTH_TOP=svk_burst` |
-| `svk_resolver` | 36,204 | 5,923.1 | 4 | +664.3 ps | `make synth SYNTH_TOP=svk_resolver` |
+| `svk_resolver` (36,204 cells, 5,923.1 um2 and +664.3 ps before the symbol FIFO) | 44,935 | 7,118.2 | 4 | +422.1 ps | `make synth SYNTH_TOP=svk_resolver` |
 | `svk_viterbi` | 44,563 | 24,151.9 | 79 | +715.7 ps | `make synth SYNTH_TOP=svk_viterbi` |
 | `svk_framer` (30,435 cells, 10,757.6 um2 and +280.8 ps before the search beside an unconfirmed lock, -506.2 ps on `viterbi_framer_ready` before its hold stopped reading the burst-open select of the configuration port) | 34,170 | 11,259.0 | 38 | +250.3 ps | `make synth SYNTH_TOP=svk_framer` |
 | `svk_rs_decoder` | 21,000 | 5,081.8 | 13 | +714.1 ps | `make synth SYNTH_TOP=svk_rs_decoder` |
@@ -268,24 +273,25 @@ present one (boundary clock, minimum delays of 0 ps), or the earlier boundary
 clock with minimum delays of 50 ps, whose hold checks did not compose
 across a boundary. Every run repairs hold with 40 ps to spare
 (`HOLD_SLACK_MARGIN`), because detailed routing follows the last repair, and
-ends with less at BC. Each run reports the insertion delay of its own tree
-over both corners: 201 to 288 ps for the Viterbi decoder, 120 to 230 ps for
+ends with less at BC. The tuner repairs with 80 ps (`syn/config.mk`), because
+with 40 ps its output hold ended at -8.6 ps at BC. Each run reports the
+insertion delay of its own tree over both corners: 201 to 288 ps for the Viterbi decoder, 126 to 247 ps for
 the resolver, 101 to 212 ps for the RS decoder, 54 to 117 ps for the output
 stage, 85 to 203 ps for the framer, 119 to 234 ps for the register file and
-129 to 248 ps for the tuner. The runs of the present SDC took 33 (Viterbi
+130 to 251 ps for the tuner. The runs of the present SDC took 33 (Viterbi
 decoder), 46 (resolver), 41 (RS decoder), 6 (output stage), 17 (framer) and
 31 minutes (register file) with eight threads, beside simulations and
-synthesis runs.
+synthesis runs, and the tuner's 33 minutes.
 
 | Unit | SDC | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `svk_viterbi` | present | 27,268 | 6,160.3 | 10 | +494.9 ps | +87.0 ps | +931.0 ps | +11.7 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
-| `svk_resolver` | present | 30,331 | 4,427.3 | 0 | +332.8 ps | +85.0 ps | +848.6 ps | +5.7 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
+| `svk_resolver`, hold at BC missed (known issues) | present | 37,204 | 5,431.5 | 0 | +372.4 ps | +83.0 ps | +847.7 ps | -0.3 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.6 and +1,280.7 ps, removal +90.9 and +141.6 ps at WC and BC) | present | 1,275 | 436.6 | 1 | +796.5 ps | +90.9 ps | +1,054.8 ps | +14.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
 | `svk_framer`, on the RTL before the search beside an unconfirmed lock | present | 13,549 | 2,788.1 | 5 | +274.8 ps | +76.7 ps | +852.7 ps | +11.0 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_regs` | present | 38,867 | 4,691.5 | 0 | +360.3 ps | +82.3 ps | +885.5 ps | +3.1 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | present | 16,907 | 2,746.4 | 1 | +715.3 ps | +89.7 ps | +1,040.8 ps | +7.1 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
-| `svk_tuner` | earlier, 50 ps minimum | 56,535 | 7,410.9 | 0 | +331.7 ps | +85.8 ps | +884.8 ps | +38.4 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
+| `svk_tuner`, hold repaired with 80 ps to spare | present | 65,597 | 8,074.7 | 0 | +119.4 ps | +150.8 ps | +790.3 ps | +34.7 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
 
 The filter engine is laid out with its 94 tap multipliers as hardened macros
 from `make harden-multiplier`, at its full tap count. The macro is routed on
@@ -504,17 +510,35 @@ Verification and function:
   latency of at most 1,520 decoded bits, which the framer chapter (section 8)
   derives from the buffer sizes of the Viterbi decoder and the resolver, not
   from a measurement, and it leaves 8 bits to spare.
-- The flip bound F of the resolver chapter (section 8.2), and with it the
-  lock-timer START check, holds only while the framer is in HUNT at the
-  first sync byte on the right member. At FRAMER.HITS 2 and MISSES 1 on
-  a QPSK rate 5/6 pair with I and Q swapped, carrier 0 of
-  `top_framer_low_hits` missed its first visit to the swapping map and
-  delivered its first packet at cycle 295,769, after the 292,299 that F
-  gives. The flip search model of the framer chapter gives latest locks of
-  14 to 24 periods after the first resolver lock on these stimuli, against
-  about 9 from F, and the low-hits cases take their packet budgets from that
-  model. A link below LOCK.THRESHOLD at a tie rate can therefore time out
-  and be acquired again before its framer locks.
+- One errored sync byte between a true lock and its confirmation leaves no
+  score within 1,632 bits, so a map flip request that has fallen due is
+  released and moves the resolver off the transmitted member of a tie group
+  (framer chapter, section 8). The rule predates the search before
+  confirmation, and the bounds of the framer chapter assume sync bytes
+  without error. Two cases of `framer_false_lock` set MAP_TIMEOUT to 8 to
+  keep clear of it. No test places an errored sync byte there.
+- Before confirmation the framer searches beside its lock, and a standby
+  takes over a false lock at its first miss (framer chapter, section 3.1).
+  The framer unit tests cover false locks before, around and after the true
+  candidate, with chosen payload bytes, and `top_8psk_false_lock_1_12_3`
+  plants false sync pairs at the top level, but it passes on the RTL before
+  the search as well, because the block's flip timing fell among the cases
+  that its pairs cannot catch. The 16-carrier case of a -90 degree step at
+  FRAMER.HITS 2 has no top-level test. A re-resolution mark while a standby
+  is held has no case of its own. At framer_hits 1 the delivery bound of section 9 is one
+  period above what the unit model gives on 300 random streams.
+- The resolver's 32-symbol FIFO rests on at most two symbols per carrier
+  above its mean rate in any window (resolver architecture chapter), which
+  is argued from the carrier and timing chapters, not proved for the delay
+  of a fast carrier through the shared queues. `resolver_flow` peaks at 21
+  and the load tests never fill it. Carrier recovery's input queue of
+  NUM_CARRIERS + 2 entries has a proved bound only for the items that wait
+  for their own carrier (six). The rest rests on a cycle model of the queue
+  and on the tests, in which at most five entries were in use.
+- Timing recovery states no hold bound for 8PSK carriers (timing chapter,
+  section 5). In `top_8psk_load` it holds the engine for 7,238 single
+  clocks while its output is ready, which the engine absorbs with no
+  overrun, but no rule shows that it always will.
 - At FRAMER.HITS 0 or 1 a random match in the payload locks the framer at
   once, so the framer is nearly always in a false lock when the first true
   sync byte arrives, and it locks on the true sync bytes one period later
@@ -667,28 +691,33 @@ Proofs, timing and layout:
   unconstrained: each is an upper bit that is constant at two carriers, and
   on an earlier netlist a check outside the target found a tie-low
   cell driving each of them.
-- `make pnr` has routed seven units at two carriers. Five of them (the
-  Viterbi decoder, the resolver, the output stage, the register file and
-  the RS decoder) are routed on the present RTL under the present SDC. The
-  framer is routed under the present SDC on its RTL before the search
-  beside an unconfirmed lock, and was not laid out again. The tuner, whose RTL is unchanged, is routed only under the earlier
-  SDC with minimum port delays of 50 ps, and was not laid out again for lack
-  of time. The remaining five units have no routed layout. Timing recovery,
-  the acquisition engine and carrier recovery exceed the cell count at which
-  detailed routing has run out of the machine's 24 GB at eight and four
-  threads, and `svk_burst` is larger still and is not among the `PNR_UNITS`
-  of the layout target. None of them was attempted under the present SDC.
-  Their next attempts need a lighter router setting or hardened sub-blocks,
-  one at a time on an otherwise idle machine. The table below gives the best
-  figures of the units without a routed layout, every one from an earlier
-  SDC.
+- `make pnr` has routed seven units at two carriers, all on the present
+  RTL under the present SDC. The Viterbi decoder, the output stage, the
+  register file, the RS decoder, the framer and the tuner have every slack
+  positive. The resolver misses hold at BC by 0.3 ps on an output
+  (`resolver_viterbi_item`), because its outputs leave flops on a tree
+  about 50 ps shorter than the boundary clock at BC, as the tuner's did. A
+  second run with a hold margin of 80 ps stopped in clock tree synthesis,
+  where hold repair reached the flow's buffer limit after 7,722 buffers, so
+  the miss of the first run stands after two attempts. The remaining five
+  units have no routed layout. Carrier recovery, with its input queue, was
+  laid out once under the present SDC, and its detailed routing was killed
+  when it reached the machine's 24 GB with eight threads. Timing recovery
+  and the acquisition engine ran out of memory in detailed routing in
+  earlier attempts under an earlier SDC, the filter engine stopped in clock
+  tree synthesis, and `svk_burst` is larger still and is not among the
+  `PNR_UNITS` of the layout target. Their next attempts need a lighter
+  router setting or hardened sub-blocks, one at a time on an otherwise idle
+  machine. The table below gives the best figures of the units without a
+  routed layout, the carrier's under the present SDC and the others' under
+  earlier ones.
 
   | Unit | Cells | Attempts | Furthest stage | Best figure at WC |
   |---|---|---|---|---|
   | `svk_acq` | 108,328 | 2, boundary clock with 50 ps minimum delays | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
   | `svk_timing`, with burst mode | 68,082 before burst mode | 1, boundary clock with 50 ps minimum delays (2 before, ideal edge) | detailed routing, killed at 24.3 GB in its second iteration | setup +517.7 ps, hold +40.1 ps after global routing |
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, ideal edge | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
-  | `svk_carrier` | 83,903 | 1, ideal edge | placement, stopped | none |
+  | `svk_carrier`, with the input queue and six soft multipliers | 29,262 | 1, present SDC (1 before, ideal edge, stopped in placement) | detailed routing, killed at 24.1 GB with eight threads in its first iteration | setup +372.9 ps, no hold violation, after global routing |
   | `svk_burst` | not synthesized at two carriers | none | none | none |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
