@@ -2172,11 +2172,11 @@ The extended and long tests did not run in it.
    * - Figure
      - Result
    * - Line coverage
-     - 98.99 % (1,562 of 1,578 points)
+     - 99.00 % (1,584 of 1,600 points)
    * - Branch coverage
-     - 99.43 % (1,907 of 1,918 points)
+     - 99.33 % (1,935 of 1,948 points)
    * - Cover points
-     - 35 of 35 hit
+     - 50 of 50 hit
 
 10. Mutation runs
 ~~~~~~~~~~~~~~~~~

@@ -187,15 +187,16 @@ none.
 | Symbols offered to the resolver at the rates of its flow-control section, BPSK, QPSK and 8PSK, with restarts, unit level | no hold of carrier_resolver, code bits and idle reports as the reference | 116,040 symbols in 221,009 clocks with no hold, peak FIFO level 21 of 32 as the generator's queue model (the earlier RTL held its input 148,875 clocks) | `make test-resolver_flow` |
 | Burst hand-offs and abandons, and acquisition preloads, arriving while the sample or item of their carrier waits at a full input, unit level | applied at the first sample or item accepted after the clock of arrival, no assertion | outputs as the unit models, 30 events per stalled pass of `timing_burst` and 10 preloads of `carrier_held_preload` (the earlier input-buffer checker stopped both on `a_push_stable`) | `make test-timing_burst`, `make test-carrier_held_preload` |
 | Items of one carrier offered at least seven clocks apart after output holds, unit level | never held while the output is ready | pass (the RTL before the input queue held them 23 clocks) | `make test-carrier_held_spacing` |
-| START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip search model's latest lock plus the framer chapter's delivery bounds | refused; first packets at cycles 230,490 to 295,769 against budgets of 335,540 to 417,148 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
+| START at a tie rate with FRAMER.HITS 0 or 1, then HITS 2, QPSK rate 5/6 with I and Q swapped | refused, then packets by the flip bound F of the resolver chapter with one period per flip, plus the framer chapter's delivery bounds | refused; first two packets at cycles 238,782 to 238,829 against budgets of 292,284 to 296,304, eight packets by 287,482 to 287,704 against 341,244 to 345,264 | `make test-top_framer_low_hits`, `_1_12_3`, `_2_16_5` |
+| 8PSK rate 7/8 at 38.7 Msym/s, FRAMER.HITS 2, MISSES 1, MAP_TIMEOUT 3, first lock with false sync pairs planted in every period from the resolver's lock on, one-carrier build | at most G - 1 flips after carrier lock, packets by F and the delivery bounds | pass: 1 cycle slip as the model, 2 packets at cycle 114,281 against 260,122 and 6 at 135,709 against 281,542 (the RTL before the search beside an unconfirmed lock passes as well) | `make test-top_8psk_false_lock_1_12_3` |
 | START of 8PSK rate 7/8 with FRAMER.MAP_TIMEOUT 2, then 3, and -90 degree steps | refused, then the switch and three flips (4 cycle slips) and one sync loss for the first step | pass on the 1- and 2-carrier builds | `make test-top_8psk_map_timeout_1_12_3`, `_2_16_5` |
 | Packet error rate of one-packet QPSK rate-1/2 bursts | Es/N0 at 1e-2 within 0.3 dB of the model's | not measured | none |
 | Burst latency at 40 Msym/s, from the look-ahead interpolant to the hand-off item | within the stages of the burst mode chapter's budget up to the hand-off, 73 clocks | 67 to 70 clocks | `make test-burst_latency` |
 | Whole chain: bursts of 1, 3 and 16 packets, every code rate, BPSK, QPSK and 8PSK, frequency, timing and symbol-rate offsets, noise and phase noise | packets bit-exact against the model, counters as the model's | pass | `make test-top_burst_rates` |
-| Line and branch coverage of the RTL | at least 90 % each | 98.99 % line (1,562 of 1,578 points), 99.43 % branch (1,907 of 1,918); 35 of 35 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % each | 99.00 % line (1,584 of 1,600 points), 99.33 % branch (1,935 of 1,948); 50 of 50 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 25 of 25 pass: 13 unbounded by k-induction, `viterbi_spread` and the three proofs from a burst's known state bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 84 rows: 76 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; rows 83 to 88, drawn for the lines of this release's mends, are all killed | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 33.0 minutes on eight cores (109 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, line coverage 98.99 % and branch coverage 99.43 % with 35 of 35 cover points, 25 of 25 proofs, 84 mutant rows). The two-core figure was not measured on this release; release 1.1 took 52.4 minutes on two cores | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 83 rows: 75 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; row 84 left the table with its line, which the framer's search counter replaced | `make mutants` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 52.4 minutes on eight cores beside a layout with four threads (118 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, line coverage 99.00 % and branch coverage 99.33 % with 50 of 50 cover points, 25 of 25 proofs, 83 mutant rows). The idle eight-core and the two-core figures were not measured on this release; the previous release took 33.0 minutes on eight idle cores, and release 1.1 took 52.4 minutes on two | `.ci/run` |
 
 ## Formal proofs
 
@@ -277,9 +278,9 @@ ends with less at BC. The tuner repairs with 80 ps (`syn/config.mk`), because
 with 40 ps its output hold ended at -8.6 ps at BC. Each run reports the
 insertion delay of its own tree over both corners: 201 to 288 ps for the Viterbi decoder, 126 to 247 ps for
 the resolver, 101 to 212 ps for the RS decoder, 54 to 117 ps for the output
-stage, 85 to 203 ps for the framer, 119 to 234 ps for the register file and
+stage, 102 to 251 ps for the framer, 119 to 234 ps for the register file and
 130 to 251 ps for the tuner. The runs of the present SDC took 33 (Viterbi
-decoder), 46 (resolver), 41 (RS decoder), 6 (output stage), 17 (framer) and
+decoder), 46 (resolver), 41 (RS decoder), 6 (output stage), 24 (framer) and
 31 minutes (register file) with eight threads, beside simulations and
 synthesis runs, and the tuner's 33 minutes.
 
@@ -288,7 +289,7 @@ synthesis runs, and the tuner's 33 minutes.
 | `svk_viterbi` | present | 27,268 | 6,160.3 | 10 | +494.9 ps | +87.0 ps | +931.0 ps | +11.7 ps | 0 | `make pnr PNR_UNITS=svk_viterbi` |
 | `svk_resolver`, hold at BC missed (known issues) | present | 37,204 | 5,431.5 | 0 | +372.4 ps | +83.0 ps | +847.7 ps | -0.3 ps | 0 | `make pnr PNR_UNITS=svk_resolver` |
 | `svk_output`, reset timed (recovery +1,226.6 and +1,280.7 ps, removal +90.9 and +141.6 ps at WC and BC) | present | 1,275 | 436.6 | 1 | +796.5 ps | +90.9 ps | +1,054.8 ps | +14.7 ps | 0 | `make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1` |
-| `svk_framer`, on the RTL before the search beside an unconfirmed lock | present | 13,549 | 2,788.1 | 5 | +274.8 ps | +76.7 ps | +852.7 ps | +11.0 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
+| `svk_framer` | present | 14,473 | 2,891.6 | 5 | +93.4 ps | +87.8 ps | +778.8 ps | +7.8 ps | 0 | `make pnr PNR_UNITS=svk_framer` |
 | `svk_regs` | present | 38,867 | 4,691.5 | 0 | +360.3 ps | +82.3 ps | +885.5 ps | +3.1 ps | 0 | `make pnr PNR_UNITS=svk_regs` |
 | `svk_rs_decoder` | present | 16,907 | 2,746.4 | 1 | +715.3 ps | +89.7 ps | +1,040.8 ps | +7.1 ps | 0 | `make pnr PNR_UNITS=svk_rs_decoder` |
 | `svk_tuner`, hold repaired with 80 ps to spare | present | 65,597 | 8,074.7 | 0 | +119.4 ps | +150.8 ps | +790.3 ps | +34.7 ps | 0 | `make pnr PNR_UNITS=svk_tuner` |
@@ -727,8 +728,9 @@ Proofs, timing and layout:
   `make gls-test` hands Verilator each unit as one flat module of
   Liberty gates and flops, and it passed `top_qpsk_basic` with each of the
   eleven unit netlists in the RTL top, as the table below gives. The
-  framer's netlist is of its RTL before the search beside an unconfirmed
-  lock, and the other ten are of the present RTL. The full netlist of the RTL before this release's changes to carrier
+  netlists of the framer, the resolver and carrier recovery are of their
+  RTL before the search beside an unconfirmed lock, the symbol FIFO and the
+  input queue, and the other eight are of the present RTL. The full netlist of the RTL before this release's changes to carrier
   recovery and the register file, assembled by `make gls-assemble` from the
   top of `make synth-models SYNTH_CARRIERS=2` and the eleven unit netlists
   (641,927 cell instances), leaves reset from unknown
@@ -774,8 +776,11 @@ Proofs, timing and layout:
 CI:
 
 - CI misses its time aim. The final state passed a complete `.ci/run` on
-  eight cores in 33.0 minutes on an otherwise idle machine, against an aim of
-  about 30. The two-core figure was not measured on this release, and from
-  the summed test time it can be expected near the 100-minute limit.
+  eight cores in 52.4 minutes beside a layout run with four threads, against
+  an aim of about 30, and the previous state took 33.0 minutes on an idle
+  machine. This release adds five top-level tests of about one to two
+  minutes each. The two-core figure was not measured on this release, and
+  from the summed test time it can be expected near or above the 100-minute
+  limit.
   Release 1.1 took 52.4 minutes on two cores. The top-level testbenches are
   built with Verilator `-O3`.
