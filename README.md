@@ -702,8 +702,9 @@ Proofs, timing and layout:
   where hold repair reached the flow's buffer limit after 7,722 buffers, so
   the miss of the first run stands after two attempts. The remaining five
   units have no routed layout. Carrier recovery, with its input queue, was
-  laid out once under the present SDC, and its detailed routing was killed
-  when it reached the machine's 24 GB with eight threads. Timing recovery
+  laid out twice under the present SDC, and its detailed routing was killed
+  both times when it reached the machine's 24 GB, with eight and with four
+  threads. Timing recovery
   and the acquisition engine ran out of memory in detailed routing in
   earlier attempts under an earlier SDC, the filter engine stopped in clock
   tree synthesis, and `svk_burst` is larger still and is not among the
@@ -718,7 +719,7 @@ Proofs, timing and layout:
   | `svk_acq` | 108,328 | 2, boundary clock with 50 ps minimum delays | detailed routing, killed at 23 GB twice | setup +613.1 ps, hold +42.9 ps after global routing |
   | `svk_timing`, with burst mode | 68,082 before burst mode | 1, boundary clock with 50 ps minimum delays (2 before, ideal edge) | detailed routing, killed at 24.3 GB in its second iteration | setup +517.7 ps, hold +40.1 ps after global routing |
   | `svk_filter_engine` | 210,643 and 94 tap multipliers | 2, ideal edge | power grid (the multiplier's abstract blocked M6 and M7), then clock tree synthesis, stopped | setup +240.6 ps and hold +36.9 ps (BC) after detailed placement with ideal clocks; -222.8 ps and -862.7 ps in clock tree repair |
-  | `svk_carrier`, with the input queue and six soft multipliers | 29,262 | 1, present SDC (1 before, ideal edge, stopped in placement) | detailed routing, killed at 24.1 GB with eight threads in its first iteration | setup +372.9 ps, no hold violation, after global routing |
+  | `svk_carrier`, with the input queue and six soft multipliers | 29,262 | 2, present SDC (1 before, ideal edge, stopped in placement) | detailed routing, killed at 24.1 GB with eight threads and at 24.2 GB with four, both in its first iteration | setup +372.9 ps, no hold violation, after global routing |
   | `svk_burst` | not synthesized at two carriers | none | none | none |
 - Recovery and removal of the synchronized reset are timed in the output
   stage's layout only (`make pnr PNR_UNITS=svk_output PNR_RESET_TIMED=1`,
