@@ -941,7 +941,9 @@ so the framer is nearly always in a false lock when the first true sync byte
 arrives, and the true candidate then locks one period later than F allows
 (framer chapter, section 9). A START at a
 modulation and rate with G above 1 is therefore refused when HITS of FRAMER
-is below 2, whatever TIMEOUT is. Elsewhere HITS is not checked.
+is below 2, whatever TIMEOUT is. Elsewhere HITS is not checked. Where these
+values are accepted, the framer's false locks count as decoding and keep the
+lock timer from running out (carrier recovery chapter, sections 6 and 7).
 
 The table below gives L and G per rate and the smallest TIMEOUT that satisfies
 the bound with the rate's RESOLVER setting, MAP_TIMEOUT = 4 and H = 3 (the

@@ -664,7 +664,9 @@ at most 2 x 2^w + L code bits after carrier lock, the framer locks within
 
 decoded bits, where R is the code rate and H is framer_hits (0 taken as 1),
 as long as no false candidate holds a flip back (framer chapter, sections 8
-and 9).
+and 9). At framer_hits 0 and 1 the framer can lock up to one period after F
+(framer chapter, section 9). Its false locks count as decoding and keep the
+lock timer from running out.
 After the last flip, the H + 1 periods cover the decoded bits still on their
 way to the framer under the old map, the wait for the first sync byte under
 the new map and the H - 1 periods to lock (framer chapter, section 8).
