@@ -196,7 +196,7 @@ none.
 | Line and branch coverage of the RTL | at least 90 % each | 99.00 % line (1,584 of 1,600 points), 99.33 % branch (1,935 of 1,948); 50 of 50 cover points hit | `make coverage` |
 | SymbiYosys proofs at NUM_CARRIERS = 2 | every proof passes, a bounded one at its stated depth | 25 of 25 pass: 13 unbounded by k-induction, `viterbi_spread` and the three proofs from a burst's known state bounded at 12 clocks, and eight one-step multiplier checks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 83 rows: 75 killed, 6 proved equivalent by eqy (sby, in the language's reading and, for loop-header mutants, also in the simulator's), 2 waived; row 84 left the table with its line, which the framer's search counter replaced | `make mutants` |
-| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 52.4 minutes on eight cores beside a layout with four threads (118 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, line coverage 99.00 % and branch coverage 99.33 % with 50 of 50 cover points, 25 of 25 proofs, 83 mutant rows). The idle eight-core and the two-core figures were not measured on this release; the previous release took 33.0 minutes on eight idle cores, and release 1.1 took 52.4 minutes on two | `.ci/run` |
+| `.ci/run` wall time, clean clone, empty HOME | about 30 minutes on 8 cores, at most 100 on two | not met: 43.5 minutes on eight otherwise idle cores (118 passed, `top_sixteen_reprogram` and `model_burst_fixed` failed as listed, line coverage 99.00 % and branch coverage 99.33 % with 50 of 50 cover points, 25 of 25 proofs, 83 mutant rows). The two-core figure was not measured on this release; the previous release took 33.0 minutes on eight idle cores, and release 1.1 took 52.4 minutes on two | `.ci/run` |
 
 ## Formal proofs
 
@@ -777,10 +777,9 @@ Proofs, timing and layout:
 CI:
 
 - CI misses its time aim. The final state passed a complete `.ci/run` on
-  eight cores in 52.4 minutes beside a layout run with four threads, against
-  an aim of about 30, and the previous state took 33.0 minutes on an idle
-  machine. This release adds five top-level tests of about one to two
-  minutes each. The two-core figure was not measured on this release, and
+  eight otherwise idle cores in 43.5 minutes, against an aim of about 30,
+  and the previous state took 33.0 minutes on an idle machine. This release
+  adds five top-level tests of about one to two minutes each. The two-core figure was not measured on this release, and
   from the summed test time it can be expected near or above the 100-minute
   limit.
   Release 1.1 took 52.4 minutes on two cores. The top-level testbenches are
