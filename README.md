@@ -779,8 +779,8 @@ CI:
 - CI misses its time aim. The final state passed a complete `.ci/run` on
   eight otherwise idle cores in 43.5 minutes, against an aim of about 30,
   and the previous state took 33.0 minutes on an idle machine. This release
-  adds five top-level tests of about one to two minutes each. The two-core figure was not measured on this release, and
-  from the summed test time it can be expected near or above the 100-minute
-  limit.
+  adds five top-level tests of about one to two minutes each. The two-core
+  figure was not measured on this release, and from the summed test time it
+  can be expected near or above the 100-minute limit.
   Release 1.1 took 52.4 minutes on two cores. The top-level testbenches are
   built with Verilator `-O3`.
